@@ -1,0 +1,210 @@
+==========================
+Nootka-MC Design Review
+==========================
+
+1 Scope
+=======
+
+The architecture was read against the requirements before design work, by
+readers who had no part in writing it. Each finding below is a case that fails
+on the plan as first written, with the fix now in the architecture and the
+specification (doc/interface.rst), and the test or run that covers it. A row
+whose test does not exist yet says so.
+
+2 Findings
+==========
+
+The findings of the first reading are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 7 30 27 30
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-01
+     - High
+     - A narrow store followed by a load of the same word reads the RAM before
+       the merge is written back. A narrow store followed by a whole-word
+       store lets the older merge overwrite the newer word, and an AMO or SC
+       followed by another hart's store loses that store.
+     - No grant to a word while an older read-modify-write of it is between
+       grant and write back, with no forwarding path (interface Section 14).
+     - Not yet written: Murphi bank pipeline model (make model), bank pipeline
+       testbench (make test-smem), top-level stack program.
+   * - DR-02
+     - High
+     - A slow DRAM load of a5 followed by a fast write of a5 is overwritten by
+       the late load data. vmv.x.s and vcpop.m returning through the load path
+       have the same hazard.
+     - An instruction whose destination is pending stalls in ID.
+     - Not yet written: top-level load scoreboard program, compared with the
+       model and QEMU.
+   * - DR-03
+     - High
+     - Harts could not read mtime and could not write another hart's msip, so
+       a timer handler livelocks and an IPI never arrives.
+     - Every hart reads mtime; a hart writes the msip of every hart of its
+       partition (interface Section 5.2).
+     - Not yet written: timer and IPI programs; IPI to another partition
+       ignored and logged.
+   * - DR-04
+     - High
+     - A masked or tail-undisturbed write at SEW 16 into a register last
+       written at EEW 32 leaves its undisturbed elements in the EEW 32 layout,
+       which are then read as EEW 16.
+     - A partial write of a register recorded at another EEW is preceded by a
+       reshuffle.
+     - Not yet written: masked and tail-undisturbed writes across an SEW
+       change, then a store, compared with the model.
+   * - DR-05
+     - High
+     - Chaining by group index lets vslidedown.vi after a two-group vle16 read
+       element 16 before the load has written it; widening pairs and
+       reductions mismatch the same way.
+     - Chaining progress is tracked in elements, and a consumer waits for every
+       source element it reads.
+     - Not yet written: chained slide-down, widening and reduction after a
+       slow remote load.
+   * - DR-06
+     - High
+     - A scalar load passes an older vector load of the same bytes and sees an
+       older value than the vector load.
+     - A scalar load waits for an older vector load unless its bytes lie
+       outside the load's range; indexed loads are always waited for
+       (interface Section 10.4).
+     - Not yet written: two-hart program with the interleaving forced by delay.
+   * - DR-07
+     - High
+     - A partition commit lands inside a vector store that already passed its
+       check, or a posted scalar store, because quiescence ignored nk_vlsu and
+       the core's stores.
+     - Hold at instruction issue; quiescence covers the core's loads and
+       stores and every vector memory instruction whose check has begun
+       (interface Section 11.4).
+     - Not yet written: commit under traffic with long vector stores and posted
+       remote stores.
+   * - DR-08
+     - High
+     - A test clock step on the only clock stepped the whole cluster and the
+       AXI port beyond timing sign-off.
+     - A separate clk_test_i for the lane under test through a glitch-free
+       selector; clk_i never changes.
+     - Not yet written: monitor at its most aggressive setting during the FIR
+       and other programs; clock-step handshake with slow acknowledges.
+   * - DR-09
+     - High
+     - A pattern injected in a cycle with no new operation lands on the second
+       pass of a multi-pass SEW 64 multiply; a saturating pattern sets vxsat.
+     - A test starts only when the lane holds no operation or pass and has been
+       idle for a set time; test results never reach vxsat.
+     - Not yet written: SEW 64 vmul and saturating kernels with the monitor at
+       its shortest interval, compared with the monitor off.
+   * - DR-10
+     - Medium
+     - A test could take a busy issue cycle after a bound.
+     - Removed; a test never takes a cycle from a waiting operation.
+     - Not yet written: FIR loss measurement with the monitor at its shortest
+       interval.
+   * - DR-11
+     - Medium
+     - Reset returned a known worn lane to service, and a fenced lane stayed in
+       the schedule and raised a false spare-exhausted interrupt.
+     - Lane map and fenced set writable through the configuration port; fenced
+       lanes leave the schedule (interface Section 13.3).
+     - Not yet written: fence, reset, restore the map, run a vector program.
+   * - DR-12
+     - High
+     - With equal weights at one home tile, the home partition reached the
+       banks unregulated at 32 bytes per cycle and took about 71%.
+     - A tile-port regulator for the home partition; regulators carry the
+       shares (interface Sections 8.6 and 9.4).
+     - Not yet written: fairness target test.
+   * - DR-13
+     - High
+     - Regulators charged payload bytes while the link costs flits, so a
+       partition of byte stores used 64 times its charge.
+     - Tokens are flits at the NI and bank words at the tile port.
+     - Not yet written: fairness test with byte stores against 64-byte
+       accesses.
+   * - DR-14
+     - High
+     - A misaligned vle16 took n + 1 cycles for n groups and back-to-back
+       vector memory instructions left an idle cycle, so FIR reached about 78%.
+     - Five banks in the first cycle of a misaligned access; the next check
+       overlaps the current access.
+     - Not yet written: FIR performance test on 16 tiles.
+   * - DR-15
+     - High
+     - Aggressors could hold all 64 AXI IDs, so a victim's DRAM read waited
+       about 128 cycles.
+     - Per-partition AXI ID quotas (interface Section 12).
+     - Not yet written: ID exhaustion test in the nk_axi testbench; victim
+       latency test.
+   * - DR-16
+     - Medium
+     - VC allocation then switch allocation in series takes about 3.1 ns.
+     - Parallel VC and switch allocation with speculative switch allocation.
+     - Not yet written: make synth timing of the router.
+
+3 Second reading
+================
+
+A second reading of the plan and the requirements gave the cases in the
+following table. Each held for the plan as written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 7 30 27 30
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-17
+     - High
+     - The unused spare of a tile fails its own test and is fenced. A later
+       confirmed fail of an active lane copies that lane to the bad spare and
+       reports a successful repair.
+     - A confirmed fail of an unused spare marks it unusable and sets
+       SPARE_BAD without a copy; later fails in the tile set EXHAUSTED; map
+       writes cannot select a fenced or unusable slot (interface Section 13.3).
+     - Not built yet: nk_lhm.
+   * - DR-18
+     - High
+     - vnsrl.wi v4, v4, 0 with v4 recorded at EEW 32, SEW 16 and tail
+       undisturbed needs v4 read in the EEW 32 layout and written in the EEW 16
+       layout at once.
+     - To be settled in the vector sequencer and written into the
+       specification.
+     - Not yet written.
+   * - DR-19
+     - High
+     - A vector store whose check passed under the old table waits in the queue
+       while a commit drains, then starts under the new table after it has
+       retired, so its stores are blocked with no way to trap.
+     - The hold stops new checks only; the tile reports held only when every
+       vector memory instruction whose check has begun has completed
+       (interface Section 11.4).
+     - Not yet written: commit under vector store traffic.
+   * - DR-20
+     - High
+     - After a commit moves a tile to another partition, the hart keeps
+       executing the old partition's code from its instruction cache, and a
+       refill issued after the tile looked idle passes the old check.
+     - Refills are held and counted in the quiesce condition, and the
+       instruction caches of involved tiles are invalidated before release
+       (interface Section 11.4).
+     - Not yet written: commit that removes execute permission from running
+       code.
+   * - DR-21
+     - High
+     - The safety partition's harts take the lane health interrupt but cannot
+       read its cause or clear it, and cannot move the history read pointer.
+     - SAFE_CAUSE, SAFE_CLEAR, HIST_RDPTR and HIST_WRPTR in the cluster control
+       region, open to the safety partition's harts only (interface Section 5).
+     - Not yet written: handler program clearing FENCED.

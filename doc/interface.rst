@@ -1,0 +1,1232 @@
+=====================================
+Nootka-MC Interface Specification
+=====================================
+
+.. contents::
+   :depth: 2
+
+1 Overview
+==========
+
+Nootka-MC is a cluster of 16 tiles on a 4x4 mesh with three edge nodes. Each
+tile holds one RV64IMA_Zicsr hart (nk_core), a vector unit with four active
+64-bit lanes and one spare (nk_vseq, nk_lane, nk_xlane, nk_vlsu), 128 KiB of
+tile memory in eight banks (nk_smem), a network interface (nk_ni) and a
+five-port router (nk_rtr). The edge nodes are nk_axi on the west edge of every
+row, nk_part on the east edge of row 0 and nk_lhm on the east edge of row 1.
+Tile (x, y) has tile number 4y + x, and its hart has the same hart ID.
+
+The whole cluster runs on clk_i (400 MHz, 2.5 ns). The lane under test by
+nk_lhm runs its functional units on clk_test_i through a glitch-free clock
+selector. There is one reset domain. rst_ni is asserted asynchronously and
+released through a two-flop synchronizer on clk_i, so the cluster leaves reset
+on the second rising edge of clk_i after rst_ni rises.
+
+All widths, field positions and codes in this document are defined once in
+the include files of rtl/include, which are listed in the following table.
+
+======================  ==========================================================
+File                    Contents
+======================  ==========================================================
+nk_addr.vh              Address map, tile and bank geometry, pages and blocks
+nk_noc.vh               Node coordinates, router ports, virtual channels, flit and header fields
+nk_mem.vh               Memory operations, sizes, response status, requester codes
+nk_cfg.vh               Configuration bus layout, register offsets, interrupt sources
+nk_vec.vh               Vector unit geometry
+nk_lane.vh              Lane operation codes and issue fields
+======================  ==========================================================
+
+The register header for software is sw/include/nk_regs.h. It holds the same
+addresses and offsets as Sections 3 to 5.
+
+2 Top-level ports
+=================
+
+2.1 Port list
+-------------
+
+The ports of nk_cluster are listed in the following table. Every port is
+synchronous to clk_i except clk_test_i and rst_ni.
+
+=======================  =====  =====  ===================================================
+Port                     Dir    Width  Description
+=======================  =====  =====  ===================================================
+clk_i                    in     1      Functional clock
+clk_test_i               in     1      Stepped test clock from the clock controller
+rst_ni                   in     1      Asynchronous reset, active low
+m_axi_awid_o             out    6      AXI4 write address ID
+m_axi_awaddr_o           out    40     Write address
+m_axi_awlen_o            out    8      Burst length minus one (0 or 1)
+m_axi_awsize_o           out    3      Always 5 (32 bytes)
+m_axi_awburst_o          out    2      Always INCR (1)
+m_axi_awlock_o           out    1      Always 0
+m_axi_awcache_o          out    4      Always 4'b0011
+m_axi_awprot_o           out    3      Always 3'b010
+m_axi_awqos_o            out    4      Always 0
+m_axi_awvalid_o          out    1
+m_axi_awready_i          in     1
+m_axi_wdata_o            out    256    Write data
+m_axi_wstrb_o            out    32     Byte strobes
+m_axi_wlast_o            out    1
+m_axi_wvalid_o           out    1
+m_axi_wready_i           in     1
+m_axi_bid_i              in     6
+m_axi_bresp_i            in     2
+m_axi_bvalid_i           in     1
+m_axi_bready_o           out    1
+m_axi_arid_o             out    6
+m_axi_araddr_o           out    40
+m_axi_arlen_o            out    8      0 or 1
+m_axi_arsize_o           out    3      Always 5
+m_axi_arburst_o          out    2      Always INCR
+m_axi_arlock_o           out    1      Always 0
+m_axi_arcache_o          out    4      Always 4'b0011
+m_axi_arprot_o           out    3      3'b010 for data, 3'b110 for instruction fetch
+m_axi_arqos_o            out    4      Always 0
+m_axi_arvalid_o          out    1
+m_axi_arready_i          in     1
+m_axi_rid_i              in     6
+m_axi_rdata_i            in     256
+m_axi_rresp_i            in     2
+m_axi_rlast_i            in     1
+m_axi_rvalid_i           in     1
+m_axi_rready_o           out    1
+s_axil_awaddr_i          in     16     Configuration write address (byte)
+s_axil_awprot_i          in     3      Ignored
+s_axil_awvalid_i         in     1
+s_axil_awready_o         out    1
+s_axil_wdata_i           in     32
+s_axil_wstrb_i           in     4
+s_axil_wvalid_i          in     1
+s_axil_wready_o          out    1
+s_axil_bresp_o           out    2
+s_axil_bvalid_o          out    1
+s_axil_bready_i          in     1
+s_axil_araddr_i          in     16
+s_axil_arprot_i          in     3      Ignored
+s_axil_arvalid_i         in     1
+s_axil_arready_o         out    1
+s_axil_rdata_o           out    32
+s_axil_rresp_o           out    2
+s_axil_rvalid_o          out    1
+s_axil_rready_i          in     1
+clk_step_req_o           out    1      Test clock step request
+clk_step_o               out    4      Requested step, 0 is nominal
+clk_step_ack_i           in     1      Step acknowledge
+temp_req_o               out    1      Temperature sample request
+temp_valid_i             in     1      Sample valid, one cycle
+temp_code_i              in     8      Temperature code
+irq_o                    out    1      Cluster event and error interrupt, level
+=======================  =====  =====  ===================================================
+
+2.2 Port timing
+---------------
+
+Every output is driven from a flip-flop. Every input is sampled by the first
+rank of flip-flops inside the cluster or, for the AXI ready signals, used in
+at most one level of logic before a flip-flop. The synthesis constraints give
+every port an input or output delay of 30% of the clock period, at both the
+maximum and the minimum corner.
+
+The AXI4 and AXI4-Lite ports follow the AMBA rules: a valid signal, once
+asserted, stays asserted with its payload stable until the handshake. The
+clock step and temperature handshakes are described in Section 13.
+
+3 Address map
+=============
+
+Physical addresses are 40 bits wide. The regions are listed in the following
+table. Every other address is a hole.
+
+==================  ===============  ===============  ===========================================
+Region              Base             Size             Target
+==================  ===============  ===============  ===========================================
+Cluster control     0x00_0200_0000   64 KiB           nk_part hart-visible registers (Section 5)
+Tile memory         0x00_1000_0000   2 MiB            Tile t at base + t x 128 KiB
+DRAM                0x00_8000_0000   to 2^40 - 1      nk_axi
+==================  ===============  ===============  ===========================================
+
+Inside a tile, byte address bits [2:0] select the byte in a 64-bit word, bits
+[5:3] the bank and bits [16:6] the row of the bank. A naturally aligned
+64-byte block therefore holds one word of each bank.
+
+An access to a hole is an access fault detected at the tile port of the
+requesting tile (Section 8.5). The following accesses are also access faults
+there, because the targets cannot perform them: an LR, SC or AMO outside tile
+memory, an instruction fetch from the cluster control region, and a vector
+access to the cluster control region.
+
+4 Configuration registers
+=========================
+
+4.1 Access
+----------
+
+The AXI4-Lite port reaches a 64 KiB space of 32-bit registers decoded by
+nk_part. The offsets from 0x8000 up are forwarded to nk_lhm (Section 13).
+Accesses use whole 32-bit words at word-aligned offsets, and the byte strobes
+are honoured for read-write fields. A write to a read-only register has no
+effect and is answered OKAY. An access to an offset that is not listed is
+answered SLVERR, reads returning zero. The port takes one transaction at a
+time: the write address and write data are accepted in the same cycle, once
+both are valid, and the response is given before the next address is
+accepted. Reads and writes are served in the order their addresses are
+accepted, a write before a read when both arrive together.
+
+4.2 Register map
+----------------
+
+The registers outside the partition table are listed in the following table.
+
+=========  =================  ====  ==========  ============================================================
+Offset     Name               Type  Reset       Description
+=========  =================  ====  ==========  ============================================================
+0x0000     ID                 RO    0x4E4B0100  Block identifier
+0x0004     STATUS             RO    0           Bit 0: a partition commit is in progress
+0x0010     FETCH_EN           RW    0           Bit h starts hart h at its boot address (Section 11.3)
+0x0014     PRESCALE           RW    0           mtime increments once every PRESCALE + 1 cycles
+0x0018     MTIME_LO           RW    0           mtime bits 31:0
+0x001C     MTIME_HI           RW    0           mtime bits 63:32
+0x0020     IRQ_STATUS         W1C   0           Interrupt sources, Section 4.4
+0x0024     IRQ_ENABLE         RW    0           Sources that drive irq_o
+0x0028     SAFE_ENABLE        RW    0           Sources that drive the safety partition's external interrupt
+0x0040     ERR_STATUS         RO    0           Bits 3:0: entries in the error log; bits 15:8: entries dropped (saturating)
+0x0044     ERR_INFO           RO    0           Oldest entry: bits 1:0 kind, 5:2 operation, 10:6 source node, 12:11 partition
+0x0048     ERR_ADDR_LO        RO    0           Oldest entry address bits 31:0
+0x004C     ERR_ADDR_HI        RO    0           Oldest entry address bits 39:32
+0x0050     ERR_POP            WO    -           Any write removes the oldest entry and clears the dropped count
+0x0080+4g  BARRIER_MASK[g]    RW    0           Member harts of barrier group g (0 to 7), bit per hart
+0x0100+8h  BOOT_ADDR_LO[h]    RW    0x80000000  Boot address of hart h, bits 31:0 (bits 1:0 read zero)
+0x0104+8h  BOOT_ADDR_HI[h]    RW    0           Boot address of hart h, bits 39:32
+=========  =================  ====  ==========  ============================================================
+
+A write of MTIME_LO or MTIME_HI replaces that half of mtime in the cycle it is
+accepted, after which mtime counts on from the new value. A write to
+BARRIER_MASK[g] also clears the arrival set of group g.
+
+4.3 Partition table
+-------------------
+
+The partition table has a shadow copy, written through this port, and an
+active copy, which drives the configuration bus (Section 11.1). The shadow
+registers are listed in the following table. The active copy is read at the
+same offsets plus 0x1000 (from 0x2000), and is read-only there.
+
+==================  ==================  ====  ==========  ==================================================
+Offset              Name                Type  Reset       Description
+==================  ==================  ====  ==========  ==================================================
+0x1000              TILE_PART           RW    0           Bits 2t+1:2t: partition of tile t
+0x1004              SAFETY_PART         RW    0           Bits 1:0: the safety partition
+0x1008              COMMIT              WO    -           Bits 3:0: mask of partitions to commit
+0x100C              COMMIT_STATUS       RO    0           Bit 0 busy, bits 7:4 mask of the last commit, bits 31:16 commits done
+0x1100+0x100p+0x10w WIN_BASE[p][w]      RW    note 1      First 4 KiB page of window w of partition p, bits 27:0
+0x1104+0x100p+0x10w WIN_LIMIT[p][w]     RW    note 1      Last 4 KiB page of the window (inclusive), bits 27:0
+0x1108+0x100p+0x10w WIN_PERM[p][w]      RW    note 1      Bit 0 read, bit 1 write, bit 2 execute
+0x1180+0x100p       WEIGHT[p]           RW    1           Bits 7:0: arbitration weight, 0 is treated as 1
+0x1184+0x100p       MESH_RATE[p]        RW    0           Bits 15:0: NI refill in flits per cycle (8.8 fixed point); bit 31 enables the bucket
+0x1188+0x100p       MESH_BURST[p]       RW    0           Bits 15:0: NI bucket depth in flits
+0x118C+0x100p       PORT_RATE[p]        RW    0           Bits 15:0: tile-port refill in bank words per cycle (8.8); bit 31 enables
+0x1190+0x100p       PORT_BURST[p]       RW    0           Bits 15:0: tile-port bucket depth in bank words
+0x1194+0x100p       AXI_QUOTA[p]        RW    16          Bits 6:0: AXI IDs partition p may hold (0 to 64)
+0x1198+0x100p       VC_LEVEL[p]         RW    0           Bit 0: VC level of partition p
+==================  ==================  ====  ==========  ==================================================
+
+Note 1: at reset window 0 of partition 0 spans every page (base 0, limit
+0xFFFFFFF) with read, write and execute permission. Every other window of every
+partition has base 0, limit 0 and no permission, which disables it. The reset
+values apply to both copies, so after reset every tile is in partition 0 with
+open windows and no regulation.
+
+A window matches an access when its permission field is not zero and the
+access's page number (address bits 39:12) lies between base and limit
+inclusive. Every access lies within one naturally aligned block of at most 64
+bytes, so it lies within one page. An access is permitted when at least one
+window of the partition matches it with the permission that the access needs:
+read for READ and LR, write for WRITE and SC, read and write for an AMO, and
+execute for FETCH. Windows of different partitions may overlap.
+
+The AXI quotas should add up to no more than 64. nk_axi enforces each quota
+and the pool of 64 as two separate limits (Section 12), so quotas that add up
+to more than 64 lose the guarantee that each partition can reach its own
+quota.
+
+4.4 Interrupt sources
+---------------------
+
+The bits of IRQ_STATUS, SAFE_ENABLE, IRQ_ENABLE and the hart-visible
+SAFE_CAUSE register are listed in the following table.
+
+===  ==============  ===========  =======================================================
+Bit  Name            Kind         Set when
+===  ==============  ===========  =======================================================
+0    ERR             Level        The error log holds at least one entry
+1    FENCED          Sticky       nk_lhm fenced a lane and the spare took over
+2    EXHAUSTED       Sticky       A confirmed fail found no usable spare in the tile
+3    HIST            Sticky       nk_lhm wrote history entries to the ring buffer
+4    SPARE_BAD       Sticky       A confirmed fail of an unused spare marked it unusable
+===  ==============  ===========  =======================================================
+
+A sticky bit is cleared by writing one to it in IRQ_STATUS or in the
+hart-visible SAFE_CLEAR register. ERR clears when the error log is emptied
+through ERR_POP. irq_o is the OR of IRQ_STATUS AND IRQ_ENABLE, registered. The
+machine external interrupt of every hart of the safety partition is the OR of
+IRQ_STATUS AND SAFE_ENABLE, and it is low for every other hart.
+
+5 Hart-visible registers
+========================
+
+5.1 Register map
+----------------
+
+Harts reach the cluster control region with ordinary loads and stores, which
+travel to nk_part as mesh packets. The registers are listed in the following
+table, by offset from 0x00_0200_0000.
+
+==============  ===============  ======  ====================================================
+Offset          Name             Width   Description
+==============  ===============  ======  ====================================================
+0x0000+4h       MSIP[h]          32      Bit 0: machine software interrupt pending of hart h
+0x4000+8h       MTIMECMP[h]      64      Timer compare of hart h, reset to all ones
+0xBFF8          MTIME            64      The timer, read-only here
+0xC000+4g       ARRIVE[g]        32      A write of any value is an arrival at barrier group g; reads zero
+0xD000          SAFE_CAUSE       32      IRQ_STATUS, read-only here
+0xD004          SAFE_CLEAR       32      Write one to clear a sticky bit of IRQ_STATUS
+0xD008          HIST_RDPTR       32      History ring read pointer in entries (Section 13.4)
+0xD00C          HIST_WRPTR       32      History ring write pointer in entries, read-only
+==============  ===============  ======  ====================================================
+
+32-bit registers are accessed with 4-byte loads and stores. 64-bit registers
+are accessed with 8-byte accesses or with 4-byte accesses to either half. The
+machine timer interrupt of hart h is pending while mtime is greater than or
+equal to MTIMECMP[h], compared as unsigned numbers.
+
+5.2 Access rules
+----------------
+
+The requesting hart is identified by the source node of the request packet,
+and its partition by the active tile table in nk_part. The accesses that are
+allowed are listed in the following table.
+
+=================  =====================================================================
+Register           Allowed accesses
+=================  =====================================================================
+MTIME              Read by every hart
+MTIMECMP[h]        Read and write by hart h
+MSIP[h]            Read and write by every hart of the partition of hart h
+ARRIVE[g]          Write by a hart that is a member of group g
+SAFE_CAUSE         Read by every hart of the safety partition
+SAFE_CLEAR         Write by every hart of the safety partition
+HIST_RDPTR         Read and write by every hart of the safety partition
+HIST_WRPTR         Read by every hart of the safety partition
+=================  =====================================================================
+
+Every other access, including an access of the wrong size, an AMO, LR or SC,
+an access from a node that is not a tile, and an access to an offset that is
+not listed, reads as zero, has no effect, and is logged in the error log with
+kind HART_REG (Section 11.5). It is answered normally, with status OK, so the
+hart does not trap.
+
+5.3 Barriers
+------------
+
+Each of the eight groups has a member mask (BARRIER_MASK) and an arrival set.
+An allowed write to ARRIVE[g] adds the writing hart to the arrival set. When
+the arrival set equals a member mask that is not zero, nk_part pulses the
+barrier event line of every member for one cycle and clears the arrival set.
+A second arrival of a hart that is already in the set has no effect. Software
+is expected to execute FENCE before the arriving store. The barrier event sets
+bit 16 of the hart's mip, which software clears with a CSR write.
+
+6 Mesh
+======
+
+6.1 Nodes and routing
+---------------------
+
+Every node has a coordinate (x, y). X is coded in three bits as the column
+plus one, so tile columns 0 to 3 are x = 1 to 4, the nk_axi ports are x = 0
+and the east edge is x = 5. Y is the row, 0 to 3, in two bits. The nodes are
+listed in the following table.
+
+===============  ===========  ==================================
+Node             x code       y
+===============  ===========  ==================================
+Tile (c, r)      c + 1        r
+nk_axi row r     0            r
+nk_part          5            0
+nk_lhm           5            1
+===============  ===========  ==================================
+
+A router at column c, row r routes a head flit with destination (dx, dy) as
+follows. Let cx be dx clamped to the range 1 to 4. If cx is greater than c + 1
+the flit goes east, if it is smaller it goes west. Otherwise, if dy is greater
+than r it goes south, if smaller north. Otherwise, if dx is 5 it goes east, if
+dx is 0 it goes west, and else it goes to the local port. North is toward row
+0, west toward column 0. Ports of the routers on the mesh boundary that lead
+to no node are tied off and never chosen, because no destination lies behind
+them. A tile sends every DRAM request to the nk_axi port of its own row, and
+nk_lhm to the port of row 1.
+
+6.2 Virtual channels
+--------------------
+
+Each link carries two virtual networks, requests (vnet 0) and responses
+(vnet 1), with two VCs each. The VC of a flit is named by {vnet, vc}, two
+bits. A packet uses the VC level of its partition (VC_LEVEL) on every link
+from injection to ejection, and a response uses the VC level on which its
+request arrived. A VC holds one packet at a time between its head and tail
+flits on each link (wormhole switching).
+
+Each VC of each router input, and of each network interface and edge node
+input, has a four-flit buffer. Flow control is by credits: the sender keeps
+one counter per VC, set to 4 when reset ends, decremented for every flit sent
+and incremented for every credit returned. A receiver returns one credit when
+a flit leaves its buffer. A counter never exceeds 4 and a flit is never sent
+on a VC whose counter is zero.
+
+6.3 Link signals
+----------------
+
+A link in one direction carries the signals listed in the following table.
+The receiver of flits is the sender of credits.
+
+=============  =====  =========  ===========================================
+Signal         Width  Direction  Description
+=============  =====  =========  ===========================================
+flit_valid     1      forward    A flit is on the link this cycle
+flit           143    forward    The flit, Section 6.4
+credit_valid   1      backward   One credit is returned this cycle
+credit_vc      2      backward   The VC {vnet, vc} of the returned credit
+=============  =====  =========  ===========================================
+
+There is no ready signal: a flit on the link is always taken into the
+receiver's buffer. The link has one cycle of latency, and a router holds a
+flit for two cycles (route and allocation, then switch traversal), so a hop
+costs three cycles. One VC stream sustains one flit per cycle on a link.
+
+6.4 Flit format
+---------------
+
+A flit is 143 bits: a 128-bit payload and a sideband. The fields are listed
+in the following table.
+
+==========  ========  ===================================================
+Bits        Field     Description
+==========  ========  ===================================================
+127:0       payload   Header and data, Section 7
+129:128     type      0 head, 1 body, 2 tail, 3 single
+130         vnet      0 request, 1 response
+131         vc        VC level
+134:132     dst_x     Destination x code (head and single flits)
+136:135     dst_y     Destination y (head and single flits)
+142:137     age       Cycles spent waiting in router buffers, saturating at 63
+==========  ========  ===================================================
+
+The sender that forms a packet sets age to zero. Each router adds to the age
+of a head or single flit the number of cycles it waited at the head of its
+input VC before it won switch allocation, saturating at 63, and the
+allocators favour the larger age (Section 6.5). Body and tail flits carry the
+dst and age of their head unchanged, and the routers ignore them.
+
+6.5 Router
+----------
+
+Each router has five ports (local, north, east, south, west; codes 0 to 4).
+The first stage computes the route of a head flit and runs VC allocation and
+switch allocation in parallel: switch allocation is speculative for a head
+flit that has not yet been granted its output VC, and a speculative grant is
+used only if the VC grant arrives in the same cycle. Both allocators are
+separable and input first: each input picks one VC, the oldest by age, then
+each output picks one input, the oldest by age; equal ages are broken by a
+rotating priority. The second stage traverses the switch. A VC allocation
+succeeds when the output VC of the same {vnet, vc} is free (its previous
+packet's tail has left) and the output has a credit for it.
+
+7 Packets
+=========
+
+7.1 Header
+----------
+
+Bits 63:0 of a head or single flit hold the header. The fields are listed in
+the following table.
+
+=======  ==========  ==================================================================
+Bits     Field       Description
+=======  ==========  ==================================================================
+3:0      op          Request: operation of Section 7.2. Response: 0 DATA, 1 ACK
+6:4      size        log2 of the access size in bytes (0 to 6)
+8:7      part        Partition of the requester
+12:9     tag         Tracker entry of the requester, echoed in the response
+15:13    src_x       x code of the sending node
+17:16    src_y       y of the sending node
+57:18    addr        Request: byte address, naturally aligned to the size
+19:18    status      Response: 0 OK, 1 ACCESS, 2 BUS
+63:58    -           Zero (requests); bits 63:20 are zero in responses
+=======  ==========  ==================================================================
+
+7.2 Operations
+--------------
+
+The operation codes are shared by request packets, the tile port and the home
+bank requests. They are listed in the following table.
+
+====  ========  =====================================================================
+Code  Name      Meaning
+====  ========  =====================================================================
+0     READ      Read size bytes
+1     FETCH     Instruction read of a 64-byte line, needs execute permission
+2     WRITE     Write the enabled bytes of size bytes
+3     LR        Load reserved, size 2 or 3
+4     SC        Store conditional, size 2 or 3
+5     AMOSWAP   size 2 or 3, as are every AMO below
+6     AMOADD
+7     AMOXOR
+8     AMOAND
+9     AMOOR
+10    AMOMIN
+11    AMOMAX
+12    AMOMINU
+13    AMOMAXU
+====  ========  =====================================================================
+
+Codes 14 and 15 are reserved. A home that receives one answers with status
+ACCESS and logs a WINDOW error.
+
+7.3 Data placement and packet lengths
+-------------------------------------
+
+For an access of at most 8 bytes, the single flit holds the header in bits
+63:0 and one 64-bit word in bits 127:64, with every byte at its position in
+the naturally aligned word (byte address bits 2:0). The bytes written by a
+WRITE of at most 8 bytes are exactly the addressed ones. An AMO or SC carries
+its operand the same way. For 16, 32 and 64 bytes, a WRITE has a head flit
+with the header in bits 63:0 and a byte enable mask in bits 127:64 (bit i
+enables byte i of the access), followed by one data flit per 16 bytes, in
+address order, the last being the tail. A DATA response of 16 to 64 bytes is
+a head flit with the header and bits 127:64 zero, followed by the data flits
+in the same way.
+
+A response to a read, LR or AMO carries the old memory data in the same byte
+positions as its request. A response to SC carries the result in bit 0 of the
+data word (0 success, 1 failure) and zeros elsewhere. A WRITE is answered with
+an ACK. A response with status ACCESS or BUS has the length it would have had
+with status OK, and its data is zero.
+
+The number of flits of each packet is listed in the following table.
+
+======================================  =================  ====================
+Packet                                  Size               Flits
+======================================  =================  ====================
+READ, FETCH, LR request                 any                1
+WRITE, SC, AMO request                  1 to 8 bytes       1
+WRITE request                           16, 32, 64 bytes   2, 3, 5
+DATA response                           1 to 8 bytes       1
+DATA response                           16, 32, 64 bytes   2, 3, 5
+ACK response                            any                1
+======================================  =================  ====================
+
+8 Tile port
+===========
+
+8.1 Structure
+-------------
+
+nk_smem owns the tile port. It takes requests from three requesters in its
+tile: the core's data port, the core's instruction refill port and nk_vlsu.
+For each request it checks the tile's partition windows and the address map,
+and then sends the request to the local banks or, through one request channel,
+to the NI. A blocked request is answered at once with a fault and never
+leaves the tile, and memory is unchanged.
+
+The check uses the windows of the partition that the active table gives to
+the tile. An access is blocked when its address is a hole, when it is one of
+the operations that Section 3 lists as faults, or when no window permits it
+(Section 4.3). Local means the tile memory of the tile itself. Every other
+permitted address is remote: another tile, the cluster control region or DRAM.
+
+All request channels use valid and ready. Ready may depend on valid and on
+the request fields in the same cycle, and valid does not depend on ready. The
+fault output is valid in the cycle of the handshake and depends only on the
+request fields and on the configuration bus. Response channels have no ready:
+the requester always accepts a response.
+
+8.2 Core data port
+------------------
+
+The signals of the core's data port are listed in the following table, from
+the core's side.
+
+===============  =====  ====  ==================================================================
+Signal           Width  Dir   Description
+===============  =====  ====  ==================================================================
+dreq_valid_o     1      out   Request valid
+dreq_ready_i     1      in    Request accepted (with dreq_valid_o)
+dreq_op_o        4      out   READ, WRITE, LR, SC or an AMO
+dreq_size_o      3      out   0 to 3
+dreq_addr_o      40     out   Byte address, naturally aligned to the size
+dreq_wdata_o     64     out   Store or AMO data in byte lanes
+dreq_id_o        2      out   Load table entry, used for every operation except WRITE
+dreq_fault_i     1      in    With the handshake: the request is blocked
+drsp_valid_i     1      in    Response valid
+drsp_store_i     1      in    The response is the acknowledgment of a WRITE
+drsp_id_i        2      in    Load table entry of a load, LR, SC or AMO response
+drsp_data_i      64     in    Read data in byte lanes (SC: bit 0)
+drsp_err_i       1      in    Error response from the home or from nk_axi: data is zero
+===============  =====  ====  ==================================================================
+
+A local request is answered exactly two cycles after its handshake (cycle t +
+2 for a handshake in cycle t), loads, LR, SC, AMOs and writes alike, when the
+bank grants it in the handshake cycle. Ready is low until the bank can grant
+it. A remote request is answered at any later time, and responses to
+different requests may come in any order. A blocked request gets no response.
+At most one response is given per cycle. A local response always goes out in
+its cycle, and a remote response waits for a cycle without one.
+
+8.3 Instruction refill port
+---------------------------
+
+The refill port carries 64-byte line reads. Its signals are listed in the
+following table, from the core's side.
+
+===============  =====  ====  =============================================================
+Signal           Width  Dir   Description
+===============  =====  ====  =============================================================
+ireq_valid_o     1      out   Refill request valid
+ireq_ready_i     1      in    Request accepted
+ireq_addr_o      40     out   Line address, 64-byte aligned
+ireq_fault_i     1      in    With the handshake: no execute permission, a hole or the control region
+irsp_valid_i     1      in    One beat of the line
+irsp_beat_i      2      in    Beat number, 0 to 3, in order
+irsp_data_i      128    in    Bytes 16 x beat to 16 x beat + 15 of the line
+irsp_err_i       1      in    Error response: data is zero, the same on every beat
+===============  =====  ====  =============================================================
+
+The core has at most one refill outstanding. The four beats come in order,
+not necessarily in consecutive cycles. A local line takes all eight banks in
+the handshake cycle, and its beats come in cycles t + 2 to t + 5.
+
+8.4 Vector ports
+----------------
+
+nk_vlsu has a local port, which reaches only the tile's own memory, and a
+remote port. nk_vlsu decides which to use from the address map, and a local
+port request to a remote address is blocked by the tile port like a window
+fault.
+
+The local port moves up to eight consecutive 64-bit words, one per bank, in
+one handshake. Its signals are listed in the following table, from the side
+of nk_vlsu.
+
+================  =====  ====  ==============================================================
+Signal            Width  Dir   Description
+================  =====  ====  ==============================================================
+vlreq_valid_o     1      out   Request valid
+vlreq_ready_i     1      in    Every word of the request is granted
+vlreq_we_o        1      out   Write
+vlreq_addr_o      40     out   Address of the first word, 8-byte aligned
+vlreq_count_o     4      out   Number of consecutive words, 1 to 8
+vlreq_mask_o      64     out   Byte enables, bits 8k+7:8k for word k
+vlreq_wdata_o     512    out   Word k in bits 64k+63:64k
+vlreq_fault_i     1      in    With the handshake: blocked
+vlrsp_valid_i     1      in    Read data, exactly two cycles after the handshake of a read
+vlrsp_data_i      512    in    Word k in bits 64k+63:64k
+================  =====  ====  ==============================================================
+
+The words of one request are granted together or not at all. A word whose
+mask is all ones is written directly. A word with a partial mask is a
+read-modify-write in its bank. A read returns whole words, and the mask of a
+read is ignored.
+
+The remote port carries aligned requests of 8, 16, 32 or 64 bytes, or a single
+element of 1 to 8 bytes. Its signals are listed in the following table, from
+the side of nk_vlsu.
+
+================  =====  ====  ==============================================================
+Signal            Width  Dir   Description
+================  =====  ====  ==============================================================
+vrreq_valid_o     1      out   Request valid
+vrreq_ready_i     1      in    Request accepted
+vrreq_op_o        4      out   READ or WRITE
+vrreq_size_o      3      out   0 to 6
+vrreq_addr_o      40     out   Byte address, naturally aligned to the size
+vrreq_mask_o      64     out   Byte enables in block lanes (byte i of the 64-byte block)
+vrreq_wdata_o     512    out   Write data in block lanes
+vrreq_id_o        4      out   Request identifier of nk_vlsu
+vrreq_fault_i     1      in    With the handshake: blocked
+vrrsp_valid_i     1      in    One response beat
+vrrsp_id_i        4      in    Identifier of the request
+vrrsp_store_i     1      in    The response is the acknowledgment of a WRITE (one beat)
+vrrsp_beat_i      2      in    Beat number; beat b holds bytes 16b to 16b+15 of the 64-byte block
+vrrsp_last_i      1      in    Last beat of the response
+vrrsp_data_i      128    in    Data in block lanes of the beat
+vrrsp_err_i       1      in    Error response: data is zero
+================  =====  ====  ==============================================================
+
+The beats of one response come in address order and cover exactly the bytes
+of the request (one beat for 16 bytes or fewer). Responses to different
+identifiers come in any order. For a request of 8 bytes or fewer, the data is
+in the beat that holds its bytes, in block lanes.
+
+8.5 Fault outcome
+-----------------
+
+A blocked core load, LR or AMO raises a load or store/AMO access fault at the
+core's commit stage with mtval holding the address. A blocked store does the
+same. A blocked refill raises an instruction access fault when the core
+reaches the faulting instruction. A blocked vector request cannot occur when
+nk_vlsu's own element check (Section 10.3) is correct; it is treated as a
+store/AMO or load access fault at the element and raises the same precise
+fault.
+
+8.6 Tile port regulator
+-----------------------
+
+The tile port has one token bucket for the tile's own partition, set by
+PORT_RATE and PORT_BURST of that partition. Each local request costs one
+token per bank word it occupies (a local line refill costs eight, a vector
+request its word count, a scalar access one). A request waits, with ready
+low, until the bucket holds at least its cost. Remote requests are regulated
+at the NI (Section 9.4) and cost no tile-port tokens. A bucket whose enable bit
+is clear never holds a request.
+
+9 Network interface
+===================
+
+9.1 Requests from the tile port
+-------------------------------
+
+The tile port hands every permitted remote request to the NI on one channel.
+Its signals are listed in the following table, from the side of the NI.
+
+=================  =====  ====  ============================================================
+Signal             Width  Dir   Description
+=================  =====  ====  ============================================================
+tpreq_valid_i      1      in    Request valid
+tpreq_ready_o      1      out   Request accepted
+tpreq_src_i        2      in    Requester: 0 core data, 1 refill, 2 nk_vlsu
+tpreq_id_i         4      in    Requester's identifier (load table entry, or vector id)
+tpreq_op_i         4      in    Operation
+tpreq_size_i       3      in    Size
+tpreq_addr_i       40     in    Address
+tpreq_mask_i       64     in    Byte enables in block lanes
+tpreq_wdata_i      512    in    Write data in block lanes
+tprsp_valid_o      1      out   Response beat valid
+tprsp_ready_i      1      in    Beat taken by the tile port
+tprsp_src_o        2      out   Requester
+tprsp_id_o         4      out   Requester's identifier
+tprsp_store_o      1      out   Acknowledgment of a WRITE
+tprsp_beat_o       2      out   Beat number in the 64-byte block
+tprsp_last_o       1      out   Last beat of the response
+tprsp_data_o       128    out   Data of the beat in block lanes
+tprsp_err_o        1      out   Status was ACCESS or BUS
+=================  =====  ====  ============================================================
+
+The NI accepts a request only when it can allocate a tracker entry and
+reserve space for the whole response in its response buffer. It has 16
+tracker entries shared by all three requesters. The NI injects requests in
+the order it accepts them. The destination is the home tile for tile memory,
+nk_part for the cluster control region, and the nk_axi port of the tile's row
+for DRAM. The partition field and the VC level come from the active table for
+the tile.
+
+9.2 Router port
+---------------
+
+The NI connects to the router's local port with one link in each direction
+(Section 6.3). It keeps four credit counters for the router's local input
+buffers and has its own four-flit buffer per VC for ejected flits, for which
+it returns credits. Flits of the response vnet are moved at once from the
+ejection buffer into the reserved response buffer, so the response vnet never
+stalls at an NI. Flits of the request vnet go to the home queues (Section
+9.3).
+
+9.3 Home side
+-------------
+
+Request packets addressed to the tile's memory are sorted into one queue per
+partition by their partition field. The head of each queue is offered to the
+bank arbiters of nk_smem. The signals between the NI and nk_smem are listed in
+the following table, from the side of the NI, with one set per partition p.
+
+==================  =====  ====  ===========================================================
+Signal              Width  Dir   Description
+==================  =====  ====  ===========================================================
+hreq_valid_o[p]     1      out   The queue of partition p has a request
+hreq_ready_i[p]     1      in    nk_smem granted it in this cycle
+hreq_op_o[p]        4      out   Operation
+hreq_size_o[p]      3      out   Size
+hreq_addr_o[p]      40     out   Address
+hreq_mask_o[p]      64     out   Byte enables in block lanes
+hreq_wdata_o[p]     512    out   Write data in block lanes
+hreq_hart_o[p]      4      out   Hart ID of the requester (for LR/SC reservations)
+hreq_is_hart_o[p]   1      out   The requester is a tile (a hart)
+hrsp_space_o[p]     1      out   The response queue of partition p can take one more response
+hrsp_valid_i[p]     1      in    Response, exactly two cycles after the grant
+hrsp_status_i[p]    2      in    OK or ACCESS
+hrsp_data_i[p]      512    in    Read data in block lanes
+==================  =====  ====  ===========================================================
+
+nk_smem grants the request of partition p only while hrsp_space_o[p] is
+high, repeats the window check for partition p (Section 4.3), and for a
+blocked request changes no memory and answers status ACCESS. The NI builds
+the response packet and queues it in the response queue of partition p. It
+injects responses from the four queues with a deficit round robin over flits,
+weighted by WEIGHT. An ACCESS response is also reported to nk_part as a
+WINDOW error (Section 11.5).
+
+9.4 NI regulator
+----------------
+
+The NI has one token bucket per partition, set by MESH_RATE and MESH_BURST.
+A request of the tile's partition costs its own flits plus the flits of its
+response (Section 7.3) and waits at the head of the request channel until the
+bucket of its partition holds that many tokens. Requests behind it keep their
+order. A bucket whose enable bit is clear never holds a request. The bucket
+refills by its rate every cycle, up to its burst.
+
+10 Core and vector unit
+=======================
+
+10.1 Dispatch
+-------------
+
+The core sends every instruction of the major opcodes OP-V, LOAD-FP and
+STORE-FP with a vector width encoding to nk_vseq when it reaches the commit
+stage (WB), in program order. While mstatus.VS is Off (0) the core raises an
+illegal-instruction exception instead. Every vector instruction that is
+accepted sets mstatus.VS to Dirty. The dispatch signals are listed in the
+following table, from the core's side.
+
+===============  =====  ====  ==================================================================
+Signal           Width  Dir   Description
+===============  =====  ====  ==================================================================
+vd_valid_o       1      out   Instruction at WB for dispatch
+vd_insn_o        32     out   The instruction
+vd_rs1_o         64     out   Value of rs1 (scalar operand, base address or AVL)
+vd_rs2_o         64     out   Value of rs2 (stride, or vtype of vsetvl)
+vd_ready_i       1      in    nk_vseq decides this cycle
+vd_illegal_i     1      in    With ready: the instruction is illegal and not accepted
+vd_vl_i          64     in    With ready: the new vl of vsetvl, vsetvli and vsetivli
+===============  =====  ====  ==================================================================
+
+Ready and illegal are combinational and may depend on valid and the
+instruction. A handshake without illegal accepts the instruction into the
+eight-entry queue of nk_vseq, and the core retires it, except a vector memory
+instruction, which waits for its check (Section 10.3). vsetvl, vsetvli and
+vsetivli are executed in the handshake, and the core writes vd_vl_i to rd.
+With illegal, the core raises an illegal-instruction exception with mtval
+holding the instruction. nk_vseq keeps ready low while its queue is full,
+while its tile is held for a fence of a lane (Section 13.3), and while a vector
+CSR access is pending.
+
+10.2 Vector CSRs and scalar results
+-----------------------------------
+
+The core reaches vstart (0x008), vxsat (0x009), vxrm (0x00A), vcsr (0x00F),
+vl (0xC20), vtype (0xC21) and vlenb (0xC22) through the signals in the
+following table. vlenb reads as 64 in the core itself. A write to vl, vtype or
+vlenb is an illegal instruction in the core.
+
+===============  =====  ====  ==============================================================
+Signal           Width  Dir   Description
+===============  =====  ====  ==============================================================
+vc_valid_o       1      out   CSR access at WB
+vc_addr_o        12     out   CSR address
+vc_op_o          2      out   0 read only, 1 write, 2 set bits, 3 clear bits
+vc_operand_o     64     out   Write, set or clear operand
+vc_ready_i       1      in    Access performed this cycle
+vc_rdata_i       64     in    Old value, with ready
+===============  =====  ====  ==============================================================
+
+nk_vseq raises ready only when every older vector instruction has completed,
+so a read of vxsat sees every saturation of older instructions.
+
+Instructions that return a scalar (vmv.x.s, vcpop.m, vfirst.m) write it
+through the signals in the following table. The core marks rd pending in its
+scoreboard at dispatch and clears it when the result is written.
+
+===============  =====  ====  ==============================================================
+Signal           Width  Dir   Description
+===============  =====  ====  ==============================================================
+vr_valid_i       1      in    Scalar result valid
+vr_ready_o       1      out   Result taken
+vr_rd_i          5      in    Destination register
+vr_data_i        64     in    Value
+===============  =====  ====  ==============================================================
+
+10.3 Vector memory check
+------------------------
+
+nk_vlsu checks every element address of a vector memory instruction against
+PMP and the partition windows before any element past it is accessed. A
+unit-stride access that lies in one permitted region is checked in one step,
+and other accesses element by element. Elements whose address is not aligned
+to their EEW raise an address-misaligned exception at that element. The check
+of the next vector memory instruction overlaps the execution of the current
+one. The result goes to the core on the signals of the following table, in
+dispatch order, one per vector memory instruction.
+
+===============  =====  ====  ==============================================================
+Signal           Width  Dir   Description
+===============  =====  ====  ==============================================================
+vm_chk_valid_i   1      in    Check result of the oldest unchecked vector memory instruction
+vm_chk_fault_i   1      in    An element faults
+vm_chk_cause_i   4      in    mcause: 4, 5, 6 or 7
+vm_chk_tval_i    40     in    Address of the faulting element
+===============  =====  ====  ==============================================================
+
+The core holds a vector memory instruction at WB until its check arrives.
+Without a fault it retires. With a fault it traps with the given cause and
+mtval. nk_vseq then sets vstart to the index of the faulting element and
+completes the elements before it, and no element from it on is accessed. On
+return the instruction restarts from vstart. Every vector instruction honours
+vstart, and vstart is zero after any vector instruction completes. The PMP
+settings and the privilege mode that apply are those in the core when the
+check runs, which cannot change while the instruction is held at WB.
+
+The core gives nk_vlsu its PMP state on pmp_cfg_o (eight 8-bit pmpcfg fields,
+64 bits) and pmp_addr_o (eight 38-bit pmpaddr values, 304 bits, address bits
+39:2), and the privilege mode on priv_u_o (high in U mode).
+
+10.4 Ordering of scalar and vector memory operations
+----------------------------------------------------
+
+The vector unit gives the core the signals in the following table, and the
+core gives it core_st_pending_o, high while any store of the core is
+unacknowledged.
+
+==================  =====  ====  =============================================================
+Signal              Width  Dir   Description
+==================  =====  ====  =============================================================
+vm_ld_pending_i     1      in    An accepted vector load has not completed
+vm_st_pending_i     1      in    An accepted vector store has not completed
+vm_ld_lo_i          40     in    Lowest byte address of every pending vector load
+vm_ld_hi_i          40     in    Highest byte address of every pending vector load
+==================  =====  ====  =============================================================
+
+While an indexed vector load is pending, vm_ld_lo_i is zero and vm_ld_hi_i is
+all ones. The rules are these:
+
+* A scalar store, LR, SC or AMO is not sent to the tile port while
+  vm_ld_pending_i or vm_st_pending_i is high.
+* A vector memory instruction does not start while core_st_pending_o is high.
+* A scalar load is not sent while vm_st_pending_i is high, nor while
+  vm_ld_pending_i is high and its bytes overlap the range vm_ld_lo_i to
+  vm_ld_hi_i.
+
+11 Partition control
+====================
+
+11.1 Configuration bus
+----------------------
+
+nk_part drives the active partition table on a 2,250-bit configuration bus,
+cfg_o, from flip-flops. Every consumer (tile port, NI, nk_smem, nk_axi,
+nk_lhm) registers it once before use, so a change reaches every consumer
+two cycles after nk_part copies it. The bus changes only during a commit. Its
+layout is given in nk_cfg.vh. Partition p occupies bits 554p + 553 to 554p,
+and within it window w occupies 59 bits from 59w: base (27:0), limit (55:28)
+and permission (58:56). TILE_PART is at bits 2247:2216 and SAFETY_PART at bits
+2249:2248.
+
+11.2 Tile control signals
+-------------------------
+
+nk_part drives the signals in the following table to every tile, one set per
+hart, from flip-flops.
+
+================  =====  ===========================================================
+Signal            Width  Description
+================  =====  ===========================================================
+mtip              1      Machine timer interrupt pending
+msip              1      Machine software interrupt pending
+meip              1      Machine external interrupt pending
+barrier_evt       1      One-cycle barrier event (sets mip bit 16)
+boot_addr         40     Boot address
+fetch_en          1      Start fetching
+hold              1      Partition hold (Section 11.4)
+icache_inv        1      One-cycle instruction cache invalidate
+================  =====  ===========================================================
+
+The tile returns held, high while hold is high and the tile has no memory
+operation outstanding (Section 11.4).
+
+11.3 Boot
+---------
+
+After reset every hart is idle. When bit h of FETCH_EN is set, hart h starts
+fetching at its boot address in M mode with mstatus.MIE clear. Clearing the
+bit afterwards has no effect on a hart that has started.
+
+11.4 Commit and quiesce
+-----------------------
+
+Software writes the shadow table and then the commit mask M to COMMIT. A
+write to COMMIT while STATUS bit 0 is set is ignored. The involved tiles are
+those whose partition in the active or the shadow table is in M. nk_lhm is
+involved when the safety partition of either table is in M. The commit runs
+these steps:
+
+1. nk_part raises hold to every involved tile and to nk_lhm if involved.
+2. A held tile sends no new tile-port request from the core (data or refill)
+   and starts no new vector memory check. nk_vseq holds vector memory
+   instructions before their check, so an instruction whose check has not
+   begun is checked under the new table. The tile raises held once hold is
+   high and nothing it issued is outstanding: no core load, store, AMO or
+   refill without its response, no vector memory instruction whose check has
+   begun and that has not completed, no tracker entry in use in its NI.
+   nk_lhm raises held once its tracker is empty.
+3. When every involved tile and nk_lhm have raised held, nk_part copies the
+   shadow to the active table in one cycle: the blocks of the partitions in
+   M, TILE_PART entries of the involved tiles, and SAFETY_PART if involved.
+4. nk_part waits four cycles, pulses icache_inv to every involved tile, waits
+   one more cycle, drops hold and clears STATUS bit 0.
+
+Every request of an involved partition was therefore checked and completed
+under the old table, and every later request, instruction fetches from the
+instruction cache included, is checked under the new one. Partitions that are
+not involved keep running throughout.
+
+11.5 Error reports
+------------------
+
+Errors found after a request has left its tile are reported to nk_part by
+the NI of the home tile and by nk_axi, on the signals in the following table,
+one set per reporter.
+
+================  =====  ====  ===============================================================
+Signal            Width  Dir   Description
+================  =====  ====  ===============================================================
+err_valid_o       1      out   Report valid, held until ready
+err_ready_i       1      in    Report taken
+err_kind_o        2      out   1 WINDOW, 2 BUS, 3 HART_REG
+err_op_o          4      out   Operation of the request
+err_node_o        5      out   Source node of the request, {y, x code}
+err_part_o        2      out   Partition of the request
+err_addr_o        40     out   Address of the request
+================  =====  ====  ===============================================================
+
+nk_part logs reports in an eight-entry log in arrival order, reports arriving
+together in the order tile 0 to 15 then nk_axi, and its own HART_REG cases
+last. When the log is full, a report is counted in ERR_STATUS and dropped.
+
+12 AXI master
+=============
+
+nk_axi takes DRAM requests from its four row ports, each a mesh link pair
+(Section 6.3) on the west port of the router at column 0. It sorts requests
+into one queue per partition, checks them against the windows of their
+partition, and issues them on the AXI4 port under a deficit round robin
+weighted by WEIGHT and counted in AXI beats.
+
+A request becomes one burst. A request of 32 bytes or fewer is one beat at
+the 32-byte aligned address, and a 64-byte request is two beats. A write
+drives WSTRB with the enabled bytes. Each burst gets one ID from a pool of 64,
+which returns to the pool when the burst's response completes. A partition
+holding AXI_QUOTA IDs issues nothing more until one returns. While the pool is
+empty every request waits in its queue, and backpressure reaches the mesh
+through credits. A request whose 64-byte block matches a burst in flight,
+read or write, of any partition, waits at the head of its queue until that
+burst completes, so two accesses to one block complete in the order nk_axi
+received them. Requests of one partition are issued in arrival order.
+
+Read data may arrive interleaved between IDs and in any order. nk_axi
+reassembles each burst and sends its DATA response on the port of the
+requester's row. A write is answered with an ACK after its B response. An
+SLVERR or DECERR response, in any beat, makes the response status BUS with
+zero data, and a request blocked by the window check is answered with status
+ACCESS without an AXI transaction. Both are reported to nk_part.
+
+13 Lane health monitor
+======================
+
+nk_lhm is specified in this section and is not yet part of the RTL. Until it
+is, the east port of row 1 has no node, the configuration offsets from 0x8000
+answer SLVERR, the clock step and temperature requests stay low, and the
+lane maps are the identity.
+
+13.1 Clock step handshake
+-------------------------
+
+nk_lhm sets clk_step_o and then raises clk_step_req_o, and keeps both stable
+until clk_step_ack_i is high. The clock controller switches clk_test_i to the
+step and then raises clk_step_ack_i. nk_lhm then drops clk_step_req_o, and the
+controller drops clk_step_ack_i. A new request starts only after the
+acknowledge has dropped. Step 0 is the nominal frequency.
+
+13.2 Temperature handshake
+--------------------------
+
+nk_lhm raises temp_req_o and holds it until temp_valid_i is high for one
+cycle with temp_code_i. It then drops temp_req_o for at least one cycle.
+
+13.3 Fence and spare
+--------------------
+
+When a fail is confirmed by a retest at the nominal step, nk_lhm asks the
+lane's tile to fence it. If the spare of the tile is unused and has not been
+marked unusable, nk_vseq stops accepting vector instructions, waits until
+every vector instruction in flight has completed, copies the lane's VRF
+slice to the spare through nk_xlane, switches the lane map so that the spare
+answers as the fenced lane's logical index, resumes, and acknowledges. nk_lhm
+then sets FENCED. If the spare is in use or unusable, the lane stays in
+service and nk_lhm sets EXHAUSTED. A confirmed fail of the unused spare itself
+marks it unusable without a copy or map change and sets SPARE_BAD. A fenced
+lane leaves the test schedule. The lane map and the fenced set are writable
+through nk_lhm's registers while the tile's vector unit is idle, and a write
+that would map a logical lane to a fenced or unusable slot is ignored.
+
+13.4 History
+------------
+
+Every test is logged in a 256-entry table and drained into a ring buffer in
+the safety partition's memory through nk_lhm's mesh port. HIST_WRPTR gives
+the next entry nk_lhm will write and HIST_RDPTR the next entry software will
+read. A fail entry is never dropped. When the table is full, passes are
+counted and dropped.
+
+14 Where requests meet
+======================
+
+The outcome wherever two requests meet on one address or resource is listed
+in the following table.
+
+==================================  ==============================================================================
+Case                                Outcome
+==================================  ==============================================================================
+Two requests to one bank, one       The bank arbiter grants one per cycle. Between partitions the share follows
+cycle                               WEIGHT (deficit round robin in bank cycles); within the tile's own partition
+                                    the order among core, refill and nk_vlsu is free. Each bank serves one access
+                                    per cycle.
+A request to a word with a          Not granted until the read-modify-write (narrow write, partial vector word,
+read-modify-write in flight         AMO, SC) has written back, so it sees the merged word and is never overwritten
+                                    by the older merge.
+One hart's requests to one bank     Performed in issue order: local ones through the tile port in order, remote
+                                    ones through one NI in order on one VC level.
+One hart's requests to different    Order is free; FENCE waits until every load has returned and every store has
+banks or nodes                      been acknowledged.
+LR/SC from harts of two             Each hart has one reservation per bank, for the 8-byte word of its LR. Any
+partitions on one word              write to the word, SC and AMO included and from any hart, clears every
+                                    reservation of that word. An SC succeeds only while its hart's reservation of
+                                    the word is valid, so at most one of two racing SCs succeeds, the one performed
+                                    first. The core fails an SC locally, without a request, when its address
+                                    differs from the last LR's or a trap or xRET came between them.
+Two requests to one 64-byte block   The later one waits until the earlier burst completes (Section 12). Between
+at nk_axi                           partitions the order of arrival at nk_axi is free.
+Scalar and vector accesses of one   The rules of Section 10.4.
+hart
+Partition commit against traffic    Requests of involved partitions are drained before the copy and held until
+                                    after the instruction caches are invalidated (Section 11.4). Requests of other
+                                    partitions are not affected.
+Two responses for one requester in  The local response goes first and the remote one waits (Section 8.2).
+one cycle
+Two harts writing hart-visible      Performed in the order they reach nk_part; arrivals at one barrier in the
+registers                           same cycle are all counted.
+Configuration write during a        Shadow writes are allowed; they take effect at the next commit. A COMMIT
+commit                              write is ignored.
+==================================  ==============================================================================
+
+15 Errors
+=========
+
+The error cases and their outcomes are listed in the following table.
+
+=======================================  ===================  =============================================================
+Error                                    Detected at          Outcome
+=======================================  ===================  =============================================================
+Window, PMP or hole, core data access    Core (PMP), tile     Precise load or store/AMO access fault, mtval = address,
+                                         port                 memory unchanged
+Window, PMP or hole, instruction fetch   Core, tile port      Precise instruction access fault
+Same, vector access                      nk_vlsu              Precise fault with vstart at the first faulting element
+Misaligned scalar access                 Core EX              Precise address-misaligned exception
+Illegal instruction or vtype             Core, nk_vseq        Precise illegal-instruction exception, mtval = instruction
+Window violation at a home               Home NI, nk_axi      No memory change, status ACCESS, WINDOW error logged
+AXI SLVERR or DECERR                     nk_axi               Status BUS, BUS error logged
+Error response to a load, LR, SC, AMO    Core                 rd is written with zero; no trap
+Error response to a store                Core                 Counted as acknowledged; no trap
+Error response to a refill               Core                 Instruction access fault when the instruction is reached
+Error response to a vector access        nk_vlsu              Loaded elements are written with zero; no trap
+Disallowed hart-visible access           nk_part              Reads zero, no effect, HART_REG error logged, status OK
+Unmapped configuration offset            nk_part              SLVERR, reads zero
+=======================================  ===================  =============================================================
+
+Every logged error sets ERR in IRQ_STATUS until the log is emptied.
+
+16 Reset
+========
+
+rst_ni resets every unit. While it is low, and until the synchronized release
+two rising edges of clk_i later, s_axil_awready_o, s_axil_wready_o and
+s_axil_arready_o are low, every m_axi valid output is low, clk_step_req_o,
+temp_req_o and irq_o are low, and no unit accepts a transfer from another.
+RAM contents are kept, and every control state and valid bit is cleared. The
+partition tables return to their reset values, the error log is emptied, the
+lane maps return to the identity and every hart is idle until FETCH_EN is
+written. A transaction outstanding on the AXI4 port when rst_ni is asserted is
+abandoned, so the AXI slave must be reset with the cluster. A transfer may be
+presented on any port in the first cycle after the release and is accepted
+normally.
+
+17 Testbench interface
+======================
+
+17.1 Retire trace
+-----------------
+
+nk_core has trace outputs that nk_tile leaves unconnected and the testbench
+observes through a bound monitor. They are listed in the following table.
+
+===================  =====  ===========================================================
+Signal               Width  Description
+===================  =====  ===========================================================
+trc_valid_o          1      An instruction leaves WB this cycle, retired or trapped
+trc_pc_o             64     Its PC
+trc_insn_o           32     Its encoding
+trc_trap_o           1      It took an exception, or an interrupt was taken before it
+trc_intr_o           1      The trap is an interrupt
+trc_cause_o          64     mcause written by the trap
+trc_tval_o           64     mtval written by the trap
+trc_rd_we_o          1      rd is written now with trc_rd_data_o
+trc_rd_o             5      Destination register
+trc_rd_data_o        64     Value written
+trc_rd_late_o        1      rd will be written later (load, LR, SC, AMO, vector scalar result)
+trc_mem_addr_o       40     Address of a scalar memory instruction
+trc_late_valid_o     1      A late write of rd happens this cycle
+trc_late_rd_o        5      Its register
+trc_late_data_o      64     Its value
+===================  =====  ===========================================================
+
+An interrupt is reported on the first instruction that it pre-empts, with
+trc_trap_o and trc_intr_o high. An SC that fails in the core without a
+request writes 1 to rd at WB.
+
+17.2 Bank trace
+---------------
+
+nk_smem has trace outputs that report every access its banks perform, in the
+cycle the data is read (two cycles after the grant), one per bank per cycle.
+They are listed in the following table, with bank b in the slice b of each
+flat vector.
+
+=======================  ======  ======================================================
+Signal                   Width   Description
+=======================  ======  ======================================================
+trc_bank_valid_o         8       Bank b performed an access
+trc_bank_op_o            8x4     Operation
+trc_bank_row_o           8x11    Row
+trc_bank_hart_o          8x4     Requesting hart (0 when trc_bank_is_hart_o is low)
+trc_bank_is_hart_o       8       The requester is a hart
+trc_bank_rdata_o         8x64    The word before the access
+trc_bank_wmask_o         8x8     Bytes written (zero for a read or a failed SC)
+trc_bank_wdata_o         8x64    The word after the access
+=======================  ======  ======================================================
+
+17.3 Program end
+----------------
+
+A test program ends by storing to the 8-byte word at its ELF symbol tohost,
+which lies in DRAM. The value 1 means pass, and any other odd value (code
+shifted left by one, plus one) a failure with that code. The DRAM model of the
+testbench watches for the store. Tile memory is read and written by the
+testbench only through the tasks of dv/tb/nk_tb_backdoor.sv.

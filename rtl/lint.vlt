@@ -1,0 +1,8 @@
+// ============================================================================
+// lint.vlt : Verilator lint waivers, each with its reason
+// ============================================================================
+
+`verilator_config
+
+// Macro simulation models carry the PDK's cell names, not the nk_ prefix.
+lint_off -rule DECLFILENAME -file "*/rtl/sim/*"
