@@ -1220,6 +1220,7 @@ trc_bank_is_hart_o       8       The requester is a hart
 trc_bank_rdata_o         8x64    The word before the access
 trc_bank_wmask_o         8x8     Bytes written (zero for a read or a failed SC)
 trc_bank_wdata_o         8x64    The word after the access
+trc_bank_src_o           8x2     Requester: 0 core, 1 refill, 2 nk_vlsu, 3 remote
 =======================  ======  ======================================================
 
 17.3 Program end
@@ -1228,5 +1229,54 @@ trc_bank_wdata_o         8x64    The word after the access
 A test program ends by storing to the 8-byte word at its ELF symbol tohost,
 which lies in DRAM. The value 1 means pass, and any other odd value (code
 shifted left by one, plus one) a failure with that code. The DRAM model of the
-testbench watches for the store. Tile memory is read and written by the
-testbench only through the tasks of dv/tb/nk_tb_backdoor.sv.
+testbench watches for the store.
+
+17.4 Hooks
+----------
+
+nk_cluster instantiates the tiles in one generate loop, g_tile[t].u_tile, and
+each tile holds u_core (nk_core), u_smem (nk_smem), u_ni, u_rtr, u_vseq,
+u_vlsu and u_lanes. A bound monitor identifies its hart by the hart_id_i port
+of nk_core and its tile by the tile_id_i port of nk_smem. Every unit has the
+ports clk_i and rst_ni. The testbench reads and writes tile memory only
+through the tasks nk_tb_backdoor_smem_read and nk_tb_backdoor_smem_write of
+dv/tb/nk_tb_backdoor.sv, which is included inside the testbench module and
+reaches the bank RAMs of u_dut by hierarchical names.
+
+18 Implementation choices
+=========================
+
+The choices that the RISC-V specifications leave to an implementation are
+listed in the following table.
+
+==========================  ==============================================================================
+Item                        Choice
+==========================  ==============================================================================
+misa                        0x8000000000101101 (RV64, A, I, M, U); V is clear because the vector unit
+                            implements Zve64x only
+mstatus                     MIE, MPIE, MPP (WARL over M and U, a write of 1 or 2 keeps the old value),
+                            MPRV, TW and VS are implemented; UXL reads 2, SXL and FS read 0, SD is set
+                            while VS is Dirty; VS is Off after reset
+VS field                    Becomes Dirty on every accepted vector instruction and every vector CSR write
+mie, mip                    Bits 3, 7, 11 and 16 exist. MSIP, MTIP and MEIP in mip are read-only; bit 16
+                            is set by the barrier event and set or cleared by CSR writes
+Interrupt priority          MEI, MSI, MTI, then local interrupt 16
+WFI                         Resumes when mip AND mie is not zero, whatever mstatus.MIE says; in U mode
+                            with mstatus.TW set it raises an illegal-instruction exception
+mtval                       Breakpoint: PC of the ebreak. ecall: zero. Misaligned jump: the target.
+                            Instruction access fault: the PC of the instruction. Illegal instruction:
+                            the instruction. Load and store faults: the address
+PMP                         Eight entries, pmpcfg0 and pmpcfg2 hold them (pmpcfg2 reads zero), pmpaddr
+                            holds address bits 39:2. Granularity is 8 bytes for TOR and NAPOT; NA4 is
+                            kept and selects a 4-byte region. The reserved R=0 W=1 encoding is stored as
+                            R=0 W=0. pmpaddr8 to pmpaddr63 read zero. An AMO needs R and W
+Counters                    mcycle, minstret, cycle and instret, with mcounteren bits 0 and 2 gating U-mode
+                            reads; time (0xC01) and mcountinhibit are illegal (mtime is memory mapped)
+mepc                        Bits 1:0 read zero
+LMUL                        1 to 8; a fractional LMUL sets vill
+vsetvli                     vl = min(AVL, VLMAX)
+Agnostic elements           Tail-agnostic and mask-agnostic elements are left undisturbed
+SEW 64 in Zve64x            vmulh, vmulhu, vmulhsu and vsmul at SEW 64 are illegal
+Outside the subset          vrgather, vrgatherei16, vcompress, segment accesses and floating point are illegal
+Whole-register operations   Run while vill is set
+==========================  ==============================================================================
