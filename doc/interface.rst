@@ -635,8 +635,10 @@ vlrsp_data_i      512    in    Word k in bits 64k+63:64k
 
 The words of one request are granted together or not at all. A word whose
 mask is all ones is written directly. A word with a partial mask is a
-read-modify-write in its bank. A read returns whole words, and the mask of a
-read is ignored.
+read-modify-write in its bank. A written word whose mask is zero is not
+accessed at all: it takes no bank cycle, clears no reservation and gives no
+bank trace entry. A read returns whole words, and the mask of a read is
+ignored.
 
 The remote port carries aligned requests of 8, 16, 32 or 64 bytes, or a single
 element of 1 to 8 bytes. Its signals are listed in the following table, from
@@ -1112,8 +1114,9 @@ partitions on one word              write to the word, SC and AMO included and f
                                     the word is valid, so at most one of two racing SCs succeeds, the one performed
                                     first. The core fails an SC locally, without a request, when its address
                                     differs from the last LR's or a trap or xRET came between them.
-Two requests to one 64-byte block   The later one waits until the earlier burst completes (Section 12). Between
-at nk_axi                           partitions the order of arrival at nk_axi is free.
+Two requests to one 64-byte block   The later one waits until the earlier burst completes (Section 12). Requests
+at nk_axi                           of different harts to one block are ordered only by their arrival at nk_axi,
+                                    which is free.
 Scalar and vector accesses of one   The rules of Section 10.4.
 hart
 Partition commit against traffic    Requests of involved partitions are drained before the copy and held until
@@ -1217,7 +1220,7 @@ trc_bank_op_o            8x4     Operation
 trc_bank_row_o           8x11    Row
 trc_bank_hart_o          8x4     Requesting hart (0 when trc_bank_is_hart_o is low)
 trc_bank_is_hart_o       8       The requester is a hart
-trc_bank_rdata_o         8x64    The word before the access
+trc_bank_rdata_o         8x64    The word before the access (zero for a whole-word write)
 trc_bank_wmask_o         8x8     Bytes written (zero for a read or a failed SC)
 trc_bank_wdata_o         8x64    The word after the access
 trc_bank_src_o           8x2     Requester: 0 core, 1 refill, 2 nk_vlsu, 3 remote
@@ -1237,7 +1240,7 @@ testbench watches for the store.
 nk_cluster instantiates the tiles in one generate loop, g_tile[t].u_tile, and
 each tile holds u_core (nk_core), u_smem (nk_smem), u_ni, u_rtr, u_vseq,
 u_vlsu and u_lanes. A bound monitor identifies its hart by the hart_id_i port
-of nk_core and its tile by the tile_id_i port of nk_smem. Every unit has the
+of nk_core and its tile by the tile_id_i port of nk_smem or nk_vlsu. Every unit has the
 ports clk_i and rst_ni. The testbench reads and writes tile memory only
 through the tasks nk_tb_backdoor_smem_read and nk_tb_backdoor_smem_write of
 dv/tb/nk_tb_backdoor.sv, which is included inside the testbench module and
@@ -1266,10 +1269,11 @@ WFI                         Resumes when mip AND mie is not zero, whatever mstat
 mtval                       Breakpoint: PC of the ebreak. ecall: zero. Misaligned jump: the target.
                             Instruction access fault: the PC of the instruction. Illegal instruction:
                             the instruction. Load and store faults: the address
-PMP                         Eight entries, pmpcfg0 and pmpcfg2 hold them (pmpcfg2 reads zero), pmpaddr
-                            holds address bits 39:2. Granularity is 8 bytes for TOR and NAPOT; NA4 is
-                            kept and selects a 4-byte region. The reserved R=0 W=1 encoding is stored as
-                            R=0 W=0. pmpaddr8 to pmpaddr63 read zero. An AMO needs R and W
+PMP                         Eight entries in pmpcfg0, pmpaddr holding address bits 39:2, an 8-byte grain
+                            (G = 1): a write of A = NA4 stores NAPOT, TOR compares address bits 39:3, and
+                            bit 0 of pmpaddr reads zero while A is OFF or TOR. W is cleared when R is
+                            clear. pmpcfg2 to pmpcfg14 and pmpaddr8 to pmpaddr63 read zero. An AMO needs
+                            R and W, LR needs R and SC needs W
 Counters                    mcycle, minstret, cycle and instret, with mcounteren bits 0 and 2 gating U-mode
                             reads; time (0xC01) and mcountinhibit are illegal (mtime is memory mapped)
 mepc                        Bits 1:0 read zero
