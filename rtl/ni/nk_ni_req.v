@@ -1,0 +1,289 @@
+// ============================================================================
+// nk_ni_req.v : request packetizer, regulator and injection
+// ============================================================================
+
+module nk_ni_req (
+    clk_i,
+    rst_ni,
+    tile_id_i,
+    part_i,
+    vc_i,
+    mesh_rate_i,
+    mesh_burst_i,
+    mesh_en_i,
+    tpreq_valid_i,
+    tpreq_ready_o,
+    tpreq_op_i,
+    tpreq_size_i,
+    tpreq_addr_i,
+    tpreq_mask_i,
+    tpreq_wdata_i,
+    alloc_ready_i,
+    alloc_tag_i,
+    alloc_valid_o,
+    inj_valid_o,
+    inj_flit_o,
+    inj_vc_o,
+    inj_grant_i
+);
+
+  `include "nk_addr.vh"
+  `include "nk_noc.vh"
+  `include "nk_mem.vh"
+  `include "nk_cfg.vh"
+
+  localparam QUEUE_DEPTH = 2;
+  localparam BUCKET_W = NK_BURST_W + NK_RATE_FRAC;
+  localparam COST_W = 4;
+  localparam FLITS_W = 3;
+
+  input wire clk_i;
+  input wire rst_ni;
+  input wire [NK_TILE_ID_W-1:0] tile_id_i;
+  input wire [NK_PART_W-1:0] part_i;
+  input wire vc_i;
+  input wire [NK_PARTS*NK_RATE_W-1:0] mesh_rate_i;
+  input wire [NK_PARTS*NK_BURST_W-1:0] mesh_burst_i;
+  input wire [NK_PARTS-1:0] mesh_en_i;
+  input wire tpreq_valid_i;
+  output wire tpreq_ready_o;
+  input wire [NK_OP_W-1:0] tpreq_op_i;
+  input wire [NK_SIZE_W-1:0] tpreq_size_i;
+  input wire [NK_PADDR_W-1:0] tpreq_addr_i;
+  input wire [NK_BLOCK_BYTES-1:0] tpreq_mask_i;
+  input wire [NK_BLOCK_W-1:0] tpreq_wdata_i;
+  input wire alloc_ready_i;
+  input wire [NK_TAG_W-1:0] alloc_tag_i;
+  output wire alloc_valid_o;
+  output wire inj_valid_o;
+  output wire [NK_FLIT_W-1:0] inj_flit_o;
+  output wire inj_vc_o;
+  input wire inj_grant_i;
+
+  // ---------------------------------------------------------------- packet lengths
+  function automatic [FLITS_W-1:0] data_flits;
+    input [NK_SIZE_W-1:0] size;
+    begin
+      case (size)
+        NK_SZ_16: data_flits = 3'd2;
+        NK_SZ_32: data_flits = 3'd3;
+        NK_SZ_64: data_flits = 3'd5;
+        default:  data_flits = 3'd1;
+      endcase
+    end
+  endfunction
+
+  function automatic [FLITS_W-1:0] req_flits;
+    input [NK_OP_W-1:0] op;
+    input [NK_SIZE_W-1:0] size;
+    begin
+      req_flits = (op == NK_OP_WRITE) ? data_flits(size) : 3'd1;
+    end
+  endfunction
+
+  function automatic [FLITS_W-1:0] rsp_flits;
+    input [NK_OP_W-1:0] op;
+    input [NK_SIZE_W-1:0] size;
+    begin
+      rsp_flits = (op == NK_OP_WRITE) ? 3'd1 : data_flits(size);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------- destination
+  wire [NK_NODE_X_W-1:0] tile_x = {1'b0, tile_id_i[1:0]} + 3'd1;
+  wire [NK_NODE_Y_W-1:0] tile_y = tile_id_i[3:2];
+
+  wire is_smem = (tpreq_addr_i[NK_PADDR_W-1:NK_SMEM_SIZE_LOG] ==
+                  NK_SMEM_BASE[NK_PADDR_W-1:NK_SMEM_SIZE_LOG]);
+  wire is_ctrl = (tpreq_addr_i[NK_PADDR_W-1:NK_CTRL_SIZE_LOG] ==
+                  NK_CTRL_BASE[NK_PADDR_W-1:NK_CTRL_SIZE_LOG]);
+  wire [NK_TILE_ID_W-1:0] home_tile = tpreq_addr_i[NK_TILE_MEM_LOG+:NK_TILE_ID_W];
+
+  reg [NK_NODE_X_W-1:0] dst_x;
+  reg [NK_NODE_Y_W-1:0] dst_y;
+
+  always @(*) begin
+    if (is_smem) begin
+      dst_x = {1'b0, home_tile[1:0]} + 3'd1;
+      dst_y = home_tile[3:2];
+    end else if (is_ctrl) begin
+      dst_x = NK_X_EAST;
+      dst_y = NK_Y_PART;
+    end else begin
+      dst_x = NK_X_WEST;
+      dst_y = tile_y;
+    end
+  end
+
+  // ---------------------------------------------------------------- issue queue
+  reg  [       NK_OP_W-1:0] q_op_q                                [0:QUEUE_DEPTH-1];
+  reg  [     NK_SIZE_W-1:0] q_size_q                              [0:QUEUE_DEPTH-1];
+  reg  [    NK_PADDR_W-1:0] q_addr_q                              [0:QUEUE_DEPTH-1];
+  reg  [NK_BLOCK_BYTES-1:0] q_mask_q                              [0:QUEUE_DEPTH-1];
+  reg  [    NK_BLOCK_W-1:0] q_wdata_q                             [0:QUEUE_DEPTH-1];
+  reg  [      NK_TAG_W-1:0] q_tag_q                               [0:QUEUE_DEPTH-1];
+  reg  [   NK_NODE_X_W-1:0] q_dstx_q                              [0:QUEUE_DEPTH-1];
+  reg  [   NK_NODE_Y_W-1:0] q_dsty_q                              [0:QUEUE_DEPTH-1];
+  reg                       q_wptr_q;
+  reg                       q_rptr_q;
+  reg  [               1:0] q_count_q;
+  reg                       live_q;
+
+  wire                      q_full = (q_count_q == QUEUE_DEPTH);
+  wire                      q_empty = (q_count_q == 2'd0);
+  wire                      push = tpreq_valid_i && tpreq_ready_o;
+  wire                      pop;
+
+  // Ready is held low in reset and in the first cycle after it.
+  assign tpreq_ready_o = live_q && alloc_ready_i && !q_full;
+  assign alloc_valid_o = push;
+
+  always @(posedge clk_i) begin
+    if (push) begin
+      q_op_q[q_wptr_q]    <= tpreq_op_i;
+      q_size_q[q_wptr_q]  <= tpreq_size_i;
+      q_addr_q[q_wptr_q]  <= tpreq_addr_i;
+      q_mask_q[q_wptr_q]  <= tpreq_mask_i;
+      q_wdata_q[q_wptr_q] <= tpreq_wdata_i;
+      q_tag_q[q_wptr_q]   <= alloc_tag_i;
+      q_dstx_q[q_wptr_q]  <= dst_x;
+      q_dsty_q[q_wptr_q]  <= dst_y;
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      q_wptr_q  <= 1'b0;
+      q_rptr_q  <= 1'b0;
+      q_count_q <= 2'd0;
+      live_q    <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+      if (push) begin
+        q_wptr_q <= ~q_wptr_q;
+      end
+      if (pop) begin
+        q_rptr_q <= ~q_rptr_q;
+      end
+      q_count_q <= q_count_q + {1'b0, push} - {1'b0, pop};
+    end
+  end
+
+  // ---------------------------------------------------------------- head of queue
+  wire [NK_OP_W-1:0] head_op = q_op_q[q_rptr_q];
+  wire [NK_SIZE_W-1:0] head_size = q_size_q[q_rptr_q];
+  wire [NK_PADDR_W-1:0] head_addr = q_addr_q[q_rptr_q];
+  wire [NK_BLOCK_BYTES-1:0] head_mask = q_mask_q[q_rptr_q];
+  wire [NK_BLOCK_W-1:0] head_wdata = q_wdata_q[q_rptr_q];
+  wire [FLITS_W-1:0] head_flits = req_flits(head_op, head_size);
+  wire [COST_W-1:0] head_cost = {1'b0, head_flits} + {1'b0, rsp_flits(head_op, head_size)};
+
+  // ---------------------------------------------------------------- token buckets
+  // Every partition keeps its own bucket so that a commit which moves the
+  // tile finds the new partition's bucket in its programmed state.
+  reg [BUCKET_W-1:0] bucket_q[0:NK_PARTS-1];
+  reg [FLITS_W-1:0] flit_q;
+
+  wire [BUCKET_W-1:0] own_tokens = bucket_q[part_i];
+  wire                tokens_ok  = !mesh_en_i[part_i] ||
+                                   (own_tokens >= {{(NK_BURST_W - COST_W) {1'b0}}, head_cost,
+                                                   {NK_RATE_FRAC{1'b0}}});
+  wire start_flit = (flit_q == {FLITS_W{1'b0}});
+  wire charge = inj_grant_i && start_flit;
+
+  genvar part;
+  generate
+    for (part = 0; part < NK_PARTS; part = part + 1) begin : g_bucket
+      wire [NK_RATE_W-1:0] rate = mesh_rate_i[part*NK_RATE_W+:NK_RATE_W];
+      wire [BUCKET_W-1:0] depth = {mesh_burst_i[part*NK_BURST_W+:NK_BURST_W], {NK_RATE_FRAC{1'b0}}};
+      wire [BUCKET_W:0] cost = {
+        {(NK_BURST_W - COST_W + 1) {1'b0}}, head_cost, {NK_RATE_FRAC{1'b0}}
+      };
+      wire [BUCKET_W:0] filled = {1'b0, bucket_q[part]} + {{(BUCKET_W - NK_RATE_W + 1) {1'b0}}, rate};
+      wire [BUCKET_W:0] spent = filled - cost;
+      wire [BUCKET_W-1:0] keep = (filled > {1'b0, depth}) ? depth : filled[BUCKET_W-1:0];
+      wire [BUCKET_W-1:0] take = (spent > {1'b0, depth}) ? depth : spent[BUCKET_W-1:0];
+
+      // Both outcomes are formed ahead of the grant, which only selects one.
+      wire [BUCKET_W-1:0] next = (charge && (part_i == part)) ? take : keep;
+
+      always @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          bucket_q[part] <= {BUCKET_W{1'b0}};
+        end else if (!mesh_en_i[part]) begin
+          bucket_q[part] <= depth;
+        end else begin
+          bucket_q[part] <= next;
+        end
+      end
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------- flit builder
+  wire                   is_write = (head_op == NK_OP_WRITE);
+  wire                   narrow = (head_size <= NK_SZ_8);
+  wire [            1:0] first_beat = head_addr[5:4];
+  wire [            1:0] beat = first_beat + flit_q[1:0] - 2'd1;
+  wire [           63:0] head_word = head_wdata[head_addr[5:3]*NK_WORD_W+:NK_WORD_W];
+  wire [           63:0] access_mask = head_mask >> {head_addr[5:4], 4'b0000};
+  wire [          127:0] beat_data = head_wdata[beat*NK_PAYLOAD_W+:NK_PAYLOAD_W];
+
+  reg  [           63:0] upper;
+  reg  [           63:0] header;
+  reg  [NK_F_TYPE_W-1:0] flit_type;
+
+  always @(*) begin
+    header                             = 64'd0;
+    header[NK_H_OP_LSB+:NK_H_OP_W]     = head_op;
+    header[NK_H_SIZE_LSB+:NK_H_SIZE_W] = head_size;
+    header[NK_H_PART_LSB+:NK_PART_W]   = part_i;
+    header[NK_H_TAG_LSB+:NK_H_TAG_W]   = q_tag_q[q_rptr_q];
+    header[NK_H_SRCX_LSB+:NK_NODE_X_W] = tile_x;
+    header[NK_H_SRCY_LSB+:NK_NODE_Y_W] = tile_y;
+    header[NK_H_ADDR_LSB+:NK_PADDR_W]  = head_addr;
+
+    if (narrow) begin
+      upper = head_word;
+    end else if (is_write) begin
+      case (head_size)
+        NK_SZ_16: upper = {48'd0, access_mask[15:0]};
+        NK_SZ_32: upper = {32'd0, access_mask[31:0]};
+        default:  upper = access_mask;
+      endcase
+    end else begin
+      upper = 64'd0;
+    end
+
+    if (head_flits == 3'd1) begin
+      flit_type = NK_FT_SINGLE;
+    end else if (start_flit) begin
+      flit_type = NK_FT_HEAD;
+    end else if (flit_q == head_flits - 3'd1) begin
+      flit_type = NK_FT_TAIL;
+    end else begin
+      flit_type = NK_FT_BODY;
+    end
+  end
+
+  wire [NK_PAYLOAD_W-1:0] payload = start_flit ? {upper, header} : beat_data;
+
+  assign inj_vc_o = vc_i;
+  assign inj_valid_o = !q_empty && (!start_flit || tokens_ok);
+  assign inj_flit_o = {
+    {NK_AGE_W{1'b0}}, q_dsty_q[q_rptr_q], q_dstx_q[q_rptr_q], vc_i, NK_VNET_REQ, flit_type, payload
+  };
+
+  // ---------------------------------------------------------------- flit counter
+  wire last_flit = (flit_q == head_flits - 3'd1);
+
+  assign pop = inj_grant_i && last_flit;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flit_q <= {FLITS_W{1'b0}};
+    end else if (inj_grant_i) begin
+      flit_q <= last_flit ? {FLITS_W{1'b0}} : flit_q + 3'd1;
+    end
+  end
+
+endmodule

@@ -1,0 +1,5 @@
+-f rtl/common.f
+rtl/ni/nk_ni_req.v
+rtl/ni/nk_ni_rsp.v
+rtl/ni/nk_ni_home.v
+rtl/ni/nk_ni.v
