@@ -1,7 +1,2 @@
 -f rtl/common.f
-rtl/smem/nk_win_check.v
-rtl/axi/nk_axi_skid.v
-rtl/axi/nk_axi_idpool.v
-rtl/axi/nk_axi_rdbuf.v
-rtl/axi/nk_axi_port.v
-rtl/axi/nk_axi.v
+-f rtl/units/axi.f

@@ -1,5 +1,2 @@
 -f rtl/common.f
-rtl/ni/nk_ni_req.v
-rtl/ni/nk_ni_rsp.v
-rtl/ni/nk_ni_home.v
-rtl/ni/nk_ni.v
+-f rtl/units/ni.f

@@ -1,9 +1,2 @@
 -f rtl/common.f
-rtl/part/nk_part_axil.v
-rtl/part/nk_part_regs.v
-rtl/part/nk_part_timer.v
-rtl/part/nk_part_barrier.v
-rtl/part/nk_part_errlog.v
-rtl/part/nk_part_commit.v
-rtl/part/nk_part_ep.v
-rtl/part/nk_part.v
+-f rtl/units/part.f

@@ -1,0 +1,312 @@
+// ============================================================================
+// nk_smem_arb.v : weighted bank arbitration for the tile memory
+// ============================================================================
+
+module nk_smem_arb (
+    clk_i,
+    rst_ni,
+    own_part_i,
+    weight_i,
+    src_valid_i,
+    src_want_i,
+    src_row_i,
+    src_cost_i,
+    src_op_i,
+    src_mask_i,
+    src_wdata_i,
+    src_hart_i,
+    src_is_hart_i,
+    bank_busy_i,
+    bank_hold_i,
+    bank_hold_row_i,
+    grant_o,
+    g_valid_o,
+    g_row_o,
+    g_op_o,
+    g_mask_o,
+    g_wdata_o,
+    g_hart_o,
+    g_is_hart_o,
+    g_src_o
+);
+
+  `include "nk_addr.vh"
+  `include "nk_mem.vh"
+  `include "nk_cfg.vh"
+
+  // ---------------------------------------------------------------- sources
+  // Core, refill, vector local port, then one home queue per partition.
+  localparam SRCS = 7;
+  localparam SRC_IDX_W = 3;
+  localparam SRC_HOME = 3;
+  localparam LOCAL_SRCS = 4;
+  localparam COST_W = 5;
+  localparam CREDIT_W = 14;
+  localparam DEBT_W = 8;
+  localparam QUANTUM_SHIFT = 4;
+  localparam [NK_SRC_W-1:0] NK_SRC_REMOTE = 2'd3;
+
+  input wire clk_i;
+  input wire rst_ni;
+  input wire [NK_PART_W-1:0] own_part_i;
+  input wire [NK_PARTS*NK_WEIGHT_W-1:0] weight_i;
+  input wire [SRCS-1:0] src_valid_i;
+  input wire [SRCS*NK_BANKS-1:0] src_want_i;
+  input wire [SRCS*NK_BANKS*NK_ROW_W-1:0] src_row_i;
+  input wire [SRCS*COST_W-1:0] src_cost_i;
+  input wire [SRCS*NK_OP_W-1:0] src_op_i;
+  input wire [SRCS*NK_BANKS*NK_WORD_BYTES-1:0] src_mask_i;
+  input wire [SRCS*NK_BANKS*NK_WORD_W-1:0] src_wdata_i;
+  input wire [SRCS*NK_HART_W-1:0] src_hart_i;
+  input wire [SRCS-1:0] src_is_hart_i;
+  input wire [NK_BANKS-1:0] bank_busy_i;
+  input wire [NK_BANKS-1:0] bank_hold_i;
+  input wire [NK_BANKS*NK_ROW_W-1:0] bank_hold_row_i;
+  output reg [SRCS-1:0] grant_o;
+  output reg [NK_BANKS-1:0] g_valid_o;
+  output reg [NK_BANKS*NK_ROW_W-1:0] g_row_o;
+  output reg [NK_BANKS*NK_OP_W-1:0] g_op_o;
+  output reg [NK_BANKS*NK_WORD_BYTES-1:0] g_mask_o;
+  output reg [NK_BANKS*NK_WORD_W-1:0] g_wdata_o;
+  output reg [NK_BANKS*NK_HART_W-1:0] g_hart_o;
+  output reg [NK_BANKS-1:0] g_is_hart_o;
+  output reg [NK_BANKS*NK_SRC_W-1:0] g_src_o;
+
+
+  // ---------------------------------------------------------------- hazards
+  // A source is ready when none of its banks writes back this cycle and
+  // none holds a read-modify-write of the same row in its modify stage.
+  reg [SRCS-1:0] src_ok;
+  reg [NK_ROW_W-1:0] row;
+
+  always @* begin : hazard_scan
+    integer src;
+    integer bank;
+    for (src = 0; src < SRCS; src = src + 1) begin
+      src_ok[src] = 1'b1;
+      for (bank = 0; bank < NK_BANKS; bank = bank + 1) begin
+        row = src_row_i[(src*NK_BANKS+bank)*NK_ROW_W+:NK_ROW_W];
+        if (src_want_i[src*NK_BANKS+bank]
+            && (bank_busy_i[bank]
+                || (bank_hold_i[bank] && (bank_hold_row_i[bank*NK_ROW_W+:NK_ROW_W] == row)))) begin
+          src_ok[src] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- priority order
+  // Partitions in turn from the current one; the tile's own partition
+  // brings its four sources in their own rotation.
+  reg [NK_PART_W-1:0] cur_q;
+  reg [          1:0] loc_q;
+  reg [ CREDIT_W-1:0] credit_q;
+  reg [   DEBT_W-1:0] debt_q      [0:NK_PARTS-1];
+
+  reg [SRC_IDX_W-1:0] order       [    0:SRCS-1];
+  reg [NK_PART_W-1:0] order_part;
+  reg [          1:0] order_local;
+
+  always @* begin : order_build
+    integer slot;
+    integer step;
+    integer inner;
+    for (slot = 0; slot < SRCS; slot = slot + 1) begin
+      order[slot] = {SRC_IDX_W{1'b0}};
+    end
+    order_local = loc_q;
+    slot = 0;
+    for (step = 0; step < NK_PARTS; step = step + 1) begin
+      order_part = cur_q + step[NK_PART_W-1:0];
+      if (order_part == own_part_i) begin
+        for (inner = 0; inner < LOCAL_SRCS; inner = inner + 1) begin
+          order_local = loc_q + inner[1:0];
+          order[slot] = (order_local == 2'd3) ? (SRC_HOME[SRC_IDX_W-1:0] + {1'b0, own_part_i})
+                                              : {1'b0, order_local};
+          slot = slot + 1;
+        end
+      end else begin
+        order[slot] = SRC_HOME[SRC_IDX_W-1:0] + {1'b0, order_part};
+        slot = slot + 1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- greedy grant
+  // The first valid source holds its banks while it waits for a hazard, so
+  // a request spanning several banks cannot be overtaken indefinitely.
+  reg [ NK_BANKS-1:0] taken;
+  reg [ NK_BANKS-1:0] reserved;
+  reg [ NK_BANKS-1:0] want;
+  reg                 head_found;
+  reg                 head_wait;
+  reg [SRC_IDX_W-1:0] pick;
+
+  always @* begin : greedy_grant
+    integer slot;
+    grant_o    = {SRCS{1'b0}};
+    taken      = {NK_BANKS{1'b0}};
+    reserved   = {NK_BANKS{1'b0}};
+    head_found = 1'b0;
+    head_wait  = 1'b0;
+    for (slot = 0; slot < SRCS; slot = slot + 1) begin
+      pick = order[slot];
+      want = src_want_i[pick*NK_BANKS+:NK_BANKS];
+      if (src_valid_i[pick]) begin
+        if (!head_found) begin
+          head_found = 1'b1;
+          if (src_ok[pick]) begin
+            grant_o[pick] = 1'b1;
+            taken         = taken | want;
+          end else begin
+            reserved  = want;
+            head_wait = 1'b1;
+          end
+        end else if (src_ok[pick] && ((want & (taken | reserved)) == {NK_BANKS{1'b0}})) begin
+          grant_o[pick] = 1'b1;
+          taken         = taken | want;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- bank inputs
+  always @* begin : bank_select
+    integer src;
+    integer bank;
+    g_valid_o   = {NK_BANKS{1'b0}};
+    g_row_o     = {(NK_BANKS * NK_ROW_W) {1'b0}};
+    g_op_o      = {(NK_BANKS * NK_OP_W) {1'b0}};
+    g_mask_o    = {(NK_BANKS * NK_WORD_BYTES) {1'b0}};
+    g_wdata_o   = {(NK_BANKS * NK_WORD_W) {1'b0}};
+    g_hart_o    = {(NK_BANKS * NK_HART_W) {1'b0}};
+    g_is_hart_o = {NK_BANKS{1'b0}};
+    g_src_o     = {(NK_BANKS * NK_SRC_W) {1'b0}};
+    for (bank = 0; bank < NK_BANKS; bank = bank + 1) begin
+      for (src = 0; src < SRCS; src = src + 1) begin
+        if (grant_o[src] && src_want_i[src*NK_BANKS+bank]) begin
+          g_valid_o[bank] = 1'b1;
+          g_row_o[bank*NK_ROW_W+:NK_ROW_W] = g_row_o[bank*NK_ROW_W+:NK_ROW_W]
+              | src_row_i[(src*NK_BANKS+bank)*NK_ROW_W+:NK_ROW_W];
+          g_op_o[bank*NK_OP_W+:NK_OP_W] = g_op_o[bank*NK_OP_W+:NK_OP_W]
+              | src_op_i[src*NK_OP_W+:NK_OP_W];
+          g_mask_o[bank*NK_WORD_BYTES+:NK_WORD_BYTES] = g_mask_o[bank*NK_WORD_BYTES+:NK_WORD_BYTES]
+              | src_mask_i[(src*NK_BANKS+bank)*NK_WORD_BYTES+:NK_WORD_BYTES];
+          g_wdata_o[bank*NK_WORD_W+:NK_WORD_W] = g_wdata_o[bank*NK_WORD_W+:NK_WORD_W]
+              | src_wdata_i[(src*NK_BANKS+bank)*NK_WORD_W+:NK_WORD_W];
+          g_hart_o[bank*NK_HART_W+:NK_HART_W] = g_hart_o[bank*NK_HART_W+:NK_HART_W]
+              | src_hart_i[src*NK_HART_W+:NK_HART_W];
+          g_is_hart_o[bank] = g_is_hart_o[bank] | src_is_hart_i[src];
+          g_src_o[bank*NK_SRC_W+:NK_SRC_W] = (src < SRC_HOME) ? src[NK_SRC_W-1:0] : NK_SRC_REMOTE;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- deficit round robin
+  reg [   NK_PARTS-1:0] waiting;
+  reg [   CREDIT_W-1:0] charge;
+  reg [  NK_PART_W-1:0] src_part;
+  reg [  NK_PART_W-1:0] next_part;
+  reg [  NK_PART_W-1:0] scan_part;
+  reg                   next_found;
+  reg [NK_WEIGHT_W-1:0] next_weight;
+
+  always @* begin : drr_charge
+    integer src;
+    waiting = {NK_PARTS{1'b0}};
+    charge  = {CREDIT_W{1'b0}};
+    for (src = 0; src < SRCS; src = src + 1) begin
+      src_part = (src < SRC_HOME) ? own_part_i : src[NK_PART_W-1:0] - SRC_HOME[NK_PART_W-1:0];
+      if (src_valid_i[src]) begin
+        waiting[src_part] = 1'b1;
+      end
+      if (grant_o[src] && (src_part == cur_q)) begin
+        charge = charge + {{(CREDIT_W - COST_W) {1'b0}}, src_cost_i[src*COST_W+:COST_W]};
+      end
+    end
+  end
+
+  wire [CREDIT_W-1:0] credit_left = credit_q - charge;
+  wire credit_spent = credit_left[CREDIT_W-1] || (credit_left == {CREDIT_W{1'b0}});
+  wire [CREDIT_W-1:0] overdraw = ~credit_left + 1'b1;
+  wire overdraw_cap = (overdraw[CREDIT_W-1:DEBT_W] != {(CREDIT_W - DEBT_W) {1'b0}});
+  wire [  DEBT_W-1:0] debt_left = !credit_left[CREDIT_W-1] ? {DEBT_W{1'b0}} :
+                                  overdraw_cap ? {DEBT_W{1'b1}} : overdraw[DEBT_W-1:0];
+  // A turn does not end while its head waits for a hazard, so every turn
+  // grants its head request at least once.
+  wire rotate = !waiting[cur_q] || (credit_spent && !head_wait);
+
+  always @* begin : drr_next
+    integer step;
+    next_part  = cur_q;
+    next_found = 1'b0;
+    for (step = 1; step <= NK_PARTS; step = step + 1) begin
+      scan_part = cur_q + step[NK_PART_W-1:0];
+      if (!next_found && waiting[scan_part]) begin
+        next_part  = scan_part;
+        next_found = 1'b1;
+      end
+    end
+    next_weight = weight_i[next_part*NK_WEIGHT_W+:NK_WEIGHT_W];
+    if (next_weight == {NK_WEIGHT_W{1'b0}}) begin
+      next_weight = {{(NK_WEIGHT_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+  wire [CREDIT_W-1:0] quantum = {
+    {(CREDIT_W - NK_WEIGHT_W - QUANTUM_SHIFT) {1'b0}}, next_weight, {QUANTUM_SHIFT{1'b0}}
+  };
+  wire [DEBT_W-1:0] next_debt = (next_part == cur_q) ? debt_left : debt_q[next_part];
+
+  always @(posedge clk_i or negedge rst_ni) begin : drr_state
+    integer step;
+    if (!rst_ni) begin
+      cur_q    <= {NK_PART_W{1'b0}};
+      credit_q <= {CREDIT_W{1'b0}};
+      for (step = 0; step < NK_PARTS; step = step + 1) begin
+        debt_q[step] <= {DEBT_W{1'b0}};
+      end
+    end else if (rotate && next_found) begin
+      debt_q[cur_q]     <= debt_left;
+      debt_q[next_part] <= {DEBT_W{1'b0}};
+      cur_q             <= next_part;
+      credit_q          <= quantum - {{(CREDIT_W - DEBT_W) {1'b0}}, next_debt};
+    end else begin
+      credit_q <= credit_left;
+    end
+  end
+
+  // ---------------------------------------------------------------- local rotation
+  reg [          1:0] local_head;
+  reg                 local_found;
+  reg [SRC_IDX_W-1:0] local_src;
+  reg [          1:0] scan_local;
+
+  always @* begin : local_scan
+    integer inner;
+    local_head  = loc_q;
+    local_found = 1'b0;
+    local_src   = {SRC_IDX_W{1'b0}};
+    for (inner = 0; inner < LOCAL_SRCS; inner = inner + 1) begin
+      scan_local = loc_q + inner[1:0];
+      local_src = (scan_local == 2'd3) ? (SRC_HOME[SRC_IDX_W-1:0] + {1'b0, own_part_i})
+                                       : {1'b0, scan_local};
+      if (!local_found && src_valid_i[local_src]) begin
+        local_found = 1'b1;
+        local_head  = scan_local;
+      end
+    end
+    local_src = (local_head == 2'd3) ? (SRC_HOME[SRC_IDX_W-1:0] + {1'b0, own_part_i})
+                                     : {1'b0, local_head};
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loc_q <= 2'd0;
+    end else if (local_found && grant_o[local_src]) begin
+      loc_q <= local_head + 2'd1;
+    end
+  end
+
+endmodule

@@ -1,0 +1,5 @@
+rtl/rtr/nk_rtr.v
+rtl/rtr/nk_rtr_alloc.v
+rtl/rtr/nk_rtr_arb.v
+rtl/rtr/nk_rtr_input.v
+rtl/rtr/nk_rtr_out.v

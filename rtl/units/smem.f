@@ -1,0 +1,4 @@
+rtl/smem/nk_smem.v
+rtl/smem/nk_smem_arb.v
+rtl/smem/nk_smem_bank.v
+rtl/smem/nk_smem_tport.v

@@ -1,0 +1,8 @@
+rtl/vec/nk_vlsu.v
+rtl/vec/nk_vlsu_check.v
+rtl/vec/nk_vlsu_pack.v
+rtl/vec/nk_vlsu_remote.v
+rtl/vec/nk_vseq.v
+rtl/vec/nk_vseq_decode.v
+rtl/vec/nk_vseq_head.v
+rtl/vec/nk_vseq_issue.v
