@@ -1,0 +1,103 @@
+// ============================================================================
+// nk_xlane_chk.sv : handshake checks at the ports of the lane array
+// ============================================================================
+
+module nk_xlane_chk (
+    input logic         clk_i,
+    input logic         rst_ni,
+    input logic         alu_valid_i,
+    input logic         alu_ready_o,
+    input logic [127:0] alu_uop_i,
+    input logic         mac_valid_i,
+    input logic         mac_ready_o,
+    input logic [127:0] mac_uop_i,
+    input logic         xl_valid_i,
+    input logic         xl_ready_o,
+    input logic [135:0] xl_uop_i,
+    input logic         ls_rd_valid_i,
+    input logic         ls_rd_ready_o,
+    input logic [  5:0] ls_rd_addr_i,
+    input logic         ls_rd_data_valid_o,
+    input logic         ls_rd_data_ready_i,
+    input logic [255:0] ls_rd_data_o,
+    input logic         ls_wr_valid_i,
+    input logic         ls_wr_ready_o,
+    input logic [  5:0] ls_wr_addr_i,
+    input logic [255:0] ls_wr_data_i,
+    input logic [ 31:0] ls_wr_be_i,
+    input logic [  4:0] lane_xw_valid_o,
+    input logic [  4:0] lane_xw_ready_i,
+    input logic [ 29:0] lane_xw_addr_o,
+    input logic [319:0] lane_xw_data_o
+);
+
+  // ---------------------------------------------------------------- issue ports
+  a_alu_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (alu_valid_i && !alu_ready_o) |=> (alu_valid_i && $stable(
+      alu_uop_i
+  )))
+  else $error("ALU micro-operation withdrawn or changed before ready");
+
+  a_mac_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (mac_valid_i && !mac_ready_o) |=> (mac_valid_i && $stable(
+      mac_uop_i
+  )))
+  else $error("MAC micro-operation withdrawn or changed before ready");
+
+  a_xl_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (xl_valid_i && !xl_ready_o) |=> (xl_valid_i && $stable(
+      xl_uop_i
+  )))
+  else $error("cross-lane micro-operation withdrawn or changed before ready");
+
+  // ---------------------------------------------------------------- VRF port of nk_vlsu
+  a_ls_rd_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (ls_rd_valid_i && !ls_rd_ready_o) |=> (ls_rd_valid_i && $stable(
+      ls_rd_addr_i
+  )))
+  else $error("VRF read withdrawn or changed before ready");
+
+  a_ls_rd_data_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (ls_rd_data_valid_o && !ls_rd_data_ready_i) |=>
+      (ls_rd_data_valid_o && $stable(
+      ls_rd_data_o
+  )))
+  else $error("VRF read data withdrawn or changed before taken");
+
+  a_ls_wr_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (ls_wr_valid_i && !ls_wr_ready_o) |=>
+      (ls_wr_valid_i && $stable(
+      ls_wr_addr_i
+  ) && $stable(
+      ls_wr_data_i
+  ) && $stable(
+      ls_wr_be_i
+  )))
+  else $error("VRF write withdrawn or changed before ready");
+
+  // ---------------------------------------------------------------- cross-lane writes to the slices
+  for (genvar s = 0; s < 5; s++) begin : g_slot
+    a_xw_hold :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (lane_xw_valid_o[s] && !lane_xw_ready_i[s]) |=>
+        (lane_xw_valid_o[s] && $stable(
+        lane_xw_addr_o[s*6+:6]
+    ) && $stable(
+        lane_xw_data_o[s*64+:64]
+    )))
+    else $error("cross-lane write withdrawn or changed before ready");
+  end
+
+  // ---------------------------------------------------------------- reset
+  a_reset_quiet :
+  assert property (@(posedge clk_i)
+      !rst_ni |-> !(alu_ready_o || mac_ready_o || xl_ready_o || ls_rd_ready_o || ls_wr_ready_o))
+  else $error("a port is ready in reset");
+
+endmodule

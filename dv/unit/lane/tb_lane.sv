@@ -1,0 +1,420 @@
+// ============================================================================
+// tb_lane.sv : lane array testbench against the C reference model
+// ============================================================================
+
+module tb_lane;
+
+  import "DPI-C" function int lt_start(input string name);
+  import "DPI-C" function int lt_next(
+    output int kind,
+    output bit [159:0] uop,
+    output bit [255:0] data,
+    output bit [31:0] be,
+    output int addr,
+    output longint rmask,
+    output longint wmask,
+    output int map
+  );
+  import "DPI-C" function void lt_done(
+    input int port,
+    input int tag,
+    input int sat,
+    input longint data
+  );
+  import "DPI-C" function void lt_flush(input int first);
+  import "DPI-C" function int lt_pending(input int port);
+  import "DPI-C" function void lt_compare(
+    input int addr,
+    input bit [255:0] data
+  );
+  import "DPI-C" function void lt_fail(input string what);
+  import "DPI-C" function void lt_perf(
+    input int cycles,
+    input int uops
+  );
+  import "DPI-C" function int lt_report();
+
+  localparam int IT_END = 0;
+  localparam int IT_LSW = 1;
+  localparam int IT_ALU = 2;
+  localparam int IT_MAC = 3;
+  localparam int IT_XL = 4;
+  localparam int IT_CHECK = 5;
+  localparam int IT_MAP = 6;
+  localparam int IT_RESET = 7;
+  localparam int IT_PERF_BEGIN = 8;
+  localparam int IT_PERF_END = 9;
+
+  localparam int WATCHDOG = 2_000_000;
+
+  // ==========================================================================
+  // Clock, reset and the design
+  // ==========================================================================
+
+  logic clk = 1'b0;
+  logic clk_test = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+  always #7 clk_test = ~clk_test;
+
+  logic [11:0] lane_map = 12'b011_010_001_000;
+  logic [ 4:0] lane_idle;
+  logic alu_valid = 1'b0, alu_ready;
+  logic [127:0] alu_uop = '0;
+  logic mac_valid = 1'b0, mac_ready;
+  logic [127:0] mac_uop = '0;
+  logic xl_valid = 1'b0, xl_ready;
+  logic [135:0] xl_uop = '0;
+  logic alu_done, alu_done_sat, mac_done, mac_done_sat, xl_done, vxsat;
+  logic [1:0] alu_done_tag, mac_done_tag, xl_done_tag;
+  logic [63:0] xl_done_data;
+  logic ls_rd_valid = 1'b0, ls_rd_ready, ls_rd_data_valid;
+  logic ls_rd_data_ready;
+  logic [5:0] ls_rd_addr = '0;
+  logic [255:0] ls_rd_data;
+  logic ls_wr_valid = 1'b0, ls_wr_ready, ls_wr_done;
+  logic [  5:0] ls_wr_addr = '0;
+  logic [255:0] ls_wr_data = '0;
+  logic [ 31:0] ls_wr_be = '0;
+
+  nk_lane_array u_dut (
+      .clk_i             (clk),
+      .clk_test_i        (clk_test),
+      .rst_ni            (rst_n),
+      .lane_map_i        (lane_map),
+      .lane_idle_o       (lane_idle),
+      .alu_valid_i       (alu_valid),
+      .alu_ready_o       (alu_ready),
+      .alu_uop_i         (alu_uop),
+      .mac_valid_i       (mac_valid),
+      .mac_ready_o       (mac_ready),
+      .mac_uop_i         (mac_uop),
+      .xl_valid_i        (xl_valid),
+      .xl_ready_o        (xl_ready),
+      .xl_uop_i          (xl_uop),
+      .alu_done_o        (alu_done),
+      .alu_done_tag_o    (alu_done_tag),
+      .alu_done_sat_o    (alu_done_sat),
+      .mac_done_o        (mac_done),
+      .mac_done_tag_o    (mac_done_tag),
+      .mac_done_sat_o    (mac_done_sat),
+      .xl_done_o         (xl_done),
+      .xl_done_tag_o     (xl_done_tag),
+      .xl_done_data_o    (xl_done_data),
+      .vxsat_o           (vxsat),
+      .ls_rd_valid_i     (ls_rd_valid),
+      .ls_rd_ready_o     (ls_rd_ready),
+      .ls_rd_addr_i      (ls_rd_addr),
+      .ls_rd_data_valid_o(ls_rd_data_valid),
+      .ls_rd_data_ready_i(ls_rd_data_ready),
+      .ls_rd_data_o      (ls_rd_data),
+      .ls_wr_valid_i     (ls_wr_valid),
+      .ls_wr_ready_o     (ls_wr_ready),
+      .ls_wr_addr_i      (ls_wr_addr),
+      .ls_wr_data_i      (ls_wr_data),
+      .ls_wr_be_i        (ls_wr_be),
+      .ls_wr_done_o      (ls_wr_done)
+  );
+
+  // ==========================================================================
+  // Hazard scoreboard
+  // ==========================================================================
+
+  // Every issued item holds its read and write words until its done, so an
+  // item is issued only when it does not race an older one on a word.
+  typedef struct {
+    longint rmask;
+    longint wmask;
+  } masks_t;
+
+  masks_t outstanding[4][$];
+  int accepted_at[4][$];
+  int min_latency[4] = '{1000, 1000, 1000, 1000};
+  int pending_read[64];
+  int pending_write[64];
+  int cycle = 0;
+  int perf_start = 0;
+  int perf_uops = 0;
+  bit in_perf = 1'b0;
+  int read_addr_q[$];
+  bit trace = 1'b0;
+
+  function automatic void hold(int port, longint rmask, longint wmask);
+    masks_t m;
+    m.rmask = rmask;
+    m.wmask = wmask;
+    outstanding[port].push_back(m);
+    accepted_at[port].push_back(cycle);
+    for (int w = 0; w < 64; w++) begin
+      if (rmask[w]) pending_read[w]++;
+      if (wmask[w]) pending_write[w]++;
+    end
+  endfunction
+
+  function automatic void release_port(int port);
+    masks_t m;
+    if (outstanding[port].size() == 0) begin
+      lt_fail($sformatf("done on port %0d with nothing outstanding", port));
+      return;
+    end
+    m = outstanding[port].pop_front();
+    if (cycle - accepted_at[port][0] < min_latency[port]) begin
+      min_latency[port] = cycle - accepted_at[port][0];
+    end
+    void'(accepted_at[port].pop_front());
+    for (int w = 0; w < 64; w++) begin
+      if (m.rmask[w]) pending_read[w]--;
+      if (m.wmask[w]) pending_write[w]--;
+    end
+  endfunction
+
+  // A done in this cycle already counts, because a dependent micro-operation
+  // may be accepted in the cycle of the done.
+  function automatic bit clear_to_issue(longint rmask, longint wmask);
+    int reads[64];
+    int writes[64];
+    bit [3:0] done_now;
+    done_now = {ls_wr_done, xl_done, mac_done, alu_done};
+    for (int w = 0; w < 64; w++) begin
+      reads[w]  = pending_read[w];
+      writes[w] = pending_write[w];
+    end
+    for (int port = 0; port < 4; port++) begin
+      if (done_now[port] && outstanding[port].size() != 0) begin
+        for (int w = 0; w < 64; w++) begin
+          if (outstanding[port][0].rmask[w]) reads[w]--;
+          if (outstanding[port][0].wmask[w]) writes[w]--;
+        end
+      end
+    end
+    for (int w = 0; w < 64; w++) begin
+      if (rmask[w] && writes[w] != 0) return 1'b0;
+      if (wmask[w] && (writes[w] != 0 || reads[w] != 0)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit all_done();
+    for (int port = 0; port < 4; port++) begin
+      if (outstanding[port].size() != 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void flush_scoreboard();
+    for (int port = 0; port < 4; port++) begin
+      outstanding[port].delete();
+      accepted_at[port].delete();
+    end
+    for (int w = 0; w < 64; w++) begin
+      pending_read[w]  = 0;
+      pending_write[w] = 0;
+    end
+    read_addr_q.delete();
+  endfunction
+
+  // ---------------------------------------------------------------- read data backpressure
+  // nk_vlsu refuses read data in every third cycle.
+  always @(negedge clk) ls_rd_data_ready <= (cycle % 3) != 2;
+
+  // ---------------------------------------------------------------- completion monitor
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n) begin
+      if (alu_done) begin
+        lt_done(0, int'(alu_done_tag), int'(alu_done_sat), 0);
+        release_port(0);
+      end
+      if (mac_done) begin
+        lt_done(1, int'(mac_done_tag), int'(mac_done_sat), 0);
+        release_port(1);
+      end
+      if (xl_done) begin
+        lt_done(2, int'(xl_done_tag), 0, xl_done_data);
+        release_port(2);
+      end
+      if (ls_wr_done) begin
+        release_port(3);
+      end
+      if (trace && in_perf) begin
+        $display("%0d: mac valid %b ready %b done %b", cycle, mac_valid, mac_ready, mac_done);
+      end
+      if (vxsat !== ((alu_done && alu_done_sat) || (mac_done && mac_done_sat))) begin
+        lt_fail("vxsat_o differs from the qualified done flags");
+      end
+      if (ls_rd_data_valid && ls_rd_data_ready) begin
+        if (read_addr_q.size() == 0) begin
+          lt_fail("read data without a read");
+        end else begin
+          lt_compare(read_addr_q.pop_front(), ls_rd_data);
+        end
+      end
+    end
+    if (!rst_n && (alu_ready || mac_ready || xl_ready || ls_rd_ready || ls_wr_ready)) begin
+      lt_fail("a port is ready while rst_ni is low");
+    end
+    if (cycle > WATCHDOG) begin
+      lt_fail("cycle watchdog expired");
+      void'(lt_report());
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // ==========================================================================
+  // Program driver
+  // ==========================================================================
+
+  // Inputs change at the falling edge, and ready, which never depends on
+  // valid, is read there for the transfer at the next rising edge.
+  task automatic wait_clear(longint rmask, longint wmask);
+    while (!clear_to_issue(rmask, wmask)) @(negedge clk);
+  endtask
+
+  task automatic drain();
+    while (!all_done()) @(negedge clk);
+  endtask
+
+  task automatic do_reset();
+    rst_n       = 1'b0;
+    alu_valid   = 1'b0;
+    mac_valid   = 1'b0;
+    xl_valid    = 1'b0;
+    ls_rd_valid = 1'b0;
+    ls_wr_valid = 1'b0;
+    repeat (3) @(negedge clk);
+    flush_scoreboard();
+    rst_n = 1'b1;
+    // Let the readies settle after the release before the driver reads them.
+    #1;
+  endtask
+
+  task automatic run(string name);
+    int kind, addr, map, index;
+    bit [159:0] uop;
+    bit [255:0] data;
+    bit [ 31:0] be;
+    longint rmask, wmask;
+
+    do_reset();
+    lane_map = 12'b011_010_001_000;
+    if (lt_start(name) == 0) return;
+    forever begin
+      index = lt_next(kind, uop, data, be, addr, rmask, wmask, map);
+      case (kind)
+        IT_END: begin
+          drain();
+          return;
+        end
+        IT_LSW: begin
+          wait_clear(rmask, wmask);
+          ls_wr_valid = 1'b1;
+          ls_wr_addr  = addr[5:0];
+          ls_wr_data  = data;
+          ls_wr_be    = be;
+          while (!ls_wr_ready) @(negedge clk);
+          hold(3, rmask, wmask);
+          @(negedge clk);
+          ls_wr_valid = 1'b0;
+        end
+        IT_ALU, IT_MAC: begin
+          wait_clear(rmask, wmask);
+          if (kind == IT_ALU) begin
+            alu_valid = 1'b1;
+            alu_uop   = uop[127:0];
+            while (!alu_ready) @(negedge clk);
+            hold(0, rmask, wmask);
+          end else begin
+            mac_valid = 1'b1;
+            mac_uop   = uop[127:0];
+            while (!mac_ready) @(negedge clk);
+            hold(1, rmask, wmask);
+            if (in_perf) perf_uops++;
+          end
+          @(negedge clk);
+          alu_valid = 1'b0;
+          mac_valid = 1'b0;
+        end
+        IT_XL: begin
+          wait_clear(rmask, wmask);
+          xl_valid = 1'b1;
+          xl_uop   = uop[135:0];
+          while (!xl_ready) @(negedge clk);
+          hold(2, rmask, wmask);
+          @(negedge clk);
+          xl_valid = 1'b0;
+        end
+        IT_CHECK: begin
+          drain();
+          for (int w = 0; w < 64; w++) begin
+            ls_rd_valid = 1'b1;
+            ls_rd_addr  = w[5:0];
+            while (!ls_rd_ready) @(negedge clk);
+            read_addr_q.push_back(w);
+            @(negedge clk);
+            ls_rd_valid = 1'b0;
+          end
+          while (read_addr_q.size() != 0) @(negedge clk);
+        end
+        IT_MAP: begin
+          drain();
+          while (lane_idle != 5'b11111) @(negedge clk);
+          lane_map = map[11:0];
+          @(negedge clk);
+        end
+        IT_RESET: begin
+          lt_flush(index);
+          do_reset();
+        end
+        IT_PERF_BEGIN: begin
+          drain();
+          in_perf    = 1'b1;
+          perf_uops  = 0;
+          perf_start = cycle;
+        end
+        IT_PERF_END: begin
+          lt_perf(cycle - perf_start, perf_uops);
+          in_perf = 1'b0;
+        end
+        default: lt_fail($sformatf("unknown item kind %0d", kind));
+      endcase
+    end
+  endtask
+
+  // ---------------------------------------------------------------- test list
+  initial begin
+    static
+    string
+    names[$] = '{
+        "lane_alu",
+        "lane_alu_wide",
+        "lane_mask",
+        "lane_reduction",
+        "lane_div",
+        "lane_mac",
+        "lane_mixed",
+        "lane_xlane",
+        "lane_ls_merge",
+        "lane_spare",
+        "lane_reset",
+        "lane_wmacc_rate"
+    };
+    string only;
+    trace = $test$plusargs("trace");
+    if ($value$plusargs("test=%s", only)) begin
+      names = '{only};
+    end
+    @(negedge clk);
+    foreach (names[i]) begin
+      run(names[i]);
+    end
+    $display(
+        "shortest accept-to-done latency in cycles: ALU %0d, MAC %0d, cross-lane %0d, VRF write %0d",
+        min_latency[0], min_latency[1], min_latency[2], min_latency[3]);
+    if (lt_report() != 0) begin
+      $fatal(1, "lane tests failed");
+    end
+    $finish;
+  end
+
+endmodule

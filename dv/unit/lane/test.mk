@@ -1,0 +1,22 @@
+# ============================================================================
+# test.mk : lane datapath testbench
+# ============================================================================
+
+LANE_BUILD := $(BUILD)/lane
+LANE_RTL   := $(sort $(wildcard rtl/vec/nk_lane*.v rtl/vec/nk_xlane*.v))
+LANE_SVA   := dv/sva/lane/nk_lane_queue_chk.sv dv/sva/lane/nk_lane_bank_chk.sv \
+              dv/sva/lane/nk_xlane_chk.sv dv/sva/lane/nk_lane_bind.sv
+LANE_TB    := dv/unit/lane/tb_lane.sv dv/unit/lane/lane_gen.c dv/unit/lane/lane_ref.c
+
+.PHONY: build-lane test-lane
+build-lane: $(LANE_BUILD)/Vtb_lane
+
+# Registers that reset does not set start from random values.
+test-lane: $(LANE_BUILD)/Vtb_lane
+	$(LANE_BUILD)/Vtb_lane +verilator+rand+reset+2 +verilator+seed+1
+
+$(LANE_BUILD)/Vtb_lane: rtl/nk_lane_array.f $(LANE_RTL) $(LANE_SVA) $(LANE_TB) dv/unit/lane/lane_ref.h rtl/include/nk_lane.vh
+	@mkdir -p $(LANE_BUILD)
+	$(VERILATOR) --binary --timing --assert --x-initial unique -j $(JOBS) -Wno-fatal --top-module tb_lane \
+	  -CFLAGS "-O1 -I$(CURDIR)/dv/unit/lane" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --Mdir $(LANE_BUILD)/obj \
+	  -o ../Vtb_lane -f rtl/sim.f -f rtl/nk_lane_array.f $(LANE_SVA) $(LANE_TB)

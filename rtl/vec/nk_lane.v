@@ -1,0 +1,640 @@
+// ============================================================================
+// nk_lane.v : one vector lane slice
+// ============================================================================
+
+module nk_lane (
+    clk_i,
+    clk_test_i,
+    rst_ni,
+    lane_idx_i,
+    alu_valid_i,
+    alu_ready_o,
+    alu_uop_i,
+    mac_valid_i,
+    mac_ready_o,
+    mac_uop_i,
+    alu_done_o,
+    alu_done_tag_o,
+    alu_done_sat_o,
+    mac_done_o,
+    mac_done_tag_o,
+    mac_done_sat_o,
+    red_valid_o,
+    red_data_o,
+    red_ready_i,
+    lsr_valid_i,
+    lsr_ready_o,
+    lsr_addr_i,
+    lsr_data_valid_o,
+    lsr_data_o,
+    lsr_data_ready_i,
+    lsw_valid_i,
+    lsw_ready_o,
+    lsw_addr_i,
+    lsw_data_i,
+    lsw_be_i,
+    lsw_done_o,
+    xr_valid_i,
+    xr_ready_o,
+    xr_addr_i,
+    xr_data_valid_o,
+    xr_data_o,
+    xr_data_ready_i,
+    xw_valid_i,
+    xw_ready_o,
+    xw_addr_i,
+    xw_data_i,
+    xw_done_o,
+    v0_o,
+    idle_o
+);
+
+  `include "nk_vec.vh"
+  `include "nk_lane.vh"
+
+  localparam XR_PORTS = 3;
+  localparam READERS = 12;
+  localparam WRITERS = 5;
+  localparam WQ_DEPTH = 8;
+
+  localparam RD_ALU_A = 0;
+  localparam RD_ALU_B = 1;
+  localparam RD_ALU_C = 2;
+  localparam RD_MAC_A = 3;
+  localparam RD_MAC_B = 4;
+  localparam RD_MAC_C = 5;
+  localparam RD_MAC_D = 6;
+  localparam RD_LSR = 7;
+  localparam RD_LSM = 8;
+  localparam RD_XR0 = 9;
+
+  localparam WR_ALU = 0;
+  localparam WR_MAC0 = 1;
+  localparam WR_MAC1 = 2;
+  localparam WR_LSW = 3;
+  localparam WR_XW = 4;
+
+  input wire clk_i;
+  input wire clk_test_i;
+  input wire rst_ni;
+  input wire [1:0] lane_idx_i;
+  input wire alu_valid_i;
+  output wire alu_ready_o;
+  input wire [NK_LN_UOP_W-1:0] alu_uop_i;
+  input wire mac_valid_i;
+  output wire mac_ready_o;
+  input wire [NK_LN_UOP_W-1:0] mac_uop_i;
+  output wire alu_done_o;
+  output wire [NK_LN_TAG_W-1:0] alu_done_tag_o;
+  output wire alu_done_sat_o;
+  output wire mac_done_o;
+  output wire [NK_LN_TAG_W-1:0] mac_done_tag_o;
+  output wire mac_done_sat_o;
+  output wire red_valid_o;
+  output wire [NK_LANE_W-1:0] red_data_o;
+  input wire red_ready_i;
+  input wire lsr_valid_i;
+  output wire lsr_ready_o;
+  input wire [NK_VRF_ADDR_W-1:0] lsr_addr_i;
+  output wire lsr_data_valid_o;
+  output wire [NK_LANE_W-1:0] lsr_data_o;
+  input wire lsr_data_ready_i;
+  input wire lsw_valid_i;
+  output wire lsw_ready_o;
+  input wire [NK_VRF_ADDR_W-1:0] lsw_addr_i;
+  input wire [NK_LANE_W-1:0] lsw_data_i;
+  input wire [7:0] lsw_be_i;
+  output wire lsw_done_o;
+  input wire [XR_PORTS-1:0] xr_valid_i;
+  output wire [XR_PORTS-1:0] xr_ready_o;
+  input wire [XR_PORTS*NK_VRF_ADDR_W-1:0] xr_addr_i;
+  output wire [XR_PORTS-1:0] xr_data_valid_o;
+  output wire [XR_PORTS*NK_LANE_W-1:0] xr_data_o;
+  input wire [XR_PORTS-1:0] xr_data_ready_i;
+  input wire xw_valid_i;
+  output wire xw_ready_o;
+  input wire [NK_VRF_ADDR_W-1:0] xw_addr_i;
+  input wire [NK_LANE_W-1:0] xw_data_i;
+  output wire xw_done_o;
+  output wire [NK_LN_MASK_BITS-1:0] v0_o;
+  output wire idle_o;
+
+  // ==========================================================================
+  // Clocks and VRF
+  // ==========================================================================
+
+  wire clk_unit;
+  wire unused_on_test;
+
+  nk_clk_sel u_clk_sel (
+      .clk_i     (clk_i),
+      .clk_test_i(clk_test_i),
+      .rst_ni    (rst_ni),
+      .sel_test_i(1'b0),
+      .on_test_o (unused_on_test),
+      .clk_o     (clk_unit)
+  );
+
+  wire [               READERS-1:0] rreq;
+  wire [ READERS*NK_VRF_ADDR_W-1:0] raddr;
+  wire [               READERS-1:0] rgnt;
+  wire [NK_VRF_BANKS*NK_LANE_W-1:0] bank_rdata;
+  wire [               WRITERS-1:0] wreq;
+  wire [ WRITERS*NK_VRF_ADDR_W-1:0] waddr;
+  wire [     WRITERS*NK_LANE_W-1:0] wdata;
+  wire [               WRITERS-1:0] wgnt;
+
+  nk_lane_vrf #(
+      .READERS(READERS),
+      .WRITERS(WRITERS)
+  ) u_vrf (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .rreq_i (rreq),
+      .raddr_i(raddr),
+      .rgnt_o (rgnt),
+      .rdata_o(bank_rdata),
+      .wreq_i (wreq),
+      .waddr_i(waddr),
+      .wdata_i(wdata),
+      .wgnt_o (wgnt),
+      .v0_o   (v0_o)
+  );
+
+  // ==========================================================================
+  // Operand read queues
+  // ==========================================================================
+
+  wire [READERS-1:0] rq_push;
+  wire [READERS*NK_VRF_ADDR_W-1:0] rq_push_addr;
+  wire [READERS-1:0] rq_fill;
+  wire [READERS*NK_LANE_W-1:0] rq_fill_data;
+  wire [READERS-1:0] rq_head_valid;
+  wire [READERS*NK_LANE_W-1:0] rq_head_data;
+  wire [READERS-1:0] rq_pop;
+  wire [READERS-1:0] rq_full;
+  wire [READERS-1:0] rq_empty;
+
+  genvar port;
+  generate
+    for (port = 0; port < READERS; port = port + 1) begin : g_rdq
+      if (port == RD_LSM) begin : g_lsm
+        assign rq_head_valid[port] = 1'b0;
+        assign rq_head_data[port*NK_LANE_W+:NK_LANE_W] = {NK_LANE_W{1'b0}};
+        assign rq_full[port] = 1'b0;
+        assign rq_empty[port] = 1'b1;
+      end else begin : g_queue
+        nk_lane_rdq #(
+            .DEPTH(NK_LN_UQ_DEPTH)
+        ) u_rdq (
+            .clk_i       (clk_i),
+            .rst_ni      (rst_ni),
+            .push_i      (rq_push[port]),
+            .push_addr_i (rq_push_addr[port*NK_VRF_ADDR_W+:NK_VRF_ADDR_W]),
+            .push_fill_i (rq_fill[port]),
+            .push_data_i (rq_fill_data[port*NK_LANE_W+:NK_LANE_W]),
+            .req_o       (rreq[port]),
+            .req_addr_o  (raddr[port*NK_VRF_ADDR_W+:NK_VRF_ADDR_W]),
+            .gnt_i       (rgnt[port]),
+            .bank_rdata_i(bank_rdata),
+            .head_valid_o(rq_head_valid[port]),
+            .head_data_o (rq_head_data[port*NK_LANE_W+:NK_LANE_W]),
+            .pop_i       (rq_pop[port]),
+            .full_o      (rq_full[port]),
+            .empty_o     (rq_empty[port])
+        );
+      end
+    end
+  endgenerate
+
+  // ==========================================================================
+  // ALU issue
+  // ==========================================================================
+
+  wire [NK_LN_OP_W-1:0] alu_op = alu_uop_i[NK_LN_U_OP+:NK_LN_OP_W];
+  wire [NK_SEW_W-1:0] alu_sew = alu_uop_i[NK_LN_U_SEW+:NK_SEW_W];
+  wire alu_wide = (alu_op >= NK_ALU_WADDU) && (alu_op <= NK_ALU_WSUBW) ||
+      (alu_op == NK_ALU_NSRL) || (alu_op == NK_ALU_NSRA) || (alu_op == NK_ALU_NCLIPU) ||
+      (alu_op == NK_ALU_NCLIP) || (alu_op == NK_ALU_WREDSUMU) || (alu_op == NK_ALU_WREDSUM);
+  wire alu_narrow = (alu_op == NK_ALU_NSRL) || (alu_op == NK_ALU_NSRA) ||
+      (alu_op == NK_ALU_NCLIPU) || (alu_op == NK_ALU_NCLIP);
+  wire alu_mask_out = (alu_op >= NK_ALU_SEQ) && (alu_op <= NK_ALU_SGT) ||
+      (alu_op == NK_ALU_MADC) || (alu_op == NK_ALU_MSBC);
+  wire alu_mlogic = (alu_op >= NK_ALU_MAND) && (alu_op <= NK_ALU_MXNOR);
+  wire alu_red = (alu_op >= NK_ALU_REDSUM) && (alu_op <= NK_ALU_WREDSUM);
+  wire alu_v0data = (alu_op == NK_ALU_ADC) || (alu_op == NK_ALU_SBC) || (alu_op == NK_ALU_MERGE);
+  wire alu_no_a = (alu_op >= NK_ALU_ZEXT2) && (alu_op <= NK_ALU_SEXT8) || (alu_op == NK_ALU_ID);
+  wire alu_no_b = (alu_op == NK_ALU_MV) || (alu_op == NK_ALU_ID);
+  wire [NK_SEW_W-1:0] alu_ew = alu_wide ? alu_sew + 2'd1 : alu_sew;
+  wire [6:0] alu_count = alu_mlogic ? 7'd64 : (7'd8 >> alu_ew);
+  wire alu_full_body;
+  wire [63:0] unused_alu_en;
+  wire [7:0] unused_alu_window;
+
+  nk_lane_en u_alu_en (
+      .uop_i      (alu_uop_i),
+      .lane_idx_i (lane_idx_i),
+      .v0_i       (v0_o),
+      .v0_data_i  (1'b1),
+      .count_i    (alu_count),
+      .en_o       (unused_alu_en),
+      .full_o     (alu_full_body),
+      .v0_window_o(unused_alu_window)
+  );
+
+  reg alu_need_a;
+  reg alu_need_b;
+  reg alu_need_c;
+
+  always @* begin
+    alu_need_a = !alu_uop_i[NK_LN_U_ASCALAR] && !alu_no_a && (!alu_red || alu_uop_i[NK_LN_U_FIRST]);
+    alu_need_b = !alu_no_b;
+    if (alu_mask_out) begin
+      alu_need_c = alu_uop_i[NK_LN_U_FIRST];
+    end else if (alu_narrow) begin
+      alu_need_c = alu_uop_i[NK_LN_U_LAST];
+    end else if (alu_mlogic) begin
+      alu_need_c = 1'b1;
+    end else if (alu_red) begin
+      alu_need_c = 1'b0;
+    end else begin
+      alu_need_c = !alu_full_body || (!alu_uop_i[NK_LN_U_VM] && !alu_v0data);
+    end
+  end
+
+  wire                   alu_accept = alu_valid_i && alu_ready_o;
+  wire                   alu_uq_full;
+  wire                   alu_uq_empty;
+  wire [NK_LN_UOP_W+2:0] alu_head;
+  wire                   alu_fire;
+
+  nk_lane_fifo #(
+      .WIDTH(NK_LN_UOP_W + 3),
+      .DEPTH(NK_LN_UQ_DEPTH)
+  ) u_alu_uq (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (alu_accept),
+      .push_data_i({alu_need_c, alu_need_b, alu_need_a, alu_uop_i}),
+      .pop_i      (alu_fire),
+      .head_o     (alu_head),
+      .full_o     (alu_uq_full),
+      .empty_o    (alu_uq_empty)
+  );
+
+  assign alu_ready_o = !alu_uq_full;
+
+  assign rq_push[RD_ALU_A] = alu_accept && alu_need_a;
+  assign rq_push[RD_ALU_B] = alu_accept && alu_need_b;
+  assign rq_push[RD_ALU_C] = alu_accept && alu_need_c;
+  assign rq_push_addr[RD_ALU_A*NK_VRF_ADDR_W+:NK_VRF_ADDR_W] =
+      alu_uop_i[NK_LN_U_VS1+:NK_VRF_ADDR_W];
+  assign rq_push_addr[RD_ALU_B*NK_VRF_ADDR_W+:NK_VRF_ADDR_W] =
+      alu_uop_i[NK_LN_U_VS2+:NK_VRF_ADDR_W];
+  assign rq_push_addr[RD_ALU_C*NK_VRF_ADDR_W+:NK_VRF_ADDR_W] = alu_uop_i[NK_LN_U_VD+:NK_VRF_ADDR_W];
+
+  // ---------------------------------------------------------------- ALU fire
+  wire [NK_LN_UOP_W-1:0] alu_head_uop = alu_head[NK_LN_UOP_W-1:0];
+  wire [2:0] alu_head_need = alu_head[NK_LN_UOP_W+:3];
+  wire [NK_LN_OP_W-1:0] alu_head_op = alu_head_uop[NK_LN_U_OP+:NK_LN_OP_W];
+  wire alu_head_red_last = (alu_head_op >= NK_ALU_REDSUM) && (alu_head_op <= NK_ALU_WREDSUM) &&
+      alu_head_uop[NK_LN_U_LAST];
+  wire alu_busy;
+  wire [2:0] alu_inflight;
+  wire alu_red_block;
+  wire [3:0] alu_wq_count;
+  wire alu_operands = (!alu_head_need[0] || rq_head_valid[RD_ALU_A]) &&
+      (!alu_head_need[1] || rq_head_valid[RD_ALU_B]) &&
+      (!alu_head_need[2] || rq_head_valid[RD_ALU_C]);
+  wire alu_credit = ({1'b0, alu_wq_count} + {2'd0, alu_inflight}) < WQ_DEPTH;
+
+  assign alu_fire = !alu_uq_empty && alu_operands && alu_credit && !alu_busy &&
+      !(alu_head_red_last && alu_red_block);
+  assign rq_pop[RD_ALU_A] = alu_fire && alu_head_need[0];
+  assign rq_pop[RD_ALU_B] = alu_fire && alu_head_need[1];
+  assign rq_pop[RD_ALU_C] = alu_fire && alu_head_need[2];
+
+  wire                     alu_wq_push;
+  wire                     alu_wq_we;
+  wire [NK_VRF_ADDR_W-1:0] alu_wq_addr;
+  wire [    NK_LANE_W-1:0] alu_wq_data;
+  wire [  NK_LN_TAG_W-1:0] alu_wq_tag;
+  wire                     alu_wq_sat;
+  wire                     alu_idle;
+
+  nk_lane_alu u_alu (
+      .clk_i      (clk_unit),
+      .rst_ni     (rst_ni),
+      .fire_i     (alu_fire),
+      .uop_i      (alu_head_uop),
+      .a_i        (rq_head_data[RD_ALU_A*NK_LANE_W+:NK_LANE_W]),
+      .b_i        (rq_head_data[RD_ALU_B*NK_LANE_W+:NK_LANE_W]),
+      .c_i        (rq_head_data[RD_ALU_C*NK_LANE_W+:NK_LANE_W]),
+      .lane_idx_i (lane_idx_i),
+      .v0_i       (v0_o),
+      .busy_o     (alu_busy),
+      .inflight_o (alu_inflight),
+      .red_block_o(alu_red_block),
+      .wq_push_o  (alu_wq_push),
+      .wq_we_o    (alu_wq_we),
+      .wq_addr_o  (alu_wq_addr),
+      .wq_data_o  (alu_wq_data),
+      .wq_tag_o   (alu_wq_tag),
+      .wq_sat_o   (alu_wq_sat),
+      .red_valid_o(red_valid_o),
+      .red_data_o (red_data_o),
+      .red_ready_i(red_ready_i),
+      .idle_o     (alu_idle)
+  );
+
+  nk_lane_wrq #(
+      .DEPTH(WQ_DEPTH),
+      .WORDS(1)
+  ) u_alu_wq (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (alu_wq_push),
+      .push_we_i  (alu_wq_we),
+      .push_addr_i(alu_wq_addr),
+      .push_data_i(alu_wq_data),
+      .push_tag_i (alu_wq_tag),
+      .push_sat_i (alu_wq_sat),
+      .count_o    (alu_wq_count),
+      .wreq_o     (wreq[WR_ALU]),
+      .waddr_o    (waddr[WR_ALU*NK_VRF_ADDR_W+:NK_VRF_ADDR_W]),
+      .wdata_o    (wdata[WR_ALU*NK_LANE_W+:NK_LANE_W]),
+      .wgnt_i     (wgnt[WR_ALU]),
+      .done_o     (alu_done_o),
+      .done_tag_o (alu_done_tag_o),
+      .done_sat_o (alu_done_sat_o)
+  );
+
+  // ==========================================================================
+  // MAC issue
+  // ==========================================================================
+
+  wire [NK_LN_OP_W-1:0] mac_op = mac_uop_i[NK_LN_U_OP+:NK_LN_OP_W];
+  wire mac_wide = (mac_op >= NK_MAC_WMULU) && (mac_op <= NK_MAC_WMACCUS);
+  wire mac_acc = (mac_op >= NK_MAC_MACC) && (mac_op <= NK_MAC_NMSUB) ||
+      (mac_op >= NK_MAC_WMACCU) && (mac_op <= NK_MAC_WMACCUS);
+  wire [6:0] mac_count = 7'd8 >> mac_uop_i[NK_LN_U_SEW+:NK_SEW_W];
+  wire mac_full_body;
+  wire [63:0] unused_mac_en;
+  wire [7:0] unused_mac_window;
+
+  nk_lane_en u_mac_en (
+      .uop_i      (mac_uop_i),
+      .lane_idx_i (lane_idx_i),
+      .v0_i       (v0_o),
+      .v0_data_i  (1'b1),
+      .count_i    (mac_count),
+      .en_o       (unused_mac_en),
+      .full_o     (mac_full_body),
+      .v0_window_o(unused_mac_window)
+  );
+
+  wire                   mac_partial = !mac_full_body || !mac_uop_i[NK_LN_U_VM];
+  wire                   mac_need_a = !mac_uop_i[NK_LN_U_ASCALAR];
+  wire                   mac_need_c = mac_acc || mac_partial;
+  wire                   mac_need_d = mac_wide && (mac_acc || mac_partial);
+
+  wire                   mac_accept = mac_valid_i && mac_ready_o;
+  wire                   mac_uq_full;
+  wire                   mac_uq_empty;
+  wire [NK_LN_UOP_W+3:0] mac_head;
+  wire                   mac_fire;
+
+  nk_lane_fifo #(
+      .WIDTH(NK_LN_UOP_W + 4),
+      .DEPTH(NK_LN_UQ_DEPTH)
+  ) u_mac_uq (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (mac_accept),
+      .push_data_i({mac_need_d, mac_need_c, 1'b1, mac_need_a, mac_uop_i}),
+      .pop_i      (mac_fire),
+      .head_o     (mac_head),
+      .full_o     (mac_uq_full),
+      .empty_o    (mac_uq_empty)
+  );
+
+  assign mac_ready_o = !mac_uq_full;
+
+  assign rq_push[RD_MAC_A] = mac_accept && mac_need_a;
+  assign rq_push[RD_MAC_B] = mac_accept;
+  assign rq_push[RD_MAC_C] = mac_accept && mac_need_c;
+  assign rq_push[RD_MAC_D] = mac_accept && mac_need_d;
+  assign rq_push_addr[RD_MAC_A*NK_VRF_ADDR_W+:NK_VRF_ADDR_W] =
+      mac_uop_i[NK_LN_U_VS1+:NK_VRF_ADDR_W];
+  assign rq_push_addr[RD_MAC_B*NK_VRF_ADDR_W+:NK_VRF_ADDR_W] =
+      mac_uop_i[NK_LN_U_VS2+:NK_VRF_ADDR_W];
+  assign rq_push_addr[RD_MAC_C*NK_VRF_ADDR_W+:NK_VRF_ADDR_W] = mac_uop_i[NK_LN_U_VD+:NK_VRF_ADDR_W];
+  assign rq_push_addr[RD_MAC_D*NK_VRF_ADDR_W+:NK_VRF_ADDR_W] =
+      mac_uop_i[NK_LN_U_VD+:NK_VRF_ADDR_W] | {{(NK_VRF_ADDR_W - 1) {1'b0}}, 1'b1};
+
+  // ---------------------------------------------------------------- accumulator copy
+  // A chained multiply-accumulate reads back the words the MAC wrote a few
+  // cycles earlier. Taking them from the copy leaves the banks to the vs2
+  // stream, so bank conflicts cannot slow the accumulate chain.
+  wire [1:0] acc_hit;
+  wire [2*NK_LANE_W-1:0] acc_data;
+
+  nk_lane_accbuf #(
+      .WRITERS(WRITERS),
+      .READS  (2)
+  ) u_accbuf (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .wr_valid_i(wreq & wgnt),
+      .wr_alloc_i(5'b00110),
+      .wr_addr_i(waddr),
+      .wr_data_i(wdata),
+      .rd_addr_i({
+        rq_push_addr[RD_MAC_D*NK_VRF_ADDR_W+:NK_VRF_ADDR_W],
+        rq_push_addr[RD_MAC_C*NK_VRF_ADDR_W+:NK_VRF_ADDR_W]
+      }),
+      .rd_hit_o(acc_hit),
+      .rd_data_o(acc_data)
+  );
+
+  genvar fill;
+  generate
+    for (fill = 0; fill < READERS; fill = fill + 1) begin : g_fill
+      if (fill == RD_MAC_C) begin : g_c
+        assign rq_fill[fill] = acc_hit[0];
+        assign rq_fill_data[fill*NK_LANE_W+:NK_LANE_W] = acc_data[0+:NK_LANE_W];
+      end else if (fill == RD_MAC_D) begin : g_d
+        assign rq_fill[fill] = acc_hit[1];
+        assign rq_fill_data[fill*NK_LANE_W+:NK_LANE_W] = acc_data[NK_LANE_W+:NK_LANE_W];
+      end else begin : g_none
+        assign rq_fill[fill] = 1'b0;
+        assign rq_fill_data[fill*NK_LANE_W+:NK_LANE_W] = {NK_LANE_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------- MAC fire
+  wire [3:0] mac_head_need = mac_head[NK_LN_UOP_W+:4];
+  wire mac_busy;
+  wire [2:0] mac_inflight;
+  wire [3:0] mac_wq_count;
+  wire mac_operands = (!mac_head_need[0] || rq_head_valid[RD_MAC_A]) &&
+      (!mac_head_need[1] || rq_head_valid[RD_MAC_B]) &&
+      (!mac_head_need[2] || rq_head_valid[RD_MAC_C]) &&
+      (!mac_head_need[3] || rq_head_valid[RD_MAC_D]);
+  wire mac_credit = ({1'b0, mac_wq_count} + {2'd0, mac_inflight}) < WQ_DEPTH;
+
+  assign mac_fire = !mac_uq_empty && mac_operands && mac_credit && !mac_busy;
+  assign rq_pop[RD_MAC_A] = mac_fire && mac_head_need[0];
+  assign rq_pop[RD_MAC_B] = mac_fire && mac_head_need[1];
+  assign rq_pop[RD_MAC_C] = mac_fire && mac_head_need[2];
+  assign rq_pop[RD_MAC_D] = mac_fire && mac_head_need[3];
+
+  wire                       mac_wq_push;
+  wire [                1:0] mac_wq_we;
+  wire [2*NK_VRF_ADDR_W-1:0] mac_wq_addr;
+  wire [    2*NK_LANE_W-1:0] mac_wq_data;
+  wire [    NK_LN_TAG_W-1:0] mac_wq_tag;
+  wire                       mac_wq_sat;
+  wire                       mac_idle;
+
+  nk_lane_mac u_mac (
+      .clk_i     (clk_unit),
+      .rst_ni    (rst_ni),
+      .fire_i    (mac_fire),
+      .uop_i     (mac_head[NK_LN_UOP_W-1:0]),
+      .a_i       (rq_head_data[RD_MAC_A*NK_LANE_W+:NK_LANE_W]),
+      .b_i       (rq_head_data[RD_MAC_B*NK_LANE_W+:NK_LANE_W]),
+      .c_i       (rq_head_data[RD_MAC_C*NK_LANE_W+:NK_LANE_W]),
+      .d_i       (rq_head_data[RD_MAC_D*NK_LANE_W+:NK_LANE_W]),
+      .lane_idx_i(lane_idx_i),
+      .v0_i      (v0_o),
+      .busy_o    (mac_busy),
+      .inflight_o(mac_inflight),
+      .wq_push_o (mac_wq_push),
+      .wq_we_o   (mac_wq_we),
+      .wq_addr_o (mac_wq_addr),
+      .wq_data_o (mac_wq_data),
+      .wq_tag_o  (mac_wq_tag),
+      .wq_sat_o  (mac_wq_sat),
+      .idle_o    (mac_idle)
+  );
+
+  nk_lane_wrq #(
+      .DEPTH(WQ_DEPTH),
+      .WORDS(2)
+  ) u_mac_wq (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (mac_wq_push),
+      .push_we_i  (mac_wq_we),
+      .push_addr_i(mac_wq_addr),
+      .push_data_i(mac_wq_data),
+      .push_tag_i (mac_wq_tag),
+      .push_sat_i (mac_wq_sat),
+      .count_o    (mac_wq_count),
+      .wreq_o     (wreq[WR_MAC1:WR_MAC0]),
+      .waddr_o    (waddr[WR_MAC0*NK_VRF_ADDR_W+:2*NK_VRF_ADDR_W]),
+      .wdata_o    (wdata[WR_MAC0*NK_LANE_W+:2*NK_LANE_W]),
+      .wgnt_i     (wgnt[WR_MAC1:WR_MAC0]),
+      .done_o     (mac_done_o),
+      .done_tag_o (mac_done_tag_o),
+      .done_sat_o (mac_done_sat_o)
+  );
+
+  // ==========================================================================
+  // Load and store port
+  // ==========================================================================
+
+  assign rq_push[RD_LSR] = lsr_valid_i && lsr_ready_o;
+  assign rq_push_addr[RD_LSR*NK_VRF_ADDR_W+:NK_VRF_ADDR_W] = lsr_addr_i;
+  assign rq_pop[RD_LSR] = lsr_data_ready_i && rq_head_valid[RD_LSR];
+  assign lsr_ready_o = !rq_full[RD_LSR];
+  assign lsr_data_valid_o = rq_head_valid[RD_LSR];
+  assign lsr_data_o = rq_head_data[RD_LSR*NK_LANE_W+:NK_LANE_W];
+
+  wire lsw_full;
+  wire lsw_empty;
+
+  assign rq_push[RD_LSM] = 1'b0;
+  assign rq_push_addr[RD_LSM*NK_VRF_ADDR_W+:NK_VRF_ADDR_W] = {NK_VRF_ADDR_W{1'b0}};
+  assign rq_pop[RD_LSM] = 1'b0;
+
+  nk_lane_lsw u_lsw (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (lsw_valid_i && lsw_ready_o),
+      .push_addr_i (lsw_addr_i),
+      .push_data_i (lsw_data_i),
+      .push_be_i   (lsw_be_i),
+      .full_o      (lsw_full),
+      .empty_o     (lsw_empty),
+      .rreq_o      (rreq[RD_LSM]),
+      .raddr_o     (raddr[RD_LSM*NK_VRF_ADDR_W+:NK_VRF_ADDR_W]),
+      .rgnt_i      (rgnt[RD_LSM]),
+      .bank_rdata_i(bank_rdata),
+      .wreq_o      (wreq[WR_LSW]),
+      .waddr_o     (waddr[WR_LSW*NK_VRF_ADDR_W+:NK_VRF_ADDR_W]),
+      .wdata_o     (wdata[WR_LSW*NK_LANE_W+:NK_LANE_W]),
+      .wgnt_i      (wgnt[WR_LSW]),
+      .done_o      (lsw_done_o)
+  );
+
+  assign lsw_ready_o = !lsw_full;
+
+  // ==========================================================================
+  // Cross-lane port
+  // ==========================================================================
+
+  generate
+    for (port = 0; port < XR_PORTS; port = port + 1) begin : g_xr
+      assign rq_push[RD_XR0+port] = xr_valid_i[port] && xr_ready_o[port];
+      assign rq_push_addr[(RD_XR0+port)*NK_VRF_ADDR_W+:NK_VRF_ADDR_W] =
+          xr_addr_i[port*NK_VRF_ADDR_W+:NK_VRF_ADDR_W];
+      assign rq_pop[RD_XR0+port] = xr_data_ready_i[port] && rq_head_valid[RD_XR0+port];
+      assign xr_ready_o[port] = !rq_full[RD_XR0+port];
+      assign xr_data_valid_o[port] = rq_head_valid[RD_XR0+port];
+      assign xr_data_o[port*NK_LANE_W+:NK_LANE_W] =
+          rq_head_data[(RD_XR0+port)*NK_LANE_W+:NK_LANE_W];
+    end
+  endgenerate
+
+  wire [2:0] xw_count;
+  wire [NK_LN_TAG_W-1:0] unused_xw_tag;
+  wire unused_xw_sat;
+
+  nk_lane_wrq #(
+      .DEPTH(NK_LN_LSQ_DEPTH),
+      .WORDS(1)
+  ) u_xw (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (xw_valid_i && xw_ready_o),
+      .push_we_i  (1'b1),
+      .push_addr_i(xw_addr_i),
+      .push_data_i(xw_data_i),
+      .push_tag_i ({NK_LN_TAG_W{1'b0}}),
+      .push_sat_i (1'b0),
+      .count_o    (xw_count),
+      .wreq_o     (wreq[WR_XW]),
+      .waddr_o    (waddr[WR_XW*NK_VRF_ADDR_W+:NK_VRF_ADDR_W]),
+      .wdata_o    (wdata[WR_XW*NK_LANE_W+:NK_LANE_W]),
+      .wgnt_i     (wgnt[WR_XW]),
+      .done_o     (xw_done_o),
+      .done_tag_o (unused_xw_tag),
+      .done_sat_o (unused_xw_sat)
+  );
+
+  assign xw_ready_o = (xw_count < NK_LN_LSQ_DEPTH);
+
+  // ---------------------------------------------------------------- idle
+  assign idle_o = alu_uq_empty && mac_uq_empty && alu_idle && mac_idle && (&rq_empty) &&
+      (alu_wq_count == 4'd0) && (mac_wq_count == 4'd0) && (xw_count == 3'd0) && lsw_empty &&
+      !red_valid_o;
+
+  wire unused_bits = ^{unused_alu_en, unused_alu_window, unused_mac_en, unused_mac_window,
+      unused_on_test, unused_xw_tag, unused_xw_sat, rq_push[RD_LSM], rq_pop[RD_LSM],
+      rq_push_addr[RD_LSM*NK_VRF_ADDR_W+:NK_VRF_ADDR_W], rq_head_data[RD_LSM*NK_LANE_W+:NK_LANE_W],
+      rq_fill[RD_LSM], rq_fill_data[RD_LSM*NK_LANE_W+:NK_LANE_W]};
+
+endmodule

@@ -1,0 +1,283 @@
+// ============================================================================
+// nk_lane_div.v : SIMD restoring divider, one quotient bit per cycle
+// ============================================================================
+
+module nk_lane_div (
+    clk_i,
+    rst_ni,
+    start_i,
+    op_i,
+    sew_i,
+    dividend_i,
+    divisor_i,
+    old_i,
+    keep_i,
+    vd_i,
+    tag_i,
+    busy_o,
+    done_o,
+    word_o,
+    vd_o,
+    tag_o
+);
+
+  `include "nk_vec.vh"
+  `include "nk_lane.vh"
+
+  input wire clk_i;
+  input wire rst_ni;
+  input wire start_i;
+  input wire [NK_LN_OP_W-1:0] op_i;
+  input wire [NK_SEW_W-1:0] sew_i;
+  input wire [63:0] dividend_i;
+  input wire [63:0] divisor_i;
+  input wire [63:0] old_i;
+  input wire [63:0] keep_i;
+  input wire [NK_VRF_ADDR_W-1:0] vd_i;
+  input wire [NK_LN_TAG_W-1:0] tag_i;
+  output wire busy_o;
+  output reg done_o;
+  output reg [63:0] word_o;
+  output reg [NK_VRF_ADDR_W-1:0] vd_o;
+  output reg [NK_LN_TAG_W-1:0] tag_o;
+
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam [1:0] ST_ITER = 2'd1;
+  localparam [1:0] ST_POST = 2'd2;
+
+  // ---------------------------------------------------------------- element helpers
+  function automatic [7:0] msbs;
+    input [63:0] value;
+    input [1:0] width;
+    integer idx;
+    begin
+      msbs = 8'd0;
+      for (idx = 0; idx < 8; idx = idx + 1) begin
+        case (width)
+          NK_SEW_8:  msbs[idx] = value[8*idx+7];
+          NK_SEW_16: if (idx < 4) msbs[idx] = value[16*idx+15];
+          NK_SEW_32: if (idx < 2) msbs[idx] = value[32*idx+31];
+          default:   if (idx < 1) msbs[idx] = value[63];
+        endcase
+      end
+    end
+  endfunction
+
+  function automatic [63:0] spread;
+    input [7:0] bits;
+    input [1:0] width;
+    integer idx;
+    begin
+      spread = 0;
+      for (idx = 0; idx < 8; idx = idx + 1) begin
+        case (width)
+          NK_SEW_8:  spread[8*idx+:8] = {8{bits[idx]}};
+          NK_SEW_16: spread[8*idx+:8] = {8{bits[idx>>1]}};
+          NK_SEW_32: spread[8*idx+:8] = {8{bits[idx>>2]}};
+          default:   spread[8*idx+:8] = {8{bits[0]}};
+        endcase
+      end
+    end
+  endfunction
+
+  // Shifts every element left by one and puts bits[k] into the LSB of element k.
+  function automatic [63:0] shift_in;
+    input [63:0] value;
+    input [7:0] bits;
+    input [1:0] width;
+    integer idx;
+    begin
+      shift_in = value << 1;
+      for (idx = 0; idx < 8; idx = idx + 1) begin
+        case (width)
+          NK_SEW_8:  shift_in[8*idx] = bits[idx];
+          NK_SEW_16: if (idx < 4) shift_in[16*idx] = bits[idx];
+          NK_SEW_32: if (idx < 2) shift_in[32*idx] = bits[idx];
+          default:   if (idx < 1) shift_in[0] = bits[0];
+        endcase
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------- state
+  reg  [         1:0] state_q;
+  reg  [         5:0] count_q;
+  reg  [NK_SEW_W-1:0] sew_q;
+  reg                 rem_q;
+  reg  [        63:0] num_q;
+  reg  [        63:0] rem_acc_q;
+  reg  [        63:0] den_q;
+  reg  [         7:0] neg_quo_q;
+  reg  [         7:0] neg_rem_q;
+  reg  [         7:0] den_zero_q;
+  reg  [        63:0] old_q;
+  reg  [        63:0] keep_q;
+
+  wire                signed_op = (op_i == NK_ALU_DIV) || (op_i == NK_ALU_REM);
+  wire [         7:0] sign_num = signed_op ? msbs(dividend_i, sew_i) : 8'd0;
+  wire [         7:0] sign_den = signed_op ? msbs(divisor_i, sew_i) : 8'd0;
+
+  // ---------------------------------------------------------------- shared adders
+  // Adder one subtracts in the iterations and negates the dividend or the
+  // quotient. Adder two negates the divisor or the remainder.
+  reg  [        63:0] add1_a;
+  reg  [        63:0] add1_b;
+  reg  [         7:0] add1_cin;
+  reg  [        63:0] add2_a;
+  wire [        63:0] add1_sum;
+  wire [         7:0] add1_cout;
+  wire [        63:0] add2_sum;
+  wire [         7:0] add2_cout;
+  reg  [         1:0] add_sew;
+
+  wire [        63:0] rem_shifted = shift_in(rem_acc_q, msbs(num_q, sew_q), sew_q);
+  wire [         7:0] rem_top = msbs(rem_acc_q, sew_q);
+
+  always @* begin
+    add_sew  = sew_q;
+    add1_a   = rem_shifted;
+    add1_b   = ~den_q;
+    add1_cin = 8'hff;
+    add2_a   = ~rem_acc_q;
+    case (state_q)
+      ST_IDLE: begin
+        add_sew = sew_i;
+        add1_a  = ~dividend_i;
+        add1_b  = 64'd0;
+        add2_a  = ~divisor_i;
+      end
+      ST_POST: begin
+        add1_a = ~num_q;
+        add1_b = 64'd0;
+      end
+      default: ;
+    endcase
+  end
+
+  nk_lane_add u_add1 (
+      .ew_i  (add_sew),
+      .a_i   (add1_a),
+      .b_i   (add1_b),
+      .cin_i (add1_cin),
+      .sum_o (add1_sum),
+      .cout_o(add1_cout)
+  );
+
+  nk_lane_add u_add2 (
+      .ew_i  (add_sew),
+      .a_i   (add2_a),
+      .b_i   (64'd0),
+      .cin_i (8'hff),
+      .sum_o (add2_sum),
+      .cout_o(add2_cout)
+  );
+
+  wire [ 7:0] ge = rem_top | add1_cout;
+  wire [63:0] ge_mask = spread(ge, sew_q);
+  reg  [ 5:0] iterations;
+
+  always @* begin
+    case (sew_i)
+      NK_SEW_8:  iterations = 6'd7;
+      NK_SEW_16: iterations = 6'd15;
+      NK_SEW_32: iterations = 6'd31;
+      default:   iterations = 6'd63;
+    endcase
+  end
+
+  // ---------------------------------------------------------------- quotient and remainder
+  wire [63:0] quo_final = (spread(
+      den_zero_q, sew_q
+  ) & {64{1'b1}}) | (~spread(
+      den_zero_q, sew_q
+  ) & ((spread(
+      neg_quo_q, sew_q
+  ) & add1_sum) | (~spread(
+      neg_quo_q, sew_q
+  ) & num_q)));
+  wire [63:0] rem_final = (spread(
+      neg_rem_q, sew_q
+  ) & add2_sum) | (~spread(
+      neg_rem_q, sew_q
+  ) & rem_acc_q);
+  wire [63:0] result = rem_q ? rem_final : quo_final;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= ST_IDLE;
+      count_q <= 6'd0;
+      done_o  <= 1'b0;
+    end else begin
+      done_o <= 1'b0;
+      case (state_q)
+        ST_IDLE: begin
+          if (start_i) begin
+            state_q <= ST_ITER;
+            count_q <= iterations;
+          end
+        end
+        ST_ITER: begin
+          if (count_q == 6'd0) begin
+            state_q <= ST_POST;
+          end
+          count_q <= count_q - 6'd1;
+        end
+        default: begin
+          state_q <= ST_IDLE;
+          done_o  <= 1'b1;
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk_i) begin
+    case (state_q)
+      ST_IDLE: begin
+        if (start_i) begin
+          sew_q <= sew_i;
+          rem_q <= (op_i == NK_ALU_REMU) || (op_i == NK_ALU_REM);
+          num_q <= (spread(sign_num, sew_i) & add1_sum) | (~spread(sign_num, sew_i) & dividend_i);
+          den_q <= (spread(sign_den, sew_i) & add2_sum) | (~spread(sign_den, sew_i) & divisor_i);
+          rem_acc_q <= 64'd0;
+          neg_quo_q <= sign_num ^ sign_den;
+          neg_rem_q <= sign_num;
+          den_zero_q <= zero_bits(divisor_i, sew_i);
+          old_q <= old_i;
+          keep_q <= keep_i;
+          vd_o <= vd_i;
+          tag_o <= tag_i;
+        end
+      end
+      ST_ITER: begin
+        num_q     <= shift_in(num_q, ge, sew_q);
+        rem_acc_q <= (ge_mask & add1_sum) | (~ge_mask & rem_shifted);
+      end
+      default: begin
+        word_o <= (result & keep_q) | (old_q & ~keep_q);
+      end
+    endcase
+  end
+
+  // ---------------------------------------------------------------- zero divisor detect
+  function automatic [7:0] zero_bits;
+    input [63:0] value;
+    input [1:0] width;
+    integer idx;
+    begin
+      zero_bits = 8'd0;
+      for (idx = 0; idx < 8; idx = idx + 1) begin
+        case (width)
+          NK_SEW_8:  zero_bits[idx] = ~|value[8*idx+:8];
+          NK_SEW_16: if (idx < 4) zero_bits[idx] = ~|value[16*idx+:16];
+          NK_SEW_32: if (idx < 2) zero_bits[idx] = ~|value[32*idx+:32];
+          default:   if (idx < 1) zero_bits[idx] = ~|value;
+        endcase
+      end
+    end
+  endfunction
+
+  wire unused_bits = ^add2_cout;
+
+  assign busy_o = (state_q != ST_IDLE);
+
+endmodule

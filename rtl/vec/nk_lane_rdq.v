@@ -1,0 +1,134 @@
+// ============================================================================
+// nk_lane_rdq.v : operand read queue in front of the VRF banks
+// ============================================================================
+
+module nk_lane_rdq (
+    clk_i,
+    rst_ni,
+    push_i,
+    push_addr_i,
+    push_fill_i,
+    push_data_i,
+    req_o,
+    req_addr_o,
+    gnt_i,
+    bank_rdata_i,
+    head_valid_o,
+    head_data_o,
+    pop_i,
+    full_o,
+    empty_o
+);
+
+  `include "nk_vec.vh"
+
+  parameter DEPTH = 4;
+
+  localparam PTR_W = $clog2(DEPTH);
+
+  input wire clk_i;
+  input wire rst_ni;
+  input wire push_i;
+  input wire [NK_VRF_ADDR_W-1:0] push_addr_i;
+  input wire push_fill_i;
+  input wire [NK_LANE_W-1:0] push_data_i;
+  output wire req_o;
+  output wire [NK_VRF_ADDR_W-1:0] req_addr_o;
+  input wire gnt_i;
+  input wire [NK_VRF_BANKS*NK_LANE_W-1:0] bank_rdata_i;
+  output wire head_valid_o;
+  output wire [NK_LANE_W-1:0] head_data_o;
+  input wire pop_i;
+  output wire full_o;
+  output wire empty_o;
+
+  reg  [NK_VRF_ADDR_W-1:0] addr_q      [0:DEPTH-1];
+  reg  [    NK_LANE_W-1:0] data_q      [0:DEPTH-1];
+  reg  [        DEPTH-1:0] ready_q;
+  reg  [        DEPTH-1:0] filled_q;
+  reg  [          PTR_W:0] wr_ptr_q;
+  reg  [          PTR_W:0] req_ptr_q;
+  reg  [          PTR_W:0] rd_ptr_q;
+  reg                      ret_valid_q;
+  reg  [        PTR_W-1:0] ret_idx_q;
+  reg  [              2:0] ret_bank_q;
+
+  wire [        PTR_W-1:0] wr_idx;
+  wire [        PTR_W-1:0] req_idx;
+  wire [        PTR_W-1:0] rd_idx;
+  wire [    NK_LANE_W-1:0] ret_data;
+  wire                     ret_at_head;
+
+  assign wr_idx   = wr_ptr_q[PTR_W-1:0];
+  assign req_idx  = req_ptr_q[PTR_W-1:0];
+  assign rd_idx   = rd_ptr_q[PTR_W-1:0];
+  assign ret_data = bank_rdata_i[ret_bank_q*NK_LANE_W+:NK_LANE_W];
+
+  // ---------------------------------------------------------------- bank request
+  // Entries pushed with their data skip the bank.
+  wire req_pending = (req_ptr_q != wr_ptr_q);
+  wire req_skip = req_pending && filled_q[req_idx];
+
+  assign req_o        = req_pending && !filled_q[req_idx];
+  assign req_addr_o   = addr_q[req_idx];
+
+  // ---------------------------------------------------------------- head, bypassed from the bank in the return cycle
+  assign ret_at_head  = ret_valid_q && (ret_idx_q == rd_idx);
+  assign head_valid_o = ready_q[rd_idx] || ret_at_head;
+  assign head_data_o  = ready_q[rd_idx] ? data_q[rd_idx] : ret_data;
+  assign empty_o      = (rd_ptr_q == wr_ptr_q);
+  assign full_o       = (rd_ptr_q[PTR_W] != wr_ptr_q[PTR_W]) && (rd_idx == wr_idx);
+
+  // ---------------------------------------------------------------- pointers
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q    <= {(PTR_W + 1) {1'b0}};
+      req_ptr_q   <= {(PTR_W + 1) {1'b0}};
+      rd_ptr_q    <= {(PTR_W + 1) {1'b0}};
+      ret_valid_q <= 1'b0;
+      ret_idx_q   <= {PTR_W{1'b0}};
+      ret_bank_q  <= 3'd0;
+      ready_q     <= {DEPTH{1'b0}};
+      filled_q    <= {DEPTH{1'b0}};
+    end else begin
+      if (push_i) begin
+        wr_ptr_q <= wr_ptr_q + 1'b1;
+      end
+      if (gnt_i || req_skip) begin
+        req_ptr_q <= req_ptr_q + 1'b1;
+      end
+      if (pop_i) begin
+        rd_ptr_q <= rd_ptr_q + 1'b1;
+      end
+      ret_valid_q <= gnt_i;
+      if (gnt_i) begin
+        ret_idx_q  <= req_idx;
+        ret_bank_q <= addr_q[req_idx][2:0];
+      end
+      if (ret_valid_q && !(pop_i && ret_at_head)) begin
+        ready_q[ret_idx_q] <= 1'b1;
+      end
+      if (pop_i) begin
+        ready_q[rd_idx] <= 1'b0;
+      end
+      if (push_i) begin
+        ready_q[wr_idx]  <= push_fill_i;
+        filled_q[wr_idx] <= push_fill_i;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- storage
+  always @(posedge clk_i) begin
+    if (push_i) begin
+      addr_q[wr_idx] <= push_addr_i;
+    end
+    if (ret_valid_q) begin
+      data_q[ret_idx_q] <= ret_data;
+    end
+    if (push_i && push_fill_i) begin
+      data_q[wr_idx] <= push_data_i;
+    end
+  end
+
+endmodule

@@ -1,0 +1,162 @@
+// ============================================================================
+// nk_lane_vrf.v : banked VRF slice with port arbitration
+// ============================================================================
+
+module nk_lane_vrf (
+    clk_i,
+    rst_ni,
+    rreq_i,
+    raddr_i,
+    rgnt_o,
+    rdata_o,
+    wreq_i,
+    waddr_i,
+    wdata_i,
+    wgnt_o,
+    v0_o
+);
+
+  `include "nk_vec.vh"
+  `include "nk_lane.vh"
+
+  parameter READERS = 4;
+  parameter WRITERS = 2;
+
+  localparam ROW_W = NK_VRF_ADDR_W - 3;
+  localparam ROWS = NK_VRF_WORDS / NK_VRF_BANKS;
+
+  input wire clk_i;
+  input wire rst_ni;
+  input wire [READERS-1:0] rreq_i;
+  input wire [READERS*NK_VRF_ADDR_W-1:0] raddr_i;
+  output wire [READERS-1:0] rgnt_o;
+  output wire [NK_VRF_BANKS*NK_LANE_W-1:0] rdata_o;
+  input wire [WRITERS-1:0] wreq_i;
+  input wire [WRITERS*NK_VRF_ADDR_W-1:0] waddr_i;
+  input wire [WRITERS*NK_LANE_W-1:0] wdata_i;
+  output wire [WRITERS-1:0] wgnt_o;
+  output wire [NK_LN_MASK_BITS-1:0] v0_o;
+
+  wire [READERS-1:0] rgnt_bank[0:NK_VRF_BANKS-1];
+  wire [WRITERS-1:0] wgnt_bank[0:NK_VRF_BANKS-1];
+  wire [NK_VRF_BANKS*READERS-1:0] rgnt_flat;
+  wire [NK_VRF_BANKS*WRITERS-1:0] wgnt_flat;
+  wire [NK_VRF_BANKS-1:0] bank_we;
+  wire [NK_VRF_BANKS*NK_LANE_W-1:0] bank_wdata;
+  wire [NK_VRF_BANKS*ROW_W-1:0] bank_wrow;
+
+  genvar bank;
+  genvar port;
+
+  generate
+    for (bank = 0; bank < NK_VRF_BANKS; bank = bank + 1) begin : g_bank
+      wire    [  READERS-1:0] rreq_bank;
+      wire    [  WRITERS-1:0] wreq_bank;
+      reg     [    ROW_W-1:0] rrow;
+      reg     [    ROW_W-1:0] wrow;
+      reg     [NK_LANE_W-1:0] wdata;
+      integer                 idx;
+
+      // ---------------------------------------------------------------- requests to this bank
+      for (port = 0; port < READERS; port = port + 1) begin : g_rreq
+        assign rreq_bank[port] = rreq_i[port] && (raddr_i[port*NK_VRF_ADDR_W+:3] == bank);
+      end
+      for (port = 0; port < WRITERS; port = port + 1) begin : g_wreq
+        assign wreq_bank[port] = wreq_i[port] && (waddr_i[port*NK_VRF_ADDR_W+:3] == bank);
+      end
+
+      nk_lane_arb #(
+          .N(READERS)
+      ) u_rarb (
+          .clk_i (clk_i),
+          .rst_ni(rst_ni),
+          .req_i (rreq_bank),
+          .gnt_o (rgnt_bank[bank])
+      );
+
+      nk_lane_arb #(
+          .N(WRITERS)
+      ) u_warb (
+          .clk_i (clk_i),
+          .rst_ni(rst_ni),
+          .req_i (wreq_bank),
+          .gnt_o (wgnt_bank[bank])
+      );
+
+      // ---------------------------------------------------------------- granted address and data
+      always @* begin
+        rrow  = {ROW_W{1'b0}};
+        wrow  = {ROW_W{1'b0}};
+        wdata = {NK_LANE_W{1'b0}};
+        for (idx = 0; idx < READERS; idx = idx + 1) begin
+          if (rgnt_bank[bank][idx]) begin
+            rrow = rrow | raddr_i[idx*NK_VRF_ADDR_W+3+:ROW_W];
+          end
+        end
+        for (idx = 0; idx < WRITERS; idx = idx + 1) begin
+          if (wgnt_bank[bank][idx]) begin
+            wrow  = wrow | waddr_i[idx*NK_VRF_ADDR_W+3+:ROW_W];
+            wdata = wdata | wdata_i[idx*NK_LANE_W+:NK_LANE_W];
+          end
+        end
+      end
+
+      assign rgnt_flat[bank*READERS+:READERS]      = rgnt_bank[bank];
+      assign wgnt_flat[bank*WRITERS+:WRITERS]      = wgnt_bank[bank];
+      assign bank_we[bank]                         = |wgnt_bank[bank];
+      assign bank_wdata[bank*NK_LANE_W+:NK_LANE_W] = wdata;
+      assign bank_wrow[bank*ROW_W+:ROW_W]          = wrow;
+
+      nk_ram_1r1w #(
+          .DEPTH(ROWS),
+          .WIDTH(NK_LANE_W)
+      ) u_bank (
+          .clk_i  (clk_i),
+          .re_i   (|rgnt_bank[bank]),
+          .raddr_i(rrow),
+          .rdata_o(rdata_o[bank*NK_LANE_W+:NK_LANE_W]),
+          .we_i   (bank_we[bank]),
+          .waddr_i(wrow),
+          .wdata_i(wdata)
+      );
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------- grants back to the ports
+  generate
+    for (port = 0; port < READERS; port = port + 1) begin : g_rgnt
+      wire [NK_VRF_BANKS-1:0] hit;
+      for (bank = 0; bank < NK_VRF_BANKS; bank = bank + 1) begin : g_hit
+        assign hit[bank] = rgnt_flat[bank*READERS+port];
+      end
+      assign rgnt_o[port] = |hit;
+    end
+    for (port = 0; port < WRITERS; port = port + 1) begin : g_wgnt
+      wire [NK_VRF_BANKS-1:0] hit;
+      for (bank = 0; bank < NK_VRF_BANKS; bank = bank + 1) begin : g_hit
+        assign hit[bank] = wgnt_flat[bank*WRITERS+port];
+      end
+      assign wgnt_o[port] = |hit;
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------- copy of v0
+  // Words 0 and 1 sit in banks 0 and 1, row 0. The copy holds data, not
+  // control, and is kept over reset like the banks themselves.
+  reg [NK_LN_MASK_BITS-1:0] v0_q;
+
+  always @(posedge clk_i) begin
+    if (bank_we[0] && (bank_wrow[0+:ROW_W] == {ROW_W{1'b0}})) begin
+      v0_q[63:0] <= bank_wdata[63:0];
+    end
+    if (bank_we[1] && (bank_wrow[ROW_W+:ROW_W] == {ROW_W{1'b0}})) begin
+      v0_q[127:64] <= bank_wdata[127:64];
+    end
+  end
+
+  assign v0_o = v0_q;
+
+  wire unused_bits = ^{bank_wdata[NK_VRF_BANKS*NK_LANE_W-1:2*NK_LANE_W],
+      bank_wrow[NK_VRF_BANKS*ROW_W-1:2*ROW_W]};
+
+endmodule

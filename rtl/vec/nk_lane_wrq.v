@@ -1,0 +1,119 @@
+// ============================================================================
+// nk_lane_wrq.v : in-order write-back queue of one lane unit
+// ============================================================================
+
+module nk_lane_wrq (
+    clk_i,
+    rst_ni,
+    push_i,
+    push_we_i,
+    push_addr_i,
+    push_data_i,
+    push_tag_i,
+    push_sat_i,
+    count_o,
+    wreq_o,
+    waddr_o,
+    wdata_o,
+    wgnt_i,
+    done_o,
+    done_tag_o,
+    done_sat_o
+);
+
+  `include "nk_vec.vh"
+  `include "nk_lane.vh"
+
+  parameter DEPTH = 4;
+  parameter WORDS = 1;
+
+  localparam PTR_W = $clog2(DEPTH);
+
+  input wire clk_i;
+  input wire rst_ni;
+  input wire push_i;
+  input wire [WORDS-1:0] push_we_i;
+  input wire [WORDS*NK_VRF_ADDR_W-1:0] push_addr_i;
+  input wire [WORDS*NK_LANE_W-1:0] push_data_i;
+  input wire [NK_LN_TAG_W-1:0] push_tag_i;
+  input wire push_sat_i;
+  output wire [PTR_W:0] count_o;
+  output wire [WORDS-1:0] wreq_o;
+  output wire [WORDS*NK_VRF_ADDR_W-1:0] waddr_o;
+  output wire [WORDS*NK_LANE_W-1:0] wdata_o;
+  input wire [WORDS-1:0] wgnt_i;
+  output reg done_o;
+  output reg [NK_LN_TAG_W-1:0] done_tag_o;
+  output reg done_sat_o;
+
+  reg  [WORDS*NK_VRF_ADDR_W-1:0] addr_q     [0:DEPTH-1];
+  reg  [    WORDS*NK_LANE_W-1:0] data_q     [0:DEPTH-1];
+  reg  [        NK_LN_TAG_W-1:0] tag_q      [0:DEPTH-1];
+  reg  [              DEPTH-1:0] sat_q;
+  reg  [        DEPTH*WORDS-1:0] left_q;
+  reg  [                PTR_W:0] wr_ptr_q;
+  reg  [                PTR_W:0] rd_ptr_q;
+
+  wire [              PTR_W-1:0] wr_idx;
+  wire [              PTR_W-1:0] rd_idx;
+  wire                           head_valid;
+  wire [              WORDS-1:0] head_left;
+  wire                           pop;
+
+  assign wr_idx     = wr_ptr_q[PTR_W-1:0];
+  assign rd_idx     = rd_ptr_q[PTR_W-1:0];
+  assign head_valid = (rd_ptr_q != wr_ptr_q);
+  assign head_left  = left_q[rd_idx*WORDS+:WORDS] & ~wgnt_i;
+  assign count_o    = wr_ptr_q - rd_ptr_q;
+
+  // ---------------------------------------------------------------- bank requests of the head entry
+  assign wreq_o     = head_valid ? left_q[rd_idx*WORDS+:WORDS] : {WORDS{1'b0}};
+  assign waddr_o    = addr_q[rd_idx];
+  assign wdata_o    = data_q[rd_idx];
+  assign pop        = head_valid && (head_left == {WORDS{1'b0}});
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q   <= {(PTR_W + 1) {1'b0}};
+      rd_ptr_q   <= {(PTR_W + 1) {1'b0}};
+      done_o     <= 1'b0;
+      done_tag_o <= {NK_LN_TAG_W{1'b0}};
+      done_sat_o <= 1'b0;
+    end else begin
+      if (push_i) begin
+        wr_ptr_q <= wr_ptr_q + 1'b1;
+      end
+      if (pop) begin
+        rd_ptr_q <= rd_ptr_q + 1'b1;
+      end
+      done_o     <= pop;
+      done_tag_o <= tag_q[rd_idx];
+      done_sat_o <= pop && sat_q[rd_idx];
+    end
+  end
+
+  // ---------------------------------------------------------------- entries
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sat_q  <= {DEPTH{1'b0}};
+      left_q <= {(DEPTH * WORDS) {1'b0}};
+    end else begin
+      if (head_valid) begin
+        left_q[rd_idx*WORDS+:WORDS] <= head_left;
+      end
+      if (push_i) begin
+        sat_q[wr_idx]               <= push_sat_i;
+        left_q[wr_idx*WORDS+:WORDS] <= push_we_i;
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (push_i) begin
+      addr_q[wr_idx] <= push_addr_i;
+      data_q[wr_idx] <= push_data_i;
+      tag_q[wr_idx]  <= push_tag_i;
+    end
+  end
+
+endmodule

@@ -1,0 +1,305 @@
+// ============================================================================
+// nk_xlane.v : cross-lane network, lane map and issue fan-out
+// ============================================================================
+
+module nk_xlane (
+    clk_i,
+    rst_ni,
+    lane_map_i,
+    alu_valid_i,
+    alu_ready_o,
+    mac_valid_i,
+    mac_ready_o,
+    xl_valid_i,
+    xl_ready_o,
+    xl_uop_i,
+    alu_done_o,
+    alu_done_tag_o,
+    alu_done_sat_o,
+    mac_done_o,
+    mac_done_tag_o,
+    mac_done_sat_o,
+    xl_done_o,
+    xl_done_tag_o,
+    xl_done_data_o,
+    vxsat_o,
+    ls_rd_valid_i,
+    ls_rd_ready_o,
+    ls_rd_data_valid_o,
+    ls_rd_data_ready_i,
+    ls_rd_data_o,
+    ls_wr_valid_i,
+    ls_wr_ready_o,
+    ls_wr_data_i,
+    ls_wr_be_i,
+    ls_wr_done_o,
+    lane_idx_o,
+    lane_alu_valid_o,
+    lane_alu_ready_i,
+    lane_mac_valid_o,
+    lane_mac_ready_i,
+    lane_alu_done_i,
+    lane_alu_tag_i,
+    lane_alu_sat_i,
+    lane_mac_done_i,
+    lane_mac_tag_i,
+    lane_mac_sat_i,
+    lane_red_valid_i,
+    lane_red_data_i,
+    lane_red_ready_o,
+    lane_lsr_valid_o,
+    lane_lsr_ready_i,
+    lane_lsr_data_valid_i,
+    lane_lsr_data_i,
+    lane_lsr_data_ready_o,
+    lane_lsw_valid_o,
+    lane_lsw_ready_i,
+    lane_lsw_data_o,
+    lane_lsw_be_o,
+    lane_lsw_done_i,
+    lane_xr_valid_o,
+    lane_xr_ready_i,
+    lane_xr_addr_o,
+    lane_xr_data_valid_i,
+    lane_xr_data_i,
+    lane_xr_data_ready_o,
+    lane_xw_valid_o,
+    lane_xw_ready_i,
+    lane_xw_addr_o,
+    lane_xw_data_o,
+    lane_xw_done_i,
+    lane_v0_i,
+    xl_idle_o
+);
+
+  `include "nk_vec.vh"
+  `include "nk_lane.vh"
+
+  localparam SLOTS = NK_LANE_SLOTS;
+  localparam XR = 3;
+  localparam AW = NK_VRF_ADDR_W;
+  localparam IW = NK_LANE_IDX_W;
+
+  input wire clk_i;
+  input wire rst_ni;
+  input wire [NK_LN_MAP_W-1:0] lane_map_i;
+  input wire alu_valid_i;
+  output wire alu_ready_o;
+  input wire mac_valid_i;
+  output wire mac_ready_o;
+  input wire xl_valid_i;
+  output wire xl_ready_o;
+  input wire [NK_XL_UOP_W-1:0] xl_uop_i;
+  output wire alu_done_o;
+  output wire [NK_LN_TAG_W-1:0] alu_done_tag_o;
+  output wire alu_done_sat_o;
+  output wire mac_done_o;
+  output wire [NK_LN_TAG_W-1:0] mac_done_tag_o;
+  output wire mac_done_sat_o;
+  output wire xl_done_o;
+  output wire [NK_LN_TAG_W-1:0] xl_done_tag_o;
+  output wire [63:0] xl_done_data_o;
+  output wire vxsat_o;
+  input wire ls_rd_valid_i;
+  output wire ls_rd_ready_o;
+  output wire ls_rd_data_valid_o;
+  input wire ls_rd_data_ready_i;
+  output reg [NK_GROUP_W-1:0] ls_rd_data_o;
+  input wire ls_wr_valid_i;
+  output wire ls_wr_ready_o;
+  input wire [NK_GROUP_W-1:0] ls_wr_data_i;
+  input wire [31:0] ls_wr_be_i;
+  output wire ls_wr_done_o;
+  output reg [SLOTS*IW-1:0] lane_idx_o;
+  output wire [SLOTS-1:0] lane_alu_valid_o;
+  input wire [SLOTS-1:0] lane_alu_ready_i;
+  output wire [SLOTS-1:0] lane_mac_valid_o;
+  input wire [SLOTS-1:0] lane_mac_ready_i;
+  input wire [SLOTS-1:0] lane_alu_done_i;
+  input wire [SLOTS*NK_LN_TAG_W-1:0] lane_alu_tag_i;
+  input wire [SLOTS-1:0] lane_alu_sat_i;
+  input wire [SLOTS-1:0] lane_mac_done_i;
+  input wire [SLOTS*NK_LN_TAG_W-1:0] lane_mac_tag_i;
+  input wire [SLOTS-1:0] lane_mac_sat_i;
+  input wire [SLOTS-1:0] lane_red_valid_i;
+  input wire [SLOTS*NK_LANE_W-1:0] lane_red_data_i;
+  output wire [SLOTS-1:0] lane_red_ready_o;
+  output wire [SLOTS-1:0] lane_lsr_valid_o;
+  input wire [SLOTS-1:0] lane_lsr_ready_i;
+  input wire [SLOTS-1:0] lane_lsr_data_valid_i;
+  input wire [SLOTS*NK_LANE_W-1:0] lane_lsr_data_i;
+  output wire [SLOTS-1:0] lane_lsr_data_ready_o;
+  output wire [SLOTS-1:0] lane_lsw_valid_o;
+  input wire [SLOTS-1:0] lane_lsw_ready_i;
+  output reg [SLOTS*NK_LANE_W-1:0] lane_lsw_data_o;
+  output reg [SLOTS*8-1:0] lane_lsw_be_o;
+  input wire [SLOTS-1:0] lane_lsw_done_i;
+  output wire [SLOTS*XR-1:0] lane_xr_valid_o;
+  input wire [SLOTS*XR-1:0] lane_xr_ready_i;
+  output wire [SLOTS*XR*AW-1:0] lane_xr_addr_o;
+  input wire [SLOTS*XR-1:0] lane_xr_data_valid_i;
+  input wire [SLOTS*XR*NK_LANE_W-1:0] lane_xr_data_i;
+  output wire [SLOTS*XR-1:0] lane_xr_data_ready_o;
+  output wire [SLOTS-1:0] lane_xw_valid_o;
+  input wire [SLOTS-1:0] lane_xw_ready_i;
+  output wire [SLOTS*AW-1:0] lane_xw_addr_o;
+  output wire [SLOTS*NK_LANE_W-1:0] lane_xw_data_o;
+  input wire [SLOTS-1:0] lane_xw_done_i;
+  input wire [SLOTS*NK_LN_MASK_BITS-1:0] lane_v0_i;
+  output wire xl_idle_o;
+
+  // ==========================================================================
+  // Lane map
+  // ==========================================================================
+
+  reg [SLOTS-1:0] mapped;
+  reg [NK_LANES-1:0] all_alu_ready;
+  reg [NK_LANES-1:0] all_mac_ready;
+  reg [NK_LANES-1:0] all_lsr_ready;
+  reg [NK_LANES-1:0] all_lsr_valid;
+  reg [NK_LANES-1:0] all_lsw_ready;
+  reg [IW-1:0] slot;
+  integer lane;
+
+  always @* begin
+    mapped     = {SLOTS{1'b0}};
+    lane_idx_o = {(SLOTS * IW) {1'b0}};
+    for (lane = 0; lane < NK_LANES; lane = lane + 1) begin
+      slot = lane_map_i[lane*IW+:IW];
+      mapped[slot] = 1'b1;
+      lane_idx_o[slot*IW+:IW] = lane[IW-1:0];
+      all_alu_ready[lane] = lane_alu_ready_i[slot];
+      all_mac_ready[lane] = lane_mac_ready_i[slot];
+      all_lsr_ready[lane] = lane_lsr_ready_i[slot];
+      all_lsr_valid[lane] = lane_lsr_data_valid_i[slot];
+      all_lsw_ready[lane] = lane_lsw_ready_i[slot];
+      ls_rd_data_o[lane*NK_LANE_W+:NK_LANE_W] = lane_lsr_data_i[slot*NK_LANE_W+:NK_LANE_W];
+    end
+    lane_lsw_data_o = {(SLOTS * NK_LANE_W) {1'b0}};
+    lane_lsw_be_o   = {(SLOTS * 8) {1'b0}};
+    for (lane = 0; lane < NK_LANES; lane = lane + 1) begin
+      slot = lane_map_i[lane*IW+:IW];
+      lane_lsw_data_o[slot*NK_LANE_W+:NK_LANE_W] = ls_wr_data_i[lane*NK_LANE_W+:NK_LANE_W];
+      lane_lsw_be_o[slot*8+:8] = ls_wr_be_i[lane*8+:8];
+    end
+  end
+
+  // ==========================================================================
+  // ALU and MAC issue
+  // ==========================================================================
+
+  // A micro-operation goes to every mapped lane in the same cycle, so the
+  // port is ready only when all of them are.
+  wire alu_room;
+  wire mac_room;
+  wire alu_fire = alu_valid_i && alu_ready_o;
+  wire mac_fire = mac_valid_i && mac_ready_o;
+
+  // Every ready is low while rst_ni is, so no transfer is taken in reset, and
+  // high again in the first cycle after the release.
+  assign alu_ready_o      = (&all_alu_ready) && alu_room && rst_ni;
+  assign mac_ready_o      = (&all_mac_ready) && mac_room && rst_ni;
+  assign lane_alu_valid_o = {SLOTS{alu_fire}} & mapped;
+  assign lane_mac_valid_o = {SLOTS{mac_fire}} & mapped;
+
+  nk_xlane_done u_alu_done (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .lane_map_i (lane_map_i),
+      .issue_i    (alu_fire),
+      .lane_done_i(lane_alu_done_i),
+      .lane_tag_i (lane_alu_tag_i),
+      .lane_sat_i (lane_alu_sat_i),
+      .room_o     (alu_room),
+      .done_o     (alu_done_o),
+      .done_tag_o (alu_done_tag_o),
+      .done_sat_o (alu_done_sat_o)
+  );
+
+  nk_xlane_done u_mac_done (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .lane_map_i (lane_map_i),
+      .issue_i    (mac_fire),
+      .lane_done_i(lane_mac_done_i),
+      .lane_tag_i (lane_mac_tag_i),
+      .lane_sat_i (lane_mac_sat_i),
+      .room_o     (mac_room),
+      .done_o     (mac_done_o),
+      .done_tag_o (mac_done_tag_o),
+      .done_sat_o (mac_done_sat_o)
+  );
+
+  assign vxsat_o = (alu_done_o && alu_done_sat_o) || (mac_done_o && mac_done_sat_o);
+
+  // ==========================================================================
+  // VRF port of nk_vlsu
+  // ==========================================================================
+
+  wire ls_rd_fire = ls_rd_valid_i && ls_rd_ready_o;
+  wire ls_wr_fire = ls_wr_valid_i && ls_wr_ready_o;
+  wire ls_wr_room;
+  wire [NK_LN_TAG_W-1:0] unused_ls_tag;
+  wire unused_ls_sat;
+
+  assign ls_rd_ready_o         = (&all_lsr_ready) && rst_ni;
+  assign lane_lsr_valid_o      = {SLOTS{ls_rd_fire}} & mapped;
+  assign ls_rd_data_valid_o    = &all_lsr_valid;
+  assign lane_lsr_data_ready_o = {SLOTS{ls_rd_data_valid_o && ls_rd_data_ready_i}} & mapped;
+
+  assign ls_wr_ready_o         = (&all_lsw_ready) && ls_wr_room && rst_ni;
+  assign lane_lsw_valid_o      = {SLOTS{ls_wr_fire}} & mapped;
+
+  nk_xlane_done u_ls_done (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .lane_map_i (lane_map_i),
+      .issue_i    (ls_wr_fire),
+      .lane_done_i(lane_lsw_done_i),
+      .lane_tag_i ({(SLOTS * NK_LN_TAG_W) {1'b0}}),
+      .lane_sat_i ({SLOTS{1'b0}}),
+      .room_o     (ls_wr_room),
+      .done_o     (ls_wr_done_o),
+      .done_tag_o (unused_ls_tag),
+      .done_sat_o (unused_ls_sat)
+  );
+
+  // ==========================================================================
+  // Cross-lane engine
+  // ==========================================================================
+
+  wire xl_ready;
+
+  nk_xlane_eng u_eng (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .lane_map_i     (lane_map_i),
+      .xl_valid_i     (xl_valid_i),
+      .xl_ready_o     (xl_ready),
+      .xl_uop_i       (xl_uop_i),
+      .xl_done_o      (xl_done_o),
+      .xl_done_tag_o  (xl_done_tag_o),
+      .xl_done_data_o (xl_done_data_o),
+      .xr_valid_o     (lane_xr_valid_o),
+      .xr_ready_i     (lane_xr_ready_i),
+      .xr_addr_o      (lane_xr_addr_o),
+      .xr_data_valid_i(lane_xr_data_valid_i),
+      .xr_data_i      (lane_xr_data_i),
+      .xr_data_ready_o(lane_xr_data_ready_o),
+      .xw_valid_o     (lane_xw_valid_o),
+      .xw_ready_i     (lane_xw_ready_i),
+      .xw_addr_o      (lane_xw_addr_o),
+      .xw_data_o      (lane_xw_data_o),
+      .xw_done_i      (lane_xw_done_i),
+      .red_valid_i    (lane_red_valid_i),
+      .red_data_i     (lane_red_data_i),
+      .red_ready_o    (lane_red_ready_o),
+      .v0_i           (lane_v0_i),
+      .idle_o         (xl_idle_o)
+  );
+
+  assign xl_ready_o = xl_ready && rst_ni;
+
+  wire unused_bits = ^{unused_ls_tag, unused_ls_sat};
+
+endmodule
