@@ -1,0 +1,61 @@
+// ============================================================================
+// nk_core_bind.sv : bind statements of the core checkers
+// ============================================================================
+
+bind nk_core nk_core_chk u_nk_core_chk (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .hold_i       (hold_i),
+    .held_o       (held_o),
+    .dreq_valid_o (dreq_valid_o),
+    .dreq_ready_i (dreq_ready_i),
+    .dreq_op_o    (dreq_op_o),
+    .dreq_size_o  (dreq_size_o),
+    .dreq_addr_o  (dreq_addr_o),
+    .dreq_wdata_o (dreq_wdata_o),
+    .dreq_id_o    (dreq_id_o),
+    .ireq_valid_o (ireq_valid_o),
+    .ireq_ready_i (ireq_ready_i),
+    .ireq_addr_o  (ireq_addr_o),
+    .vd_valid_o   (vd_valid_o),
+    .vd_ready_i   (vd_ready_i),
+    .vd_insn_o    (vd_insn_o),
+    .vd_rs1_o     (vd_rs1_o),
+    .vd_rs2_o     (vd_rs2_o),
+    .vc_valid_o   (vc_valid_o),
+    .vc_ready_i   (vc_ready_i),
+    .vc_addr_o    (vc_addr_o),
+    .vc_op_o      (vc_op_o),
+    .vc_operand_o (vc_operand_o),
+    .vr_valid_i   (vr_valid_i),
+    .vr_ready_o   (vr_ready_o),
+    .vr_rd_i      (vr_rd_i),
+    .vr_data_i    (vr_data_i),
+    .trc_valid_o  (trc_valid_o),
+    .trc_trap_o   (trc_trap_o),
+    .trc_rd_we_o  (trc_rd_we_o),
+    .trc_rd_late_o(trc_rd_late_o),
+    .ex_valid_q   (ex_valid_q),
+    .ex_src1_q    (ex_src1_q),
+    .ex_src2_q    (ex_src2_q),
+    .ex_slow_use  (ex_branch_q || ex_jalr_q || ex_mul_q || ex_div_q)
+);
+
+bind nk_core_lsu nk_core_lsu_chk u_nk_core_lsu_chk (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .dreq_valid_o(dreq_valid_o),
+    .dreq_ready_i(dreq_ready_i),
+    .dreq_op_o   (dreq_op_o),
+    .dreq_id_o   (dreq_id_o),
+    .dreq_fault_i(dreq_fault_i),
+    .drsp_valid_i(drsp_valid_i),
+    .drsp_store_i(drsp_store_i),
+    .drsp_id_i   (drsp_id_i),
+    .lt_valid_q  (lt_valid_q),
+    .lt_due_q    (lt_due_q),
+    .lt_now_q    (lt_now_q),
+    .st_count_q  (st_count_q),
+    .pd_valid_q  (pd_valid_q),
+    .pd_shown_q  (pd_shown_q)
+);

@@ -1,0 +1,251 @@
+# ============================================================================
+# t_perf.S : cycle counts of the pipeline's stated costs, warm cache
+# ============================================================================
+
+#include "nk_test.h"
+
+# Run a block twice so that its lines are cached and its branches trained,
+# and keep the mcycle difference of the second run in a0.
+.macro MEASURE block
+  call  \block
+  call  \block
+.endm
+
+  TEST_START
+  la    s0, buffer
+  sd    zero, 0(s0)
+
+  # 32 independent ALU instructions: CPI of one
+  TEST(1)
+  MEASURE b_alu_ind
+  CHECK a0, 33
+
+  # 32 dependent ALU instructions through the bypass
+  TEST(2)
+  MEASURE b_alu_dep
+  CHECK a0, 33
+
+  # local load used by the third instruction after it: no stall
+  TEST(3)
+  MEASURE b_ld3
+  CHECK a0, 33
+
+  # local load used by the next instruction: two stall cycles
+  TEST(4)
+  MEASURE b_ld1
+  CHECK a0, 33
+
+  # trained loop: a taken branch costs one bubble, the exit two
+  TEST(5)
+  MEASURE b_loop
+  CHECK a0, 51
+
+  # JAL: one bubble each
+  TEST(6)
+  MEASURE b_jal
+  CHECK a0, 17
+
+  # JALR: predicted not taken, two bubbles each
+  TEST(7)
+  MEASURE b_jalr
+  CHECK a0, 21
+
+  PASS
+
+  .align 6
+b_alu_ind:
+  csrr  t5, mcycle
+  addi  t1, zero, 1
+  addi  t2, zero, 2
+  addi  t3, zero, 3
+  addi  t4, zero, 4
+  addi  t1, zero, 1
+  addi  t2, zero, 2
+  addi  t3, zero, 3
+  addi  t4, zero, 4
+  addi  t1, zero, 1
+  addi  t2, zero, 2
+  addi  t3, zero, 3
+  addi  t4, zero, 4
+  addi  t1, zero, 1
+  addi  t2, zero, 2
+  addi  t3, zero, 3
+  addi  t4, zero, 4
+  addi  t1, zero, 1
+  addi  t2, zero, 2
+  addi  t3, zero, 3
+  addi  t4, zero, 4
+  addi  t1, zero, 1
+  addi  t2, zero, 2
+  addi  t3, zero, 3
+  addi  t4, zero, 4
+  addi  t1, zero, 1
+  addi  t2, zero, 2
+  addi  t3, zero, 3
+  addi  t4, zero, 4
+  addi  t1, zero, 1
+  addi  t2, zero, 2
+  addi  t3, zero, 3
+  addi  t4, zero, 4
+  csrr  t6, mcycle
+  sub   a0, t6, t5
+  ret
+
+  .align 6
+b_alu_dep:
+  csrr  t5, mcycle
+  addi  t1, t1, 1
+  addi  t1, t1, 1
+  addi  t1, t1, 1
+  addi  t1, t1, 1
+  addi  t1, t1, 1
+  addi  t1, t1, 1
+  addi  t1, t1, 1
+  addi  t1, t1, 1
+  addi  t1, t1, 1
+  addi  t1, t1, 1
+  addi  t1, t1, 1
+  addi  t1, t1, 1
+  addi  t1, t1, 1
+  addi  t1, t1, 1
+  addi  t1, t1, 1
+  addi  t1, t1, 1
+  addi  t1, t1, 1
+  addi  t1, t1, 1
+  addi  t1, t1, 1
+  addi  t1, t1, 1
+  addi  t1, t1, 1
+  addi  t1, t1, 1
+  addi  t1, t1, 1
+  addi  t1, t1, 1
+  addi  t1, t1, 1
+  addi  t1, t1, 1
+  addi  t1, t1, 1
+  addi  t1, t1, 1
+  addi  t1, t1, 1
+  addi  t1, t1, 1
+  addi  t1, t1, 1
+  addi  t1, t1, 1
+  csrr  t6, mcycle
+  sub   a0, t6, t5
+  ret
+
+  .align 6
+b_ld3:
+  csrr  t5, mcycle
+  ld    t0, 0(s0)
+  nop
+  nop
+  add   t1, t0, t0
+  ld    t0, 0(s0)
+  nop
+  nop
+  add   t1, t0, t0
+  ld    t0, 0(s0)
+  nop
+  nop
+  add   t1, t0, t0
+  ld    t0, 0(s0)
+  nop
+  nop
+  add   t1, t0, t0
+  ld    t0, 0(s0)
+  nop
+  nop
+  add   t1, t0, t0
+  ld    t0, 0(s0)
+  nop
+  nop
+  add   t1, t0, t0
+  ld    t0, 0(s0)
+  nop
+  nop
+  add   t1, t0, t0
+  ld    t0, 0(s0)
+  nop
+  nop
+  add   t1, t0, t0
+  csrr  t6, mcycle
+  sub   a0, t6, t5
+  ret
+
+  .align 6
+b_ld1:
+  csrr  t5, mcycle
+  ld    t0, 0(s0)
+  add   t1, t0, t0
+  ld    t0, 0(s0)
+  add   t1, t0, t0
+  ld    t0, 0(s0)
+  add   t1, t0, t0
+  ld    t0, 0(s0)
+  add   t1, t0, t0
+  ld    t0, 0(s0)
+  add   t1, t0, t0
+  ld    t0, 0(s0)
+  add   t1, t0, t0
+  ld    t0, 0(s0)
+  add   t1, t0, t0
+  ld    t0, 0(s0)
+  add   t1, t0, t0
+  csrr  t6, mcycle
+  sub   a0, t6, t5
+  ret
+
+  .align 6
+b_loop:
+  csrr  t5, mcycle
+  li    a2, 16
+1:
+  addi  a2, a2, -1
+  bnez  a2, 1b
+  csrr  t6, mcycle
+  sub   a0, t6, t5
+  ret
+
+  .align 6
+b_jal:
+  csrr  t5, mcycle
+  j     90f
+90:
+  j     91f
+91:
+  j     92f
+92:
+  j     93f
+93:
+  j     94f
+94:
+  j     95f
+95:
+  j     96f
+96:
+  j     97f
+97:
+  csrr  t6, mcycle
+  sub   a0, t6, t5
+  ret
+
+  .align 6
+b_jalr:
+  csrr  t5, mcycle
+  la    t0, 80f
+  jr    t0
+80:
+  la    t0, 81f
+  jr    t0
+81:
+  la    t0, 82f
+  jr    t0
+82:
+  la    t0, 83f
+  jr    t0
+83:
+  csrr  t6, mcycle
+  sub   a0, t6, t5
+  ret
+
+  .data
+  .align 6
+buffer:
+  .space 64
