@@ -1,0 +1,69 @@
+// ============================================================================
+// nk_vseq_issue_chk.sv : scoreboard and done FIFO assertions
+// ============================================================================
+
+module nk_vseq_issue_chk (
+    input logic       clk_i,
+    input logic       rst_ni,
+    input logic       alu_valid_o,
+    input logic       alu_ready_i,
+    input logic       mac_valid_o,
+    input logic       mac_ready_i,
+    input logic       xl_valid_o,
+    input logic       xl_ready_i,
+    input logic       alu_done_i,
+    input logic       mac_done_i,
+    input logic       xl_done_i,
+    input logic [1:0] lx_done_i,
+    input logic [7:0] sl_valid_q,
+    input logic [1:0] lsu_exec_q,
+    input logic [2:0] go,
+    input logic       tail_go
+);
+
+  localparam int DF_DEPTH = 8;
+
+  // ---------------------------------------------------------------- done FIFOs
+  // Micro-operations accepted by a port minus its dones is what the done
+  // FIFO of that port holds.
+  int open_alu;
+  int open_mac;
+  int open_xl;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_alu <= 0;
+      open_mac <= 0;
+      open_xl  <= 0;
+    end else begin
+      open_alu <= open_alu + int'(alu_valid_o && alu_ready_i) - int'(alu_done_i);
+      open_mac <= open_mac + int'(mac_valid_o && mac_ready_i) - int'(mac_done_i);
+      open_xl  <= open_xl + int'(xl_valid_o && xl_ready_i) - int'(xl_done_i);
+    end
+  end
+
+  a_alu_done_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alu_done_i |-> open_alu > 0);
+  a_mac_done_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mac_done_i |-> open_mac > 0);
+  a_xl_done_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) xl_done_i |-> open_xl > 0);
+  a_alu_fifo_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) open_alu <= DF_DEPTH);
+  a_mac_fifo_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) open_mac <= DF_DEPTH);
+  a_xl_fifo_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) open_xl <= DF_DEPTH);
+
+  // ---------------------------------------------------------------- issue sources
+  a_xl_one_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(go[2] && tail_go));
+  a_issue_from_valid_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (go != 3'b000) |-> (sl_valid_q[5:0] != 6'd0));
+  a_memory_done_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (lx_done_i & ~lsu_exec_q) == 2'b00);
+  a_memory_slots_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (lsu_exec_q & ~sl_valid_q[7:6]) == 2'b00);
+
+endmodule

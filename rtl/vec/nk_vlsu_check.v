@@ -1,0 +1,414 @@
+// ============================================================================
+// nk_vlsu_check.v : PMP, window and address map element check
+// ============================================================================
+
+module nk_vlsu_check (
+    clk_i,
+    rst_ni,
+    tile_id_i,
+    cfg_i,
+    pmp_cfg_i,
+    pmp_addr_i,
+    priv_u_i,
+    hold_i,
+    req_valid_i,
+    req_ready_o,
+    req_store_i,
+    req_eew_i,
+    req_base_i,
+    req_vstart_i,
+    req_evl_i,
+    busy_o,
+    res_valid_o,
+    res_fault_o,
+    res_cause_o,
+    res_tval_o,
+    res_elem_o,
+    res_local_o
+);
+
+  `include "nk_addr.vh"
+  `include "nk_mem.vh"
+  `include "nk_cfg.vh"
+  `include "nk_vec.vh"
+
+  localparam PMP_ENTRIES = 8;
+  localparam PMP_ADDR_W = 38;
+  localparam PMP_CFG_W = 8;
+  localparam ADDR_X_W = 41;
+
+  // pmpcfg fields
+  localparam PMP_R = 0;
+  localparam PMP_W = 1;
+  localparam PMP_A_LSB = 3;
+  localparam PMP_L = 7;
+  localparam [1:0] PMP_OFF = 2'd0;
+  localparam [1:0] PMP_TOR = 2'd1;
+  localparam [1:0] PMP_NA4 = 2'd2;
+
+  // mcause values
+  localparam [3:0] CAUSE_LD_MISALIGN = 4'd4;
+  localparam [3:0] CAUSE_LD_ACCESS = 4'd5;
+  localparam [3:0] CAUSE_ST_MISALIGN = 4'd6;
+  localparam [3:0] CAUSE_ST_ACCESS = 4'd7;
+
+  // check states
+  localparam [1:0] CK_IDLE = 2'd0;
+  localparam [1:0] CK_FAST = 2'd1;
+  localparam [1:0] CK_SLOW = 2'd2;
+  localparam [1:0] CK_DRAIN = 2'd3;
+
+  input wire clk_i;
+  input wire rst_ni;
+  input wire [NK_TILE_ID_W-1:0] tile_id_i;
+  input wire [NK_CFG_W-1:0] cfg_i;
+  input wire [PMP_ENTRIES*PMP_CFG_W-1:0] pmp_cfg_i;
+  input wire [PMP_ENTRIES*PMP_ADDR_W-1:0] pmp_addr_i;
+  input wire priv_u_i;
+  input wire hold_i;
+  input wire req_valid_i;
+  output wire req_ready_o;
+  input wire req_store_i;
+  input wire [1:0] req_eew_i;
+  input wire [63:0] req_base_i;
+  input wire [NK_VSTART_W-1:0] req_vstart_i;
+  input wire [NK_VL_W-1:0] req_evl_i;
+  output wire busy_o;
+  output reg res_valid_o;
+  output reg res_fault_o;
+  output reg [3:0] res_cause_o;
+  output reg [NK_PADDR_W-1:0] res_tval_o;
+  output reg [NK_VSTART_W-1:0] res_elem_o;
+  output reg res_local_o;
+
+
+  // ==========================================================================
+  // Registered permission regions
+  // ==========================================================================
+
+  // The regions are one cycle behind the core's CSRs and the configuration
+  // bus. A check starts no earlier than the cycle after its dispatch, so it
+  // always sees every CSR write of the instructions before it.
+  reg [NK_PART_W-1:0] tile_part;
+  reg [NK_CFG_PART_W-1:0] part_cfg;
+  reg [NK_PAGE_W-1:0] win_base_q[0:NK_WINDOWS-1];
+  reg [NK_PAGE_W-1:0] win_limit_q[0:NK_WINDOWS-1];
+  reg [NK_WINDOWS-1:0] win_rd_q;
+  reg [NK_WINDOWS-1:0] win_wr_q;
+
+  reg [PMP_ADDR_W:0] pmp_lo_d[0:PMP_ENTRIES-1];
+  reg [PMP_ADDR_W:0] pmp_top_d[0:PMP_ENTRIES-1];
+  reg [PMP_ADDR_W:0] pmp_lo_q[0:PMP_ENTRIES-1];
+  reg [PMP_ADDR_W:0] pmp_top_q[0:PMP_ENTRIES-1];
+  reg [PMP_ENTRIES-1:0] pmp_on_q;
+  reg [PMP_ENTRIES-1:0] pmp_rd_q;
+  reg [PMP_ENTRIES-1:0] pmp_wr_q;
+  reg [PMP_ENTRIES-1:0] pmp_lock_q;
+  reg priv_u_q;
+
+  reg [PMP_ADDR_W-1:0] pmp_entry;
+  reg [PMP_ADDR_W-1:0] pmp_prev;
+  reg [PMP_ADDR_W-1:0] napot_mask;
+  reg [1:0] pmp_mode;
+
+  always @(*) begin
+    tile_part = cfg_i[NK_CFG_TILE_PART_LSB+NK_PART_W*tile_id_i+:NK_PART_W];
+    part_cfg  = cfg_i[NK_CFG_PART_W*tile_part+:NK_CFG_PART_W];
+  end
+
+  // PMP region bounds in 4-byte units, top exclusive
+  always @(*) begin : pmp_bounds
+    integer k;
+
+    for (k = 0; k < PMP_ENTRIES; k = k + 1) begin
+      pmp_entry  = pmp_addr_i[k*PMP_ADDR_W+:PMP_ADDR_W];
+      pmp_prev   = (k == 0) ? {PMP_ADDR_W{1'b0}} : pmp_addr_i[(k-1)*PMP_ADDR_W+:PMP_ADDR_W];
+      pmp_mode   = pmp_cfg_i[k*PMP_CFG_W+PMP_A_LSB+:2];
+      napot_mask = pmp_entry ^ (pmp_entry + 1'b1);
+      case (pmp_mode)
+        PMP_TOR: begin
+          pmp_lo_d[k]  = {1'b0, pmp_prev};
+          pmp_top_d[k] = {1'b0, pmp_entry};
+        end
+        PMP_NA4: begin
+          pmp_lo_d[k]  = {1'b0, pmp_entry};
+          pmp_top_d[k] = {1'b0, pmp_entry} + 1'b1;
+        end
+        default: begin
+          pmp_lo_d[k]  = {1'b0, pmp_entry & ~napot_mask};
+          pmp_top_d[k] = {1'b0, pmp_entry | napot_mask} + 1'b1;
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin : region_state
+    integer k;
+
+    if (!rst_ni) begin
+      for (k = 0; k < NK_WINDOWS; k = k + 1) begin
+        win_base_q[k]  <= {NK_PAGE_W{1'b0}};
+        win_limit_q[k] <= {NK_PAGE_W{1'b0}};
+      end
+      for (k = 0; k < PMP_ENTRIES; k = k + 1) begin
+        pmp_lo_q[k]  <= {(PMP_ADDR_W + 1) {1'b0}};
+        pmp_top_q[k] <= {(PMP_ADDR_W + 1) {1'b0}};
+      end
+      win_rd_q   <= {NK_WINDOWS{1'b0}};
+      win_wr_q   <= {NK_WINDOWS{1'b0}};
+      pmp_on_q   <= {PMP_ENTRIES{1'b0}};
+      pmp_rd_q   <= {PMP_ENTRIES{1'b0}};
+      pmp_wr_q   <= {PMP_ENTRIES{1'b0}};
+      pmp_lock_q <= {PMP_ENTRIES{1'b0}};
+      priv_u_q   <= 1'b0;
+    end else begin
+      for (k = 0; k < NK_WINDOWS; k = k + 1) begin
+        win_base_q[k]  <= part_cfg[NK_CFG_P_WIN_LSB+NK_CFG_WIN_W*k+NK_WIN_BASE_LSB+:NK_PAGE_W];
+        win_limit_q[k] <= part_cfg[NK_CFG_P_WIN_LSB+NK_CFG_WIN_W*k+NK_WIN_LIMIT_LSB+:NK_PAGE_W];
+        win_rd_q[k]    <= part_cfg[NK_CFG_P_WIN_LSB+NK_CFG_WIN_W*k+NK_WIN_PERM_LSB+NK_PERM_R];
+        win_wr_q[k]    <= part_cfg[NK_CFG_P_WIN_LSB+NK_CFG_WIN_W*k+NK_WIN_PERM_LSB+NK_PERM_W_BIT];
+      end
+      for (k = 0; k < PMP_ENTRIES; k = k + 1) begin
+        pmp_lo_q[k]   <= pmp_lo_d[k];
+        pmp_top_q[k]  <= pmp_top_d[k];
+        pmp_on_q[k]   <= pmp_cfg_i[k*PMP_CFG_W+PMP_A_LSB+:2] != PMP_OFF;
+        pmp_rd_q[k]   <= pmp_cfg_i[k*PMP_CFG_W+PMP_R];
+        pmp_wr_q[k]   <= pmp_cfg_i[k*PMP_CFG_W+PMP_W];
+        pmp_lock_q[k] <= pmp_cfg_i[k*PMP_CFG_W+PMP_L];
+      end
+      priv_u_q <= priv_u_i;
+    end
+  end
+
+  // ==========================================================================
+  // Request state and range generation
+  // ==========================================================================
+
+  reg [1:0] ck_state_q;
+  reg ck_store_q;
+  reg ck_high_q;
+  reg ck_tile_q;
+  reg [NK_VL_W-1:0] ck_evl_q;
+  reg [NK_VL_W-1:0] ck_elem_q;
+  reg [ADDR_X_W-1:0] ck_addr_q;
+  reg [3:0] ck_eb_q;
+
+  // direct result of a misaligned or empty access
+  reg dr_valid_q;
+  reg dr_fault_q;
+  reg [NK_PADDR_W-1:0] dr_tval_q;
+  reg [NK_VSTART_W-1:0] dr_elem_q;
+
+  // stage 1: one range under test
+  reg s1_valid_q;
+  reg s1_fast_q;
+  reg s1_last_q;
+  reg [NK_VSTART_W-1:0] s1_elem_q;
+  reg [ADDR_X_W-1:0] s1_lo_q;
+  reg [ADDR_X_W-1:0] s1_hi_q;
+
+  wire [3:0] req_eb = 4'd1 << req_eew_i;
+  wire [12:0] req_lo_off = {4'd0, req_vstart_i} << req_eew_i;
+  wire [12:0] req_end_off = {3'd0, req_evl_i} << req_eew_i;
+  wire [ADDR_X_W-1:0] req_lo = {1'b0, req_base_i[NK_PADDR_W-1:0]} + {28'd0, req_lo_off};
+  wire [ADDR_X_W-1:0] req_hi = {1'b0, req_base_i[NK_PADDR_W-1:0]} + {28'd0, req_end_off} - 1'b1;
+  wire req_empty = {1'b0, req_vstart_i} >= req_evl_i;
+  wire req_misalign = |(req_base_i[2:0] & (req_eb[2:0] - 3'd1));
+
+  assign req_ready_o = (ck_state_q == CK_IDLE) && !hold_i;
+  assign busy_o      = (ck_state_q != CK_IDLE);
+
+  wire req_take = req_valid_i && req_ready_o;
+
+  // ==========================================================================
+  // Stage 2: compare the range against every region
+  // ==========================================================================
+
+  reg in_smem;
+  reg in_dram;
+  reg in_tile;
+  reg win_ok;
+  reg pmp_ok;
+  reg pmp_found;
+  reg pmp_hit_contain;
+  reg pmp_hit_perm;
+  reg pmp_hit_lock;
+  reg range_ok;
+  reg [PMP_ADDR_W:0] lo4;
+  reg [PMP_ADDR_W:0] hi4;
+
+  always @(*) begin : region_compare
+    integer k;
+
+    lo4 = {1'b0, s1_lo_q[ADDR_X_W-2:2]};
+    hi4 = {1'b0, s1_hi_q[ADDR_X_W-2:2]};
+
+    // address map
+    in_smem = (s1_lo_q >= {1'b0, NK_SMEM_BASE})
+           && (s1_hi_q < ({1'b0, NK_SMEM_BASE} + (41'd1 << NK_SMEM_SIZE_LOG)));
+    in_dram = (s1_lo_q >= {1'b0, NK_DRAM_BASE}) && !s1_hi_q[ADDR_X_W-1];
+    in_tile = in_smem
+           && (s1_lo_q[NK_TILE_MEM_LOG+:NK_TILE_ID_W] == tile_id_i)
+           && (s1_hi_q[NK_TILE_MEM_LOG+:NK_TILE_ID_W] == tile_id_i);
+
+    // partition windows
+    win_ok = 1'b0;
+    for (k = 0; k < NK_WINDOWS; k = k + 1) begin
+      if ((ck_store_q ? win_wr_q[k] : win_rd_q[k])
+          && (win_base_q[k] <= s1_lo_q[NK_PAGE_LSB+:NK_PAGE_W])
+          && (s1_hi_q[NK_PAGE_LSB+:NK_PAGE_W] <= win_limit_q[k])) begin
+        win_ok = 1'b1;
+      end
+    end
+
+    // PMP: the lowest entry touching the range decides, and must hold all of it
+    pmp_found       = 1'b0;
+    pmp_hit_contain = 1'b0;
+    pmp_hit_perm    = 1'b0;
+    pmp_hit_lock    = 1'b0;
+    for (k = PMP_ENTRIES - 1; k >= 0; k = k - 1) begin
+      if (pmp_on_q[k] && (pmp_lo_q[k] <= hi4) && (lo4 < pmp_top_q[k])) begin
+        pmp_found       = 1'b1;
+        pmp_hit_contain = (pmp_lo_q[k] <= lo4) && (hi4 < pmp_top_q[k]);
+        pmp_hit_perm    = ck_store_q ? pmp_wr_q[k] : pmp_rd_q[k];
+        pmp_hit_lock    = pmp_lock_q[k];
+      end
+    end
+    if (!pmp_found) begin
+      pmp_ok = !priv_u_q;
+    end else if (!pmp_hit_contain) begin
+      pmp_ok = 1'b0;
+    end else begin
+      pmp_ok = pmp_hit_perm || (!priv_u_q && !pmp_hit_lock);
+    end
+
+    range_ok = !ck_high_q && !s1_hi_q[ADDR_X_W-1] && (in_smem || in_dram) && win_ok && pmp_ok;
+  end
+
+  // stage 2 result
+  reg s2_valid_q;
+  reg s2_fast_q;
+  reg s2_last_q;
+  reg s2_ok_q;
+  reg s2_tile_q;
+  reg [NK_VSTART_W-1:0] s2_elem_q;
+  reg [NK_PADDR_W-1:0] s2_lo_q;
+
+  // ==========================================================================
+  // Sequencing: one fast step, then element by element if it fails
+  // ==========================================================================
+
+  wire fast_pass = s2_valid_q && s2_fast_q && s2_ok_q;
+  wire fast_fail = s2_valid_q && s2_fast_q && !s2_ok_q;
+  wire slow_fail = s2_valid_q && !s2_fast_q && !s2_ok_q;
+  wire slow_done = s2_valid_q && !s2_fast_q && s2_ok_q && s2_last_q;
+  wire slow_issue = (ck_state_q == CK_SLOW) && !slow_fail && !slow_done && (ck_elem_q < ck_evl_q);
+  wire slow_is_last = (ck_elem_q + 1'b1) >= ck_evl_q;
+
+  always @(*) begin
+    res_valid_o = dr_valid_q || fast_pass || slow_fail || slow_done;
+    res_fault_o = dr_valid_q ? dr_fault_q : slow_fail;
+    res_cause_o = dr_valid_q ? (ck_store_q ? CAUSE_ST_MISALIGN : CAUSE_LD_MISALIGN)
+                             : (ck_store_q ? CAUSE_ST_ACCESS : CAUSE_LD_ACCESS);
+    res_tval_o = dr_valid_q ? dr_tval_q : s2_lo_q;
+    res_elem_o = dr_valid_q ? dr_elem_q : s2_elem_q;
+    res_local_o = dr_valid_q ? !dr_fault_q : (s2_fast_q ? s2_tile_q : ck_tile_q);
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ck_state_q <= CK_IDLE;
+      ck_store_q <= 1'b0;
+      ck_high_q  <= 1'b0;
+      ck_tile_q  <= 1'b0;
+      ck_evl_q   <= {NK_VL_W{1'b0}};
+      ck_elem_q  <= {NK_VL_W{1'b0}};
+      ck_addr_q  <= {ADDR_X_W{1'b0}};
+      ck_eb_q    <= 4'd0;
+      dr_valid_q <= 1'b0;
+      dr_fault_q <= 1'b0;
+      dr_tval_q  <= {NK_PADDR_W{1'b0}};
+      dr_elem_q  <= {NK_VSTART_W{1'b0}};
+      s1_valid_q <= 1'b0;
+      s1_fast_q  <= 1'b0;
+      s1_last_q  <= 1'b0;
+      s1_elem_q  <= {NK_VSTART_W{1'b0}};
+      s1_lo_q    <= {ADDR_X_W{1'b0}};
+      s1_hi_q    <= {ADDR_X_W{1'b0}};
+      s2_valid_q <= 1'b0;
+      s2_fast_q  <= 1'b0;
+      s2_last_q  <= 1'b0;
+      s2_ok_q    <= 1'b0;
+      s2_tile_q  <= 1'b0;
+      s2_elem_q  <= {NK_VSTART_W{1'b0}};
+      s2_lo_q    <= {NK_PADDR_W{1'b0}};
+    end else begin
+      dr_valid_q <= 1'b0;
+      s1_valid_q <= 1'b0;
+
+      // stage 2 drops whatever follows a faulting element
+      s2_valid_q <= s1_valid_q && !slow_fail && !slow_done && !fast_pass;
+      s2_fast_q  <= s1_fast_q;
+      s2_last_q  <= s1_last_q;
+      s2_ok_q    <= range_ok;
+      s2_tile_q  <= in_tile;
+      s2_elem_q  <= s1_elem_q;
+      s2_lo_q    <= s1_lo_q[NK_PADDR_W-1:0];
+
+      case (ck_state_q)
+        CK_IDLE: begin
+          if (req_take) begin
+            ck_store_q <= req_store_i;
+            ck_evl_q   <= req_evl_i;
+            ck_high_q  <= |req_base_i[63:NK_PADDR_W];
+            ck_eb_q    <= req_eb;
+            ck_elem_q  <= {1'b0, req_vstart_i};
+            ck_addr_q  <= req_lo;
+            dr_valid_q <= req_empty || req_misalign;
+            dr_fault_q <= !req_empty;
+            dr_tval_q  <= req_lo[NK_PADDR_W-1:0];
+            dr_elem_q  <= req_vstart_i;
+            s1_valid_q <= !req_empty && !req_misalign;
+            s1_fast_q  <= 1'b1;
+            s1_last_q  <= 1'b1;
+            s1_elem_q  <= req_vstart_i;
+            s1_lo_q    <= req_lo;
+            s1_hi_q    <= req_hi;
+            ck_state_q <= (req_empty || req_misalign) ? CK_DRAIN : CK_FAST;
+          end
+        end
+
+        CK_FAST: begin
+          if (fast_pass) begin
+            ck_state_q <= CK_IDLE;
+          end
+          if (fast_fail) begin
+            ck_tile_q  <= s2_tile_q;
+            ck_state_q <= CK_SLOW;
+          end
+        end
+
+        CK_SLOW: begin
+          if (slow_issue) begin
+            s1_valid_q <= 1'b1;
+            s1_fast_q  <= 1'b0;
+            s1_last_q  <= slow_is_last;
+            s1_elem_q  <= ck_elem_q[NK_VSTART_W-1:0];
+            s1_lo_q    <= ck_addr_q;
+            s1_hi_q    <= ck_addr_q + {{(ADDR_X_W - 4) {1'b0}}, ck_eb_q} - 1'b1;
+            ck_elem_q  <= ck_elem_q + 1'b1;
+            ck_addr_q  <= ck_addr_q + {{(ADDR_X_W - 4) {1'b0}}, ck_eb_q};
+          end
+          if (slow_fail || slow_done) begin
+            ck_state_q <= CK_IDLE;
+          end
+        end
+
+        default: begin
+          ck_state_q <= CK_IDLE;
+        end
+      endcase
+    end
+  end
+
+endmodule

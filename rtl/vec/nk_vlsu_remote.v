@@ -1,0 +1,275 @@
+// ============================================================================
+// nk_vlsu_remote.v : remote port blocks for vector loads and stores
+// ============================================================================
+
+module nk_vlsu_remote (
+    clk_i,
+    rst_ni,
+    ld_start_i,
+    ld_blk_lo_i,
+    ld_blocks_i,
+    gat_valid_i,
+    gat_word_i,
+    gat_ready_o,
+    gat_data_o,
+    gat_take_i,
+    st_valid_i,
+    st_ready_o,
+    st_word_i,
+    st_data_i,
+    st_mask_i,
+    st_idle_o,
+    vrreq_valid_o,
+    vrreq_ready_i,
+    vrreq_op_o,
+    vrreq_size_o,
+    vrreq_addr_o,
+    vrreq_mask_o,
+    vrreq_wdata_o,
+    vrreq_id_o,
+    vrrsp_valid_i,
+    vrrsp_id_i,
+    vrrsp_store_i,
+    vrrsp_beat_i,
+    vrrsp_last_i,
+    vrrsp_data_i,
+    vrrsp_err_i
+);
+
+  `include "nk_addr.vh"
+  `include "nk_mem.vh"
+
+  localparam WORD_ADDR_W = NK_PADDR_W - NK_BANK_LSB;
+  localparam BLK_ADDR_W = NK_PADDR_W - NK_BLOCK_LSB;
+  localparam RING = 4;
+  localparam RING_W = 2;
+  localparam REL_W = 5;
+  localparam WIN_WORDS = 5;
+  localparam BEAT_W = 128;
+  localparam ST_MAX = 8;
+  localparam ST_CNT_W = 4;
+  localparam [NK_VLSU_ID_W-1:0] ST_ID_BASE = 4'd8;
+
+  input wire clk_i;
+  input wire rst_ni;
+  input wire ld_start_i;
+  input wire [BLK_ADDR_W-1:0] ld_blk_lo_i;
+  input wire [REL_W-1:0] ld_blocks_i;
+  input wire gat_valid_i;
+  input wire [WORD_ADDR_W-1:0] gat_word_i;
+  output reg gat_ready_o;
+  output reg [WIN_WORDS*NK_WORD_W-1:0] gat_data_o;
+  input wire gat_take_i;
+  input wire st_valid_i;
+  output wire st_ready_o;
+  input wire [WORD_ADDR_W-1:0] st_word_i;
+  input wire [WIN_WORDS*NK_WORD_W-1:0] st_data_i;
+  input wire [WIN_WORDS*NK_WORD_BYTES-1:0] st_mask_i;
+  output wire st_idle_o;
+  output reg vrreq_valid_o;
+  input wire vrreq_ready_i;
+  output reg [NK_OP_W-1:0] vrreq_op_o;
+  output wire [NK_SIZE_W-1:0] vrreq_size_o;
+  output reg [NK_PADDR_W-1:0] vrreq_addr_o;
+  output reg [NK_BLOCK_BYTES-1:0] vrreq_mask_o;
+  output reg [NK_BLOCK_W-1:0] vrreq_wdata_o;
+  output reg [NK_VLSU_ID_W-1:0] vrreq_id_o;
+  input wire vrrsp_valid_i;
+  input wire [NK_VLSU_ID_W-1:0] vrrsp_id_i;
+  input wire vrrsp_store_i;
+  input wire [1:0] vrrsp_beat_i;
+  input wire vrrsp_last_i;
+  input wire [BEAT_W-1:0] vrrsp_data_i;
+  input wire vrrsp_err_i;
+
+
+  assign vrreq_size_o = NK_SZ_64;
+
+  wire req_free = !vrreq_valid_o || vrreq_ready_i;
+
+  // ==========================================================================
+  // Load block ring
+  // ==========================================================================
+
+  reg [NK_BLOCK_W-1:0] ring_data_q[0:RING-1];
+  reg [RING-1:0] ring_rdy_q;
+  reg [BLK_ADDR_W-1:0] blk_lo_q;
+  reg [REL_W-1:0] blocks_q;
+  reg [REL_W-1:0] iss_rel_q;
+  reg [REL_W-1:0] free_rel_q;
+
+  wire [REL_W-1:0] in_ring = iss_rel_q - free_rel_q;
+  wire blk_want = (iss_rel_q < blocks_q) && (in_ring < RING);
+  wire ring_rsp = vrrsp_valid_i && !vrrsp_store_i && (vrrsp_id_i[NK_VLSU_ID_W-1:RING_W] == 2'd0);
+
+  // gather window for one group
+  wire [BLK_ADDR_W-1:0] gat_blk = gat_word_i[WORD_ADDR_W-1:NK_BANK_W];
+  wire gat_below = gat_blk < blk_lo_q;
+  wire [REL_W-1:0] gat_rel0 = gat_blk[REL_W-1:0] - blk_lo_q[REL_W-1:0];
+  wire [REL_W-1:0] gat_rel1 = gat_rel0 + 1'b1;
+  wire gat_cross = gat_word_i[NK_BANK_W-1] == 1'b1;
+  wire need0 = !gat_below && (gat_rel0 < blocks_q);
+  wire need1 = gat_cross && (gat_below || (gat_rel1 < blocks_q));
+  wire [RING_W-1:0] slot0 = gat_rel0[RING_W-1:0];
+  wire [RING_W-1:0] slot1 = gat_rel1[RING_W-1:0];
+  wire have0 = ring_rdy_q[slot0] && (gat_rel0 < iss_rel_q);
+  wire have1 = ring_rdy_q[slot1] && (gat_rel1 < iss_rel_q);
+  wire [2*NK_BLOCK_W-1:0] gat_pair = {ring_data_q[slot1], ring_data_q[slot0]};
+
+  always @(*) begin : gather_window
+    integer k;
+
+    gat_ready_o = gat_valid_i && (!need0 || have0) && (!need1 || have1);
+    for (k = 0; k < WIN_WORDS; k = k + 1) begin
+      gat_data_o[k*NK_WORD_W+:NK_WORD_W] =
+          gat_pair[({29'd0, gat_word_i[NK_BANK_W-1:0]}+k)*NK_WORD_W+:NK_WORD_W];
+    end
+  end
+
+  // Blocks below the next group's first block are no longer needed.
+  wire [BLK_ADDR_W-1:0] next_blk = gat_blk + {{(BLK_ADDR_W - 1) {1'b0}}, gat_word_i[NK_BANK_W-1]};
+  wire release_one = gat_take_i && (next_blk >= blk_lo_q)
+                  && ((next_blk - blk_lo_q) > {{(BLK_ADDR_W - REL_W) {1'b0}}, free_rel_q});
+
+  // ==========================================================================
+  // Store block writes
+  // ==========================================================================
+
+  // A group window touches one block, or two when it starts in the upper
+  // half of a block. Each touched block is written once with its own mask.
+  reg st_full_q;
+  reg st_second_q;
+  reg [BLK_ADDR_W-1:0] st_blk_q;
+  reg [2*NK_BLOCK_W-1:0] st_img_q;
+  reg [2*NK_BLOCK_BYTES-1:0] st_msk_q;
+  reg [ST_CNT_W-1:0] st_out_q;
+  reg [2:0] st_id_q;
+
+  reg [2*NK_BLOCK_W-1:0] st_img_d;
+  reg [2*NK_BLOCK_BYTES-1:0] st_msk_d;
+
+  always @(*) begin : store_image
+    integer k;
+
+    st_img_d = {(2 * NK_BLOCK_W) {1'b0}};
+    st_msk_d = {(2 * NK_BLOCK_BYTES) {1'b0}};
+    for (k = 0; k < WIN_WORDS; k = k + 1) begin
+      st_img_d[({29'd0, st_word_i[NK_BANK_W-1:0]}+k)*NK_WORD_W+:NK_WORD_W] =
+          st_data_i[k*NK_WORD_W+:NK_WORD_W];
+      st_msk_d[({29'd0, st_word_i[NK_BANK_W-1:0]}+k)*NK_WORD_BYTES+:NK_WORD_BYTES] =
+          st_mask_i[k*NK_WORD_BYTES+:NK_WORD_BYTES];
+    end
+  end
+
+  wire st_lo_any = |st_msk_q[NK_BLOCK_BYTES-1:0];
+  wire st_hi_any = |st_msk_q[2*NK_BLOCK_BYTES-1:NK_BLOCK_BYTES];
+  wire st_room = st_out_q < (ST_MAX - 1);
+  wire st_send_lo = st_full_q && !st_second_q && st_lo_any;
+  wire st_send_hi = st_full_q && (st_second_q || !st_lo_any) && st_hi_any;
+  wire st_send = (st_send_lo || st_send_hi) && st_room && req_free;
+  wire st_finish = st_full_q && ((st_send && (st_send_hi || !st_hi_any))
+                              || (!st_lo_any && !st_hi_any));
+  wire st_ack = vrrsp_valid_i && vrrsp_store_i;
+
+  assign st_ready_o = !st_full_q;
+  assign st_idle_o  = !st_full_q && (st_out_q == {ST_CNT_W{1'b0}});
+
+  wire blk_send = blk_want && !st_full_q && req_free;
+
+  // ==========================================================================
+  // Request register and state
+  // ==========================================================================
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vrreq_valid_o <= 1'b0;
+      vrreq_op_o    <= NK_OP_READ;
+      vrreq_addr_o  <= {NK_PADDR_W{1'b0}};
+      vrreq_mask_o  <= {NK_BLOCK_BYTES{1'b0}};
+      vrreq_id_o    <= {NK_VLSU_ID_W{1'b0}};
+      blk_lo_q      <= {BLK_ADDR_W{1'b0}};
+      blocks_q      <= {REL_W{1'b0}};
+      iss_rel_q     <= {REL_W{1'b0}};
+      free_rel_q    <= {REL_W{1'b0}};
+      ring_rdy_q    <= {RING{1'b0}};
+      st_full_q     <= 1'b0;
+      st_second_q   <= 1'b0;
+      st_blk_q      <= {BLK_ADDR_W{1'b0}};
+      st_msk_q      <= {(2 * NK_BLOCK_BYTES) {1'b0}};
+      st_out_q      <= {ST_CNT_W{1'b0}};
+      st_id_q       <= 3'd0;
+    end else begin
+      if (vrreq_valid_o && vrreq_ready_i) begin
+        vrreq_valid_o <= 1'b0;
+      end
+
+      // load blocks
+      if (ld_start_i) begin
+        blk_lo_q   <= ld_blk_lo_i;
+        blocks_q   <= ld_blocks_i;
+        iss_rel_q  <= {REL_W{1'b0}};
+        free_rel_q <= {REL_W{1'b0}};
+        ring_rdy_q <= {RING{1'b0}};
+      end else begin
+        if (blk_send && !st_send) begin
+          vrreq_valid_o <= 1'b1;
+          vrreq_op_o <= NK_OP_READ;
+          vrreq_addr_o <= {
+            blk_lo_q + {{(BLK_ADDR_W - REL_W) {1'b0}}, iss_rel_q}, {NK_BLOCK_LSB{1'b0}}
+          };
+          vrreq_mask_o <= {NK_BLOCK_BYTES{1'b1}};
+          vrreq_id_o <= {{(NK_VLSU_ID_W - RING_W) {1'b0}}, iss_rel_q[RING_W-1:0]};
+          iss_rel_q <= iss_rel_q + 1'b1;
+        end
+        if (ring_rsp && vrrsp_last_i) begin
+          ring_rdy_q[vrrsp_id_i[RING_W-1:0]] <= 1'b1;
+        end
+        if (release_one) begin
+          ring_rdy_q[free_rel_q[RING_W-1:0]] <= 1'b0;
+          free_rel_q <= free_rel_q + 1'b1;
+        end
+      end
+
+      // store blocks
+      if (st_valid_i && st_ready_o) begin
+        st_full_q   <= 1'b1;
+        st_second_q <= 1'b0;
+        st_blk_q    <= st_word_i[WORD_ADDR_W-1:NK_BANK_W];
+        st_msk_q    <= st_msk_d;
+      end
+      if (st_send) begin
+        vrreq_valid_o <= 1'b1;
+        vrreq_op_o <= NK_OP_WRITE;
+        vrreq_addr_o <= {st_blk_q + {{(BLK_ADDR_W - 1) {1'b0}}, st_send_hi}, {NK_BLOCK_LSB{1'b0}}};
+        vrreq_mask_o  <= st_send_hi ? st_msk_q[2*NK_BLOCK_BYTES-1:NK_BLOCK_BYTES]
+                                    : st_msk_q[NK_BLOCK_BYTES-1:0];
+        vrreq_id_o <= ST_ID_BASE | {1'b0, st_id_q};
+        st_id_q <= st_id_q + 1'b1;
+        st_second_q <= 1'b1;
+      end
+      if (st_finish) begin
+        st_full_q <= 1'b0;
+      end
+      st_out_q <= st_out_q + {{(ST_CNT_W - 1) {1'b0}}, st_send} - {{(ST_CNT_W - 1) {1'b0}}, st_ack};
+    end
+  end
+
+  // ==========================================================================
+  // Data arrays
+  // ==========================================================================
+
+  always @(posedge clk_i) begin
+    if (st_valid_i && st_ready_o) begin
+      st_img_q <= st_img_d;
+    end
+    if (st_send) begin
+      vrreq_wdata_o <= st_send_hi ? st_img_q[2*NK_BLOCK_W-1:NK_BLOCK_W] : st_img_q[NK_BLOCK_W-1:0];
+    end else if (blk_send) begin
+      vrreq_wdata_o <= {NK_BLOCK_W{1'b0}};
+    end
+    if (ring_rsp) begin
+      ring_data_q[vrrsp_id_i[RING_W-1:0]][vrrsp_beat_i*BEAT_W+:BEAT_W] <= vrrsp_err_i ? {BEAT_W{1'b0}} : vrrsp_data_i;
+    end
+  end
+
+endmodule

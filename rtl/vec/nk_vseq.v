@@ -1,0 +1,484 @@
+// ============================================================================
+// nk_vseq.v : vector sequencer
+// ============================================================================
+
+module nk_vseq (
+    clk_i,
+    rst_ni,
+    vd_valid_i,
+    vd_insn_i,
+    vd_rs1_i,
+    vd_rs2_i,
+    vd_ready_o,
+    vd_illegal_o,
+    vd_vl_o,
+    vc_valid_i,
+    vc_addr_i,
+    vc_op_i,
+    vc_operand_i,
+    vc_ready_o,
+    vc_rdata_o,
+    vr_valid_o,
+    vr_ready_i,
+    vr_rd_o,
+    vr_data_o,
+    fence_req_i,
+    fence_ack_o,
+    lane_map_o,
+    ck_valid_o,
+    ck_ready_i,
+    ck_store_o,
+    ck_mode_o,
+    ck_eew_o,
+    ck_base_o,
+    ck_stride_o,
+    ck_vstart_o,
+    ck_evl_o,
+    vm_chk_valid_i,
+    vm_chk_fault_i,
+    vm_chk_elem_i,
+    vm_chk_trim_i,
+    lx_valid_o,
+    lx_ready_i,
+    lx_slot_o,
+    lx_vreg_o,
+    lx_vm_o,
+    lx_layout_o,
+    lx_avail_o,
+    lx_prog_i,
+    lx_done_i,
+    alu_valid_o,
+    alu_ready_i,
+    alu_uop_o,
+    mac_valid_o,
+    mac_ready_i,
+    mac_uop_o,
+    xl_valid_o,
+    xl_ready_i,
+    xl_uop_o,
+    alu_done_i,
+    mac_done_i,
+    xl_done_i,
+    xl_done_data_i,
+    vxsat_i,
+    lane_idle_i
+);
+
+  `include "nk_vec.vh"
+  `include "nk_lane.vh"
+
+  // ---------------------------------------------------------------- CSR addresses
+  localparam [11:0] CSR_VSTART = 12'h008;
+  localparam [11:0] CSR_VXSAT = 12'h009;
+  localparam [11:0] CSR_VXRM = 12'h00a;
+  localparam [11:0] CSR_VCSR = 12'h00f;
+  localparam [11:0] CSR_VL = 12'hc20;
+  localparam [11:0] CSR_VTYPE = 12'hc21;
+  localparam [11:0] CSR_VLENB = 12'hc22;
+
+  localparam [1:0] CSR_READ = 2'd0;
+  localparam [1:0] CSR_WRITE = 2'd1;
+  localparam [1:0] CSR_SET = 2'd2;
+
+  localparam [1:0] U_LSU = 2'd3;
+
+  localparam QD = NK_VQ_DEPTH;
+  localparam QP_W = 3;
+  localparam GROUPS_W = 5;
+  localparam [11:0] LANE_MAP_IDENTITY = 12'b011_010_001_000;
+
+  input wire clk_i;
+  input wire rst_ni;
+  input wire vd_valid_i;
+  input wire [31:0] vd_insn_i;
+  input wire [63:0] vd_rs1_i;
+  input wire [63:0] vd_rs2_i;
+  output wire vd_ready_o;
+  output wire vd_illegal_o;
+  output wire [63:0] vd_vl_o;
+  input wire vc_valid_i;
+  input wire [11:0] vc_addr_i;
+  input wire [1:0] vc_op_i;
+  input wire [63:0] vc_operand_i;
+  output wire vc_ready_o;
+  output reg [63:0] vc_rdata_o;
+  output wire vr_valid_o;
+  input wire vr_ready_i;
+  output wire [4:0] vr_rd_o;
+  output wire [63:0] vr_data_o;
+  input wire fence_req_i;
+  output reg fence_ack_o;
+  output reg [NK_LN_MAP_W-1:0] lane_map_o;
+  output wire ck_valid_o;
+  input wire ck_ready_i;
+  output wire ck_store_o;
+  output wire [2:0] ck_mode_o;
+  output wire [1:0] ck_eew_o;
+  output wire [63:0] ck_base_o;
+  output wire [63:0] ck_stride_o;
+  output wire [NK_VSTART_W-1:0] ck_vstart_o;
+  output wire [NK_VL_W-1:0] ck_evl_o;
+  input wire vm_chk_valid_i;
+  input wire vm_chk_fault_i;
+  input wire [NK_VSTART_W-1:0] vm_chk_elem_i;
+  input wire vm_chk_trim_i;
+  output wire lx_valid_o;
+  input wire lx_ready_i;
+  output wire lx_slot_o;
+  output wire [4:0] lx_vreg_o;
+  output wire lx_vm_o;
+  output wire [8*3-1:0] lx_layout_o;
+  output wire [2*GROUPS_W-1:0] lx_avail_o;
+  input wire [2*GROUPS_W-1:0] lx_prog_i;
+  input wire [1:0] lx_done_i;
+  output wire alu_valid_o;
+  input wire alu_ready_i;
+  output wire [NK_LN_UOP_W-1:0] alu_uop_o;
+  output wire mac_valid_o;
+  input wire mac_ready_i;
+  output wire [NK_LN_UOP_W-1:0] mac_uop_o;
+  output wire xl_valid_o;
+  input wire xl_ready_i;
+  output wire [NK_XL_UOP_W-1:0] xl_uop_o;
+  input wire alu_done_i;
+  input wire mac_done_i;
+  input wire xl_done_i;
+  input wire [63:0] xl_done_data_i;
+  input wire vxsat_i;
+  input wire [NK_LANE_SLOTS-1:0] lane_idle_i;
+
+
+  // ==========================================================================
+  // Vector CSRs
+  // ==========================================================================
+
+  reg [2:0] vsew_q;
+  reg [2:0] vlmul_q;
+  reg vta_q;
+  reg vma_q;
+  reg vill_q;
+  reg [NK_VL_W-1:0] vl_q;
+  reg [NK_VSTART_W-1:0] vstart_q;
+  reg [1:0] vxrm_q;
+  reg vxsat_q;
+
+  // ==========================================================================
+  // Decode
+  // ==========================================================================
+
+  wire dec_illegal;
+  wire dec_vset;
+  wire [7:0] dec_vtype;
+  wire dec_vill;
+  wire [NK_VL_W-1:0] dec_vl;
+  wire [1:0] dec_unit;
+  wire [3:0] dec_cls;
+  wire [6:0] dec_op;
+  wire [1:0] dec_sew;
+  wire [2:0] dec_emul;
+  wire [4:0] dec_vd;
+  wire [4:0] dec_vs1;
+  wire [4:0] dec_vs2;
+  wire dec_vm;
+  wire dec_vs1_vec;
+  wire dec_ascalar;
+  wire [63:0] dec_scalar;
+  wire [1:0] dec_ext;
+  wire [NK_VL_W-1:0] dec_evl;
+  wire dec_store;
+  wire [2:0] dec_mode;
+
+  nk_vseq_decode u_decode (
+      .insn_i      (vd_insn_i),
+      .rs1_i       (vd_rs1_i),
+      .rs2_i       (vd_rs2_i),
+      .vtype_sew_i (vsew_q[1:0]),
+      .vtype_lmul_i(vlmul_q),
+      .vill_i      (vill_q),
+      .vl_i        (vl_q),
+      .vstart_i    (vstart_q),
+      .illegal_o   (dec_illegal),
+      .vset_o      (dec_vset),
+      .vset_vtype_o(dec_vtype),
+      .vset_vill_o (dec_vill),
+      .vset_vl_o   (dec_vl),
+      .unit_o      (dec_unit),
+      .cls_o       (dec_cls),
+      .op_o        (dec_op),
+      .sew_o       (dec_sew),
+      .emul_o      (dec_emul),
+      .vd_o        (dec_vd),
+      .vs1_o       (dec_vs1),
+      .vs2_o       (dec_vs2),
+      .vm_o        (dec_vm),
+      .vs1_vec_o   (dec_vs1_vec),
+      .ascalar_o   (dec_ascalar),
+      .scalar_o    (dec_scalar),
+      .ext_o       (dec_ext),
+      .evl_o       (dec_evl),
+      .mem_store_o (dec_store),
+      .mem_mode_o  (dec_mode)
+  );
+
+  wire illegal = dec_illegal;
+  wire is_mem = dec_unit == U_LSU;
+
+  // ==========================================================================
+  // Dispatch
+  // ==========================================================================
+
+  reg [QP_W:0] q_count_q;
+  wire q_space = q_count_q < QD;
+  wire csr_busy = vc_valid_i;
+  wire fenced = fence_req_i;
+
+  wire accept_ok = dec_vset ? 1'b1 : (q_space && (!is_mem || ck_ready_i));
+  assign vd_ready_o   = vd_valid_i && !fenced && !csr_busy && (illegal || accept_ok);
+  assign vd_illegal_o = illegal;
+  assign vd_vl_o      = {{(64 - NK_VL_W) {1'b0}}, dec_vl};
+
+  wire vd_take = vd_ready_o && !illegal;
+  wire q_push = vd_take && !dec_vset;
+
+  assign ck_valid_o  = vd_valid_i && !fenced && !csr_busy && !illegal && is_mem && q_space;
+  assign ck_store_o  = dec_store;
+  assign ck_mode_o   = dec_mode;
+  assign ck_eew_o    = dec_sew;
+  assign ck_base_o   = vd_rs1_i;
+  assign ck_stride_o = vd_rs2_i;
+  assign ck_vstart_o = vstart_q;
+  assign ck_evl_o    = dec_evl;
+
+  // ==========================================================================
+  // Instruction queue
+  // ==========================================================================
+
+  reg [1:0] q_unit[0:QD-1];
+  reg [3:0] q_cls[0:QD-1];
+  reg [6:0] q_op[0:QD-1];
+  reg [1:0] q_sew[0:QD-1];
+  reg [2:0] q_emul[0:QD-1];
+  reg [4:0] q_vd[0:QD-1];
+  reg [4:0] q_vs1[0:QD-1];
+  reg [4:0] q_vs2[0:QD-1];
+  reg [QD-1:0] q_vm;
+  reg [QD-1:0] q_vs1_vec;
+  reg [QD-1:0] q_ascalar;
+  reg [63:0] q_scalar[0:QD-1];
+  reg [1:0] q_ext[0:QD-1];
+  reg [NK_VL_W-1:0] q_vl[0:QD-1];
+  reg [NK_VSTART_W-1:0] q_vstart[0:QD-1];
+  reg [1:0] q_vxrm[0:QD-1];
+  reg [QD-1:0] q_store;
+  reg [2:0] q_mode[0:QD-1];
+  reg [QP_W-1:0] q_head_q;
+  reg [QP_W-1:0] q_tail_q;
+
+  wire hd_valid = q_count_q != 0;
+  wire hd_ready;
+  wire q_pop = hd_valid && hd_ready;
+  wire issue_idle;
+
+  always @(posedge clk_i) begin
+    if (q_push) begin
+      q_unit[q_tail_q]   <= dec_unit;
+      q_cls[q_tail_q]    <= dec_cls;
+      q_op[q_tail_q]     <= dec_op;
+      q_sew[q_tail_q]    <= dec_sew;
+      q_emul[q_tail_q]   <= dec_emul;
+      q_vd[q_tail_q]     <= dec_vd;
+      q_vs1[q_tail_q]    <= dec_vs1;
+      q_vs2[q_tail_q]    <= dec_vs2;
+      q_scalar[q_tail_q] <= dec_scalar;
+      q_ext[q_tail_q]    <= dec_ext;
+      q_vl[q_tail_q]     <= is_mem ? dec_evl : vl_q;
+      q_vstart[q_tail_q] <= vstart_q;
+      q_vxrm[q_tail_q]   <= vxrm_q;
+      q_mode[q_tail_q]   <= dec_mode;
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      q_head_q  <= {QP_W{1'b0}};
+      q_tail_q  <= {QP_W{1'b0}};
+      q_count_q <= {(QP_W + 1) {1'b0}};
+      q_vm      <= {QD{1'b1}};
+      q_vs1_vec <= {QD{1'b0}};
+      q_ascalar <= {QD{1'b0}};
+      q_store   <= {QD{1'b0}};
+    end else begin
+      if (q_push) begin
+        q_tail_q            <= q_tail_q + 1'b1;
+        q_vm[q_tail_q]      <= dec_vm;
+        q_vs1_vec[q_tail_q] <= dec_vs1_vec;
+        q_ascalar[q_tail_q] <= dec_ascalar;
+        q_store[q_tail_q]   <= dec_store && is_mem;
+      end
+      if (q_pop) begin
+        q_head_q <= q_head_q + 1'b1;
+      end
+      q_count_q <= q_count_q + {{QP_W{1'b0}}, q_push} - {{QP_W{1'b0}}, q_pop};
+    end
+  end
+
+  // ==========================================================================
+  // Issue
+  // ==========================================================================
+
+  nk_vseq_issue u_issue (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .hd_valid_i    (hd_valid),
+      .hd_ready_o    (hd_ready),
+      .hd_unit_i     (q_unit[q_head_q]),
+      .hd_cls_i      (q_cls[q_head_q]),
+      .hd_op_i       (q_op[q_head_q]),
+      .hd_sew_i      (q_sew[q_head_q]),
+      .hd_emul_i     (q_emul[q_head_q]),
+      .hd_vd_i       (q_vd[q_head_q]),
+      .hd_vs1_i      (q_vs1[q_head_q]),
+      .hd_vs2_i      (q_vs2[q_head_q]),
+      .hd_vm_i       (q_vm[q_head_q]),
+      .hd_vs1_vec_i  (q_vs1_vec[q_head_q]),
+      .hd_ascalar_i  (q_ascalar[q_head_q]),
+      .hd_scalar_i   (q_scalar[q_head_q]),
+      .hd_ext_i      (q_ext[q_head_q]),
+      .hd_vl_i       (q_vl[q_head_q]),
+      .hd_vstart_i   (q_vstart[q_head_q]),
+      .hd_vxrm_i     (q_vxrm[q_head_q]),
+      .hd_store_i    (q_store[q_head_q]),
+      .hd_mode_i     (q_mode[q_head_q]),
+      .idle_o        (issue_idle),
+      .sr_valid_o    (vr_valid_o),
+      .sr_rd_o       (vr_rd_o),
+      .sr_data_o     (vr_data_o),
+      .sr_ready_i    (vr_ready_i),
+      .lx_valid_o    (lx_valid_o),
+      .lx_ready_i    (lx_ready_i),
+      .lx_slot_o     (lx_slot_o),
+      .lx_vreg_o     (lx_vreg_o),
+      .lx_vm_o       (lx_vm_o),
+      .lx_layout_o   (lx_layout_o),
+      .lx_avail_o    (lx_avail_o),
+      .lx_prog_i     (lx_prog_i),
+      .lx_done_i     (lx_done_i),
+      .alu_valid_o   (alu_valid_o),
+      .alu_ready_i   (alu_ready_i),
+      .alu_uop_o     (alu_uop_o),
+      .mac_valid_o   (mac_valid_o),
+      .mac_ready_i   (mac_ready_i),
+      .mac_uop_o     (mac_uop_o),
+      .xl_valid_o    (xl_valid_o),
+      .xl_ready_i    (xl_ready_i),
+      .xl_uop_o      (xl_uop_o),
+      .alu_done_i    (alu_done_i),
+      .mac_done_i    (mac_done_i),
+      .xl_done_i     (xl_done_i),
+      .xl_done_data_i(xl_done_data_i)
+  );
+
+  // The lanes report their own idle state too, and every vector instruction
+  // must be complete before a CSR access or a fence is answered.
+  wire unit_idle = issue_idle && (q_count_q == 0) && !vr_valid_o && (&lane_idle_i);
+
+  // ==========================================================================
+  // CSR port
+  // ==========================================================================
+
+  assign vc_ready_o = vc_valid_i && unit_idle;
+
+  reg [63:0] csr_old;
+  reg [63:0] csr_new;
+
+  always @(*) begin
+    case (vc_addr_i)
+      CSR_VSTART: csr_old = {{(64 - NK_VSTART_W) {1'b0}}, vstart_q};
+      CSR_VXSAT:  csr_old = {63'd0, vxsat_q};
+      CSR_VXRM:   csr_old = {62'd0, vxrm_q};
+      CSR_VCSR:   csr_old = {61'd0, vxrm_q, vxsat_q};
+      CSR_VL:     csr_old = {{(64 - NK_VL_W) {1'b0}}, vl_q};
+      CSR_VTYPE:  csr_old = {vill_q, 55'd0, vma_q, vta_q, vsew_q, vlmul_q};
+      CSR_VLENB:  csr_old = NK_VLENB;
+      default:    csr_old = 64'd0;
+    endcase
+    case (vc_op_i)
+      CSR_READ:  csr_new = csr_old;
+      CSR_WRITE: csr_new = vc_operand_i;
+      CSR_SET:   csr_new = csr_old | vc_operand_i;
+      default:   csr_new = csr_old & ~vc_operand_i;
+    endcase
+    vc_rdata_o = csr_old;
+  end
+
+  wire csr_we = vc_ready_o && (vc_op_i != CSR_READ);
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+
+  always @(posedge clk_i or negedge rst_ni) begin : csr_state
+    integer k;
+
+    if (!rst_ni) begin
+      vsew_q      <= 3'd0;
+      vlmul_q     <= 3'd0;
+      vta_q       <= 1'b0;
+      vma_q       <= 1'b0;
+      vill_q      <= 1'b1;
+      vl_q        <= {NK_VL_W{1'b0}};
+      vstart_q    <= {NK_VSTART_W{1'b0}};
+      vxrm_q      <= 2'd0;
+      vxsat_q     <= 1'b0;
+      fence_ack_o <= 1'b0;
+      lane_map_o  <= LANE_MAP_IDENTITY;
+    end else begin
+
+      // vsetvl family and vstart
+      if (vd_take && dec_vset) begin
+        vill_q  <= dec_vill;
+        vlmul_q <= dec_vtype[2:0];
+        vsew_q  <= dec_vtype[5:3];
+        vta_q   <= dec_vtype[6];
+        vma_q   <= dec_vtype[7];
+        vl_q    <= dec_vl;
+      end
+      if (vd_take) begin
+        vstart_q <= {NK_VSTART_W{1'b0}};
+      end
+      if (vm_chk_valid_i && vm_chk_fault_i) begin
+        vstart_q <= vm_chk_elem_i;
+      end
+      if (vm_chk_valid_i && vm_chk_trim_i) begin
+        vl_q <= {1'b0, vm_chk_elem_i};
+      end
+
+      // fixed-point state
+      if (vxsat_i) begin
+        vxsat_q <= 1'b1;
+      end
+      if (csr_we) begin
+        case (vc_addr_i)
+          CSR_VSTART:
+          vstart_q <= (|csr_new[63:NK_VSTART_W]) ? {NK_VSTART_W{1'b1}} : csr_new[NK_VSTART_W-1:0];
+          CSR_VXSAT: vxsat_q <= csr_new[0];
+          CSR_VXRM: vxrm_q <= csr_new[1:0];
+          CSR_VCSR: begin
+            vxsat_q <= csr_new[0];
+            vxrm_q  <= csr_new[2:1];
+          end
+          default: begin
+          end
+        endcase
+      end
+
+      // Sparing is not built: a fence stops dispatch and is acknowledged
+      // once the unit is idle, without a copy or a map change.
+      fence_ack_o <= fence_req_i && unit_idle && !fence_ack_o;
+      for (k = 0; k < NK_LANES; k = k + 1) begin
+        lane_map_o[3*k+:3] <= LANE_MAP_IDENTITY[3*k+:3];
+      end
+    end
+  end
+
+endmodule
