@@ -15,7 +15,7 @@ YOSYS       ?= yosys
 # Every rtl/nk_*.f is one shipped build: a unit with its own test or layout,
 # the tile, or the cluster.
 BUILDS      := $(sort $(patsubst rtl/%.f,%,$(wildcard rtl/nk_*.f)))
-ELAB_TOPS   := $(if $(filter nk_cluster,$(BUILDS)),nk_cluster,$(BUILDS))
+ELAB_TOPS   := $(BUILDS)
 
 # ---------------------------------------------------------------- test fragments
 UNIT_MK     := $(sort $(wildcard dv/unit/*/test.mk))

@@ -9,3 +9,18 @@ lint_off -rule DECLFILENAME -file "*/rtl/sim/*"
 
 // The shared include files declare every field; a module uses only some.
 lint_off -rule UNUSEDPARAM
+
+// Trace outputs of nk_core and nk_smem are left open in the tile; only the
+// testbench observes them.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/nk_tile.v"
+
+// The synchronized reset is both the data of the second stage and the
+// asynchronous reset of everything it feeds, as in every reset synchronizer.
+lint_off -rule SYNCASYNCNET -file "*rtl/common/nk_rst_sync.v"
+
+// Strided accesses are not built yet, so the stride is not read. A blocked
+// local or remote vector request cannot occur while the element check is
+// correct; a bound assertion checks that it never does.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/vec/nk_vlsu.v" -match "*ck_stride_i*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/vec/nk_vlsu.v" -match "*vlreq_fault_i*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/vec/nk_vlsu.v" -match "*vrreq_fault_i*"

@@ -1,0 +1,46 @@
+// ============================================================================
+// nk_rtr_bind.sv : bind statements of the router checkers
+// ============================================================================
+
+bind nk_rtr nk_rtr_chk u_nk_rtr_chk (
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_ni),
+    .rtr_in_valid_i        (rtr_in_valid_i),
+    .rtr_in_flit_i         (rtr_in_flit_i),
+    .rtr_in_credit_valid_o (rtr_in_credit_valid_o),
+    .rtr_in_credit_vc_o    (rtr_in_credit_vc_o),
+    .rtr_out_valid_o       (rtr_out_valid_o),
+    .rtr_out_flit_o        (rtr_out_flit_o),
+    .rtr_out_credit_valid_i(rtr_out_credit_valid_i),
+    .rtr_out_credit_vc_i   (rtr_out_credit_vc_i),
+    .move_i                (rt_move),
+    .move_src_i            (rt_move_src),
+    .move_vc_i             (rt_move_vc),
+    .move_last_i           (rt_move_last)
+);
+
+bind nk_rtr_input nk_rtr_input_chk u_nk_rtr_input_chk (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .in_valid_i   (in_valid_i),
+    .in_write     (in_write),
+    .in_vc        (in_vc),
+    .head_valid_o (head_valid_o),
+    .rd_en_i      (rd_en_i),
+    .rd_vc_i      (rd_vc_i),
+    .pop_i        (pop_i),
+    .va_gnt_i     (va_gnt_i),
+    .head_active_o(head_active_o)
+);
+
+bind nk_rtr_out nk_rtr_out_chk u_nk_rtr_out_chk (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .credit_valid_i(credit_valid_i),
+    .credit_vc_i   (credit_vc_i),
+    .credit_ok_o   (credit_ok_o),
+    .vc_free_o     (vc_free_o),
+    .va_set_i      (va_set_i),
+    .move_i        (move_i),
+    .move_vc_i     (move_vc_i)
+);

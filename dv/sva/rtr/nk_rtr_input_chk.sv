@@ -1,0 +1,53 @@
+// ============================================================================
+// nk_rtr_input_chk.sv : router input buffer assertions
+// ============================================================================
+
+module nk_rtr_input_chk (
+    input logic       clk_i,
+    input logic       rst_ni,
+    input logic       in_valid_i,
+    input logic       in_write,
+    input logic [1:0] in_vc,
+    input logic [3:0] head_valid_o,
+    input logic       rd_en_i,
+    input logic [1:0] rd_vc_i,
+    input logic       pop_i,
+    input logic [3:0] va_gnt_i,
+    input logic [3:0] head_active_o
+);
+
+  localparam int VCS = 4;
+  localparam int DEPTH = 4;
+
+  a_pop_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> rd_en_i);
+  a_no_drop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> in_write)
+  else $error("flit arrived on a full VC");
+
+  for (genvar v = 0; v < VCS; v++) begin : g_vc
+    wire push = in_write && in_vc == v;
+    wire pop = pop_i && rd_vc_i == v;
+    int  fill;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) fill <= 0;
+      else fill <= fill + int'(push) - int'(pop);
+    end
+
+    a_fill_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) fill <= DEPTH);
+    a_no_underflow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> fill > 0);
+    a_head_valid :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) head_valid_o[v] == (fill > 0));
+    a_va_once :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) va_gnt_i[v] |-> !head_active_o[v]);
+
+    c_vc_then_switch :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) va_gnt_i[v] && !pop);
+    c_vc_and_switch :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) va_gnt_i[v] && pop);
+  end
+
+endmodule

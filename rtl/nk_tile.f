@@ -1,0 +1,8 @@
+-f rtl/common.f
+-f rtl/units/core.f
+-f rtl/units/vec.f
+-f rtl/units/lane_array.f
+-f rtl/units/smem.f
+-f rtl/units/ni.f
+-f rtl/units/rtr.f
+rtl/top/nk_tile.v
