@@ -2,10 +2,11 @@
 # ============================================================================
 # draw.py : draw RTL lines for planted faults and append them to the table
 # ============================================================================
-# Usage: draw.py UNIT:TEST... [--count N]
+# Usage: draw.py UNIT:TEST:GLOB[,GLOB]... [--count N]
 # Lines are drawn with shuf from a fixed random source, half from control
 # logic and half from datapath logic, and each gets the first operator of the
 # fixed list that applies to it. Rows are only ever appended.
+import glob
 import os
 import re
 import subprocess
@@ -14,7 +15,7 @@ import sys
 TABLE = os.path.join(os.path.dirname(__file__), "mutants.tsv")
 SEED_TEXT = "nootka-mc-mutant-draw"
 HEADER = ("# Deliberate test bugs. Each row is a one-line fault planted in a copy of\n"
-          "# the RTL by dv/mutants/run.sh, never in the product; the named test must fail.\n"
+          "# the RTL by dv/mutants/run.py, never in the product; the named test must fail.\n"
           "id\tunit\tkind\tfile\tline\told\tnew\ttest\tstatus\n")
 
 # ---------------------------------------------------------------- operators
@@ -47,13 +48,11 @@ def mutate(text):
     return None
 
 
-def candidates(unit):
+def candidates(patterns):
     rows = []
-    for root, _, files in os.walk(os.path.join("rtl", unit)):
-        for name in sorted(files):
-            if not name.endswith(".v"):
-                continue
-            path = os.path.join(root, name)
+    paths = sorted({p for pattern in patterns.split(",") for p in glob.glob(pattern)})
+    for path in paths:
+        if True:
             with open(path) as handle:
                 for number, text in enumerate(handle, 1):
                     text = text.rstrip("\n")
@@ -81,7 +80,7 @@ def main():
     count = 30
     if "--count" in sys.argv:
         count = int(sys.argv[sys.argv.index("--count") + 1])
-    units = dict(a.split(":") for a in args)
+    units = {a.split(":")[0]: a.split(":")[1:] for a in args}
     existing = set()
     next_id = 1
     if os.path.exists(TABLE):
@@ -96,8 +95,8 @@ def main():
         with open(TABLE, "w") as handle:
             handle.write(HEADER)
     pool = {"control": [], "data": []}
-    for unit, test in sorted(units.items()):
-        for kind, path, number, old, new in candidates(unit):
+    for unit, (test, patterns) in sorted(units.items()):
+        for kind, path, number, old, new in candidates(patterns):
             if (path, old) not in existing:
                 pool[kind].append("\t".join([unit, kind, path, str(number), old, new, test]))
     picked = []
