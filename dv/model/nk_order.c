@@ -1,0 +1,470 @@
+/* ==========================================================================
+ * nk_order.c : tile memory accesses in the order the home banks perform them
+ * ========================================================================== */
+#include <stdarg.h>
+#include <string.h>
+
+#include "nk_model.h"
+
+void nk_model_report(nk_model_t *m, const char *fmt, ...)
+{
+  va_list args;
+
+  m->mismatches++;
+  if (!m->log)
+    return;
+  va_start(args, fmt);
+  vfprintf(m->log, fmt, args);
+  va_end(args);
+  fputc('\n', m->log);
+}
+
+/* ==========================================================================
+ * Word helpers
+ * ========================================================================== */
+
+static uint64_t size_mask(int size) { return size == 8 ? ~0ull : ((1ull << (8 * size)) - 1); }
+
+static uint64_t extract(uint64_t word, int offset, int size)
+{
+  return (word >> (8 * offset)) & size_mask(size);
+}
+
+static uint64_t merge(uint64_t word, int offset, int size, uint64_t value)
+{
+  uint64_t field = size_mask(size) << (8 * offset);
+  return (word & ~field) | ((value << (8 * offset)) & field);
+}
+
+/* Writes only the given bytes, so the record of written bytes stays exact. */
+static void poke_bytes(nk_model_t *m, uint64_t word, uint64_t value, unsigned mask)
+{
+  for (int i = 0; i < 8; i++) {
+    if (mask & (1u << i)) {
+      uint8_t byte = (uint8_t)(value >> (8 * i));
+      nk_mem_write_bytes(m, word + (uint64_t)i, &byte, 1);
+    }
+  }
+}
+
+static void clear_word_reservations(nk_model_t *m, uint64_t word)
+{
+  for (int t = 0; t < NK_HARTS; t++)
+    if (m->resv_valid[t] && m->resv_word[t] == (word >> 3))
+      m->resv_valid[t] = 0;
+}
+
+static nk_mop_t *oldest(nk_mop_t *queue, int op, uint64_t word)
+{
+  nk_mop_t *best = NULL;
+
+  for (int i = 0; i < NK_MOP_QUEUE; i++) {
+    nk_mop_t *q = &queue[i];
+    if (q->used && q->op == op && q->word == word && (!best || q->seq < best->seq))
+      best = q;
+  }
+  return best;
+}
+
+static nk_mop_t *free_slot(nk_model_t *m, nk_mop_t *queue, int hart)
+{
+  for (int i = 0; i < NK_MOP_QUEUE; i++)
+    if (!queue[i].used)
+      return &queue[i];
+  nk_model_report(m, "hart %d: more than %d tile memory accesses in flight", hart, NK_MOP_QUEUE);
+  return NULL;
+}
+
+/* ==========================================================================
+ * Step side
+ * ========================================================================== */
+
+/* Returns 1 when the value is known now, 0 when it waits for the bank. */
+int nk_order_access(nk_model_t *m, int hart, int op, uint64_t addr, int size,
+                    uint64_t wdata, int rd, int sign, uint64_t *value)
+{
+  nk_hart_t *h = &m->hart[hart];
+  uint64_t word = addr & ~7ull;
+  int offset = (int)(addr & 7);
+  nk_mop_t *e = oldest(h->early, op, word);
+
+  if (e) {
+    uint64_t v = extract(e->before, offset, size);
+    int success = e->mask != 0;
+
+    switch (op) {
+    case NK_MOP_READ:
+    case NK_MOP_LR:
+      break;
+    case NK_MOP_SC:
+      if (success && extract(e->after, offset, size) != (wdata & size_mask(size)))
+        nk_model_report(m, "hart %d: SC at 0x%010llx stored 0x%llx, model 0x%llx", hart,
+                        (unsigned long long)addr,
+                        (unsigned long long)extract(e->after, offset, size),
+                        (unsigned long long)wdata);
+      v = success ? 0 : 1;
+      break;
+    case NK_MOP_WRITE:
+      if (extract(e->after, offset, size) != (wdata & size_mask(size)))
+        nk_model_report(m, "hart %d: store at 0x%010llx wrote 0x%llx, model 0x%llx", hart,
+                        (unsigned long long)addr,
+                        (unsigned long long)extract(e->after, offset, size),
+                        (unsigned long long)(wdata & size_mask(size)));
+      break;
+    default: {
+      uint64_t expect = nk_amo_compute(op, size, v, wdata) & size_mask(size);
+      if (extract(e->after, offset, size) != expect)
+        nk_model_report(m, "hart %d: AMO at 0x%010llx wrote 0x%llx, model 0x%llx", hart,
+                        (unsigned long long)addr,
+                        (unsigned long long)extract(e->after, offset, size),
+                        (unsigned long long)expect);
+      break;
+    }
+    }
+    *value = op == NK_MOP_SC ? v : nk_extend(v, size, sign);
+    e->used = 0;
+    return 1;
+  }
+
+  nk_mop_t *q = free_slot(m, h->ops, hart);
+  if (!q)
+    return 0;
+  memset(q, 0, sizeof *q);
+  q->used = 1;
+  q->op = op;
+  q->word = word;
+  q->offset = offset;
+  q->size = size;
+  q->wdata = wdata;
+  q->rd = rd;
+  q->sign = sign;
+  q->seq = h->seq++;
+  if (rd && op != NK_MOP_WRITE)
+    h->pending_rd |= 1u << rd;
+  return 0;
+}
+
+void nk_vec_expect_word(nk_model_t *m, int hart, uint64_t word, int write)
+{
+  nk_hart_t *h = &m->hart[hart];
+  nk_vexp_t *slot = NULL;
+
+  /* elements of one instruction in one word make one bank access */
+  for (int i = 0; i < NK_VEXP_QUEUE; i++) {
+    nk_vexp_t *v = &h->vexp[i];
+    if (v->used && v->matched && v->inst != h->vinst)
+      v->used = 0;
+    if (v->used && v->word == word && v->write == write && v->inst == h->vinst)
+      return;
+    if (!v->used && !slot)
+      slot = v;
+  }
+  if (!slot) {
+    nk_model_report(m, "hart %d: more than %d vector words in flight", hart, NK_VEXP_QUEUE);
+    return;
+  }
+  nk_mop_t *e = oldest(h->early, write ? NK_MOP_WRITE : NK_MOP_READ, word);
+  slot->used = 1;
+  slot->word = word;
+  slot->write = write;
+  slot->inst = h->vinst;
+  slot->matched = e != NULL;
+  slot->handed = e != NULL;
+  if (e)
+    e->used = 0;
+}
+
+/* A request of nk_vlsu seen at its port: the banks will report one access
+ * per word, which belongs to the vector instruction. */
+void nk_model_vector_request(nk_model_t *m, int hart, uint64_t addr, uint64_t bytes, int write)
+{
+  nk_hart_t *h = &m->hart[hart];
+
+  if (!nk_mem_is_smem(addr))
+    return;
+  for (uint64_t word = addr & ~7ull; word < addr + bytes; word += 8) {
+    nk_vexp_t *slot = NULL;
+    for (int i = 0; i < NK_VEXP_QUEUE && !slot; i++)
+      if (!h->vexp[i].used)
+        slot = &h->vexp[i];
+    if (!slot) {
+      nk_model_report(m, "hart %d: more than %d vector words in flight", hart, NK_VEXP_QUEUE);
+      return;
+    }
+    slot->used = 1;
+    slot->word = word;
+    slot->write = write;
+    slot->inst = h->seq++;
+    slot->matched = 0;
+    slot->handed = 1;
+  }
+}
+
+/* Records the word a vector load read at its retirement. */
+void nk_vec_snapshot(nk_model_t *m, int hart, uint64_t addr)
+{
+  nk_hart_t *h = &m->hart[hart];
+  uint64_t word = addr & ~7ull;
+  int last = (h->vsnap_next - 1 + NK_VSNAP) % NK_VSNAP;
+
+  if (h->vsnap_word[last] == word && h->vsnap_next)
+    return;
+  h->vsnap_word[h->vsnap_next % NK_VSNAP] = word;
+  h->vsnap_value[h->vsnap_next % NK_VSNAP] = nk_mem_peek(m, word, 8);
+  h->vsnap_next = (h->vsnap_next + 1) % NK_VSNAP;
+}
+
+void nk_vec_expect_range(nk_model_t *m, int hart, uint64_t first, uint64_t last)
+{
+  nk_hart_t *h = &m->hart[hart];
+
+  for (int i = 0; i < NK_MOP_QUEUE; i++) {
+    nk_mop_t *e = &h->early[i];
+    if (e->used && e->op == NK_MOP_READ && e->word >= first && e->word <= last)
+      e->used = 0;
+  }
+  if (h->vranges == NK_VRANGES) {
+    memmove(&h->vrange_lo[0], &h->vrange_lo[1], sizeof(uint64_t) * (NK_VRANGES - 1));
+    memmove(&h->vrange_hi[0], &h->vrange_hi[1], sizeof(uint64_t) * (NK_VRANGES - 1));
+    h->vranges--;
+  }
+  h->vrange_lo[h->vranges] = first;
+  h->vrange_hi[h->vranges] = last;
+  h->vranges++;
+}
+
+/* A scalar access performed at its bank shows which vector loads are done:
+ * a store or atomic waits for every older vector load, and a load for those
+ * that overlap it. */
+static void retire_vector_ranges(nk_hart_t *h, int op, uint64_t word)
+{
+  int kept = 0;
+
+  for (int i = 0; i < h->vranges; i++) {
+    int done = op != NK_MOP_READ || (word >= h->vrange_lo[i] && word <= h->vrange_hi[i]);
+    if (!done) {
+      h->vrange_lo[kept] = h->vrange_lo[i];
+      h->vrange_hi[kept] = h->vrange_hi[i];
+      kept++;
+    }
+  }
+  h->vranges = kept;
+}
+
+static int in_vector_range(nk_hart_t *h, uint64_t word)
+{
+  for (int i = 0; i < h->vranges; i++)
+    if (word >= h->vrange_lo[i] && word <= h->vrange_hi[i])
+      return 1;
+  return 0;
+}
+
+/* ==========================================================================
+ * Bank side
+ * ========================================================================== */
+
+/* Tile memory starts from unknown values and keeps them over a reset, so a
+ * byte the model never wrote takes the bank's value. */
+static void adopt_unknown_bytes(nk_model_t *m, uint64_t word, uint64_t before)
+{
+  uint8_t written = m->smem_written[(word - NK_SMEM_BASE) >> 3];
+  uint8_t *bytes = &m->smem[word - NK_SMEM_BASE];
+
+  for (int i = 0; i < 8; i++)
+    if (!(written & (1u << i)))
+      bytes[i] = (uint8_t)(before >> (8 * i));
+}
+
+int nk_model_bank_event(nk_model_t *m, int hart, int is_hart, int src, int op, uint64_t word,
+                        uint64_t before, unsigned mask, uint64_t after)
+{
+  uint64_t before_mismatches = m->mismatches;
+
+  if (nk_mem_is_smem(word))
+    adopt_unknown_bytes(m, word, before);
+  uint64_t model_old = nk_mem_peek(m, word, 8);
+
+  if (op == NK_MOP_FETCH || src == NK_BANK_SRC_REFILL)
+    return 0;
+
+  /* requesters without a hart (nk_lhm) are outside the model */
+  if (!is_hart) {
+    poke_bytes(m, word, after, mask);
+    return 0;
+  }
+
+  nk_hart_t *h = &m->hart[hart];
+  nk_mop_t *q = oldest(h->ops, op, word);
+  nk_vexp_t *vector = NULL;
+
+  if (op == NK_MOP_WRITE || op == NK_MOP_READ) {
+    for (int i = 0; i < NK_VEXP_QUEUE; i++) {
+      nk_vexp_t *v = &h->vexp[i];
+      if (v->used && !v->matched && v->word == word && v->write == (op == NK_MOP_WRITE) &&
+          (!vector || v->inst < vector->inst))
+        vector = v;
+    }
+  }
+
+  /* A local access names its requester. A remote one does not, so one
+     hart's scalar and vector accesses to a word are told apart by age. */
+  if (src == NK_BANK_SRC_CORE)
+    vector = NULL;
+  else if (src == NK_BANK_SRC_VLSU)
+    q = NULL;
+  else if (q && vector && vector->inst < q->seq)
+    q = NULL;
+
+  if (q) {
+    uint64_t v = extract(model_old, q->offset, q->size);
+    uint64_t model_new = model_old;
+    int wrote = 0;
+
+    if (model_old != before)
+      nk_model_report(m, "bank word 0x%010llx held 0x%016llx before hart %d op %d, model 0x%016llx",
+                      (unsigned long long)word, (unsigned long long)before, hart, op,
+                      (unsigned long long)model_old);
+    switch (op) {
+    case NK_MOP_READ:
+      break;
+    case NK_MOP_LR:
+      m->resv_valid[hart] = 1;
+      m->resv_word[hart] = word >> 3;
+      break;
+    case NK_MOP_SC: {
+      int success = m->resv_valid[hart] && m->resv_word[hart] == (word >> 3);
+      m->resv_valid[hart] = 0;
+      if (success != (mask != 0))
+        nk_model_report(m, "hart %d: SC at 0x%010llx %s, model expected it to %s", hart,
+                        (unsigned long long)word, mask ? "succeeded" : "failed",
+                        success ? "succeed" : "fail");
+      if (success) {
+        model_new = merge(model_old, q->offset, q->size, q->wdata);
+        wrote = 1;
+      }
+      v = success ? 0 : 1;
+      break;
+    }
+    case NK_MOP_WRITE:
+      model_new = merge(model_old, q->offset, q->size, q->wdata);
+      wrote = 1;
+      break;
+    default:
+      model_new = merge(model_old, q->offset, q->size, nk_amo_compute(op, q->size, v, q->wdata));
+      wrote = 1;
+      break;
+    }
+    if (wrote) {
+      if (model_new != after)
+        nk_model_report(m, "bank word 0x%010llx became 0x%016llx after hart %d op %d, model 0x%016llx",
+                        (unsigned long long)word, (unsigned long long)after, hart, op,
+                        (unsigned long long)model_new);
+      clear_word_reservations(m, word);
+      poke_bytes(m, word, model_new, ((1u << q->size) - 1u) << q->offset);
+    }
+    if (q->rd && op != NK_MOP_WRITE) {
+      h->x[q->rd] = op == NK_MOP_SC ? v : nk_extend(v, q->size, q->sign);
+      h->pending_rd &= ~(1u << q->rd);
+    }
+    q->used = 0;
+    retire_vector_ranges(h, op, word);
+    return m->mismatches != before_mismatches;
+  }
+
+  /* a vector access; the model applied it at the step */
+  if (vector) {
+    vector->used = 0;
+    if (op == NK_MOP_READ) {
+      for (int k = 1; k <= NK_VSNAP; k++) {
+        int i = (h->vsnap_next - k + NK_VSNAP) % NK_VSNAP;
+        if (h->vsnap_word[i] == word) {
+          if (h->vsnap_value[i] != before) {
+            h->vector_races++;
+            if (m->log)
+              fprintf(m->log, "hart %d: vector load read 0x%016llx at 0x%010llx, the model "
+                              "0x%016llx at retirement; another hart wrote it in between\n",
+                      hart, (unsigned long long)before, (unsigned long long)word,
+                      (unsigned long long)h->vsnap_value[i]);
+          }
+          break;
+        }
+      }
+    }
+    return 0;
+  }
+  if (op == NK_MOP_READ && in_vector_range(h, word))
+    return 0;
+
+  /* performed before the model stepped it */
+  if (model_old != before)
+    nk_model_report(m, "bank word 0x%010llx held 0x%016llx before hart %d op %d, model 0x%016llx",
+                    (unsigned long long)word, (unsigned long long)before, hart, op,
+                    (unsigned long long)model_old);
+  nk_mop_t *e = free_slot(m, h->early, hart);
+  if (!e)
+    return 1;
+  memset(e, 0, sizeof *e);
+  e->used = 1;
+  e->op = op;
+  e->word = word;
+  e->before = before;
+  e->after = after;
+  e->mask = (uint8_t)mask;
+  e->seq = h->seq++;
+
+  if (op == NK_MOP_LR) {
+    m->resv_valid[hart] = 1;
+    m->resv_word[hart] = word >> 3;
+  } else if (op == NK_MOP_SC) {
+    int success = m->resv_valid[hart] && m->resv_word[hart] == (word >> 3);
+    m->resv_valid[hart] = 0;
+    if (success != (mask != 0))
+      nk_model_report(m, "hart %d: SC at 0x%010llx %s, model expected it to %s", hart,
+                      (unsigned long long)word, mask ? "succeeded" : "failed",
+                      success ? "succeed" : "fail");
+  }
+  if (mask) {
+    clear_word_reservations(m, word);
+    poke_bytes(m, word, after, mask);
+  }
+  return m->mismatches != before_mismatches;
+}
+
+/* ==========================================================================
+ * Late register writes from the design
+ * ========================================================================== */
+
+int nk_model_late_write(nk_model_t *m, int hart, int rd, uint64_t value)
+{
+  nk_hart_t *h = &m->hart[hart];
+
+  if (rd == 0)
+    return 0;
+  if (h->nondet_rd & (1u << rd)) {
+    h->nondet_rd &= ~(1u << rd);
+    h->x[rd] = value;
+    return 0;
+  }
+  if (h->pending_rd & (1u << rd)) {
+    nk_model_report(m, "hart %d: x%d written late before its bank performed the access", hart, rd);
+    return 1;
+  }
+  int vector_result = (h->vscalar_rd >> rd) & 1;
+  h->vscalar_rd &= ~(1u << rd);
+  if (h->x[rd] != value && vector_result && h->vector_races) {
+    /* the vector load behind it raced with another hart's store, so the
+       model's vector data is older than the design's */
+    if (m->log)
+      fprintf(m->log, "hart %d: x%d = 0x%016llx taken from the design after a vector load race\n",
+              hart, rd, (unsigned long long)value);
+    h->x[rd] = value;
+    h->adopted++;
+    return 0;
+  }
+  if (h->x[rd] != value) {
+    nk_model_report(m, "hart %d: late write x%d = 0x%016llx, model 0x%016llx", hart, rd,
+                    (unsigned long long)value, (unsigned long long)h->x[rd]);
+    return 1;
+  }
+  return 0;
+}

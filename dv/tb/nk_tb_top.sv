@@ -1,0 +1,515 @@
+// ============================================================================
+// nk_tb_top.sv : top-level testbench of nk_cluster
+// ============================================================================
+module nk_tb_top;
+  import nk_tb_pkg::*;
+
+  localparam real CLK_HALF = 1.25;
+  localparam logic [15:0] CR_ID = 16'h0000;
+  localparam logic [15:0] CR_STATUS = 16'h0004;
+  localparam logic [15:0] CR_FETCH_EN = 16'h0010;
+  localparam logic [15:0] CR_BOOT_ADDR = 16'h0100;
+  localparam logic [15:0] CR_COMMIT = 16'h1008;
+  localparam logic [31:0] ID_VALUE = 32'h4e4b_0100;
+  localparam int RESET_CYCLES = 6;
+  localparam int DRAIN_CYCLES = 3000;
+
+  // ---------------------------------------------------------------- clocks and reset
+  logic clk_i = 1'b0;
+  logic clk_test_i = 1'b0;
+  logic rst_ni = 1'b0;
+  real  test_half = CLK_HALF;
+
+  always #(CLK_HALF) clk_i = ~clk_i;
+  always #(test_half) clk_test_i = ~clk_test_i;
+
+  longint unsigned cycle = 0;
+  always @(posedge clk_i) cycle <= cycle + 1;
+
+  // ---------------------------------------------------------------- cluster ports
+  logic [  5:0] m_axi_awid;
+  logic [ 39:0] m_axi_awaddr;
+  logic [  7:0] m_axi_awlen;
+  logic [  2:0] m_axi_awsize;
+  logic [  1:0] m_axi_awburst;
+  logic         m_axi_awlock;
+  logic [  3:0] m_axi_awcache;
+  logic [  2:0] m_axi_awprot;
+  logic [  3:0] m_axi_awqos;
+  logic         m_axi_awvalid;
+  logic         m_axi_awready;
+  logic [255:0] m_axi_wdata;
+  logic [ 31:0] m_axi_wstrb;
+  logic         m_axi_wlast;
+  logic         m_axi_wvalid;
+  logic         m_axi_wready;
+  logic [  5:0] m_axi_bid;
+  logic [  1:0] m_axi_bresp;
+  logic         m_axi_bvalid;
+  logic         m_axi_bready;
+  logic [  5:0] m_axi_arid;
+  logic [ 39:0] m_axi_araddr;
+  logic [  7:0] m_axi_arlen;
+  logic [  2:0] m_axi_arsize;
+  logic [  1:0] m_axi_arburst;
+  logic         m_axi_arlock;
+  logic [  3:0] m_axi_arcache;
+  logic [  2:0] m_axi_arprot;
+  logic [  3:0] m_axi_arqos;
+  logic         m_axi_arvalid;
+  logic         m_axi_arready;
+  logic [  5:0] m_axi_rid;
+  logic [255:0] m_axi_rdata;
+  logic [  1:0] m_axi_rresp;
+  logic         m_axi_rlast;
+  logic         m_axi_rvalid;
+  logic         m_axi_rready;
+
+  logic [ 15:0] s_axil_awaddr = '0;
+  logic         s_axil_awvalid = 1'b0;
+  logic         s_axil_awready;
+  logic [ 31:0] s_axil_wdata = '0;
+  logic [  3:0] s_axil_wstrb = '0;
+  logic         s_axil_wvalid = 1'b0;
+  logic         s_axil_wready;
+  logic [  1:0] s_axil_bresp;
+  logic         s_axil_bvalid;
+  logic         s_axil_bready = 1'b0;
+  logic [ 15:0] s_axil_araddr = '0;
+  logic         s_axil_arvalid = 1'b0;
+  logic         s_axil_arready;
+  logic [ 31:0] s_axil_rdata;
+  logic [  1:0] s_axil_rresp;
+  logic         s_axil_rvalid;
+  logic         s_axil_rready = 1'b0;
+
+  logic         clk_step_req;
+  logic [  3:0] clk_step;
+  logic         clk_step_ack = 1'b0;
+  logic         temp_req;
+  logic         temp_valid = 1'b0;
+  logic [  7:0] temp_code = '0;
+  logic         irq;
+
+  // ---------------------------------------------------------------- design
+  nk_cluster u_dut (
+      .clk_i           (clk_i),
+      .clk_test_i      (clk_test_i),
+      .rst_ni          (rst_ni),
+      .m_axi_awid_o    (m_axi_awid),
+      .m_axi_awaddr_o  (m_axi_awaddr),
+      .m_axi_awlen_o   (m_axi_awlen),
+      .m_axi_awsize_o  (m_axi_awsize),
+      .m_axi_awburst_o (m_axi_awburst),
+      .m_axi_awlock_o  (m_axi_awlock),
+      .m_axi_awcache_o (m_axi_awcache),
+      .m_axi_awprot_o  (m_axi_awprot),
+      .m_axi_awqos_o   (m_axi_awqos),
+      .m_axi_awvalid_o (m_axi_awvalid),
+      .m_axi_awready_i (m_axi_awready),
+      .m_axi_wdata_o   (m_axi_wdata),
+      .m_axi_wstrb_o   (m_axi_wstrb),
+      .m_axi_wlast_o   (m_axi_wlast),
+      .m_axi_wvalid_o  (m_axi_wvalid),
+      .m_axi_wready_i  (m_axi_wready),
+      .m_axi_bid_i     (m_axi_bid),
+      .m_axi_bresp_i   (m_axi_bresp),
+      .m_axi_bvalid_i  (m_axi_bvalid),
+      .m_axi_bready_o  (m_axi_bready),
+      .m_axi_arid_o    (m_axi_arid),
+      .m_axi_araddr_o  (m_axi_araddr),
+      .m_axi_arlen_o   (m_axi_arlen),
+      .m_axi_arsize_o  (m_axi_arsize),
+      .m_axi_arburst_o (m_axi_arburst),
+      .m_axi_arlock_o  (m_axi_arlock),
+      .m_axi_arcache_o (m_axi_arcache),
+      .m_axi_arprot_o  (m_axi_arprot),
+      .m_axi_arqos_o   (m_axi_arqos),
+      .m_axi_arvalid_o (m_axi_arvalid),
+      .m_axi_arready_i (m_axi_arready),
+      .m_axi_rid_i     (m_axi_rid),
+      .m_axi_rdata_i   (m_axi_rdata),
+      .m_axi_rresp_i   (m_axi_rresp),
+      .m_axi_rlast_i   (m_axi_rlast),
+      .m_axi_rvalid_i  (m_axi_rvalid),
+      .m_axi_rready_o  (m_axi_rready),
+      .s_axil_awaddr_i (s_axil_awaddr),
+      .s_axil_awprot_i (3'b000),
+      .s_axil_awvalid_i(s_axil_awvalid),
+      .s_axil_awready_o(s_axil_awready),
+      .s_axil_wdata_i  (s_axil_wdata),
+      .s_axil_wstrb_i  (s_axil_wstrb),
+      .s_axil_wvalid_i (s_axil_wvalid),
+      .s_axil_wready_o (s_axil_wready),
+      .s_axil_bresp_o  (s_axil_bresp),
+      .s_axil_bvalid_o (s_axil_bvalid),
+      .s_axil_bready_i (s_axil_bready),
+      .s_axil_araddr_i (s_axil_araddr),
+      .s_axil_arprot_i (3'b000),
+      .s_axil_arvalid_i(s_axil_arvalid),
+      .s_axil_arready_o(s_axil_arready),
+      .s_axil_rdata_o  (s_axil_rdata),
+      .s_axil_rresp_o  (s_axil_rresp),
+      .s_axil_rvalid_o (s_axil_rvalid),
+      .s_axil_rready_i (s_axil_rready),
+      .clk_step_req_o  (clk_step_req),
+      .clk_step_o      (clk_step),
+      .clk_step_ack_i  (clk_step_ack),
+      .temp_req_o      (temp_req),
+      .temp_valid_i    (temp_valid),
+      .temp_code_i     (temp_code),
+      .irq_o           (irq)
+  );
+
+  // ---------------------------------------------------------------- DRAM
+  nk_tb_axi_dram u_dram (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .awid_i   (m_axi_awid),
+      .awaddr_i (m_axi_awaddr),
+      .awlen_i  (m_axi_awlen),
+      .awsize_i (m_axi_awsize),
+      .awburst_i(m_axi_awburst),
+      .awvalid_i(m_axi_awvalid),
+      .awready_o(m_axi_awready),
+      .wdata_i  (m_axi_wdata),
+      .wstrb_i  (m_axi_wstrb),
+      .wlast_i  (m_axi_wlast),
+      .wvalid_i (m_axi_wvalid),
+      .wready_o (m_axi_wready),
+      .bid_o    (m_axi_bid),
+      .bresp_o  (m_axi_bresp),
+      .bvalid_o (m_axi_bvalid),
+      .bready_i (m_axi_bready),
+      .arid_i   (m_axi_arid),
+      .araddr_i (m_axi_araddr),
+      .arlen_i  (m_axi_arlen),
+      .arsize_i (m_axi_arsize),
+      .arburst_i(m_axi_arburst),
+      .arvalid_i(m_axi_arvalid),
+      .arready_o(m_axi_arready),
+      .rid_o    (m_axi_rid),
+      .rdata_o  (m_axi_rdata),
+      .rresp_o  (m_axi_rresp),
+      .rlast_o  (m_axi_rlast),
+      .rvalid_o (m_axi_rvalid),
+      .rready_i (m_axi_rready)
+  );
+
+  // ---------------------------------------------------------------- port protocol checks
+  nk_tb_port_chk u_port_chk (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .awvalid_i   (m_axi_awvalid),
+      .awready_i   (m_axi_awready),
+      .aw_payload_i({m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst}),
+      .wvalid_i    (m_axi_wvalid),
+      .wready_i    (m_axi_wready),
+      .w_payload_i ({m_axi_wdata, m_axi_wstrb, m_axi_wlast}),
+      .arvalid_i   (m_axi_arvalid),
+      .arready_i   (m_axi_arready),
+      .ar_payload_i({m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst}),
+      .bvalid_i    (s_axil_bvalid),
+      .bready_i    (s_axil_bready),
+      .rvalid_i    (s_axil_rvalid),
+      .rready_i    (s_axil_rready),
+      .r_payload_i ({s_axil_rdata, s_axil_rresp}),
+      .step_req_i  (clk_step_req),
+      .step_ack_i  (clk_step_ack),
+      .step_i      (clk_step),
+      .axil_ready_i({s_axil_awready, s_axil_wready, s_axil_arready}),
+      .out_valid_i ({m_axi_awvalid, m_axi_wvalid, m_axi_arvalid, clk_step_req, temp_req, irq})
+  );
+
+  // ---------------------------------------------------------------- clock controller
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clk_step_ack <= 1'b0;
+    end else if (clk_step_req && !clk_step_ack && $urandom_range(7, 0) == 0) begin
+      test_half = CLK_HALF * (1.0 + real'(clk_step) / 16.0);
+      clk_step_ack <= 1'b1;
+    end else if (!clk_step_req && clk_step_ack && $urandom_range(3, 0) == 0) begin
+      clk_step_ack <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------- temperature sensor
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      temp_valid <= 1'b0;
+      temp_code  <= '0;
+    end else begin
+      temp_valid <= temp_req && !temp_valid && $urandom_range(9, 0) == 0;
+      temp_code  <= 8'd60 + 8'($urandom_range(20, 0));
+    end
+  end
+
+  // ---------------------------------------------------------------- model events and time
+  int model_errors = 0;
+
+  always @(negedge clk_i) begin
+    if (rst_ni) begin
+      nk_dpi_tick();
+      model_errors += nk_dpi_flush(longint'(cycle));
+    end
+  end
+
+  // ---------------------------------------------------------------- AXI4-Lite master
+  task automatic axil_write(input logic [15:0] addr, input logic [31:0] data);
+    int waited = 0;
+    @(negedge clk_i);
+    s_axil_awaddr  = addr;
+    s_axil_wdata   = data;
+    s_axil_wstrb   = 4'hf;
+    s_axil_awvalid = 1'b1;
+    s_axil_wvalid  = 1'b1;
+    do begin
+      @(posedge clk_i);
+      waited++;
+    end while (!(s_axil_awready && s_axil_wready) && waited < 1000);
+    @(negedge clk_i);
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid  = 1'b0;
+    s_axil_bready  = 1'b1;
+    do begin
+      @(posedge clk_i);
+      waited++;
+    end while (!s_axil_bvalid && waited < 2000);
+    if (waited >= 2000 || s_axil_bresp != 2'b00) begin
+      $display("nk_tb_top: configuration write 0x%04h = 0x%08h resp %0d after %0d cycles", addr,
+               data, s_axil_bresp, waited);
+      monitor_errors++;
+    end
+    @(negedge clk_i);
+    s_axil_bready = 1'b0;
+  endtask
+
+  task automatic axil_read(input logic [15:0] addr, output logic [31:0] data);
+    int waited = 0;
+    @(negedge clk_i);
+    s_axil_araddr  = addr;
+    s_axil_arvalid = 1'b1;
+    do begin
+      @(posedge clk_i);
+      waited++;
+    end while (!s_axil_arready && waited < 1000);
+    @(negedge clk_i);
+    s_axil_arvalid = 1'b0;
+    s_axil_rready  = 1'b1;
+    do begin
+      @(posedge clk_i);
+      waited++;
+    end while (!s_axil_rvalid && waited < 2000);
+    data = s_axil_rdata;
+    if (waited >= 2000 || s_axil_rresp != 2'b00) begin
+      $display("nk_tb_top: configuration read 0x%04h resp %0d after %0d cycles", addr,
+               s_axil_rresp, waited);
+      monitor_errors++;
+    end
+    @(negedge clk_i);
+    s_axil_rready = 1'b0;
+  endtask
+
+  // One write through the port, mirrored into the model.
+  task automatic configure_write(input logic [15:0] addr, input logic [31:0] data);
+    logic [31:0] status;
+    int polls = 0;
+    axil_write(addr, data);
+    nk_dpi_cfg_write(int'(addr), int'(data));
+    if (addr == CR_COMMIT) begin
+      do begin
+        axil_read(CR_STATUS, status);
+        polls++;
+      end while (status[0] && polls < 1000);
+      if (status[0]) begin
+        $display("nk_tb_top: partition commit still busy after %0d polls", polls);
+        monitor_errors++;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------- program start
+  string elf;
+
+  task automatic start_program();
+    longint entry = nk_dpi_entry();
+    int pairs = nk_dpi_config_load(elf);
+    bit fetch_written = 0;
+    for (int h = 0; h < 16; h++) begin
+      configure_write(CR_BOOT_ADDR + 16'(8 * h), entry[31:0]);
+      configure_write(CR_BOOT_ADDR + 16'(8 * h + 4), {24'h0, entry[39:32]});
+    end
+    for (int i = 0; i < pairs; i++) begin
+      logic [15:0] offset = 16'(nk_dpi_config_offset(i));
+      if (offset == CR_FETCH_EN) fetch_written = 1;
+      configure_write(offset, nk_dpi_config_value(i));
+    end
+    if (!fetch_written) configure_write(CR_FETCH_EN, 32'h1);
+  endtask
+
+  // Writes of .nk_config_run while the harts run; an offset of 0xffff is a
+  // pause of value cycles.
+  task automatic run_configuration();
+    int pairs = nk_dpi_config_load_section(elf, ".nk_config_run");
+    for (int i = 0; i < pairs; i++) begin
+      logic [15:0] offset = 16'(nk_dpi_config_offset(i));
+      int value = nk_dpi_config_value(i);
+      if (offset == 16'hffff) repeat (value) @(posedge clk_i);
+      else configure_write(offset, value);
+    end
+  endtask
+
+  // ---------------------------------------------------------------- reset
+  // rst_ni falls between clock edges, as an asynchronous reset may.
+  task automatic apply_reset();
+    #(CLK_HALF / 3.0);
+    rst_ni = 1'b0;
+    repeat (RESET_CYCLES) @(posedge clk_i);
+    #(CLK_HALF / 2.0);
+    rst_ni = 1'b1;
+  endtask
+
+  // Reads the ID register in the first cycle after the synchronized release.
+  task automatic first_cycle_access();
+    int waited = 0;
+    repeat (2) @(posedge clk_i);
+    #(CLK_HALF / 4.0);
+    s_axil_araddr  = CR_ID;
+    s_axil_arvalid = 1'b1;
+    s_axil_rready  = 1'b1;
+    do begin
+      @(posedge clk_i);
+      waited++;
+    end while (!s_axil_arready && waited < 100);
+    @(negedge clk_i);
+    s_axil_arvalid = 1'b0;
+    while (!s_axil_rvalid && waited < 200) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    if (!s_axil_rvalid || s_axil_rdata != ID_VALUE) begin
+      $display("nk_tb_top: ID read right after reset gave 0x%08h after %0d cycles", s_axil_rdata,
+               waited);
+      monitor_errors++;
+    end
+    @(negedge clk_i);
+    s_axil_rready = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------- tile memory comparison
+`ifdef NK_TB_HAS_BACKDOOR
+  `include "nk_tb_backdoor.sv"
+
+  task automatic smem_compare(output int differences);
+    longint addr = nk_dpi_smem_next_written(64'h0);
+    differences = 0;
+    while (addr >= 0) begin
+      logic [63:0] design_word;
+      logic [63:0] byte_mask;
+      logic [7:0] written = 8'(nk_dpi_smem_written_mask(addr));
+      longint expect_word = nk_dpi_smem_expect(addr);
+      for (int i = 0; i < 8; i++) byte_mask[8*i+:8] = {8{written[i]}};
+      nk_tb_backdoor_smem_read(addr, design_word);
+      if ((design_word & byte_mask) !== (expect_word & byte_mask)) begin
+        if (differences < 16)
+          $display(
+              "nk_tb_top: tile memory 0x%010h design 0x%016h, model 0x%016h, bytes %02h",
+              addr,
+              design_word,
+              expect_word,
+              written
+          );
+        differences++;
+      end
+      addr = nk_dpi_smem_next_written(addr + 8);
+    end
+  endtask
+`endif
+
+  // ---------------------------------------------------------------- run
+  initial begin : run
+    automatic string seed_name = "default";
+    automatic int unsigned seed = 0;
+    automatic longint unsigned max_cycles = 3000000;
+    automatic longint unsigned reset_at = 0;
+    automatic int trace = 0;
+    automatic int failures = 0;
+    automatic int dram_diffs = 0;
+    automatic int smem_diffs = 0;
+    automatic longint tohost = 0;
+
+    if (!$value$plusargs("elf=%s", elf)) begin
+      $display("nk_tb_top: +elf=PROGRAM is required");
+      $fatal(1);
+    end
+    void'($value$plusargs("seed_name=%s", seed_name));
+    for (int i = 0; i < seed_name.len(); i++) seed = (seed ^ {24'h0, seed_name[i]}) * 32'h0100_0193;
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("reset_at=%d", reset_at));
+    trace = $test$plusargs("trace");
+    void'($urandom(seed));
+    $display("nk_tb_top: program %s, seed %s (0x%08h)", elf, seed_name, seed);
+
+    if (nk_dpi_init(elf, 1, trace) != 0) $fatal(1, "nk_tb_top: cannot load %s", elf);
+
+    apply_reset();
+    first_cycle_access();
+    start_program();
+    if (reset_at == 0) begin
+      fork
+        run_configuration();
+      join_none
+    end
+
+    // reset in mid-traffic, then the whole program again
+    if (reset_at != 0) begin
+      while (cycle < reset_at && !(nk_dpi_tohost_seen() != 0)) @(posedge clk_i);
+      $display("nk_tb_top: reset at cycle %0d", cycle);
+      apply_reset();
+      nk_dpi_reset(elf);
+      first_cycle_access();
+      start_program();
+    end
+
+    while (!(nk_dpi_tohost_seen() != 0) && cycle < max_cycles) @(posedge clk_i);
+    if (!(nk_dpi_tohost_seen() != 0)) begin
+      $display("nk_tb_top: watchdog, no program end after %0d cycles", cycle);
+      failures++;
+    end
+    repeat (DRAIN_CYCLES) @(posedge clk_i);
+
+    // ---------------------------------------------------------------- results
+    tohost = nk_dpi_tohost_value();
+    if ((nk_dpi_tohost_seen() != 0) && tohost != 1) begin
+      $display("nk_tb_top: program reported failure code %0d", tohost >>> 1);
+      failures++;
+    end
+    dram_diffs = nk_dpi_dram_compare();
+`ifdef NK_TB_HAS_BACKDOOR
+    smem_compare(smem_diffs);
+`else
+    $display("nk_tb_top: tile memory not compared, dv/tb/nk_tb_backdoor.sv is not present");
+`endif
+    if (nk_dpi_unperformed() != 0) begin
+      $display("nk_tb_top: %0d tile memory accesses never reported by a bank",
+               nk_dpi_unperformed());
+      failures++;
+    end
+    if (u_dram.protocol_errors != 0) begin
+      $display("nk_tb_top: %0d AXI protocol errors at the DRAM slave", u_dram.protocol_errors);
+      failures++;
+    end
+    if (nk_dpi_mismatches() != 0 || monitor_errors != 0 || dram_diffs != 0 || smem_diffs != 0)
+      failures++;
+    for (int h = 0; h < 16; h++) begin
+      if (nk_dpi_retired(h) != 0) $display("nk_tb_top: hart %0d retired %0d", h, nk_dpi_retired(h));
+    end
+    $display(
+        "nk_tb_top: %0d model mismatches, %0d monitor errors, %0d DRAM and %0d tile memory differences, %0d cycles",
+        nk_dpi_mismatches(), monitor_errors, dram_diffs, smem_diffs, cycle);
+    if (failures != 0) $fatal(1, "nk_tb_top: FAIL %s", elf);
+    $display("nk_tb_top: PASS %s", elf);
+    $finish;
+  end
+
+endmodule

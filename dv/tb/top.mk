@@ -1,0 +1,91 @@
+# ============================================================================
+# top.mk : test programs, reference model and the cluster testbench
+# ============================================================================
+
+TOP_BUILD   := $(BUILD)/top
+TOP_SW      := $(TOP_BUILD)/sw
+MODEL_BUILD := $(BUILD)/model
+TOP_CASES   := dv/tests/cases
+
+RV_CC       ?= riscv64-unknown-elf-gcc
+RV_FLAGS    := -march=rv64ima_zicsr_zifencei_zve64x_zvl512b -mabi=lp64 -mcmodel=medany \
+               -static -nostdlib -nostartfiles -ffreestanding -O2 -g \
+               -Idv/sw -Isw/include -T dv/sw/nk_link.ld -Wl,--no-warn-rwx-segments
+RV_DEPS     := dv/sw/nk_crt0.S dv/sw/nk_test.h dv/sw/nk_vec_test.h dv/sw/nk_link.ld sw/include/nk_regs.h
+
+# ---------------------------------------------------------------- programs
+TOP_ASM     := $(patsubst $(TOP_CASES)/%.S,%,$(wildcard $(TOP_CASES)/*.S))
+TOP_C       := $(patsubst $(TOP_CASES)/%.c,%,$(wildcard $(TOP_CASES)/*.c))
+TOP_RANDOM  := $(addprefix random_,$(shell awk '!/^#/ && NF {print $$1}' $(TOP_CASES)/random_seeds.txt))
+TOP_PROGS   := $(sort $(TOP_ASM) $(TOP_C) $(TOP_RANDOM))
+TOP_ELFS    := $(addprefix $(TOP_SW)/,$(addsuffix .elf,$(TOP_PROGS)))
+
+$(TOP_SW)/%.elf: $(TOP_CASES)/%.S $(RV_DEPS)
+	@mkdir -p $(@D)
+	$(RV_CC) $(RV_FLAGS) -o $@ dv/sw/nk_crt0.S $<
+
+$(TOP_SW)/%.elf: $(TOP_CASES)/%.c $(RV_DEPS)
+	@mkdir -p $(@D)
+	$(RV_CC) $(RV_FLAGS) -o $@ dv/sw/nk_crt0.S $<
+
+$(TOP_SW)/random_%.S: $(TOP_CASES)/nk_randgen.py $(TOP_CASES)/random_seeds.txt
+	@mkdir -p $(@D)
+	python3 $(TOP_CASES)/nk_randgen.py $(TOP_CASES)/random_seeds.txt $* $@
+
+$(TOP_SW)/random_%.elf: $(TOP_SW)/random_%.S $(RV_DEPS)
+	$(RV_CC) $(RV_FLAGS) -o $@ dv/sw/nk_crt0.S $<
+
+# keep the generated streams for reading after a failure
+.SECONDARY: $(addprefix $(TOP_SW)/,$(addsuffix .S,$(TOP_RANDOM)))
+
+# ---------------------------------------------------------------- reference model
+MODEL_SRC   := $(wildcard dv/model/*.c)
+MODEL_ISS   := dv/model/nk_iss.c dv/model/nk_bankemu.c dv/model/nk_cosim_check.c
+MODEL_LIB   := $(filter-out $(MODEL_ISS),$(MODEL_SRC))
+
+MODEL_CC    := cc -std=c99 -O2 -Wall -Wextra -Werror
+
+$(MODEL_BUILD)/nk_iss: $(MODEL_SRC) $(wildcard dv/model/*.h)
+	@mkdir -p $(@D)
+	$(MODEL_CC) -o $@ $(MODEL_SRC)
+
+# The testbench links the model as a C library, since Verilator would build
+# C sources as C++.
+$(MODEL_BUILD)/libnkmodel.a: $(MODEL_LIB) dv/model/nk_model.h
+	@mkdir -p $(MODEL_BUILD)/lib
+	cd $(MODEL_BUILD)/lib && $(MODEL_CC) -c $(addprefix $(CURDIR)/,$(MODEL_LIB))
+	ar rcs $@ $(MODEL_BUILD)/lib/*.o
+
+# ---------------------------------------------------------------- cluster testbench
+# One Verilator build serves every program. Registers that reset leaves
+# alone start from random values chosen at run time (+verilator+rand+reset+2).
+TOP_SIM     := $(if $(and $(wildcard rtl/top/nk_cluster.v),$(wildcard rtl/nk_cluster.f)),$(TOP_BUILD)/obj/Vnk_tb_top,)
+TOP_SVA     := $(wildcard dv/sva/*/*.sv)
+TOP_DEFINES := $(if $(wildcard dv/tb/nk_tb_backdoor.sv),+define+NK_TB_HAS_BACKDOOR,)
+
+$(TOP_BUILD)/obj/Vnk_tb_top: $(wildcard rtl/*/*.v rtl/include/*.vh rtl/*.f dv/tb/*.sv dv/tb/*.svh) \
+                             dv/tb/nk_tb.f $(TOP_SVA) $(MODEL_BUILD)/libnkmodel.a
+	@mkdir -p $(@D)
+	$(VERILATOR) --binary --timing --no-sched-zero-delay --assert -j $(JOBS) -Wno-fatal \
+	  --top-module nk_tb_top --timescale 1ns/1ps \
+	  --x-assign unique --x-initial unique -Mdir $(@D) -o Vnk_tb_top $(TOP_DEFINES) \
+	  -f rtl/sim.f -f rtl/nk_cluster.f $(TOP_SVA) -f dv/tb/nk_tb.f \
+	  $(CURDIR)/$(MODEL_BUILD)/libnkmodel.a
+
+# ---------------------------------------------------------------- runs
+TOP_RESET   := random_mem_harbor amo_share vec_chain_remote
+
+.PHONY: test-top top-programs
+top-programs: $(TOP_ELFS) $(MODEL_BUILD)/nk_iss
+
+# test-top checks the programs on the model and against QEMU; test-cluster
+# also runs them on the RTL cluster.
+.PHONY: test-cluster build-cluster
+test-top: top-programs
+	dv/tb/run_programs.sh $(TOP_BUILD) $(MODEL_BUILD)/nk_iss "" $(TOP_PROGS)
+
+build-cluster: $(TOP_SIM)
+
+test-cluster: top-programs $(TOP_SIM)
+	NK_RESET_PROGRAMS="$(TOP_RESET)" \
+	  dv/tb/run_programs.sh $(TOP_BUILD) $(MODEL_BUILD)/nk_iss "$(TOP_SIM)" $(TOP_PROGS)
