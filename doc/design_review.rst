@@ -33,24 +33,30 @@ The findings of the first reading are listed in the following table.
        followed by another hart's store loses that store.
      - No grant to a word while an older read-modify-write of it is between
        grant and write back, with no forwarding path (interface Section 14).
-     - Not yet written: Murphi bank pipeline model (make model), bank pipeline
-       testbench (make test-smem), top-level stack program.
+     - Bank pipeline model with the hold rule and four weakened copies that
+       each give a counterexample (make model, Section 19.3 of the
+       specification); phases "read-modify-write hazards" and "model
+       counterexamples" of make test-smem. The top-level program smem_rmw runs
+       on the model only (make test-top); it has not run on the cluster.
    * - DR-02
      - High
      - A slow DRAM load of a5 followed by a fast write of a5 is overwritten by
        the late load data. vmv.x.s and vcpop.m returning through the load path
        have the same hazard.
      - An instruction whose destination is pending stalls in ID.
-     - Not yet written: top-level load scoreboard program, compared with the
-       model and QEMU.
+     - Test 5 of t_mem in make test-core (a DRAM load of a5 followed by li and
+       a local load of a5). The program load_waw runs on the model and against
+       QEMU (make test-top); it has not run on the cluster.
    * - DR-03
      - High
      - Harts could not read mtime and could not write another hart's msip, so
        a timer handler livelocks and an IPI never arrives.
      - Every hart reads mtime; a hart writes the msip of every hart of its
        partition (interface Section 5.2).
-     - Not yet written: timer and IPI programs; IPI to another partition
-       ignored and logged.
+     - make test-part: a timer set from mtime by its own hart, and software
+       interrupts inside and across partitions. The programs timer_irq, ipi
+       and ipi_partition run on the model (make test-top); they have not run on
+       the cluster.
    * - DR-04
      - High
      - A masked or tail-undisturbed write at SEW 16 into a register last
@@ -58,8 +64,8 @@ The findings of the first reading are listed in the following table.
        which are then read as EEW 16.
      - A partial write of a register recorded at another EEW is preceded by a
        reshuffle.
-     - Not yet written: masked and tail-undisturbed writes across an SEW
-       change, then a store, compared with the model.
+     - The program vec_mask_sew runs on the model (make test-top); it has not
+       run on the cluster.
    * - DR-05
      - High
      - Chaining by group index lets vslidedown.vi after a two-group vle16 read
@@ -67,8 +73,8 @@ The findings of the first reading are listed in the following table.
        reductions mismatch the same way.
      - Chaining progress is tracked in elements, and a consumer waits for every
        source element it reads.
-     - Not yet written: chained slide-down, widening and reduction after a
-       slow remote load.
+     - The program vec_chain_remote runs on the model (make test-top); it has
+       not run on the cluster.
    * - DR-06
      - High
      - A scalar load passes an older vector load of the same bytes and sees an
@@ -76,7 +82,9 @@ The findings of the first reading are listed in the following table.
      - A scalar load waits for an older vector load unless its bytes lie
        outside the load's range; indexed loads are always waited for
        (interface Section 10.4).
-     - Not yet written: two-hart program with the interleaving forced by delay.
+     - The program vec_load_order runs on the model (make test-top); it has
+       not run on the cluster. The core side of the rule is checked in
+       make test-core (t_vec).
    * - DR-07
      - High
      - A partition commit lands inside a vector store that already passed its
@@ -85,8 +93,10 @@ The findings of the first reading are listed in the following table.
      - Hold at instruction issue; quiescence covers the core's loads and
        stores and every vector memory instruction whose check has begun
        (interface Section 11.4).
-     - Not yet written: commit under traffic with long vector stores and posted
-       remote stores.
+     - make test-part checks the hold, held and copy sequence. The program
+       commit_traffic commits under traffic with changes that keep every access
+       permitted, on the model only (make test-top); it has not run on the
+       cluster, and no commit that removes a window in use is tested.
    * - DR-08
      - High
      - A test clock step on the only clock stepped the whole cluster and the
@@ -142,13 +152,15 @@ The findings of the first reading are listed in the following table.
      - Aggressors could hold all 64 AXI IDs, so a victim's DRAM read waited
        about 128 cycles.
      - Per-partition AXI ID quotas (interface Section 12).
-     - Not yet written: ID exhaustion test in the nk_axi testbench; victim
-       latency test.
+     - Scenario id_exhaustion of make test-axi (all 64 IDs in use, responses
+       out of order) and the quota scenario (each quota reached, never
+       exceeded). The victim latency test is not yet written.
    * - DR-16
      - Medium
      - VC allocation then switch allocation in series takes about 3.1 ns.
      - Parallel VC and switch allocation with speculative switch allocation.
-     - Not yet written: make synth timing of the router.
+     - Built (make test-rtr checks the three-cycle hop); the timing of the
+       router has not been measured.
 
 3 Second reading
 ================

@@ -212,9 +212,9 @@ active copy, which drives the configuration bus (Section 11.1). The shadow
 registers are listed in the following table. The active copy is read at the
 same offsets plus 0x1000 (from 0x2000), and is read-only there.
 
-==================  ==================  ====  ==========  ==================================================
+=================== =================== ====  ==========  ==================================================
 Offset              Name                Type  Reset       Description
-==================  ==================  ====  ==========  ==================================================
+=================== =================== ====  ==========  ==================================================
 0x1000              TILE_PART           RW    0           Bits 2t+1:2t: partition of tile t
 0x1004              SAFETY_PART         RW    0           Bits 1:0: the safety partition
 0x1008              COMMIT              WO    -           Bits 3:0: mask of partitions to commit
@@ -229,7 +229,7 @@ Offset              Name                Type  Reset       Description
 0x1190+0x100p       PORT_BURST[p]       RW    0           Bits 15:0: tile-port bucket depth in bank words
 0x1194+0x100p       AXI_QUOTA[p]        RW    16          Bits 6:0: AXI IDs partition p may hold (0 to 64)
 0x1198+0x100p       VC_LEVEL[p]         RW    0           Bit 0: VC level of partition p
-==================  ==================  ====  ==========  ==================================================
+=================== =================== ====  ==========  ==================================================
 
 Note 1: at reset window 0 of partition 0 spans every page (base 0, limit
 0xFFFFFFF) with read, write and execute permission. Every other window of every
@@ -441,6 +441,121 @@ each output picks one input, the oldest by age; equal ages are broken by a
 rotating priority. The second stage traverses the switch. A VC allocation
 succeeds when the output VC of the same {vnet, vc} is free (its previous
 packet's tail has left) and the output has a credit for it.
+
+6.6 Router ports
+----------------
+
+One module, nk_rtr, serves every mesh position. Its coordinates are static
+straps, and each link direction is a packed vector with port p (codes of
+Section 6.5) in slice p. Its ports are listed in the following table.
+
+========================  =====  =====  ===========================================================
+Port                      Dir    Width  Description
+========================  =====  =====  ===========================================================
+clk_i                     in     1      Clock
+rst_ni                    in     1      Asynchronous reset, active low
+rtr_x_i                   in     3      x code of this router (column plus one, 1 to 4), static
+rtr_y_i                   in     2      y of this router (row, 0 to 3), static
+rtr_in_valid_i            in     5      flit_valid of the incoming link of port p, bit p
+rtr_in_flit_i             in     5x143  flit of the incoming link of port p, bits 143p+142:143p
+rtr_in_credit_valid_o     out    5      credit_valid returned on the incoming link of port p
+rtr_in_credit_vc_o        out    5x2    credit_vc returned on the incoming link of port p, bits 2p+1:2p
+rtr_out_valid_o           out    5      flit_valid of the outgoing link of port p
+rtr_out_flit_o            out    5x143  flit of the outgoing link of port p
+rtr_out_credit_valid_i    in     5      credit_valid received on the outgoing link of port p
+rtr_out_credit_vc_i       in     5x2    credit_vc received on the outgoing link of port p
+========================  =====  =====  ===========================================================
+
+rtr_out_valid_o, rtr_out_flit_o, rtr_in_credit_valid_o and rtr_in_credit_vc_o
+are driven from flip-flops. rtr_in_valid_i and rtr_in_flit_i are written into
+the input buffers at the end of the cycle in which they are presented.
+rtr_out_credit_valid_i and rtr_out_credit_vc_i are used by the allocators in
+the cycle in which they are presented (Section 6.7). A port on the mesh
+boundary that leads to no node is tied off at the tile or cluster level:
+rtr_in_valid_i and rtr_out_credit_valid_i of that port are held low and its
+outputs are left open. While rst_ni is low every output is low and no input
+flit or credit is taken. A flit presented in the first cycle after the
+release is accepted, and every credit counter starts at 4.
+
+6.7 Router pipeline and credit loop
+-----------------------------------
+
+A flit on an input link in cycle c is written into its VC buffer at the end
+of c. In cycle c+1 (stage 1) its VC and switch allocation take place, and a
+flit that wins leaves the buffer. In cycle c+2 (stage 2) it crosses the
+switch into the output flip-flop, and in cycle c+3 it is on the output link.
+A router therefore adds exactly three cycles per router passed, measured from
+link to link, and a packet from one node to another takes 3 x R cycles from
+its head on the injection link to its head on the ejection link, where R is
+the number of routers on its path.
+
+The output route is computed when a flit is written into the buffer and is
+stored with it, so stage 1 holds only the allocators. The payload of each
+input is kept in a 16 x 128 nk_ram_1r1w (flip-flops), which is read in stage 1
+for the VC that the input stage of switch allocation picked. The type,
+destination and age are kept in flip-flops beside it.
+
+The loop of one credit is listed in the following table, for a stream on one
+VC with a receiver that moves every flit out of its buffer at once.
+
+=====  =======================================================================
+Cycle  Event
+=====  =======================================================================
+0      The flit wins switch allocation and the sender's counter is decremented
+1      Switch traversal
+2      The flit is on the link and is written into the receiver's buffer
+3      The flit wins allocation in the receiver and leaves its buffer
+4      The credit is on the link and the sender's allocators count it
+=====  =======================================================================
+
+The loop is four cycles, so four flits of buffer exactly cover it and one VC
+sustains one flit per cycle. This holds only because a credit on the link is
+counted in the cycle in which it arrives: the allocators see a VC as having a
+credit when its counter is not zero or a credit for it is on the link. A
+counter that took the credit first would make the loop five cycles, and one
+VC would carry four flits in five cycles (80%). A receiver other than a
+router (an NI or an edge node) keeps the full rate only if it returns the
+credit of a flit at the latest in the second cycle after the flit was on its
+link. Each cycle later lowers one VC to 4 / (4 + d) flits per cycle for a
+delay of d cycles.
+
+6.8 Allocation
+--------------
+
+Every input VC names exactly one output VC, the one with the same
+{vnet, vc} on its route, so the input stage of VC allocation is the route
+itself. Each of the 20 output VCs has an arbiter over the five inputs, among
+the input VCs that hold a head or single flit at their front, are not yet
+allocated, and find the output VC free with a credit. Switch allocation runs
+in parallel. Each input first picks one of its VCs, then each output picks
+one input. An allocated VC requests with its packet's route when the output
+VC has a credit, and an unallocated head or single flit requests
+speculatively under the same conditions as its VC request. A speculative
+switch grant moves the flit only if the same flit wins its VC in the same
+cycle. Otherwise the switch slot stays idle, and a flit that won only its
+VC requests without speculation from the next cycle on.
+
+Every arbiter picks the largest age and breaks equal ages with a rotating
+pointer. The requester at the pointer wins a tie, and the pointer moves to
+the requester after the winner whenever a grant is used. The input stage
+uses the age of the flit at the front of each VC. For a head or single flit
+this is its age field, which grows by one, saturating at 63, in every cycle
+it spends at the front without winning the switch, and which it carries out
+of the router. Body and tail flits keep their age field unchanged and compete
+with their packet's age, which is the age of the head when it left plus the
+cycles that the packet's later flits have waited at the front.
+
+An output VC becomes free when the tail or single flit that holds it wins
+the switch, so the next packet's head may be allocated in the following
+cycle and follow the tail without a gap. An input VC releases its packet's
+route at the same moment.
+
+A flit that arrives on a VC whose buffer is full breaks the credit protocol
+of the sender. The router drops it so that its buffer pointers stay
+consistent, and the bound checkers report it.
+
+.. The part below is meant for the verification section of the project
+.. documents, not for Section 6.
 
 7 Packets
 =========
@@ -692,6 +807,153 @@ low, until the bucket holds at least its cost. Remote requests are regulated
 at the NI (Section 9.4) and cost no tile-port tokens. A bucket whose enable bit
 is clear never holds a request.
 
+8.7 Tile memory ports
+---------------------
+
+nk_smem is one module per tile. Besides the channels of Sections 8.2 to 8.4,
+9.1, 9.3 and 17.2, it has the ports listed in the following table. The home
+signals are flat vectors with partition p in slice p, as in the NI.
+
+==================  =========  ====  =====================================================
+Port                Width      Dir   Description
+==================  =========  ====  =====================================================
+clk_i               1          in    Clock
+rst_ni              1          in    Asynchronous reset, active low
+cfg_i               2250       in    Configuration bus (Section 11.1), registered once
+tile_id_i           4          in    Tile number, static
+hreq_*, hrsp_*      Sec. 9.3   -     Partition p in bits [w(p+1)-1:wp] of each vector
+trc_bank_*          Sec. 17.2  out   Bank b in slice b, trc_bank_src_o included
+==================  =========  ====  =====================================================
+
+Every port of Sections 8.2 to 8.4 keeps its name with the direction suffix
+seen from nk_smem (dreq_valid_i, dreq_ready_o, drsp_valid_o and so on), and
+the NI channels keep the names of Section 9 with the suffixes turned round
+(tpreq_valid_o, tprsp_ready_o, hreq_valid_i, hrsp_space_i, hrsp_valid_o).
+
+8.8 Bank pipeline
+-----------------
+
+Each of the eight banks is one 2048 x 64 single-port RAM (two 2048x39
+macros) with one pipeline. An access granted in cycle t moves through the
+stages listed in the following table.
+
+=====  ==========  ==========================================================================
+Cycle  Stage       Action
+=====  ==========  ==========================================================================
+t      Grant       The arbiter picks the request, the RAM is read, or written for a whole-word
+                   write
+t+1    Modify      Read data arrives; SC and reservation updates; merge or AMO result
+t+2    Write back  A read-modify-write writes the RAM; the response and the bank trace are
+                   given from flip-flops
+=====  ==========  ==========================================================================
+
+A narrow write, a partial vector or home word, an AMO and an SC are
+read-modify-writes. A failed SC does not write back and leaves the port
+free in t+2. Two rules keep the order of grants without any forwarding:
+
+* no access to a bank is granted in a cycle in which that bank writes back,
+  and
+* no access to a word is granted while a read-modify-write of the same word
+  is in its modify stage.
+
+A request to a word that follows a read-modify-write of that word is
+therefore granted three cycles after it at the earliest. Every reservation
+update is made in the modify stage, in grant order. An LR from a requester
+that is not a hart reserves nothing, and an SC from one fails. Every SC clears
+its own hart's reservation in the bank, whether it succeeds or not, so an SC
+to a word the hart did not reserve last also drops the reservation it held.
+A read, LR or refill returns the word before the access. A write returns a
+zero word, and an SC returns its result in bit 0 of its word lane.
+
+For a whole-word write the bank does not read the RAM, so trc_bank_rdata_o
+is zero for it. A written word whose byte mask is zero (nk_vlsu local port,
+or a home WRITE of 16 to 64 bytes) is not accessed at all: it takes no bank
+cycle, clears no reservation, costs no token and has no trace entry.
+
+8.9 Bank arbitration
+--------------------
+
+One arbiter serves all eight banks. It has seven sources: the core data
+port, the refill port, the nk_vlsu local port and one home queue per
+partition. A request is granted in one cycle with all its words or not at
+all, so a refill takes all eight banks and a home request of 16, 32 or 64
+bytes takes two, four or eight. Each cycle the sources are visited in a
+priority order, and a source is granted when none of its banks is taken by
+an earlier grant of the cycle and none is held by the two rules of Section
+8.8. The first valid source of the order holds its banks while it waits for
+those rules, which takes at most two cycles, so a request that spans several
+banks is never overtaken indefinitely by single-bank ones.
+
+The order starts at the current partition of a deficit round robin and goes
+round the partitions. The tile's own partition brings its four sources (core,
+refill, nk_vlsu and its own home queue) in a rotation that moves past the
+first of them each time that one is granted. A grant is charged to the
+current partition only, in bank cycles: one per word, two per
+read-modify-write word. A partition that becomes current is credited
+16 x WEIGHT bank cycles, minus any overdraw carried from its last turn
+(kept up to 255). The turn passes on when the credit is spent or the
+partition has nothing waiting, but not while its first source waits for a
+hazard, so every turn grants its first request. A home request is a source
+only while hrsp_space_i of its partition is high, and a local request only
+while the tile-port bucket can pay for it.
+
+A request that is a source and stays one is granted within
+4 x sum over p of (48 x W(p) + 2) cycles, where W(p) is WEIGHT of partition
+p with 0 read as 1. With every weight 1 this is 800 cycles. The bound follows
+from a turn of partition p lasting at most 48 x W(p) + 2 cycles and from the
+own partition's rotation reaching any of its four sources within four turns.
+It is checked in simulation (test-smem) and is not yet proved formally.
+
+8.10 Tile port decisions
+------------------------
+
+The tile port applies the following rules, which Sections 3 and 8 leave
+open.
+
+* A local nk_vlsu request whose words cross a 4 KiB page is checked against
+  the windows at its first and at its last word. A count of 0 or above 8 is
+  a fault.
+* The remote vector port sends every permitted request to the NI, an address
+  in the tile's own memory included, which then returns through the local
+  router port.
+* A core data request with an operation other than READ, WRITE, LR, SC or an
+  AMO is a fault, and so is a refill of the cluster control region.
+* The three remote-bound requesters share the NI channel in round robin.
+  Once offered, a request stays on the channel until the NI takes it.
+* For a remote core request the tile port places the data and byte mask in
+  block lanes, and it takes the 64-bit word of a response beat from the half
+  that address bit 3 of the request selects. A refill is sent as FETCH of
+  64 bytes with a zero mask.
+* Each local request is checked against the bucket level at the start of
+  the cycle. Requests granted together may take the level below zero by up to
+  16 words, which later requests wait out. While the enable bit is clear the
+  bucket is held full and charges nothing.
+* Ready is low in the first cycle after the release of reset. A request
+  presented then is taken one cycle later and answered two cycles after
+  that.
+
+8.11 Home side decisions
+------------------------
+
+A home request is answered with status ACCESS, without touching memory, when
+its address is not in this tile's memory, when no window of its partition
+permits it, when its operation is 14 or 15, or when it is an LR, SC or AMO of
+a size other than 4 or 8 bytes. Such a request is taken as soon as
+hrsp_space_i of its partition is high and is answered in t+2 like a granted
+one. For a WRITE, SC or AMO of 8 bytes or fewer the byte mask is taken from
+the size and the address, and hreq_mask_i is not used. For 16 to 64 bytes
+the mask of each word comes from hreq_mask_i. In hrsp_data_o the lanes of
+words that were not accessed are zero, and so is every lane of an ACCESS
+response.
+
+8.12 Reset
+----------
+
+A reset clears every reservation, the arbiter state, the bucket and the
+response pipelines. A read-modify-write whose write back has not happened
+when rst_ni falls is lost whole, so its word keeps the value it had before
+that access. Every other access granted before the reset is complete.
+
 9 Network interface
 ===================
 
@@ -786,6 +1048,227 @@ response (Section 7.3) and waits at the head of the request channel until the
 bucket of its partition holds that many tokens. Requests behind it keep their
 order. A bucket whose enable bit is clear never holds a request. The bucket
 refills by its rate every cycle, up to its burst.
+
+9.5 NI ports
+------------
+
+nk_ni is one module per tile, split into nk_ni_req (issue queue, regulator,
+packetizer), nk_ni_rsp (tracker, response buffer, delivery) and nk_ni_home
+(home queues and response injection). Its ports are listed in the following
+table. The home signals are flat vectors with partition p in slice p, as in
+Section 9.3. cfg_i is registered once inside the NI.
+
+======================  =========  ====  ===============================================
+Port                    Width      Dir   Description
+======================  =========  ====  ===============================================
+clk_i                   1          in    Clock
+rst_ni                  1          in    Asynchronous reset, active low
+cfg_i                   2250       in    Configuration bus (Section 11.1)
+tile_id_i               4          in    Tile number, static
+tpreq_valid_i           1          in    Section 9.1
+tpreq_ready_o           1          out
+tpreq_src_i             2          in
+tpreq_id_i              4          in
+tpreq_op_i              4          in
+tpreq_size_i            3          in
+tpreq_addr_i            40         in
+tpreq_mask_i            64         in
+tpreq_wdata_i           512        in
+tprsp_valid_o           1          out
+tprsp_ready_i           1          in
+tprsp_src_o             2          out
+tprsp_id_o              4          out
+tprsp_store_o           1          out
+tprsp_beat_o            2          out
+tprsp_last_o            1          out
+tprsp_data_o            128        out
+tprsp_err_o             1          out
+lnk_out_valid_o         1          out   Flit to the router's local input (Section 6.3)
+lnk_out_flit_o          143        out
+lnk_out_credit_valid_i  1          in    Credit from the router's local input
+lnk_out_credit_vc_i     2          in
+lnk_in_valid_i          1          in    Flit from the router's local output
+lnk_in_flit_i           143        in
+lnk_in_credit_valid_o   1          out   Credit for the NI's ejection buffers
+lnk_in_credit_vc_o      2          out
+hreq_valid_o            4          out   Section 9.3
+hreq_ready_i            4          in
+hreq_op_o               4 x 4      out
+hreq_size_o             4 x 3      out
+hreq_addr_o             4 x 40     out
+hreq_mask_o             4 x 64     out
+hreq_wdata_o            4 x 512    out
+hreq_hart_o             4 x 4      out
+hreq_is_hart_o          4          out
+hrsp_space_o            4          out
+hrsp_valid_i            4          in
+hrsp_status_i           4 x 2      in
+hrsp_data_i             4 x 512    in
+err_valid_o             1          out   Section 11.5
+err_ready_i             1          in
+err_kind_o              2          out
+err_op_o                4          out
+err_node_o              5          out
+err_part_o              2          out
+err_addr_o              40         out
+idle_o                  1          out   No tracker entry is in use
+======================  =========  ====  ===============================================
+
+The tile forms held from idle_o together with the core and nk_vlsu conditions
+(Section 11.4). lnk_out_valid_o, lnk_out_flit_o, lnk_in_credit_valid_o,
+lnk_in_credit_vc_o and the err outputs come from flip-flops.
+
+9.6 Request path
+----------------
+
+A request is accepted when a tracker entry is free and the two-entry issue
+queue has room. The handshake allocates the lowest free tracker entry, whose
+number becomes the packet's tag. The issue queue sends its head as a packet
+one flit per cycle, so requests leave in the order they were accepted. The
+head flit waits for the regulator (Section 9.10) and every flit waits for a
+credit of its VC at the router's local input. tpreq_ready_o is low while
+rst_ni is low and in the first cycle after it rises.
+
+The packet follows Section 7. The partition field and the VC level are those
+of the tile's partition in the registered configuration bus. The destination
+is decoded from the address as follows:
+
+* tile memory (0x00_1000_0000 to 0x00_101F_FFFF): the home tile, address bits
+  20:17, at x code (tile mod 4) + 1 and y = tile / 4,
+* the cluster control region: nk_part at (5, 0),
+* every other address: the nk_axi port of the tile's own row, (0, row).
+
+The tile port never hands the NI a hole or a local address. For an access of
+8 bytes or fewer the single flit carries the 64-bit word of tpreq_wdata_i that
+holds the access (address bits 5:3), and tpreq_mask_i is ignored, because such
+a WRITE writes exactly its addressed bytes. nk_vlsu must therefore send a
+partially masked 8-byte group as single-element requests. A WRITE of 16 bytes
+or more carries bits a to a + n - 1 of tpreq_mask_i in header bits 127:64,
+where a is the offset of the access in its 64-byte block and n its size.
+
+9.7 Response path and response buffer
+-------------------------------------
+
+The response buffer has one 64-byte slot per tracker entry, 16 slots of four
+128-bit beats. It is built from nk_ram_1r1w with 64 words of 128 bits, which
+maps to two 64 x 64 register file macros, and is addressed by {tag, beat}.
+Allocating a tracker entry therefore reserves room for the largest response,
+and every response flit is written the cycle after it arrives, so the
+response VCs never stall at the NI.
+
+Response flits are placed as follows. The beat of a single-flit response is
+address bits 5:4 of the request, and the 64-bit word of the flit is written to
+both halves of that beat. A multi-flit response writes its data flits to
+consecutive beats starting at the first beat of the access (0 for 64 bytes,
+address bit 5 times 2 for 32 bytes). An ACK writes nothing. The status of the
+head flit sets tprsp_err_o for every beat of the response.
+
+A response is complete when its tail or single flit is written, and complete
+responses are delivered to the tile port in the order they completed, one
+beat per cycle while tprsp_ready_i is high. A WRITE is answered with one beat
+with tprsp_store_o high and zero data. The tracker entry is freed when the
+read of its last beat is issued, never when the tail arrives, so a reused tag
+can never overwrite a response that is still waiting for the tile port.
+
+9.8 Router link
+---------------
+
+Arriving flits are registered once. Response flits go to the response buffer
+and request flits to the home side (Section 9.9). A freed buffer slot is owed
+as a credit to the router, and the owed credits are returned one per cycle in
+rotating VC order. This keeps up because at most one flit arrives per cycle.
+
+The NI keeps one credit counter per VC of the router's local input, set to 4
+by reset. The request injector and the response injector share the outgoing
+link flit by flit. Each cycle one of them with a flit and a credit for its VC
+sends, and they alternate when both can. Flits of one VC stay contiguous from
+head to tail, because each injector sends one packet at a time. A request
+packet that waits for credits never holds back a response, which is what
+keeps responses draining at a tile that is both a requester and a home.
+
+9.9 Home side
+-------------
+
+Request flits are held in a four-flit ejection buffer per VC level. One flit
+per cycle moves to the queue of its partition, with the two levels taking
+turns. A head flit moves only when its partition's queue has a free entry and
+no packet of that partition is being assembled. Body and tail flits follow
+their head into the same entry. Each partition queue holds two requests.
+hreq_mask_o holds the addressed bytes for every operation, and for a WRITE of
+16 bytes or more the header mask shifted to the access's offset.
+hreq_wdata_o holds the word of a single flit in all eight word lanes. The
+hart ID is {src_y, src_x - 1} and hreq_is_hart_o is high for x codes 1 to 4.
+
+Each partition has a response queue of four entries. An entry is reserved at
+the grant, in grant order, and filled by hrsp_valid_i two cycles later, so
+hrsp_space_o[p] is high while fewer than four entries are reserved, grants
+still in the bank pipeline included. A request with a reserved operation code
+(14 or 15) is not offered to nk_smem. The NI answers it itself with status
+ACCESS and zero data, through the same response queue.
+
+Responses are injected one packet at a time by a deficit round robin over the
+four response queues, counted in flits. A queue is eligible when its head
+response has its data, the router has a credit for the head's VC, and, for an
+ACCESS response, the error port is free. Among eligible queues the next one
+in rotating order with a positive deficit is served, and its deficit is
+reduced by the packet's length in flits. When no eligible queue has a
+positive deficit, every eligible queue gets its quantum, WEIGHT flits (0 is
+treated as 1), and one that becomes positive may be served in the same cycle.
+A queue that empties has its deficit cleared. The rotation stays on a queue
+while its deficit remains positive. Each queue therefore receives flits in
+proportion to WEIGHT among the queues that stay backlogged. With two remote
+partitions of weights 2 and 4 saturating one home's response link, the
+second received 0.667 of the response flits over 4,096 cycles (make test-ni,
+line "weighted share").
+
+9.10 NI regulator
+-----------------
+
+The bucket counts tokens in 8.8 fixed point. The costs of Section 9.4 are
+listed in the following table.
+
+=============================  ===============  =====
+Request                        Size             Cost
+=============================  ===============  =====
+READ, FETCH, LR                up to 8 bytes    2
+READ, FETCH                    16, 32, 64       3, 4, 6
+WRITE                          up to 8 bytes    2
+WRITE                          16, 32, 64       3, 4, 6
+SC, AMO                        4 or 8 bytes     2
+=============================  ===============  =====
+
+The head request is injected once the bucket of the tile's partition holds at
+least its cost, which is then subtracted. Every cycle each bucket gains
+MESH_RATE and is limited to MESH_BURST. A bucket whose enable bit is clear is
+held full and never delays a request. MESH_BURST must be at least 6 for an
+enabled bucket, or a 64-byte request waits forever. Every partition keeps its
+own bucket, but only the bucket of the tile's own partition is spent. With
+MESH_RATE 0.5, MESH_BURST 16 and a saturating load, each NI was charged 0.49
+to 0.50 flits per cycle (make test-ni, lines "regulated").
+
+9.11 Error reports
+------------------
+
+A response with status ACCESS is reported as a WINDOW error (Section 11.5)
+when its injection starts, with the operation, the requester's node, the
+partition and the address of the request. A report is held until err_ready_i,
+and an ACCESS response starts only when no report is pending. No report is
+lost, and a slow error log delays only ACCESS responses.
+
+9.12 Latency
+------------
+
+The unloaded latencies through the NI are listed in the following table, as
+measured by make test-ni (scenario "unloaded", smallest value seen).
+
+=============================================  ======
+Path                                           Cycles
+=============================================  ======
+tpreq handshake to head flit on lnk_out        2
+Single response flit on lnk_in to tprsp_valid  4
+Single request flit on lnk_in to hreq_valid    3
+hrsp_valid to response flit on lnk_out         3
+=============================================  ======
 
 10 Core and vector unit
 =======================
@@ -1013,6 +1496,110 @@ nk_part logs reports in an eight-entry log in arrival order, reports arriving
 together in the order tile 0 to 15 then nk_axi, and its own HART_REG cases
 last. When the log is full, a report is counted in ERR_STATUS and dropped.
 
+11.6 nk_part ports
+------------------
+
+nk_part is placed east of row 0 at x code 5. Its ports are listed in the
+following table. Per-hart vectors hold hart h in slice h, and the reporter
+vectors hold tile t in slice t and nk_axi in slice 16.
+
+=====================  =====  =======  ==============================================================
+Port                   Dir    Width    Description
+=====================  =====  =======  ==============================================================
+clk_i                  in     1        Functional clock
+rst_ni                 in     1        Synchronized reset, active low
+s_axil_*                               AXI4-Lite slave, Section 2.1
+in_flit_valid_i        in     1        Flit from the router east port of row 0
+in_flit_i              in     143      The flit
+in_credit_valid_o      out    1        Credit returned to the router
+in_credit_vc_o         out    2        VC of the credit
+out_flit_valid_o       out    1        Flit to the router
+out_flit_o             out    143      The flit
+out_credit_valid_i     in     1        Credit from the router
+out_credit_vc_i        in     2        VC of the credit
+cfg_o                  out    2250     Active partition table (Section 11.1), from flip-flops
+mtip_o                 out    16       Machine timer interrupt pending per hart
+msip_o                 out    16       Machine software interrupt pending per hart
+meip_o                 out    16       Machine external interrupt pending per hart
+barrier_evt_o          out    16       One-cycle barrier event per hart
+boot_addr_o            out    16x40    Boot address per hart
+fetch_en_o             out    16       FETCH_EN
+hold_o                 out    16       Partition hold per tile
+icache_inv_o           out    16       One-cycle instruction cache invalidate per tile
+held_i                 in     16       Tile is held and has nothing outstanding
+lhm_hold_o             out    1        Partition hold to nk_lhm
+lhm_held_i             in     1        nk_lhm is held and its tracker is empty
+lhm_irq_set_i          in     4        One-cycle pulses setting IRQ_STATUS bits 4:1
+hist_rdptr_o           out    32       HIST_RDPTR
+hist_wrptr_i           in     32       HIST_WRPTR
+lhm_reg_valid_o        out    1        Register access to nk_lhm, held until lhm_reg_ready_i
+lhm_reg_write_o        out    1        The access is a write
+lhm_reg_addr_o         out    16       Byte offset in the configuration space (0x8000 to 0xFFFC)
+lhm_reg_wdata_o        out    32       Write data
+lhm_reg_wstrb_o        out    4        Byte strobes of a write
+lhm_reg_ready_i        in     1        Access done this cycle
+lhm_reg_rdata_i        in     32       Read data, with ready
+lhm_reg_err_i          in     1        With ready: the offset is not mapped (SLVERR)
+err_valid_i            in     17       Error report valid per reporter
+err_ready_o            out    17       Report taken
+err_kind_i             in     17x2     Kind
+err_op_i               in     17x4     Operation
+err_node_i             in     17x5     Source node {y, x code}
+err_part_i             in     17x2     Partition
+err_addr_i             in     17x40    Address
+axi_busy_i             in     4        busy_o of nk_axi
+irq_o                  out    1        Cluster interrupt
+=====================  =====  =======  ==============================================================
+
+Until nk_lhm exists, lhm_reg_ready_i and lhm_reg_err_i are tied high, so every
+offset from 0x8000 up answers SLVERR with zero read data, lhm_held_i is tied
+high and lhm_irq_set_i is tied low.
+
+11.7 nk_part operation
+----------------------
+
+The register bus toward nk_lhm carries one access at a time. lhm_reg_valid_o
+and the other request signals stay stable until lhm_reg_ready_i is high for
+one cycle, which also carries the read data and the error flag. The answer
+of nk_lhm becomes the AXI4-Lite response.
+
+Error reports are taken one per cycle. The grant is registered, so
+err_ready_o does not depend on err_valid_i in the same cycle. Among the
+reporters that are valid, the lowest slot is granted first and nk_part's own
+HART_REG reports come last. A reporter that has just been served is passed
+over for one cycle.
+
+The commit waits at step 3 also until axi_busy_i is low for every partition
+in M. The copy, the icache_inv pulse five cycles later and the drop of hold
+two cycles after that follow Section 11.4. A COMMIT write whose byte 0 strobe
+is clear is ignored.
+
+Register details that Section 4 leaves open are listed in the following
+table.
+
+================================== ==========================================================
+Case                               Outcome
+================================== ==========================================================
+Read of COMMIT or ERR_POP          Zero, OKAY
+ERR_INFO, ERR_ADDR_LO, ERR_ADDR_HI Zero while the log is empty
+Active copy at 0x2008 and 0x200C   SLVERR
+Write of IRQ_STATUS or SAFE_CLEAR  Bit 0 (ERR) is not affected
+Set and clear of a sticky bit in   The bit is set
+one cycle
+PRESCALE lowered below the running The next increment of mtime happens in the next cycle,
+count                              and counting restarts from zero
+================================== ==========================================================
+
+The mesh endpoint performs one request per cycle, in the order the flits
+leave its ejection buffers. A 4-byte read of a 64-bit register returns the
+addressed half in its byte lanes and zero in the other half. A request of
+more than one flit, and a read of more than 8 bytes, is disallowed under
+Section 5.2. It is answered with status OK, zero data and the length that
+Section 7.3 gives, after all its flits have been taken, and it is logged as
+HART_REG. A request whose source x code is not 1 to 4 is disallowed in the
+same way. HIST_RDPTR is a 32-bit register in nk_part, reset to zero, and
+hist_rdptr_o drives it to nk_lhm.
+
 12 AXI master
 =============
 
@@ -1039,6 +1626,106 @@ requester's row. A write is answered with an ACK after its B response. An
 SLVERR or DECERR response, in any beat, makes the response status BUS with
 zero data, and a request blocked by the window check is answered with status
 ACCESS without an AXI transaction. Both are reported to nk_part.
+
+12.1 nk_axi ports
+-----------------
+
+nk_axi is placed once, west of column 0, and connects to the west port of
+the router of every row. Row r uses slice r of every per-row vector. The
+ports are listed in the following table. The m_axi ports are those of
+Section 2.1 with the same names, and the error report port is that of
+Section 11.5.
+
+=====================  =====  =======  ==============================================================
+Port                   Dir    Width    Description
+=====================  =====  =======  ==============================================================
+clk_i                  in     1        Functional clock
+rst_ni                 in     1        Synchronized reset, active low
+cfg_i                  in     2250     Configuration bus from nk_part, registered once inside
+in_flit_valid_i        in     4        Flit from the router of row r
+in_flit_i              in     4x143    The flit
+in_credit_valid_o      out    4        Credit returned to the router of row r
+in_credit_vc_o         out    4x2      VC {vnet, vc} of the credit
+out_flit_valid_o       out    4        Flit to the router of row r
+out_flit_o             out    4x143    The flit
+out_credit_valid_i     in     4        Credit from the router of row r
+out_credit_vc_i        in     4x2      VC {vnet, vc} of the credit
+m_axi_*                                AXI4 master, Section 2.1
+err_valid_o            out    1        Error report valid, held until err_ready_i
+err_ready_i            in     1        Report taken
+err_kind_o             out    2        WINDOW or BUS
+err_op_o               out    4        Operation of the request
+err_node_o             out    5        Source node {y, x code}
+err_part_o             out    2        Partition of the request
+err_addr_o             out    40       Address of the request
+busy_o                 out    4        Bit p: a request of partition p is held anywhere in nk_axi
+=====================  =====  =======  ==============================================================
+
+12.2 nk_axi operation
+---------------------
+
+Every request flit enters the four-flit ejection buffer of its VC, and a
+credit is returned in the cycle after the flit leaves it. Each row has one
+assembly stage per request VC, which collects a packet and checks it against
+the windows of the partition in its header. A finished request moves to the
+queue of its partition, which holds two requests. The request entering a
+queue is compared with every burst in flight at that moment, so a request
+reaches the head already knowing which bursts it must wait for.
+
+The issue arbiter grants at most one request per cycle, read or write. A
+partition can issue when its head holds no block in flight, it holds fewer
+IDs than AXI_QUOTA, an ID is free and the AXI channel it needs has space.
+Each partition has a deficit counter in beats. A partition may issue while
+its counter is above zero, and the issue subtracts the burst length, so the
+counter may end at -1. When no partition that can issue has a counter above
+zero, every partition with a request queued adds its WEIGHT, up to a limit
+of twice its WEIGHT, in the same cycle as the next grant. A partition with
+an empty queue has its counter cleared. The arbiter stays with the partition
+it granted while that partition's counter is above zero, and otherwise moves
+on in rotating order.
+
+A burst issues as described in Section 12. WSTRB holds exactly the enabled
+bytes of the request, and a write of 32 bytes or fewer is one beat with the
+strobes in the half of the beat that its address selects. ARPROT is 3'b110
+for FETCH and 3'b010 otherwise, and AWPROT is 3'b010. The R and B channels
+are ready from the second cycle after reset ends.
+
+An issued burst holds its ID until the last flit of its response has left
+nk_axi. Its 64-byte block stops holding other requests in the cycle after
+its last R beat or its B response is received. Read data is kept per ID and
+beat in a 128 x 256-bit buffer. Each row has one response packetizer, which
+sends one flit per cycle when the row's credit allows.
+
+A request is answered with status ACCESS, without an AXI transaction, when
+its operation is not READ, FETCH or WRITE, its size code is above 6, its
+address is below the DRAM base, or no window of its partition permits it.
+Such a request takes an ID from the pool and from its partition's quota like
+any other, and returns it when its response has been sent, but it never
+holds another request. A partition whose AXI_QUOTA is 0 never issues, and
+its requests wait.
+
+Every ACCESS response is reported as a WINDOW error and every BUS response
+as a BUS error, once. The four rows share one report register, and the last
+flit of an error response waits until its report has been taken, so reports
+are never dropped inside nk_axi.
+
+Flits of the response vnet are never addressed to nk_axi. One that arrives
+is dropped, and its credit is returned in a cycle in which no request flit
+leaves an ejection buffer.
+
+busy_o[p] is high while a request of partition p is in an assembly stage,
+in its queue, or holds an ID.
+
+12.3 nk_axi limits
+------------------
+
+The two partitions of one VC level share the ejection buffer and the
+assembly stage of each row. A partition that cannot issue (at its quota,
+behind a held block, or below the other partitions' share) fills its queue,
+and its next request then waits in the assembly stage, where it also stops
+the other partition of its level in that row. The safety partition should
+therefore be alone on its VC level, and the NI regulators are expected to
+keep each partition's arrival rate within its share.
 
 13 Lane health monitor
 ======================
@@ -1284,3 +1971,168 @@ SEW 64 in Zve64x            vmulh, vmulhu, vmulhsu and vsmul at SEW 64 are illeg
 Outside the subset          vrgather, vrgatherei16, vcompress, segment accesses and floating point are illegal
 Whole-register operations   Run while vill is set
 ==========================  ==============================================================================
+
+19 Protocol models
+==================
+
+The mesh protocol and the home bank pipeline are model-checked with rumur
+(make model, outside CI). The models are model/nk_mesh_protocol.m and
+model/nk_bank_pipe.m.
+
+19.1 Mesh protocol model
+------------------------
+
+model/nk_mesh_protocol.m is a Murphi model of the request and response
+protocol, run by make model. Two harts in partitions 0 and 1 send requests
+through their own NIs and one router to a single home bank with one word.
+Requests and responses use separate virtual networks with per-VC credits, and
+every flit moves on its own. The model has the response reservation at the
+requester, issue-order injection, wormhole VCs, per-partition home queues with
+the response-space rule, the bank pipeline between grant and response, posted
+stores with acknowledgments, FENCE, AMOs and LR/SC with one reservation per
+hart at the home. Both start states are explored: each partition on its own
+VC level, and both partitions on level 0.
+
+The model checks that no request is lost or duplicated, that the requests of
+one hart are performed at the home in issue order, that an SC succeeds exactly
+when no write to the word came between its hart's LR and the SC, that a FENCE
+completes only after every older access of its hart has been acknowledged,
+that credits and reserved response space are conserved, and that every flit
+arrives where a state expects it. A message that a state does not expect is
+an error. When both programs have finished and the network is empty, the model
+checks the final state and starts over, so a state without an enabled rule is
+a deadlock. Every other rule advances a program or moves a message one step
+toward its end, so the deadlock check also excludes livelock.
+
+The model is cut to its smallest useful size so that it runs within five
+minutes. It leaves out the following:
+
+* more than two accesses per hart between quiescent points,
+* VC buffers deeper than one flit, packets longer than two flits, more than
+  two tracker entries and a response buffer larger than three flits,
+* more than one home bank and more than one word,
+* a tile that is both a requester and a home (the link sharing of Section
+  9.8 is argued, not modelled),
+* regulator timing, allocator priorities and the weighted arbiters, which the
+  model replaces by every possible order,
+* ACCESS and BUS responses, partition commits and resets.
+
+The decisions taken while writing the model are the following, and the RTL
+follows each of them:
+
+* A tracker entry and its response space are released only when the response
+  has been handed to the tile port.
+* The home grants a partition's request only while its response queue has
+  room counting the grants still in the bank pipeline.
+* Every packet of a partition uses the partition's VC level, and a response
+  returns on the level of its request.
+* A VC carries one packet from head to tail, at the home's response injection
+  as on router links.
+* A store counts as complete for FENCE only when its ACK has reached the
+  tile port.
+* An SC, successful or not, clears its own hart's reservation. A successful
+  SC, an AMO and every write clear every reservation of the word.
+
+19.2 Mesh protocol model results
+--------------------------------
+
+The committed model explores 2,155,674 states and reports no error (make
+model). Each rule above was also removed in a
+scratch copy of the model, and each copy produced a counterexample, which is
+listed in the following table with the test that covers it. These copies are
+deliberate test faults and are not part of the project.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Rule removed
+     - Counterexample
+     - Test
+   * - VC level fixed per partition (VC chosen per request instead)
+     - Hart 1 issues a 64-byte read and then an 8-byte store to the same
+       bank. The read's packet waits on one VC while the store passes it on
+       the other, and the store is performed first.
+     - Top level: a hart issues a 64-byte read, then a store to the same
+       bank, with the first VC of the path stalled by other traffic. The bank
+       trace must show the read first.
+   * - Response space counts grants in the bank pipeline
+     - Hart 0 sends a 64-byte store and then a load to the same home. The
+       bank grants both in consecutive cycles with room for one response, and
+       the response queue overflows.
+     - Bank pipeline test and NI loopback test: back-to-back requests of one
+       partition with one free response entry. Checkers a_grant_space and
+       a_response_queue.
+   * - FENCE waits for the ACK (store counted done when injected instead)
+     - Hart 1 issues a remote store and a FENCE. The FENCE completes before
+       the store is performed at the home.
+     - Top level: a remote store to a home whose bank is held busy, then
+       FENCE, then a store to a flag that another hart polls. The polling
+       hart must read the first store's value.
+   * - A successful SC clears every reservation of the word
+     - Hart 0 and hart 1 both hold a reservation of the word. Hart 1's SC
+       succeeds, hart 0's reservation survives, and a later SC of hart 0
+       would also succeed.
+     - Top level and bank pipeline test: LR by hart 0, LR by hart 1 (other
+       partition), SC by hart 1 succeeds, SC by hart 0 must fail.
+   * - An AMO clears the reservations of the word
+     - Hart 1 performs LR and then an AMO on the word. Its reservation
+       survives the AMO, so a following SC would succeed.
+     - Bank pipeline test: LR, AMOADD to the same word (same hart, and again
+       from the other hart), then SC must fail.
+   * - One packet at a time per VC at the home's response injection
+     - With both partitions on level 0, the home starts the two-flit response
+       of hart 0's 64-byte read and then sends hart 1's AMO response on the
+       same VC. The read's second flit can no longer follow and the system
+       deadlocks.
+     - NI loopback test, scenario "shared level", with checker
+       a_out_wormhole on the NI's outgoing link.
+   * - Response space reserved before injection
+     - Hart 0 issues two 64-byte reads with response space for one. The
+       second response has no room at the requester.
+     - NI loopback test, scenario "slow consumers": tprsp_ready is low four
+       cycles in five while responses keep arriving. Checker a_rsp_owner and
+       the credit checks.
+
+19.3 Bank pipeline model
+------------------------
+
+model/nk_bank_pipe.m models one bank cycle by cycle: grant, modify and write
+back stages, the RAM, the reservation table, the two rules of Section 8.8 and
+an arbiter that may pick any waiting hart but must grant a hart it has
+picked before any other. Harts issue reads, whole-word writes, narrow writes
+(one half of a word), LR, SC and AMOs at any time. A word is two one-bit
+halves, which is enough for every stale read and lost merge to change a
+value. Reference state is updated atomically in grant order. The model checks
+that every read sees the reference word, that no write is lost once nothing
+is in flight, that every SC outcome equals the reference outcome, that two
+racing SCs never both succeed, that the RAM is never accessed twice in one
+cycle, and that a picked request is held for at most two cycles.
+
+The runs are listed in the following table.
+
+========================  ============  ==========  ==============
+Configuration             States        Time        Result
+========================  ============  ==========  ==============
+2 harts, 2 words (file)   4,184,870     83 s        No error
+3 harts, 1 word (copy)    505,000       11 s        No error
+3 harts, 2 words          not finished  over 5 min  Cut down
+========================  ============  ==========  ==============
+
+The model leaves out three harts on two words, reset, the weighted order of
+the arbiter, multi-word requests and the partition check. Weaker variants of
+the rules, each applied to a copy of the model, gave the counterexamples in
+the following table, and each became a directed test in test-smem.
+
+=====================================  ===================================  ==========================
+Variant                                Counterexample                       Directed test
+=====================================  ===================================  ==========================
+No same-word hold                      Narrow write, then a read of the     sw then lw
+                                       word in the next cycle reads stale
+Hold only after narrow writes          AMO, then another hart's SC of the   AMO then SC
+                                       word in the next cycle reads stale
+No write-back port rule                Read-modify-write, then a grant two  Write back against a grant
+                                       cycles later meets the write back
+SC keeps its hart's reservation        LR X, failed SC Y, then SC X         SC drops the reservation
+                                       succeeds
+=====================================  ===================================  ==========================

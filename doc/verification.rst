@@ -1,0 +1,124 @@
+==========================
+Nootka-MC Verification
+==========================
+
+1 Unit testbenches
+==================
+
+Each unit testbench is run by make test and prints one result line.
+
+1.1 Router
+----------
+
+The mesh testbench (dv/unit/rtr, make test-rtr) builds a 4x4 mesh of nk_rtr
+with the six edge nodes of Section 6.1. Every node is a testbench endpoint
+that injects packets with credit flow control and ejects them into four-flit
+buffers per VC. Back-pressure is modelled by draining those buffers at a
+random rate, which delays the returned credits. Ports that lead to no node
+are tied off, and a flit sent to one fails the test. A scoreboard written
+from Sections 6 and 7 checks every ejected flit. Nothing may be lost or
+duplicated, a packet must leave at the node its destination names, its flits
+must arrive contiguous on their VC, packets of one source, destination and VC
+must keep their order, payload and sideband must be intact, and the head's
+age may not exceed the cycles it spent beyond the unloaded latency. The
+unloaded latency comes from a route walk in the testbench that follows
+Section 6.1 column by column, at three cycles per router passed. Each test
+ends when all packets have arrived, and 3,000 cycles without an arrival are
+reported as a deadlock. A cycle watchdog ends the run at 400,000 cycles.
+
+Bound checkers (dv/sva/rtr) are active in every test. They keep their own
+credit balance per VC on every link of every router, from the port signals
+alone, and require that no input buffer holds more than four flits, that no
+credit is returned without a flit, that no output sends beyond its credits,
+that every input buffer neither overflows nor underflows, that the credit
+availability seen by the allocators equals the reference count plus a credit
+on the link, that head, body and tail flits follow each other correctly on
+every VC at every input and output, that an output VC is served by one input
+from head to tail, and that every link is quiet while rst_ni is low. A
+failing assertion stops the simulation, so the run ends without its result
+line and the test summary counts it as a failure.
+
+The tests are listed in the following table. Each prints one PASS or FAIL
+line, and the run ends with the line "N passed, M failed".
+
+=========================  ===========  ==============================================================
+Test                       Seed         Checks
+=========================  ===========  ==============================================================
+latency_all_pairs          0x1a7e0001   One single-flit packet at a time between all 462 ordered pairs
+                                        of nodes, VC rotating. Latency exactly 3 cycles per router and
+                                        age 0.
+stream_rate_vc0 to vc3     0x57420000   200 flits in five-flit packets from tile (0,0) to tile (3,3) on
+                           + VC         one VC. Every flit follows the one before by one cycle on the
+                                        east link of router (1,0) and at the sink.
+age_accumulation           0x0a9e0005   Two five-flit packets to tile (1,0) on one VC in the same cycle.
+                                        The second waits for the first's tail and arrives with age 5.
+responses_pass_requests    0x0b1c0002   Tile (1,1) stops draining vnet 0 while every other node sends it
+                                        requests. All responses to tile (1,1) arrive while requests
+                                        are held.
+uniform_light              0x00011197   4,000 cycles of uniform random traffic, 4% packets per node and
+                                        cycle, sinks draining every cycle.
+uniform_heavy              0x00024ea7   25% packets per node and cycle, sinks draining 70% of cycles.
+slow_sinks                 0x00035105   30% packets, sinks draining 15% of cycles.
+edge_hotspot               0x0004ed9e   20% packets, 60% of them to the edge nodes, sinks at 40%.
+saturated                  0x00055a70   A packet offered every cycle at every node, sinks at 100%.
+reset_mid_traffic          0x4e570001   rst_ni falls in the middle of a cycle of heavy traffic. Random
+                                        flits and credits are driven while it is low and must have no
+                                        effect. Every node injects in the first cycle after the release,
+                                        and all later traffic is delivered.
+=========================  ===========  ==============================================================
+
+In the random tests every node draws its own injection rate between 50% and
+150% of the listed rate, and packets have 1, 2, 3 or 5 flits on both vnets and
+both VC levels.
+
+The proof dv/unit/rtr/formal/nk_rtr_arb.sby (make formal-rtr) checks the
+allocator arbiter alone, for four and five requesters, with abc pdr
+(unbounded). It shows that a grant goes only to a requester, that at most
+one is granted, that some requester is granted whenever one requests, that
+the granted requester has the largest age, and that a requester at the
+saturated age 63 loses at most N - 1 times in a row when the pointer moves on
+every grant. In the router an arbiter's pointer moves only when its grant is
+used, so the proof gives no bound for the router as a whole.
+
+1.2 Tile memory
+---------------
+
+test-smem drives nk_smem alone against a SystemVerilog reference model of
+the banks, windows and reservations, written from this specification. The
+model applies each access in its handshake cycle and predicts every local
+response, home response and bank trace entry two cycles later, and the
+testbench stands in for the core, nk_vlsu and the NI (with random ready and
+hrsp_space). Its phases are listed in the following table.
+
+==============================  ====================================================================
+Phase                           Content
+==============================  ====================================================================
+Read-modify-write hazards       sw then lw, sw then sd, eight byte stores then ld, AMO then another
+                                hart's sd, SC then another hart's sd, partial vector word then ld
+Model counterexamples           The four cases of Section 8.13
+LR/SC race                      Four rounds of LR by two harts of two partitions, then both SC;
+                                exactly one succeeds; 32-bit LR/SC
+Vector against scalar           40 eight-word vector requests against AMO and narrow-write traffic
+                                on every bank from the core and all four home queues
+Window faults                   Core, refill, local and remote vector, and home faults, with
+                                memory checked afterwards; three remote refills in a row
+Random traffic                  Seeds SEED_MIXED_TRAFFIC, SEED_HOME_HEAVY, SEED_VECTOR_HEAVY,
+                                4,000 cycles each
+Weighted bank share             All four home queues on one bank for 4,096 cycles; each share of
+                                bank cycles within 5% of WEIGHT / sum of weights
+Tile port regulator             Rate 0.5 word per cycle, burst 8: words passed within the bucket
+                                limits
+Reset in traffic                Reset during SEED_AFTER_RESET traffic, a request in the first
+                                cycle after it, an SC after reset fails
+Final read back                 Every word used, read through the vector port
+==============================  ====================================================================
+
+Every response is checked for its exact cycle, data and tag, every port for
+its fault, every remote request for its fields on the NI channel, the local
+priority over remote response beats, and the wait of every request against
+the bound of Section 8.9. Any request that stays unaccepted for 3,000 cycles,
+remote ones included, is a failure. The run ends with the line "N passed, M failed".
+The bound checkers in dv/sva/smem check every request and response
+handshake, the two rules of Section 8.8 in each bank, the fixed response
+latencies, hrsp_space before a home grant, and that no port is ready before
+the first cycle of operation.
