@@ -17,7 +17,7 @@ module nk_tb_top;
   // ---------------------------------------------------------------- clocks and reset
   logic clk_i = 1'b0;
   logic clk_test_i = 1'b0;
-  logic rst_ni = 1'b0;
+  logic rst_ni = 1'b1;
   real  test_half = CLK_HALF;
 
   always #(CLK_HALF) clk_i = ~clk_i;

@@ -64,10 +64,10 @@ TOP_SVA     := $(wildcard dv/sva/*/*.sv)
 TOP_DEFINES := $(if $(wildcard dv/tb/nk_tb_backdoor.sv),+define+NK_TB_HAS_BACKDOOR,)
 
 $(TOP_BUILD)/obj/Vnk_tb_top: $(wildcard rtl/*/*.v rtl/include/*.vh rtl/*.f dv/tb/*.sv dv/tb/*.svh) \
-                             dv/tb/nk_tb.f $(TOP_SVA) $(MODEL_BUILD)/libnkmodel.a
+                             dv/tb/nk_tb.f dv/tb/nk_tb_hier.vlt $(TOP_SVA) $(MODEL_BUILD)/libnkmodel.a
 	@mkdir -p $(@D)
-	$(VERILATOR) --binary --timing --no-sched-zero-delay --assert -j $(JOBS) -Wno-fatal \
-	  --top-module nk_tb_top --timescale 1ns/1ps \
+	$(VERILATOR) --binary --hierarchical --timing --no-sched-zero-delay --assert -j $(JOBS) -Wno-fatal \
+	  --top-module nk_tb_top --timescale 1ns/1ps -CFLAGS -O1 dv/tb/nk_tb_hier.vlt \
 	  --x-assign unique --x-initial unique -Mdir $(@D) -o Vnk_tb_top $(TOP_DEFINES) \
 	  -f rtl/sim.f -f rtl/nk_cluster.f $(TOP_SVA) -f dv/tb/nk_tb.f \
 	  $(CURDIR)/$(MODEL_BUILD)/libnkmodel.a

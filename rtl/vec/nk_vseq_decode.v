@@ -202,9 +202,9 @@ module nk_vseq_decode (
   // A group of 2^e registers (e >= 0) must start on a multiple of 2^e.
   function automatic aligned;
     input [2:0] reg_num;
-    input signed [3:0] emul_log;
+    input signed [3:0] group_log;
     begin
-      case (emul_log)
+      case (group_log)
         4'sd1:   aligned = reg_num[0] == 1'b0;
         4'sd2:   aligned = reg_num[1:0] == 2'b00;
         4'sd3:   aligned = reg_num[2:0] == 3'b000;
@@ -214,9 +214,9 @@ module nk_vseq_decode (
   endfunction
 
   function automatic [5:0] regs_of;
-    input signed [3:0] emul_log;
+    input signed [3:0] group_log;
     begin
-      regs_of = (emul_log <= 0) ? 6'd1 : (6'd1 << emul_log[1:0]);
+      regs_of = (group_log <= 0) ? 6'd1 : (6'd1 << group_log[1:0]);
     end
   endfunction
 
