@@ -18,6 +18,7 @@ test-core: $(CORE_SIM) $(foreach p,$(CORE_PROGS),$(foreach l,tile dram,$(CORE_OU
 	$(CORE_DIR)/run_core.sh $(CORE_OUT)
 
 $(CORE_SIM): $(CORE_DIR)/nk_core_tb.f rtl/nk_core.f $(wildcard rtl/common/*.v rtl/core/*.v rtl/include/*.vh dv/sva/core/*.sv $(CORE_DIR)/*.sv)
+	@mkdir -p $(CORE_OUT)/obj
 	$(VERILATOR) --binary --assert --timing -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
 	  --top-module nk_core_tb -f rtl/sim.f -f $(CORE_DIR)/nk_core_tb.f -Mdir $(CORE_OUT)/obj -o nk_core_tb
 
