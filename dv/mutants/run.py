@@ -52,7 +52,7 @@ def run(row):
     if problem:
         return row, problem
     unit = row["test"].replace("test-", "")
-    env = dict(os.environ, MAKEFLAGS="")
+    env = dict(os.environ, MAKEFLAGS="", NK_FIRST_FAIL="1")
     build = subprocess.run(["make", "-C", copy, f"build-{unit}"], capture_output=True, env=env)
     if build.returncode != 0:
         return row, "no build"

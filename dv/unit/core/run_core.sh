@@ -48,13 +48,15 @@ for run in "${runs[@]}"; do
     continue
   fi
   timeout 600 "$sim" +hex="$out/tests/$test.$link.hex" +name="$test.$link.$cfg" \
-    +tohost="$tohost" +boot="$start" +cycles=3000000 ${config[$cfg]} > "$log" 2>&1
+    +tohost="$tohost" +boot="$start" +cycles=500000 ${config[$cfg]} > "$log" 2>&1
   if grep -q "^$test.$link.$cfg: 1 passed, 0 failed" "$log"; then
     passed=$((passed + 1))
     echo "PASS $test.$link.$cfg $(grep -m1 'cycles,' "$log" | cut -d: -f2)"
   else
     failed=$((failed + 1))
     echo "FAIL $test.$link.$cfg (see $log)"
+    # A planted-fault run needs only the first failure.
+    [ -n "${NK_FIRST_FAIL:-}" ] && break
   fi
 done
 echo "core: $passed passed, $failed failed"
