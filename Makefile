@@ -21,6 +21,7 @@ ELAB_TOPS   := $(BUILDS)
 UNIT_MK     := $(sort $(wildcard dv/unit/*/test.mk))
 TEST_SUITES := $(patsubst dv/unit/%/test.mk,test-%,$(UNIT_MK))
 include $(UNIT_MK)
+include syn/syn.mk
 ifneq ($(wildcard dv/tb/top.mk),)
 include dv/tb/top.mk
 TEST_SUITES += test-top

@@ -121,12 +121,25 @@ The following are not built, not measured, or built and failing.
   masked-off element at a forbidden address faults.
 - nk_vlsu ignores the tile port's fault answer and relies on its own element
   check, which a bound assertion watches.
-- Timing at 2.5 ns is not met or not measured. A placement-only estimate of
-  nk_core outside the make targets gave a worst slack of -2.08 ns on the fetch
-  redirect paths into the instruction cache. No other unit has been timed.
-- Area is over the layout figure of 40,000 cells per unit: a generic Yosys
-  synthesis gave about 97,000 cells per lane, 67,000 for nk_core, 58,000 for
-  nk_ni and 59,000 for nk_smem. These counts were not made by a make target.
+- Timing at 2.5 ns is not met. Slow-corner setup slack before placement,
+  from `make synth-<unit>` with the area mapping script (pessimistic): nk_smem
+  -1,371 ps (vlreq_addr_i into the tile-port regulator), nk_vseq -4,304 ps
+  (issue scoreboard), nk_xlane -91 ps (lane_map_i to lane_xr_valid_o without a
+  flip-flop). nk_axi +816, nk_rtr +481, nk_ni +653 (run with a raised memory
+  limit, see below), nk_core +188, nk_vlsu +478 ps. One lane (+695 ps) has
+  2,207 untimed endpoints because its clock selector is tied to the
+  functional clock and synthesis removes the clock path. nk_part does not
+  map (ABC failed): its commit copy uses variable part-selects over the
+  2,216-bit table.
+- nk_ni holds an 8,192-bit array outside the RAM wrappers, which the flow
+  refuses at the 4,096-bit limit.
+- Area is over the layout figure of 40,000 cells per unit and 250,000 per
+  tile (`make synth-<unit>`): nk_axi 198,741, nk_rtr 78,558, nk_ni 92,682,
+  nk_smem 87,303, nk_core 109,735, nk_vseq 47,066, nk_vlsu 88,493, nk_xlane
+  75,371 and one lane 141,969 cells, about 1.29 million per tile.
+- `make pnr` has laid out only the clock selector wrapper (no unrouted net,
+  no DRC, positive setup and hold at both corners); no unit has been laid
+  out. `make synth` (the full cluster) has not been run.
 - The FIR throughput target has not been measured.
 - The arbiter proof (`make formal-rtr`) covers the router arbiter alone; no
   starvation bound is proved for the router or the bank arbiter as a whole.
