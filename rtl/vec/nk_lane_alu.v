@@ -29,6 +29,7 @@ module nk_lane_alu (
 
   `include "nk_vec.vh"
   `include "nk_lane.vh"
+  `include "nk_lane_fn.vh"
 
   input wire clk_i;
   input wire rst_ni;
@@ -57,23 +58,6 @@ module nk_lane_alu (
   // Element helpers
   // ==========================================================================
 
-  function automatic [63:0] slot_bits;
-    input [7:0] en;
-    input [1:0] width;
-    integer idx;
-    begin
-      slot_bits = 0;
-      for (idx = 0; idx < 8; idx = idx + 1) begin
-        case (width)
-          NK_SEW_8:  slot_bits[8*idx+:8] = {8{en[idx]}};
-          NK_SEW_16: slot_bits[8*idx+:8] = {8{en[idx>>1]}};
-          NK_SEW_32: slot_bits[8*idx+:8] = {8{en[idx>>2]}};
-          default:   slot_bits[8*idx+:8] = {8{en[0]}};
-        endcase
-      end
-    end
-  endfunction
-
   // Most significant bit of every element at width sew.
   function automatic [7:0] slot_sign;
     input [63:0] value;
@@ -89,37 +73,6 @@ module nk_lane_alu (
           default:   if (idx < 1) slot_sign[idx] = value[63];
         endcase
       end
-    end
-  endfunction
-
-  function automatic [7:0] slot_valid;
-    input [1:0] width;
-    begin
-      slot_valid = 0;
-      case (width)
-        NK_SEW_8:  slot_valid = 8'hff;
-        NK_SEW_16: slot_valid = 8'h0f;
-        NK_SEW_32: slot_valid = 8'h03;
-        default:   slot_valid = 8'h01;
-      endcase
-    end
-  endfunction
-
-  // Rounding increment for a right shift, from the last bit kept, the first
-  // bit dropped and whether any lower dropped bit is set.
-  function automatic round_inc;
-    input [1:0] vxrm;
-    input kept_lsb;
-    input dropped_msb;
-    input dropped_rest;
-    begin
-      round_inc = 0;
-      case (vxrm)
-        NK_VXRM_RNU: round_inc = dropped_msb;
-        NK_VXRM_RNE: round_inc = dropped_msb & (dropped_rest | kept_lsb);
-        NK_VXRM_RDN: round_inc = 1'b0;
-        default:     round_inc = !kept_lsb & (dropped_msb | dropped_rest);
-      endcase
     end
   endfunction
 

@@ -20,6 +20,7 @@ module nk_lane_alu_prep (
 
   `include "nk_vec.vh"
   `include "nk_lane.vh"
+  `include "nk_lane_fn.vh"
 
   input wire [NK_LN_UOP_W-1:0] uop_i;
   input wire [NK_LANE_W-1:0] a_i;
@@ -38,20 +39,6 @@ module nk_lane_alu_prep (
   // ==========================================================================
   // Element helpers
   // ==========================================================================
-
-  function automatic [63:0] replicate;
-    input [63:0] value;
-    input [1:0] width;
-    begin
-      replicate = 0;
-      case (width)
-        NK_SEW_8:  replicate = {8{value[7:0]}};
-        NK_SEW_16: replicate = {4{value[15:0]}};
-        NK_SEW_32: replicate = {2{value[31:0]}};
-        default:   replicate = value;
-      endcase
-    end
-  endfunction
 
   // Widens the low elements of src from EEW from to EEW to.
   function automatic [63:0] widen;
@@ -81,36 +68,6 @@ module nk_lane_alu_prep (
           default:   widen = {{32{sgn & src[31]}}, src[31:0]};
         endcase
       end
-    end
-  endfunction
-
-  function automatic [63:0] slot_bits;
-    input [7:0] en;
-    input [1:0] width;
-    integer idx;
-    begin
-      slot_bits = 0;
-      for (idx = 0; idx < 8; idx = idx + 1) begin
-        case (width)
-          NK_SEW_8:  slot_bits[8*idx+:8] = {8{en[idx]}};
-          NK_SEW_16: slot_bits[8*idx+:8] = {8{en[idx>>1]}};
-          NK_SEW_32: slot_bits[8*idx+:8] = {8{en[idx>>2]}};
-          default:   slot_bits[8*idx+:8] = {8{en[0]}};
-        endcase
-      end
-    end
-  endfunction
-
-  function automatic [7:0] slot_valid;
-    input [1:0] width;
-    begin
-      slot_valid = 0;
-      case (width)
-        NK_SEW_8:  slot_valid = 8'hff;
-        NK_SEW_16: slot_valid = 8'h0f;
-        NK_SEW_32: slot_valid = 8'h03;
-        default:   slot_valid = 8'h01;
-      endcase
     end
   endfunction
 

@@ -26,6 +26,7 @@ module nk_lane_mac (
 
   `include "nk_vec.vh"
   `include "nk_lane.vh"
+  `include "nk_lane_fn.vh"
 
   input wire clk_i;
   input wire rst_ni;
@@ -50,36 +51,6 @@ module nk_lane_mac (
   // ==========================================================================
   // Helpers
   // ==========================================================================
-
-  function automatic [63:0] replicate;
-    input [63:0] value;
-    input [1:0] width;
-    begin
-      replicate = 0;
-      case (width)
-        NK_SEW_8:  replicate = {8{value[7:0]}};
-        NK_SEW_16: replicate = {4{value[15:0]}};
-        NK_SEW_32: replicate = {2{value[31:0]}};
-        default:   replicate = value;
-      endcase
-    end
-  endfunction
-
-  function automatic round_inc;
-    input [1:0] vxrm;
-    input kept_lsb;
-    input dropped_msb;
-    input dropped_rest;
-    begin
-      round_inc = 0;
-      case (vxrm)
-        NK_VXRM_RNU: round_inc = dropped_msb;
-        NK_VXRM_RNE: round_inc = dropped_msb & (dropped_rest | kept_lsb);
-        NK_VXRM_RDN: round_inc = 1'b0;
-        default:     round_inc = !kept_lsb & (dropped_msb | dropped_rest);
-      endcase
-    end
-  endfunction
 
   // ==========================================================================
   // Issue: decode, enables and operand hold

@@ -32,6 +32,7 @@ module nk_xlane_eng (
 
   `include "nk_vec.vh"
   `include "nk_lane.vh"
+  `include "nk_lane_fn.vh"
 
   localparam SLOTS = NK_LANE_SLOTS;
   localparam XR = 3;
@@ -112,34 +113,6 @@ module nk_xlane_eng (
     input [7:0] count;
     begin
       below = ~({128{1'b1}} << count);
-    end
-  endfunction
-
-  function automatic [63:0] slot_bits;
-    input [7:0] en;
-    input [1:0] width;
-    integer idx;
-    begin
-      slot_bits = 0;
-      for (idx = 0; idx < 8; idx = idx + 1) begin
-        case (width)
-          NK_SEW_8:  slot_bits[8*idx+:8] = {8{en[idx]}};
-          NK_SEW_16: slot_bits[8*idx+:8] = {8{en[idx>>1]}};
-          NK_SEW_32: slot_bits[8*idx+:8] = {8{en[idx>>2]}};
-          default:   slot_bits[8*idx+:8] = {8{en[0]}};
-        endcase
-      end
-    end
-  endfunction
-
-  function automatic [7:0] popcount8;
-    input [7:0] bits;
-    integer idx;
-    begin
-      popcount8 = 8'd0;
-      for (idx = 0; idx < 8; idx = idx + 1) begin
-        popcount8 = popcount8 + {7'd0, bits[idx]};
-      end
     end
   endfunction
 

@@ -26,6 +26,7 @@ module nk_xlane_gather (
 
   `include "nk_vec.vh"
   `include "nk_lane.vh"
+  `include "nk_lane_fn.vh"
 
   input wire [NK_SEW_W-1:0] sew_i;
   input wire s1v_i;
@@ -79,17 +80,6 @@ module nk_xlane_gather (
       lowest_index[4] = |(lowest &{4{32'hffff_0000}});
       lowest_index[5] = |(lowest &{2{64'hffff_ffff_0000_0000}});
       lowest_index[6] = |(lowest &{{64{1'b1}}, 64'd0});
-    end
-  endfunction
-
-  function automatic [7:0] popcount8;
-    input [7:0] bits;
-    integer idx;
-    begin
-      popcount8 = 8'd0;
-      for (idx = 0; idx < 8; idx = idx + 1) begin
-        popcount8 = popcount8 + {7'd0, bits[idx]};
-      end
     end
   endfunction
 
