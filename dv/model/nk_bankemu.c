@@ -122,6 +122,9 @@ static void perform(nk_model_t *m, emu_op_t *e)
   if (e->op != NK_MOP_READ && e->op != NK_MOP_LR && !(e->op == NK_MOP_SC && sc_fail))
     mask = ((1u << e->size) - 1u) << e->offset;
 
+  /* the bank trace reports zero as the old value of a whole-word write */
+  if (e->op == NK_MOP_WRITE && mask == 0xffu)
+    before = 0;
   nk_model_bank_event(m, e->hart, 1, NK_BANK_SRC_REMOTE, e->op, e->word, before, mask, after);
   if (e->rd && e->op != NK_MOP_WRITE) {
     uint64_t result = e->op == NK_MOP_SC ? value : nk_extend(value, e->size, e->sign);

@@ -232,6 +232,8 @@ static void step_hart(nk_model_t *design, int hart, uint64_t cycle)
     b->before = step_banks[i].before;
     b->after = step_banks[i].after;
     b->mask = step_banks[i].mask;
+    if (b->op == NK_MOP_WRITE && b->mask == 0xffu)
+      b->before = 0;
     b->rd_we = step_vector;
     if (!step_vector && b->op != NK_MOP_READ && b->op != NK_MOP_LR)
       stores_pending[b->hart]++;

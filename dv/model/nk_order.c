@@ -280,9 +280,14 @@ int nk_model_bank_event(nk_model_t *m, int hart, int is_hart, int src, int op, u
 {
   uint64_t before_mismatches = m->mismatches;
 
-  if (nk_mem_is_smem(word))
+  /* A whole-word write does not read its bank, and the trace reports its
+     old value as zero. */
+  int unread = op == NK_MOP_WRITE && mask == 0xffu;
+
+  if (nk_mem_is_smem(word) && !unread)
     adopt_unknown_bytes(m, word, before);
   uint64_t model_old = nk_mem_peek(m, word, 8);
+  uint64_t seen_old = unread ? 0 : model_old;
 
   if (op == NK_MOP_FETCH || src == NK_BANK_SRC_REFILL)
     return 0;
@@ -320,10 +325,10 @@ int nk_model_bank_event(nk_model_t *m, int hart, int is_hart, int src, int op, u
     uint64_t model_new = model_old;
     int wrote = 0;
 
-    if (model_old != before)
+    if (seen_old != before)
       nk_model_report(m, "bank word 0x%010llx held 0x%016llx before hart %d op %d, model 0x%016llx",
                       (unsigned long long)word, (unsigned long long)before, hart, op,
-                      (unsigned long long)model_old);
+                      (unsigned long long)seen_old);
     switch (op) {
     case NK_MOP_READ:
       break;
@@ -396,10 +401,10 @@ int nk_model_bank_event(nk_model_t *m, int hart, int is_hart, int src, int op, u
     return 0;
 
   /* performed before the model stepped it */
-  if (model_old != before)
+  if (seen_old != before)
     nk_model_report(m, "bank word 0x%010llx held 0x%016llx before hart %d op %d, model 0x%016llx",
                     (unsigned long long)word, (unsigned long long)before, hart, op,
-                    (unsigned long long)model_old);
+                    (unsigned long long)seen_old);
   nk_mop_t *e = free_slot(m, h->early, hart);
   if (!e)
     return 1;

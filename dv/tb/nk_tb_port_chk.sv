@@ -26,16 +26,24 @@ module nk_tb_port_chk (
 );
 
   // ---------------------------------------------------------------- cycles since the release
+  // The ports are unknown at power-up until rst_ni is first asserted.
   int unsigned since_release = 0;
+  bit          reset_seen = 1'b0;
 
   always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) since_release <= 0;
-    else if (since_release < 8) since_release <= since_release + 1;
+    if (!rst_ni) begin
+      since_release <= 0;
+      reset_seen    <= 1'b1;
+    end else if (since_release < 8) begin
+      since_release <= since_release + 1;
+    end
   end
 
   // ---------------------------------------------------------------- reset
   a_reset_quiet :
-  assert property (@(posedge clk_i) since_release < 2 |-> axil_ready_i == 3'b0 && out_valid_i == 6'b0)
+  assert property (@(posedge clk_i)
+                   (reset_seen || !rst_ni) && since_release < 2 |->
+                   axil_ready_i == 3'b0 && out_valid_i == 6'b0)
   else $error("nk_tb_port_chk: port active within reset");
 
   // ---------------------------------------------------------------- valid held with a stable payload
