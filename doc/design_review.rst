@@ -103,8 +103,10 @@ The findings of the first reading are listed in the following table.
        AXI port beyond timing sign-off.
      - A separate clk_test_i for the lane under test through a glitch-free
        selector; clk_i never changes.
-     - Not yet written: monitor at its most aggressive setting during the FIR
-       and other programs; clock-step handshake with slow acknowledges.
+     - make test-lhm, phase fast_step_fail: the clock-step handshake with
+       acknowledges of up to 26 cycles, tests armed only after the
+       acknowledge (checker tst_arm_settled). Not yet written: the monitor at
+       its most aggressive setting during the FIR and other programs.
    * - DR-09
      - High
      - A pattern injected in a cycle with no new operation lands on the second
@@ -112,20 +114,24 @@ The findings of the first reading are listed in the following table.
      - A test starts only when the lane holds no operation or pass and has been
        idle for a set time; test results never reach vxsat.
      - Not yet written: SEW 64 vmul and saturating kernels with the monitor at
-       its shortest interval, compared with the monitor off.
+       its shortest interval, compared with the monitor off. The lane side
+       (interface Section 13.8) is not built.
    * - DR-10
      - Medium
      - A test could take a busy issue cycle after a bound.
      - Removed; a test never takes a cycle from a waiting operation.
      - Not yet written: FIR loss measurement with the monitor at its shortest
-       interval.
+       interval. The lane side (interface Section 13.8) is not built.
    * - DR-11
      - Medium
      - Reset returned a known worn lane to service, and a fenced lane stayed in
        the schedule and raised a false spare-exhausted interrupt.
      - Lane map and fenced set writable through the configuration port; fenced
-       lanes leave the schedule (interface Section 13.3).
-     - Not yet written: fence, reset, restore the map, run a vector program.
+       lanes leave the schedule (interface Section 13.9).
+     - make test-lhm, phases confirmed_fail, reset_mid_test and
+       restore_after_reset: a lane is fenced, the monitor is reset, LANE_CFG
+       is written back, and the lane is never tested again. Not yet written:
+       a vector program after the restore, on the cluster.
    * - DR-12
      - High
      - With equal weights at one home tile, the home partition reached the
@@ -184,8 +190,11 @@ following table. Each held for the plan as written.
        reports a successful repair.
      - A confirmed fail of an unused spare marks it unusable and sets
        SPARE_BAD without a copy; later fails in the tile set EXHAUSTED; map
-       writes cannot select a fenced or unusable slot (interface Section 13.3).
-     - Not built yet: nk_lhm.
+       writes cannot select a fenced or unusable slot (interface Section 13.9).
+     - make test-lhm, phases spare_bad_exhausted and lane_map_writes: a worn
+       unused spare becomes UNUSABLE with SPARE_BAD and no copy, a later
+       confirmed fail in its tile sets WORN and EXHAUSTED with no map
+       request, and writes naming a fenced or unusable slot are refused.
    * - DR-18
      - High
      - vnsrl.wi v4, v4, 0 with v4 recorded at EEW 32, SEW 16 and tail

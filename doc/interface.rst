@@ -130,7 +130,7 @@ maximum and the minimum corner.
 
 The AXI4 and AXI4-Lite ports follow the AMBA rules: a valid signal, once
 asserted, stays asserted with its payload stable until the handshake. The
-clock step and temperature handshakes are described in Section 13.
+clock step and temperature handshakes are described in Section 13.6.
 
 3 Address map
 =============
@@ -198,6 +198,11 @@ Offset     Name               Type  Reset       Description
 0x0080+4g  BARRIER_MASK[g]    RW    0           Member harts of barrier group g (0 to 7), bit per hart
 0x0100+8h  BOOT_ADDR_LO[h]    RW    0x80000000  Boot address of hart h, bits 31:0 (bits 1:0 read zero)
 0x0104+8h  BOOT_ADDR_HI[h]    RW    0           Boot address of hart h, bits 39:32
+0x8000     LHM control        -     -           nk_lhm control, status, lane map and history registers to 0x80FC
+                                                (Section 13.2)
+0x9000     REPO               RW    -           nk_lhm pattern repository, 512 words of 64 bits to 0x9FFC
+                                                (Section 13.3)
+0xA000     LANE_INFO          RO    -           nk_lhm lane records to 0xA1FC (Section 13.4)
 =========  =================  ====  ==========  ============================================================
 
 A write of MTIME_LO or MTIME_HI replaces that half of mtime in the cycle it is
@@ -291,7 +296,7 @@ Offset          Name             Width   Description
 0xC000+4g       ARRIVE[g]        32      A write of any value is an arrival at barrier group g; reads zero
 0xD000          SAFE_CAUSE       32      IRQ_STATUS, read-only here
 0xD004          SAFE_CLEAR       32      Write one to clear a sticky bit of IRQ_STATUS
-0xD008          HIST_RDPTR       32      History ring read pointer in entries (Section 13.4)
+0xD008          HIST_RDPTR       32      History ring read pointer in entries (Section 13.10)
 0xD00C          HIST_WRPTR       32      History ring write pointer in entries, read-only
 ==============  ===============  ======  ====================================================
 
@@ -1302,7 +1307,7 @@ instruction, which waits for its check (Section 10.3). vsetvl, vsetvli and
 vsetivli are executed in the handshake, and the core writes vd_vl_i to rd.
 With illegal, the core raises an illegal-instruction exception with mtval
 holding the instruction. nk_vseq keeps ready low while its queue is full,
-while its tile is held for a fence of a lane (Section 13.3), and while a vector
+while its tile is changing its lane map (Section 13.9), and while a vector
 CSR access is pending.
 
 10.2 Vector CSRs and scalar results
@@ -1730,50 +1735,516 @@ keep each partition's arrival rate within its share.
 13 Lane health monitor
 ======================
 
-nk_lhm is specified in this section and is not yet part of the RTL. Until it
-is, the east port of row 1 has no node, the configuration offsets from 0x8000
-answer SLVERR, the clock step and temperature requests stay low, and the
-lane maps are the identity.
+nk_lhm tests the 80 lanes of the cluster (five slots in each of the 16
+tiles, spares included) while they are idle, with stored patterns whose
+results are known, and replaces a lane that has worn out with the spare of
+its tile. It
+follows the monitoring unit of Continuous Reliability Monitoring Using
+Adaptive Critical Path Testing (the sections on the monitoring architecture
+and on adaptive test scheduling): a pattern repository, a test control that
+injects patterns through an input multiplexer in front of the unit under
+test, a selectable test clock, a compare against the expected result, and a
+history table of every test with its time stamp, pattern, clock step, result
+and temperature. The interval between tests and the number of patterns per
+test adapt to past results, as the abstract of that document describes.
 
-13.1 Clock step handshake
--------------------------
+A test of one lane is called a visit. nk_lhm scans the lanes in a fixed
+circular order and starts a visit on the first lane whose interval has run
+out. For the visit it requests a clock step for clk_test_i and a temperature
+sample, streams each pattern over the test bus to the lane's test register,
+and arms the test. The lane starts the test in an idle cycle, runs its ALU or
+MAC on clk_test_i, compares the result in the tile and answers pass or fail.
+A fail is retested at the nominal step, and a fail confirmed there moves the
+lane's logical index to the spare slot of its tile. Every answer is written
+to a 256-entry history table, which nk_lhm drains into a ring buffer in the
+safety partition's memory with 16-byte WRITE requests through its own mesh
+port at (5, 1).
+
+The lane's test register, input multiplexer, idle counter and compare are
+built in the lane, and the copy and map switch of a fence in nk_vseq and
+nk_xlane, against the interfaces of Sections 13.7 to 13.9.
+
+13.1 Ports
+----------
+
+nk_lhm is placed east of row 1 at x code 5. Its ports are listed in the
+following table. Per-tile vectors hold tile t in slice t.
+
+=====================  =====  =====  ==============================================================
+Port                   Dir    Width  Description
+=====================  =====  =====  ==============================================================
+clk_i                  in     1      Functional clock
+rst_ni                 in     1      Synchronized reset, active low
+reg_valid_i            in     1      Register access from nk_part (lhm_reg_valid_o), held until reg_ready_o
+reg_write_i            in     1      The access is a write
+reg_addr_i             in     16     Byte offset in the configuration space (0x8000 to 0xFFFC)
+reg_wdata_i            in     32     Write data
+reg_wstrb_i            in     4      Byte strobes of a write
+reg_ready_o            out    1      Access done this cycle
+reg_rdata_o            out    32     Read data, with reg_ready_o
+reg_err_o              out    1      With reg_ready_o: the access is refused or the offset is not mapped
+cfg_i                  in     2250   Configuration bus (Section 11.1), registered once inside
+mtime_i                in     64     mtime of nk_part
+hold_i                 in     1      Partition hold (lhm_hold_o of nk_part)
+held_o                 out    1      Held, with no history write outstanding
+irq_set_o              out    4      One-cycle pulses setting IRQ_STATUS bits 4:1 (bit 0 FENCED, 1 EXHAUSTED,
+                                     2 HIST, 3 SPARE_BAD)
+hist_rdptr_i           in     32     HIST_RDPTR of nk_part
+hist_wrptr_o           out    32     HIST_WRPTR, to nk_part
+in_flit_valid_i        in     1      Flit from the router east port of row 1
+in_flit_i              in     143    The flit
+in_credit_valid_o      out    1      Credit returned to the router
+in_credit_vc_o         out    2      VC {vnet, vc} of the credit
+out_flit_valid_o       out    1      Flit to the router
+out_flit_o             out    143    The flit
+out_credit_valid_i     in     1      Credit from the router
+out_credit_vc_i        in     2      VC {vnet, vc} of the credit
+clk_step_req_o         out    1      Clock step request (Section 13.6)
+clk_step_o             out    4      Requested step, 0 is nominal
+clk_step_ack_i         in     1      Step acknowledge
+temp_req_o             out    1      Temperature sample request (Section 13.6)
+temp_valid_i           in     1      Sample valid, one cycle
+temp_code_i            in     8      Temperature code
+tst_valid_o            out    1      Test bus command (Section 13.7)
+tst_cmd_o              out    2      0 WORD, 1 ARM, 2 ABORT
+tst_tile_o             out    4      Tile of the command
+tst_slot_o             out    3      Lane slot of the command, 0 to 4
+tst_word_o             out    3      Word code of a WORD command
+tst_data_o             out    64     Pattern word of a WORD command
+tst_idle_o             out    8      IDLE_CYCLES, static between register writes
+tst_done_i             in     16     Answer of tile t, one cycle
+tst_result_i           in     16x2   With tst_done_i: 0 PASS, 1 FAIL, 2 ABORTED
+map_req_o              out    16     Lane map request to tile t (Section 13.9)
+map_copy_o             out    1      Copy the VRF slice of map_from_o to map_to_o before the switch
+map_from_o             out    3      Slot whose contents move
+map_to_o               out    3      Slot that receives them
+map_o                  out    12     New lane map, logical lane l in bits 3l+2:3l
+map_ack_i              in     16     Acknowledge of tile t
+=====================  =====  =====  ==============================================================
+
+Every output is driven from a flip-flop. clk_step_ack_i, temp_valid_i,
+temp_code_i, tst_done_i, tst_result_i and map_ack_i are registered before
+use, so each adds one cycle to its handshake. The register bus and the mesh
+link follow Sections 11.7 and 6.3. While rst_ni is low, reg_ready_o, held_o,
+irq_set_o, in_credit_valid_o, out_flit_valid_o, clk_step_req_o, temp_req_o,
+tst_valid_o and map_req_o are low and map_o holds the identity map.
+
+13.2 Registers
+--------------
+
+The registers of nk_lhm are reached through nk_part's configuration port at
+the offsets in the following table. The rules of Section 4.1 apply. A write
+that the table marks as refused has no effect and is answered SLVERR, and so
+is an access to an offset of the range that is not listed.
+
+===================  ==================  ====  ==========  ================================================================
+Offset               Name                Type  Reset       Description
+===================  ==================  ====  ==========  ================================================================
+0x8000               CTRL                RW    0           Bit 0 TEST_EN: visits start and the tick counter runs
+0x8004               STATUS              RO    0           Bit 0 a visit is running; bit 1 a lane map request is with a tile;
+                                                           bit 2 lane records are being written (Section 13.4); bits 11:8
+                                                           the step clk_test_i was last acknowledged at
+0x8008               PAT_COUNT           RW    0           Bits 7:0 patterns in the repository (Section 13.3)
+0x800C               TICK                RW    0x3FF       Bits 15:0 cycles per scheduler tick minus one
+0x8010               INTERVAL            RW    0x1004      Bits 4:0 IVL_MIN, bits 12:8 IVL_MAX, exponents of the interval in ticks
+0x8014               DEPTH               RW    0x300       Bits 2:0 DEPTH_MIN, bits 10:8 DEPTH_MAX, exponents of the patterns per visit
+0x8018               CLEAN               RW    4           Bits 3:0 clean visits before the interval doubles (0 acts as 1)
+0x801C               IDLE                RW    16          Bits 7:0 IDLE_CYCLES, idle cycles a lane needs before a test starts
+0x8020               TIMEOUT             RW    0x400       Bits 15:0 cycles from ARM until nk_lhm sends ABORT
+0x8024               STEPS               RW    0           Bits 4s+3:4s step s of the step list (s = 0 to 3); bits 17:16 list
+                                                           length minus one
+0x8028               TILE_EN             RW    0xFFFF      Bit t: the lanes of tile t are scheduled
+0x802C               VISITS              RO    0           Visits started, wrapping at 2^32
+0x8030               SKIPS               RW    0           Visits ended by an ABORTED answer, saturating; a write clears it
+0x8040+4t            LANE_CFG[t]         RW    0x688       Lane map and slot sets of tile t (Section 13.9)
+0x8080               HIST_CTRL           RW    0           Bit 0 DRAIN_EN: the history table drains into the ring
+0x8084               HIST_STATUS         RO    0           Bits 8:0 entries in the table; bits 14:12 writes outstanding; bit 16
+                                                           ERR, cleared by writing one to it
+0x8088               HIST_BASE_LO        RW    0           Ring base address bits 31:4 in bits 31:4; bits 3:0 read zero
+0x808C               HIST_BASE_HI        RW    0           Ring base address bits 39:32 in bits 7:0
+0x8090               HIST_SIZE           RW    0           Bits 23:0 ring size in entries
+0x8094               HIST_WRPTR          RW    0           Bits 23:0 next ring entry nk_lhm writes; see Section 13.10
+0x8098               HIST_RDPTR          RO    0           HIST_RDPTR of nk_part (Section 5.1)
+0x809C               HIST_DROP           RW    0           Passes dropped from the table, saturating; a write clears it
+0x9000+8w            REPO_LO[w]          RW    -           Repository word w (0 to 511), bits 31:0
+0x9004+8w            REPO_HI[w]          RW    -           Repository word w, bits 63:32
+0xA000+0x20t+4s      LANE_INFO[t][s]     RO    -           Record of slot s (0 to 4) of tile t: bits 4:0 interval exponent,
+                                                           bits 10:8 depth exponent, bits 15:12 clean visits, bits 23:16
+                                                           next pattern index
+===================  ==================  ====  ==========  ================================================================
+
+The register details that the table leaves open are listed in the following
+table.
+
+===================================  ==============================================================
+Case                                 Outcome
+===================================  ==============================================================
+Write of PAT_COUNT                   Waits until no visit runs and the records written after reset
+                                     are done, then resets the next pattern of every lane to
+                                     pattern 0 and takes the new count. It is answered at most 90
+                                     cycles after the visit ends
+Write of REPO_LO[w]                  Held in a staging register; nothing is written to the RAM
+Write of REPO_HI[w]                  Writes word w as REPO_HI data over the staged REPO_LO data
+Repository write while PAT_COUNT     Refused
+is not zero, or with a byte strobe
+clear
+Read of REPO_LO[w] or REPO_HI[w]     The RAM word, read when no visit is reading the repository
+Write of LANE_CFG[t]                 Checked as in Section 13.9; answered after tile t has
+                                     acknowledged the new map, or at once if the map is unchanged
+Read of LANE_INFO                    Waits for a cycle in which the scan does not read the records
+Write of HIST_WRPTR while DRAIN_EN   Ignored, answered OKAY
+is set or a write is outstanding
+Write of INTERVAL, DEPTH, CLEAN      Takes effect at the next record that is read; stored records
+                                     are clamped to the new bounds when used
+===================================  ==============================================================
+
+Reads of RO registers and writes to them follow Section 4.1. HIST_RDPTR and
+STATUS bits 11:8 are sampled when the read is answered.
+
+13.3 Pattern repository
+-----------------------
+
+The repository is 512 words of 64 bits (4 KiB) in a single-port RAM. It is
+loaded through REPO_LO and REPO_HI after manufacturing test and again
+whenever software replaces the patterns. Its contents survive reset, but
+PAT_COUNT is zero after reset, so no visit starts until software writes the
+count again. To load it, software writes PAT_COUNT zero, writes every word as
+REPO_LO then REPO_HI, and writes PAT_COUNT last.
+
+Patterns lie back to back from word 0, each two to seven words long. The
+first word of a pattern is its control word. It is followed by the operands
+that its control word names, in the order A, B, C, D, then by the expected
+result E0 and, if named, a second expected result E1. The control word is
+listed in the following table.
+
+=====  ========  ======================================================================
+Bits   Field     Description
+=====  ========  ======================================================================
+6:0    OP        Operation, an NK_ALU or NK_MAC code of nk_lane.vh
+7      UNIT      0 ALU, 1 MAC
+9:8    SEW       Element width (0 8-bit, 1 16-bit, 2 32-bit, 3 64-bit)
+11:10  VXRM      Rounding mode
+12     HAS_A     Word A follows (vs2 operand)
+13     HAS_B     Word B follows (vs1 or scalar operand)
+14     HAS_C     Word C follows (old vd, or the accumulator)
+15     HAS_D     Word D follows (second accumulator word of a widening operation)
+16     HAS_E1    A second expected result word follows E0
+17     SAT       Expected saturation flag
+31:24  MASK      Mask bits of the word's elements, element i in bit i
+63:32  -         Zero
+=====  ========  ======================================================================
+
+A pattern is therefore 2 + HAS_A + HAS_B + HAS_C + HAS_D + HAS_E1 words
+long. Pattern i starts at the word after the end of pattern i - 1, and
+PAT_COUNT patterns are in use, so the repository holds up to 255 patterns.
+An operand that is not named is zero. nk_lhm only reads the HAS fields, and
+every other field is for the lane.
+
+13.4 Scheduling
+---------------
+
+Every lane (t, s) has a record in a 128 x 64 register file, at address
+8t + s. It holds the tick of the lane's last visit, its interval exponent k,
+its depth exponent d, its count of clean visits and its next pattern (index
+and word address). A lane's interval is 2^k ticks and its depth is 2^d
+patterns per visit, both clamped to their bounds when used: k to IVL_MIN to
+IVL_MAX and d to DEPTH_MIN to DEPTH_MAX, with the maximum applying if a
+maximum is set below its minimum. A visit tests min(2^d, PAT_COUNT) patterns.
+
+The tick counter is 32 bits wide. It advances once every TICK + 1 cycles
+while TEST_EN is set and holds otherwise. A lane is due when the tick count
+minus its last tick, modulo 2^32, is at least 2^k. A lane is eligible when
+TILE_EN has its tile and its slot is in none of the FENCED, UNUSABLE and
+WORN sets of LANE_CFG.
+
+While TEST_EN is set, PAT_COUNT is not zero, no visit runs and the history
+table has at least two free entries, the scan evaluates one record every
+three cycles in the order tile 0 slot 0 to slot 4, tile 1 slot 0 and so on,
+wrapping after tile 15 slot 4. The first lane read that is due and eligible starts a visit,
+and when the visit ends the scan continues with the lane after it. The due
+lanes are therefore tested in round-robin order. A record read for a lane
+that is not eligible has its last tick set to the current tick, so a lane
+that returns to the schedule waits one interval.
+
+When a visit ends its record is written with the current tick as the last
+tick and with the following changes, where k and d are the clamped values.
+
+=================================  ==================================================================
+Outcome                            Record change
+=================================  ==================================================================
+Clean: every pattern passed        Clean count plus one. When it reaches CLEAN: k + 1 up to IVL_MAX,
+                                   d - 1 down to DEPTH_MIN, clean count zero
+Fail: any FAIL answer, whether or  k - 1 down to IVL_MIN, d + 1 up to DEPTH_MAX, clean count zero
+not the retest confirms it
+Skip: an ABORTED answer and no     k, d and clean count kept
+FAIL
+=================================  ==================================================================
+
+The interval thus halves after a fail and doubles after CLEAN clean visits,
+and the depth moves the other way, so a lane whose margin shrinks is tested
+more often and with more patterns. The next pattern is the one after the
+last pattern that was answered PASS or FAIL, wrapping to pattern 0 after
+pattern PAT_COUNT - 1, so an aborted pattern is tried again at the next
+visit.
+
+After reset nk_lhm writes every record with last tick 0, k = 16, d = 0, clean
+count 0 and next pattern 0, which takes 80 cycles. A write of PAT_COUNT
+resets the next pattern of every record in the same way and keeps the other
+fields. STATUS bit 2 is set while either runs, and the scan waits for it.
+
+13.5 Visits
+-----------
+
+A visit runs the following steps.
+
+1. nk_lhm takes the next entry of the step list as the test step, starting
+   with entry 0 after reset, and increments VISITS. It
+   requests a temperature sample and, if clk_test_i is not already at the
+   test step, the step. Both handshakes run together and both must end before
+   the first pattern is armed.
+2. For each pattern it reads the repository and sends one WORD command per
+   pattern word, then ARM, and waits for the answer. If no answer has come
+   TIMEOUT cycles after the ARM, it sends ABORT and waits for the answer.
+3. A PASS answer is logged and the next pattern follows. After the last
+   pattern the visit ends.
+4. A FAIL answer is logged. The same pattern is retested once at step 0: the
+   step is requested if needed, the pattern is sent again and armed. The
+   retest answer is logged with the retest flag. If it is FAIL the fail is
+   confirmed and the lane is fenced (Section 13.9). In both cases the visit
+   ends.
+5. An ABORTED answer ends the visit without a log entry and adds one to
+   SKIPS.
+6. When the visit ends and clk_test_i is not at step 0, nk_lhm requests
+   step 0. The record is written once the step is back.
+
+Every entry of a visit carries the temperature sample of that visit. A
+retest is not retested again, and an ABORTED retest ends the visit as a fail
+that was not confirmed.
+
+13.6 Clock step and temperature handshakes
+------------------------------------------
 
 nk_lhm sets clk_step_o and then raises clk_step_req_o, and keeps both stable
 until clk_step_ack_i is high. The clock controller switches clk_test_i to the
-step and then raises clk_step_ack_i. nk_lhm then drops clk_step_req_o, and the
-controller drops clk_step_ack_i. A new request starts only after the
-acknowledge has dropped. Step 0 is the nominal frequency.
-
-13.2 Temperature handshake
---------------------------
+step and then raises clk_step_ack_i. nk_lhm then drops clk_step_req_o, two
+cycles after the acknowledge rises, and the controller drops clk_step_ack_i.
+A new request starts only after the acknowledge has dropped. Step 0 is the nominal frequency, and steps 1 to 15
+are faster test frequencies that the clock controller defines. nk_lhm arms a
+test only while no step request is pending and the acknowledge is low, so a
+lane moves to clk_test_i only after the acknowledge. clk_i never changes.
 
 nk_lhm raises temp_req_o and holds it until temp_valid_i is high for one
-cycle with temp_code_i. It then drops temp_req_o for at least one cycle.
+cycle with temp_code_i. It then drops temp_req_o, two cycles after the
+pulse, for at least one cycle. The sensor answers each rising edge of
+temp_req_o with exactly one pulse. temp_valid_i outside a request is
+ignored.
 
-13.3 Fence and spare
---------------------
+13.7 Test bus
+-------------
 
-When a fail is confirmed by a retest at the nominal step, nk_lhm asks the
-lane's tile to fence it. If the spare of the tile is unused and has not been
-marked unusable, nk_vseq stops accepting vector instructions, waits until
-every vector instruction in flight has completed, copies the lane's VRF
-slice to the spare through nk_xlane, switches the lane map so that the spare
-answers as the fenced lane's logical index, resumes, and acknowledges. nk_lhm
-then sets FENCED. If the spare is in use or unusable, the lane stays in
-service and nk_lhm sets EXHAUSTED. A confirmed fail of the unused spare itself
-marks it unusable without a copy or map change and sets SPARE_BAD. A fenced
-lane leaves the test schedule. The lane map and the fenced set are writable
-through nk_lhm's registers while the tile's vector unit is idle, and a write
-that would map a logical lane to a fenced or unusable slot is ignored.
+The test bus carries commands from nk_lhm to every tile. Each tile compares
+tst_tile_o with its own number and passes a command for it to the lane in
+slot tst_slot_o. The commands are listed in the following table.
 
-13.4 History
-------------
+=======  ================================================================================
+Command  Meaning
+=======  ================================================================================
+WORD     Load tst_data_o into the test register word named by tst_word_o. A CTRL word
+         also clears every other word of the test register
+ARM      Start the test held in the test register as soon as the lane allows it
+ABORT    Withdraw an ARM whose test has not started
+=======  ================================================================================
 
-Every test is logged in a 256-entry table and drained into a ring buffer in
-the safety partition's memory through nk_lhm's mesh port. HIST_WRPTR gives
-the next entry nk_lhm will write and HIST_RDPTR the next entry software will
-read. A fail entry is never dropped. When the table is full, passes are
-counted and dropped.
+The word codes are listed in the following table.
+
+====  ====  ===============================
+Code  Word  Content
+====  ====  ===============================
+0     CTRL  Control word (Section 13.3)
+1     A     Operand A
+2     B     Operand B
+3     C     Operand C
+4     D     Operand D
+5     E0    Expected result
+6     E1    Second expected result
+====  ====  ===============================
+
+A command is valid for one cycle. nk_lhm sends the words of a pattern
+before its ARM, addresses one lane between an ARM and its answer, and sends
+at most one ABORT per ARM. Every ARM gets exactly one answer from the tile, a
+one-cycle pulse on tst_done_i[t] with tst_result_i: PASS or FAIL for a test
+that ran, ABORTED for one withdrawn before it started. An ABORT that finds
+the test started, or no ARM at all, has no effect. A tile may add register
+stages to the bus and to the answer, because nk_lhm waits for the answer and
+not for a fixed latency.
+
+13.8 Test in the lane
+---------------------
+
+The lane owns the idle counter, the test start, the clock switch and the
+compare. The idle counter counts consecutive cycles in which the ALU and
+the MAC hold no micro-operation and no pass of a multi-pass multiply and no
+micro-operation is presented at either unit. Any such activity clears it. It
+saturates at 255.
+
+An armed lane starts the test in a cycle in which the idle counter is at
+least tst_idle_o and no micro-operation is presented to the ALU or the MAC.
+A test therefore never takes a cycle from an operation waiting to start.
+From the next cycle it keeps alu_ready_o and mac_ready_o low until it has
+answered, so an operation that arrives meanwhile waits at most the test
+length. The test then runs these steps:
+
+1. The test register drives the input multiplexer of the unit named by UNIT.
+   The operands are held still for the whole test.
+2. The clock selector of the unit moves it to clk_test_i, and the unit runs
+   for its pipeline length on clk_test_i. Its result and saturation flag are
+   captured in a capture register clocked with the unit.
+3. The clock selector moves the unit back to clk_i.
+4. On clk_i the lane compares the captured result with E0 (and E1 when
+   HAS_E1 is set) and the captured saturation flag with SAT, and answers
+   PASS if all are equal and FAIL otherwise.
+
+The answer must leave the lane at most 64 cycles of clk_i after the start.
+The unit's micro-operation is formed from the control word as nk_vseq would
+issue it for an element group with vs2 = A, vs1 or the scalar = B, old
+vd = C, the second accumulator word = D and the v0 bits = MASK, with every
+element active. A test never writes the VRF, never raises a done signal,
+never sets vxsat and never changes any other state that software can see.
+
+13.9 Fence, spare and lane maps
+-------------------------------
+
+Every tile has a lane map, which gives the physical slot (0 to 4) of each of
+the four logical lanes, and three slot sets, which nk_lhm keeps and drives
+to the tile through map requests. The slot that no logical lane uses is the
+tile's spare. LANE_CFG[t] holds them, as listed in the following table.
+
+=======  ==========  ===================================================================
+Bits     Field       Description
+=======  ==========  ===================================================================
+11:0     MAP         Logical lane l in bits 3l+2:3l; the identity (0x688) after reset
+20:16    FENCED      Slots fenced after a confirmed fail; never mapped
+25:21    UNUSABLE    Spares whose own test failed; never mapped
+30:26    WORN        Mapped slots with a confirmed fail and no usable spare
+=======  ==========  ===================================================================
+
+A slot in any of the three sets leaves the schedule. The decision on a
+confirmed fail of slot s in tile t depends on the slot's state, as listed in
+the following table.
+
+==================================  ================================================================
+State of slot s                     Outcome
+==================================  ================================================================
+Mapped, spare f not in a set        Map request with copy from s to f and the map with s replaced
+                                    by f. s joins FENCED when the request is sent. FENCED pulses on
+                                    irq_set_o when the tile acknowledges
+Mapped, spare f in a set            s joins WORN and stays in service. EXHAUSTED pulses at once
+Not mapped (the spare)              s joins UNUSABLE without a map request. SPARE_BAD pulses at once
+Already in a set                    No change
+==================================  ================================================================
+
+The handshake with the tile is four-phase. nk_lhm sets map_copy_o,
+map_from_o, map_to_o and map_o, raises map_req_o[t], and keeps them stable
+until map_ack_i[t] is high. The tile performs the change and then raises
+map_ack_i[t]. nk_lhm drops map_req_o[t], and the tile drops map_ack_i[t].
+nk_lhm starts a new request only after the acknowledge has dropped, and has
+one request outstanding at a time. In the tile the change runs these steps:
+
+1. nk_vseq stops accepting vector instructions and waits until every
+   accepted vector instruction has completed and nk_xlane and the lanes are
+   idle.
+2. With map_copy_o set, nk_xlane copies the 64 words of the VRF slice of
+   slot map_from_o into slot map_to_o.
+3. The lane map of nk_vseq and nk_xlane becomes map_o.
+4. nk_vseq accepts vector instructions again and raises map_ack_i[t].
+
+Software therefore sees the same results and no trap across a fence. A write
+of LANE_CFG[t] is refused when MAP does not name four different slots of 0
+to 4, or names a slot of FENCED or UNUSABLE. An accepted write replaces the
+three sets at once. If MAP changes, nk_lhm sends a map request without a
+copy and answers the write after the acknowledge, so software can restore a
+known worn lane's map and sets after reset. A map change without a copy
+changes the contents that software sees in the logical lanes it moves, so
+software writes a new map only while no vector state is live, for example
+at boot. Map requests from fences and from writes are served one at a time
+in the order they arrive, a fence first when both wait. Reads of LANE_CFG
+are answered at once, also while a request is with a tile.
+
+13.10 History
+-------------
+
+Every PASS and FAIL answer of a visit is logged in the history table, a
+256 x 128 single-port RAM used as a FIFO. An entry is 16 bytes, laid out in
+memory as listed in the following table (word 0 at the lower address).
+
+=====  =======  =========================================================================
+Word   Bits     Field
+=====  =======  =========================================================================
+0      63:0     Time stamp: mtime_i in the cycle in which the answer was on tst_done_i
+1      3:0      Tile
+1      6:4      Slot
+1      7        1 FAIL, 0 PASS
+1      15:8     Pattern index
+1      19:16    Clock step of the test
+1      20       Retest at step 0
+1      31:24    Temperature code of the visit
+1      47:32    Passes dropped since the previous entry, saturating at 0xFFFF
+1      63:48    Zero
+=====  =======  =========================================================================
+
+A fail entry is never dropped. A pass is logged only while more than two
+entries are free, and is otherwise counted in HIST_DROP and in the next
+entry's dropped count. A visit starts only while two entries are free, and
+a visit logs at most two fails, so a fail always finds room.
+
+While DRAIN_EN is set, HIST_SIZE is at least 2 and hold_i is low, nk_lhm
+writes the oldest unsent entry to ring entry P at HIST_BASE + 16 P, where P
+starts at HIST_WRPTR, as long as the ring is not full, that is the entry
+after P is not HIST_RDPTR. The entry after P is P + 1, or 0 when P + 1
+equals HIST_SIZE. Up to four writes are outstanding, with tags 0 to 3. Each
+is a two-flit WRITE request of 16 bytes (Section 7.3) with the safety
+partition in its header, on the safety partition's VC level, sent to the
+home of its address: the tile of a tile memory address, or the nk_axi port
+of row 1 for a DRAM address. The home checks it against the safety
+partition's windows like any other request. An entry leaves the table, and
+HIST_WRPTR advances past it, when its ACK with status OK has arrived and so
+have the ACKs of every older entry. HIST fires on irq_set_o for every entry
+that leaves. Software reads entries from HIST_RDPTR up to HIST_WRPTR and then
+moves HIST_RDPTR. To place or move the ring, software clears DRAIN_EN, waits
+until HIST_STATUS shows no write outstanding, sets HIST_BASE and HIST_SIZE,
+writes HIST_WRPTR and HIST_RDPTR to the same entry (usually zero) and sets
+DRAIN_EN again.
+
+Each request is charged three flits against the safety partition's mesh
+bucket (MESH_RATE and MESH_BURST of Section 4.3), with the rules of Section
+9.10, before its head flit is sent. An ACK with status ACCESS or BUS sets
+ERR in HIST_STATUS and stops the drain. The same happens, without a request,
+for an entry address outside tile memory and DRAM. Once the outstanding
+writes have answered, the unsent position returns to the oldest entry, so
+nothing is lost. The drain resumes when software clears ERR. Request flits
+are never addressed to nk_lhm. One that arrives is dropped and its credit is
+returned.
+
+While hold_i is high nk_lhm starts no request, finishes the one it is
+sending, and raises held_o once no write is outstanding.
+
+13.11 Reset
+-----------
+
+While rst_ni is low nk_lhm accepts no register access, flit, answer or
+acknowledge, and its outputs follow Section 13.1. After the release every
+register has its reset value, the history table is empty, every lane map is
+the identity with empty slot sets, no test is armed, clk_test_i is taken to
+be at step 0, and the records are rewritten as Section 13.4 describes.
+Register accesses other than LANE_INFO are answered during that rewrite,
+from the first cycle after the release. The repository and the history RAM
+keep their contents, which are not used until PAT_COUNT is written and new
+entries are logged.
+
+The clock controller, the temperature sensor, the mesh and every tile are
+reset with nk_lhm. A test in flight when rst_ni falls is lost, and the
+lane's clock selector returns to clk_i with the lane's reset. An ACK whose
+tag has no write outstanding is dropped.
 
 14 Where requests meet
 ======================

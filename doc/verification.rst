@@ -122,3 +122,78 @@ The bound checkers in dv/sva/smem check every request and response
 handshake, the two rules of Section 8.8 in each bank, the fixed response
 latencies, hrsp_space before a home grant, and that no port is ready before
 the first cycle of operation.
+
+1.3 Lane health monitor
+-----------------------
+
+test-lhm drives nk_lhm alone. The testbench holds models of every unit
+around it, and a reference model (dv/unit/lhm/nk_lhm_ref_pkg.sv) written
+from Section 13 of the specification predicts what the monitor must do. The
+models are listed in the following table.
+
+======================  ==========================================================================
+Model                   Behaviour
+======================  ==========================================================================
+Clock controller        Four-phase step handshake with a random delay of 1 to 4 cycles, or 1 to
+                        26 cycles in the slow-acknowledge phase, on both edges
+Temperature sensor      One sample per request after 1 to 8 cycles, the code rising by 3 from
+                        40 to 120 and wrapping
+Tiles and lanes         Test registers, start after 1 to 6 idle cycles, test length 4 to 20
+                        cycles, ABORTED answer to an ABORT before the start. A lane can be set
+                        never idle, worn at steps 2 and above, or worn at every step
+Lane map responders     Acknowledge after 2 to 40 cycles, drop after 1 to 4, apply the map
+Mesh                    Credit-checked router buffer drained at 70% of cycles, packet checks,
+                        a memory for the safety partition's windows (tile 5 and the first MiB of
+                        DRAM), ACCESS for every other address, ACKs out of order after 2 to 30
+                        cycles
+Software                Configuration accesses through the register bus, and a reader that moves
+                        HIST_RDPTR over the ring at a set pace
+======================  ==========================================================================
+
+The reference model follows every visit from the test bus. It checks that
+the visited lane is eligible and due, and that no lane that the scan passes
+over since the previous visit was due then, within two ticks. It predicts
+the words and word codes of every pattern, the step at every ARM, the
+retest at step 0, every history entry with its time stamp, temperature,
+step and dropped count, the drops themselves, every lane map request with
+its copy and map, every interrupt pulse other than HIST, and the records
+read through LANE_INFO. The entries read from the ring must equal the
+predicted ones in order. The bound checker in dv/sva/lhm is active and
+stops the run on a failed assertion. The phases are listed in the following
+table.
+
+=====================  ===================================================================
+Phase                  Content
+=====================  ===================================================================
+reset_values           Register access in the first cycle after reset, reset values,
+                       SLVERR for a hole and for slot 5, OKAY for a read-only write
+pattern_load           12 patterns of random shape loaded and read back, a partial
+                       strobe and a write with PAT_COUNT set refused
+schedule_clean         Tiles 0 and 1, 12,000 cycles, every record at IVL_MAX and
+                       DEPTH_MIN afterwards
+fast_step_fail         Steps 0, 2, 3 with slow acknowledges, lane 1.2 worn at fast
+                       steps: retests pass, intervals halve, no fence
+confirmed_fail         Lane 0.1 worn: copy to the spare, map 0x6A0, FENCED, never
+                       tested again
+spare_bad_exhausted    Spare 1.4 worn (UNUSABLE, SPARE_BAD), then lane 1.0 (WORN,
+                       EXHAUSTED), no map request
+abort_skip             Lane 0.3 never idle: ABORT after TIMEOUT, SKIPS, record kept
+hist_ring_wrap         An 8-entry ring read slowly in tile memory, then a ring in DRAM
+hist_overflow          Ring full and not read: table filled, passes dropped and counted,
+                       fails kept, then everything drained in order
+hist_blocked_window    Ring outside the windows: ERR, nothing lost, ring moved, drained
+hold_held              held only with no write outstanding, no write started while held
+repo_reload            PAT_COUNT zero during visits, new patterns, cursors at pattern 0
+lane_map_writes        Writes naming a fenced or unusable slot or a repeated slot refused,
+                       a map change without a copy, a byte-strobe write
+reset_mid_test         Reset while a test is armed, quiet outputs, access in the first
+                       cycle after the release
+restore_after_reset    The fenced map written back, lane 0.1 not tested again
+stray_flit             A request flit sent to nk_lhm is dropped and credited
+=====================  ===================================================================
+
+The run prints one PASS or FAIL line per phase, a line of activity counts,
+and "nk_lhm: N passed, M failed". A cycle watchdog ends it at 400,000 cycles.
+The tiles, the clock controller and the mesh are testbench models here; the
+lane side of Section 13.8 and the map change of Section 13.9 are not built
+yet, so no test runs them.

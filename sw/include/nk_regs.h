@@ -74,6 +74,65 @@
 #define NK_PERM_X           0x4u
 #define NK_RATE_ENABLE      0x80000000u
 
+/* ------------------------------------------------------------ lane health monitor */
+#define NK_CR_LHM_CTRL          0x8000u
+#define NK_CR_LHM_STATUS        0x8004u
+#define NK_CR_LHM_PAT_COUNT     0x8008u
+#define NK_CR_LHM_TICK          0x800cu
+#define NK_CR_LHM_INTERVAL      0x8010u
+#define NK_CR_LHM_DEPTH         0x8014u
+#define NK_CR_LHM_CLEAN         0x8018u
+#define NK_CR_LHM_IDLE          0x801cu
+#define NK_CR_LHM_TIMEOUT       0x8020u
+#define NK_CR_LHM_STEPS         0x8024u
+#define NK_CR_LHM_TILE_EN       0x8028u
+#define NK_CR_LHM_VISITS        0x802cu
+#define NK_CR_LHM_SKIPS         0x8030u
+#define NK_CR_LHM_LANE_CFG(t)   (0x8040u + 4u * (t))
+#define NK_CR_LHM_HIST_CTRL     0x8080u
+#define NK_CR_LHM_HIST_STATUS   0x8084u
+#define NK_CR_LHM_HIST_BASE_LO  0x8088u
+#define NK_CR_LHM_HIST_BASE_HI  0x808cu
+#define NK_CR_LHM_HIST_SIZE     0x8090u
+#define NK_CR_LHM_HIST_WRPTR    0x8094u
+#define NK_CR_LHM_HIST_RDPTR    0x8098u
+#define NK_CR_LHM_HIST_DROP     0x809cu
+#define NK_CR_LHM_REPO_LO(w)    (0x9000u + 8u * (w))
+#define NK_CR_LHM_REPO_HI(w)    (0x9004u + 8u * (w))
+#define NK_CR_LHM_LANE_INFO(t, s) (0xa000u + 0x20u * (t) + 4u * (s))
+
+#define NK_LHM_TEST_EN          0x1u
+#define NK_LHM_DRAIN_EN         0x1u
+#define NK_LHM_HIST_ERR         (1u << 16)
+#define NK_LHM_REPO_WORDS       512
+#define NK_LHM_HIST_ENTRY_BYTES 16
+
+/* LANE_CFG fields */
+#define NK_LHM_MAP_IDENTITY     0x688u
+#define NK_LHM_MAP_SLOT(l, s)   ((uint32_t)(s) << (3u * (l)))
+#define NK_LHM_FENCED(s)        (1u << (16u + (s)))
+#define NK_LHM_UNUSABLE(s)      (1u << (21u + (s)))
+#define NK_LHM_WORN(s)          (1u << (26u + (s)))
+
+/* Pattern control word */
+#define NK_PAT_UNIT_MAC         (1ull << 7)
+#define NK_PAT_HAS_A            (1ull << 12)
+#define NK_PAT_HAS_B            (1ull << 13)
+#define NK_PAT_HAS_C            (1ull << 14)
+#define NK_PAT_HAS_D            (1ull << 15)
+#define NK_PAT_HAS_E1           (1ull << 16)
+#define NK_PAT_SAT              (1ull << 17)
+
+/* History entry, word 1 */
+#define NK_HE_TILE(w)           ((unsigned)((w) & 0xfu))
+#define NK_HE_SLOT(w)           ((unsigned)(((w) >> 4) & 0x7u))
+#define NK_HE_FAIL(w)           ((unsigned)(((w) >> 7) & 0x1u))
+#define NK_HE_PATTERN(w)        ((unsigned)(((w) >> 8) & 0xffu))
+#define NK_HE_STEP(w)           ((unsigned)(((w) >> 16) & 0xfu))
+#define NK_HE_RETEST(w)         ((unsigned)(((w) >> 20) & 0x1u))
+#define NK_HE_TEMP(w)           ((unsigned)(((w) >> 24) & 0xffu))
+#define NK_HE_DROPPED(w)        ((unsigned)(((w) >> 32) & 0xffffu))
+
 /* ------------------------------------------------------------ interrupt sources */
 #define NK_IRQ_ERR          (1u << 0)
 #define NK_IRQ_FENCED       (1u << 1)

@@ -1,0 +1,40 @@
+// ============================================================================
+// nk_lhm_bind.sv : bind statement of the lane health monitor checker
+// ============================================================================
+
+bind nk_lhm nk_lhm_chk u_lhm_chk (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .reg_valid       (reg_valid_i),
+    .reg_ready       (reg_ready_o),
+    .reg_payload     ({reg_write_i, reg_addr_i, reg_wdata_i, reg_wstrb_i}),
+    .hold            (hold_i),
+    .held            (held_o),
+    .step_req        (clk_step_req_o),
+    .step            (clk_step_o),
+    .step_ack        (clk_step_ack_i),
+    .temp_req        (temp_req_o),
+    .temp_valid      (temp_valid_i),
+    .tst_valid       (tst_valid_o),
+    .tst_cmd         (tst_cmd_o),
+    .tst_tile        (tst_tile_o),
+    .tst_slot        (tst_slot_o),
+    .tst_word        (tst_word_o),
+    .tst_done        (tst_done_i),
+    .map_req         (map_req_o),
+    .map_payload     ({map_copy_o, map_from_o, map_to_o, map_o}),
+    .map_ack         (map_ack_i),
+    .irq_set         (irq_set_o),
+    .in_flit_valid   (in_flit_valid_i),
+    .in_flit         (in_flit_i),
+    .in_credit_valid (in_credit_valid_o),
+    .in_credit_vc    (in_credit_vc_o),
+    .out_flit_valid  (out_flit_valid_o),
+    .out_flit        (out_flit_o),
+    .out_credit_valid(out_credit_valid_i),
+    .out_credit_vc   (out_credit_vc_i),
+    .table_used      (u_hist.used),
+    .outstanding     (u_hist.out_q),
+    .drop            (u_hist.drop_o),
+    .drop_fail       (u_hist.in_fail)
+);

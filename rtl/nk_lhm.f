@@ -1,0 +1,2 @@
+-f rtl/common.f
+-f rtl/units/lhm.f
