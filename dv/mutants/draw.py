@@ -76,10 +76,12 @@ def shuffle(lines):
 
 
 def main():
-    args = [a for a in sys.argv[1:] if not a.startswith("--")]
+    args = sys.argv[1:]
     count = 30
-    if "--count" in sys.argv:
-        count = int(sys.argv[sys.argv.index("--count") + 1])
+    if "--count" in args:
+        at = args.index("--count")
+        count = int(args[at + 1])
+        del args[at:at + 2]
     units = {a.split(":")[0]: a.split(":")[1:] for a in args}
     existing = set()
     next_id = 1
