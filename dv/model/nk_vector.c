@@ -923,21 +923,22 @@ static int do_extend(vop_t *o, int sel, nk_commit_t *c)
   return 0;
 }
 
+/* vid.v honours vstart; viota.m and the mask scans need it to be zero */
 static int do_mask_unary(vop_t *o, int sel, nk_commit_t *c)
 {
   nk_hart_t *h = o->h;
 
-  if (o->vstart != 0)
-    return -1;
   if (sel == 0x11) {
     if (o->vs2 != 0 || !aligned(o->vd, o->regs) || (!o->vm && o->vd == 0))
       return -1;
-    for (uint64_t i = 0; i < o->vl; i++)
+    for (uint64_t i = o->vstart; i < o->vl; i++)
       if (active(o, i))
         vput(h, o->vd, i, o->sew_b, i);
     mark_vd(c, o->vd, o->regs);
     return 0;
   }
+  if (o->vstart != 0)
+    return -1;
   if (sel == 0x10) {
     if (!aligned(o->vd, o->regs) || (!o->vm && o->vd == 0) ||
         overlap(o->vd, o->regs, o->vs2, 1))
@@ -1029,8 +1030,11 @@ static int ivx_forms(int f6)
   case 0x28: case 0x29: case 0x2a: case 0x2b: case 0x2c: case 0x2d: case 0x2e: case 0x2f:
     return 7;
   case 0x02: case 0x04: case 0x05: case 0x06: case 0x07: case 0x12: case 0x13:
-  case 0x1a: case 0x1b: case 0x22: case 0x23: case 0x27:
+  case 0x1a: case 0x1b: case 0x22: case 0x23:
     return 3;
+  case 0x27:
+    /* vsmul.vv and .vx; the .vi encoding is vmv<nr>r.v */
+    return 7;
   case 0x03: case 0x1e: case 0x1f:
     return 6;
   case 0x0e: case 0x0f:
@@ -1110,8 +1114,9 @@ static int vec_arith(nk_model_t *m, int hart, uint32_t insn, nk_commit_t *c)
         if (!o.vm || (nr != 1 && nr != 2 && nr != 4 && nr != 8) || !aligned(o.vd, nr) ||
             !aligned(o.vs2, nr))
           return -1;
+        /* vstart counts elements of SEW, so the copy starts at its byte */
         uint64_t evl = (uint64_t)nr * NK_VLENB;
-        for (uint64_t i = o.vstart; i < evl; i++)
+        for (uint64_t i = o.vstart * (uint64_t)o.sew_b; i < evl; i++)
           *vbyte(h, o.vd, i) = *vbyte(h, o.vs2, i);
         mark_vd(c, o.vd, nr);
         r = 0;
