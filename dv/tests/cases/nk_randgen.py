@@ -202,6 +202,366 @@ def generate_vector(name, seed, length):
     return "\n".join(lines) + "\n"
 
 
+# ---------------------------------------------------------------- extended vector streams
+# Destination group v8 (up to LMUL 8), sources v16 and v24, mask v0 and a
+# second mask register v1. Mask results go to v1 and are stored with vsm.v,
+# so that no mask register is read as data.
+VEXT_VX_ONLY = ["vmulhu", "vmulh", "vmulhsu", "vdivu", "vdiv", "vremu", "vrem", "vaaddu",
+                "vaadd", "vasubu", "vasub", "vsmul"]
+VEXT_CMP_VX = ["vmseq", "vmsne", "vmsltu", "vmslt", "vmsleu", "vmsle", "vmsgtu", "vmsgt"]
+VEXT_CMP_VI = ["vmseq", "vmsne", "vmsleu", "vmsle", "vmsgtu", "vmsgt"]
+VEXT_WRED = ["vwredsumu", "vwredsum"]
+VEXT_WIDE_W = ["vwaddu", "vwadd", "vwsubu", "vwsub"]
+VEXT_MASK_LOGIC = ["vmand", "vmnand", "vmandn", "vmxor", "vmor", "vmnor", "vmorn", "vmxnor"]
+VEXT_MASK_SCAN = ["vmsbf", "vmsif", "vmsof"]
+MUL_HIGH = ("vmulhu", "vmulh", "vmulhsu", "vsmul")
+
+
+def vext_op(rng, sew, lmul):
+    """Returns (text, result, honours_vstart); result is 'group', 'mask' or 'scalar'."""
+    mask = ", v0.t" if rng.random() < 0.3 else ""
+    wide_ok = sew < 64 and lmul < 8
+    roll = rng.random()
+    if roll < 0.20:
+        op = rng.choice(VEC_SAME)
+        if sew == 64 and op in MUL_HIGH:
+            op = "vmul"
+        form = rng.choice(["vv", "vx"])
+        second = "v24" if form == "vv" else "x5"
+        return f"{op}.{form} v8, v16, {second}{mask}", "group", True
+    if roll < 0.26:
+        op = rng.choice(VEXT_VX_ONLY)
+        if sew == 64 and op in MUL_HIGH:
+            op = "vdiv"
+        return f"{op}.vx v8, v16, x5{mask}", "group", True
+    if roll < 0.31:
+        op = rng.choice(VEC_VI)
+        imm = rng.randrange(0, 32) if op in UNSIGNED_IMM else rng.randrange(-16, 16)
+        return f"{op}.vi v8, v16, {imm}{mask}", "group", True
+    if roll < 0.35:
+        op = rng.choice(VEC_ACC)
+        if rng.random() < 0.5:
+            return f"{op}.vv v8, v24, v16{mask}", "group", True
+        return f"{op}.vx v8, x5, v16{mask}", "group", True
+    if roll < 0.41:
+        form = rng.choice(["vv", "vx", "vi"])
+        if form == "vv":
+            return f"{rng.choice(VEC_CMP)}.vv v1, v16, v24{mask}", "mask", True
+        if form == "vx":
+            return f"{rng.choice(VEXT_CMP_VX)}.vx v1, v16, x5{mask}", "mask", True
+        return f"{rng.choice(VEXT_CMP_VI)}.vi v1, v16, {rng.randrange(-16, 16)}{mask}", "mask", True
+    if roll < 0.46:
+        if wide_ok and rng.random() < 0.3:
+            return f"{rng.choice(VEXT_WRED)}.vs v8, v16, v24{mask}", "group", False
+        return f"{rng.choice(VEC_RED)}.vs v8, v16, v24{mask}", "group", False
+    if roll < 0.50:
+        form = rng.choice(["vvm v8, v16, v24, v0", "vxm v8, v16, x5, v0",
+                           f"vim v8, v16, {rng.randrange(-16, 16)}, v0"])
+        return f"vmerge.{form}", "group", True
+    if roll < 0.53:
+        return rng.choice(["vmv.v.v v8, v24", "vmv.v.x v8, x5", f"vmv.v.i v8, {rng.randrange(-16, 16)}",
+                           "vmv.s.x v8, x5"]), "group", True
+    if roll < 0.56:
+        form = rng.choice(["vadc.vvm v8, v16, v24, v0", "vadc.vxm v8, v16, x5, v0",
+                           "vsbc.vvm v8, v16, v24, v0", "vsbc.vxm v8, v16, x5, v0"])
+        return form, "group", True
+    if roll < 0.59:
+        form = rng.choice(["vmadc.vvm v1, v16, v24, v0", "vmadc.vv v1, v16, v24",
+                           "vmadc.vi v1, v16, 7", "vmsbc.vxm v1, v16, x5, v0", "vmsbc.vv v1, v16, v24"])
+        return form, "mask", True
+    if roll < 0.66:
+        kind = rng.randrange(6)
+        if kind == 0:
+            return f"vslideup.vx v8, v16, x6{mask}", "group", True
+        if kind == 1:
+            return f"vslideup.vi v8, v16, {rng.randrange(0, 32)}{mask}", "group", True
+        if kind == 2:
+            return f"vslidedown.vx v8, v16, x6{mask}", "group", True
+        if kind == 3:
+            return f"vslidedown.vi v8, v16, {rng.randrange(0, 32)}{mask}", "group", True
+        if kind == 4:
+            return f"vslide1up.vx v8, v16, x5{mask}", "group", True
+        return f"vslide1down.vx v8, v16, x5{mask}", "group", True
+    if wide_ok and roll < 0.73:
+        if rng.random() < 0.3:
+            return f"{rng.choice(VEXT_WIDE_W)}.w{rng.choice(['v v8, v16, v24', 'x v8, v16, x5'])}{mask}", "group", True
+        if rng.random() < 0.6:
+            return f"{rng.choice(VEC_WIDE)}.vv v8, v16, v24{mask}", "group", True
+        return f"{rng.choice(VEC_WIDE_ACC + ['vwmaccus'])}.vx v8, x5, v16{mask}", "group", True
+    if wide_ok and roll < 0.78:
+        op = rng.choice(VEC_NARROW)
+        form = rng.choice([f"wv v8, v16, v24", "wx v8, v16, x6", f"wi v8, v16, {rng.randrange(0, 32)}"])
+        return f"{op}.{form}{mask}", "group", True
+    if roll < 0.81:
+        factors = [f for f in (2, 4, 8) if sew // f >= 8]
+        if factors:
+            factor = rng.choice(factors)
+            return f"{rng.choice(['vzext', 'vsext'])}.vf{factor} v8, v16{mask}", "group", True
+    if roll < 0.84:
+        return f"{rng.choice(VEXT_MASK_LOGIC)}.mm v1, v1, v0", "mask", True
+    if roll < 0.87:
+        return rng.choice([f"vcpop.m x7, v1{mask}", f"vfirst.m x7, v1{mask}",
+                           "vmv.x.s x7, v16"]), "scalar", False
+    if roll < 0.90:
+        return f"{rng.choice(VEXT_MASK_SCAN)}.m v1, v0", "mask", False
+    if roll < 0.93:
+        return rng.choice([f"viota.m v8, v1{mask}", f"vid.v v8{mask}"]), "group", False
+    if roll < 0.96:
+        regs = rng.choice([1, 2, 4, 8])
+        return f"vmv{regs}r.v v8, v{rng.choice([16, 24])}", "group", False
+    return f"vsaddu.vv v8, v16, v24{mask}", "group", True
+
+
+def generate_vext(name, seed, length):
+    rng = random.Random(seed)
+    lines = [f"/* {name}: seed {seed}, kind vext, {length} instructions */",
+             '#include "nk_test.h"', "", "        .text", "        .globl main", "main:",
+             "        NK_VECTOR_INIT",
+             "        addi    sp, sp, -16", "        sd      ra, 0(sp)",
+             "        la      a2, rbuf",
+             "        vsetvli t0, x0, e64, m8, tu, mu",
+             "        vle64.v v8, (a2)",
+             "        addi    a2, a2, 512",
+             "        vle64.v v16, (a2)",
+             "        addi    a2, a2, 512",
+             "        vle64.v v24, (a2)",
+             "        addi    a2, a2, 512",
+             "        vsetvli t0, x0, e8, m8, tu, mu",
+             "        vlm.v   v0, (a2)",
+             "        addi    a2, a2, 64",
+             "        vlm.v   v1, (a2)"]
+    sew, lmul = 8, 1
+    for step in range(length):
+        if step % 5 == 0:
+            sew = rng.choice([8, 16, 32, 64])
+            lmul = rng.choice([1, 2, 4, 8])
+            avl = rng.randrange(0, (512 // sew) * lmul + 8)
+            lines += [f"        li      t0, {avl}",
+                      f"        vsetvli s4, t0, e{sew}, m{lmul}, tu, mu",
+                      f"        li      x5, {rng.getrandbits(64):#x}",
+                      f"        li      x6, {rng.choice([0, 1, 3, 7, 15, 31, 64, 100, 255, 511, -1])}",
+                      f"        csrwi   vxrm, {rng.randrange(0, 4)}"]
+        text, result, honours = vext_op(rng, sew, lmul)
+        if honours and rng.random() < 0.15:
+            lines += [f"        li      t2, {rng.randrange(0, (512 // sew) * lmul)}",
+                      "        csrw    vstart, t2"]
+        lines.append(f"        {text}")
+        lines.append("        csrr    t2, vxsat")
+        if result == "group":
+            lines += ["        la      a0, vdump",
+                      "        vs8r.v  v8, (a0)",
+                      "        li      a1, 512",
+                      "        call    show_bytes"]
+        elif result == "mask":
+            lines += ["        vsetvli t3, x0, e8, m8, tu, mu",
+                      "        la      a0, vdump",
+                      "        vsm.v   v1, (a0)",
+                      "        li      a1, 64",
+                      "        call    show_bytes",
+                      f"        vsetvli zero, s4, e{sew}, m{lmul}, tu, mu"]
+        # a mask result sometimes becomes the next mask operand
+        if result == "mask" and rng.random() < 0.2:
+            lines.append(f"        vmor.mm v0, v1, v1")
+    lines += ["        ld      ra, 0(sp)", "        addi    sp, sp, 16", "        li      a0, 0",
+              "        ret", "",
+              "show_bytes:",
+              "        ld      t3, 0(a0)",
+              "        ld      t4, 8(a0)",
+              "        ld      t5, 16(a0)",
+              "        ld      t6, 24(a0)",
+              "        addi    a0, a0, 32",
+              "        addi    a1, a1, -32",
+              "        bnez    a1, show_bytes",
+              "        ret", "",
+              "        .data", "        .balign 64", "vdump:", "        .zero   512", "rbuf:"]
+    for _ in range(3 * 64 + 16):
+        lines.append(f"        .dword  {rng.getrandbits(64):#x}")
+    return "\n".join(lines) + "\n"
+
+
+# ---------------------------------------------------------------- vector memory streams
+# Unit-stride, strided, indexed, fault-only-first, mask and whole-register
+# accesses at random EEW, vtype, masks and start index into an 8 KiB
+# buffer: DRAM for kind vmem, local and remote tile memory for vtile. Loads
+# land in v8 and stores take v16; every loaded group and every stored span
+# is read back into scalar registers.
+VMEM_BYTES = 8192
+
+
+def emul8(lmul, eew, sew):
+    return lmul * 8 * eew // sew
+
+
+def vmem_access(rng, sew, lmul, vl, bases, labels):
+    """Returns (lines, shown span or None, group register count for loads)."""
+    mask = ", v0.t" if rng.random() < 0.3 else ""
+    base = rng.choice(bases)
+    eews = [e for e in (8, 16, 32, 64) if 1 <= emul8(lmul, e, sew) <= 64]
+    roll = rng.random()
+    out = []
+    if roll < 0.45:
+        # unit-stride or strided, load or store
+        eew = rng.choice(eews)
+        regs = max(1, emul8(lmul, eew, sew) // 8)
+        eb = eew // 8
+        strided = rng.random() < 0.5
+        stride = rng.choice([0, eb, -eb, 2 * eb, 3 * eb, -5 * eb, 8, 24, -40, 64]) if strided else eb
+        stride = stride // eb * eb if stride else 0
+        span = max(1, vl) * max(abs(stride), eb)
+        if span > 2048:
+            stride, span = eb, max(1, vl) * eb
+            strided = False
+        low = span if stride < 0 else 0
+        start = rng.randrange(low, VMEM_BYTES - (0 if stride < 0 else span) - eb + 1)
+        start = start // eb * eb
+        out.append(f"        li      t3, {start}")
+        out.append(f"        add     t3, t3, {base}")
+        store = rng.random() < 0.45
+        if strided:
+            out.append(f"        li      t4, {stride}")
+            op = f"vsse{eew}.v v16, (t3), t4{mask}" if store else f"vlse{eew}.v v8, (t3), t4{mask}"
+        elif not store and not mask and rng.random() < 0.2:
+            op = f"vle{eew}ff.v v8, (t3)"
+        else:
+            op = f"vse{eew}.v v16, (t3){mask}" if store else f"vle{eew}.v v8, (t3){mask}"
+        lo = start - (span - eb if stride < 0 else 0)
+        hi = start + (eb if stride < 0 else span)
+        return out, op, (base, lo, hi) if store else None, regs
+    if roll < 0.75:
+        # indexed: distinct offsets, so an unordered store has one outcome
+        eb = sew // 8
+        count = max(1, vl)
+        ieews = [e for e in (8, 16, 32, 64) if 1 <= emul8(lmul, e, sew) <= 32 and
+                 min(VMEM_BYTES, 1 << e) // eb >= count]
+        if not ieews:
+            return vmem_access(rng, sew, lmul, vl, bases, labels)
+        ieew = rng.choice(ieews)
+        iemul8 = emul8(lmul, ieew, sew)
+        limit = min(VMEM_BYTES, 1 << ieew) // eb
+        slots = rng.sample(range(0, limit), count)
+        offsets = [s * eb for s in slots]
+        label = f"idx_{len(labels)}"
+        directive = {8: ".byte", 16: ".hword", 32: ".word", 64: ".dword"}[ieew]
+        labels.append((label, directive, offsets))
+        out += [f"        vsetvli zero, t1, e{ieew}, m{max(1, iemul8 // 8)}, tu, mu",
+                f"        la      t3, {label}",
+                f"        vle{ieew}.v v4, (t3)",
+                f"        vsetvli zero, t1, e{sew}, m{lmul}, tu, mu"]
+        store = rng.random() < 0.45
+        order = rng.choice(["ux", "ox"])
+        if store:
+            op = f"vs{order}ei{ieew}.v v16, ({base}), v4{mask}"
+        else:
+            op = f"vl{order}ei{ieew}.v v8, ({base}), v4{mask}"
+        regs = max(1, lmul)
+        return out, op, (base, 0, max(offsets) + eb) if store else None, regs
+    if roll < 0.85:
+        regs = rng.choice([1, 2, 4, 8])
+        eew = rng.choice([8, 16, 32, 64])
+        start = rng.randrange(0, (VMEM_BYTES - 64 * regs) // 64) * 64
+        out += [f"        li      t3, {start}", f"        add     t3, t3, {base}"]
+        if rng.random() < 0.5:
+            return out, f"vs{regs}r.v v16, (t3)", (base, start, start + 64 * regs), 8
+        return out, f"vl{regs}re{eew}.v v8, (t3)", None, regs
+    start = rng.randrange(0, VMEM_BYTES - 64)
+    out += [f"        li      t3, {start}", f"        add     t3, t3, {base}"]
+    if rng.random() < 0.5:
+        return out, "vsm.v v1, (t3)", (base, start, start + (vl + 7) // 8), 8
+    return out, "vlm.v v1, (t3)", None, 8
+
+
+def generate_vmem(name, seed, kind, length):
+    rng = random.Random(seed)
+    tile = kind == "vtile"
+    lines = [f"/* {name}: seed {seed}, kind {kind}, {length} accesses */",
+             '#include "nk_test.h"', "", "        .text", "        .globl main", "main:",
+             "        NK_VECTOR_INIT",
+             "        addi    sp, sp, -16", "        sd      ra, 0(sp)"]
+    if tile:
+        remote = rng.randrange(1, 16)
+        lines += ["        li      s2, NK_SMEM_BASE + 0x4000",
+                  f"        li      s3, NK_SMEM_BASE + {remote} * NK_SMEM_TILE_SIZE + 0x6000"]
+        bases = ["s2", "s3"]
+    else:
+        lines += ["        la      s2, vbuf"]
+        bases = ["s2"]
+    # the buffers start from the random table, copied by whole registers
+    lines += ["        la      a2, rbuf",
+              "        vsetvli t0, x0, e64, m8, tu, mu",
+              "        vle64.v v16, (a2)",
+              "        addi    a2, a2, 512",
+              "        vle64.v v24, (a2)",
+              "        vsetvli t0, x0, e8, m8, tu, mu",
+              "        addi    a2, a2, 512",
+              "        vlm.v   v0, (a2)",
+              "        addi    a2, a2, 64",
+              "        vlm.v   v1, (a2)",
+              "        vsetvli t0, x0, e64, m8, tu, mu"]
+    for base in bases:
+        lines += [f"        mv      t3, {base}", "        la      a2, rbuf", "        li      t4, 16",
+                  "1:      vl8re64.v v8, (a2)", "        vs8r.v  v8, (t3)", "        addi    a2, a2, 64",
+                  "        addi    t3, t3, 512", "        addi    t4, t4, -1", "        bnez    t4, 1b"]
+    labels = []
+    sew, lmul = 8, 1
+    vl = 0
+    for step in range(length):
+        if step % 4 == 0:
+            sew = rng.choice([8, 16, 32, 64])
+            lmul = rng.choice([1, 2, 4, 8])
+            vlmax = (512 // sew) * lmul
+            vl = min(rng.randrange(1, vlmax + 8), vlmax)
+            lines += [f"        li      t0, {vl}",
+                      f"        vsetvli t1, t0, e{sew}, m{lmul}, tu, mu"]
+            if rng.random() < 0.5:
+                lines.append(f"        vadd.vx v16, v24, t1")
+        setup, op, span, regs = vmem_access(rng, sew, lmul, vl, bases, labels)
+        lines += setup
+        # whole-register and mask accesses are left out, because QEMU aborts
+        # when vstart reaches their element count
+        if rng.random() < 0.12 and vl > 1 and not op.startswith(("vl1", "vl2", "vl4", "vl8", "vs1",
+                                                                  "vs2", "vs4", "vs8", "vlm", "vsm")) \
+                and "ff" not in op:
+            lines += [f"        li      t2, {rng.randrange(0, vl)}", "        csrw    vstart, t2"]
+        lines.append(f"        {op}")
+        if "ff" in op:
+            lines += ["        csrr    t2, vl", f"        vsetvli zero, t1, e{sew}, m{lmul}, tu, mu"]
+        if span:
+            base, lo, hi = span
+            lo &= ~31
+            hi = (hi + 31) & ~31
+            lines += [f"        li      a0, {lo}", f"        add     a0, a0, {base}",
+                      f"        li      a1, {hi - lo}", "        call    show_bytes"]
+        elif op.startswith("vlm"):
+            lines += ["        vsetvli t3, x0, e8, m8, tu, mu", "        la      a0, vdump",
+                      "        vsm.v   v1, (a0)", "        li      a1, 64", "        call    show_bytes",
+                      f"        vsetvli zero, t1, e{sew}, m{lmul}, tu, mu"]
+        else:
+            lines += ["        la      a0, vdump", f"        vs{regs}r.v  v8, (a0)", f"        li      a1, {64 * regs}",
+                      "        call    show_bytes"]
+    lines += ["        ld      ra, 0(sp)", "        addi    sp, sp, 16", "        li      a0, 0",
+              "        ret", "",
+              "show_bytes:",
+              "        ld      t3, 0(a0)",
+              "        ld      t4, 8(a0)",
+              "        ld      t5, 16(a0)",
+              "        ld      t6, 24(a0)",
+              "        addi    a0, a0, 32",
+              "        addi    a1, a1, -32",
+              "        bgtz    a1, show_bytes",
+              "        ret", "",
+              "        .data", "        .balign 64", "vdump:", "        .zero   512"]
+    for label, directive, offsets in labels:
+        lines += ["        .balign 64", f"{label}:"]
+        for first in range(0, len(offsets), 8):
+            lines.append(f"        {directive} " + ", ".join(str(o) for o in offsets[first:first + 8]))
+    lines += ["        .balign 64", "rbuf:"]
+    for _ in range(200):
+        lines.append(f"        .dword  {rng.getrandbits(64):#x}")
+    if not tile:
+        lines += ["        .balign 4096", "vbuf:", f"        .zero   {VMEM_BYTES}"]
+    return "\n".join(lines) + "\n"
+
+
 # ---------------------------------------------------------------- shared streams
 # Four harts race on sixteen words in tile 5 and sixteen in tile 0 with loads,
 # stores, AMOs and LR/SC. The outcome depends on the banks' order, which the
@@ -296,6 +656,10 @@ def main():
                 continue
             if fields[2] == "vec":
                 text = generate_vector(name, int(fields[1], 0), int(fields[3]))
+            elif fields[2] == "vext":
+                text = generate_vext(name, int(fields[1], 0), int(fields[3]))
+            elif fields[2] in ("vmem", "vtile"):
+                text = generate_vmem(name, int(fields[1], 0), fields[2], int(fields[3]))
             elif fields[2] == "share":
                 text = generate_shared(name, int(fields[1], 0), int(fields[3]))
             else:
