@@ -24,6 +24,7 @@ include $(UNIT_MK)
 include syn/syn.mk
 ifneq ($(wildcard dv/tb/top.mk),)
 include dv/tb/top.mk
+include dv/tests/fir.mk
 TEST_SUITES += test-top
 endif
 

@@ -1405,6 +1405,40 @@ all ones. The rules are these:
   vm_ld_pending_i is high and its bytes overlap the range vm_ld_lo_i to
   vm_ld_hi_i.
 
+10.5 FIR kernel
+---------------
+
+The FIR throughput target (at least 80% of the 256 MAC per cycle peak) is
+measured on the kernel described here. Every hart filters int16 samples in
+its own tile memory with 32 int16 taps and writes int16 outputs to its own
+tile memory, so no request leaves a tile while it runs. The kernel is
+listed in the following table.
+
+=====================  ===================================================================
+Item                   Value
+=====================  ===================================================================
+Taps                   32, held in tile memory and loaded with lh, one per tap
+Block                  128 outputs: vtype e16, m4, vl 128
+Per tap k              vle16.v of the input at byte offset 2k (eight element groups,
+                       misaligned for odd k mod 16), then vwmacc.vx into the accumulator
+                       (vwmul.vx for tap 0)
+Accumulator            SEW 32, LMUL 8, two groups (v16 and v24) used by alternate blocks
+Per block              vnclip.wi by 10 with vxrm 0 (round to nearest up), then vse16.v
+MACs per block         4,096
+Run                    Two warm-up blocks, a barrier of all 16 harts, then eight measured
+                       blocks between two mcycle reads
+MAC rate               Sum of the MACs of all harts divided by the cycles from the earliest
+                       start to the latest end; the end is read after a scalar load that
+                       waits for the last vector store
+=====================  ===================================================================
+
+At eight cycles per tap the MAC unit is the limit, and a block takes 256
+cycles of multiply-accumulate, so the narrowing and store of one block
+overlap the taps of the next. The expected outputs and the final vxsat of
+every hart are computed by dv/tests/fir_golden.py, independently of the
+model. make fir runs the kernel (dv/tests/cases/fir.S) on the cluster and
+prints the MAC rate, and make fir-model checks its results on the model.
+
 11 Partition control
 ====================
 
