@@ -24,7 +24,7 @@ include $(UNIT_MK)
 include syn/syn.mk
 ifneq ($(wildcard dv/tb/top.mk),)
 include dv/tb/top.mk
-include dv/tests/fir.mk
+include $(wildcard dv/tests/*.mk)
 TEST_SUITES += test-top
 endif
 

@@ -1639,6 +1639,70 @@ HART_REG. A request whose source x code is not 1 to 4 is disallowed in the
 same way. HIST_RDPTR is a 32-bit register in nk_part, reset to zero, and
 hist_rdptr_o drives it to nk_lhm.
 
+11.8 Programming for the service targets
+----------------------------------------
+
+The fairness and victim latency targets hold under the programming in this
+section, and the programs that measure them program the cluster this way.
+The regulators carry the shares: the rates of the partitions that reach a
+link or port add up to less than its capacity, so each partition is served
+at its programmed rate while it offers more, and the weights, set in the
+same ratio, divide whatever remains contended. Partition p holds tiles 4p to
+4p + 3 (TILE_PART = 0xFFAA5500), partition 0 is the safety partition and is
+alone on VC level 1, and every partition has an open window. The settings
+common to both scenarios are listed in the following table.
+
+=========  ========  ======  ========  ==========  ================
+Partition  Tiles     WEIGHT  VC_LEVEL  MESH_BURST  Programmed share
+=========  ========  ======  ========  ==========  ================
+0          0 to 3    4       1         8           40%
+1          4 to 7    3       0         8           30%
+2          8 to 11   2       0         8           20%
+3          12 to 15  1       0         8           10%
+=========  ========  ======  ========  ==========  ================
+
+In the bank scenario, tile 5's memory is read in 64-byte blocks by its own
+hart through the tile port and by the harts of partitions 0, 2 and 3
+through tile 5's router port. Tiles 4, 6 and 7 are idle. In the AXI
+scenario every hart reads 64-byte blocks of its own DRAM area. The rates of
+the two scenarios are listed in the following table, with the bucket enable
+bit (bit 31) set in each.
+
+===========================  ==========  ==========  ==========  ==========
+Setting                      P0          P1          P2          P3
+===========================  ==========  ==========  ==========  ==========
+Bank: MESH_RATE              0x0020      0x0020      0x0010      0x0008
+Bank: PORT_RATE, PORT_BURST  not used    0x0080, 16  not used    not used
+Bank: words served a cycle   0.667       0.5         0.333       0.167
+AXI: MESH_RATE               0x0030      0x0024      0x0018      0x000C
+AXI: AXI_QUOTA               26          19          13          6
+AXI: reads served a cycle    0.125       0.094       0.0625      0.031
+===========================  ==========  ==========  ==========  ==========
+
+The bank scenario loads tile 5's router port with 0.73 response flits per
+cycle. The AXI scenario uses 62.5% of the R channel, and row 0's response
+link carries 0.625 flits per cycle.
+
+Each hart taking part keeps eight 64-byte reads in flight and counts the
+reads it completes in each 4,096-cycle window of a common time base, which
+it derives from mtime and its own mcycle. The share of partition p in a
+window is its completed reads divided by those of all partitions, and it
+must differ from the programmed share by at most 5% of the programmed share
+in every window from the third to the tenth.
+
+For the latency target, hart 0 alone in partition 0 is the victim. It reads
+one 64-byte block at a time, 256 cycles apart so that its bucket never holds
+a read, and measures each read from the mcycle before it to the mcycle after
+its data is used. It takes 64 reads with the other partitions idle, then
+starts the aggressors of the scenario, waits 8,192 cycles and takes 64 more.
+The worst latency under load must be at most twice the worst unloaded
+latency. In the bank scenario the victim reads tile 5's memory, and in the
+AXI scenario it reads DRAM.
+
+make svc runs the programs on the cluster and prints the shares of every
+window and both worst latencies. make svc-model runs them on the model,
+whose mcycle counts instructions, so its figures are not measurements.
+
 12 AXI master
 =============
 

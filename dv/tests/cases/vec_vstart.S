@@ -26,6 +26,27 @@
         SHOW    v24, \regs
         .endm
 
+/* the same for a mask result in v1, stored with vsm.v so that no mask
+   register is read as data */
+        .macro  ATMASK sew, lmul, start, text:vararg
+        vsetvli t0, x0, e8, m8, tu, mu
+        vmv.v.x v24, s1
+        vmsne.vi v1, v24, 0
+        vmxor.mm v1, v1, v0
+        vsetvli zero, s4, e\sew, m\lmul, tu, mu
+        li      t1, \start
+        csrw    vstart, t1
+        \text
+        csrr    a6, vstart
+        bnez    a6, vstart_left
+        vsetvli t0, x0, e8, m8, tu, mu
+        la      a0, vec_dump
+        vsm.v   v1, (a0)
+        li      a1, 64
+        call    show_bytes
+        vsetvli zero, s4, e\sew, m\lmul, tu, mu
+        .endm
+
         .macro  ILLEGAL start, text:vararg
         li      s10, -1
         li      t1, \start
@@ -51,9 +72,9 @@
         AT      \sew, \lmul, \start, \lmul, vmv.v.x v24, s3
         AT      \sew, \lmul, \start, \lmul, vid.v v24
         AT      \sew, \lmul, \start, \lmul, vid.v v24, v0.t
-        AT      \sew, \lmul, \start, 1, vmsltu.vv v24, v8, v16
-        AT      \sew, \lmul, \start, 1, vmadc.vvm v24, v8, v16, v0
-        AT      \sew, \lmul, \start, 1, vmand.mm v24, v8, v16
+        ATMASK  \sew, \lmul, \start, vmsltu.vv v1, v8, v16
+        ATMASK  \sew, \lmul, \start, vmadc.vvm v1, v8, v16, v0
+        ATMASK  \sew, \lmul, \start, vmand.mm v1, v0, v2
         AT      \sew, \lmul, \start, \lmul, vmv.s.x v24, s2
         AT      \sew, \lmul, \start, \lmul, vmv\lmul\()r.v v24, v16
         .if \sew >= 16
@@ -77,7 +98,7 @@
         AT      \sew, \lmul, \start, \lmul, vlse\sew\().v v24, (a2), s6, v0.t
         AT      \sew, \lmul, \start, \lmul, vluxei8.v v24, (a2), v4
         AT      \sew, \lmul, \start, \lmul, vl\lmul\()re\sew\().v v24, (a2)
-        AT      \sew, \lmul, \start, 1, vlm.v v24, (a2)
+        ATMASK  \sew, \lmul, \start, vlm.v v1, (a2)
         FRESH   \sew, \lmul
         li      t1, \start
         csrw    vstart, t1
@@ -93,10 +114,10 @@
 
         /* need vstart zero */
         ILLEGAL \start, vredsum.vs v24, v8, v16
-        ILLEGAL \start, vcpop.m a5, v8
-        ILLEGAL \start, vfirst.m a5, v8
-        ILLEGAL \start, viota.m v24, v8
-        ILLEGAL \start, vmsbf.m v24, v8
+        ILLEGAL \start, vcpop.m a5, v2
+        ILLEGAL \start, vfirst.m a5, v2
+        ILLEGAL \start, viota.m v24, v2
+        ILLEGAL \start, vmsbf.m v1, v2
         .endm
 
         .text
@@ -127,6 +148,7 @@ main:
         addi    a2, a2, 512
         vsetvli t0, x0, e8, m8, tu, mu
         vlm.v   v0, (a2)
+        vmsltu.vv v2, v8, v16
 
         /* byte offsets for the indexed accesses, no two alike */
         vsetvli t0, x0, e8, m4, tu, mu

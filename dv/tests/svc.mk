@@ -1,0 +1,36 @@
+# ============================================================================
+# svc.mk : partition shares and victim latency on the model and the cluster
+# ============================================================================
+
+SVC_LOGS    := $(TOP_BUILD)/svc
+SVC_RUNS    := share-bank:svc_share_bank share-axi:svc_share_axi latency:svc_latency \
+               latency:svc_latency_dram
+SVC_ELFS    := $(addprefix $(TOP_SW)/,$(addsuffix .elf,$(foreach run,$(SVC_RUNS),$(lastword $(subst :, ,$(run))))))
+
+# the DRAM variant is the same source with LATENCY_DRAM defined
+$(TOP_SW)/svc_latency_dram.elf: dv/tests/cases/svc_latency.S
+
+.PHONY: svc svc-model
+
+# The model checks that the programs run and that every figure reaches the
+# log; its mcycle counts instructions, so its figures are not measurements.
+svc-model: $(SVC_ELFS) $(MODEL_BUILD)/nk_iss
+	@mkdir -p $(SVC_LOGS)
+	@status=0; for run in $(SVC_RUNS); do \
+	  kind=$${run%%:*}; prog=$${run##*:}; \
+	  $(MODEL_BUILD)/nk_iss --log $(SVC_LOGS)/$$prog.model.log $(TOP_SW)/$$prog.elf || status=1; \
+	  python3 dv/tests/svc_report.py $$kind model $(TOP_SW)/$$prog.elf \
+	    $(SVC_LOGS)/$$prog.model.log || status=1; \
+	done; exit $$status
+
+# The cluster runs compare every retirement with the model and measure the
+# shares and the latency ratio against their targets.
+svc: svc-model $(TOP_SIM)
+	@if [ -z "$(TOP_SIM)" ]; then echo "svc: no cluster build (rtl/nk_cluster.f)"; exit 1; fi
+	@status=0; for run in $(SVC_RUNS); do \
+	  kind=$${run%%:*}; prog=$${run##*:}; \
+	  $(TOP_SIM) +elf=$(TOP_SW)/$$prog.elf +seed_name=$$prog +trace +verilator+rand+reset+2 \
+	    +verilator+seed+1 > $(SVC_LOGS)/$$prog.cluster.log || status=1; \
+	  python3 dv/tests/svc_report.py $$kind cluster $(TOP_SW)/$$prog.elf \
+	    $(SVC_LOGS)/$$prog.cluster.log || status=1; \
+	done; exit $$status

@@ -1,0 +1,115 @@
+#!/usr/bin/env python3
+# ============================================================================
+# svc_report.py : partition shares and victim latency from a commit log
+# ============================================================================
+"""Usage: svc_report.py share-bank|share-axi|latency SOURCE PROGRAM.elf COMMIT_LOG
+
+SOURCE is model or cluster. Hart 0 of the service programs loads every
+figure at the end (svc_counts of svc_share_*.S, svc_latency of
+svc_latency*.S), so the values appear in the commit log of the model or in
+the cluster testbench's +trace output."""
+import re
+import subprocess
+import sys
+
+# Section 11.8 of the specification: partition p holds tiles 4p to 4p + 3,
+# and its programmed share of the scenario's resource is SHARES[p].
+SHARES = [0.4, 0.3, 0.2, 0.1]
+SHARE_TOLERANCE = 0.05
+LATENCY_FACTOR = 2.0
+TAKING_PART = {"share-bank": [0, 1, 2, 3, 5, 8, 9, 10, 11, 12, 13, 14, 15],
+               "share-axi": list(range(16))}
+LOAD = re.compile(r"^(?:\d+ )?core +0: \d 0x[0-9a-f]+ \(0x[0-9a-f]+\) x\d+ +0x([0-9a-f]+) "
+                  r"mem 0x([0-9a-f]+)")
+
+
+class Symbols(dict):
+    def __missing__(self, name):
+        sys.exit(f"svc_report: the program has no symbol {name}")
+
+
+def symbols(elf):
+    table = subprocess.run(["riscv64-unknown-elf-nm", elf], check=True, capture_output=True,
+                           text=True).stdout
+    return Symbols({fields[2]: int(fields[0], 16) for fields in
+                    (line.split() for line in table.splitlines()) if len(fields) == 3})
+
+
+def loaded_values(log, first, last):
+    values = {}
+    with open(log) as commits:
+        for line in commits:
+            match = LOAD.match(line)
+            if match and first <= int(match.group(2), 16) < last:
+                values[int(match.group(2), 16)] = int(match.group(1), 16)
+    return values
+
+
+def need(values, address, what):
+    if address not in values:
+        sys.exit(f"svc_report: no value of {what} in the log")
+    return values[address]
+
+
+def shares(kind, source, table, log):
+    base, first, windows = table["svc_counts"], table["svc_first"], table["svc_windows"]
+    values = loaded_values(log, base, base + 16 * windows * 8)
+    worst = 0.0
+    for window in range(first, windows):
+        served = [0, 0, 0, 0]
+        for hart in TAKING_PART[kind]:
+            served[hart // 4] += need(values, base + (hart * windows + window) * 8,
+                                      f"hart {hart} window {window}")
+        total = sum(served)
+        if total == 0:
+            sys.exit(f"svc_report: no reads completed in window {window}")
+        line = []
+        for part, count in enumerate(served):
+            share = count / total
+            deviation = abs(share - SHARES[part]) / SHARES[part]
+            worst = max(worst, deviation)
+            line.append(f"p{part} {count:5d} {share:.3f}")
+        print(f"svc: {kind} window {window}: " + ", ".join(line))
+    if source == "model":
+        print(f"svc: {kind} on the model: the model's mcycle counts instructions and it has no "
+              "regulators or arbiters, so these shares say nothing about the RTL")
+        return 0
+    print(f"svc: {kind}: largest deviation from the programmed share {100 * worst:.1f}% "
+          f"(target {100 * SHARE_TOLERANCE:.0f}%)")
+    return 0 if worst <= SHARE_TOLERANCE else 1
+
+
+def latency(source, table, log):
+    base, samples = table["svc_latency"], table["svc_samples"]
+    values = loaded_values(log, base, base + 2 * samples * 8)
+    phases = []
+    for phase in range(2):
+        phases.append([need(values, base + (phase * samples + i) * 8, f"sample {i}")
+                       for i in range(samples)])
+    unloaded, loaded = max(phases[0]), max(phases[1])
+    print(f"svc: latency: unloaded worst {unloaded}, mean {sum(phases[0]) / samples:.1f}; "
+          f"loaded worst {loaded}, mean {sum(phases[1]) / samples:.1f} cycles")
+    if source == "model":
+        print("svc: latency on the model: the model's mcycle counts instructions, so these "
+              "figures say nothing about the RTL")
+        return 0
+    ratio = loaded / unloaded
+    print(f"svc: latency: loaded worst is {ratio:.2f} times the unloaded worst "
+          f"(target {LATENCY_FACTOR:.0f})")
+    return 0 if ratio <= LATENCY_FACTOR else 1
+
+
+def main():
+    if len(sys.argv) != 5 or sys.argv[1] not in ("share-bank", "share-axi", "latency") or \
+            sys.argv[2] not in ("model", "cluster"):
+        sys.exit(__doc__)
+    kind, source, elf, log = sys.argv[1:]
+    table = symbols(elf)
+    status = latency(source, table, log) if kind == "latency" else shares(kind, source, table, log)
+    if status:
+        print("svc: target missed")
+    sys.exit(status)
+
+
+if __name__ == "__main__":
+    main()
