@@ -3,11 +3,11 @@
  * ========================================================================== */
 #include "nk_test.h"
 
-/* Harts 1 and 2 run in partition 1, regulated to 1/32 flit per cycle so
-   that their stores to region R in tile 9 take thousands of cycles to
+/* Harts 1 and 2 run in partition 1, regulated to 1/16 flit per cycle so
+   that their stores to region R in tile 9 take hundreds of cycles to
    drain. When the SoC moves mtime to 2^32 (marker 1), hart 1 issues two
-   512-byte vector stores to R and hart 2 fourteen posted scalar stores.
-   400 cycles later the SoC commits a table in which partition 1 has lost R
+   512-byte vector stores to R and hart 2 fifteen posted scalar stores.
+   300 cycles later the SoC commits a table in which partition 1 has lost R
    and execute permission on tile 1's code page, and tile 2 has moved to
    partition 2, which has neither R nor execute permission on tile 2's code
    page. After the commit the SoC moves mtime to 2^33 (marker 2).
@@ -36,7 +36,7 @@
 #define CODE2      0x10040000
 #define MTIME      (NK_CTRL_BASE + NK_HR_MTIME_OFFSET)
 #define READY      0x600df1a6c0ffee77
-#define STORES     14
+#define STORES     15
 #define POLLS      4000
 #define MAX_GAP    300
 
@@ -47,7 +47,7 @@
         WINDOW(1, 3, 0x10120, 0x10120, 3)
         WINDOW(1, 4, 0x10020, 0x10020, 7)
         WINDOW(1, 5, 0x10040, 0x10040, 7)
-        NK_CONFIG CR_PART(1) + 0x84, 0x80000008
+        NK_CONFIG CR_PART(1) + 0x84, 0x80000010
         NK_CONFIG CR_PART(1) + 0x88, 8
         NK_CONFIG CR_PART(1) + 0x98, 1
         WINDOW(2, 0, 0x80000, 0x80eff, 7)
@@ -61,7 +61,7 @@
 
         /* ------------------------------------------------------------ while the harts run */
         NK_CONFIG_RUN 20000, CR_MTIME_HI, 1
-        NK_CONFIG_RUN 400, CR_WIN(1, 3) + 8, 0
+        NK_CONFIG_RUN 300, CR_WIN(1, 3) + 8, 0
         NK_CONFIG_RUN 0, CR_WIN(1, 4) + 8, 3
         NK_CONFIG_RUN 0, NK_CR_TILE_PART, 0x24
         NK_CONFIG_RUN 0, NK_CR_COMMIT, 0x6

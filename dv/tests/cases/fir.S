@@ -7,6 +7,11 @@
         NK_CONFIG NK_CR_BARRIER_MASK_0, 0xffff
         NK_CONFIG NK_CR_FETCH_EN, 0xffff
 
+/* the taps below are unrolled for this count */
+        .if FIR_TAPS != 32
+        .error  "fir.S unrolls 32 taps"
+        .endif
+
 /* Tile memory of each hart: taps, input samples and outputs. */
 #define TAPS_AT    0x0000
 #define INPUT_AT   0x1000
