@@ -1683,17 +1683,20 @@ The bank scenario loads tile 5's router port with 0.73 response flits per
 cycle. The AXI scenario uses 62.5% of the R channel, and row 0's response
 link carries 0.625 flits per cycle.
 
-Each hart taking part keeps eight 64-byte reads in flight and counts the
-reads it completes in each 4,096-cycle window of a common time base, which
-it derives from mtime and its own mcycle. The share of partition p in a
-window is its completed reads divided by those of all partitions, and it
-must differ from the programmed share by at most 5% of the programmed share
-in every window from the third to the tenth.
+Each hart taking part keeps two 512-byte vector loads (sixteen 64-byte
+reads) in flight and counts the reads it completes in each 4,096-cycle
+window of a common time base, which it derives from mtime and its own
+mcycle. The eight reads of a load are credited when a reduction over it
+completes, and a credit that spans a window boundary is split in proportion
+to the time on each side. The share of partition p in a window is its
+completed reads divided by those of all partitions, and it must differ from
+the programmed share by at most 5% of the programmed share in every window
+from the third to the tenth.
 
 For the latency target, hart 0 alone in partition 0 is the victim. It reads
 one 64-byte block at a time, 256 cycles apart so that its bucket never holds
 a read, and measures each read from the mcycle before it to the mcycle after
-its data is used. It takes 64 reads with the other partitions idle, then
+a reduction over the block has completed. It takes 64 reads with the other partitions idle, then
 starts the aggressors of the scenario, waits 8,192 cycles and takes 64 more.
 The worst latency under load must be at most twice the worst unloaded
 latency. In the bank scenario the victim reads tile 5's memory, and in the

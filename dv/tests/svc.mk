@@ -7,7 +7,8 @@ SVC_RUNS    := share-bank:svc_share_bank share-axi:svc_share_axi latency:svc_lat
                latency:svc_latency_dram
 SVC_ELFS    := $(addprefix $(TOP_SW)/,$(addsuffix .elf,$(foreach run,$(SVC_RUNS),$(lastword $(subst :, ,$(run))))))
 
-# the DRAM variant is the same source with LATENCY_DRAM defined
+# the AXI and DRAM variants are the same sources with a define
+$(TOP_SW)/svc_share_axi.elf: dv/tests/cases/svc_share_bank.S
 $(TOP_SW)/svc_latency_dram.elf: dv/tests/cases/svc_latency.S
 
 .PHONY: svc svc-model

@@ -13,7 +13,8 @@ import subprocess
 import sys
 
 # Section 11.8 of the specification: partition p holds tiles 4p to 4p + 3,
-# and its programmed share of the scenario's resource is SHARES[p].
+# and its programmed share of the scenario's resource is SHARES[p]. The
+# programs count reads in 1/256 of a read.
 SHARES = [0.4, 0.3, 0.2, 0.1]
 SHARE_TOLERANCE = 0.05
 LATENCY_FACTOR = 2.0
@@ -59,7 +60,7 @@ def shares(kind, source, table, log):
         served = [0, 0, 0, 0]
         for hart in TAKING_PART[kind]:
             served[hart // 4] += need(values, base + (hart * windows + window) * 8,
-                                      f"hart {hart} window {window}")
+                                      f"hart {hart} window {window}") / 256
         total = sum(served)
         if total == 0:
             sys.exit(f"svc_report: no reads completed in window {window}")
@@ -68,7 +69,7 @@ def shares(kind, source, table, log):
             share = count / total
             deviation = abs(share - SHARES[part]) / SHARES[part]
             worst = max(worst, deviation)
-            line.append(f"p{part} {count:5d} {share:.3f}")
+            line.append(f"p{part} {count:7.1f} {share:.3f}")
         print(f"svc: {kind} window {window}: " + ", ".join(line))
     if source == "model":
         print(f"svc: {kind} on the model: the model's mcycle counts instructions and it has no "

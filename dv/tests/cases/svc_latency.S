@@ -6,8 +6,8 @@
 /* The programming of Section 11.8 of the specification. Hart 0, the only
    active hart of partition 0 (the safety partition, alone on VC level 1),
    is the victim: it reads one 64-byte block at a time from tile 5, or from
-   DRAM when LATENCY_DRAM is defined (svc_latency_dram.S), at least 256
-   cycles apart, so that its regulator never holds a read. It takes SAMPLES
+   DRAM when LATENCY_DRAM is defined (svc_latency_dram.S), 256 cycles apart,
+   so that its regulator never holds a read. It takes SAMPLES
    reads unloaded, then starts the aggressors of the scenario, waits 8,192
    cycles and takes SAMPLES reads under their load. Every latency is
    stored, and hart 0 reads them back at the end for svc_report.py. */
@@ -174,13 +174,16 @@ victim:
         ret
 
 /* SAMPLES reads from a3 onwards, one at a time and SPACING cycles apart;
-   each latency is stored at s1, which moves on */
+   each latency is stored at s1, which moves on. The reduction waits for
+   every element of the block, where vmv.x.s alone would wait only for the
+   first element group. */
 sample_reads:
         li      t4, SAMPLES
         mv      a2, a3
 7:      csrr    t0, mcycle
         vle64.v v1, (a2)
-        vmv.x.s t1, v1
+        vredxor.vs v2, v1, v2
+        vmv.x.s t1, v2
         add     s5, s5, t1
         csrr    t2, mcycle
         sub     t3, t2, t0
@@ -196,7 +199,7 @@ sample_reads:
         ret
 
         /* ==================================================================
-         * Aggressors: eight reads in flight from GO to STOP
+         * Aggressors: two 512-byte loads in flight from GO to STOP
          * ================================================================== */
 aggressor:
         ld      t0, 16(s0)
@@ -213,30 +216,34 @@ aggressor:
 #endif
         mv      a2, a3
         li      s4, 0
-        .irp    k, 1, 2, 3, 4, 5, 6, 7, 8
-        vle64.v v\k, (a2)
-        addi    a2, a2, 64
-        .endr
+        li      t0, 64
+        vsetvli zero, t0, e64, m8, tu, mu
+        vmv.s.x v1, zero
+        vle64.v v8, (a2)
+        addi    a2, a2, 512
+        vle64.v v16, (a2)
+        addi    a2, a2, 512
 9:
-        .irp    k, 1, 2, 3, 4, 5, 6, 7, 8
-        vmv.x.s t0, v\k
+        .irp    group, v8, v16
+        vredxor.vs v1, \group, v1
+        vmv.x.s t0, v1
         add     s5, s5, t0
-        vle64.v v\k, (a2)
-        addi    a2, a2, 64
+        vle64.v \group, (a2)
+        addi    a2, a2, 512
         bltu    a2, a4, 10f
         mv      a2, a3
 10:
         .endr
         addi    s4, s4, 1
-        andi    t0, s4, 63
+        andi    t0, s4, 7
         bnez    t0, 9b
         ld      t0, 24(s0)
         beqz    t0, 9b
 
-        .irp    k, 1, 2, 3, 4, 5, 6, 7, 8
-        vmv.x.s t0, v\k
+        vredxor.vs v1, v8, v1
+        vredxor.vs v1, v16, v1
+        vmv.x.s t0, v1
         add     s5, s5, t0
-        .endr
         fence
         addi    t0, s0, 8
         li      t1, 1

@@ -3,28 +3,50 @@
  * ========================================================================== */
 #include "nk_test.h"
 
-/* The programming of Section 11.8 of the specification, bank scenario.
-   Tile 5's memory is read in 64-byte blocks by its own hart (partition 1,
-   through the tile port) and by the twelve harts of partitions 0, 2 and 3
-   (through tile 5's router port). Every hart keeps eight reads in flight,
-   far more than its regulator lets through, and counts the reads it
-   completes in each 4,096-cycle window of a common time base. Hart 0
-   reads every count back at the end, for svc_report.py. */
+/* The programming of Section 11.8 of the specification, bank scenario, or
+   the AXI scenario when SHARE_AXI is defined (svc_share_axi.S). In the bank
+   scenario tile 5's memory is read in 64-byte blocks by its own hart
+   (partition 1, through the tile port) and by the twelve harts of
+   partitions 0, 2 and 3 (through tile 5's router port); in the AXI
+   scenario all sixteen harts read blocks of their own DRAM area.
+
+   Every hart keeps two 512-byte vector loads (sixteen 64-byte reads) in
+   flight, far more than its regulator lets through, and credits the eight
+   reads of each load when a reduction over it completes. The credit is
+   split between two 4,096-cycle windows of a common time base in
+   proportion to the time on each side of the boundary, and kept in 1/256
+   of a read. Hart 0 reads every count back at the end, for
+   svc_report.py. */
 
 #define CR_PART(p)      (0x1100 + 0x100 * (p))
 
-/* ---------------------------------------------------------------- Section 11.8, bank scenario */
+/* ---------------------------------------------------------------- Section 11.8 */
 #define WEIGHT_0        4
 #define WEIGHT_1        3
 #define WEIGHT_2        2
 #define WEIGHT_3        1
+#define MESH_BURST      8
+#ifdef SHARE_AXI
+#define MESH_RATE_0     0x80000030
+#define MESH_RATE_1     0x80000024
+#define MESH_RATE_2     0x80000018
+#define MESH_RATE_3     0x8000000c
+#define AXI_QUOTA_0     26
+#define AXI_QUOTA_1     19
+#define AXI_QUOTA_2     13
+#define AXI_QUOTA_3     6
+#define TAKING_PART     0xffff
+#define HARTS           16
+#else
 #define MESH_RATE_0     0x80000020
 #define MESH_RATE_1     0x80000020
 #define MESH_RATE_2     0x80000010
 #define MESH_RATE_3     0x80000008
-#define MESH_BURST      8
 #define PORT_RATE_1     0x80000080
 #define PORT_BURST_1    16
+#define TAKING_PART     0xff2f
+#define HARTS           13
+#endif
 
         .irp    p, 1, 2, 3
         NK_CONFIG CR_PART(\p) + 0x0, 0
@@ -42,12 +64,19 @@
         .irp    p, 0, 1, 2, 3
         NK_CONFIG CR_PART(\p) + 0x88, MESH_BURST
         .endr
+#ifdef SHARE_AXI
+        NK_CONFIG CR_PART(0) + 0x94, AXI_QUOTA_0
+        NK_CONFIG CR_PART(1) + 0x94, AXI_QUOTA_1
+        NK_CONFIG CR_PART(2) + 0x94, AXI_QUOTA_2
+        NK_CONFIG CR_PART(3) + 0x94, AXI_QUOTA_3
+#else
         NK_CONFIG CR_PART(1) + 0x8c, PORT_RATE_1
         NK_CONFIG CR_PART(1) + 0x90, PORT_BURST_1
+#endif
         NK_CONFIG CR_PART(0) + 0x98, 1
         NK_CONFIG NK_CR_TILE_PART, 0xffaa5500
         NK_CONFIG NK_CR_COMMIT, 0xf
-        NK_CONFIG NK_CR_FETCH_EN, 0xff2f
+        NK_CONFIG NK_CR_FETCH_EN, TAKING_PART
 
 #define TARGET     (NK_SMEM_BASE + 5 * NK_SMEM_TILE_SIZE + 0x8000)
 #define TARGET_END (TARGET + 0x1000)
@@ -56,7 +85,37 @@
 #define READY      0x600df1a6c0ffee99
 #define WINDOWS    10
 #define FIRST      2
-#define HARTS      13
+#define CREDIT     (8 * 256)
+
+/* Register use: s0 SYNC, s3 time of the last credit, s4 credit of the
+   current window, s6 mtime minus mcycle, s7 current window, s8 this hart's
+   counts, s10 the credit of one load, a2 next block, a3 and a4 the area
+   read. */
+
+/* Credits the eight reads of the load just completed. */
+        .macro  CREDIT_READS
+        csrr    t1, mcycle
+        add     t1, t1, s6
+        srli    t2, t1, 12
+        bne     t2, s7, 1f
+        add     s4, s4, s10
+        j       2f
+1:      jal     ra, window_end
+2:      mv      s3, t1
+        .endm
+
+/* Waits for the load into \group, credits it and reads the next blocks. */
+        .macro  NEXT group
+        vredxor.vs v1, \group, v1
+        vmv.x.s t0, v1
+        add     s5, s5, t0
+        CREDIT_READS
+        vle64.v \group, (a2)
+        addi    a2, a2, 512
+        bltu    a2, a4, 3f
+        mv      a2, a3
+3:
+        .endm
 
         .text
         .globl  main
@@ -66,6 +125,9 @@ main:
         mv      s9, ra
         li      s0, SYNC
         li      t2, READY
+#ifdef SHARE_AXI
+        bnez    s11, 2f
+#else
         li      t0, 5
         bne     s11, t0, 2f
 
@@ -77,6 +139,7 @@ main:
         add     t3, t3, t3
         addi    t0, t0, 8
         bltu    t0, t1, 1b
+#endif
         sd      zero, 8(s0)
         fence
         sd      t2, 0(s0)
@@ -88,95 +151,99 @@ main:
         li      t3, 8
         li      t4, -1
         li      a2, MTIME
-3:      csrr    t0, mcycle
+4:      csrr    t0, mcycle
         ld      t1, 0(a2)
         mv      t5, t1
         csrr    t6, mcycle
         sub     a5, t6, t0
-        bgeu    a5, t4, 4f
+        bgeu    a5, t4, 5f
         mv      t4, a5
         srli    a5, a5, 1
         add     t0, t0, a5
         sub     s6, t1, t0
-4:      addi    t3, t3, -1
-        bnez    t3, 3b
+5:      addi    t3, t3, -1
+        bnez    t3, 4b
 
-        /* ------------------------------------------------------------ eight reads in flight */
+        /* ------------------------------------------------------------ two loads in flight */
         la      s8, svc_counts
         li      t0, WINDOWS * 8
         mul     t0, t0, s11
         add     s8, s8, t0
+#ifdef SHARE_AXI
+        la      a3, areas
+        slli    t0, s11, 12
+        add     a3, a3, t0
+        li      t0, 0x1000
+        add     a4, a3, t0
+        mv      a2, a3
+#else
         li      a3, TARGET
         li      a4, TARGET_END
-        slli    t0, s11, 6
-        add     a2, a3, t0
-        vsetivli zero, 8, e64, m1, tu, mu
+        mv      a2, a3
+#endif
+        li      t0, 64
+        vsetvli zero, t0, e64, m8, tu, mu
+        vmv.s.x v1, zero
+        li      s10, CREDIT
         li      s4, 0
         li      s5, 0
         csrr    t1, mcycle
-        add     t1, t1, s6
-        srli    s7, t1, 12
-        .irp    k, 1, 2, 3, 4, 5, 6, 7, 8
-        vle64.v v\k, (a2)
-        addi    a2, a2, 64
-        .endr
+        add     s3, t1, s6
+        srli    s7, s3, 12
+        vle64.v v8, (a2)
+        addi    a2, a2, 512
+        vle64.v v16, (a2)
+        addi    a2, a2, 512
+6:      NEXT    v8
+        NEXT    v16
+        j       6b
 
-5:
-        .irp    k, 1, 2, 3, 4, 5, 6, 7, 8
-        vmv.x.s t0, v\k
-        add     s5, s5, t0
-        addi    s4, s4, 1
-        vle64.v v\k, (a2)
-        addi    a2, a2, 64
-        bltu    a2, a4, 6f
-        mv      a2, a3
-6:      csrr    t1, mcycle
-        add     t1, t1, s6
-        srli    t1, t1, 12
-        beq     t1, s7, 7f
-        jal     ra, window_end
-7:
-        .endr
-        j       5b
-
-/* stores the count of the window that ended; after the last one, the
-   reads in flight are drained and the hart finishes */
+/* A window boundary lies between s3 and t1: the old window gets the part
+   of the credit before it. After the last window the loads in flight are
+   drained and the hart finishes. */
 window_end:
-        li      t2, WINDOWS
-        bgeu    s7, t2, 8f
-        slli    t2, s7, 3
-        add     t2, t2, s8
-        sd      s4, 0(t2)
-8:      li      s4, 0
-        mv      s7, t1
-        li      t2, WINDOWS
-        bgeu    s7, t2, finish
+        addi    t3, s7, 1
+        slli    t3, t3, 12
+        sub     t4, t3, s3
+        mul     t4, t4, s10
+        sub     t5, t1, s3
+        divu    t4, t4, t5
+        add     s4, s4, t4
+        li      t5, WINDOWS
+        bgeu    s7, t5, 7f
+        slli    t5, s7, 3
+        add     t5, t5, s8
+        sd      s4, 0(t5)
+7:      sub     s4, s10, t4
+        mv      s7, t2
+        li      t5, WINDOWS
+        bgeu    s7, t5, finish
         ret
 
 finish:
-        .irp    k, 1, 2, 3, 4, 5, 6, 7, 8
-        vmv.x.s t0, v\k
+        vredxor.vs v1, v8, v1
+        vredxor.vs v1, v16, v1
+        vmv.x.s t0, v1
         add     s5, s5, t0
-        .endr
         fence
         addi    t0, s0, 8
         li      t1, 1
         amoadd.d zero, t1, (t0)
-        bnez    s11, 11f
+        bnez    s11, 10f
 
         /* ------------------------------------------------------------ hart 0 reads every count */
         li      t1, HARTS
-9:      ld      t0, 8(s0)
-        bne     t0, t1, 9b
+8:      ld      t0, 8(s0)
+        bne     t0, t1, 8b
         fence
         la      a2, svc_counts
         li      t3, 16 * WINDOWS
-10:     ld      a5, 0(a2)
+9:      ld      a5, 0(a2)
         addi    a2, a2, 8
         addi    t3, t3, -1
-        bnez    t3, 10b
+        bnez    t3, 9b
         sd      zero, 0(s0)
-11:     mv      ra, s9
+10:     mv      ra, s9
         li      a0, 0
         ret
 
@@ -184,6 +251,13 @@ finish:
         .globl  svc_first, svc_windows
         .set    svc_first, FIRST
         .set    svc_windows, WINDOWS
+
+#ifdef SHARE_AXI
+        .bss
+        .balign 4096
+areas:
+        .zero   16 * 4096
+#endif
 
         .data
         .balign 64
