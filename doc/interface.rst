@@ -1405,6 +1405,40 @@ all ones. The rules are these:
   vm_ld_pending_i is high and its bytes overlap the range vm_ld_lo_i to
   vm_ld_hi_i.
 
+10.5 FIR kernel
+---------------
+
+The FIR throughput target (at least 80% of the 256 MAC per cycle peak) is
+measured on the kernel described here. Every hart filters int16 samples in
+its own tile memory with 32 int16 taps and writes int16 outputs to its own
+tile memory, so no request leaves a tile while it runs. The kernel is
+listed in the following table.
+
+=====================  ===================================================================
+Item                   Value
+=====================  ===================================================================
+Taps                   32, held in tile memory and loaded with lh, one per tap
+Block                  128 outputs: vtype e16, m4, vl 128
+Per tap k              vle16.v of the input at byte offset 2k (eight element groups,
+                       misaligned for odd k mod 16), then vwmacc.vx into the accumulator
+                       (vwmul.vx for tap 0)
+Accumulator            SEW 32, LMUL 8, two groups (v16 and v24) used by alternate blocks
+Per block              vnclip.wi by 10 with vxrm 0 (round to nearest up), then vse16.v
+MACs per block         4,096
+Run                    Two warm-up blocks, a barrier of all 16 harts, then eight measured
+                       blocks between two mcycle reads
+MAC rate               Sum of the MACs of all harts divided by the cycles from the earliest
+                       start to the latest end; the end is read after a scalar load that
+                       waits for the last vector store
+=====================  ===================================================================
+
+At eight cycles per tap the MAC unit is the limit, and a block takes 256
+cycles of multiply-accumulate, so the narrowing and store of one block
+overlap the taps of the next. The expected outputs and the final vxsat of
+every hart are computed by dv/tests/fir_golden.py, independently of the
+model. make fir runs the kernel (dv/tests/cases/fir.S) on the cluster and
+prints the MAC rate, and make fir-model checks its results on the model.
+
 11 Partition control
 ====================
 
@@ -1604,6 +1638,73 @@ Section 7.3 gives, after all its flits have been taken, and it is logged as
 HART_REG. A request whose source x code is not 1 to 4 is disallowed in the
 same way. HIST_RDPTR is a 32-bit register in nk_part, reset to zero, and
 hist_rdptr_o drives it to nk_lhm.
+
+11.8 Programming for the service targets
+----------------------------------------
+
+The fairness and victim latency targets hold under the programming in this
+section, and the programs that measure them program the cluster this way.
+The regulators carry the shares: the rates of the partitions that reach a
+link or port add up to less than its capacity, so each partition is served
+at its programmed rate while it offers more, and the weights, set in the
+same ratio, divide whatever remains contended. Partition p holds tiles 4p to
+4p + 3 (TILE_PART = 0xFFAA5500), partition 0 is the safety partition and is
+alone on VC level 1, and every partition has an open window. The settings
+common to both scenarios are listed in the following table.
+
+=========  ========  ======  ========  ==========  ================
+Partition  Tiles     WEIGHT  VC_LEVEL  MESH_BURST  Programmed share
+=========  ========  ======  ========  ==========  ================
+0          0 to 3    4       1         8           40%
+1          4 to 7    3       0         8           30%
+2          8 to 11   2       0         8           20%
+3          12 to 15  1       0         8           10%
+=========  ========  ======  ========  ==========  ================
+
+In the bank scenario, tile 5's memory is read in 64-byte blocks by its own
+hart through the tile port and by the harts of partitions 0, 2 and 3
+through tile 5's router port. Tiles 4, 6 and 7 are idle. In the AXI
+scenario every hart reads 64-byte blocks of its own DRAM area. The rates of
+the two scenarios are listed in the following table, with the bucket enable
+bit (bit 31) set in each.
+
+===========================  ==========  ==========  ==========  ==========
+Setting                      P0          P1          P2          P3
+===========================  ==========  ==========  ==========  ==========
+Bank: MESH_RATE              0x0020      0x0020      0x0010      0x0008
+Bank: PORT_RATE, PORT_BURST  not used    0x0080, 16  not used    not used
+Bank: words served a cycle   0.667       0.5         0.333       0.167
+AXI: MESH_RATE               0x0030      0x0024      0x0018      0x000C
+AXI: AXI_QUOTA               26          19          13          6
+AXI: reads served a cycle    0.125       0.094       0.0625      0.031
+===========================  ==========  ==========  ==========  ==========
+
+The bank scenario loads tile 5's router port with 0.73 response flits per
+cycle. The AXI scenario uses 62.5% of the R channel, and row 0's response
+link carries 0.625 flits per cycle.
+
+Each hart taking part keeps two 512-byte vector loads (sixteen 64-byte
+reads) in flight and counts the reads it completes in each 4,096-cycle
+window of a common time base, which it derives from mtime and its own
+mcycle. The eight reads of a load are credited when a reduction over it
+completes, and a credit that spans a window boundary is split in proportion
+to the time on each side. The share of partition p in a window is its
+completed reads divided by those of all partitions, and it must differ from
+the programmed share by at most 5% of the programmed share in every window
+from the third to the tenth.
+
+For the latency target, hart 0 alone in partition 0 is the victim. It reads
+one 64-byte block at a time, 256 cycles apart so that its bucket never holds
+a read, and measures each read from the mcycle before it to the mcycle after
+a reduction over the block has completed. It takes 64 reads with the other partitions idle, then
+starts the aggressors of the scenario, waits 8,192 cycles and takes 64 more.
+The worst latency under load must be at most twice the worst unloaded
+latency. In the bank scenario the victim reads tile 5's memory, and in the
+AXI scenario it reads DRAM.
+
+make svc runs the programs on the cluster and prints the shares of every
+window and both worst latencies. make svc-model runs them on the model,
+whose mcycle counts instructions, so its figures are not measurements.
 
 12 AXI master
 =============
