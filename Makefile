@@ -3,6 +3,7 @@
 # ============================================================================
 
 SHELL       := /bin/bash
+.DEFAULT_GOAL := all
 BUILD       := build
 JOBS        ?= $(shell nproc)
 export TMPDIR ?= /tmp
