@@ -39,6 +39,19 @@ export ADDER_MAP_FILE     =
 # nk_axi alone. Setup slack after synthesis is pessimistic as a result.
 export ABC_AREA           = 1
 
+# ---------------------------------------------------------------- hierarchy
+# A unit netlist is flat. Its module table comes from a second, hierarchical
+# mapping of the same sources (NK_MODULES=1) in which a module under 2,000
+# NAND2 equivalents is counted in its parent. ABC maps each kept module on its
+# own there, so the table adds up to more cells than the flat netlist.
+NK_KEEP_SIZE = 2000
+
+ifeq ($(NK_MODULES),1)
+export SYNTH_HIERARCHICAL      = 1
+export SYNTH_MINIMUM_KEEP_SIZE = $(NK_KEEP_SIZE)
+export FLOW_VARIANT            = modules
+endif
+
 # ---------------------------------------------------------------- corners
 export CORNER       = WC
 export CORNERS      = WC BC

@@ -2,8 +2,6 @@
 # pnr_check.tcl : routing and two-corner timing checks of a layout
 # ============================================================================
 
-set results $::env(NK_RESULTS)
-set reports $::env(NK_REPORTS)
 set out     $::env(NK_OUT)
 set libdir  $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 set failed  0
@@ -22,6 +20,19 @@ proc need_file {path} {
   }
   return $path
 }
+
+# ---------------------------------------------------------------- flow folders
+# One "NAME: value" line per setting, as the flow printed them.
+set flow {}
+set fh [open [need_file $::env(NK_FLOW)] r]
+foreach line [split [read $fh] "\n"] {
+  if {[regexp {^([A-Z_]+): (.*)$} $line -> name value]} {
+    dict set flow $name [string trim $value]
+  }
+}
+close $fh
+set results [dict get $flow RESULTS_DIR]
+set reports [dict get $flow REPORTS_DIR]
 
 # ---------------------------------------------------------------- libraries
 set corner_libs {

@@ -4,7 +4,7 @@
 
 SYN_BUILD    := $(BUILD)/syn
 SYN_WORK     := $(CURDIR)/$(SYN_BUILD)/orfs
-SYN_THREADS  ?= 4
+SYN_THREADS  ?= 3
 STA          ?= sta
 OPENROAD     ?= openroad
 
@@ -20,8 +20,22 @@ ORFS_MAKE     = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
                 WORK_HOME=$(SYN_WORK) \
                 NUM_CORES=$(SYN_THREADS)
 
-syn_results   = $(SYN_WORK)/results/asap7/nk_$(1)/base
-syn_reports   = $(SYN_WORK)/reports/asap7/nk_$(1)/base
+# Settings and folders of one flow run, read back from the flow so that the
+# timing script reports what the flow used.
+SYN_FLOW_VARS = DESIGN_NAME FLOW_VARIANT RESULTS_DIR REPORTS_DIR LOG_DIR ABC_AREA \
+                SYNTH_HIERARCHICAL SYNTH_MINIMUM_KEEP_SIZE
+
+# Synthesis of unit $(1) with extra flow settings $(2), settings file $(3).
+# The flow does not see a change of config.mk, so a netlist older than it is
+# removed first.
+define syn_flow
+$(ORFS_MAKE) NK_UNIT=$(1) $(2) $(addprefix print-,$(SYN_FLOW_VARS)) > $(3)
+@results=$$(sed -n 's/^RESULTS_DIR: //p' $(3)); \
+  if [ syn/config.mk -nt $$results/1_2_yosys.v ]; then \
+    $(ORFS_MAKE) NK_UNIT=$(1) $(2) clean_synth; \
+  fi
+TMPDIR=/tmp $(ORFS_MAKE) NK_UNIT=$(1) $(2) synth
+endef
 
 .PHONY: synth pnr syn-tools $(addprefix synth-,$(SYN_UNITS) cluster) $(addprefix pnr-,$(PNR_UNITS))
 
@@ -33,19 +47,27 @@ syn-tools:
 	  { echo "syn: $(STA) or $(OPENROAD) not on PATH"; exit 1; }
 
 # ---------------------------------------------------------------- synthesis
-# Yosys through the flow, then setup at the slow corner before placement.
+# Yosys through the flow, then setup at the slow corner before placement. A
+# flat unit gets a second, hierarchical run for its module table.
 synth: synth-cluster
 
-$(addprefix synth-,$(SYN_UNITS) cluster): synth-%: syn-tools
+$(addprefix synth-,$(SYN_UNITS)): synth-%: syn-tools
 	@mkdir -p $(SYN_BUILD)/$*
-	TMPDIR=/tmp $(ORFS_MAKE) NK_UNIT=$* synth
+	$(call syn_flow,$*,,$(SYN_BUILD)/$*/flow.txt)
+	@rm -f $(SYN_BUILD)/$*/modules.txt
+	@if grep -q "^SYNTH_HIERARCHICAL: 0" $(SYN_BUILD)/$*/flow.txt; then \
+	  $(MAKE) --no-print-directory syn-modules-$*; \
+	fi
 	NK_UNIT=$* \
-	NK_NETLIST=$(call syn_results,$*)/1_2_yosys.v \
-	NK_STAT=$(call syn_reports,$*)/synth_stat.txt \
+	NK_FLOW=$(SYN_BUILD)/$*/flow.txt \
+	NK_MODULES=$(SYN_BUILD)/$*/modules.txt \
 	NK_OUT=$(SYN_BUILD)/$* \
 	  $(STA) -no_init -no_splash -exit syn/sta_synth.tcl | tee $(SYN_BUILD)/$*/sta.log
 	@grep -q "^result $* PASS$$" $(SYN_BUILD)/$*/summary.txt || \
 	  { echo "synth-$*: negative slack, untimed endpoints or no summary, see $(SYN_BUILD)/$*/summary.txt"; exit 1; }
+
+syn-modules-%:
+	$(call syn_flow,$*,NK_MODULES=1,$(SYN_BUILD)/$*/modules.txt)
 
 # ---------------------------------------------------------------- layout
 # One layout at a time, so the units run in sequence.
@@ -56,9 +78,9 @@ pnr: syn-tools
 
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%: syn-tools
 	@mkdir -p $(SYN_BUILD)/$*
+	$(ORFS_MAKE) NK_UNIT=$* $(addprefix print-,$(SYN_FLOW_VARS)) > $(SYN_BUILD)/$*/flow.txt
 	TMPDIR=/tmp $(ORFS_MAKE) NK_UNIT=$* finish
-	NK_RESULTS=$(call syn_results,$*) \
-	NK_REPORTS=$(call syn_reports,$*) \
+	NK_FLOW=$(SYN_BUILD)/$*/flow.txt \
 	NK_OUT=$(SYN_BUILD)/$* \
 	  $(OPENROAD) -no_init -no_splash -exit syn/pnr_check.tcl | tee $(SYN_BUILD)/$*/pnr.log
 	@grep -q "^pnr .* PASS$$" $(SYN_BUILD)/$*/pnr_summary.txt || \
