@@ -35,9 +35,18 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
 
-# Map with the ABC area script, because the speed script ran past 40 minutes on
-# nk_axi alone. Setup slack after synthesis is pessimistic as a result.
-export ABC_AREA           = 1
+# ABC mapping script, area or speed, chosen per run on the make command line
+# (make synth-axi NK_MAP=speed). The default is area because the speed script
+# ran past 40 minutes on nk_axi alone. Setup slack after synthesis is
+# pessimistic with it. Each script keeps its own results folder.
+NK_MAP ?= area
+
+ifeq ($(filter area speed,$(NK_MAP)),)
+$(error config.mk: NK_MAP is area or speed, not $(NK_MAP))
+endif
+
+export ABC_AREA     = $(if $(filter area,$(NK_MAP)),1,0)
+export FLOW_VARIANT = $(NK_MAP)
 
 # ---------------------------------------------------------------- hierarchy
 # A unit netlist is flat. Its module table comes from a second, hierarchical
@@ -49,7 +58,7 @@ NK_KEEP_SIZE = 2000
 ifeq ($(NK_MODULES),1)
 export SYNTH_HIERARCHICAL      = 1
 export SYNTH_MINIMUM_KEEP_SIZE = $(NK_KEEP_SIZE)
-export FLOW_VARIANT            = modules
+export FLOW_VARIANT            = $(NK_MAP)_modules
 endif
 
 # ---------------------------------------------------------------- corners
