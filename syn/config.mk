@@ -31,9 +31,10 @@ export VERILOG_INCLUDE_DIRS = $(addprefix $(NK_ROOT)/,$(patsubst +incdir+%,%,$(f
 export VERILOG_DEFINES      = -DNK_ASAP7
 
 # ---------------------------------------------------------------- synthesis
-export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS         = -noabc
-export ADDER_MAP_FILE     =
+export SYNTH_HDL_FRONTEND     = slang
+export SYNTH_ARGS             = -noabc
+export ADDER_MAP_FILE         =
+export SYNTH_CANONICALIZE_TCL = $(NK_ROOT)/syn/canonicalize.tcl
 
 # ABC mapping script, area or speed, chosen per run on the make command line
 # (make synth-axi NK_MAP=speed). The default is area because the speed script

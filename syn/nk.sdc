@@ -15,8 +15,9 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 if {[llength [get_ports -quiet clk_test_i]] > 0} {
   create_clock -name clk_test_i -period $clk_period [get_ports clk_test_i]
 
-  # Both clocks reach the lane units through nk_clk_sel. No data is timed
-  # between them because the lane's operands are held still while it runs on
+  # Both clocks reach the lane units through nk_clk_sel, so check_setup
+  # reports their flip-flops as having two clocks. No data is timed between
+  # the clocks because the lane's operands are held still while it runs on
   # clk_test_i and its result is read only after it is back on clk_i. The
   # selector's own handoff passes through nk_sync in each domain.
   set_clock_groups -asynchronous -group [get_clocks clk_i] -group [get_clocks clk_test_i]

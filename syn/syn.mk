@@ -26,12 +26,13 @@ SYN_FLOW_VARS = DESIGN_NAME FLOW_VARIANT RESULTS_DIR REPORTS_DIR LOG_DIR ABC_ARE
                 SYNTH_HIERARCHICAL SYNTH_MINIMUM_KEEP_SIZE
 
 # Synthesis of unit $(1) with extra flow settings $(2), settings file $(3).
-# The flow does not see a change of config.mk, so a netlist older than it is
-# removed first.
+# The flow does not see a change of config.mk or canonicalize.tcl, so a
+# netlist older than them is removed first.
 define syn_flow
 $(ORFS_MAKE) NK_UNIT=$(1) $(2) $(addprefix print-,$(SYN_FLOW_VARS)) > $(3)
 @results=$$(sed -n 's/^RESULTS_DIR: //p' $(3)); \
-  if [ syn/config.mk -nt $$results/1_2_yosys.v ]; then \
+  if [ syn/config.mk -nt $$results/1_2_yosys.v ] || \
+     [ syn/canonicalize.tcl -nt $$results/1_2_yosys.v ]; then \
     $(ORFS_MAKE) NK_UNIT=$(1) $(2) clean_synth; \
   fi
 TMPDIR=/tmp $(ORFS_MAKE) NK_UNIT=$(1) $(2) synth
