@@ -4,9 +4,15 @@
 
 # ---------------------------------------------------------------- clocks
 # ASAP7 libraries are in picoseconds.
-set clk_period  2500
-set io_fraction 0.30
-set io_delay    [expr {$clk_period * $io_fraction}]
+set clk_period   2500
+set io_fraction  0.30
+set io_max_delay [expr {$clk_period * $io_fraction}]
+
+# A neighbouring block can launch an input from a flip-flop right behind the
+# port and capture an output there with no logic between. Minimum delays are
+# therefore zero, so every block is hold-safe without margin from its
+# neighbours.
+set io_min_delay 0
 
 create_clock -name clk_i -period $clk_period [get_ports clk_i]
 
@@ -26,10 +32,10 @@ if {[llength [get_ports -quiet clk_test_i]] > 0} {
 # ---------------------------------------------------------------- ports
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay  -clock clk_i -max $io_delay $data_inputs
-set_input_delay  -clock clk_i -min $io_delay $data_inputs
-set_output_delay -clock clk_i -max $io_delay [all_outputs]
-set_output_delay -clock clk_i -min $io_delay [all_outputs]
+set_input_delay  -clock clk_i -max $io_max_delay $data_inputs
+set_input_delay  -clock clk_i -min $io_min_delay $data_inputs
+set_output_delay -clock clk_i -max $io_max_delay [all_outputs]
+set_output_delay -clock clk_i -min $io_min_delay [all_outputs]
 
 # ---------------------------------------------------------------- reset
 # At the cluster rst_ni is asynchronous and reaches only the clear pins of
