@@ -62,6 +62,14 @@ export SYNTH_MINIMUM_KEEP_SIZE = $(NK_KEEP_SIZE)
 export FLOW_VARIANT            = $(NK_MAP)_modules
 endif
 
+# The tile is mapped hierarchically, so that ABC maps one kept module at a
+# time instead of the 1.3 million cells of a flat tile at once. Its table
+# comes from the same netlist.
+ifeq ($(NK_UNIT),tile)
+export SYNTH_HIERARCHICAL      = 1
+export SYNTH_MINIMUM_KEEP_SIZE = $(NK_KEEP_SIZE)
+endif
+
 # ---------------------------------------------------------------- corners
 export CORNER       = WC
 export CORNERS      = WC BC
@@ -98,9 +106,8 @@ ifeq ($(NK_UNIT),smem)
 export CORE_UTILIZATION = 30
 endif
 
-# Synthesize the cluster hierarchically with nk_tile kept whole, so the tile
-# is mapped once for its sixteen instances.
+# The cluster netlist is flat and holds nk_tile as a black box. Its sixteen
+# instances are timed with the timing model extracted from the tile netlist.
 ifeq ($(NK_UNIT),cluster)
-export SYNTH_HIERARCHICAL = 1
-export SYNTH_KEEP_MODULES = nk_tile
+export SYNTH_BLACKBOXES = nk_tile
 endif

@@ -1,5 +1,5 @@
 # ============================================================================
-# sta_synth.tcl : slow-corner setup report of a synthesized netlist
+# sta_synth.tcl : timing and cell summary of a synthesized netlist
 # ============================================================================
 
 set unit    $::env(NK_UNIT)
@@ -44,6 +44,7 @@ set stat    [need_file [dict get $flow REPORTS_DIR]/synth_stat.txt]
 # Reads a Yosys stat report into module -> {cells flops children}, where the
 # counts are the module's own and children lists each submodule instance.
 proc read_stat {path} {
+  global boxes
   set modules {}
   set module ""
   set fh [open $path r]
@@ -76,6 +77,13 @@ proc read_stat {path} {
       dict with modules $module {
         incr flops $count
       }
+    } elseif {[regexp {^\s+(\d+)\s+\S+\s+(\S+)$} $line -> count cell] && [dict exists $boxes $cell]} {
+      dict with modules $module {
+        incr cells -$count
+        for {set index 0} {$index < $count} {incr index} {
+          lappend children $cell
+        }
+      }
     }
   }
   return $modules
@@ -85,6 +93,7 @@ proc read_stat {path} {
 # and flip-flops under it.
 proc table_rows {modules name parent depth rows_var} {
   upvar $rows_var rows
+  global boxes
   if {![dict exists $modules $name]} {
     puts "sta_synth: module $name has no statistics"
     exit 1
@@ -103,10 +112,24 @@ proc table_rows {modules name parent depth rows_var} {
   lappend rows {}
   set cells [dict get $modules $name cells]
   set flops [dict get $modules $name flops]
+  set box_rows {}
   foreach child [lsort -dictionary [dict get $modules $name children]] {
+    if {[dict exists $boxes $child]} {
+      dict incr box_rows $child
+      continue
+    }
     lassign [table_rows $modules $child $path [expr {$depth + 1}] rows] child_cells child_flops
     incr cells $child_cells
     incr flops $child_flops
+  }
+
+  # A black box stands for the netlist its timing model was taken from.
+  dict for {box count} $box_rows {
+    lassign [dict get $boxes $box] box_cells box_flops
+    incr cells [expr {$count * $box_cells}]
+    incr flops [expr {$count * $box_flops}]
+    lappend rows [list "[string repeat {  } [expr {$depth + 1}]]$box model x$count" $box \
+      [expr {$count * $box_cells}] [expr {$count * $box_flops}]]
   }
   lset rows $row [list "[string repeat {  } $depth]$label" $type $cells $flops]
   return [list $cells $flops]
@@ -124,35 +147,69 @@ proc stat_area {path} {
   return $area
 }
 
+# Each tile model stands for the cells of the tile netlist.
+set boxes {}
+if {[info exists ::env(NK_TILE_FLOW)]} {
+  set tile_flow [read_flow $::env(NK_TILE_FLOW)]
+  set tile_stat [need_file [dict get $tile_flow REPORTS_DIR]/synth_stat.txt]
+  set tile_rows {}
+  dict set boxes nk_tile [table_rows [read_stat $tile_stat] [dict get $tile_flow DESIGN_NAME] \
+    "" 0 tile_rows]
+}
+
 set rows {}
 lassign [table_rows [read_stat $stat] $design "" 0 rows] cells flops
 set area [stat_area $stat]
 
-# A flat netlist takes its table from the hierarchical run beside it.
+# A flat unit takes its table from the hierarchical run beside it.
 set table_flow $flow
 set table_note "from this netlist"
-if {![dict get $flow SYNTH_HIERARCHICAL]} {
+if {![dict get $flow SYNTH_HIERARCHICAL] && [info exists ::env(NK_MODULES)]} {
   set table_flow [read_flow [need_file $::env(NK_MODULES)]]
   set rows {}
   set table_stat [need_file [dict get $table_flow REPORTS_DIR]/synth_stat.txt]
   lassign [table_rows [read_stat $table_stat] $design "" 0 rows] table_cells table_flops
   set table_note "from a hierarchical run of the same sources ($table_cells cells)"
 }
-set keep [dict get $table_flow SYNTH_MINIMUM_KEEP_SIZE]
+if {[dict get $table_flow SYNTH_HIERARCHICAL]} {
+  set table_note [format "%s, modules under %s NAND2 equivalents counted in their parent" \
+    $table_note [dict get $table_flow SYNTH_MINIMUM_KEEP_SIZE]]
+} else {
+  set table_note "from this flat netlist, which lists only its black boxes"
+}
 
 # ---------------------------------------------------------------- libraries
-set slow_libs [list \
-  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
-  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
-  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
-  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
-  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz]
-
-foreach lib $slow_libs {
-  read_liberty $libdir/$lib
+# A unit is timed for setup at the slow corner. The cluster adds the fast
+# corner and hold, and reads each tile as its extracted model.
+set corners "WC"
+if {[info exists ::env(NK_CORNERS)]} {
+  set corners $::env(NK_CORNERS)
 }
-foreach lib [glob -nocomplain $libdir/fakeram*.lib $libdir/fakeregfile*.lib] {
-  read_liberty $lib
+set models ""
+if {[info exists ::env(NK_MODELS)]} {
+  set models $::env(NK_MODELS)
+}
+
+set corner_libs {
+  WC {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz
+      OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib
+      SIMPLE_RVT_SS_nldm_211120.lib.gz}
+  BC {AO_RVT_FF_nldm_211120.lib.gz INVBUF_RVT_FF_nldm_220122.lib.gz
+      OA_RVT_FF_nldm_211120.lib.gz SEQ_RVT_FF_nldm_220123.lib
+      SIMPLE_RVT_FF_nldm_211120.lib.gz}
+}
+
+define_corners {*}$corners
+foreach corner $corners {
+  foreach lib [dict get $corner_libs $corner] {
+    read_liberty -corner $corner $libdir/asap7sc7p5t_$lib
+  }
+  foreach lib [glob -nocomplain $libdir/fakeram*.lib $libdir/fakeregfile*.lib] {
+    read_liberty -corner $corner $lib
+  }
+  foreach model $models {
+    read_liberty -corner $corner [need_file ${model}_$corner.lib]
+  }
 }
 
 # ---------------------------------------------------------------- design
@@ -167,17 +224,22 @@ set sta_recovery_removal_checks_enabled 0
 set full [open $out/timing.rpt w]
 puts $full "Setup at the slow corner (SS, 0.63 V, 100 C), before placement"
 close $full
-report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \
+report_checks -path_delay max -scenes WC -group_path_count 5 -endpoint_path_count 1 \
   -fields {fanout cap slew} -digits 1 >> $out/timing.rpt
+if {"BC" in $corners} {
+  set full [open $out/timing.rpt a]
+  puts $full "Hold at the fast corner (FF, 0.77 V, 0 C), before placement"
+  close $full
+  report_checks -path_delay min -scenes BC -group_path_count 5 -endpoint_path_count 1 \
+    -fields {fanout cap slew} -digits 1 >> $out/timing.rpt
+}
 report_checks -unconstrained -path_delay max -group_path_count 1 \
   -format end >> $out/timing.rpt
 check_setup -verbose >> $out/timing.rpt
 
 # ---------------------------------------------------------------- summary
-# Slack from the Tcl interface is in seconds.
-set ps    1e12
-set worst [expr {[sta::worst_slack_cmd max] * $ps}]
-set tns   [expr {[sta::total_negative_slack_cmd max] * $ps}]
+set worst [sta::worst_slack -corner WC -max]
+set tns   [sta::total_negative_slack -corner WC -max]
 
 # Unconstrained endpoints are logic that this report does not time.
 set fh [open $out/timing.rpt r]
@@ -186,16 +248,45 @@ close $fh
 set unconstrained 0
 regexp {There are (\d+) unconstrained endpoints} $text -> unconstrained
 
+set tile_note ""
+if {[dict exists $boxes nk_tile]} {
+  lassign [dict get $boxes nk_tile] tile_cells tile_flops
+  set tiles [llength [get_cells -hierarchical -quiet -filter "ref_name == nk_tile"]]
+  set tile_note [format "tiles %d timing models of %d cells and %d flip-flops each, area without them" \
+    $tiles $tile_cells $tile_flops]
+}
+
 set sum [open $out/summary.txt w]
 puts $sum [format "summary %s cells %s area_um2 %s wns_ps %.1f tns_ps %.1f unconstrained %d" \
   $unit $cells $area $worst $tns $unconstrained]
 puts $sum [format "netlist %s mapping %s flip_flops %d" \
   [expr {[dict get $flow SYNTH_HIERARCHICAL] ? "hierarchical" : "flat"}] \
   [expr {[dict get $flow ABC_AREA] ? "area" : "speed"}] $flops]
+if {$tile_note ne ""} {
+  puts $sum $tile_note
+}
 
-# Five worst paths over every path group, read back from the full report.
+# Setup and hold per corner, with hold only where it is part of the verdict.
+set failed [expr {$worst < 0 || $unconstrained > 0 || $cells == 0}]
+foreach corner $corners {
+  set setup [sta::worst_slack -corner $corner -max]
+  if {"BC" in $corners} {
+    set hold [sta::worst_slack -corner $corner -min]
+    puts $sum [format "corner %s setup_ps %.1f hold_ps %.1f" $corner $setup $hold]
+    if {$setup < 0 || $hold < 0} {
+      set failed 1
+    }
+  } else {
+    puts $sum [format "corner %s setup_ps %.1f" $corner $setup]
+  }
+}
+
+# Five worst setup paths over every path group, read back from the report.
 set found {}
 foreach line [split $text "\n"] {
+  if {[string match "Hold at the fast corner*" $line]} {
+    break
+  }
   if {[regexp {^Startpoint: (\S+)} $line -> from]} {
     continue
   }
@@ -213,15 +304,13 @@ foreach item [lrange [lsort -real -index 0 $found] 0 4] {
 }
 
 # Cells and flip-flops under each kept instance.
-puts $sum [format "modules %s, modules under %s NAND2 equivalents counted in their parent" \
-  $table_note $keep]
+puts $sum "modules $table_note"
 puts $sum [format "%-48s %-20s %9s %11s" instance module cells flip-flops]
 foreach row $rows {
   puts $sum [format "%-48s %-20s %9d %11d" {*}$row]
 }
 
-set verdict [expr {$worst < 0 || $unconstrained > 0 || $cells == 0 ? "FAIL" : "PASS"}]
-puts $sum "result $unit $verdict"
+puts $sum "result $unit [expr {$failed ? "FAIL" : "PASS"}]"
 close $sum
 
 set fh [open $out/summary.txt r]

@@ -27,7 +27,8 @@ SYN_FLOW_VARS = DESIGN_NAME FLOW_VARIANT RESULTS_DIR REPORTS_DIR LOG_DIR ABC_ARE
 
 # Synthesis of unit $(1) with extra flow settings $(2), settings file $(3).
 # The flow does not see a change of config.mk or canonicalize.tcl, so a
-# netlist older than them is removed first.
+# netlist older than them is removed first. With $(4) set, the run stops at the
+# Yosys netlist.
 define syn_flow
 $(ORFS_MAKE) NK_UNIT=$(1) $(2) $(addprefix print-,$(SYN_FLOW_VARS)) > $(3)
 @results=$$(sed -n 's/^RESULTS_DIR: //p' $(3)); \
@@ -35,7 +36,8 @@ $(ORFS_MAKE) NK_UNIT=$(1) $(2) $(addprefix print-,$(SYN_FLOW_VARS)) > $(3)
      [ syn/canonicalize.tcl -nt $$results/1_2_yosys.v ]; then \
     $(ORFS_MAKE) NK_UNIT=$(1) $(2) clean_synth; \
   fi
-TMPDIR=/tmp $(ORFS_MAKE) NK_UNIT=$(1) $(2) synth
+TMPDIR=/tmp $(ORFS_MAKE) NK_UNIT=$(1) $(2) \
+  $(if $(4),$$(sed -n 's/^RESULTS_DIR: //p' $(3))/1_2_yosys.v,synth)
 endef
 
 .PHONY: synth pnr syn-tools $(addprefix synth-,$(SYN_UNITS) cluster) $(addprefix pnr-,$(PNR_UNITS))
@@ -55,7 +57,7 @@ synth: synth-cluster
 $(addprefix synth-,$(SYN_UNITS)): synth-%: syn-tools
 	@mkdir -p $(SYN_BUILD)/$*
 	$(call syn_flow,$*,,$(SYN_BUILD)/$*/flow.txt)
-	@rm -f $(SYN_BUILD)/$*/modules.txt
+	@rm -f $(SYN_BUILD)/$*/modules.txt $(SYN_BUILD)/$*/summary.txt
 	@if grep -q "^SYNTH_HIERARCHICAL: 0" $(SYN_BUILD)/$*/flow.txt; then \
 	  $(MAKE) --no-print-directory syn-modules-$*; \
 	fi
@@ -69,6 +71,33 @@ $(addprefix synth-,$(SYN_UNITS)): synth-%: syn-tools
 
 syn-modules-%:
 	$(call syn_flow,$*,NK_MODULES=1,$(SYN_BUILD)/$*/modules.txt)
+
+# The cluster netlist keeps nk_tile as a black box, so the flow stops before
+# its database. The tile models are rebuilt when the tile netlist is newer.
+synth-cluster: syn-tools
+	@mkdir -p $(SYN_BUILD)/cluster $(SYN_BUILD)/tile
+	$(call syn_flow,tile,,$(SYN_BUILD)/tile/flow.txt,netlist)
+	@netlist=$$(sed -n 's/^RESULTS_DIR: //p' $(SYN_BUILD)/tile/flow.txt)/1_2_yosys.v; \
+	  for corner in WC BC; do \
+	    [ $(SYN_BUILD)/cluster/nk_tile_$$corner.lib -nt $$netlist ] || stale=1; \
+	  done; \
+	  if [ -n "$$stale" ]; then \
+	    echo "NK_FLOW=$(SYN_BUILD)/tile/flow.txt $(STA) syn/tile_model.tcl"; \
+	    NK_FLOW=$(SYN_BUILD)/tile/flow.txt NK_OUT=$(SYN_BUILD)/cluster \
+	      $(STA) -no_init -no_splash -exit syn/tile_model.tcl > $(SYN_BUILD)/cluster/model.log 2>&1 || \
+	      { tail $(SYN_BUILD)/cluster/model.log; exit 1; }; \
+	  fi
+	$(call syn_flow,cluster,,$(SYN_BUILD)/cluster/flow.txt,netlist)
+	@rm -f $(SYN_BUILD)/cluster/summary.txt
+	NK_UNIT=cluster \
+	NK_FLOW=$(SYN_BUILD)/cluster/flow.txt \
+	NK_TILE_FLOW=$(SYN_BUILD)/tile/flow.txt \
+	NK_MODELS=$(SYN_BUILD)/cluster/nk_tile \
+	NK_CORNERS="WC BC" \
+	NK_OUT=$(SYN_BUILD)/cluster \
+	  $(STA) -no_init -no_splash -exit syn/sta_synth.tcl | tee $(SYN_BUILD)/cluster/sta.log
+	@grep -q "^result cluster PASS$$" $(SYN_BUILD)/cluster/summary.txt || \
+	  { echo "synth: negative slack, untimed endpoints or no summary, see $(SYN_BUILD)/cluster/summary.txt"; exit 1; }
 
 # ---------------------------------------------------------------- layout
 # One layout at a time, so the units run in sequence.
