@@ -1,0 +1,149 @@
+=================================
+Nootka-MC Implementation
+=================================
+
+1 Flow
+======
+
+The design is implemented on ASAP7 with OpenROAD-flow-scripts, from one flow
+configuration (syn/config.mk) and one constraint file (syn/nk.sdc) for every
+block. Yosys reads the RTL through slang with NK_ASAP7 defined, so the clock
+gate wrapper instantiates the ASAP7 integrated clock gate and the RAM
+wrappers instantiate the fakeram and fakeregfile macros of the platform.
+OpenSTA times the netlists. The flow is found through FLOW_HOME, and the
+results are written below build/syn.
+
+A unit netlist is flat. The tile is mapped hierarchically, so that ABC maps
+one kept module at a time instead of a flat tile of about 1.3 million cells
+at once. The cluster is mapped flat with every nk_tile left as a black box
+(Section 5).
+
+2 Constraints
+=============
+
+2.1 Clocks
+----------
+
+Both clocks are listed in the following table.
+
+==========  ======  =============================================================
+Clock       Period  Use
+==========  ======  =============================================================
+clk_i       2.5 ns  Every flip-flop of the cluster
+clk_test_i  2.5 ns  The ALU and MAC of a lane under test, through nk_clk_sel
+==========  ======  =============================================================
+
+clk_test_i is timed at its nominal step only. The two clocks are asynchronous
+groups, because the lane's operands are held still while it runs on
+clk_test_i and its results are read only after it is back on clk_i. Both
+clocks reach the lane's ALU and MAC flip-flops, which OpenSTA reports as
+register pins with two clocks.
+
+2.2 Ports
+---------
+
+Every data port of a block carries the delays of the following table,
+relative to clk_i.
+
+===============  =======  ==========================================================
+Delay            Value    Reason
+===============  =======  ==========================================================
+Maximum          750 ps   30% of the period is left to the neighbouring block
+Minimum          0 ps     A neighbour can launch or capture at its port with no logic
+===============  =======  ==========================================================
+
+2.3 Exceptions
+--------------
+
+The timing exceptions and settings that differ from a plain single-clock
+analysis are listed in the following table.
+
+=====================================  ========================================================
+Exception                              Reason
+=====================================  ========================================================
+clk_i and clk_test_i asynchronous      No data crosses between the running clocks (2.1)
+False path from rst_ni of nk_cluster   It reaches only the clear pins of nk_rst_sync. Inside
+                                       the cluster every rst_ni is the synchronizer output and
+                                       is timed as data
+No recovery and removal checks         Resets are unbuffered until placement, so they are
+before placement                       checked in layout only
+nk_clk_sel kept as a module            With its select tied to clk_i, a flattened selector
+                                       folds its gate enables to constants, and OpenSTA then
+                                       passes only the falling clock edge through the ASAP7
+                                       clock gate
+=====================================  ========================================================
+
+3 Make targets
+==============
+
+The synthesis and layout targets are listed in the following table. None of
+them is part of CI.
+
+=====================  ============================================================================
+Target                 Action
+=====================  ============================================================================
+make synth-<unit>      Synthesizes one unit (nk_<unit>), times setup at the slow corner before
+                       placement and writes build/syn/<unit>/summary.txt and timing.rpt
+make synth             Synthesizes the tile and the cluster, extracts the tile timing models,
+                       times the cluster at both corners and writes build/syn/cluster/summary.txt
+make pnr-<unit>        Lays out one unit to the end of the flow and checks it (Section 6)
+make pnr               Runs make pnr-<unit> for the units of one tile and its router in turn
+=====================  ============================================================================
+
+The ABC mapping script is chosen per run with NK_MAP=area (the default) or
+NK_MAP=speed, for example make synth-axi NK_MAP=speed. The area script is the
+default because the speed script took more than 40 minutes on nk_axi alone.
+Setup slack after synthesis is therefore pessimistic. SYN_THREADS sets the
+threads of a run (3 by default).
+
+4 Unit summary
+==============
+
+A target passes when the worst setup slack at the slow corner is not
+negative, no endpoint is left unconstrained, and the netlist has cells. The
+lines of summary.txt are listed in the following table.
+
+==========  ====================================================================================
+Line        Content
+==========  ====================================================================================
+summary     Cells, area, worst and total negative setup slack, unconstrained endpoints
+netlist     Flat or hierarchical, mapping script, flip-flops
+corner      Worst setup slack per corner, and worst hold slack where the target checks hold
+path        The five worst setup paths over every path group
+modules     Cells and flip-flops under each kept instance, one line per instance
+result      PASS or FAIL
+==========  ====================================================================================
+
+The module table of a flat unit comes from a second, hierarchical run of the
+same sources with the same mapping script, in which a module under 2,000
+NAND2 equivalents is counted in its parent. ABC maps each kept module on its
+own there, so the table adds up to more cells than the flat netlist. The
+summary gives both totals. The table of the tile comes from its own
+hierarchical netlist.
+
+5 Cluster timing
+================
+
+The cluster is timed with the sixteen tiles as a timing model. The tile is
+synthesized hierarchically, and OpenSTA extracts its model at the slow (WC)
+and the fast (BC) corner with write_timing_model. The model holds the tile's
+own port timing with ideal clocks and without the port delays of Section
+2.2. The models are rebuilt when the tile netlist is newer than them.
+
+The cluster netlist is flat. It holds nk_axi, nk_part and the wrappers in
+full and every nk_tile as a black box, whose instance parameters are removed
+before synthesis because OpenSTA does not read them. The netlist is timed
+with the models for setup and hold at both corners, so the mesh links between
+tiles and the paths between tiles and edge nodes are timed through the
+models. The target passes when no setup or hold slack is negative at either
+corner and no endpoint is left unconstrained. The cells of the summary count
+each tile at the cells of the tile netlist, and its area is that of the
+cluster netlist alone.
+
+6 Layout
+========
+
+make pnr-<unit> runs the flow to its final stage and then checks the
+layout. It fails on an unrouted signal net, a violation left by the detailed
+router, or a negative setup or hold slack at the slow or fast corner with the
+extracted parasitics. The result is written to build/syn/<unit>/pnr_summary.txt.
