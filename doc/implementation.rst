@@ -92,7 +92,8 @@ make pnr               Runs make pnr-<unit> for the units of one tile and its ro
 
 The ABC mapping script is chosen per run with NK_MAP=area (the default) or
 NK_MAP=speed, for example make synth-axi NK_MAP=speed. The area script is the
-default because the speed script took more than 40 minutes on nk_axi alone.
+default because the speed script ran for more than 40 minutes on nk_axi alone
+in make synth-axi.
 Setup slack after synthesis is therefore pessimistic. SYN_THREADS sets the
 threads of a run (3 by default).
 
