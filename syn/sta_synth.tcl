@@ -131,7 +131,12 @@ proc table_rows {modules name parent depth rows_var} {
     lappend rows [list "[string repeat {  } [expr {$depth + 1}]]$box model x$count" $box \
       [expr {$count * $box_cells}] [expr {$count * $box_flops}]]
   }
-  lset rows $row [list "[string repeat {  } $depth]$label" $type $cells $flops]
+  # A wrapper around one macro is counted in its parent without a row.
+  if {$cells > 1 || $depth == 0} {
+    lset rows $row [list "[string repeat {  } $depth]$label" $type $cells $flops]
+  } else {
+    set rows [lreplace $rows $row end]
+  }
   return [list $cells $flops]
 }
 
