@@ -251,33 +251,70 @@ int nk_dpi_bank(int tile, int bank, int src, int op, int row, int hart, int is_h
 }
 
 /* ==========================================================================
- * Tile memory queries
+ * Tile memory as the banks hold it, dumped by the bound backdoor
  * ========================================================================== */
 
-/* Next tile memory word the model wrote at or after addr, or -1. */
-long long nk_dpi_smem_next_written(long long addr)
+static uint64_t     design_smem[NK_SMEM_SIZE / 8];
+static unsigned int dump_epoch;
+static uint32_t     dump_tiles;
+
+int nk_dpi_smem_dump_epoch(void) { return (int)dump_epoch; }
+
+/* Starts a dump of every tile memory; the tiles answer at the next edge. */
+void nk_dpi_smem_dump_request(void)
 {
-  for (uint64_t a = (uint64_t)addr & ~7ull; a < NK_SMEM_BASE + NK_SMEM_SIZE; a += 8)
-    if (a >= NK_SMEM_BASE && model->smem_written[(a - NK_SMEM_BASE) >> 3])
-      return (long long)a;
-  return -1;
+  dump_epoch++;
+  dump_tiles = 0;
 }
 
-/* Bytes of the word that the model wrote since the start or the last reset. */
-int nk_dpi_smem_written_mask(long long addr)
+void nk_dpi_smem_design_word(int tile, int bank, int row, long long value)
 {
-  return model->smem_written[((uint64_t)addr - NK_SMEM_BASE) >> 3];
+  uint64_t index = ((uint64_t)tile * NK_TILE_MEM_SIZE + ((uint64_t)row << 6) +
+                    ((uint64_t)bank << 3)) >> 3;
+  if (tile >= 0 && tile < NK_HARTS && index < NK_SMEM_SIZE / 8)
+    design_smem[index] = (uint64_t)value;
+}
+
+void nk_dpi_smem_dump_done(int tile, int epoch)
+{
+  if ((unsigned)epoch == dump_epoch && tile >= 0 && tile < NK_HARTS)
+    dump_tiles |= 1u << tile;
+}
+
+/* Compares every byte the model wrote since the start or the last reset
+ * with the dump. A tile that did not answer counts as a difference. */
+int nk_dpi_smem_compare(void)
+{
+  int differences = 0;
+
+  if (dump_tiles != 0xffffu) {
+    printf("nk_dpi: tile memory dump incomplete, tiles 0x%04x answered\n", dump_tiles);
+    differences++;
+  }
+  for (uint64_t index = 0; index < NK_SMEM_SIZE / 8; index++) {
+    uint8_t written = model->smem_written[index];
+    if (!written)
+      continue;
+    uint64_t addr = NK_SMEM_BASE + (index << 3);
+    uint64_t mask = 0;
+    for (int i = 0; i < 8; i++)
+      if (written & (1u << i))
+        mask |= 0xffull << (8 * i);
+    uint64_t expect = nk_mem_peek(model, addr, 8);
+    if ((design_smem[index] & mask) != (expect & mask)) {
+      if (differences < 16)
+        printf("nk_dpi: tile memory 0x%010llx design 0x%016llx, model 0x%016llx, bytes %02x\n",
+               (unsigned long long)addr, (unsigned long long)design_smem[index],
+               (unsigned long long)expect, written);
+      differences++;
+    }
+  }
+  return differences;
 }
 
 /* ==========================================================================
  * Final state
  * ========================================================================== */
-
-/* Returns the model's word, for the testbench to compare with the backdoor. */
-long long nk_dpi_smem_expect(long long addr)
-{
-  return (long long)nk_mem_peek(model, (uint64_t)addr, 8);
-}
 
 int nk_dpi_dram_compare(void)
 {
@@ -409,10 +446,18 @@ void nk_dpi_push_late(int hart, int rd, long long data)
   e->a = data;
 }
 
+/* Memory events (bank accesses, vector requests, late writes) so far, which
+ * the testbench watches to see the cluster go quiet after the program end. */
+static long long memory_events;
+
+long long nk_dpi_memory_events(void) { return memory_events; }
+
 /* Returns the number of events that disagreed with the model. */
 int nk_dpi_flush(long long cycle)
 {
   int bad = 0;
+
+  memory_events += vreq_n + bank_n + late_n;
 
   for (int i = 0; i < vreq_n; i++)
     nk_model_vector_request(model, vreq_q[i].hart, (uint64_t)vreq_q[i].a,

@@ -525,6 +525,55 @@ static void check_jump(exc_t *e, uint64_t target)
     raise(e, NK_CAUSE_FETCH_MISALIGNED, target);
 }
 
+/* Scalar registers an instruction reads or writes. Fields that hold an
+ * immediate or a vector register number are left out, since the core does
+ * not stall on them. */
+static uint32_t scalar_registers(uint32_t insn)
+{
+  uint32_t rs1 = 1u << RS1(insn);
+  uint32_t rs2 = 1u << RS2(insn);
+  uint32_t rd = 1u << RD(insn);
+  int f3 = FUNCT3(insn);
+
+  switch (OPC(insn)) {
+  case 0x37:
+  case 0x17:
+  case 0x6f:
+    return rd;
+  case 0x67:
+  case 0x03:
+  case 0x13:
+  case 0x1b:
+    return rs1 | rd;
+  case 0x63:
+  case 0x23:
+    return rs1 | rs2;
+  case 0x0f:
+    return 0;
+  case 0x73:
+    if (f3 == 0)
+      return 0;
+    return (f3 < 4 ? rs1 : 0) | rd;
+  case 0x07:
+  case 0x27:
+    /* vector loads and stores: the base, and the stride of a strided one */
+    return rs1 | (((insn >> 26) & 3) == 2 ? rs2 : 0);
+  case 0x57:
+    if (f3 == 7) {
+      if (!(insn >> 31))
+        return rs1 | rd;
+      if (((insn >> 30) & 3) == 3)
+        return rd;
+      return rs1 | rs2 | rd;
+    }
+    if (f3 == 2 && (insn >> 26) == 0x10)
+      return rd;
+    return f3 == 4 || f3 == 6 ? rs1 : 0;
+  default:
+    return rs1 | rs2 | rd;
+  }
+}
+
 int nk_hart_step(nk_model_t *m, int hart, nk_commit_t *c)
 {
   nk_hart_t *h = &m->hart[hart];
@@ -558,7 +607,7 @@ int nk_hart_step(nk_model_t *m, int hart, nk_commit_t *c)
   uint32_t f7 = FUNCT7(insn);
   int illegal = 0;
 
-  if (!e.trap && (h->pending_rd & ((1u << RS1(insn)) | (1u << RS2(insn)) | (1u << rd)) & ~1u)) {
+  if (!e.trap && (h->pending_rd & scalar_registers(insn) & ~1u)) {
     /* the design stalls in ID on a pending register, so the home must have
        performed the load before this instruction can retire */
     if (m->log)
@@ -796,18 +845,28 @@ int nk_hart_step(nk_model_t *m, int hart, nk_commit_t *c)
       c->mem_addr = addr;
       c->mem_store = op != NK_MOP_LR;
       c->mem_wdata = nk_extend(b, size, 0);
-      if (cause) {
-        raise(&e, (uint64_t)cause, addr);
-        break;
-      }
-      if (op == NK_MOP_SC) {
-        int local_ok = h->lr_valid && h->lr_addr == addr;
-        h->lr_valid = 0;
-        if (!local_ok) {
+      /* An SC that the core fails locally sends no request, so only the
+         core's own checks (alignment and PMP) can fault it. */
+      if (op == NK_MOP_SC && !(h->lr_valid && h->lr_addr == addr)) {
+        if (addr & (uint64_t)(size - 1))
+          cause = NK_CAUSE_STORE_MISALIGNED;
+        else if (addr < NK_PADDR_LIMIT &&
+                 !nk_pmp_allows(h, addr, (uint64_t)size, NK_ACC_STORE, data_priv(h)))
+          cause = NK_CAUSE_STORE_ACCESS;
+        else
+          cause = 0;
+        if (!cause) {
+          h->lr_valid = 0;
           write_rd(h, c, rd, 1);
           break;
         }
       }
+      if (cause) {
+        raise(&e, (uint64_t)cause, addr);
+        break;
+      }
+      if (op == NK_MOP_SC)
+        h->lr_valid = 0;
       if (op == NK_MOP_LR) {
         h->lr_valid = 1;
         h->lr_addr = addr;

@@ -126,6 +126,8 @@ typedef struct {
   uint8_t  mask;          /* bytes written (events) */
   uint64_t seq;
   int      handed;        /* given to the bank emulator of the standalone run */
+  int      applied;       /* store applied before its bank event (vector order) */
+  uint8_t  known;         /* bytes of before that the model knew when applied */
 } nk_mop_t;
 
 /* A word that a vector instruction of the hart touches at its home. */
@@ -334,6 +336,7 @@ int nk_hart_data_access(nk_model_t *m, int hart, uint64_t addr, int size, int ac
 #define NK_BANK_SRC_VLSU   2
 #define NK_BANK_SRC_REMOTE 3
 
+void nk_order_apply_stores(nk_model_t *m, int hart);
 int  nk_model_bank_event(nk_model_t *m, int hart, int is_hart, int src, int op, uint64_t word,
                          uint64_t before, unsigned mask, uint64_t after);
 int  nk_model_late_write(nk_model_t *m, int hart, int rd, uint64_t value);

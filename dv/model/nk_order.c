@@ -174,6 +174,33 @@ void nk_vec_expect_word(nk_model_t *m, int hart, uint64_t word, int write)
     e->used = 0;
 }
 
+/* A vector memory instruction starts only after every older store of its
+ * hart is acknowledged, though it may retire before. The stores still
+ * waiting for their bank are therefore applied now, in issue order, and
+ * their bank events are later checked against what was applied. */
+void nk_order_apply_stores(nk_model_t *m, int hart)
+{
+  nk_hart_t *h = &m->hart[hart];
+
+  for (;;) {
+    nk_mop_t *next = NULL;
+    for (int i = 0; i < NK_MOP_QUEUE; i++) {
+      nk_mop_t *q = &h->ops[i];
+      if (q->used && q->op == NK_MOP_WRITE && !q->applied && (!next || q->seq < next->seq))
+        next = q;
+    }
+    if (!next)
+      return;
+    uint64_t old = nk_mem_peek(m, next->word, 8);
+    next->known = m->smem_written[(next->word - NK_SMEM_BASE) >> 3];
+    next->before = old;
+    next->after = merge(old, next->offset, next->size, next->wdata);
+    next->applied = 1;
+    clear_word_reservations(m, next->word);
+    poke_bytes(m, next->word, next->after, ((1u << next->size) - 1u) << next->offset);
+  }
+}
+
 /* A request of nk_vlsu seen at its port: the banks will report one access
  * per word, which belongs to the vector instruction. */
 void nk_model_vector_request(nk_model_t *m, int hart, uint64_t addr, uint64_t bytes, int write)
@@ -319,6 +346,25 @@ int nk_model_bank_event(nk_model_t *m, int hart, int is_hart, int src, int op, u
     q = NULL;
   else if (q && vector && vector->inst < q->seq)
     q = NULL;
+
+  if (q && q->applied) {
+    uint64_t known = 0;
+    uint64_t stored = size_mask(q->size) << (8 * q->offset);
+    for (int i = 0; i < 8; i++)
+      if (q->known & (1u << i))
+        known |= 0xffull << (8 * i);
+    if (!unread && (before & known & ~stored) != (q->before & known & ~stored))
+      nk_model_report(m, "bank word 0x%010llx held 0x%016llx before hart %d op %d, model 0x%016llx",
+                      (unsigned long long)word, (unsigned long long)before, hart, op,
+                      (unsigned long long)q->before);
+    if ((after & (known | stored)) != (q->after & (known | stored)))
+      nk_model_report(m, "bank word 0x%010llx became 0x%016llx after hart %d op %d, model 0x%016llx",
+                      (unsigned long long)word, (unsigned long long)after, hart, op,
+                      (unsigned long long)q->after);
+    q->used = 0;
+    retire_vector_ranges(h, op, word);
+    return m->mismatches != before_mismatches;
+  }
 
   if (q) {
     uint64_t v = extract(model_old, q->offset, q->size);

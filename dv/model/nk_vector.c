@@ -243,14 +243,17 @@ static int vec_load_store(nk_model_t *m, int hart, uint32_t insn, nk_commit_t *c
   load_last = 0;
   m->hart[hart].vinst++;
 
-  /* a vector memory instruction starts only after every older scalar store
-     is acknowledged, so its home has reported the store by now */
+  /* A vector memory instruction starts only after every older scalar store
+     is acknowledged, but it may retire before; the stores are applied now.
+     Older AMOs and SCs hold it before dispatch, so one still waiting for its
+     bank is an error. */
   if (m->opt.ordered) {
+    nk_order_apply_stores(m, hart);
     for (int i = 0; i < NK_MOP_QUEUE; i++) {
       const nk_mop_t *q = &m->hart[hart].ops[i];
-      if (q->used && q->op != NK_MOP_READ && q->op != NK_MOP_LR) {
+      if (q->used && q->op != NK_MOP_READ && q->op != NK_MOP_LR && q->op != NK_MOP_WRITE) {
         nk_model_report(m, "hart %d: vector memory instruction at 0x%llx retired before the "
-                           "bank performed an older store to 0x%llx",
+                           "bank performed an older atomic access to 0x%llx",
                         hart, (unsigned long long)m->hart[hart].pc,
                         (unsigned long long)(q->word + (uint64_t)q->offset));
         break;

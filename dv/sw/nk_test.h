@@ -63,6 +63,14 @@
         .popsection
         .endm
 
+/* A configuration register value that the testbench reads back at the end
+   of a cluster run. */
+        .macro NK_EXPECT_CFG offset, value
+        .pushsection .nk_expect_cfg, "", @progbits
+        .word   \offset, \value
+        .popsection
+        .endm
+
 /* Clears every vector register, which reset leaves undefined. */
         .macro NK_VECTOR_INIT
         vsetvli t0, x0, e8, m8, tu, mu

@@ -46,14 +46,20 @@ module nk_tb_axi_dram (
   int unsigned min_latency = 4;
   int unsigned max_latency = 60;
   int unsigned gap_percent = 15;
+  int unsigned stall_permille = 0;
+  int unsigned stall_cycles = 0;
   longint unsigned cycle = 0;
   int unsigned protocol_errors = 0;
+  int unsigned max_outstanding = 0;
+  longint unsigned stalled_until = 0;
 
   initial begin
     void'($value$plusargs("axi_ready_percent=%d", ready_percent));
     void'($value$plusargs("axi_min_latency=%d", min_latency));
     void'($value$plusargs("axi_max_latency=%d", max_latency));
     void'($value$plusargs("axi_gap_percent=%d", gap_percent));
+    void'($value$plusargs("axi_stall_permille=%d", stall_permille));
+    void'($value$plusargs("axi_stall_cycles=%d", stall_cycles));
   end
 
   function automatic bit chance(int unsigned percent);
@@ -63,6 +69,13 @@ module nk_tb_axi_dram (
   function automatic logic [1:0] error_resp(logic [39:0] addr);
     if (nk_dpi_is_bus_error(longint'(addr)) == 0) return RESP_OKAY;
     return addr[6] ? RESP_DECERR : RESP_SLVERR;
+  endfunction
+
+  // A two-beat read of a DECERR block gets its first beat with data and
+  // OKAY, so that an error in the last beat alone is seen.
+  function automatic logic [1:0] beat_resp(logic [1:0] resp, int beat, int beats);
+    if (resp == RESP_DECERR && beats == 2 && beat == 0) return RESP_OKAY;
+    return resp;
   endfunction
 
   // ---------------------------------------------------------------- bursts in flight
@@ -122,7 +135,11 @@ module nk_tb_axi_dram (
       read_sel = -1;
       resp_sel = -1;
     end else begin
+      automatic bit stall;
       cycle <= cycle + 1;
+      if (stalled_until <= cycle && stall_permille != 0 && $urandom_range(999, 0) < stall_permille)
+        stalled_until = cycle + longint'($urandom_range(stall_cycles, 1));
+      stall = stalled_until > cycle;
 
       // write address
       if (awvalid_i && awready_o) begin
@@ -137,7 +154,7 @@ module nk_tb_axi_dram (
         if (awburst_i != 2'd1 || awsize_i != 3'd5 || awlen_i > 8'd1) protocol_errors++;
         write_q.push_back(b);
       end
-      awready_o <= chance(ready_percent);
+      awready_o <= !stall && chance(ready_percent);
 
       // write data, in address order
       if (wvalid_i && wready_o) begin
@@ -158,7 +175,7 @@ module nk_tb_axi_dram (
           end
         end
       end
-      wready_o <= write_q.size() > 0 && chance(ready_percent);
+      wready_o <= !stall && write_q.size() > 0 && chance(ready_percent);
 
       // write response, any order across IDs
       if (bvalid_o && bready_i) begin
@@ -166,7 +183,7 @@ module nk_tb_axi_dram (
         resp_sel = -1;
       end
       if (!bvalid_o || bready_i) begin
-        resp_sel = pick_due(resp_q);
+        resp_sel = stall ? -1 : pick_due(resp_q);
         if (resp_sel >= 0 && !chance(gap_percent)) begin
           bvalid_o <= 1'b1;
           bid_o    <= resp_q[resp_sel].id;
@@ -190,7 +207,7 @@ module nk_tb_axi_dram (
         if (arburst_i != 2'd1 || arsize_i != 3'd5 || arlen_i > 8'd1) protocol_errors++;
         read_q.push_back(b);
       end
-      arready_o <= chance(ready_percent);
+      arready_o <= !stall && chance(ready_percent);
 
       // read data, interleaved between IDs beat by beat
       if (rvalid_o && rready_i) begin
@@ -199,7 +216,7 @@ module nk_tb_axi_dram (
         read_sel = -1;
       end
       if (!rvalid_o || rready_i) begin
-        read_sel = pick_due(read_q);
+        read_sel = stall ? -1 : pick_due(read_q);
         if (read_sel >= 0 && !chance(gap_percent)) begin
           automatic int unsigned words[8];
           automatic logic [255:0] data;
@@ -209,14 +226,18 @@ module nk_tb_axi_dram (
           for (int k = 0; k < 8; k++) data[32*k+:32] = words[k];
           rvalid_o <= 1'b1;
           rid_o    <= read_q[read_sel].id;
-          rresp_o  <= read_q[read_sel].resp;
-          rdata_o  <= read_q[read_sel].resp == RESP_OKAY ? data : 256'h0;
+          rresp_o  <= beat_resp(read_q[read_sel].resp, read_q[read_sel].done,
+                                read_q[read_sel].beats);
+          rdata_o  <= beat_resp(read_q[read_sel].resp, read_q[read_sel].done,
+                                read_q[read_sel].beats) == RESP_OKAY ? data : 256'h0;
           rlast_o  <= read_q[read_sel].done + 1 == read_q[read_sel].beats;
         end else begin
           rvalid_o <= 1'b0;
           read_sel = -1;
         end
       end
+
+      if (outstanding() > max_outstanding) max_outstanding = outstanding();
     end
   end
 

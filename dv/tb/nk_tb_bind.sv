@@ -1,5 +1,5 @@
 // ============================================================================
-// nk_tb_bind.sv : trace monitors bound into core, tile memory, nk_vlsu
+// nk_tb_bind.sv : monitors and backdoor bound into the tile units
 // ============================================================================
 bind nk_core nk_tb_retire_mon u_retire_mon (
     .clk_i           (clk_i),
@@ -39,16 +39,24 @@ bind nk_smem nk_tb_bank_mon u_bank_mon (
 bind nk_vlsu nk_tb_vlsu_mon u_vlsu_mon (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
+    .tile_id_i    (tile_id_i),
     .vlreq_valid_i(vlreq_valid_o),
     .vlreq_ready_i(vlreq_ready_i),
     .vlreq_we_i   (vlreq_we_o),
     .vlreq_addr_i (vlreq_addr_o),
     .vlreq_count_i(vlreq_count_o),
+    .vlreq_mask_i (vlreq_mask_o),
     .vlreq_fault_i(vlreq_fault_i),
     .vrreq_valid_i(vrreq_valid_o),
     .vrreq_ready_i(vrreq_ready_i),
     .vrreq_op_i   (vrreq_op_o),
     .vrreq_size_i (vrreq_size_o),
     .vrreq_addr_i (vrreq_addr_o),
+    .vrreq_mask_i (vrreq_mask_o),
     .vrreq_fault_i(vrreq_fault_i)
+);
+
+bind nk_smem nk_tb_backdoor u_backdoor (
+    .clk_i    (clk_i),
+    .tile_id_i(tile_id_i)
 );

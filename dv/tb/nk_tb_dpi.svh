@@ -38,12 +38,18 @@ import "DPI-C" function void nk_dpi_push_bank(input int tile, input int bank, in
                                               input longint word_before, input int wmask,
                                               input longint word_after);
 import "DPI-C" function int nk_dpi_flush(input longint cycle);
+import "DPI-C" function longint nk_dpi_memory_events();
+
+// ---------------------------------------------------------------- tile memory dump
+import "DPI-C" function int nk_dpi_smem_dump_epoch();
+import "DPI-C" function void nk_dpi_smem_dump_request();
+import "DPI-C" function void nk_dpi_smem_design_word(input int tile, input int bank, input int row,
+                                                     input longint value);
+import "DPI-C" function void nk_dpi_smem_dump_done(input int tile, input int epoch);
 
 // ---------------------------------------------------------------- final state
 import "DPI-C" function int nk_dpi_dram_compare();
-import "DPI-C" function longint nk_dpi_smem_next_written(input longint addr);
-import "DPI-C" function longint nk_dpi_smem_expect(input longint addr);
-import "DPI-C" function int nk_dpi_smem_written_mask(input longint addr);
+import "DPI-C" function int nk_dpi_smem_compare();
 import "DPI-C" function longint nk_dpi_mismatches();
 import "DPI-C" function longint nk_dpi_retired(input int hart);
 import "DPI-C" function int nk_dpi_unperformed();

@@ -4,6 +4,10 @@
 
 `verilator_config
 
-// The lane array is compiled once and shared by its 16 instances, which cuts
-// the cluster build from hours to minutes. No testbench reference crosses it.
-hier_block -module "nk_lane_array"
+// The tile is compiled once and shared by its 16 instances. The testbench
+// does not reach into it by hierarchical name: the monitors and the memory
+// backdoor are bound into the tile's units and talk to the model over DPI.
+// The lane array is not a block of its own inside the tile, because a block
+// nested in another sees its inputs change at time 0 as they leave their
+// random initial values, and its bound checkers then fire before any reset.
+hier_block -module "nk_tile"

@@ -13,6 +13,8 @@ module nk_tb_top;
   localparam logic [31:0] ID_VALUE = 32'h4e4b_0100;
   localparam int RESET_CYCLES = 6;
   localparam int DRAIN_CYCLES = 3000;
+  localparam int RESET_WAIT = 20000;
+  localparam int QUIET_CYCLES = 200;
 
   // ---------------------------------------------------------------- clocks and reset
   logic clk_i = 1'b0;
@@ -362,8 +364,10 @@ module nk_tb_top;
   // ---------------------------------------------------------------- reset
   // rst_ni falls between clock edges, as an asynchronous reset may.
   task automatic apply_reset();
-    #(CLK_HALF / 3.0);
-    rst_ni = 1'b0;
+    if (rst_ni) begin
+      #(CLK_HALF / 3.0);
+      rst_ni = 1'b0;
+    end
     repeat (RESET_CYCLES) @(posedge clk_i);
     #(CLK_HALF / 2.0);
     rst_ni = 1'b1;
@@ -396,35 +400,49 @@ module nk_tb_top;
     s_axil_rready = 1'b0;
   endtask
 
-  // ---------------------------------------------------------------- tile memory comparison
-`ifdef NK_TB_HAS_BACKDOOR
-  `include "nk_tb_backdoor.sv"
-
-  task automatic smem_compare(output int differences);
-    longint addr = nk_dpi_smem_next_written(64'h0);
-    differences = 0;
-    while (addr >= 0) begin
-      logic [63:0] design_word;
-      logic [63:0] byte_mask;
-      logic [7:0] written = 8'(nk_dpi_smem_written_mask(addr));
-      longint expect_word = nk_dpi_smem_expect(addr);
-      for (int i = 0; i < 8; i++) byte_mask[8*i+:8] = {8{written[i]}};
-      nk_tb_backdoor_smem_read(addr, design_word);
-      if ((design_word & byte_mask) !== (expect_word & byte_mask)) begin
-        if (differences < 16)
-          $display(
-              "nk_tb_top: tile memory 0x%010h design 0x%016h, model 0x%016h, bytes %02h",
-              addr,
-              design_word,
-              expect_word,
-              written
-          );
-        differences++;
+  // ---------------------------------------------------------------- drain after the program end
+  // Waits until no memory event has been seen for QUIET_CYCLES and the DRAM
+  // slave holds no burst, or DRAIN_CYCLES at most. Harts that spin or sleep
+  // after the end produce no memory events.
+  task automatic drain();
+    longint events = nk_dpi_memory_events();
+    int quiet = 0;
+    for (int i = 0; i < DRAIN_CYCLES && quiet < QUIET_CYCLES; i++) begin
+      @(posedge clk_i);
+      if (nk_dpi_memory_events() != events || u_dram.outstanding() != 0) begin
+        events = nk_dpi_memory_events();
+        quiet  = 0;
+      end else begin
+        quiet++;
       end
-      addr = nk_dpi_smem_next_written(addr + 8);
     end
   endtask
-`endif
+
+  // ---------------------------------------------------------------- configuration readback
+  // Pairs of .nk_expect_cfg: registers whose value the program states.
+  task automatic expect_configuration(output int differences);
+    int pairs = nk_dpi_config_load_section(elf, ".nk_expect_cfg");
+    differences = 0;
+    for (int i = 0; i < pairs; i++) begin
+      logic [15:0] offset = 16'(nk_dpi_config_offset(i));
+      logic [31:0] expected = nk_dpi_config_value(i);
+      logic [31:0] value;
+      axil_read(offset, value);
+      if (value !== expected) begin
+        $display("nk_tb_top: configuration register 0x%04h reads 0x%08h, program expects 0x%08h",
+                 offset, value, expected);
+        differences++;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------- tile memory comparison
+  // The backdoor bound into every nk_smem dumps its banks at the next edge.
+  task automatic smem_compare(output int differences);
+    nk_dpi_smem_dump_request();
+    repeat (2) @(posedge clk_i);
+    differences = nk_dpi_smem_compare();
+  endtask
 
   // ---------------------------------------------------------------- run
   initial begin : run
@@ -432,6 +450,8 @@ module nk_tb_top;
     automatic int unsigned seed = 0;
     automatic longint unsigned max_cycles = 3000000;
     automatic longint unsigned reset_at = 0;
+    automatic int reset_axi = 0;
+    automatic int cfg_diffs = 0;
     automatic int trace = 0;
     automatic int failures = 0;
     automatic int dram_diffs = 0;
@@ -446,6 +466,7 @@ module nk_tb_top;
     for (int i = 0; i < seed_name.len(); i++) seed = (seed ^ {24'h0, seed_name[i]}) * 32'h0100_0193;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("reset_at=%d", reset_at));
+    void'($value$plusargs("reset_axi=%d", reset_axi));
     trace = $test$plusargs("trace");
     void'($urandom(seed));
     $display("nk_tb_top: program %s, seed %s (0x%08h)", elf, seed_name, seed);
@@ -461,11 +482,34 @@ module nk_tb_top;
       join_none
     end
 
-    // reset in mid-traffic, then the whole program again
+    // Reset in mid-traffic, then the whole program again. With +reset_axi=N
+    // the reset waits from reset_at until N bursts are outstanding at the
+    // DRAM slave.
     if (reset_at != 0) begin
+      automatic int waited = 0;
       while (cycle < reset_at && !(nk_dpi_tohost_seen() != 0)) @(posedge clk_i);
-      $display("nk_tb_top: reset at cycle %0d", cycle);
+      while (reset_axi != 0 && u_dram.outstanding() < reset_axi && waited < RESET_WAIT &&
+             !(nk_dpi_tohost_seen() != 0)) begin
+        @(posedge clk_i);
+        waited++;
+      end
+      if (nk_dpi_tohost_seen() != 0) begin
+        $display("nk_tb_top: program ended at cycle %0d, before the reset point", cycle);
+        failures++;
+      end else if (u_dram.outstanding() < reset_axi) begin
+        $display("nk_tb_top: fewer than %0d AXI bursts outstanding in %0d cycles from cycle %0d",
+                 reset_axi, RESET_WAIT, reset_at);
+        failures++;
+      end
+      $display("nk_tb_top: reset at cycle %0d with %0d AXI bursts outstanding", cycle,
+               u_dram.outstanding());
       apply_reset();
+      // the DRAM slave is reset with the cluster and abandons its bursts
+      if (u_dram.outstanding() != 0 || m_axi_bvalid || m_axi_rvalid) begin
+        $display("nk_tb_top: DRAM slave still holds %0d bursts after reset",
+                 u_dram.outstanding());
+        failures++;
+      end
       nk_dpi_reset(elf);
       first_cycle_access();
       start_program();
@@ -476,7 +520,7 @@ module nk_tb_top;
       $display("nk_tb_top: watchdog, no program end after %0d cycles", cycle);
       failures++;
     end
-    repeat (DRAIN_CYCLES) @(posedge clk_i);
+    drain();
 
     // ---------------------------------------------------------------- results
     tohost = nk_dpi_tohost_value();
@@ -485,11 +529,10 @@ module nk_tb_top;
       failures++;
     end
     dram_diffs = nk_dpi_dram_compare();
-`ifdef NK_TB_HAS_BACKDOOR
     smem_compare(smem_diffs);
-`else
-    $display("nk_tb_top: tile memory not compared, dv/tb/nk_tb_backdoor.sv is not present");
-`endif
+    expect_configuration(cfg_diffs);
+    if (cfg_diffs != 0) failures++;
+    $display("nk_tb_top: at most %0d AXI bursts were outstanding", u_dram.max_outstanding);
     if (nk_dpi_unperformed() != 0) begin
       $display("nk_tb_top: %0d tile memory accesses never reported by a bank",
                nk_dpi_unperformed());

@@ -3,12 +3,9 @@
 # run_programs.sh : run every test program on the model, QEMU and the cluster
 # ============================================================================
 # Usage: run_programs.sh BUILD_DIR NK_ISS CLUSTER_SIM PROGRAM...
-# Every program runs on the model alone, on the model with late bank events
-# (order), through the DPI comparison with a second model standing in for
-# the design (cosim), on QEMU unless qemu_excluded.txt names it, and on the
-# cluster.
-# CLUSTER_SIM is empty while the cluster top level does not exist. The
-# programs in NK_RESET_PROGRAMS also run once with a reset in mid-traffic.
+# CLUSTER_SIM is empty when the cluster is not built. The program lists of
+# the extra cluster runs come from the environment (NK_RESET_PROGRAMS,
+# NK_AXI_RESET_PROGRAMS, NK_AXI_STRESS_PROGRAMS).
 set -u
 build=$1
 iss=$2
@@ -16,6 +13,8 @@ sim=$3
 shift 3
 cases=dv/tests/cases
 logs=$build/log
+jobs=${NK_JOBS:-$(nproc)}
+max_cycles=${NK_MAX_CYCLES:-400000}
 mkdir -p "$logs"
 rm -f "$logs"/*.result
 
@@ -51,20 +50,36 @@ run_check() {
           > "$logs/$prog.qemu.out" 2>&1 || status=1
       fi
       ;;
-    cluster|reset)
+    cluster|reset|axireset|axistress)
       local seed extra=""
       seed=$(printf '%s' "$prog" | cksum | awk '{print $1 % 1000000}')
-      [ "$kind" = reset ] && extra="+reset_at=4000"
-      timeout 900 "$sim" +elf="$elf" +seed_name="$prog" $extra \
+      case $kind in
+        reset) extra="+reset_at=4000" ;;
+        axireset) extra="+reset_at=2000 +reset_axi=4" ;;
+        axistress)
+          extra="+axi_ready_percent=20 +axi_min_latency=40 +axi_max_latency=400"
+          extra="$extra +axi_gap_percent=50 +axi_stall_permille=4 +axi_stall_cycles=300"
+          ;;
+      esac
+      # The cycle watchdog ends a run that hangs; the wall-clock limit only
+      # guards against a simulator that stops making progress.
+      timeout 3600 "$sim" +elf="$elf" +seed_name="$prog" +max_cycles="$max_cycles" $extra \
         +verilator+rand+reset+2 +verilator+seed+"$seed" > "$logs/$prog.$kind.out" 2>&1 || status=1
       ;;
   esac
   echo "$kind $prog $status" > "$logs/$kind.$prog.result"
 }
 export -f run_check
-export build iss sim logs
+export build iss sim logs max_cycles
 
 # ---------------------------------------------------------------- check list
+listed() {
+  case " $1 " in
+    *" $2 "*) return 0 ;;
+  esac
+  return 1
+}
+
 checks=()
 for prog in "$@"; do
   checks+=("iss $prog" "order $prog" "cosim $prog")
@@ -73,12 +88,16 @@ for prog in "$@"; do
   fi
   if [ -n "$sim" ]; then
     checks+=("cluster $prog")
-    case " ${NK_RESET_PROGRAMS:-} " in
-      *" $prog "*) checks+=("reset $prog") ;;
-    esac
+    listed "${NK_RESET_PROGRAMS:-}" "$prog" && checks+=("reset $prog")
+    listed "${NK_AXI_RESET_PROGRAMS:-}" "$prog" && checks+=("axireset $prog")
+    listed "${NK_AXI_STRESS_PROGRAMS:-}" "$prog" && checks+=("axistress $prog")
   fi
 done
-printf '%s\n' "${checks[@]}" | xargs -P "$(nproc)" -L 1 bash -c 'run_check "$0" "$1"'
+
+# cluster runs first, since they take longest
+printf '%s\n' "${checks[@]}" | grep -Ev '^(iss|order|cosim|qemu) ' > "$logs/checks.list"
+printf '%s\n' "${checks[@]}" | grep -E '^(iss|order|cosim|qemu) ' >> "$logs/checks.list"
+xargs -P "$jobs" -L 1 bash -c 'run_check "$0" "$1"' < "$logs/checks.list"
 
 # ---------------------------------------------------------------- summary
 passed=0
@@ -87,7 +106,11 @@ known=0
 for result in "$logs"/*.result; do
   read -r kind prog status < "$result"
   if [ "$status" -eq 0 ]; then
-    echo "PASS $kind $prog"
+    if awk '!/^#/ {print $1}' "$cases/known_issues.txt" | grep -qx "$kind:$prog"; then
+      echo "PASS $kind $prog (listed in dv/tests/cases/known_issues.txt)"
+    else
+      echo "PASS $kind $prog"
+    fi
     passed=$((passed + 1))
   elif awk '!/^#/ {print $1}' "$cases/known_issues.txt" | grep -qx "$kind:$prog"; then
     echo "KNOWN $kind $prog (dv/tests/cases/known_issues.txt)"
@@ -98,7 +121,7 @@ for result in "$logs"/*.result; do
   fi
 done
 if [ -z "$sim" ]; then
-  echo "cluster runs: not run here, make test-cluster runs the programs on the RTL"
+  echo "cluster runs: not run, the cluster is not built"
 fi
 echo "known issues failing: $known"
 echo "test-top: $passed passed, $failed failed"

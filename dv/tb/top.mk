@@ -61,31 +61,36 @@ $(MODEL_BUILD)/libnkmodel.a: $(MODEL_LIB) dv/model/nk_model.h
 # alone start from random values chosen at run time (+verilator+rand+reset+2).
 TOP_SIM     := $(if $(and $(wildcard rtl/top/nk_cluster.v),$(wildcard rtl/nk_cluster.f)),$(TOP_BUILD)/obj/Vnk_tb_top,)
 TOP_SVA     := $(wildcard dv/sva/*/*.sv)
-TOP_DEFINES := $(if $(wildcard dv/tb/nk_tb_backdoor.sv),+define+NK_TB_HAS_BACKDOOR,)
+TOP_CFLAGS  ?= -O1
 
-$(TOP_BUILD)/obj/Vnk_tb_top: $(wildcard rtl/*/*.v rtl/include/*.vh rtl/*.f dv/tb/*.sv dv/tb/*.svh) \
+$(TOP_BUILD)/obj/Vnk_tb_top: $(wildcard rtl/*/*.v rtl/include/*.vh rtl/*.f rtl/units/*.f dv/tb/*.sv dv/tb/*.svh) \
                              dv/tb/nk_tb.f dv/tb/nk_tb_hier.vlt $(TOP_SVA) $(MODEL_BUILD)/libnkmodel.a
 	@mkdir -p $(@D)
 	$(VERILATOR) --binary --hierarchical --timing --no-sched-zero-delay --assert -j $(JOBS) -Wno-fatal \
-	  --top-module nk_tb_top --timescale 1ns/1ps -CFLAGS -O1 dv/tb/nk_tb_hier.vlt \
-	  --x-assign unique --x-initial unique -Mdir $(@D) -o Vnk_tb_top $(TOP_DEFINES) \
+	  --top-module nk_tb_top --timescale 1ns/1ps -CFLAGS "$(TOP_CFLAGS)" dv/tb/nk_tb_hier.vlt \
+	  --x-assign unique --x-initial unique -Mdir $(@D) -o Vnk_tb_top \
 	  -f rtl/sim.f -f rtl/nk_cluster.f $(TOP_SVA) -f dv/tb/nk_tb.f \
 	  $(CURDIR)/$(MODEL_BUILD)/libnkmodel.a
 
 # ---------------------------------------------------------------- runs
-TOP_RESET   := random_mem_harbor amo_share vec_chain_remote
+# Extra cluster runs: a reset in mid-traffic, a reset while AXI bursts are
+# outstanding, and heavy AXI backpressure with long stalls.
+TOP_RESET      := random_mem_harbor amo_share vec_chain_remote
+TOP_AXI_RESET  := random_mem_harbor dram_share
+TOP_AXI_STRESS := bus_error dram_block dram_share random_mem_cormorant
+SIM_JOBS       ?= $(JOBS)
+TOP_MAX_CYCLES ?= 400000
 
-.PHONY: test-top top-programs
+.PHONY: test-top test-cluster top-programs build-cluster
 top-programs: $(TOP_ELFS) $(MODEL_BUILD)/nk_iss
-
-# test-top checks the programs on the model and against QEMU; test-cluster
-# also runs them on the RTL cluster.
-.PHONY: test-cluster build-cluster
-test-top: top-programs
-	dv/tb/run_programs.sh $(TOP_BUILD) $(MODEL_BUILD)/nk_iss "" $(TOP_PROGS)
 
 build-cluster: $(TOP_SIM)
 
-test-cluster: top-programs $(TOP_SIM)
-	NK_RESET_PROGRAMS="$(TOP_RESET)" \
+# test-top runs the programs on the model, against QEMU and, when the
+# cluster RTL is present, on the cluster.
+test-top: top-programs $(TOP_SIM)
+	NK_JOBS=$(SIM_JOBS) NK_MAX_CYCLES=$(TOP_MAX_CYCLES) NK_RESET_PROGRAMS="$(TOP_RESET)" \
+	  NK_AXI_RESET_PROGRAMS="$(TOP_AXI_RESET)" NK_AXI_STRESS_PROGRAMS="$(TOP_AXI_STRESS)" \
 	  dv/tb/run_programs.sh $(TOP_BUILD) $(MODEL_BUILD)/nk_iss "$(TOP_SIM)" $(TOP_PROGS)
+
+test-cluster: test-top

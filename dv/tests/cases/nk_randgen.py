@@ -151,9 +151,9 @@ def vector_op(rng, sew, lmul):
     return f"vmulhu.vv v8, v16, v24{mask}" if sew < 64 else f"vmul.vx v8, v16, x5{mask}", 8
 
 
-def generate_vector(name, seed, length):
+def generate_vector(name, seed, length, kind="vec"):
     rng = random.Random(seed)
-    lines = [f"/* {name}: seed {seed}, kind vec, {length} instructions */",
+    lines = [f"/* {name}: seed {seed}, kind {kind}, {length} instructions */",
              '#include "nk_test.h"', "", "        .text", "        .globl main", "main:",
              "        NK_VECTOR_INIT",
              "        addi    sp, sp, -16", "        sd      ra, 0(sp)",
@@ -165,8 +165,15 @@ def generate_vector(name, seed, length):
              "        addi    a2, a2, 512",
              "        vle64.v v24, (a2)",
              "        vsetvli t0, x0, e64, m1, tu, mu",
-             "        addi    a2, a2, 512",
-             "        vle64.v v0, (a2)"]
+             "        addi    a2, a2, 512"]
+    if kind == "vcmp":
+        # the mask is written by a compare, from bit 0 of each random byte
+        lines += ["        vle64.v v4, (a2)",
+                  "        vsetvli t0, x0, e8, m1, tu, mu",
+                  "        vand.vi v4, v4, 1",
+                  "        vmsne.vi v0, v4, 0"]
+    else:
+        lines += ["        vle64.v v0, (a2)"]
     sew, lmul = 8, 1
     for step in range(length):
         if step % 6 == 0:
@@ -294,8 +301,8 @@ def main():
             fields = line.split()
             if not fields or fields[0].startswith("#") or fields[0] != name:
                 continue
-            if fields[2] == "vec":
-                text = generate_vector(name, int(fields[1], 0), int(fields[3]))
+            if fields[2] in ("vec", "vcmp"):
+                text = generate_vector(name, int(fields[1], 0), int(fields[3]), fields[2])
             elif fields[2] == "share":
                 text = generate_shared(name, int(fields[1], 0), int(fields[3]))
             else:
