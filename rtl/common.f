@@ -8,3 +8,4 @@ rtl/common/nk_ram_1r1w.v
 rtl/common/nk_macro_sp.v
 rtl/common/nk_macro_1r1w.v
 rtl/common/nk_win_check.v
+rtl/common/nk_ep_buf.v

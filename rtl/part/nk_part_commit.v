@@ -6,10 +6,9 @@ module nk_part_commit (
     clk_i,
     rst_ni,
     wr_valid_i,
-    wr_addr_i,
+    addr_i,
     wr_data_i,
     wr_strb_i,
-    rd_addr_i,
     rd_hit_o,
     rd_data_o,
     held_i,
@@ -27,6 +26,19 @@ module nk_part_commit (
 
   localparam DWELL_COPY = 4;
   localparam TILE_W = NK_TILES * NK_PART_W;
+  localparam WIN_REC_W = NK_CFG_WIN_W;
+  localparam PART_REC_W = NK_CFG_PART_W - NK_CFG_P_WEIGHT_LSB;
+
+  // Per-partition fields, relative to the weight
+  localparam PR_WEIGHT = 0;
+  localparam PR_MRATE = NK_CFG_P_MRATE_LSB - NK_CFG_P_WEIGHT_LSB;
+  localparam PR_MBURST = NK_CFG_P_MBURST_LSB - NK_CFG_P_WEIGHT_LSB;
+  localparam PR_MEN = NK_CFG_P_MEN - NK_CFG_P_WEIGHT_LSB;
+  localparam PR_PRATE = NK_CFG_P_PRATE_LSB - NK_CFG_P_WEIGHT_LSB;
+  localparam PR_PBURST = NK_CFG_P_PBURST_LSB - NK_CFG_P_WEIGHT_LSB;
+  localparam PR_PEN = NK_CFG_P_PEN - NK_CFG_P_WEIGHT_LSB;
+  localparam PR_QUOTA = NK_CFG_P_QUOTA_LSB - NK_CFG_P_WEIGHT_LSB;
+  localparam PR_VC = NK_CFG_P_VC - NK_CFG_P_WEIGHT_LSB;
 
   // Commit states
   localparam [2:0] CM_IDLE = 3'd0;
@@ -56,10 +68,9 @@ module nk_part_commit (
   input wire clk_i;
   input wire rst_ni;
   input wire wr_valid_i;
-  input wire [NK_CSR_ADDR_W-1:0] wr_addr_i;
+  input wire [NK_CSR_ADDR_W-1:0] addr_i;
   input wire [31:0] wr_data_i;
   input wire [3:0] wr_strb_i;
-  input wire [NK_CSR_ADDR_W-1:0] rd_addr_i;
   output wire rd_hit_o;
   output wire [31:0] rd_data_o;
   input wire [NK_TILES-1:0] held_i;
@@ -126,144 +137,126 @@ module nk_part_commit (
     end
   endfunction
 
-  // Read one register image of a table.
-  function [31:0] image;
-    input [NK_CFG_W-1:0] table_bits;
-    input [3:0] sel;
-    input [1:0] part;
-    input [2:0] win;
-    integer blk;
-    integer wb;
-    begin
-      blk   = part * NK_CFG_PART_W;
-      wb    = blk + win * NK_CFG_WIN_W;
-      image = 32'd0;
-      case (sel)
-        SEL_TILE_PART: image = table_bits[NK_CFG_TILE_PART_LSB+:TILE_W];
-        SEL_SAFETY:    image[NK_PART_W-1:0] = table_bits[NK_CFG_SAFETY_LSB+:NK_PART_W];
-        SEL_BASE:      image[NK_PAGE_W-1:0] = table_bits[wb+NK_WIN_BASE_LSB+:NK_PAGE_W];
-        SEL_LIMIT:     image[NK_PAGE_W-1:0] = table_bits[wb+NK_WIN_LIMIT_LSB+:NK_PAGE_W];
-        SEL_PERM:      image[2:0] = table_bits[wb+NK_WIN_PERM_LSB+:3];
-        SEL_WEIGHT:    image[NK_WEIGHT_W-1:0] = table_bits[blk+NK_CFG_P_WEIGHT_LSB+:NK_WEIGHT_W];
-        SEL_MRATE: begin
-          image[NK_RATE_W-1:0] = table_bits[blk+NK_CFG_P_MRATE_LSB+:NK_RATE_W];
-          image[31]            = table_bits[blk+NK_CFG_P_MEN];
-        end
-        SEL_MBURST:    image[NK_BURST_W-1:0] = table_bits[blk+NK_CFG_P_MBURST_LSB+:NK_BURST_W];
-        SEL_PRATE: begin
-          image[NK_RATE_W-1:0] = table_bits[blk+NK_CFG_P_PRATE_LSB+:NK_RATE_W];
-          image[31]            = table_bits[blk+NK_CFG_P_PEN];
-        end
-        SEL_PBURST:    image[NK_BURST_W-1:0] = table_bits[blk+NK_CFG_P_PBURST_LSB+:NK_BURST_W];
-        SEL_QUOTA:     image[NK_QUOTA_W-1:0] = table_bits[blk+NK_CFG_P_QUOTA_LSB+:NK_QUOTA_W];
-        SEL_VC:        image[0] = table_bits[blk+NK_CFG_P_VC];
-        default:       image = 32'd0;
-      endcase
-    end
-  endfunction
-
   // ---------------------------------------------------------------- commit state
-  reg  [         2:0] cm_state_q;
-  reg  [NK_PARTS-1:0] cm_mask_q;
-  reg  [NK_PARTS-1:0] cm_last_q;
-  reg  [NK_TILES-1:0] cm_tiles_q;
-  reg                 cm_lhm_q;
-  reg  [         2:0] cm_count_q;
-  reg  [        15:0] cm_done_q;
-  reg  [NK_TILES-1:0] hold_q;
-  reg                 lhm_hold_q;
-  reg  [NK_TILES-1:0] inv_q;
+  reg  [           2:0] cm_state_q;
+  reg  [  NK_PARTS-1:0] cm_mask_q;
+  reg  [  NK_PARTS-1:0] cm_last_q;
+  reg  [  NK_TILES-1:0] cm_tiles_q;
+  reg                   cm_lhm_q;
+  reg  [           2:0] cm_count_q;
+  reg  [          15:0] cm_done_q;
+  reg  [  NK_TILES-1:0] hold_q;
+  reg                   lhm_hold_q;
+  reg  [  NK_TILES-1:0] inv_q;
 
   // ---------------------------------------------------------------- read port
-  wire [         9:0] rd_dec;
-  wire [         3:0] rd_sel;
-  wire [        31:0] rd_image;
-  reg  [        31:0] rd_data;
+  // Window records and per-partition fields of both tables, indexed by
+  // {active, partition, window}, so the read is one mux tree per field.
+  wire [           9:0] rd_dec;
+  wire [           3:0] rd_sel;
+  wire [ WIN_REC_W-1:0] rd_win;
+  wire [PART_REC_W-1:0] rd_prec;
+  wire [    TILE_W-1:0] rd_tiles;
+  wire [ NK_PART_W-1:0] rd_safety;
+  reg  [          31:0] rd_data;
+  wire [ WIN_REC_W-1:0] win_rec    [0:2*NK_PARTS*NK_WINDOWS-1];
+  wire [PART_REC_W-1:0] part_rec   [           0:2*NK_PARTS-1];
 
-  assign rd_dec   = decode(rd_addr_i);
-  assign rd_sel   = rd_dec[3:0];
-  assign rd_image = image(rd_dec[9] ? active_q : shadow_q, rd_sel, rd_dec[8:7], rd_dec[6:4]);
+  genvar tb;
+  genvar p;
+  genvar w;
+  generate
+    for (tb = 0; tb < 2; tb = tb + 1) begin : g_rd_table
+      for (p = 0; p < NK_PARTS; p = p + 1) begin : g_rd_part
+        for (w = 0; w < NK_WINDOWS; w = w + 1) begin : g_rd_win
+          assign win_rec[(tb*NK_PARTS+p)*NK_WINDOWS+w] =
+              (tb == 1) ? active_q[p*NK_CFG_PART_W+w*NK_CFG_WIN_W+:WIN_REC_W] :
+                         shadow_q[p*NK_CFG_PART_W+w*NK_CFG_WIN_W+:WIN_REC_W];
+        end
+        assign part_rec[tb*NK_PARTS+p] =
+            (tb == 1) ? active_q[p*NK_CFG_PART_W+NK_CFG_P_WEIGHT_LSB+:PART_REC_W] :
+                       shadow_q[p*NK_CFG_PART_W+NK_CFG_P_WEIGHT_LSB+:PART_REC_W];
+      end
+    end
+  endgenerate
+
+  assign rd_dec = decode(addr_i);
+  assign rd_sel = rd_dec[3:0];
+  assign rd_win = win_rec[rd_dec[9:4]];
+  assign rd_prec = part_rec[rd_dec[9:7]];
+  assign rd_tiles  = rd_dec[9] ? active_q[NK_CFG_TILE_PART_LSB+:TILE_W] :
+                                 shadow_q[NK_CFG_TILE_PART_LSB+:TILE_W];
+  assign rd_safety = rd_dec[9] ? active_q[NK_CFG_SAFETY_LSB+:NK_PART_W] :
+                                 shadow_q[NK_CFG_SAFETY_LSB+:NK_PART_W];
 
   always @(*) begin
-    if (rd_sel == SEL_STATUS) begin
-      rd_data = {cm_done_q, 8'd0, cm_last_q, 3'd0, cm_state_q != CM_IDLE};
-    end else begin
-      rd_data = rd_image;
-    end
+    rd_data = 32'd0;
+    case (rd_sel)
+      SEL_TILE_PART: rd_data = rd_tiles;
+      SEL_SAFETY:    rd_data[NK_PART_W-1:0] = rd_safety;
+      SEL_STATUS:    rd_data = {cm_done_q, 8'd0, cm_last_q, 3'd0, cm_state_q != CM_IDLE};
+      SEL_BASE:      rd_data[NK_PAGE_W-1:0] = rd_win[NK_WIN_BASE_LSB+:NK_PAGE_W];
+      SEL_LIMIT:     rd_data[NK_PAGE_W-1:0] = rd_win[NK_WIN_LIMIT_LSB+:NK_PAGE_W];
+      SEL_PERM:      rd_data[2:0] = rd_win[NK_WIN_PERM_LSB+:3];
+      SEL_WEIGHT:    rd_data[NK_WEIGHT_W-1:0] = rd_prec[PR_WEIGHT+:NK_WEIGHT_W];
+      SEL_MRATE: begin
+        rd_data[NK_RATE_W-1:0] = rd_prec[PR_MRATE+:NK_RATE_W];
+        rd_data[31]            = rd_prec[PR_MEN];
+      end
+      SEL_MBURST:    rd_data[NK_BURST_W-1:0] = rd_prec[PR_MBURST+:NK_BURST_W];
+      SEL_PRATE: begin
+        rd_data[NK_RATE_W-1:0] = rd_prec[PR_PRATE+:NK_RATE_W];
+        rd_data[31]            = rd_prec[PR_PEN];
+      end
+      SEL_PBURST:    rd_data[NK_BURST_W-1:0] = rd_prec[PR_PBURST+:NK_BURST_W];
+      SEL_QUOTA:     rd_data[NK_QUOTA_W-1:0] = rd_prec[PR_QUOTA+:NK_QUOTA_W];
+      SEL_VC:        rd_data[0] = rd_prec[PR_VC];
+      default:       rd_data = 32'd0;
+    endcase
   end
 
   assign rd_hit_o  = rd_sel != SEL_NONE;
   assign rd_data_o = rd_data;
 
   // ---------------------------------------------------------------- write port
-  wire    [ 9:0] wr_dec;
-  wire    [ 3:0] wr_sel;
-  wire    [ 1:0] wr_part;
-  wire    [ 2:0] wr_win;
-  wire    [31:0] wr_old;
-  reg     [31:0] wr_new;
-  wire           wr_shadow;
-  integer        wr_blk;
-  integer        wr_wb;
+  // A write reaches the shadow table only, so the image read at the same
+  // offset is the old value that the byte strobes merge into.
+  wire        wr_shadow;
+  wire        cm_start;
+  wire [ 1:0] wr_part;
+  wire [ 2:0] wr_win;
+  reg  [31:0] wr_new;
 
-  assign wr_dec    = decode(wr_addr_i);
-  assign wr_sel    = wr_dec[3:0];
-  assign wr_part   = wr_dec[8:7];
-  assign wr_win    = wr_dec[6:4];
-  assign wr_shadow = wr_valid_i && !wr_dec[9];
-  assign wr_old    = image(shadow_q, wr_sel, wr_part, wr_win);
+  assign wr_shadow = wr_valid_i && !rd_dec[9];
+  assign wr_part   = rd_dec[8:7];
+  assign wr_win    = rd_dec[6:4];
+  assign cm_start  = wr_shadow && rd_sel == SEL_COMMIT && cm_state_q == CM_IDLE && wr_strb_i[0];
 
   always @(*) begin : write_merge
     integer b;
     for (b = 0; b < 4; b = b + 1) begin
-      wr_new[b*8+:8] = wr_strb_i[b] ? wr_data_i[b*8+:8] : wr_old[b*8+:8];
+      wr_new[b*8+:8] = wr_strb_i[b] ? wr_data_i[b*8+:8] : rd_data[b*8+:8];
     end
-    wr_blk = wr_part * NK_CFG_PART_W;
-    wr_wb  = wr_blk + wr_win * NK_CFG_WIN_W;
   end
-
-  wire cm_start;
-
-  assign cm_start = wr_shadow && wr_sel == SEL_COMMIT && cm_state_q == CM_IDLE && wr_strb_i[0];
 
   // ==========================================================================
   // Tables
   // ==========================================================================
 
-  // Active table after the copy
-  reg [NK_CFG_W-1:0] active_copy;
-
-  always @(*) begin : copy_merge
-    integer p;
-    integer t;
-    active_copy = active_q;
-    for (p = 0; p < NK_PARTS; p = p + 1) begin
-      if (cm_mask_q[p]) begin
-        active_copy[p*NK_CFG_PART_W+:NK_CFG_PART_W] = shadow_q[p*NK_CFG_PART_W+:NK_CFG_PART_W];
-      end
-    end
-    for (t = 0; t < NK_TILES; t = t + 1) begin
-      if (cm_tiles_q[t]) begin
-        active_copy[NK_CFG_TILE_PART_LSB+t*NK_PART_W+:NK_PART_W] =
-            shadow_q[NK_CFG_TILE_PART_LSB+t*NK_PART_W+:NK_PART_W];
-      end
-    end
-    if (cm_lhm_q) begin
-      active_copy[NK_CFG_SAFETY_LSB+:NK_PART_W] = shadow_q[NK_CFG_SAFETY_LSB+:NK_PART_W];
-    end
-  end
-
-
+  // Every field is written at a fixed position: the loops below unroll into
+  // one enable per field, and the commit copy is a per-bit select.
   always @(posedge clk_i or negedge rst_ni) begin : table_regs
-    integer p;
+    integer pi;
+    integer wi;
+    integer ti;
     if (!rst_ni) begin
       shadow_q <= {NK_CFG_W{1'b0}};
       active_q <= {NK_CFG_W{1'b0}};
-      for (p = 0; p < NK_PARTS; p = p + 1) begin
-        shadow_q[p*NK_CFG_PART_W+NK_CFG_P_WEIGHT_LSB+:NK_WEIGHT_W] <= NK_RST_WEIGHT;
-        shadow_q[p*NK_CFG_PART_W+NK_CFG_P_QUOTA_LSB+:NK_QUOTA_W]   <= NK_RST_QUOTA;
-        active_q[p*NK_CFG_PART_W+NK_CFG_P_WEIGHT_LSB+:NK_WEIGHT_W] <= NK_RST_WEIGHT;
-        active_q[p*NK_CFG_PART_W+NK_CFG_P_QUOTA_LSB+:NK_QUOTA_W]   <= NK_RST_QUOTA;
+      for (pi = 0; pi < NK_PARTS; pi = pi + 1) begin
+        shadow_q[pi*NK_CFG_PART_W+NK_CFG_P_WEIGHT_LSB+:NK_WEIGHT_W] <= NK_RST_WEIGHT;
+        shadow_q[pi*NK_CFG_PART_W+NK_CFG_P_QUOTA_LSB+:NK_QUOTA_W]   <= NK_RST_QUOTA;
+        active_q[pi*NK_CFG_PART_W+NK_CFG_P_WEIGHT_LSB+:NK_WEIGHT_W] <= NK_RST_WEIGHT;
+        active_q[pi*NK_CFG_PART_W+NK_CFG_P_QUOTA_LSB+:NK_QUOTA_W]   <= NK_RST_QUOTA;
       end
       shadow_q[NK_WIN_LIMIT_LSB+:NK_PAGE_W] <= NK_RST_WIN0_LIMIT;
       shadow_q[NK_WIN_PERM_LSB+:3]          <= 3'b111;
@@ -271,33 +264,67 @@ module nk_part_commit (
       active_q[NK_WIN_PERM_LSB+:3]          <= 3'b111;
     end else begin
 
-      // Shadow writes
-      if (wr_shadow) begin
-        case (wr_sel)
-          SEL_TILE_PART: shadow_q[NK_CFG_TILE_PART_LSB+:TILE_W] <= wr_new;
-          SEL_SAFETY: shadow_q[NK_CFG_SAFETY_LSB+:NK_PART_W] <= wr_new[NK_PART_W-1:0];
-          SEL_BASE: shadow_q[wr_wb+NK_WIN_BASE_LSB+:NK_PAGE_W] <= wr_new[NK_PAGE_W-1:0];
-          SEL_LIMIT: shadow_q[wr_wb+NK_WIN_LIMIT_LSB+:NK_PAGE_W] <= wr_new[NK_PAGE_W-1:0];
-          SEL_PERM: shadow_q[wr_wb+NK_WIN_PERM_LSB+:3] <= wr_new[2:0];
-          SEL_WEIGHT: shadow_q[wr_blk+NK_CFG_P_WEIGHT_LSB+:NK_WEIGHT_W] <= wr_new[NK_WEIGHT_W-1:0];
-          SEL_MRATE: begin
-            shadow_q[wr_blk+NK_CFG_P_MRATE_LSB+:NK_RATE_W] <= wr_new[NK_RATE_W-1:0];
-            shadow_q[wr_blk+NK_CFG_P_MEN]                  <= wr_new[31];
+      // Shadow writes, field by field
+      if (wr_shadow && rd_sel == SEL_TILE_PART) begin
+        shadow_q[NK_CFG_TILE_PART_LSB+:TILE_W] <= wr_new;
+      end
+      if (wr_shadow && rd_sel == SEL_SAFETY) begin
+        shadow_q[NK_CFG_SAFETY_LSB+:NK_PART_W] <= wr_new[NK_PART_W-1:0];
+      end
+      for (pi = 0; pi < NK_PARTS; pi = pi + 1) begin
+        for (wi = 0; wi < NK_WINDOWS; wi = wi + 1) begin
+          if (wr_shadow && wr_part == pi[1:0] && wr_win == wi[2:0]) begin
+            case (rd_sel)
+              SEL_BASE:
+              shadow_q[pi*NK_CFG_PART_W+wi*NK_CFG_WIN_W+NK_WIN_BASE_LSB+:NK_PAGE_W] <= wr_new[NK_PAGE_W-1:0];
+              SEL_LIMIT:
+              shadow_q[pi*NK_CFG_PART_W+wi*NK_CFG_WIN_W+NK_WIN_LIMIT_LSB+:NK_PAGE_W] <= wr_new[NK_PAGE_W-1:0];
+              SEL_PERM:
+              shadow_q[pi*NK_CFG_PART_W+wi*NK_CFG_WIN_W+NK_WIN_PERM_LSB+:3] <= wr_new[2:0];
+              default: ;
+            endcase
           end
-          SEL_MBURST: shadow_q[wr_blk+NK_CFG_P_MBURST_LSB+:NK_BURST_W] <= wr_new[NK_BURST_W-1:0];
-          SEL_PRATE: begin
-            shadow_q[wr_blk+NK_CFG_P_PRATE_LSB+:NK_RATE_W] <= wr_new[NK_RATE_W-1:0];
-            shadow_q[wr_blk+NK_CFG_P_PEN]                  <= wr_new[31];
-          end
-          SEL_PBURST: shadow_q[wr_blk+NK_CFG_P_PBURST_LSB+:NK_BURST_W] <= wr_new[NK_BURST_W-1:0];
-          SEL_QUOTA: shadow_q[wr_blk+NK_CFG_P_QUOTA_LSB+:NK_QUOTA_W] <= wr_new[NK_QUOTA_W-1:0];
-          SEL_VC: shadow_q[wr_blk+NK_CFG_P_VC] <= wr_new[0];
-          default: ;
-        endcase
+        end
+        if (wr_shadow && wr_part == pi[1:0]) begin
+          case (rd_sel)
+            SEL_WEIGHT:
+            shadow_q[pi*NK_CFG_PART_W+NK_CFG_P_WEIGHT_LSB+:NK_WEIGHT_W] <= wr_new[NK_WEIGHT_W-1:0];
+            SEL_MRATE: begin
+              shadow_q[pi*NK_CFG_PART_W+NK_CFG_P_MRATE_LSB+:NK_RATE_W] <= wr_new[NK_RATE_W-1:0];
+              shadow_q[pi*NK_CFG_PART_W+NK_CFG_P_MEN]                  <= wr_new[31];
+            end
+            SEL_MBURST:
+            shadow_q[pi*NK_CFG_PART_W+NK_CFG_P_MBURST_LSB+:NK_BURST_W] <= wr_new[NK_BURST_W-1:0];
+            SEL_PRATE: begin
+              shadow_q[pi*NK_CFG_PART_W+NK_CFG_P_PRATE_LSB+:NK_RATE_W] <= wr_new[NK_RATE_W-1:0];
+              shadow_q[pi*NK_CFG_PART_W+NK_CFG_P_PEN]                  <= wr_new[31];
+            end
+            SEL_PBURST:
+            shadow_q[pi*NK_CFG_PART_W+NK_CFG_P_PBURST_LSB+:NK_BURST_W] <= wr_new[NK_BURST_W-1:0];
+            SEL_QUOTA:
+            shadow_q[pi*NK_CFG_PART_W+NK_CFG_P_QUOTA_LSB+:NK_QUOTA_W] <= wr_new[NK_QUOTA_W-1:0];
+            SEL_VC: shadow_q[pi*NK_CFG_PART_W+NK_CFG_P_VC] <= wr_new[0];
+            default: ;
+          endcase
+        end
       end
 
+      // Commit copy of the involved blocks and entries
       if (cm_state_q == CM_COPY) begin
-        active_q <= active_copy;
+        for (pi = 0; pi < NK_PARTS; pi = pi + 1) begin
+          if (cm_mask_q[pi]) begin
+            active_q[pi*NK_CFG_PART_W+:NK_CFG_PART_W] <= shadow_q[pi*NK_CFG_PART_W+:NK_CFG_PART_W];
+          end
+        end
+        for (ti = 0; ti < NK_TILES; ti = ti + 1) begin
+          if (cm_tiles_q[ti]) begin
+            active_q[NK_CFG_TILE_PART_LSB+ti*NK_PART_W+:NK_PART_W] <=
+                shadow_q[NK_CFG_TILE_PART_LSB+ti*NK_PART_W+:NK_PART_W];
+          end
+        end
+        if (cm_lhm_q) begin
+          active_q[NK_CFG_SAFETY_LSB+:NK_PART_W] <= shadow_q[NK_CFG_SAFETY_LSB+:NK_PART_W];
+        end
       end
     end
   end
@@ -313,7 +340,7 @@ module nk_part_commit (
   wire                 start_lhm;
   wire                 all_held;
 
-  assign start_mask = wr_new[NK_PARTS-1:0];
+  assign start_mask = wr_data_i[NK_PARTS-1:0];
   assign act_safety = active_q[NK_CFG_SAFETY_LSB+:NK_PART_W];
   assign shd_safety = shadow_q[NK_CFG_SAFETY_LSB+:NK_PART_W];
   assign start_lhm  = start_mask[act_safety] || start_mask[shd_safety];

@@ -49,6 +49,7 @@ module nk_part_ep (
 
   localparam VCS = NK_VCS_PER_VNET;
   localparam ENTRY_W = NK_PAYLOAD_W + NK_F_TYPE_W;
+  localparam COUNT_W = 3;
   localparam TIME_W = 64;
   localparam GROUP_W = 3;
   localparam OFF_W = NK_CTRL_SIZE_LOG;
@@ -94,67 +95,15 @@ module nk_part_ep (
 
 
   // ==========================================================================
-  // Ejection buffers
+  // Ejection buffers and request collection
   // ==========================================================================
 
-  wire [        VCS-1:0] ej_nonempty;
-  wire [VCS*ENTRY_W-1:0] ej_head;
-  wire [        VCS-1:0] ej_pop;
-  wire                   in_vnet;
-  wire                   in_vc;
-
-  assign in_vnet = in_flit_i[NK_F_VNET];
-  assign in_vc   = in_flit_i[NK_F_VC];
-
-  genvar v;
-  generate
-    for (v = 0; v < VCS; v = v + 1) begin : g_ej
-      reg  [ENTRY_W-1:0] mem_q   [0:NK_VC_DEPTH-1];
-      reg  [        1:0] wr_q;
-      reg  [        1:0] rd_q;
-      reg  [        2:0] count_q;
-      wire               push;
-
-      assign push = in_flit_valid_i && (in_vnet == NK_VNET_REQ) && (in_vc == v);
-
-      always @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          wr_q    <= 2'd0;
-          rd_q    <= 2'd0;
-          count_q <= 3'd0;
-        end else begin
-          if (push) begin
-            wr_q <= wr_q + 2'd1;
-          end
-          if (ej_pop[v]) begin
-            rd_q <= rd_q + 2'd1;
-          end
-          if (push && !ej_pop[v]) begin
-            count_q <= count_q + 3'd1;
-          end else if (!push && ej_pop[v]) begin
-            count_q <= count_q - 3'd1;
-          end
-        end
-      end
-
-      always @(posedge clk_i) begin
-        if (push) begin
-          mem_q[wr_q] <= in_flit_i[ENTRY_W-1:0];
-        end
-      end
-
-      assign ej_nonempty[v]              = count_q != 3'd0;
-      assign ej_head[v*ENTRY_W+:ENTRY_W] = mem_q[rd_q];
-    end
-  endgenerate
-
-  // ==========================================================================
-  // Request collection
-  // ==========================================================================
-
-  // A multi-flit request keeps its head here until its tail is taken.
-  reg  [NK_PAYLOAD_W-1:0] mh_head_q   [0:VCS-1];
+  wire [ VCS*ENTRY_W-1:0] ej_head;
+  wire [ VCS*COUNT_W-1:0] ej_count;
+  wire [ VCS*ENTRY_W-1:0] unused_next;
+  wire [         VCS-1:0] unused_tail;
   reg  [         VCS-1:0] pick_cand;
+  wire [         VCS-1:0] ej_pop;
   wire                    pick_valid;
   wire                    pick_vc;
   reg                     pick_prio_q;
@@ -163,10 +112,29 @@ module nk_part_ep (
   wire [ NK_F_TYPE_W-1:0] fl_type;
   wire                    fl_done;
 
+  // A multi-flit request keeps its head here until its tail is taken.
+  reg  [NK_PAYLOAD_W-1:0] mh_head_q   [0:VCS-1];
+
+  nk_ep_buf u_ej (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .in_flit_valid_i  (in_flit_valid_i),
+      .in_flit_i        (in_flit_i),
+      .in_credit_valid_o(in_credit_valid_o),
+      .in_credit_vc_o   (in_credit_vc_o),
+      .head_o           (ej_head),
+      .next_o           (unused_next),
+      .count_o          (ej_count),
+      .tail_o           (unused_tail),
+      .pop_i            (ej_pop),
+      .pop2_i           ({VCS{1'b0}})
+  );
+
+  // Alternate between the VCs when both can move, so neither starves.
   always @(*) begin : pick_select
     integer n;
     for (n = 0; n < VCS; n = n + 1) begin
-      pick_cand[n] = ej_nonempty[n] &&
+      pick_cand[n] = (ej_count[n*COUNT_W+:COUNT_W] != {COUNT_W{1'b0}}) &&
                      (rq_free || (ej_head[n*ENTRY_W+NK_F_TYPE_LSB+:NK_F_TYPE_W] == NK_FT_HEAD) ||
                       (ej_head[n*ENTRY_W+NK_F_TYPE_LSB+:NK_F_TYPE_W] == NK_FT_BODY));
     end
@@ -180,42 +148,11 @@ module nk_part_ep (
   assign fl_type    = fl[NK_F_TYPE_LSB+:NK_F_TYPE_W];
   assign fl_done    = pick_valid && ((fl_type == NK_FT_SINGLE) || (fl_type == NK_FT_TAIL));
 
-  // Response-vnet flits are dropped and their credits paid back later
-  reg  [          2:0] owed_q         [0:VCS-1];
-  wire                 owed_any;
-  wire                 owed_vc;
-  wire                 owed_pay;
-  reg                  credit_valid_q;
-  reg  [NK_VCID_W-1:0] credit_vc_q;
-
-  assign owed_any = (owed_q[0] != 3'd0) || (owed_q[1] != 3'd0);
-  assign owed_vc  = owed_q[0] == 3'd0;
-  assign owed_pay = !pick_valid && owed_any;
-
-  always @(posedge clk_i or negedge rst_ni) begin : credit_regs
-    integer n;
+  always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pick_prio_q    <= 1'b0;
-      credit_valid_q <= 1'b0;
-      credit_vc_q    <= {NK_VCID_W{1'b0}};
-      for (n = 0; n < VCS; n = n + 1) begin
-        owed_q[n] <= 3'd0;
-      end
-    end else begin
-      if (pick_valid) begin
-        pick_prio_q <= !pick_vc;
-      end
-      credit_valid_q <= pick_valid || owed_any;
-      credit_vc_q    <= pick_valid ? {NK_VNET_REQ, pick_vc} : {NK_VNET_RSP, owed_vc};
-      for (n = 0; n < VCS; n = n + 1) begin
-        if (in_flit_valid_i && in_vnet == NK_VNET_RSP && in_vc == n[0]) begin
-          if (!(owed_pay && owed_vc == n[0])) begin
-            owed_q[n] <= owed_q[n] + 3'd1;
-          end
-        end else if (owed_pay && owed_vc == n[0]) begin
-          owed_q[n] <= owed_q[n] - 3'd1;
-        end
-      end
+      pick_prio_q <= 1'b0;
+    end else if (pick_valid) begin
+      pick_prio_q <= !pick_vc;
     end
   end
 
@@ -224,9 +161,6 @@ module nk_part_ep (
       mh_head_q[pick_vc] <= fl[NK_F_PAYLOAD_LSB+:NK_PAYLOAD_W];
     end
   end
-
-  assign in_credit_valid_o = credit_valid_q;
-  assign in_credit_vc_o    = credit_vc_q;
 
   // ---------------------------------------------------------------- request register
   reg                     rq_valid_q;

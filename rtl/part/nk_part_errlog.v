@@ -1,5 +1,5 @@
 // ============================================================================
-// nk_part_errlog.v : error log with fixed-priority reporters
+// nk_part_errlog.v : error log with round-robin reporters
 // ============================================================================
 
 module nk_part_errlog (
@@ -64,23 +64,33 @@ module nk_part_errlog (
   wire               push;
   wire               pop;
 
-  // ---------------------------------------------------------------- lowest slot first
+  // ---------------------------------------------------------------- round robin
   // The grant is registered so ready does not depend on the reporters'
-  // valid in the same cycle. A reporter holds valid until ready, and the
-  // slot just served is skipped for one cycle.
+  // valid in the same cycle. A reporter holds valid until ready, so the
+  // slot being served is left out of the next pick. The search starts after
+  // the last slot granted, and a waiting reporter is passed over at most
+  // REPS - 1 times.
   reg                gnt_valid_q;
   reg  [ SLOT_W-1:0] gnt_slot_q;
+  reg  [ SLOT_W-1:0] ptr_q;
   reg                gnt_valid_d;
   reg  [ SLOT_W-1:0] gnt_slot_d;
+  reg  [   REPS-1:0] cand;
+  reg  [   REPS-1:0] upper;
+  reg  [   REPS-1:0] pool;
 
   always @(*) begin : report_pick
     integer i;
-    gnt_valid_d = 1'b0;
-    gnt_slot_d  = {SLOT_W{1'b0}};
+    cand = rep_valid_i & ~rep_ready_o;
     for (i = 0; i < REPS; i = i + 1) begin
-      if (!gnt_valid_d && rep_valid_i[i] && !rep_ready_o[i]) begin
-        gnt_valid_d = 1'b1;
-        gnt_slot_d  = i[SLOT_W-1:0];
+      upper[i] = cand[i] && (i >= ptr_q);
+    end
+    pool        = (|upper) ? upper : cand;
+    gnt_valid_d = |pool;
+    gnt_slot_d  = {SLOT_W{1'b0}};
+    for (i = REPS - 1; i >= 0; i = i - 1) begin
+      if (pool[i]) begin
+        gnt_slot_d = i[SLOT_W-1:0];
       end
     end
   end
@@ -102,9 +112,13 @@ module nk_part_errlog (
     if (!rst_ni) begin
       gnt_valid_q <= 1'b0;
       gnt_slot_q  <= {SLOT_W{1'b0}};
+      ptr_q       <= {SLOT_W{1'b0}};
     end else begin
       gnt_valid_q <= gnt_valid_d;
       gnt_slot_q  <= gnt_slot_d;
+      if (gnt_valid_d) begin
+        ptr_q <= gnt_slot_d + 1'b1;
+      end
     end
   end
 

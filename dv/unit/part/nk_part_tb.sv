@@ -571,7 +571,8 @@ module nk_part_tb;
     expect_rd(NK_CR_IRQ_STATUS, 0);
     check(irq == 0, "irq_o after the log emptied");
 
-    // Reports arriving together go in the order tile 0 to 15, then nk_axi
+    // Reports arriving together, with the round-robin pointer just past
+    // nk_part's own slot, go in the order tile 0 to 15, then nk_axi
     @(posedge clk);
     rep_valid <= 17'h1_0408;
     rep_kind[3*2+:2] <= NK_ERR_WINDOW;
@@ -614,6 +615,42 @@ module nk_part_tb;
     expect_rd(NK_CR_ERR_ADDR_LO, 1);
     pop_log(7);
 
+    // Tiles 0 to 15 report without pause and nk_axi still gets its turn
+    begin
+      int          waited;
+      logic [15:0] tile_served;
+      @(posedge clk);
+      rep_valid <= 17'h0_ffff;
+      for (int t = 0; t < 16; t++) rep_addr[t*40+:40] <= 40'(16'h100 + t);
+      repeat (6) @(posedge clk);
+      rep_valid[16] <= 1'b1;
+      rep_addr[16*40+:40] <= 40'h44;
+      tile_served = '0;
+      waited = 0;
+      @(posedge clk);
+      while (!rep_ready[16] && waited < 200) begin
+        tile_served |= rep_ready[15:0];
+        @(posedge clk);
+        waited++;
+      end
+      check(rep_ready[16] && waited <= 18, $sformatf(
+            "nk_axi report taken after %0d cycles of tile reports", waited));
+      rep_valid[16] <= 1'b0;
+      for (int t = 0; t < 20; t++) begin
+        tile_served |= rep_ready[15:0];
+        @(posedge clk);
+      end
+      check(tile_served == 16'hffff, $sformatf("tiles served %h", tile_served));
+      for (int t = 0; t < 40; t++) begin
+        @(posedge clk);
+        rep_valid <= rep_valid & ~rep_ready;
+      end
+      axil_read(NK_CR_ERR_STATUS, d32, resp);
+      check(d32[3:0] == 8 && d32[15:8] != 0, $sformatf("ERR_STATUS %h after the report storm", d32));
+      pop_log(8);
+      expect_rd(NK_CR_ERR_STATUS, 0);
+    end
+
     // Sticky sources, the safety partition's interrupt and both clears
     wr(NK_CR_SAFE_ENABLE, 32'h2);
     @(posedge clk);
@@ -634,6 +671,40 @@ module nk_part_tb;
     expect_rd(NK_CR_IRQ_STATUS, 32'h10);
     axil_write(NK_CR_IRQ_STATUS, 32'h10, 4'h1, resp);
     expect_rd(NK_CR_IRQ_STATUS, 0);
+
+    // Lane health interrupt: only the safety partition (0 here) reads its
+    // cause, clears it and moves the history read pointer
+    @(posedge clk);
+    lhm_irq_set <= 4'b0001;
+    @(posedge clk);
+    lhm_irq_set <= 4'b0000;
+    repeat (3) @(posedge clk);
+    check(meip == 16'hff9f, $sformatf("meip %h for FENCED", meip));
+    disallowed(5, NK_OP_WRITE, NK_SZ_4, NK_HR_SAFE_CLEAR, 64'h2 << 32);
+    disallowed(6, NK_OP_READ, NK_SZ_4, NK_HR_SAFE_CAUSE, 0);
+    disallowed(5, NK_OP_READ, NK_SZ_4, NK_HR_HIST_RDPTR, 0);
+    disallowed(6, NK_OP_WRITE, NK_SZ_4, NK_HR_HIST_RDPTR, 64'h55);
+    disallowed(5, NK_OP_READ, NK_SZ_4, NK_HR_HIST_WRPTR, 0);
+    disallowed(4, NK_OP_WRITE, NK_SZ_4, NK_HR_HIST_WRPTR, 64'h5 << 32);
+    disallowed(4, NK_OP_READ, NK_SZ_8, NK_HR_SAFE_CAUSE, 0);
+    check(hist_rdptr == 32'h17, "HIST_RDPTR moved by a disallowed access");
+    expect_rd(NK_CR_ERR_STATUS, 7);
+    expect_rd(NK_CR_ERR_INFO, {19'd0, 2'd2, 2'd1, 3'd2, 4'(NK_OP_WRITE), NK_ERR_HART_REG});
+    expect_rd(NK_CR_ERR_ADDR_LO, NK_CTRL_BASE[31:0] + 32'(NK_HR_SAFE_CLEAR));
+    pop_log(7);
+    expected_log = 0;
+    expect_rd(NK_CR_IRQ_STATUS, 32'h2);
+    hart_access(4, NK_OP_READ, NK_SZ_4, NK_HR_SAFE_CAUSE, 0, d64);
+    check(d64 == 2, $sformatf("SAFE_CAUSE %h read by hart 4", d64));
+    hart_access(4, NK_OP_READ, NK_SZ_4, NK_HR_HIST_RDPTR, 0, d64);
+    check(d64 == 64'h17, $sformatf("HIST_RDPTR %h read back", d64));
+    hart_access(12, NK_OP_WRITE, NK_SZ_4, NK_HR_HIST_RDPTR, 64'h42, d64);
+    check(hist_rdptr == 32'h42, "HIST_RDPTR moved up to HIST_WRPTR by hart 12");
+    hart_access(12, NK_OP_WRITE, NK_SZ_4, NK_HR_SAFE_CLEAR, 64'h2 << 32, d64);
+    repeat (3) @(posedge clk);
+    expect_rd(NK_CR_IRQ_STATUS, 0);
+    expect_rd(NK_CR_ERR_STATUS, 0);
+    check(meip == 0, "meip after hart 12 cleared FENCED");
 
     // ------------------------------------------------------------ prescaler
     wr(NK_CR_PRESCALE, 3);
