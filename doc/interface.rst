@@ -1492,9 +1492,11 @@ err_part_o        2      out   Partition of the request
 err_addr_o        40     out   Address of the request
 ================  =====  ====  ===============================================================
 
-nk_part logs reports in an eight-entry log in arrival order, reports arriving
-together in the order tile 0 to 15 then nk_axi, and its own HART_REG cases
-last. When the log is full, a report is counted in ERR_STATUS and dropped.
+nk_part logs reports in an eight-entry log in the order it takes them. It
+takes one report per cycle, in rotating order over its eighteen reporters
+(tile 0 to 15, nk_axi, then its own HART_REG cases), so a waiting reporter is
+passed over at most seventeen times. When the log is full, a report is
+counted in ERR_STATUS and dropped.
 
 11.6 nk_part ports
 ------------------
@@ -1564,10 +1566,10 @@ one cycle, which also carries the read data and the error flag. The answer
 of nk_lhm becomes the AXI4-Lite response.
 
 Error reports are taken one per cycle. The grant is registered, so
-err_ready_o does not depend on err_valid_i in the same cycle. Among the
-reporters that are valid, the lowest slot is granted first and nk_part's own
-HART_REG reports come last. A reporter that has just been served is passed
-over for one cycle.
+err_ready_o does not depend on err_valid_i in the same cycle. The search for
+the next grant starts at the slot after the one last granted and leaves out
+the reporter being served, whose valid is still high in the cycle of its
+ready.
 
 The commit waits at step 3 also until axi_busy_i is low for every partition
 in M. The copy, the icache_inv pulse five cycles later and the drop of hold
@@ -1664,25 +1666,41 @@ busy_o                 out    4        Bit p: a request of partition p is held a
 12.2 nk_axi operation
 ---------------------
 
-Every request flit enters the four-flit ejection buffer of its VC, and a
-credit is returned in the cycle after the flit leaves it. Each row has one
-assembly stage per request VC, which collects a packet and checks it against
-the windows of the partition in its header. A finished request moves to the
-queue of its partition, which holds two requests. The request entering a
-queue is compared with every burst in flight at that moment, so a request
-reaches the head already knowing which bursts it must wait for.
+Every request flit enters the four-flit ejection buffer of its VC. The
+flits of a request are taken from there without an assembly stage: each row
+offers at most one head or single flit per cycle, alternating between its
+VCs when both have one, and offers it only to a partition whose queue has
+room. Each partition queue holds two requests and takes at most one offer
+per cycle, in rotating order among the rows, so all four queues can fill in
+the same cycle. When the head of a write of several flits is taken, its
+queue entry becomes the destination of the body flits, which follow from
+the ejection buffer one per cycle per row as they arrive. Such a write can
+issue once its tail flit is in the entry.
+
+A row returns at most one credit per cycle, in rotating order among the
+VCs that are owed one, in the cycle after a flit leaves the ejection buffer
+at the earliest. Flits of the response vnet are never addressed to nk_axi.
+One that arrives is dropped, and its credit is returned in the same way.
+
+A request entering its queue is checked against the windows of its
+partition and compared with every burst in flight. The comparison uses a
+12-bit fold of the block address (address bits 17:6 XOR 29:18 XOR 39:30),
+so a request waits for every burst in flight to its own block and also for
+any burst to another block with the same fold. The wait set then only
+shrinks as bursts complete, or grows when a burst to the same block issues.
 
 The issue arbiter grants at most one request per cycle, read or write. A
-partition can issue when its head holds no block in flight, it holds fewer
-IDs than AXI_QUOTA, an ID is free and the AXI channel it needs has space.
-Each partition has a deficit counter in beats. A partition may issue while
-its counter is above zero, and the issue subtracts the burst length, so the
-counter may end at -1. When no partition that can issue has a counter above
-zero, every partition with a request queued adds its WEIGHT, up to a limit
-of twice its WEIGHT, in the same cycle as the next grant. A partition with
-an empty queue has its counter cleared. The arbiter stays with the partition
-it granted while that partition's counter is above zero, and otherwise moves
-on in rotating order.
+partition can issue when its head waits for no burst, it holds fewer IDs
+than AXI_QUOTA, an ID is free, the AXI channel it needs has space, and, for
+a write of several flits, its tail has arrived. Each partition has a
+deficit counter in beats. A partition may issue while its counter is above
+zero, and the issue subtracts the burst length, so the counter may end at
+-1. When no partition that can issue has a counter above zero, every
+partition adds its WEIGHT, up to a limit of twice its WEIGHT, in the same
+cycle as the next grant. A partition with no request in its queue and no
+head flit waiting in an ejection buffer has its counter cleared. The
+arbiter stays with the partition it granted while that partition's counter
+is above zero, and otherwise moves on in rotating order.
 
 A burst issues as described in Section 12. WSTRB holds exactly the enabled
 bytes of the request, and a write of 32 bytes or fewer is one beat with the
@@ -1698,34 +1716,32 @@ sends one flit per cycle when the row's credit allows.
 
 A request is answered with status ACCESS, without an AXI transaction, when
 its operation is not READ, FETCH or WRITE, its size code is above 6, its
-address is below the DRAM base, or no window of its partition permits it.
-Such a request takes an ID from the pool and from its partition's quota like
-any other, and returns it when its response has been sent, but it never
-holds another request. A partition whose AXI_QUOTA is 0 never issues, and
-its requests wait.
+address is below the DRAM base, no window of its partition permits it, or
+it has several flits and is not a WRITE of 16 to 64 bytes. Such a request
+takes an ID from the pool and from its partition's quota like any other,
+and returns it when its response has been sent, but it never holds another
+request. Its body flits, if any, are taken from the ejection buffer and
+discarded. A partition whose AXI_QUOTA is 0 never issues, and its requests
+wait.
 
 Every ACCESS response is reported as a WINDOW error and every BUS response
 as a BUS error, once. The four rows share one report register, and the last
 flit of an error response waits until its report has been taken, so reports
 are never dropped inside nk_axi.
 
-Flits of the response vnet are never addressed to nk_axi. One that arrives
-is dropped, and its credit is returned in a cycle in which no request flit
-leaves an ejection buffer.
-
-busy_o[p] is high while a request of partition p is in an assembly stage,
-in its queue, or holds an ID.
+busy_o[p] is high while a head flit of partition p waits in an ejection
+buffer, a request of p is in its queue, or p holds an ID.
 
 12.3 nk_axi limits
 ------------------
 
-The two partitions of one VC level share the ejection buffer and the
-assembly stage of each row. A partition that cannot issue (at its quota,
-behind a held block, or below the other partitions' share) fills its queue,
-and its next request then waits in the assembly stage, where it also stops
-the other partition of its level in that row. The safety partition should
-therefore be alone on its VC level, and the NI regulators are expected to
-keep each partition's arrival rate within its share.
+The two partitions of one VC level share the ejection buffer of each row. A
+partition that cannot issue (at its quota, behind a held block, or below the
+other partitions' share) fills its queue, and its next head then waits at
+the front of the ejection buffer, where it also stops the other partition of
+its level in that row. The safety partition should therefore be alone on its
+VC level, and the NI regulators are expected to keep each partition's
+arrival rate within its share.
 
 13 Lane health monitor
 ======================

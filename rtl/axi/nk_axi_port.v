@@ -5,7 +5,6 @@
 module nk_axi_port (
     clk_i,
     rst_ni,
-    win_i,
     in_flit_valid_i,
     in_flit_i,
     in_credit_valid_o,
@@ -14,28 +13,29 @@ module nk_axi_port (
     out_flit_o,
     out_credit_valid_i,
     out_credit_vc_i,
-    asm_valid_o,
-    asm_ready_i,
-    asm_op_o,
-    asm_size_o,
-    asm_part_o,
-    asm_tag_o,
-    asm_srcx_o,
-    asm_addr_o,
-    asm_mask_o,
-    asm_data_o,
-    asm_blocked_o,
-    asm_busy_o,
+    room_i,
+    offer_valid_o,
+    offer_o,
+    offer_vc_o,
+    take_i,
+    take_slot_i,
+    body_valid_o,
+    body_ready_i,
+    body_slot_o,
+    body_lane_o,
+    body_tail_o,
+    body_o,
+    busy_o,
     done_i,
     take_o,
     take_id_o,
-    ctx_op_i,
+    ctx_write_i,
     ctx_size_i,
     ctx_part_i,
     ctx_tag_i,
     ctx_srcx_i,
     ctx_vc_i,
-    ctx_addr_i,
+    ctx_word_i,
     ctx_status_i,
     rd_req_o,
     rd_addr_o,
@@ -44,12 +44,7 @@ module nk_axi_port (
     free_o,
     free_id_o,
     rep_valid_o,
-    rep_ready_i,
-    rep_kind_o,
-    rep_op_o,
-    rep_node_o,
-    rep_part_o,
-    rep_addr_o
+    rep_ready_i
 );
 
   `include "nk_addr.vh"
@@ -65,19 +60,14 @@ module nk_axi_port (
   localparam BEAT_W = 256;
   localparam RD_ADDR_W = ID_W + 1;
   localparam ENTRY_W = NK_PAYLOAD_W + NK_F_TYPE_W;
-  localparam WIN_ALL_W = NK_PARTS * NK_WINDOWS * NK_CFG_WIN_W;
-  localparam WIN_PART_W = NK_WINDOWS * NK_CFG_WIN_W;
+  localparam COUNT_W = 3;
+  localparam WORD_SEL_W = NK_BLOCK_LSB - 3;
+  localparam SLOT_W = 3;
   localparam LANE_W = NK_PAYLOAD_W;
   localparam [1:0] ROW_Y = ROW;
 
-  // Assembly states
-  localparam [1:0] AS_EMPTY = 2'd0;
-  localparam [1:0] AS_BUSY = 2'd1;
-  localparam [1:0] AS_FULL = 2'd2;
-
   input wire clk_i;
   input wire rst_ni;
-  input wire [WIN_ALL_W-1:0] win_i;
   input wire in_flit_valid_i;
   input wire [NK_FLIT_W-1:0] in_flit_i;
   output wire in_credit_valid_o;
@@ -86,28 +76,29 @@ module nk_axi_port (
   output wire [NK_FLIT_W-1:0] out_flit_o;
   input wire out_credit_valid_i;
   input wire [NK_VCID_W-1:0] out_credit_vc_i;
-  output wire [VCS-1:0] asm_valid_o;
-  input wire [VCS-1:0] asm_ready_i;
-  output wire [VCS*NK_OP_W-1:0] asm_op_o;
-  output wire [VCS*NK_SIZE_W-1:0] asm_size_o;
-  output wire [VCS*NK_PART_W-1:0] asm_part_o;
-  output wire [VCS*NK_TAG_W-1:0] asm_tag_o;
-  output wire [VCS*NK_NODE_X_W-1:0] asm_srcx_o;
-  output wire [VCS*NK_PADDR_W-1:0] asm_addr_o;
-  output wire [VCS*NK_BLOCK_BYTES-1:0] asm_mask_o;
-  output wire [VCS*NK_BLOCK_W-1:0] asm_data_o;
-  output wire [VCS-1:0] asm_blocked_o;
-  output reg [NK_PARTS-1:0] asm_busy_o;
+  input wire [NK_PARTS-1:0] room_i;
+  output wire offer_valid_o;
+  output wire [ENTRY_W-1:0] offer_o;
+  output wire offer_vc_o;
+  input wire take_i;
+  input wire [SLOT_W-1:0] take_slot_i;
+  output wire body_valid_o;
+  input wire body_ready_i;
+  output wire [SLOT_W-1:0] body_slot_o;
+  output wire [1:0] body_lane_o;
+  output wire body_tail_o;
+  output wire [NK_PAYLOAD_W-1:0] body_o;
+  output reg [NK_PARTS-1:0] busy_o;
   input wire [IDS-1:0] done_i;
   output wire take_o;
   output wire [ID_W-1:0] take_id_o;
-  input wire [NK_OP_W-1:0] ctx_op_i;
+  input wire ctx_write_i;
   input wire [NK_SIZE_W-1:0] ctx_size_i;
   input wire [NK_PART_W-1:0] ctx_part_i;
   input wire [NK_TAG_W-1:0] ctx_tag_i;
   input wire [NK_NODE_X_W-1:0] ctx_srcx_i;
   input wire ctx_vc_i;
-  input wire [NK_PADDR_W-1:0] ctx_addr_i;
+  input wire [WORD_SEL_W-1:0] ctx_word_i;
   input wire [NK_STATUS_W-1:0] ctx_status_i;
   output wire rd_req_o;
   output wire [RD_ADDR_W-1:0] rd_addr_o;
@@ -117,280 +108,123 @@ module nk_axi_port (
   output wire [ID_W-1:0] free_id_o;
   output wire rep_valid_o;
   input wire rep_ready_i;
-  output wire [NK_ERR_KIND_W-1:0] rep_kind_o;
-  output wire [NK_OP_W-1:0] rep_op_o;
-  output wire [NK_NODE_W-1:0] rep_node_o;
-  output wire [NK_PART_W-1:0] rep_part_o;
-  output wire [NK_PADDR_W-1:0] rep_addr_o;
 
   // ==========================================================================
   // Ejection buffers
   // ==========================================================================
 
-  wire [        VCS-1:0] ej_nonempty;
   wire [VCS*ENTRY_W-1:0] ej_head;
+  wire [VCS*COUNT_W-1:0] ej_count;
   wire [        VCS-1:0] ej_pop;
-  wire                   in_vnet;
-  wire                   in_vc;
 
-  assign in_vnet = in_flit_i[NK_F_VNET];
-  assign in_vc   = in_flit_i[NK_F_VC];
+  nk_ep_buf u_ej (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .in_flit_valid_i  (in_flit_valid_i),
+      .in_flit_i        (in_flit_i),
+      .in_credit_valid_o(in_credit_valid_o),
+      .in_credit_vc_o   (in_credit_vc_o),
+      .head_o           (ej_head),
+      .count_o          (ej_count),
+      .pop_i            (ej_pop)
+  );
+
+  // ==========================================================================
+  // Head offer and write data, one per VC
+  // ==========================================================================
+
+  // A head or single flit is offered to the partition queues straight from
+  // the ejection buffer. When the head of a write is taken, the queue names
+  // the slot that receives its data, and the body flits follow into it one
+  // per cycle per row as they arrive, when the partition takes them.
+  wire [   VCS-1:0] offerable;
+  wire [   VCS-1:0] is_head;
+  wire [   VCS-1:0] filling;
+  wire [   VCS-1:0] take_vc;
+  wire [   VCS-1:0] body_pop;
+  wire              body_vc;
+  reg               offer_prio_q;
+  reg               body_prio_q;
+  wire [SLOT_W-1:0] fill_slot    [0:VCS-1];
+  wire [       1:0] fill_lane    [0:VCS-1];
 
   genvar v;
   generate
-    for (v = 0; v < VCS; v = v + 1) begin : g_ej
-      reg  [ENTRY_W-1:0] mem_q   [0:NK_VC_DEPTH-1];
-      reg  [        1:0] wr_q;
-      reg  [        1:0] rd_q;
-      reg  [        2:0] count_q;
-      wire               push;
+    for (v = 0; v < VCS; v = v + 1) begin : g_vc
+      reg                    fill_q;
+      reg  [     SLOT_W-1:0] slot_q;
+      reg  [            1:0] lane_q;
+      wire [NK_F_TYPE_W-1:0] ftype;
+      wire [  NK_PART_W-1:0] part;
+      wire                   nonempty;
 
-      assign push = in_flit_valid_i && (in_vnet == NK_VNET_REQ) && (in_vc == v);
+      assign ftype = ej_head[v*ENTRY_W+NK_F_TYPE_LSB+:NK_F_TYPE_W];
+      assign part = ej_head[v*ENTRY_W+NK_H_PART_LSB+:NK_PART_W];
+      assign nonempty = ej_count[v*COUNT_W+:COUNT_W] != {COUNT_W{1'b0}};
+
+      assign is_head[v] = nonempty && !fill_q && ((ftype == NK_FT_HEAD) || (ftype == NK_FT_SINGLE));
+      assign offerable[v] = is_head[v] && room_i[part];
+      assign filling[v] = fill_q && nonempty;
+      assign ej_pop[v] = take_vc[v] || body_pop[v];
 
       always @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
-          wr_q    <= 2'd0;
-          rd_q    <= 2'd0;
-          count_q <= 3'd0;
-        end else begin
-          if (push) begin
-            wr_q <= wr_q + 2'd1;
-          end
-          if (ej_pop[v]) begin
-            rd_q <= rd_q + 2'd1;
-          end
-          if (push && !ej_pop[v]) begin
-            count_q <= count_q + 3'd1;
-          end else if (!push && ej_pop[v]) begin
-            count_q <= count_q - 3'd1;
+          fill_q <= 1'b0;
+          slot_q <= {SLOT_W{1'b0}};
+          lane_q <= 2'd0;
+        end else if (take_vc[v] && ftype == NK_FT_HEAD) begin
+          fill_q <= 1'b1;
+          slot_q <= take_slot_i;
+          lane_q <= ej_head[v*ENTRY_W+NK_H_ADDR_LSB+4+:2];
+        end else if (body_pop[v]) begin
+          lane_q <= lane_q + 2'd1;
+          if (ftype == NK_FT_TAIL) begin
+            fill_q <= 1'b0;
           end
         end
       end
 
-      always @(posedge clk_i) begin
-        if (push) begin
-          mem_q[wr_q] <= in_flit_i[ENTRY_W-1:0];
-        end
-      end
-
-      assign ej_nonempty[v]              = count_q != 3'd0;
-      assign ej_head[v*ENTRY_W+:ENTRY_W] = mem_q[rd_q];
+      assign fill_slot[v] = slot_q;
+      assign fill_lane[v] = lane_q;
     end
   endgenerate
 
-  // ==========================================================================
-  // Flit pick and credit return
-  // ==========================================================================
+  // Alternate between the VCs when both can offer, and when both fill
+  assign offer_vc_o    = (offerable[0] && offerable[1]) ? offer_prio_q : offerable[1];
+  assign offer_valid_o = |offerable;
+  assign offer_o       = ej_head[offer_vc_o*ENTRY_W+:ENTRY_W];
+  assign take_vc[0]    = take_i && !offer_vc_o;
+  assign take_vc[1]    = take_i && offer_vc_o;
 
-  reg  [    1:0] as_state_q  [0:VCS-1];
-  wire [VCS-1:0] pick_cand;
-  wire           pick_valid;
-  wire           pick_vc;
-  reg            pick_prio_q;
+  assign body_vc       = (filling[0] && filling[1]) ? body_prio_q : filling[1];
+  assign body_valid_o  = |filling;
+  assign body_pop[0]   = body_valid_o && body_ready_i && !body_vc;
+  assign body_pop[1]   = body_valid_o && body_ready_i && body_vc;
+  assign body_slot_o   = fill_slot[body_vc];
+  assign body_lane_o   = fill_lane[body_vc];
+  assign body_o        = ej_head[body_vc*ENTRY_W+NK_F_PAYLOAD_LSB+:NK_PAYLOAD_W];
+  assign body_tail_o   = ej_head[body_vc*ENTRY_W+NK_F_TYPE_LSB+:NK_F_TYPE_W] == NK_FT_TAIL;
 
-  generate
-    for (v = 0; v < VCS; v = v + 1) begin : g_cand
-      assign pick_cand[v] = ej_nonempty[v] && ((as_state_q[v] != AS_FULL) || asm_ready_i[v]);
-      assign ej_pop[v]    = pick_valid && (pick_vc == v);
-    end
-  endgenerate
-
-  assign pick_valid = |pick_cand;
-  assign pick_vc    = (pick_cand[0] && pick_cand[1]) ? pick_prio_q : pick_cand[1];
-
-  // Response-vnet flits are never addressed here. They are dropped, and
-  // their credits are paid back in cycles without a request credit.
-  reg  [          2:0] owed_q         [0:VCS-1];
-  wire                 owed_any;
-  wire                 owed_vc;
-  wire                 owed_pay;
-  reg                  credit_valid_q;
-  reg  [NK_VCID_W-1:0] credit_vc_q;
-
-  assign owed_any = (owed_q[0] != 3'd0) || (owed_q[1] != 3'd0);
-  assign owed_vc  = owed_q[0] == 3'd0;
-  assign owed_pay = !pick_valid && owed_any;
-
-  always @(posedge clk_i or negedge rst_ni) begin : credit_regs
-    integer n;
+  always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pick_prio_q    <= 1'b0;
-      credit_valid_q <= 1'b0;
-      credit_vc_q    <= {NK_VCID_W{1'b0}};
-      for (n = 0; n < VCS; n = n + 1) begin
-        owed_q[n] <= 3'd0;
-      end
+      offer_prio_q <= 1'b0;
+      body_prio_q  <= 1'b0;
     end else begin
-      if (pick_valid) begin
-        pick_prio_q <= !pick_vc;
+      if (offer_valid_o) begin
+        offer_prio_q <= !offer_vc_o;
       end
-      credit_valid_q <= pick_valid || owed_any;
-      credit_vc_q    <= pick_valid ? {NK_VNET_REQ, pick_vc} : {NK_VNET_RSP, owed_vc};
-      for (n = 0; n < VCS; n = n + 1) begin
-        if (in_flit_valid_i && in_vnet == NK_VNET_RSP && in_vc == n[0]) begin
-          if (!(owed_pay && owed_vc == n[0])) begin
-            owed_q[n] <= owed_q[n] + 3'd1;
-          end
-        end else if (owed_pay && owed_vc == n[0]) begin
-          owed_q[n] <= owed_q[n] - 3'd1;
-        end
+      if (body_valid_o) begin
+        body_prio_q <= !body_vc;
       end
     end
   end
 
-  assign in_credit_valid_o = credit_valid_q;
-  assign in_credit_vc_o    = credit_vc_q;
-
-  // ==========================================================================
-  // Head decode and window check
-  // ==========================================================================
-
-  wire [       ENTRY_W-1:0] fl;
-  wire [   NK_F_TYPE_W-1:0] fl_type;
-  wire                      fl_is_head;
-  wire                      fl_is_single;
-  wire [       NK_OP_W-1:0] fl_op;
-  wire [     NK_SIZE_W-1:0] fl_size;
-  wire [     NK_PART_W-1:0] fl_part;
-  wire [      NK_TAG_W-1:0] fl_tag;
-  wire [   NK_NODE_X_W-1:0] fl_srcx;
-  wire [    NK_PADDR_W-1:0] fl_addr;
-  wire [     NK_WORD_W-1:0] fl_word;
-  wire                      fl_allow;
-  wire                      fl_legal;
-  wire                      fl_blocked;
-  reg  [               7:0] fl_bytes;
-  reg  [NK_BLOCK_BYTES-1:0] fl_span;
-  reg  [NK_BLOCK_BYTES-1:0] fl_mask;
-  reg  [NK_BLOCK_BYTES-1:0] fl_word_mask;
-
-  assign fl           = ej_head[pick_vc*ENTRY_W+:ENTRY_W];
-  assign fl_type      = fl[NK_F_TYPE_LSB+:NK_F_TYPE_W];
-  assign fl_is_head   = (fl_type == NK_FT_HEAD) || (fl_type == NK_FT_SINGLE);
-  assign fl_is_single = fl_type == NK_FT_SINGLE;
-  assign fl_op        = fl[NK_H_OP_LSB+:NK_H_OP_W];
-  assign fl_size      = fl[NK_H_SIZE_LSB+:NK_H_SIZE_W];
-  assign fl_part      = fl[NK_H_PART_LSB+:NK_PART_W];
-  assign fl_tag       = fl[NK_H_TAG_LSB+:NK_H_TAG_W];
-  assign fl_srcx      = fl[NK_H_SRCX_LSB+:NK_NODE_X_W];
-  assign fl_addr      = fl[NK_H_ADDR_LSB+:NK_PADDR_W];
-  assign fl_word      = fl[NK_H_DATA_LSB+:NK_WORD_W];
-
-  // Only the windows of a partition block are kept here. The check does
-  // not look at the other fields, which are passed as zero.
-  nk_win_check u_win (
-      .cfg_part_i ({{(NK_CFG_PART_W - WIN_PART_W) {1'b0}}, win_i[fl_part*WIN_PART_W+:WIN_PART_W]}),
-      .addr_i     (fl_addr),
-      .op_i       (fl_op),
-      .permitted_o(fl_allow)
-  );
-
-  assign fl_legal = ((fl_op == NK_OP_READ) || (fl_op == NK_OP_FETCH) || (fl_op == NK_OP_WRITE)) &&
-                    (fl_size <= NK_SZ_64) && (fl_addr >= NK_DRAM_BASE);
-  assign fl_blocked = !(fl_legal && fl_allow);
-
-  // Byte enables in block lanes
-  always @(*) begin : byte_enables
-    integer b;
-    case (fl_size)
-      NK_SZ_1: fl_bytes = 8'h01;
-      NK_SZ_2: fl_bytes = 8'h03;
-      NK_SZ_4: fl_bytes = 8'h0f;
-      default: fl_bytes = 8'hff;
-    endcase
-    fl_bytes = fl_bytes << fl_addr[2:0];
-    case (fl_size)
-      NK_SZ_16: fl_span = {48'd0, 16'hffff};
-      NK_SZ_32: fl_span = {32'd0, 32'hffff_ffff};
-      default:  fl_span = {NK_BLOCK_BYTES{1'b1}};
-    endcase
-    for (b = 0; b < NK_BLOCK_WORDS; b = b + 1) begin
-      fl_word_mask[b*8+:8] = (fl_addr[5:3] == b[2:0]) ? fl_bytes : 8'd0;
-    end
-    if (fl_op != NK_OP_WRITE) begin
-      fl_mask = {NK_BLOCK_BYTES{1'b0}};
-    end else if (fl_is_single) begin
-      fl_mask = fl_word_mask;
-    end else begin
-      fl_mask = (fl[NK_H_DATA_LSB+:NK_BLOCK_BYTES] & fl_span) << {fl_addr[5:4], 4'd0};
-    end
-  end
-
-  // ==========================================================================
-  // Request assembly, one per VC
-  // ==========================================================================
-
-  generate
-    for (v = 0; v < VCS; v = v + 1) begin : g_as
-      reg  [       NK_OP_W-1:0] op_q;
-      reg  [     NK_SIZE_W-1:0] size_q;
-      reg  [     NK_PART_W-1:0] part_q;
-      reg  [      NK_TAG_W-1:0] tag_q;
-      reg  [   NK_NODE_X_W-1:0] srcx_q;
-      reg  [    NK_PADDR_W-1:0] addr_q;
-      reg  [NK_BLOCK_BYTES-1:0] mask_q;
-      reg  [    NK_BLOCK_W-1:0] data_q;
-      reg                       blocked_q;
-      reg  [               1:0] index_q;
-      wire                      take_flit;
-      wire [               1:0] lane;
-
-      assign take_flit = ej_pop[v];
-      assign lane      = addr_q[5:4] + index_q;
-
-      always @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          as_state_q[v] <= AS_EMPTY;
-          index_q       <= 2'd0;
-          part_q        <= {NK_PART_W{1'b0}};
-        end else if (take_flit && fl_is_head) begin
-          as_state_q[v] <= fl_is_single ? AS_FULL : AS_BUSY;
-          index_q       <= 2'd0;
-          part_q        <= fl_part;
-        end else if (take_flit && as_state_q[v] == AS_BUSY) begin
-          index_q <= index_q + 2'd1;
-          if (fl_type == NK_FT_TAIL) begin
-            as_state_q[v] <= AS_FULL;
-          end
-        end else if (asm_ready_i[v] && as_state_q[v] == AS_FULL) begin
-          as_state_q[v] <= AS_EMPTY;
-        end
-      end
-
-      always @(posedge clk_i) begin
-        if (take_flit && fl_is_head) begin
-          op_q      <= fl_op;
-          size_q    <= fl_size;
-          tag_q     <= fl_tag;
-          srcx_q    <= fl_srcx;
-          addr_q    <= fl_addr;
-          mask_q    <= fl_mask;
-          blocked_q <= fl_blocked;
-          data_q    <= {NK_BLOCK_WORDS{fl_word}};
-        end else if (take_flit && as_state_q[v] == AS_BUSY) begin
-          data_q[lane*LANE_W+:LANE_W] <= fl[NK_F_PAYLOAD_LSB+:NK_PAYLOAD_W];
-        end
-      end
-
-      assign asm_valid_o[v]                               = as_state_q[v] == AS_FULL;
-      assign asm_op_o[v*NK_OP_W+:NK_OP_W]                 = op_q;
-      assign asm_size_o[v*NK_SIZE_W+:NK_SIZE_W]           = size_q;
-      assign asm_part_o[v*NK_PART_W+:NK_PART_W]           = part_q;
-      assign asm_tag_o[v*NK_TAG_W+:NK_TAG_W]              = tag_q;
-      assign asm_srcx_o[v*NK_NODE_X_W+:NK_NODE_X_W]       = srcx_q;
-      assign asm_addr_o[v*NK_PADDR_W+:NK_PADDR_W]         = addr_q;
-      assign asm_mask_o[v*NK_BLOCK_BYTES+:NK_BLOCK_BYTES] = mask_q;
-      assign asm_data_o[v*NK_BLOCK_W+:NK_BLOCK_W]         = data_q;
-      assign asm_blocked_o[v]                             = blocked_q;
-    end
-  endgenerate
-
-  always @(*) begin : busy_collect
-    integer a;
-    asm_busy_o = {NK_PARTS{1'b0}};
-    for (a = 0; a < VCS; a = a + 1) begin
-      if (as_state_q[a] != AS_EMPTY) begin
-        asm_busy_o[asm_part_o[a*NK_PART_W+:NK_PART_W]] = 1'b1;
+  always @(*) begin : head_busy
+    integer n;
+    busy_o = {NK_PARTS{1'b0}};
+    for (n = 0; n < VCS; n = n + 1) begin
+      if (is_head[n]) begin
+        busy_o[ej_head[n*ENTRY_W+NK_H_PART_LSB+:NK_PART_W]] = 1'b1;
       end
     end
   end
@@ -424,13 +258,13 @@ module nk_axi_port (
 
   reg                    eg_active_q;
   reg  [       ID_W-1:0] eg_id_q;
-  reg  [    NK_OP_W-1:0] eg_op_q;
+  reg                    eg_write_q;
   reg  [  NK_SIZE_W-1:0] eg_size_q;
   reg  [  NK_PART_W-1:0] eg_part_q;
   reg  [   NK_TAG_W-1:0] eg_tag_q;
   reg  [NK_NODE_X_W-1:0] eg_dstx_q;
   reg                    eg_vc_q;
-  reg  [ NK_PADDR_W-1:0] eg_addr_q;
+  reg  [ WORD_SEL_W-1:0] eg_word_q;
   reg  [NK_STATUS_W-1:0] eg_status_q;
   reg  [            2:0] eg_step_q;
   reg                    eg_rep_q;
@@ -461,7 +295,7 @@ module nk_axi_port (
   wire                   eg_fire_last;
   wire                   eg_take;
 
-  assign eg_is_ack    = eg_op_q == NK_OP_WRITE;
+  assign eg_is_ack    = eg_write_q;
   assign eg_need_data = !eg_is_ack && (eg_status_q == NK_ST_OK);
 
   always @(*) begin
@@ -480,7 +314,7 @@ module nk_axi_port (
   // has two beats, lanes 0 and 1 in beat 0 and lanes 2 and 3 in beat 1.
   assign eg_last = eg_flits - 3'd1;
   assign eg_is_last = eg_step_q == eg_last;
-  assign eg_lane_cur = eg_addr_q[5:4] + eg_step_q[1:0] - 2'd1;
+  assign eg_lane_cur = eg_word_q[2:1] + eg_step_q[1:0] - 2'd1;
   assign eg_cur_needs = eg_need_data && ((eg_flits == 3'd1) || (eg_step_q != 3'd0));
   assign eg_next_needs = eg_need_data && !eg_is_last;
   assign eg_cur_beat = (eg_size_q == NK_SZ_64) && (eg_step_q != 3'd0) && eg_lane_cur[1];
@@ -519,7 +353,7 @@ module nk_axi_port (
       eg_payload[NK_H_SRCY_LSB+:NK_NODE_Y_W]     = ROW_Y;
       eg_payload[NK_H_STATUS_LSB+:NK_H_STATUS_W] = eg_status_q;
       if (eg_flits == 3'd1 && eg_need_data) begin
-        eg_payload[NK_H_DATA_LSB+:NK_WORD_W] = eg_eff_data[eg_addr_q[4:3]*NK_WORD_W+:NK_WORD_W];
+        eg_payload[NK_H_DATA_LSB+:NK_WORD_W] = eg_eff_data[eg_word_q[1:0]*NK_WORD_W+:NK_WORD_W];
       end
     end else if (eg_need_data) begin
       eg_payload = eg_eff_data[eg_lane_cur[0]*LANE_W+:LANE_W];
@@ -612,13 +446,13 @@ module nk_axi_port (
     end
     if (eg_take) begin
       eg_id_q     <= eg_pick;
-      eg_op_q     <= ctx_op_i;
+      eg_write_q  <= ctx_write_i;
       eg_size_q   <= ctx_size_i;
       eg_part_q   <= ctx_part_i;
       eg_tag_q    <= ctx_tag_i;
       eg_dstx_q   <= ctx_srcx_i;
       eg_vc_q     <= ctx_vc_i;
-      eg_addr_q   <= ctx_addr_i;
+      eg_word_q   <= ctx_word_i;
       eg_status_q <= ctx_status_i;
     end
   end
@@ -631,11 +465,8 @@ module nk_axi_port (
   assign free_id_o        = eg_id_q;
 
   // ---------------------------------------------------------------- error report
+  // The report fields are read from the ID context by the shared report
+  // register, which takes the ID from free_id_o.
   assign rep_valid_o      = eg_active_q && eg_rep_q;
-  assign rep_kind_o       = (eg_status_q == NK_ST_ACCESS) ? NK_ERR_WINDOW : NK_ERR_BUS;
-  assign rep_op_o         = eg_op_q;
-  assign rep_node_o       = {ROW_Y, eg_dstx_q};
-  assign rep_part_o       = eg_part_q;
-  assign rep_addr_o       = eg_addr_q;
 
 endmodule

@@ -10,11 +10,8 @@ module nk_ep_buf (
     in_credit_valid_o,
     in_credit_vc_o,
     head_o,
-    next_o,
     count_o,
-    tail_o,
-    pop_i,
-    pop2_i
+    pop_i
 );
 
   `include "nk_noc.vh"
@@ -31,11 +28,8 @@ module nk_ep_buf (
   output wire in_credit_valid_o;
   output wire [NK_VCID_W-1:0] in_credit_vc_o;
   output wire [VCS*ENTRY_W-1:0] head_o;
-  output wire [VCS*ENTRY_W-1:0] next_o;
   output wire [VCS*COUNT_W-1:0] count_o;
-  output wire [VCS-1:0] tail_o;
   input wire [VCS-1:0] pop_i;
-  input wire [VCS-1:0] pop2_i;
 
   // ==========================================================================
   // Request-vnet buffers, one per VC
@@ -50,44 +44,30 @@ module nk_ep_buf (
   genvar v;
   generate
     for (v = 0; v < VCS; v = v + 1) begin : g_vc
-      reg  [    ENTRY_W-1:0] mem_q   [0:NK_VC_DEPTH-1];
-      reg  [      PTR_W-1:0] wr_q;
-      reg  [      PTR_W-1:0] rd_q;
-      reg  [    COUNT_W-1:0] count_q;
-      reg  [NK_VC_DEPTH-1:0] held_q;
-      reg  [NK_VC_DEPTH-1:0] tail_q;
-      wire                   push;
-      wire [      PTR_W-1:0] rd_next;
-      wire [    COUNT_W-1:0] pops;
+      reg  [ENTRY_W-1:0] mem_q   [0:NK_VC_DEPTH-1];
+      reg  [  PTR_W-1:0] wr_q;
+      reg  [  PTR_W-1:0] rd_q;
+      reg  [COUNT_W-1:0] count_q;
+      wire               push;
 
-      assign push    = in_flit_valid_i && (in_vnet == NK_VNET_REQ) && (in_vc == v);
-      assign rd_next = rd_q + 1'b1;
-      assign pops    = {{(COUNT_W - 2) {1'b0}}, pop_i[v] && pop2_i[v], pop_i[v] != pop2_i[v]};
+      assign push = in_flit_valid_i && (in_vnet == NK_VNET_REQ) && (in_vc == v);
 
-      // Occupancy and a tail flag per entry, so the consumer can see
-      // whether the rest of a packet has arrived.
-      always @(posedge clk_i or negedge rst_ni) begin : ctrl_regs
-        integer e;
+      always @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           wr_q    <= {PTR_W{1'b0}};
           rd_q    <= {PTR_W{1'b0}};
           count_q <= {COUNT_W{1'b0}};
-          held_q  <= {NK_VC_DEPTH{1'b0}};
-          tail_q  <= {NK_VC_DEPTH{1'b0}};
         end else begin
           if (push) begin
             wr_q <= wr_q + 1'b1;
           end
-          rd_q    <= rd_q + pops[PTR_W-1:0];
-          count_q <= count_q + {{(COUNT_W - 1) {1'b0}}, push} - pops;
-          for (e = 0; e < NK_VC_DEPTH; e = e + 1) begin
-            if (push && wr_q == e[PTR_W-1:0]) begin
-              held_q[e] <= 1'b1;
-              tail_q[e] <= in_flit_i[NK_F_TYPE_LSB+:NK_F_TYPE_W] == NK_FT_TAIL;
-            end else if ((pop_i[v] && rd_q == e[PTR_W-1:0]) ||
-                         (pop2_i[v] && rd_next == e[PTR_W-1:0])) begin
-              held_q[e] <= 1'b0;
-            end
+          if (pop_i[v]) begin
+            rd_q <= rd_q + 1'b1;
+          end
+          if (push && !pop_i[v]) begin
+            count_q <= count_q + 1'b1;
+          end else if (!push && pop_i[v]) begin
+            count_q <= count_q - 1'b1;
           end
         end
       end
@@ -99,9 +79,7 @@ module nk_ep_buf (
       end
 
       assign head_o[v*ENTRY_W+:ENTRY_W]  = mem_q[rd_q];
-      assign next_o[v*ENTRY_W+:ENTRY_W]  = mem_q[rd_next];
       assign count_o[v*COUNT_W+:COUNT_W] = count_q;
-      assign tail_o[v]                   = |(held_q & tail_q);
     end
   endgenerate
 
@@ -110,7 +88,8 @@ module nk_ep_buf (
   // ==========================================================================
 
   // One credit per cycle goes back, in rotating order among the VCs that are
-  // owed one, so that two pops in a cycle are paid back over two cycles.
+  // owed one, so that pops of both VCs in one cycle are paid back over two
+  // cycles.
   // Response-vnet flits are never addressed to an edge node; they are
   // dropped here and their credits are paid back the same way.
   reg [  COUNT_W-1:0] owed_q         [0:NK_VCS-1];
@@ -127,8 +106,7 @@ module nk_ep_buf (
     integer c;
     for (c = 0; c < NK_VCS; c = c + 1) begin
       if (c < VCS) begin
-        owed_sum[c] = owed_q[c] + {{(COUNT_W - 1) {1'b0}}, pop_i[c]} +
-                      {{(COUNT_W - 1) {1'b0}}, pop2_i[c]};
+        owed_sum[c] = owed_q[c] + {{(COUNT_W - 1) {1'b0}}, pop_i[c]};
       end else begin
         owed_sum[c] = owed_q[c] + {{(COUNT_W - 1) {1'b0}},
                                    in_flit_valid_i && in_vnet == NK_VNET_RSP && in_vc == c[0]};

@@ -100,8 +100,6 @@ module nk_part_ep (
 
   wire [ VCS*ENTRY_W-1:0] ej_head;
   wire [ VCS*COUNT_W-1:0] ej_count;
-  wire [ VCS*ENTRY_W-1:0] unused_next;
-  wire [         VCS-1:0] unused_tail;
   reg  [         VCS-1:0] pick_cand;
   wire [         VCS-1:0] ej_pop;
   wire                    pick_valid;
@@ -123,11 +121,8 @@ module nk_part_ep (
       .in_credit_valid_o(in_credit_valid_o),
       .in_credit_vc_o   (in_credit_vc_o),
       .head_o           (ej_head),
-      .next_o           (unused_next),
       .count_o          (ej_count),
-      .tail_o           (unused_tail),
-      .pop_i            (ej_pop),
-      .pop2_i           ({VCS{1'b0}})
+      .pop_i            (ej_pop)
   );
 
   // Alternate between the VCs when both can move, so neither starves.

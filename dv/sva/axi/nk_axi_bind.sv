@@ -56,19 +56,15 @@ bind nk_axi nk_axi_chk u_axi_chk (
     .ar_ready   (ar_ready),
     .aw_ready   (aw_ready),
     .wq_ready   (wq_ready),
-    .queue_push (qi_push),
-    .queue_full (nx_valid),
-    .asm_valid  (asm_valid),
-    .asm_ready  (asm_ready)
+    .queue_push (u_queue.push),
+    .queue_full (~u_queue.room),
+    .asm_valid  (offer_valid),
+    .asm_ready  (offer_take)
 );
 
 bind nk_axi_port nk_axi_port_chk u_port_chk (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
-    .in_flit_valid   (in_flit_valid_i),
-    .in_flit         (in_flit_i),
-    .ej_pop          (ej_pop),
-    .ej_nonempty     (ej_nonempty),
     .out_flit_valid  (out_flit_valid_o),
     .out_flit        (out_flit_o),
     .out_credit_valid(out_credit_valid_i),
@@ -77,5 +73,5 @@ bind nk_axi_port nk_axi_port_chk u_port_chk (
     .rd_gnt          (rd_gnt_i),
     .rep_valid       (rep_valid_o),
     .rep_ready       (rep_ready_i),
-    .rep_payload     ({rep_kind_o, rep_op_o, rep_node_o, rep_part_o, rep_addr_o})
+    .rep_id          (free_id_o)
 );

@@ -28,8 +28,8 @@ module nk_axi_chk #(
     input logic             wq_ready,
     input logic [PARTS-1:0] queue_push,
     input logic [PARTS-1:0] queue_full,
-    input logic [      7:0] asm_valid,
-    input logic [      7:0] asm_ready
+    input logic [      3:0] asm_valid,
+    input logic [      3:0] asm_ready
 );
 
   // ---------------------------------------------------------------- issue

@@ -1,5 +1,5 @@
 // ============================================================================
-// nk_axi_port_chk.sv : link, buffer and handshake checks of a mesh port
+// nk_axi_port_chk.sv : link and handshake checks of a mesh port
 // ============================================================================
 
 module nk_axi_port_chk #(
@@ -8,10 +8,6 @@ module nk_axi_port_chk #(
 ) (
     input logic              clk_i,
     input logic              rst_ni,
-    input logic              in_flit_valid,
-    input logic [FLIT_W-1:0] in_flit,
-    input logic [       1:0] ej_pop,
-    input logic [       1:0] ej_nonempty,
     input logic              out_flit_valid,
     input logic [FLIT_W-1:0] out_flit,
     input logic              out_credit_valid,
@@ -20,35 +16,19 @@ module nk_axi_port_chk #(
     input logic              rd_gnt,
     input logic              rep_valid,
     input logic              rep_ready,
-    input logic [      52:0] rep_payload
+    input logic [       5:0] rep_id
 );
 
   localparam int VNET = 130;
   localparam int VC = 131;
 
-  // ---------------------------------------------------------------- ejection buffers
-  int occupancy[2];
-  int credits  [4];
+  // ---------------------------------------------------------------- outbound link
+  int credits[4];
 
   always @(posedge clk_i) begin
     if (!rst_ni) begin
-      occupancy = '{0, 0};
-      credits   = '{DEPTH, DEPTH, DEPTH, DEPTH};
+      credits = '{DEPTH, DEPTH, DEPTH, DEPTH};
     end else begin
-      for (int v = 0; v < 2; v++) begin
-        ej_count : assert ((occupancy[v] != 0) == ej_nonempty[v]);
-        if (ej_pop[v]) begin
-          ej_underflow :
-          assert (occupancy[v] > 0)
-          else $error("pop of empty ejection buffer %0d", v);
-          occupancy[v]--;
-        end
-        if (in_flit_valid && !in_flit[VNET] && in_flit[VC] == v) occupancy[v]++;
-        ej_overflow :
-        assert (occupancy[v] <= DEPTH)
-        else $error("ejection buffer %0d overflow", v);
-      end
-
       // Credit counters of the outbound link, kept here independently
       if (out_flit_valid) begin
         credits[{out_flit[VNET], out_flit[VC]}]--;
@@ -71,7 +51,7 @@ module nk_axi_port_chk #(
   rep_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rep_valid && !rep_ready |=> rep_valid && $stable(
-      rep_payload
+      rep_id
   ));
 
 endmodule

@@ -10,9 +10,6 @@ bind nk_ep_buf nk_ep_buf_chk u_ep_buf_chk (
     .in_credit_valid(in_credit_valid_o),
     .in_credit_vc   (in_credit_vc_o),
     .count          (count_o),
-    .tail           (tail_o),
     .pop            (pop_i),
-    .pop2           (pop2_i),
-    .head           (head_o),
-    .next           (next_o)
+    .head           (head_o)
 );

@@ -13,17 +13,12 @@ module nk_ep_buf_chk #(
     input logic              in_credit_valid,
     input logic [       1:0] in_credit_vc,
     input logic [       5:0] count,
-    input logic [       1:0] tail,
     input logic [       1:0] pop,
-    input logic [       1:0] pop2,
-    input logic [ 2*130-1:0] head,
-    input logic [ 2*130-1:0] next
+    input logic [ 2*130-1:0] head
 );
 
   localparam int VNET = 130;
   localparam int VC = 131;
-  localparam int TYPE_LSB = 128;
-  localparam logic [1:0] FT_TAIL = 2'd2;
 
   // ---------------------------------------------------------------- request buffers
   // A reference copy of each buffer, checked against the outputs.
@@ -35,30 +30,17 @@ module nk_ep_buf_chk #(
       model[1].delete();
     end else begin
       for (int v = 0; v < 2; v++) begin
-        bit has_tail;
-        has_tail = 0;
-        foreach (model[v][i]) has_tail |= model[v][i][TYPE_LSB+:2] == FT_TAIL;
         ej_count :
         assert (int'(count[v*3+:3]) == model[v].size())
         else $error("VC %0d holds %0d flits, count says %0d", v, model[v].size(), count[v*3+:3]);
-        ej_tail : assert (tail[v] == has_tail);
         if (model[v].size() != 0) begin
           ej_head : assert (head[v*130+:130] == model[v][0]);
-        end
-        if (model[v].size() > 1) begin
-          ej_next : assert (next[v*130+:130] == model[v][1]);
-        end
-        if (pop2[v]) begin
-          pop2_with_pop :
-          assert (pop[v] && model[v].size() >= 2)
-          else $error("second pop of VC %0d without two flits", v);
         end
         if (pop[v]) begin
           ej_underflow :
           assert (model[v].size() > 0)
           else $error("pop of empty ejection buffer %0d", v);
           if (model[v].size() != 0) void'(model[v].pop_front());
-          if (pop2[v] && model[v].size() != 0) void'(model[v].pop_front());
         end
         if (in_flit_valid && !in_flit[VNET] && in_flit[VC] == v) begin
           model[v].push_back(in_flit[129:0]);

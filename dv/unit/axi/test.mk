@@ -4,6 +4,7 @@
 
 AXI_TB_DIR   := $(BUILD)/axi/tb
 AXI_TB_FILES := dv/sva/axi/nk_axi4_chk.sv dv/sva/axi/nk_axi_chk.sv dv/sva/axi/nk_axi_port_chk.sv \
+                dv/sva/axi/nk_ep_buf_chk.sv dv/sva/axi/nk_ep_buf_bind.sv \
                 dv/sva/axi/nk_axi_bind.sv dv/unit/axi/nk_axi_tb.sv
 
 .PHONY: build-axi test-axi
