@@ -491,9 +491,11 @@ the number of routers on its path.
 
 The output route is computed when a flit is written into the buffer and is
 stored with it, so stage 1 holds only the allocators. The payload of each
-input is kept in a 16 x 128 nk_ram_1r1w (flip-flops), which is read in stage 1
-for the VC that the input stage of switch allocation picked. The type,
-destination and age are kept in flip-flops beside it.
+input is kept in sixteen 128-bit slots of flip-flops, four per VC, and each
+slot is written through its own clock gate (nk_clk_gate) instead of an enable
+on every bit. In stage 1 the slot at the front of the VC that the input stage
+of switch allocation picked is read into a register for stage 2. The type,
+destination and age are kept in flip-flops beside the slots.
 
 The loop of one credit is listed in the following table, for a stream on one
 VC with a receiver that moves every flit out of its buffer at once.
@@ -1033,7 +1035,11 @@ hrsp_data_i[p]      512    in    Read data in block lanes
 
 nk_smem grants the request of partition p only while hrsp_space_o[p] is
 high, repeats the window check for partition p (Section 4.3), and for a
-blocked request changes no memory and answers status ACCESS. The NI builds
+blocked request changes no memory and answers status ACCESS. Each bank serves
+one access per cycle and the bank of a word is its word lane, so responses
+with status OK that arrive in the same cycle never share a word lane. The NI
+relies on this when it stores them (Section 9.9), and a bound checker of the
+NI reports a violation. The NI builds
 the response packet and queues it in the response queue of partition p. It
 injects responses from the four queues with a deficit round robin over flits,
 weighted by WEIGHT. An ACCESS response is also reported to nk_part as a
@@ -1053,8 +1059,9 @@ refills by its rate every cycle, up to its burst.
 ------------
 
 nk_ni is one module per tile, split into nk_ni_req (issue queue, regulator,
-packetizer), nk_ni_rsp (tracker, response buffer, delivery) and nk_ni_home
-(home queues and response injection). Its ports are listed in the following
+packetizer), nk_ni_rsp (tracker, response buffer, delivery), nk_ni_home
+(ejection buffers and partition request queues) and nk_ni_hrsp (response
+queues, response RAM, weighted injection and error reports). Its ports are listed in the following
 table. The home signals are flat vectors with partition p in slice p, as in
 Section 9.3. cfg_i is registered once inside the NI.
 
@@ -1205,6 +1212,16 @@ hrsp_space_o[p] is high while fewer than four entries are reserved, grants
 still in the bank pipeline included. A request with a reserved operation code
 (14 or 15) is not offered to nk_smem. The NI answers it itself with status
 ACCESS and zero data, through the same response queue.
+
+Response data is held in a 32 x 512 nk_ram_1r1w, which maps to twelve
+32 x 46 register file macros. The responses with data that arrive in one
+cycle are written together into the lowest free row, each in its own word
+lanes (Section 9.3), and every entry records its row. A row is freed when the
+last flit of every response in it has been sent, so at most 17 rows are in
+use: one per queue entry and one for the packet being sent. Because the macro
+output is valid only in the cycle after a read, the row of a packet is read
+in the cycle before each of its flits. An ACK and a response with status
+ACCESS take no row and carry zero data.
 
 Responses are injected one packet at a time by a deficit round robin over the
 four response queues, counted in flits. A queue is eligible when its head

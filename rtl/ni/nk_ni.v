@@ -157,10 +157,10 @@ module nk_ni (
     end
   end
 
+  // Both link flit registers are qualified by their valid, so they load in
+  // every cycle without an enable.
   always @(posedge clk_i) begin
-    if (lnk_in_valid_i) begin
-      in_flit_q <= lnk_in_flit_i;
-    end
+    in_flit_q <= lnk_in_flit_i;
   end
 
   wire                 in_rsp = in_valid_q && (in_flit_q[NK_F_VNET] == NK_VNET_RSP);
@@ -226,48 +226,93 @@ module nk_ni (
   );
 
   // ---------------------------------------------------------------- home side
-  wire                 home_credit_valid;
-  wire                 home_credit_level;
-  wire                 rsp_valid;
-  wire [NK_FLIT_W-1:0] rsp_flit;
-  wire                 rsp_vc;
-  wire                 rsp_grant;
-  wire [          1:0] rsp_credit_ok;
+  localparam FLITS_W = 3;
+  localparam SEG_W = 2;
+
+  wire                               home_credit_valid;
+  wire                               home_credit_level;
+  wire [               NK_PARTS-1:0] rsp_space;
+  wire [               NK_PARTS-1:0] reserve;
+  wire [               NK_PARTS-1:0] reserve_self;
+  wire [       NK_PARTS*NK_OP_W-1:0] reserve_op;
+  wire [     NK_PARTS*NK_SIZE_W-1:0] reserve_size;
+  wire [    NK_PARTS*NK_PADDR_W-1:0] reserve_addr;
+  wire [      NK_PARTS*NK_TAG_W-1:0] reserve_tag;
+  wire [     NK_PARTS*NK_NODE_W-1:0] reserve_node;
+  wire [               NK_PARTS-1:0] reserve_level;
+  wire [       NK_PARTS*FLITS_W-1:0] reserve_flits;
+  wire [         NK_PARTS*SEG_W-1:0] reserve_seg;
+  wire [NK_PARTS*NK_BLOCK_WORDS-1:0] reserve_lanes;
+  wire                               rsp_valid;
+  wire [              NK_FLIT_W-1:0] rsp_flit;
+  wire                               rsp_vc;
+  wire                               rsp_grant;
+  wire [                        1:0] rsp_credit_ok;
+
+  assign hrsp_space_o = rsp_space;
 
   nk_ni_home u_home (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .tile_id_i     (tile_id_i),
-      .weight_i      (weight),
-      .flit_valid_i  (in_req),
-      .flit_i        (in_flit_q),
-      .credit_valid_o(home_credit_valid),
-      .credit_level_o(home_credit_level),
-      .hreq_valid_o  (hreq_valid_o),
-      .hreq_ready_i  (hreq_ready_i),
-      .hreq_op_o     (hreq_op_o),
-      .hreq_size_o   (hreq_size_o),
-      .hreq_addr_o   (hreq_addr_o),
-      .hreq_mask_o   (hreq_mask_o),
-      .hreq_wdata_o  (hreq_wdata_o),
-      .hreq_hart_o   (hreq_hart_o),
-      .hreq_is_hart_o(hreq_is_hart_o),
-      .hrsp_space_o  (hrsp_space_o),
-      .hrsp_valid_i  (hrsp_valid_i),
-      .hrsp_status_i (hrsp_status_i),
-      .hrsp_data_i   (hrsp_data_i),
-      .inj_valid_o   (rsp_valid),
-      .inj_flit_o    (rsp_flit),
-      .inj_vc_o      (rsp_vc),
-      .inj_grant_i   (rsp_grant),
-      .vc_credit_i   (rsp_credit_ok),
-      .err_valid_o   (err_valid_o),
-      .err_ready_i   (err_ready_i),
-      .err_kind_o    (err_kind_o),
-      .err_op_o      (err_op_o),
-      .err_node_o    (err_node_o),
-      .err_part_o    (err_part_o),
-      .err_addr_o    (err_addr_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flit_valid_i   (in_req),
+      .flit_i         (in_flit_q),
+      .credit_valid_o (home_credit_valid),
+      .credit_level_o (home_credit_level),
+      .hreq_valid_o   (hreq_valid_o),
+      .hreq_ready_i   (hreq_ready_i),
+      .hreq_op_o      (hreq_op_o),
+      .hreq_size_o    (hreq_size_o),
+      .hreq_addr_o    (hreq_addr_o),
+      .hreq_mask_o    (hreq_mask_o),
+      .hreq_wdata_o   (hreq_wdata_o),
+      .hreq_hart_o    (hreq_hart_o),
+      .hreq_is_hart_o (hreq_is_hart_o),
+      .space_i        (rsp_space),
+      .reserve_o      (reserve),
+      .reserve_self_o (reserve_self),
+      .reserve_op_o   (reserve_op),
+      .reserve_size_o (reserve_size),
+      .reserve_addr_o (reserve_addr),
+      .reserve_tag_o  (reserve_tag),
+      .reserve_node_o (reserve_node),
+      .reserve_level_o(reserve_level),
+      .reserve_flits_o(reserve_flits),
+      .reserve_seg_o  (reserve_seg),
+      .reserve_lanes_o(reserve_lanes)
+  );
+
+  nk_ni_hrsp u_hrsp (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .tile_id_i      (tile_id_i),
+      .weight_i       (weight),
+      .space_o        (rsp_space),
+      .reserve_i      (reserve),
+      .reserve_self_i (reserve_self),
+      .reserve_op_i   (reserve_op),
+      .reserve_size_i (reserve_size),
+      .reserve_addr_i (reserve_addr),
+      .reserve_tag_i  (reserve_tag),
+      .reserve_node_i (reserve_node),
+      .reserve_level_i(reserve_level),
+      .reserve_flits_i(reserve_flits),
+      .reserve_seg_i  (reserve_seg),
+      .reserve_lanes_i(reserve_lanes),
+      .hrsp_valid_i   (hrsp_valid_i),
+      .hrsp_status_i  (hrsp_status_i),
+      .hrsp_data_i    (hrsp_data_i),
+      .inj_valid_o    (rsp_valid),
+      .inj_flit_o     (rsp_flit),
+      .inj_vc_o       (rsp_vc),
+      .inj_grant_i    (rsp_grant),
+      .vc_credit_i    (rsp_credit_ok),
+      .err_valid_o    (err_valid_o),
+      .err_ready_i    (err_ready_i),
+      .err_kind_o     (err_kind_o),
+      .err_op_o       (err_op_o),
+      .err_node_o     (err_node_o),
+      .err_part_o     (err_part_o),
+      .err_addr_o     (err_addr_o)
   );
 
   // ---------------------------------------------------------------- credit return
@@ -371,9 +416,7 @@ module nk_ni (
   end
 
   always @(posedge clk_i) begin
-    if (req_grant || rsp_grant) begin
-      lnk_out_flit_o <= rsp_grant ? rsp_flit : req_flit;
-    end
+    lnk_out_flit_o <= rsp_grant ? rsp_flit : req_flit;
   end
 
 endmodule

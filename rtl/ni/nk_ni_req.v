@@ -81,11 +81,12 @@ module nk_ni_req (
     end
   endfunction
 
-  function automatic [FLITS_W-1:0] rsp_flits;
-    input [NK_OP_W-1:0] op;
+  // One of the request and the response is a single flit, so a request
+  // costs its data flits plus one, whatever its operation.
+  function automatic [COST_W-1:0] cost_of;
     input [NK_SIZE_W-1:0] size;
     begin
-      rsp_flits = (op == NK_OP_WRITE) ? 3'd1 : data_flits(size);
+      cost_of = {1'b0, data_flits(size)} + 4'd1;
     end
   endfunction
 
@@ -116,67 +117,91 @@ module nk_ni_req (
   end
 
   // ---------------------------------------------------------------- issue queue
-  reg  [       NK_OP_W-1:0] q_op_q                                [0:QUEUE_DEPTH-1];
-  reg  [     NK_SIZE_W-1:0] q_size_q                              [0:QUEUE_DEPTH-1];
-  reg  [    NK_PADDR_W-1:0] q_addr_q                              [0:QUEUE_DEPTH-1];
-  reg  [NK_BLOCK_BYTES-1:0] q_mask_q                              [0:QUEUE_DEPTH-1];
-  reg  [    NK_BLOCK_W-1:0] q_wdata_q                             [0:QUEUE_DEPTH-1];
-  reg  [      NK_TAG_W-1:0] q_tag_q                               [0:QUEUE_DEPTH-1];
-  reg  [   NK_NODE_X_W-1:0] q_dstx_q                              [0:QUEUE_DEPTH-1];
-  reg  [   NK_NODE_Y_W-1:0] q_dsty_q                              [0:QUEUE_DEPTH-1];
-  reg                       q_wptr_q;
-  reg                       q_rptr_q;
-  reg  [               1:0] q_count_q;
-  reg                       live_q;
+  localparam ENTRY_W = NK_OP_W + NK_SIZE_W + NK_PADDR_W + NK_BLOCK_BYTES + NK_BLOCK_W + NK_TAG_W +
+                       NK_NODE_X_W + NK_NODE_Y_W + FLITS_W + COST_W;
 
-  wire                      q_full = (q_count_q == QUEUE_DEPTH);
-  wire                      q_empty = (q_count_q == 2'd0);
-  wire                      push = tpreq_valid_i && tpreq_ready_o;
-  wire                      pop;
+  wire [ENTRY_W-1:0] issue_entry                                 [0:QUEUE_DEPTH-1];
+  reg                issue_wptr_q;
+  reg                issue_rptr_q;
+  reg  [        1:0] issue_count_q;
+  reg                live_q;
+
+  wire               issue_full = (issue_count_q == QUEUE_DEPTH);
+  wire               issue_empty = (issue_count_q == 2'd0);
+  wire               push = tpreq_valid_i && tpreq_ready_o;
+  wire               pop;
 
   // Ready is held low in reset and in the first cycle after it.
-  assign tpreq_ready_o = live_q && alloc_ready_i && !q_full;
+  assign tpreq_ready_o = live_q && alloc_ready_i && !issue_full;
   assign alloc_valid_o = push;
 
-  always @(posedge clk_i) begin
-    if (push) begin
-      q_op_q[q_wptr_q]    <= tpreq_op_i;
-      q_size_q[q_wptr_q]  <= tpreq_size_i;
-      q_addr_q[q_wptr_q]  <= tpreq_addr_i;
-      q_mask_q[q_wptr_q]  <= tpreq_mask_i;
-      q_wdata_q[q_wptr_q] <= tpreq_wdata_i;
-      q_tag_q[q_wptr_q]   <= alloc_tag_i;
-      q_dstx_q[q_wptr_q]  <= dst_x;
-      q_dsty_q[q_wptr_q]  <= dst_y;
+  // Entries are loaded through a clock gate each rather than an enable on
+  // every bit.
+  wire [ENTRY_W-1:0] push_entry = {
+    tpreq_op_i,
+    tpreq_size_i,
+    tpreq_addr_i,
+    tpreq_mask_i,
+    tpreq_wdata_i,
+    alloc_tag_i,
+    dst_x,
+    dst_y,
+    req_flits(tpreq_op_i, tpreq_size_i),
+    cost_of(tpreq_size_i)
+  };
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < QUEUE_DEPTH; entry = entry + 1) begin : g_entry
+      wire               entry_clk;
+      reg  [ENTRY_W-1:0] entry_q;
+
+      nk_clk_gate u_gate (
+          .clk_i(clk_i),
+          .en_i (push && (issue_wptr_q == entry)),
+          .clk_o(entry_clk)
+      );
+
+      always @(posedge entry_clk) begin
+        entry_q <= push_entry;
+      end
+
+      assign issue_entry[entry] = entry_q;
     end
-  end
+  endgenerate
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      q_wptr_q  <= 1'b0;
-      q_rptr_q  <= 1'b0;
-      q_count_q <= 2'd0;
+      issue_wptr_q  <= 1'b0;
+      issue_rptr_q  <= 1'b0;
+      issue_count_q <= 2'd0;
       live_q    <= 1'b0;
     end else begin
       live_q <= 1'b1;
       if (push) begin
-        q_wptr_q <= ~q_wptr_q;
+        issue_wptr_q <= ~issue_wptr_q;
       end
       if (pop) begin
-        q_rptr_q <= ~q_rptr_q;
+        issue_rptr_q <= ~issue_rptr_q;
       end
-      q_count_q <= q_count_q + {1'b0, push} - {1'b0, pop};
+      issue_count_q <= issue_count_q + {1'b0, push} - {1'b0, pop};
     end
   end
 
   // ---------------------------------------------------------------- head of queue
-  wire [NK_OP_W-1:0] head_op = q_op_q[q_rptr_q];
-  wire [NK_SIZE_W-1:0] head_size = q_size_q[q_rptr_q];
-  wire [NK_PADDR_W-1:0] head_addr = q_addr_q[q_rptr_q];
-  wire [NK_BLOCK_BYTES-1:0] head_mask = q_mask_q[q_rptr_q];
-  wire [NK_BLOCK_W-1:0] head_wdata = q_wdata_q[q_rptr_q];
-  wire [FLITS_W-1:0] head_flits = req_flits(head_op, head_size);
-  wire [COST_W-1:0] head_cost = {1'b0, head_flits} + {1'b0, rsp_flits(head_op, head_size)};
+  wire [NK_OP_W-1:0] head_op;
+  wire [NK_SIZE_W-1:0] head_size;
+  wire [NK_PADDR_W-1:0] head_addr;
+  wire [NK_BLOCK_BYTES-1:0] head_mask;
+  wire [NK_BLOCK_W-1:0] head_wdata;
+  wire [NK_TAG_W-1:0] head_tag;
+  wire [NK_NODE_X_W-1:0] head_dst_x;
+  wire [NK_NODE_Y_W-1:0] head_dst_y;
+  wire [FLITS_W-1:0] head_flits;
+  wire [COST_W-1:0] head_cost;
+
+  assign {head_op, head_size, head_addr, head_mask, head_wdata, head_tag, head_dst_x, head_dst_y,
+          head_flits, head_cost} = issue_entry[issue_rptr_q];
 
   // ---------------------------------------------------------------- token buckets
   // Every partition keeps its own bucket so that a commit which moves the
@@ -237,7 +262,7 @@ module nk_ni_req (
     header[NK_H_OP_LSB+:NK_H_OP_W]     = head_op;
     header[NK_H_SIZE_LSB+:NK_H_SIZE_W] = head_size;
     header[NK_H_PART_LSB+:NK_PART_W]   = part_i;
-    header[NK_H_TAG_LSB+:NK_H_TAG_W]   = q_tag_q[q_rptr_q];
+    header[NK_H_TAG_LSB+:NK_H_TAG_W]   = head_tag;
     header[NK_H_SRCX_LSB+:NK_NODE_X_W] = tile_x;
     header[NK_H_SRCY_LSB+:NK_NODE_Y_W] = tile_y;
     header[NK_H_ADDR_LSB+:NK_PADDR_W]  = head_addr;
@@ -268,9 +293,9 @@ module nk_ni_req (
   wire [NK_PAYLOAD_W-1:0] payload = start_flit ? {upper, header} : beat_data;
 
   assign inj_vc_o = vc_i;
-  assign inj_valid_o = !q_empty && (!start_flit || tokens_ok);
+  assign inj_valid_o = !issue_empty && (!start_flit || tokens_ok);
   assign inj_flit_o = {
-    {NK_AGE_W{1'b0}}, q_dsty_q[q_rptr_q], q_dstx_q[q_rptr_q], vc_i, NK_VNET_REQ, flit_type, payload
+    {NK_AGE_W{1'b0}}, head_dst_y, head_dst_x, vc_i, NK_VNET_REQ, flit_type, payload
   };
 
   // ---------------------------------------------------------------- flit counter

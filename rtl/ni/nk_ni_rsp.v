@@ -62,27 +62,27 @@ module nk_ni_rsp (
   output wire idle_o;
 
   // ---------------------------------------------------------------- tracker
-  reg     [  NK_TRACKER-1:0] trk_valid_q;
-  reg     [  NK_TRACKER-1:0] trk_store_q;
-  reg     [  NK_TRACKER-1:0] trk_err_q;
-  reg     [    NK_SRC_W-1:0] trk_src_q   [0:NK_TRACKER-1];
-  reg     [NK_VLSU_ID_W-1:0] trk_id_q    [0:NK_TRACKER-1];
-  reg     [      BEAT_W-1:0] trk_first_q [0:NK_TRACKER-1];
-  reg     [      BEAT_W-1:0] trk_more_q  [0:NK_TRACKER-1];
+  reg     [  NK_TRACKER-1:0] tracker_valid_q;
+  reg     [  NK_TRACKER-1:0] tracker_store_q;
+  reg     [  NK_TRACKER-1:0] tracker_err_q;
+  reg     [    NK_SRC_W-1:0] tracker_src_q   [0:NK_TRACKER-1];
+  reg     [NK_VLSU_ID_W-1:0] tracker_id_q    [0:NK_TRACKER-1];
+  reg     [      BEAT_W-1:0] tracker_first_q [0:NK_TRACKER-1];
+  reg     [      BEAT_W-1:0] tracker_more_q  [0:NK_TRACKER-1];
 
   integer                    entry;
 
   always @(*) begin
     alloc_tag_o = {NK_TAG_W{1'b0}};
     for (entry = NK_TRACKER - 1; entry >= 0; entry = entry - 1) begin
-      if (!trk_valid_q[entry]) begin
+      if (!tracker_valid_q[entry]) begin
         alloc_tag_o = entry[NK_TAG_W-1:0];
       end
     end
   end
 
-  assign alloc_ready_o = !(&trk_valid_q);
-  assign idle_o        = !(|trk_valid_q);
+  assign alloc_ready_o = !(&tracker_valid_q);
+  assign idle_o        = !(|tracker_valid_q);
 
   // First beat and number of further beats, in 64-byte block lanes.
   reg [BEAT_W-1:0] alloc_first;
@@ -123,10 +123,10 @@ module nk_ni_rsp (
   reg [BEAT_W-1:0] cur_beat_q[0:1];
 
   wire [NK_TAG_W-1:0] wr_tag = in_head ? in_tag : cur_tag_q[in_level];
-  wire [BEAT_W-1:0] wr_beat = in_head ? trk_first_q[in_tag] : cur_beat_q[in_level];
+  wire [BEAT_W-1:0] wr_beat = in_head ? tracker_first_q[in_tag] : cur_beat_q[in_level];
   wire [63:0] in_word = flit_i[NK_H_DATA_LSB+:NK_WORD_W];
   wire [NK_PAYLOAD_W-1:0] wr_data = in_single ? {in_word, in_word} : flit_i[NK_PAYLOAD_W-1:0];
-  wire ram_we = flit_valid_i && (in_single || !in_head) && !trk_store_q[wr_tag];
+  wire ram_we = flit_valid_i && (in_single || !in_head) && !tracker_store_q[wr_tag];
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -137,7 +137,7 @@ module nk_ni_rsp (
     end else if (flit_valid_i) begin
       cur_tag_q[in_level] <= wr_tag;
       if (in_head && !in_single) begin
-        cur_beat_q[in_level] <= trk_first_q[in_tag];
+        cur_beat_q[in_level] <= tracker_first_q[in_tag];
       end else begin
         cur_beat_q[in_level] <= wr_beat + 2'd1;
       end
@@ -196,50 +196,50 @@ module nk_ni_rsp (
   end
 
   // ---------------------------------------------------------------- delivery
-  reg                 dlv_active_q;
-  reg  [NK_TAG_W-1:0] dlv_tag_q;
-  reg  [  BEAT_W-1:0] dlv_beat_q;
-  reg  [  BEAT_W-1:0] dlv_left_q;
+  reg                 deliver_active_q;
+  reg  [NK_TAG_W-1:0] deliver_tag_q;
+  reg  [  BEAT_W-1:0] deliver_beat_q;
+  reg  [  BEAT_W-1:0] deliver_left_q;
   reg                 rd_valid_q;
   reg  [   OUT_W-1:0] rd_meta_q;
   reg  [         1:0] out_count_q;
 
   wire                out_pop = tprsp_valid_o && tprsp_ready_i;
   wire [         1:0] out_used = out_count_q + {1'b0, rd_valid_q} - {1'b0, out_pop};
-  wire                cand = dlv_active_q || (done_count_q != {DONE_W{1'b0}});
-  wire [NK_TAG_W-1:0] cand_tag = dlv_active_q ? dlv_tag_q : done_head;
-  wire [  BEAT_W-1:0] cand_beat = dlv_active_q ? dlv_beat_q : trk_first_q[done_head];
-  wire [  BEAT_W-1:0] cand_left = dlv_active_q ? dlv_left_q : trk_more_q[done_head];
+  wire                cand = deliver_active_q || (done_count_q != {DONE_W{1'b0}});
+  wire [NK_TAG_W-1:0] cand_tag = deliver_active_q ? deliver_tag_q : done_head;
+  wire [  BEAT_W-1:0] cand_beat = deliver_active_q ? deliver_beat_q : tracker_first_q[done_head];
+  wire [  BEAT_W-1:0] cand_left = deliver_active_q ? deliver_left_q : tracker_more_q[done_head];
   wire                cand_last = (cand_left == {BEAT_W{1'b0}});
   wire                issue = cand && (out_used < 2'd2);
   wire                retire = issue && cand_last;
 
-  assign done_pop = issue && !dlv_active_q;
-  assign rd_en    = issue && !trk_store_q[cand_tag];
+  assign done_pop = issue && !deliver_active_q;
+  assign rd_en    = issue && !tracker_store_q[cand_tag];
   assign rd_addr  = {cand_tag, cand_beat};
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dlv_active_q <= 1'b0;
-      dlv_tag_q    <= {NK_TAG_W{1'b0}};
-      dlv_beat_q   <= {BEAT_W{1'b0}};
-      dlv_left_q   <= {BEAT_W{1'b0}};
+      deliver_active_q <= 1'b0;
+      deliver_tag_q    <= {NK_TAG_W{1'b0}};
+      deliver_beat_q   <= {BEAT_W{1'b0}};
+      deliver_left_q   <= {BEAT_W{1'b0}};
       rd_valid_q   <= 1'b0;
       rd_meta_q    <= {OUT_W{1'b0}};
     end else begin
       rd_valid_q <= issue;
       if (issue) begin
-        dlv_active_q <= !cand_last;
-        dlv_tag_q <= cand_tag;
-        dlv_beat_q <= cand_beat + 2'd1;
-        dlv_left_q <= cand_left - 2'd1;
+        deliver_active_q <= !cand_last;
+        deliver_tag_q <= cand_tag;
+        deliver_beat_q <= cand_beat + 2'd1;
+        deliver_left_q <= cand_left - 2'd1;
         rd_meta_q <= {
-          trk_src_q[cand_tag],
-          trk_id_q[cand_tag],
-          trk_store_q[cand_tag],
+          tracker_src_q[cand_tag],
+          tracker_id_q[cand_tag],
+          tracker_store_q[cand_tag],
           cand_beat,
           cand_last,
-          trk_err_q[cand_tag]
+          tracker_err_q[cand_tag]
         };
       end
     end
@@ -248,30 +248,30 @@ module nk_ni_rsp (
   // ---------------------------------------------------------------- tracker update
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      trk_valid_q <= {NK_TRACKER{1'b0}};
-      trk_store_q <= {NK_TRACKER{1'b0}};
-      trk_err_q   <= {NK_TRACKER{1'b0}};
+      tracker_valid_q <= {NK_TRACKER{1'b0}};
+      tracker_store_q <= {NK_TRACKER{1'b0}};
+      tracker_err_q   <= {NK_TRACKER{1'b0}};
     end else begin
       if (retire) begin
-        trk_valid_q[cand_tag] <= 1'b0;
+        tracker_valid_q[cand_tag] <= 1'b0;
       end
       if (alloc_valid_i) begin
-        trk_valid_q[alloc_tag_o] <= 1'b1;
-        trk_store_q[alloc_tag_o] <= (alloc_op_i == NK_OP_WRITE);
-        trk_err_q[alloc_tag_o]   <= 1'b0;
+        tracker_valid_q[alloc_tag_o] <= 1'b1;
+        tracker_store_q[alloc_tag_o] <= (alloc_op_i == NK_OP_WRITE);
+        tracker_err_q[alloc_tag_o]   <= 1'b0;
       end
       if (flit_valid_i && in_head) begin
-        trk_err_q[in_tag] <= (in_status != NK_ST_OK);
+        tracker_err_q[in_tag] <= (in_status != NK_ST_OK);
       end
     end
   end
 
   always @(posedge clk_i) begin
     if (alloc_valid_i) begin
-      trk_src_q[alloc_tag_o]   <= alloc_src_i;
-      trk_id_q[alloc_tag_o]    <= alloc_id_i;
-      trk_first_q[alloc_tag_o] <= alloc_first;
-      trk_more_q[alloc_tag_o]  <= alloc_more;
+      tracker_src_q[alloc_tag_o]   <= alloc_src_i;
+      tracker_id_q[alloc_tag_o]    <= alloc_id_i;
+      tracker_first_q[alloc_tag_o] <= alloc_first;
+      tracker_more_q[alloc_tag_o]  <= alloc_more;
     end
   end
 

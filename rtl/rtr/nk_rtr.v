@@ -36,23 +36,23 @@ module nk_rtr (
   input wire [PORTS*NK_VCID_W-1:0] rtr_out_credit_vc_i;
 
   // ---------------------------------------------------------------- internal nets
-  wire [            IN_VCS-1:0] rt_head_valid;
-  wire [IN_VCS*NK_F_TYPE_W-1:0] rt_head_type;
-  wire [      IN_VCS*PORTS-1:0] rt_head_route;
-  wire [            IN_VCS-1:0] rt_head_active;
-  wire [   IN_VCS*NK_AGE_W-1:0] rt_head_age;
-  wire [      PORTS*NK_VCS-1:0] rt_credit_ok;
-  wire [      PORTS*NK_VCS-1:0] rt_vc_free;
-  wire [             PORTS-1:0] rt_rd_en;
-  wire [   PORTS*NK_VCID_W-1:0] rt_rd_vc;
-  wire [             PORTS-1:0] rt_pop;
-  wire [            IN_VCS-1:0] rt_va_gnt;
-  wire [      PORTS*NK_VCS-1:0] rt_va_set;
-  wire [             PORTS-1:0] rt_move;
-  wire [       PORTS*PORTS-1:0] rt_move_src;
-  wire [   PORTS*NK_VCID_W-1:0] rt_move_vc;
-  wire [             PORTS-1:0] rt_move_last;
-  wire [   PORTS*NK_FLIT_W-1:0] rt_st_flit;
+  wire [         IN_VCS-1:0] rt_head_valid;
+  wire [         IN_VCS-1:0] rt_head_first;
+  wire [         IN_VCS-1:0] rt_head_last;
+  wire [   IN_VCS*PORTS-1:0] rt_head_route;
+  wire [         IN_VCS-1:0] rt_head_active;
+  wire [IN_VCS*NK_AGE_W-1:0] rt_head_age;
+  wire [   PORTS*NK_VCS-1:0] rt_credit_ok;
+  wire [   PORTS*NK_VCS-1:0] rt_vc_free;
+  wire [PORTS*NK_VCID_W-1:0] rt_rd_vc;
+  wire [          PORTS-1:0] rt_pop;
+  wire [         IN_VCS-1:0] rt_va_gnt;
+  wire [   PORTS*NK_VCS-1:0] rt_va_set;
+  wire [          PORTS-1:0] rt_move;
+  wire [    PORTS*PORTS-1:0] rt_move_src;
+  wire [PORTS*NK_VCID_W-1:0] rt_move_vc;
+  wire [          PORTS-1:0] rt_move_last;
+  wire [PORTS*NK_FLIT_W-1:0] rt_st_flit;
 
   // ---------------------------------------------------------------- input ports
   genvar p;
@@ -68,11 +68,11 @@ module nk_rtr (
           .in_credit_valid_o(rtr_in_credit_valid_o[p]),
           .in_credit_vc_o   (rtr_in_credit_vc_o[p*NK_VCID_W+:NK_VCID_W]),
           .head_valid_o     (rt_head_valid[p*NK_VCS+:NK_VCS]),
-          .head_type_o      (rt_head_type[p*NK_VCS*NK_F_TYPE_W+:NK_VCS*NK_F_TYPE_W]),
+          .head_first_o     (rt_head_first[p*NK_VCS+:NK_VCS]),
+          .head_last_o      (rt_head_last[p*NK_VCS+:NK_VCS]),
           .head_route_o     (rt_head_route[p*NK_VCS*PORTS+:NK_VCS*PORTS]),
           .head_active_o    (rt_head_active[p*NK_VCS+:NK_VCS]),
           .head_age_o       (rt_head_age[p*NK_VCS*NK_AGE_W+:NK_VCS*NK_AGE_W]),
-          .rd_en_i          (rt_rd_en[p]),
           .rd_vc_i          (rt_rd_vc[p*NK_VCID_W+:NK_VCID_W]),
           .pop_i            (rt_pop[p]),
           .va_gnt_i         (rt_va_gnt[p*NK_VCS+:NK_VCS]),
@@ -86,13 +86,13 @@ module nk_rtr (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .head_valid_i (rt_head_valid),
-      .head_type_i  (rt_head_type),
+      .head_first_i (rt_head_first),
+      .head_last_i  (rt_head_last),
       .head_route_i (rt_head_route),
       .head_active_i(rt_head_active),
       .head_age_i   (rt_head_age),
       .credit_ok_i  (rt_credit_ok),
       .vc_free_i    (rt_vc_free),
-      .rd_en_o      (rt_rd_en),
       .rd_vc_o      (rt_rd_vc),
       .pop_o        (rt_pop),
       .va_gnt_o     (rt_va_gnt),

@@ -6,13 +6,13 @@ module nk_rtr_alloc (
     clk_i,
     rst_ni,
     head_valid_i,
-    head_type_i,
+    head_first_i,
+    head_last_i,
     head_route_i,
     head_active_i,
     head_age_i,
     credit_ok_i,
     vc_free_i,
-    rd_en_o,
     rd_vc_o,
     pop_o,
     va_gnt_o,
@@ -31,13 +31,13 @@ module nk_rtr_alloc (
   input wire clk_i;
   input wire rst_ni;
   input wire [IN_VCS-1:0] head_valid_i;
-  input wire [IN_VCS*NK_F_TYPE_W-1:0] head_type_i;
+  input wire [IN_VCS-1:0] head_first_i;
+  input wire [IN_VCS-1:0] head_last_i;
   input wire [IN_VCS*PORTS-1:0] head_route_i;
   input wire [IN_VCS-1:0] head_active_i;
   input wire [IN_VCS*NK_AGE_W-1:0] head_age_i;
   input wire [PORTS*NK_VCS-1:0] credit_ok_i;
   input wire [PORTS*NK_VCS-1:0] vc_free_i;
-  output wire [PORTS-1:0] rd_en_o;
   output wire [PORTS*NK_VCID_W-1:0] rd_vc_o;
   output wire [PORTS-1:0] pop_o;
   output wire [IN_VCS-1:0] va_gnt_o;
@@ -52,7 +52,6 @@ module nk_rtr_alloc (
   // route, so the input stage of the VC allocator is the route itself.
   wire [IN_VCS-1:0] va_req;
   wire [IN_VCS-1:0] sa_req;
-  wire [IN_VCS-1:0] last_flit;
 
   genvar i;
   genvar v;
@@ -61,21 +60,17 @@ module nk_rtr_alloc (
     for (i = 0; i < PORTS; i = i + 1) begin : g_req
       for (v = 0; v < NK_VCS; v = v + 1) begin : g_vc
         localparam IV = i * NK_VCS + v;
-        wire [      PORTS-1:0] route = head_route_i[IV*PORTS+:PORTS];
-        wire [NK_F_TYPE_W-1:0] flit_type = head_type_i[IV*NK_F_TYPE_W+:NK_F_TYPE_W];
-        wire [      PORTS-1:0] out_credit;
-        wire [      PORTS-1:0] out_free;
-        wire                   first_flit;
+        wire [PORTS-1:0] route = head_route_i[IV*PORTS+:PORTS];
+        wire [PORTS-1:0] out_credit;
+        wire [PORTS-1:0] out_free;
 
         for (o = 0; o < PORTS; o = o + 1) begin : g_out
           assign out_credit[o] = credit_ok_i[o*NK_VCS+v];
           assign out_free[o]   = vc_free_i[o*NK_VCS+v];
         end
 
-        assign first_flit = (flit_type == NK_FT_HEAD) || (flit_type == NK_FT_SINGLE);
-        assign last_flit[IV] = (flit_type == NK_FT_TAIL) || (flit_type == NK_FT_SINGLE);
 
-        assign va_req[IV] = head_valid_i[IV] && !head_active_i[IV] && first_flit &&
+        assign va_req[IV] = head_valid_i[IV] && !head_active_i[IV] && head_first_i[IV] &&
                             (|(route & out_free)) && (|(route & out_credit));
         assign sa_req[IV] = (head_valid_i[IV] && head_active_i[IV] && (|(route & out_credit))) ||
                             va_req[IV];
@@ -172,7 +167,7 @@ module nk_rtr_alloc (
             age_sel   = head_age_i[(i*NK_VCS+k)*NK_AGE_W+:NK_AGE_W];
             spec_sel  = !head_active_i[i*NK_VCS+k];
             va_sel    = va_gnt_o[i*NK_VCS+k];
-            last_sel  = last_flit[i*NK_VCS+k];
+            last_sel  = head_last_i[i*NK_VCS+k];
           end
         end
       end
@@ -188,7 +183,6 @@ module nk_rtr_alloc (
     end
   endgenerate
 
-  assign rd_en_o = pick_valid;
   assign rd_vc_o = pick_vc;
   assign pop_o   = in_move;
 

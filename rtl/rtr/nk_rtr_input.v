@@ -12,11 +12,11 @@ module nk_rtr_input (
     in_credit_valid_o,
     in_credit_vc_o,
     head_valid_o,
-    head_type_o,
+    head_first_o,
+    head_last_o,
     head_route_o,
     head_active_o,
     head_age_o,
-    rd_en_i,
     rd_vc_i,
     pop_i,
     va_gnt_i,
@@ -44,11 +44,11 @@ module nk_rtr_input (
   output wire in_credit_valid_o;
   output wire [NK_VCID_W-1:0] in_credit_vc_o;
   output wire [NK_VCS-1:0] head_valid_o;
-  output wire [NK_VCS*NK_F_TYPE_W-1:0] head_type_o;
+  output wire [NK_VCS-1:0] head_first_o;
+  output wire [NK_VCS-1:0] head_last_o;
   output wire [NK_VCS*NK_RTR_PORTS-1:0] head_route_o;
   output wire [NK_VCS-1:0] head_active_o;
   output wire [NK_VCS*NK_AGE_W-1:0] head_age_o;
-  input wire rd_en_i;
   input wire [NK_VCID_W-1:0] rd_vc_i;
   input wire pop_i;
   input wire [NK_VCS-1:0] va_gnt_i;
@@ -143,6 +143,7 @@ module nk_rtr_input (
   wire [      NK_VCS-1:0] vc_push;
   wire [      NK_VCS-1:0] vc_pop;
   wire [      NK_VCS-1:0] vc_first;
+  wire [      NK_VCS-1:0] vc_last;
 
   assign wr_addr = {in_vc, buf_wr_q[in_vc]};
   assign rd_addr = {rd_vc_i, buf_rd_q[rd_vc_i]};
@@ -158,10 +159,12 @@ module nk_rtr_input (
       assign vc_push[v] = in_write && (in_vc == VC_ID);
       assign vc_pop[v] = pop_i && (rd_vc_i == VC_ID);
       assign vc_first[v] = is_first(flit_type);
+      assign vc_last[v] = is_last(flit_type);
 
       assign head_valid_o[v] = (buf_count_q[v] != {NK_CREDIT_W{1'b0}});
       assign head_active_o[v] = vc_active_q[v];
-      assign head_type_o[v*NK_F_TYPE_W+:NK_F_TYPE_W] = flit_type;
+      assign head_first_o[v] = vc_first[v];
+      assign head_last_o[v] = vc_last[v];
       assign head_route_o[v*NK_RTR_PORTS+:NK_RTR_PORTS] = vc_active_q[v] ? vc_route_q[v]
                                                                        : buf_route_q[head_addr[v]];
       assign head_age_o[v*NK_AGE_W+:NK_AGE_W] = vc_first[v] ? buf_age_q[head_addr[v]] : vc_age_q[v];
@@ -227,7 +230,7 @@ module nk_rtr_input (
         end
 
         // output VC held from head to tail
-        if (vc_pop[vc] && is_last(buf_type_q[head_addr[vc]])) begin
+        if (vc_pop[vc] && vc_last[vc]) begin
           vc_active_q[vc] <= 1'b0;
         end else if (va_gnt_i[vc]) begin
           vc_active_q[vc] <= 1'b1;
@@ -238,20 +241,36 @@ module nk_rtr_input (
   end
 
   // ---------------------------------------------------------------- payload buffer
-  wire [NK_PAYLOAD_W-1:0] st_payload;
+  // Each slot is written through its own clock gate, which takes the place of
+  // a write-enable multiplexer on every bit and halves the area of the buffer.
+  // The read register feeds stage 2 only, so it is loaded in every cycle.
+  wire [NK_PAYLOAD_W-1:0] slot_payload [0:SLOTS-1];
+  reg  [NK_PAYLOAD_W-1:0] st_payload_q;
 
-  nk_ram_1r1w #(
-      .DEPTH(SLOTS),
-      .WIDTH(NK_PAYLOAD_W)
-  ) u_payload (
-      .clk_i  (clk_i),
-      .re_i   (rd_en_i),
-      .raddr_i(rd_addr),
-      .rdata_o(st_payload),
-      .we_i   (in_write),
-      .waddr_i(wr_addr),
-      .wdata_i(in_payload)
-  );
+  genvar s;
+  generate
+    for (s = 0; s < SLOTS; s = s + 1) begin : g_slot
+      localparam [ADDR_W-1:0] SLOT_ID = s;
+      wire                    slot_clk;
+      reg  [NK_PAYLOAD_W-1:0] payload_q;
+
+      nk_clk_gate u_gate (
+          .clk_i(clk_i),
+          .en_i (in_write && (wr_addr == SLOT_ID)),
+          .clk_o(slot_clk)
+      );
+
+      always @(posedge slot_clk) begin
+        payload_q <= in_payload;
+      end
+
+      assign slot_payload[s] = payload_q;
+    end
+  endgenerate
+
+  always @(posedge clk_i) begin
+    st_payload_q <= slot_payload[rd_addr];
+  end
 
   // ---------------------------------------------------------------- traversal sideband
   reg [  NK_VCID_W-1:0] st_vc_q;
@@ -265,7 +284,7 @@ module nk_rtr_input (
       st_type_q <= NK_FT_HEAD;
       st_dst_q  <= {DST_W{1'b0}};
       st_age_q  <= {NK_AGE_W{1'b0}};
-    end else if (rd_en_i) begin
+    end else begin
       st_vc_q   <= rd_vc_i;
       st_type_q <= buf_type_q[rd_addr];
       st_dst_q  <= buf_dst_q[rd_addr];
@@ -273,7 +292,7 @@ module nk_rtr_input (
     end
   end
 
-  assign st_flit_o[NK_F_PAYLOAD_LSB+:NK_PAYLOAD_W] = st_payload;
+  assign st_flit_o[NK_F_PAYLOAD_LSB+:NK_PAYLOAD_W] = st_payload_q;
   assign st_flit_o[NK_F_TYPE_LSB+:NK_F_TYPE_W]     = st_type_q;
   assign st_flit_o[NK_F_VNET]                      = st_vc_q[1];
   assign st_flit_o[NK_F_VC]                        = st_vc_q[0];

@@ -108,10 +108,9 @@ module nk_rtr_out (
     end
   end
 
+  // The flit is qualified by out_valid_q, so the register needs no enable.
   always @(posedge clk_i) begin
-    if (st_valid_q) begin
-      out_flit_q <= st_flit;
-    end
+    out_flit_q <= st_flit;
   end
 
   assign out_valid_o = out_valid_q;

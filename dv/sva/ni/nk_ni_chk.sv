@@ -22,10 +22,12 @@ module nk_ni_chk (
     input logic [  3:0] hreq_valid_o,
     input logic [  3:0] hreq_ready_i,
     input logic [ 15:0] hreq_op_o,
+    input logic [ 11:0] hreq_size_o,
     input logic [159:0] hreq_addr_o,
     input logic [255:0] hreq_mask_o,
     input logic [  3:0] hrsp_space_o,
     input logic [  3:0] hrsp_valid_i,
+    input logic [  7:0] hrsp_status_i,
     input logic         err_valid_o,
     input logic         err_ready_i,
     input logic [ 52:0] err_fields_o,
@@ -40,7 +42,7 @@ module nk_ni_chk (
     input logic [  1:0] issue_count_i,
     input logic [  4:0] done_count_i,
     input logic [  1:0] out_count_i,
-    input logic [ 15:0] trk_valid_i,
+    input logic [ 15:0] tracker_valid_i,
     input logic         idle_o
 );
 
@@ -93,6 +95,35 @@ module nk_ni_chk (
     assert property (@(posedge clk_i) disable iff (!rst_ni) hrsp_valid_i[p] |-> $past(
         hreq_valid_o[p] && hreq_ready_i[p], 2
     ));
+  end
+
+  // ---------------------------------------------------------------- bank lanes
+  // Responses with status OK that arrive together never share a word lane,
+  // because each bank serves one access per cycle. The NI stores them in one
+  // row of its response RAM and relies on this.
+  function automatic logic [7:0] words_of(input logic [2:0] size, input logic [39:0] addr);
+    case (size)
+      3'd6:    return 8'hff;
+      3'd5:    return 8'h0f << (4 * addr[5]);
+      3'd4:    return 8'h03 << (2 * addr[5:4]);
+      default: return 8'h01 << addr[5:3];
+    endcase
+  endfunction
+
+  logic [3:0][7:0] lanes_q[2];
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < 4; p++) lanes_q[0][p] <= words_of(hreq_size_o[3*p+:3], hreq_addr_o[40*p+:40]);
+    lanes_q[1] <= lanes_q[0];
+  end
+
+  for (genvar p = 0; p < 4; p++) begin : g_lane
+    for (genvar q = p + 1; q < 4; q++) begin : g_other
+      a_lane_exclusive :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       hrsp_valid_i[p] && hrsp_valid_i[q] && hrsp_status_i[2*p+:2] == 2'd0 &&
+                       hrsp_status_i[2*q+:2] == 2'd0 |-> (lanes_q[1][p] & lanes_q[1][q]) == '0);
+    end
   end
 
   // ---------------------------------------------------------------- error port
@@ -163,7 +194,7 @@ module nk_ni_chk (
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_count_i <= 2);
 
   a_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_o == (trk_valid_i == '0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_o == (tracker_valid_i == '0));
 
   a_idle_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -175,7 +206,7 @@ module nk_ni_chk (
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    lnk_in_valid_i && lnk_in_flit_i[130] &&
                    (lnk_in_flit_i[129:128] == 2'd0 || lnk_in_flit_i[129:128] == 2'd3) |=>
-                   trk_valid_i[$past(
+                   tracker_valid_i[$past(
       lnk_in_flit_i[12:9]
   )]);
 

@@ -1,5 +1,5 @@
 // ============================================================================
-// nk_ni_home_chk.sv : queue and arbiter checks of the NI home side
+// nk_ni_home_chk.sv : ejection and request queue checks of the NI home
 // ============================================================================
 
 module nk_ni_home_chk (
@@ -10,22 +10,15 @@ module nk_ni_home_chk (
     input logic        [  2:0] ej_count_0_i,
     input logic        [  2:0] ej_count_1_i,
     input logic        [  1:0] ej_pop_i,
-    input logic        [  7:0] rq_count_i,
-    input logic        [ 11:0] rs_count_i,
-    input logic        [  3:0] rs_pop_i,
+    input logic        [  7:0] queue_count_i,
     input logic        [  3:0] open_i,
     input logic                sort_go_i,
     input logic                sort_head_i,
-    input logic        [  1:0] sort_part_i,
-    input logic signed [ 39:0] deficit_i,
-    input logic                inj_valid_i,
-    input logic                inj_grant_i,
-    input logic        [142:0] inj_flit_i
+    input logic        [  1:0] sort_part_i
 );
 
   localparam int EJECT_DEPTH = 4;
   localparam int REQ_DEPTH = 2;
-  localparam int RSP_DEPTH = 4;
 
   logic [1:0][2:0] ej_count;
 
@@ -44,32 +37,12 @@ module nk_ni_home_chk (
   // ---------------------------------------------------------------- partition queues
   for (genvar p = 0; p < 4; p++) begin : g_part
     a_request_queue :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) rq_count_i[2*p+:2] <= REQ_DEPTH);
-
-    a_response_queue :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) rs_count_i[3*p+:3] <= RSP_DEPTH);
-
-    a_response_underflow :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) rs_pop_i[p] |-> rs_count_i[3*p+:3] != 0);
-
-    a_deficit_range :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $signed(
-        deficit_i[10*p+:10]
-    ) >= -4 && $signed(
-        deficit_i[10*p+:10]
-    ) <= 255);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) queue_count_i[2*p+:2] <= REQ_DEPTH);
   end
 
   // Body flits only ever extend an open request.
   a_body_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    sort_go_i && !sort_head_i |-> open_i[sort_part_i]);
-
-  // ---------------------------------------------------------------- response injection
-  a_inject_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   inj_valid_i && !inj_grant_i |=> inj_valid_i && $stable(
-      inj_flit_i
-  ));
 
 endmodule

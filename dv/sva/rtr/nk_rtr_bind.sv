@@ -26,7 +26,6 @@ bind nk_rtr_input nk_rtr_input_chk u_nk_rtr_input_chk (
     .in_write     (in_write),
     .in_vc        (in_vc),
     .head_valid_o (head_valid_o),
-    .rd_en_i      (rd_en_i),
     .rd_vc_i      (rd_vc_i),
     .pop_i        (pop_i),
     .va_gnt_i     (va_gnt_i),

@@ -9,7 +9,6 @@ module nk_rtr_input_chk (
     input logic       in_write,
     input logic [1:0] in_vc,
     input logic [3:0] head_valid_o,
-    input logic       rd_en_i,
     input logic [1:0] rd_vc_i,
     input logic       pop_i,
     input logic [3:0] va_gnt_i,
@@ -19,8 +18,8 @@ module nk_rtr_input_chk (
   localparam int VCS = 4;
   localparam int DEPTH = 4;
 
-  a_pop_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> rd_en_i);
+  a_pop_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> head_valid_o[rd_vc_i]);
   a_no_drop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> in_write)
   else $error("flit arrived on a full VC");

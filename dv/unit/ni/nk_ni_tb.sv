@@ -36,6 +36,7 @@ module nk_ni_tb;
   localparam int unsigned SEED_SLOW = 32'h736c_6f77;
   localparam int unsigned SEED_WEIGHT = 32'h7767_6874;
   localparam int unsigned SEED_QUIET = 32'h7175_6965;
+  localparam int unsigned SEED_ROWS = 32'h726f_7773;
 
   // ==========================================================================
   // Clock, reset, configuration
@@ -612,10 +613,45 @@ module nk_ni_tb;
 
   hrsp_t pipe[NIS][NK_PARTS][2];
   bit    grant_ok[NIS][NK_PARTS];
+  int    grant_first[NIS];
+
+  // Word lanes, that is banks, of a home access
+  function automatic logic [7:0] bank_lanes(input logic [2:0] size, input logic [39:0] addr);
+    case (size)
+      NK_SZ_64: return 8'hff;
+      NK_SZ_32: return 8'h0f << (4 * addr[5]);
+      NK_SZ_16: return 8'h03 << (2 * addr[5:4]);
+      default:  return 8'h01 << addr[5:3];
+    endcase
+  endfunction
 
   for (genvar n = 0; n < NIS; n++) begin : g_home
+    // Each bank serves one access per cycle, as in nk_smem: partitions are
+    // visited from a random one, and a request whose banks an earlier grant
+    // of the cycle took waits. A blocked request takes no bank.
+    always_comb begin
+      logic [7:0] taken;
+      taken = '0;
+      hreq_ready[n] = '0;
+      for (int k = 0; k < NK_PARTS; k++) begin
+        int          p;
+        logic [39:0] a;
+        logic [ 7:0] lanes;
+        p = (grant_first[n] + k) % NK_PARTS;
+        a = hreq_addr[n][p*40+:40];
+        lanes = bank_lanes(hreq_size[n][p*3+:3], a);
+        if (hreq_valid[n][p] && hrsp_space[n][p] && grant_ok[n][p]) begin
+          if (space_of(a) < 0) begin
+            hreq_ready[n][p] = 1'b1;
+          end else if ((taken & lanes) == '0) begin
+            hreq_ready[n][p] = 1'b1;
+            taken = taken | lanes;
+          end
+        end
+      end
+    end
+
     for (genvar p = 0; p < NK_PARTS; p++) begin : g_part
-      assign hreq_ready[n][p] = hreq_valid[n][p] && hrsp_space[n][p] && grant_ok[n][p];
       assign hrsp_valid[n][p] = pipe[n][p][1].valid;
       assign hrsp_status[n][p*2+:2] = pipe[n][p][1].status;
       assign hrsp_data[n][p*512+:512] = pipe[n][p][1].data;
@@ -628,9 +664,11 @@ module nk_ni_tb;
           pipe[n][p][1].valid <= 1'b0;
           grant_ok[n][p]      <= 1'b0;
         end
-        err_ready[n] <= 1'b0;
+        err_ready[n]   <= 1'b0;
+        grant_first[n] <= 0;
       end else begin
         err_ready[n] <= ($urandom_range(0, 99) < err_rate);
+        grant_first[n] <= $urandom_range(0, NK_PARTS - 1);
         for (int p = 0; p < NK_PARTS; p++) begin
           hrsp_t r;
           grant_ok[n][p] <= ($urandom_range(0, 99) < grant_rate);
@@ -780,25 +818,36 @@ module nk_ni_tb;
   int          fake_level;
   bit          fake_busy  [    16];
   logic [39:0] fake_addr  [    16];
+  logic [ 2:0] fake_size  [    16];
+  bit          fake_mixed;
   int          fake_tag   [NK_VCS];
   int          fake_beat  [NK_VCS];
   int          fake_done;
 
-  // Responses to the nk_lhm node: 64-byte reads of memory nobody writes
+  // Responses to the nk_lhm node: reads of memory nobody writes
   task automatic fake_sink(input int v, input logic [NK_FLIT_W-1:0] f);
+    logic [511:0] blk;
+    logic [ 39:0] a;
+    logic [  2:0] size;
+    int           first;
     if (f[129:128] == NK_FT_HEAD || f[129:128] == NK_FT_SINGLE) begin
       fake_tag[v]  = int'(f[12:9]);
       fake_beat[v] = 0;
       check(f[8:7] == FAKE_PART && f[19:18] == NK_ST_OK && fake_busy[fake_tag[v]],
             "edge requester response header");
-    end else begin
-      logic [511:0] blk;
-      blk = rd_block(1'b0, 1, fake_addr[fake_tag[v]]);
-      check(f[127:0] == blk[fake_beat[v]*128+:128], "edge requester response data");
+    end
+    a     = fake_addr[fake_tag[v]];
+    size  = fake_size[fake_tag[v]];
+    blk   = rd_block(1'b0, 1, a);
+    first = (size == NK_SZ_64) ? 0 : (size == NK_SZ_32) ? int'({a[5], 1'b0}) : int'(a[5:4]);
+    if (f[129:128] == NK_FT_SINGLE) begin
+      check(f[127:64] == blk[int'(a[5:3])*64+:64], "edge requester response word");
+    end else if (f[129:128] != NK_FT_HEAD) begin
+      check(f[127:0] == blk[(first+fake_beat[v])*128+:128], "edge requester response data");
       fake_beat[v]++;
     end
     if (is_tail(f)) begin
-      check(fake_beat[v] == 4, "edge requester response length");
+      check(fake_beat[v] == flits_of(size) - 1, "edge requester response length");
       fake_busy[fake_tag[v]] = 1'b0;
       fake_done++;
     end
@@ -899,15 +948,18 @@ module nk_ni_tb;
       end
 
       // A second remote partition at tile 1, sent from the nk_lhm node
-      if (fake_on && edge_q[1][fake_level].size() == 0) begin
+      if (fake_on && edge_q[1][fake_level].size() == 0 &&
+          (!fake_mixed || $urandom_range(0, 99) < 35)) begin
         for (int t = 0; t < 16; t++) begin
           if (!fake_busy[t] && edge_q[1][fake_level].size() == 0) begin
             logic [63:0] hdr;
             fake_busy[t] = 1'b1;
+            fake_size[t] = fake_mixed ? 3'($urandom_range(0, 6)) : NK_SZ_64;
             fake_addr[t] = smem_base(1) + FAKE_OFS + 40'(t * 64);
+            if (fake_mixed) fake_addr[t] += 40'($urandom_range(0, 63)) & ~((40'd1 << fake_size[t]) - 1);
             hdr          = '0;
             hdr[3:0]     = NK_OP_READ;
-            hdr[6:4]     = NK_SZ_64;
+            hdr[6:4]     = fake_size[t];
             hdr[8:7]     = FAKE_PART;
             hdr[12:9]    = 4'(t);
             hdr[15:13]   = FAKE_NODE[2:0];
@@ -973,6 +1025,21 @@ module nk_ni_tb;
       share[int'(out_flit[1][8:7])] += (out_flit[1][3:0] == NK_RSP_ACK) ? 1 :
           flits_of(out_flit[1][6:4]);
     end
+  end
+
+  // ==========================================================================
+  // Cycles in which two responses with status OK reach tile 1's home NI
+  // ==========================================================================
+
+  int arrivals_together;
+
+  always @(posedge clk) begin
+    int ok;
+    ok = 0;
+    for (int p = 0; p < NK_PARTS; p++) begin
+      if (rst_n && hrsp_valid[1][p] && hrsp_status[1][p*2+:2] == NK_ST_OK) ok++;
+    end
+    if (ok >= 2) arrivals_together++;
   end
 
   // ==========================================================================
@@ -1094,6 +1161,7 @@ module nk_ni_tb;
     one_at_a_time = 1'b0;
     share_mode    = 1'b0;
     fake_on       = 1'b0;
+    fake_mixed    = 1'b0;
     fake_done     = 0;
     for (int t = 0; t < 16; t++) fake_busy[t] = 1'b0;
     for (int p = 0; p < NK_PARTS; p++) share[p] = 0;
@@ -1218,6 +1286,38 @@ module nk_ni_tb;
       share_mode = 1'b0;
       req_rate   = 60;
       rsp_rate   = 80;
+      grant_rate = 70;
+      link_rate  = 80;
+      set_cfg(1'b0, 1'b1, 1'b0, 0, 0);
+      repeat (4) @(posedge clk);
+    end
+
+    // Two partitions at one home, reads of every size, so responses of one
+    // cycle share a row of the home's response RAM
+    begin
+      int together;
+      int wait_start;
+      void'($urandom(SEED_ROWS));
+      set_cfg(1'b0, 1'b1, 1'b0, 0, 0);
+      cfg[3*NK_CFG_PART_W+NK_CFG_P_VC] = 1'b1;
+      fake_level = 1;
+      repeat (4) @(posedge clk);
+      req_rate   = 35;
+      grant_rate = 100;
+      link_rate  = 100;
+      fake_mixed = 1'b1;
+      fake_on    = 1'b1;
+      together   = arrivals_together;
+      scenario("two partitions at one home", SEED_ROWS, 3000);
+      fake_on = 1'b0;
+      wait_start = cycle;
+      while (fake_busy.or() != 0 && cycle - wait_start < STALL) @(posedge clk);
+      check(fake_busy.or() == 0, "edge requester traffic did not drain");
+      together = arrivals_together - together;
+      $display("two partitions at one home: %0d cycles with two responses together", together);
+      check(together > 50, $sformatf("only %0d cycles with two responses together", together));
+      fake_mixed = 1'b0;
+      req_rate   = 60;
       grant_rate = 70;
       link_rate  = 80;
       set_cfg(1'b0, 1'b1, 1'b0, 0, 0);

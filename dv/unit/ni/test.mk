@@ -3,7 +3,8 @@
 # ============================================================================
 
 NI_BUILD := $(BUILD)/ni
-NI_DV    := dv/sva/ni/nk_ni_chk.sv dv/sva/ni/nk_ni_home_chk.sv dv/sva/ni/nk_ni_bind.sv \
+NI_DV    := dv/sva/ni/nk_ni_chk.sv dv/sva/ni/nk_ni_home_chk.sv dv/sva/ni/nk_ni_hrsp_chk.sv \
+            dv/sva/ni/nk_ni_bind.sv \
             dv/unit/ni/nk_ni_tb.sv
 
 .PHONY: build-ni test-ni
