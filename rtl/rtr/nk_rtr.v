@@ -52,7 +52,7 @@ module nk_rtr (
   wire [    PORTS*PORTS-1:0] rt_move_src;
   wire [PORTS*NK_VCID_W-1:0] rt_move_vc;
   wire [          PORTS-1:0] rt_move_last;
-  wire [PORTS*NK_FLIT_W-1:0] rt_st_flit;
+  wire [PORTS*NK_FLIT_W-1:0] rt_switch_flit;
 
   // ---------------------------------------------------------------- input ports
   genvar p;
@@ -76,7 +76,7 @@ module nk_rtr (
           .rd_vc_i          (rt_rd_vc[p*NK_VCID_W+:NK_VCID_W]),
           .pop_i            (rt_pop[p]),
           .va_gnt_i         (rt_va_gnt[p*NK_VCS+:NK_VCS]),
-          .st_flit_o        (rt_st_flit[p*NK_FLIT_W+:NK_FLIT_W])
+          .switch_flit_o    (rt_switch_flit[p*NK_FLIT_W+:NK_FLIT_W])
       );
     end
   endgenerate
@@ -118,7 +118,7 @@ module nk_rtr (
           .move_src_i    (rt_move_src[p*PORTS+:PORTS]),
           .move_vc_i     (rt_move_vc[p*NK_VCID_W+:NK_VCID_W]),
           .move_last_i   (rt_move_last[p]),
-          .st_flit_i     (rt_st_flit),
+          .switch_flit_i (rt_switch_flit),
           .out_valid_o   (rtr_out_valid_o[p]),
           .out_flit_o    (rtr_out_flit_o[p*NK_FLIT_W+:NK_FLIT_W])
       );

@@ -20,7 +20,7 @@ module nk_rtr_input (
     rd_vc_i,
     pop_i,
     va_gnt_i,
-    st_flit_o
+    switch_flit_o
 );
 
   `include "nk_noc.vh"
@@ -52,7 +52,7 @@ module nk_rtr_input (
   input wire [NK_VCID_W-1:0] rd_vc_i;
   input wire pop_i;
   input wire [NK_VCS-1:0] va_gnt_i;
-  output wire [NK_FLIT_W-1:0] st_flit_o;
+  output wire [NK_FLIT_W-1:0] switch_flit_o;
 
   // ---------------------------------------------------------------- route function
   function [NK_RTR_PORTS-1:0] route_of;
@@ -244,8 +244,8 @@ module nk_rtr_input (
   // Each slot is written through its own clock gate, which takes the place of
   // a write-enable multiplexer on every bit and halves the area of the buffer.
   // The read register feeds stage 2 only, so it is loaded in every cycle.
-  wire [NK_PAYLOAD_W-1:0] slot_payload [0:SLOTS-1];
-  reg  [NK_PAYLOAD_W-1:0] st_payload_q;
+  wire [NK_PAYLOAD_W-1:0] slot_payload[0:SLOTS-1];
+  reg [NK_PAYLOAD_W-1:0] switch_payload_q;
 
   genvar s;
   generate
@@ -269,53 +269,53 @@ module nk_rtr_input (
   endgenerate
 
   always @(posedge clk_i) begin
-    st_payload_q <= slot_payload[rd_addr];
+    switch_payload_q <= slot_payload[rd_addr];
   end
 
   // ---------------------------------------------------------------- traversal sideband
-  reg [  NK_VCID_W-1:0] st_vc_q;
-  reg [NK_F_TYPE_W-1:0] st_type_q;
-  reg [      DST_W-1:0] st_dst_q;
-  reg [   NK_AGE_W-1:0] st_age_q;
+  reg [  NK_VCID_W-1:0] switch_vc_q;
+  reg [NK_F_TYPE_W-1:0] switch_type_q;
+  reg [      DST_W-1:0] switch_dst_q;
+  reg [   NK_AGE_W-1:0] switch_age_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      st_vc_q   <= {NK_VCID_W{1'b0}};
-      st_type_q <= NK_FT_HEAD;
-      st_dst_q  <= {DST_W{1'b0}};
-      st_age_q  <= {NK_AGE_W{1'b0}};
+      switch_vc_q   <= {NK_VCID_W{1'b0}};
+      switch_type_q <= NK_FT_HEAD;
+      switch_dst_q  <= {DST_W{1'b0}};
+      switch_age_q  <= {NK_AGE_W{1'b0}};
     end else begin
-      st_vc_q   <= rd_vc_i;
-      st_type_q <= buf_type_q[rd_addr];
-      st_dst_q  <= buf_dst_q[rd_addr];
-      st_age_q  <= buf_age_q[rd_addr];
+      switch_vc_q   <= rd_vc_i;
+      switch_type_q <= buf_type_q[rd_addr];
+      switch_dst_q  <= buf_dst_q[rd_addr];
+      switch_age_q  <= buf_age_q[rd_addr];
     end
   end
 
-  assign st_flit_o[NK_F_PAYLOAD_LSB+:NK_PAYLOAD_W] = st_payload_q;
-  assign st_flit_o[NK_F_TYPE_LSB+:NK_F_TYPE_W]     = st_type_q;
-  assign st_flit_o[NK_F_VNET]                      = st_vc_q[1];
-  assign st_flit_o[NK_F_VC]                        = st_vc_q[0];
-  assign st_flit_o[NK_F_DSTX_LSB+:DST_W]           = st_dst_q;
-  assign st_flit_o[NK_F_AGE_LSB+:NK_AGE_W]         = st_age_q;
+  assign switch_flit_o[NK_F_PAYLOAD_LSB+:NK_PAYLOAD_W] = switch_payload_q;
+  assign switch_flit_o[NK_F_TYPE_LSB+:NK_F_TYPE_W]     = switch_type_q;
+  assign switch_flit_o[NK_F_VNET]                      = switch_vc_q[1];
+  assign switch_flit_o[NK_F_VC]                        = switch_vc_q[0];
+  assign switch_flit_o[NK_F_DSTX_LSB+:DST_W]           = switch_dst_q;
+  assign switch_flit_o[NK_F_AGE_LSB+:NK_AGE_W]         = switch_age_q;
 
   // ---------------------------------------------------------------- credit return
-  reg                 cr_valid_q;
-  reg [NK_VCID_W-1:0] cr_vc_q;
+  reg                 credit_valid_q;
+  reg [NK_VCID_W-1:0] credit_vc_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cr_valid_q <= 1'b0;
-      cr_vc_q    <= {NK_VCID_W{1'b0}};
+      credit_valid_q <= 1'b0;
+      credit_vc_q    <= {NK_VCID_W{1'b0}};
     end else begin
-      cr_valid_q <= pop_i;
+      credit_valid_q <= pop_i;
       if (pop_i) begin
-        cr_vc_q <= rd_vc_i;
+        credit_vc_q <= rd_vc_i;
       end
     end
   end
 
-  assign in_credit_valid_o = cr_valid_q;
-  assign in_credit_vc_o    = cr_vc_q;
+  assign in_credit_valid_o = credit_valid_q;
+  assign in_credit_vc_o    = credit_vc_q;
 
 endmodule

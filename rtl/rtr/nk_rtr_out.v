@@ -14,7 +14,7 @@ module nk_rtr_out (
     move_src_i,
     move_vc_i,
     move_last_i,
-    st_flit_i,
+    switch_flit_i,
     out_valid_o,
     out_flit_o
 );
@@ -32,7 +32,7 @@ module nk_rtr_out (
   input wire [NK_RTR_PORTS-1:0] move_src_i;
   input wire [NK_VCID_W-1:0] move_vc_i;
   input wire move_last_i;
-  input wire [NK_RTR_PORTS*NK_FLIT_W-1:0] st_flit_i;
+  input wire [NK_RTR_PORTS*NK_FLIT_W-1:0] switch_flit_i;
   output wire out_valid_o;
   output wire [NK_FLIT_W-1:0] out_flit_o;
 
@@ -76,27 +76,27 @@ module nk_rtr_out (
   endgenerate
 
   // ---------------------------------------------------------------- switch traversal
-  reg                    st_valid_q;
-  reg [NK_RTR_PORTS-1:0] st_src_q;
-  reg [   NK_FLIT_W-1:0] st_flit;
+  reg                    switch_valid_q;
+  reg [NK_RTR_PORTS-1:0] switch_src_q;
+  reg [   NK_FLIT_W-1:0] switch_flit;
   reg                    out_valid_q;
   reg [   NK_FLIT_W-1:0] out_flit_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      st_valid_q <= 1'b0;
-      st_src_q   <= {NK_RTR_PORTS{1'b0}};
+      switch_valid_q <= 1'b0;
+      switch_src_q   <= {NK_RTR_PORTS{1'b0}};
     end else begin
-      st_valid_q <= move_i;
-      st_src_q   <= move_src_i;
+      switch_valid_q <= move_i;
+      switch_src_q   <= move_src_i;
     end
   end
 
   integer port;
   always @(*) begin
-    st_flit = {NK_FLIT_W{1'b0}};
+    switch_flit = {NK_FLIT_W{1'b0}};
     for (port = 0; port < NK_RTR_PORTS; port = port + 1) begin
-      st_flit = st_flit | ({NK_FLIT_W{st_src_q[port]}} & st_flit_i[port*NK_FLIT_W+:NK_FLIT_W]);
+      switch_flit = switch_flit | ({NK_FLIT_W{switch_src_q[port]}} & switch_flit_i[port*NK_FLIT_W+:NK_FLIT_W]);
     end
   end
 
@@ -104,13 +104,13 @@ module nk_rtr_out (
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
     end else begin
-      out_valid_q <= st_valid_q;
+      out_valid_q <= switch_valid_q;
     end
   end
 
   // The flit is qualified by out_valid_q, so the register needs no enable.
   always @(posedge clk_i) begin
-    out_flit_q <= st_flit;
+    out_flit_q <= switch_flit;
   end
 
   assign out_valid_o = out_valid_q;
