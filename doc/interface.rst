@@ -544,7 +544,9 @@ VC requests without speculation from the next cycle on.
 
 Every arbiter picks the largest age and breaks equal ages with a rotating
 pointer. The requester at the pointer wins a tie, and the pointer moves to
-the requester after the winner whenever a grant is used. The input stage
+the requester after the winner whenever a grant is used. Arbiters that see
+the same requesters share one set of age comparisons: the five output VCs of
+one {vnet, vc}, and the five outputs of switch allocation. The input stage
 uses the age of the flit at the front of each VC. For a head or single flit
 this is its age field, which grows by one, saturating at 63, in every cycle
 it spends at the front without winning the switch, and which it carries out

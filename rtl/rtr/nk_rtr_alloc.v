@@ -80,19 +80,35 @@ module nk_rtr_alloc (
 
   // ---------------------------------------------------------------- VC allocation
   // One arbiter per output VC among the five inputs holding a head for it.
+  // The five outputs of one {vnet, vc} see the same heads, so their age
+  // comparisons are made once.
   wire [PORTS*NK_VCS*PORTS-1:0] va_grant;
+  wire [NK_VCS*PORTS*PORTS-1:0] va_older;
 
   generate
+    for (v = 0; v < NK_VCS; v = v + 1) begin : g_va_age
+      wire [PORTS*NK_AGE_W-1:0] age;
+
+      for (i = 0; i < PORTS; i = i + 1) begin : g_in
+        assign age[i*NK_AGE_W+:NK_AGE_W] = head_age_i[(i*NK_VCS+v)*NK_AGE_W+:NK_AGE_W];
+      end
+
+      nk_rtr_age #(
+          .N(PORTS)
+      ) u_age (
+          .age_i  (age),
+          .older_o(va_older[v*PORTS*PORTS+:PORTS*PORTS])
+      );
+    end
+
     for (o = 0; o < PORTS; o = o + 1) begin : g_va_out
       for (v = 0; v < NK_VCS; v = v + 1) begin : g_va_vc
-        wire [         PORTS-1:0] req;
-        wire [PORTS*NK_AGE_W-1:0] age;
-        wire [         PORTS-1:0] gnt;
+        wire [PORTS-1:0] req;
+        wire [PORTS-1:0] gnt;
 
         for (i = 0; i < PORTS; i = i + 1) begin : g_in
           localparam IV = i * NK_VCS + v;
           assign req[i] = va_req[IV] && head_route_i[IV*PORTS+o];
-          assign age[i*NK_AGE_W+:NK_AGE_W] = head_age_i[IV*NK_AGE_W+:NK_AGE_W];
         end
 
         nk_rtr_arb #(
@@ -101,7 +117,7 @@ module nk_rtr_alloc (
             .clk_i   (clk_i),
             .rst_ni  (rst_ni),
             .req_i   (req),
-            .age_i   (age),
+            .older_i (va_older[v*PORTS*PORTS+:PORTS*PORTS]),
             .update_i(|gnt),
             .gnt_o   (gnt)
         );
@@ -133,14 +149,22 @@ module nk_rtr_alloc (
 
   generate
     for (i = 0; i < PORTS; i = i + 1) begin : g_sa_in
-      wire    [   NK_VCS-1:0] gnt;
-      reg     [NK_VCID_W-1:0] vc_sel;
-      reg     [    PORTS-1:0] route_sel;
-      reg     [ NK_AGE_W-1:0] age_sel;
-      reg                     spec_sel;
-      reg                     va_sel;
-      reg                     last_sel;
-      integer                 k;
+      wire    [       NK_VCS-1:0] gnt;
+      reg     [    NK_VCID_W-1:0] vc_sel;
+      reg     [        PORTS-1:0] route_sel;
+      reg     [     NK_AGE_W-1:0] age_sel;
+      reg                         spec_sel;
+      reg                         va_sel;
+      reg                         last_sel;
+      wire    [NK_VCS*NK_VCS-1:0] older;
+      integer                     k;
+
+      nk_rtr_age #(
+          .N(NK_VCS)
+      ) u_age (
+          .age_i  (head_age_i[i*NK_VCS*NK_AGE_W+:NK_VCS*NK_AGE_W]),
+          .older_o(older)
+      );
 
       nk_rtr_arb #(
           .N(NK_VCS)
@@ -148,7 +172,7 @@ module nk_rtr_alloc (
           .clk_i   (clk_i),
           .rst_ni  (rst_ni),
           .req_i   (sa_req[i*NK_VCS+:NK_VCS]),
-          .age_i   (head_age_i[i*NK_VCS*NK_AGE_W+:NK_VCS*NK_AGE_W]),
+          .older_i (older),
           .update_i(in_move[i]),
           .gnt_o   (gnt)
       );
@@ -187,7 +211,16 @@ module nk_rtr_alloc (
   assign pop_o   = in_move;
 
   // ---------------------------------------------------------------- switch allocation, outputs
+  // Every output compares the same five picks, so once for all of them.
   wire [PORTS*PORTS-1:0] sa_grant;
+  wire [PORTS*PORTS-1:0] sa_older;
+
+  nk_rtr_age #(
+      .N(PORTS)
+  ) u_sa_age (
+      .age_i  (pick_age),
+      .older_o(sa_older)
+  );
 
   generate
     for (o = 0; o < PORTS; o = o + 1) begin : g_sa_out
@@ -208,7 +241,7 @@ module nk_rtr_alloc (
           .clk_i   (clk_i),
           .rst_ni  (rst_ni),
           .req_i   (req),
-          .age_i   (pick_age),
+          .older_i (sa_older),
           .update_i(move_o[o]),
           .gnt_o   (gnt)
       );

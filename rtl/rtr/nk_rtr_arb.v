@@ -6,7 +6,7 @@ module nk_rtr_arb (
     clk_i,
     rst_ni,
     req_i,
-    age_i,
+    older_i,
     update_i,
     gnt_o
 );
@@ -21,7 +21,7 @@ module nk_rtr_arb (
   input wire clk_i;
   input wire rst_ni;
   input wire [N-1:0] req_i;
-  input wire [N*NK_AGE_W-1:0] age_i;
+  input wire [N*N-1:0] older_i;
   input wire update_i;
   output wire [N-1:0] gnt_o;
 
@@ -42,26 +42,26 @@ module nk_rtr_arb (
   endfunction
 
   // ---------------------------------------------------------------- pairwise compare
-  // Rank is the distance from the pointer, so the requester at the pointer
-  // wins a tie. Ranks depend only on the pointer flop and settle early.
+  // The age comparisons come from nk_rtr_age, shared by every arbiter that
+  // sees the same requesters. Rank is the distance from the pointer, so the
+  // requester at the pointer wins a tie. Ranks depend only on the pointer flop
+  // and settle early.
   genvar a;
   genvar b;
   generate
     for (a = 0; a < N; a = a + 1) begin : g_row
       localparam [PTR_W:0] A_IDX = a;
-      wire [NK_AGE_W-1:0] age_a = age_i[a*NK_AGE_W+:NK_AGE_W];
-      wire [   PTR_W-1:0] rank_a = rank_of(A_IDX, arb_ptr_q);
-      wire [       N-1:0] beats;
+      wire [PTR_W-1:0] rank_a = rank_of(A_IDX, arb_ptr_q);
+      wire [    N-1:0] beats;
 
       for (b = 0; b < N; b = b + 1) begin : g_col
         if (a == b) begin : g_self
           assign beats[b] = 1'b1;
         end else begin : g_other
           localparam [PTR_W:0] B_IDX = b;
-          wire [NK_AGE_W-1:0] age_b = age_i[b*NK_AGE_W+:NK_AGE_W];
-          wire [   PTR_W-1:0] rank_b = rank_of(B_IDX, arb_ptr_q);
+          wire [PTR_W-1:0] rank_b = rank_of(B_IDX, arb_ptr_q);
 
-          assign beats[b] = !req_i[b] || (age_a > age_b) || ((age_a == age_b) && (rank_a < rank_b));
+          assign beats[b] = !req_i[b] || older_i[a*N+b] || (!older_i[b*N+a] && (rank_a < rank_b));
         end
       end
 

@@ -242,8 +242,8 @@ module nk_rtr_input (
 
   // ---------------------------------------------------------------- payload buffer
   // Each slot is written through its own clock gate, which takes the place of
-  // a write-enable multiplexer on every bit and halves the area of the buffer.
-  // The read register feeds stage 2 only, so it is loaded in every cycle.
+  // a write-enable multiplexer on every bit. The read register feeds stage 2
+  // only, so it is loaded in every cycle.
   wire [NK_PAYLOAD_W-1:0] slot_payload[0:SLOTS-1];
   reg [NK_PAYLOAD_W-1:0] switch_payload_q;
 

@@ -49,18 +49,18 @@ bind nk_ni nk_ni_chk u_nk_ni_chk (
 );
 
 bind nk_ni_home nk_ni_home_chk u_nk_ni_home_chk (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .flit_valid_i (flit_valid_i),
-    .flit_level_i (in_level),
-    .ej_count_0_i (eject_count_q[0]),
-    .ej_count_1_i (eject_count_q[1]),
-    .ej_pop_i     (eject_pop),
-    .queue_count_i({queue_count_q[3], queue_count_q[2], queue_count_q[1], queue_count_q[0]}),
-    .open_i       (open_q),
-    .sort_go_i    (sort_go),
-    .sort_head_i  (sort_head),
-    .sort_part_i  (sort_part)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .flit_valid_i   (flit_valid_i),
+    .flit_level_i   (in_level),
+    .eject_count_0_i(eject_count_q[0]),
+    .eject_count_1_i(eject_count_q[1]),
+    .eject_pop_i    (eject_pop),
+    .queue_count_i  ({queue_count_q[3], queue_count_q[2], queue_count_q[1], queue_count_q[0]}),
+    .open_i         (open_q),
+    .sort_go_i      (sort_go),
+    .sort_head_i    (sort_head),
+    .sort_part_i    (sort_part)
 );
 
 bind nk_ni_hrsp nk_ni_hrsp_chk u_nk_ni_hrsp_chk (

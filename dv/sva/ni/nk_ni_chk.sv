@@ -113,7 +113,8 @@ module nk_ni_chk (
   logic [3:0][7:0] lanes_q[2];
 
   always_ff @(posedge clk_i) begin
-    for (int p = 0; p < 4; p++) lanes_q[0][p] <= words_of(hreq_size_o[3*p+:3], hreq_addr_o[40*p+:40]);
+    for (int p = 0; p < 4; p++)
+    lanes_q[0][p] <= words_of(hreq_size_o[3*p+:3], hreq_addr_o[40*p+:40]);
     lanes_q[1] <= lanes_q[0];
   end
 

@@ -3,35 +3,35 @@
 // ============================================================================
 
 module nk_ni_home_chk (
-    input logic                clk_i,
-    input logic                rst_ni,
-    input logic                flit_valid_i,
-    input logic                flit_level_i,
-    input logic        [  2:0] ej_count_0_i,
-    input logic        [  2:0] ej_count_1_i,
-    input logic        [  1:0] ej_pop_i,
-    input logic        [  7:0] queue_count_i,
-    input logic        [  3:0] open_i,
-    input logic                sort_go_i,
-    input logic                sort_head_i,
-    input logic        [  1:0] sort_part_i
+    input logic       clk_i,
+    input logic       rst_ni,
+    input logic       flit_valid_i,
+    input logic       flit_level_i,
+    input logic [2:0] eject_count_0_i,
+    input logic [2:0] eject_count_1_i,
+    input logic [1:0] eject_pop_i,
+    input logic [7:0] queue_count_i,
+    input logic [3:0] open_i,
+    input logic       sort_go_i,
+    input logic       sort_head_i,
+    input logic [1:0] sort_part_i
 );
 
   localparam int EJECT_DEPTH = 4;
   localparam int REQ_DEPTH = 2;
 
-  logic [1:0][2:0] ej_count;
+  logic [1:0][2:0] eject_count;
 
-  assign ej_count = {ej_count_1_i, ej_count_0_i};
+  assign eject_count = {eject_count_1_i, eject_count_0_i};
 
   // ---------------------------------------------------------------- ejection buffers
   for (genvar l = 0; l < 2; l++) begin : g_level
     a_eject_overflow :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     flit_valid_i && flit_level_i == l |-> ej_count[l] < EJECT_DEPTH);
+                     flit_valid_i && flit_level_i == l |-> eject_count[l] < EJECT_DEPTH);
 
     a_eject_underflow :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) ej_pop_i[l] |-> ej_count[l] != 0);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) eject_pop_i[l] |-> eject_count[l] != 0);
   end
 
   // ---------------------------------------------------------------- partition queues

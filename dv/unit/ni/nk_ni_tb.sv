@@ -667,7 +667,7 @@ module nk_ni_tb;
         err_ready[n]   <= 1'b0;
         grant_first[n] <= 0;
       end else begin
-        err_ready[n] <= ($urandom_range(0, 99) < err_rate);
+        err_ready[n]   <= ($urandom_range(0, 99) < err_rate);
         grant_first[n] <= $urandom_range(0, NK_PARTS - 1);
         for (int p = 0; p < NK_PARTS; p++) begin
           hrsp_t r;
@@ -948,23 +948,25 @@ module nk_ni_tb;
       end
 
       // A second remote partition at tile 1, sent from the nk_lhm node
-      if (fake_on && edge_q[1][fake_level].size() == 0 &&
-          (!fake_mixed || $urandom_range(0, 99) < 35)) begin
+      if (fake_on && edge_q[1][fake_level].size() == 0 && (!fake_mixed || $urandom_range(
+              0, 99
+          ) < 35)) begin
         for (int t = 0; t < 16; t++) begin
           if (!fake_busy[t] && edge_q[1][fake_level].size() == 0) begin
             logic [63:0] hdr;
             fake_busy[t] = 1'b1;
             fake_size[t] = fake_mixed ? 3'($urandom_range(0, 6)) : NK_SZ_64;
             fake_addr[t] = smem_base(1) + FAKE_OFS + 40'(t * 64);
-            if (fake_mixed) fake_addr[t] += 40'($urandom_range(0, 63)) & ~((40'd1 << fake_size[t]) - 1);
-            hdr          = '0;
-            hdr[3:0]     = NK_OP_READ;
-            hdr[6:4]     = fake_size[t];
-            hdr[8:7]     = FAKE_PART;
-            hdr[12:9]    = 4'(t);
-            hdr[15:13]   = FAKE_NODE[2:0];
-            hdr[17:16]   = FAKE_NODE[4:3];
-            hdr[57:18]   = fake_addr[t];
+            if (fake_mixed)
+              fake_addr[t] += 40'($urandom_range(0, 63)) & ~((40'd1 << fake_size[t]) - 1);
+            hdr        = '0;
+            hdr[3:0]   = NK_OP_READ;
+            hdr[6:4]   = fake_size[t];
+            hdr[8:7]   = FAKE_PART;
+            hdr[12:9]  = 4'(t);
+            hdr[15:13] = FAKE_NODE[2:0];
+            hdr[17:16] = FAKE_NODE[4:3];
+            hdr[57:18] = fake_addr[t];
             edge_q[1][fake_level].push_back(
                 make_flit(NK_FT_SINGLE, 1'b0, 1'(fake_level), node_of_tile(1), {64'd0, hdr}));
           end

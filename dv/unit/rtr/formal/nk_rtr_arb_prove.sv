@@ -1,5 +1,5 @@
 // ============================================================================
-// nk_rtr_arb_prove.sv : proof harness of the router arbiter
+// nk_rtr_arb_prove.sv : proof harness of the router arbiter and age compare
 // ============================================================================
 
 module nk_rtr_arb_prove #(
@@ -13,7 +13,15 @@ module nk_rtr_arb_prove #(
 
   localparam logic [5:0] AGE_MAX = 6'd63;
 
-  logic [N-1:0] gnt;
+  logic [  N-1:0] gnt;
+  logic [N*N-1:0] older;
+
+  nk_rtr_age #(
+      .N(N)
+  ) u_age (
+      .age_i  (age_i),
+      .older_o(older)
+  );
 
   nk_rtr_arb #(
       .N(N)
@@ -21,7 +29,7 @@ module nk_rtr_arb_prove #(
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .req_i   (req_i),
-      .age_i   (age_i),
+      .older_i (older),
       .update_i(|gnt),
       .gnt_o   (gnt)
   );
