@@ -21,9 +21,43 @@ localparam NK_LN_TAG_W       = 2;
 localparam NK_LN_MIDX_W      = 7;
 localparam NK_LN_PART_W      = 3;
 localparam NK_LN_MASK_BITS   = 128;
-localparam NK_LN_UQ_DEPTH    = 4;
+localparam NK_LN_UQ_DEPTH    = 2;
+localparam NK_LN_XQ_DEPTH    = 2;
+localparam NK_LN_AWQ_DEPTH   = 8;
+localparam NK_LN_MWQ_DEPTH   = 4;
 localparam NK_LN_LSQ_DEPTH   = 4;
 localparam NK_LN_MAP_W       = 12;
+localparam [11:0] NK_LN_MAP_IDENTITY = 12'b011_010_001_000;
+
+// ---------------------------------------------------------------- element range of one word
+// Element k of the word is in the body when LO <= k < HI, both clamped to 0..64.
+localparam NK_LN_BOUND_W     = 7;
+localparam NK_LN_R_LO        = 0;
+localparam NK_LN_R_HI        = 7;
+localparam NK_LN_RANGE_W     = 14;
+
+// ---------------------------------------------------------------- ALU queue entry in the lane
+localparam NK_LN_A_OP        = 0;
+localparam NK_LN_A_SEW       = 7;
+localparam NK_LN_A_VXRM      = 9;
+localparam NK_LN_A_VD        = 11;
+localparam NK_LN_A_VM        = 17;
+localparam NK_LN_A_PART      = 18;
+localparam NK_LN_A_FIRST     = 21;
+localparam NK_LN_A_LAST      = 22;
+localparam NK_LN_A_MIDX      = 23;
+localparam NK_LN_A_EN        = 30;
+localparam NK_LN_A_V0        = 38;
+localparam NK_LN_A_RANGE     = 46;
+localparam NK_LN_AQ_W        = 60;
+
+// ---------------------------------------------------------------- MAC queue entry in the lane
+localparam NK_LN_M_OP        = 0;
+localparam NK_LN_M_SEW       = 7;
+localparam NK_LN_M_VXRM      = 9;
+localparam NK_LN_M_VD        = 11;
+localparam NK_LN_M_EN        = 17;
+localparam NK_LN_MQ_W        = 25;
 
 // ---------------------------------------------------------------- ALU and MAC micro-operation
 localparam NK_LN_OP_W        = 7;

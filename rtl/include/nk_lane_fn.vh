@@ -74,3 +74,51 @@
       end
     end
   endfunction
+
+  // Enable bits spread over two words at element width width.
+  function automatic [127:0] wide_bits;
+    input [7:0] en;
+    input [1:0] width;
+    integer idx;
+    begin
+      wide_bits = 0;
+      for (idx = 0; idx < 16; idx = idx + 1) begin
+        case (width)
+          NK_SEW_8:  wide_bits[8*idx+:8] = (idx < 8) ? {8{en[idx&7]}} : 8'd0;
+          NK_SEW_16: wide_bits[8*idx+:8] = {8{en[idx>>1]}};
+          NK_SEW_32: wide_bits[8*idx+:8] = {8{en[idx>>2]}};
+          default:   wide_bits[8*idx+:8] = {8{en[idx>>3]}};
+        endcase
+      end
+    end
+  endfunction
+
+  // Most significant bit of every element of two words at width width.
+  function automatic [127:0] wide_msbs;
+    input [1:0] width;
+    integer idx;
+    begin
+      wide_msbs = 0;
+      for (idx = 0; idx < 16; idx = idx + 1) begin
+        case (width)
+          NK_SEW_8:  wide_msbs[8*idx+7] = 1'b1;
+          NK_SEW_16: wide_msbs[8*idx+7] = (idx % 2 == 1);
+          NK_SEW_32: wide_msbs[8*idx+7] = (idx % 4 == 3);
+          default:   wide_msbs[8*idx+7] = (idx % 8 == 7);
+        endcase
+      end
+    end
+  endfunction
+
+  // Bit k is set when lo <= k < hi.
+  function automatic [63:0] range_bits;
+    input [6:0] lo;
+    input [6:0] hi;
+    integer idx;
+    begin
+      for (idx = 0; idx < 64; idx = idx + 1) begin
+        range_bits[idx] = ({1'b0, lo} <= idx[7:0]) && ({1'b0, hi} > idx[7:0]);
+      end
+    end
+  endfunction
+

@@ -10,14 +10,14 @@ module nk_lane (
     alu_valid_i,
     alu_ready_o,
     alu_uop_i,
+    alu_range_i,
     mac_valid_i,
     mac_ready_o,
     mac_uop_i,
+    mac_range_i,
     alu_done_o,
-    alu_done_tag_o,
     alu_done_sat_o,
     mac_done_o,
-    mac_done_tag_o,
     mac_done_sat_o,
     red_valid_o,
     red_data_o,
@@ -55,7 +55,6 @@ module nk_lane (
   localparam XR_PORTS = 3;
   localparam READERS = 12;
   localparam WRITERS = 5;
-  localparam WQ_DEPTH = 8;
 
   localparam RD_ALU_A = 0;
   localparam RD_ALU_B = 1;
@@ -74,6 +73,11 @@ module nk_lane (
   localparam WR_LSW = 3;
   localparam WR_XW = 4;
 
+  localparam AW = NK_VRF_ADDR_W;
+  localparam AWQ_CNT_W = $clog2(NK_LN_AWQ_DEPTH) + 1;
+  localparam MWQ_CNT_W = $clog2(NK_LN_MWQ_DEPTH) + 1;
+  localparam XW_CNT_W = $clog2(NK_LN_XQ_DEPTH) + 1;
+
   input wire clk_i;
   input wire clk_test_i;
   input wire rst_ni;
@@ -81,39 +85,39 @@ module nk_lane (
   input wire alu_valid_i;
   output wire alu_ready_o;
   input wire [NK_LN_UOP_W-1:0] alu_uop_i;
+  input wire [NK_LN_RANGE_W-1:0] alu_range_i;
   input wire mac_valid_i;
   output wire mac_ready_o;
   input wire [NK_LN_UOP_W-1:0] mac_uop_i;
+  input wire [NK_LN_RANGE_W-1:0] mac_range_i;
   output wire alu_done_o;
-  output wire [NK_LN_TAG_W-1:0] alu_done_tag_o;
   output wire alu_done_sat_o;
   output wire mac_done_o;
-  output wire [NK_LN_TAG_W-1:0] mac_done_tag_o;
   output wire mac_done_sat_o;
   output wire red_valid_o;
   output wire [NK_LANE_W-1:0] red_data_o;
   input wire red_ready_i;
   input wire lsr_valid_i;
   output wire lsr_ready_o;
-  input wire [NK_VRF_ADDR_W-1:0] lsr_addr_i;
+  input wire [AW-1:0] lsr_addr_i;
   output wire lsr_data_valid_o;
   output wire [NK_LANE_W-1:0] lsr_data_o;
   input wire lsr_data_ready_i;
   input wire lsw_valid_i;
   output wire lsw_ready_o;
-  input wire [NK_VRF_ADDR_W-1:0] lsw_addr_i;
+  input wire [AW-1:0] lsw_addr_i;
   input wire [NK_LANE_W-1:0] lsw_data_i;
   input wire [7:0] lsw_be_i;
   output wire lsw_done_o;
   input wire [XR_PORTS-1:0] xr_valid_i;
   output wire [XR_PORTS-1:0] xr_ready_o;
-  input wire [XR_PORTS*NK_VRF_ADDR_W-1:0] xr_addr_i;
+  input wire [XR_PORTS*AW-1:0] xr_addr_i;
   output wire [XR_PORTS-1:0] xr_data_valid_o;
   output wire [XR_PORTS*NK_LANE_W-1:0] xr_data_o;
   input wire [XR_PORTS-1:0] xr_data_ready_i;
   input wire xw_valid_i;
   output wire xw_ready_o;
-  input wire [NK_VRF_ADDR_W-1:0] xw_addr_i;
+  input wire [AW-1:0] xw_addr_i;
   input wire [NK_LANE_W-1:0] xw_data_i;
   output wire xw_done_o;
   output wire [NK_LN_MASK_BITS-1:0] v0_o;
@@ -136,11 +140,11 @@ module nk_lane (
   );
 
   wire [               READERS-1:0] rreq;
-  wire [ READERS*NK_VRF_ADDR_W-1:0] raddr;
+  wire [            READERS*AW-1:0] raddr;
   wire [               READERS-1:0] rgnt;
   wire [NK_VRF_BANKS*NK_LANE_W-1:0] bank_rdata;
   wire [               WRITERS-1:0] wreq;
-  wire [ WRITERS*NK_VRF_ADDR_W-1:0] waddr;
+  wire [            WRITERS*AW-1:0] waddr;
   wire [     WRITERS*NK_LANE_W-1:0] wdata;
   wire [               WRITERS-1:0] wgnt;
 
@@ -165,15 +169,33 @@ module nk_lane (
   // Operand read queues
   // ==========================================================================
 
-  wire [READERS-1:0] rq_push;
-  wire [READERS*NK_VRF_ADDR_W-1:0] rq_push_addr;
-  wire [READERS-1:0] rq_fill;
+  wire [          READERS-1:0] rq_push;
+  wire [       READERS*AW-1:0] rq_push_addr;
+  wire [          READERS-1:0] rq_fill;
   wire [READERS*NK_LANE_W-1:0] rq_fill_data;
-  wire [READERS-1:0] rq_head_valid;
+  wire [          READERS-1:0] rq_head_valid;
   wire [READERS*NK_LANE_W-1:0] rq_head_data;
-  wire [READERS-1:0] rq_pop;
-  wire [READERS-1:0] rq_full;
-  wire [READERS-1:0] rq_empty;
+  wire [          READERS-1:0] rq_pop;
+  wire [          READERS-1:0] rq_full;
+  wire [          READERS-1:0] rq_empty;
+
+  // The ALU and MAC queues match the micro-operation queues. Store data and
+  // the cross-lane streams move one word per request and need less room.
+  function automatic integer queue_depth;
+    input integer reader;
+    begin
+      queue_depth = (reader >= RD_LSR) ? NK_LN_XQ_DEPTH : NK_LN_UQ_DEPTH;
+    end
+  endfunction
+
+  // Only the first operands and the accumulator words are ever pushed with data.
+  function automatic integer queue_fill;
+    input integer reader;
+    begin
+      queue_fill = ((reader == RD_ALU_A) || (reader == RD_MAC_A) || (reader == RD_MAC_C) ||
+                    (reader == RD_MAC_D)) ? 1 : 0;
+    end
+  endfunction
 
   genvar port;
   generate
@@ -185,16 +207,17 @@ module nk_lane (
         assign rq_empty[port] = 1'b1;
       end else begin : g_queue
         nk_lane_rdq #(
-            .DEPTH(NK_LN_UQ_DEPTH)
+            .DEPTH(queue_depth(port)),
+            .FILL (queue_fill(port))
         ) u_rdq (
             .clk_i       (clk_i),
             .rst_ni      (rst_ni),
             .push_i      (rq_push[port]),
-            .push_addr_i (rq_push_addr[port*NK_VRF_ADDR_W+:NK_VRF_ADDR_W]),
+            .push_addr_i (rq_push_addr[port*AW+:AW]),
             .push_fill_i (rq_fill[port]),
             .push_data_i (rq_fill_data[port*NK_LANE_W+:NK_LANE_W]),
             .req_o       (rreq[port]),
-            .req_addr_o  (raddr[port*NK_VRF_ADDR_W+:NK_VRF_ADDR_W]),
+            .req_addr_o  (raddr[port*AW+:AW]),
             .gnt_i       (rgnt[port]),
             .bank_rdata_i(bank_rdata),
             .head_valid_o(rq_head_valid[port]),
@@ -211,71 +234,44 @@ module nk_lane (
   // ALU issue
   // ==========================================================================
 
-  wire [NK_LN_OP_W-1:0] alu_op = alu_uop_i[NK_LN_U_OP+:NK_LN_OP_W];
-  wire [NK_SEW_W-1:0] alu_sew = alu_uop_i[NK_LN_U_SEW+:NK_SEW_W];
-  wire alu_wide = (alu_op >= NK_ALU_WADDU) && (alu_op <= NK_ALU_WSUBW) ||
-      (alu_op == NK_ALU_NSRL) || (alu_op == NK_ALU_NSRA) || (alu_op == NK_ALU_NCLIPU) ||
-      (alu_op == NK_ALU_NCLIP) || (alu_op == NK_ALU_WREDSUMU) || (alu_op == NK_ALU_WREDSUM);
-  wire alu_narrow = (alu_op == NK_ALU_NSRL) || (alu_op == NK_ALU_NSRA) ||
-      (alu_op == NK_ALU_NCLIPU) || (alu_op == NK_ALU_NCLIP);
-  wire alu_mask_out = (alu_op >= NK_ALU_SEQ) && (alu_op <= NK_ALU_SGT) ||
-      (alu_op == NK_ALU_MADC) || (alu_op == NK_ALU_MSBC);
-  wire alu_mlogic = (alu_op >= NK_ALU_MAND) && (alu_op <= NK_ALU_MXNOR);
-  wire alu_red = (alu_op >= NK_ALU_REDSUM) && (alu_op <= NK_ALU_WREDSUM);
-  wire alu_v0data = (alu_op == NK_ALU_ADC) || (alu_op == NK_ALU_SBC) || (alu_op == NK_ALU_MERGE);
-  wire alu_no_a = (alu_op >= NK_ALU_ZEXT2) && (alu_op <= NK_ALU_SEXT8) || (alu_op == NK_ALU_ID);
-  wire alu_no_b = (alu_op == NK_ALU_MV) || (alu_op == NK_ALU_ID);
-  wire [NK_SEW_W-1:0] alu_ew = alu_wide ? alu_sew + 2'd1 : alu_sew;
-  wire [6:0] alu_count = alu_mlogic ? 7'd64 : (7'd8 >> alu_ew);
-  wire alu_full_body;
-  wire [63:0] unused_alu_en;
-  wire [7:0] unused_alu_window;
+  // Enables, operand needs and queue entries of both ports are formed once
+  // at accept, from the element range that nk_xlane sent with each
+  // micro-operation and this lane's copy of v0.
+  wire [NK_LN_AQ_W-1:0] alu_entry;
+  wire [           2:0] alu_need;
+  wire [NK_LN_MQ_W-1:0] mac_entry;
+  wire [           1:0] mac_need;
+  wire [ NK_LANE_W-1:0] alu_scalar_word;
+  wire [ NK_LANE_W-1:0] mac_scalar_word;
 
-  nk_lane_en u_alu_en (
-      .uop_i      (alu_uop_i),
-      .lane_idx_i (lane_idx_i),
-      .v0_i       (v0_o),
-      .v0_data_i  (1'b1),
-      .count_i    (alu_count),
-      .en_o       (unused_alu_en),
-      .full_o     (alu_full_body),
-      .v0_window_o(unused_alu_window)
+  nk_lane_issue u_issue (
+      .alu_uop_i        (alu_uop_i),
+      .alu_range_i      (alu_range_i),
+      .mac_uop_i        (mac_uop_i),
+      .mac_range_i      (mac_range_i),
+      .v0_i             (v0_o),
+      .alu_entry_o      (alu_entry),
+      .alu_need_o       (alu_need),
+      .alu_scalar_word_o(alu_scalar_word),
+      .mac_entry_o      (mac_entry),
+      .mac_need_o       (mac_need),
+      .mac_scalar_word_o(mac_scalar_word)
   );
 
-  reg alu_need_a;
-  reg alu_need_b;
-  reg alu_need_c;
-
-  always @* begin
-    alu_need_a = !alu_uop_i[NK_LN_U_ASCALAR] && !alu_no_a && (!alu_red || alu_uop_i[NK_LN_U_FIRST]);
-    alu_need_b = !alu_no_b;
-    if (alu_mask_out) begin
-      alu_need_c = alu_uop_i[NK_LN_U_FIRST];
-    end else if (alu_narrow) begin
-      alu_need_c = alu_uop_i[NK_LN_U_LAST];
-    end else if (alu_mlogic) begin
-      alu_need_c = 1'b1;
-    end else if (alu_red) begin
-      alu_need_c = 1'b0;
-    end else begin
-      alu_need_c = !alu_full_body || (!alu_uop_i[NK_LN_U_VM] && !alu_v0data);
-    end
-  end
-
-  wire                   alu_accept = alu_valid_i && alu_ready_o;
-  wire                   alu_uq_full;
-  wire                   alu_uq_empty;
-  wire [NK_LN_UOP_W+2:0] alu_head;
-  wire                   alu_fire;
+  wire                  alu_accept = alu_valid_i && alu_ready_o;
+  wire                  alu_uq_full;
+  wire                  alu_uq_empty;
+  wire [NK_LN_AQ_W+2:0] alu_head;
+  wire                  alu_fire;
 
   nk_lane_fifo #(
-      .WIDTH(NK_LN_UOP_W + 3),
+      .WIDTH(NK_LN_AQ_W + 3),
       .DEPTH(NK_LN_UQ_DEPTH)
   ) u_alu_uq (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .push_i     (alu_accept),
-      .push_data_i({alu_need_c, alu_need_b, alu_need_a, alu_uop_i}),
+      .push_data_i({alu_need, alu_entry}),
       .pop_i      (alu_fire),
       .head_o     (alu_head),
       .full_o     (alu_uq_full),
@@ -284,29 +280,29 @@ module nk_lane (
 
   assign alu_ready_o = !alu_uq_full;
 
-  assign rq_push[RD_ALU_A] = alu_accept && alu_need_a;
-  assign rq_push[RD_ALU_B] = alu_accept && alu_need_b;
-  assign rq_push[RD_ALU_C] = alu_accept && alu_need_c;
-  assign rq_push_addr[RD_ALU_A*NK_VRF_ADDR_W+:NK_VRF_ADDR_W] =
-      alu_uop_i[NK_LN_U_VS1+:NK_VRF_ADDR_W];
-  assign rq_push_addr[RD_ALU_B*NK_VRF_ADDR_W+:NK_VRF_ADDR_W] =
-      alu_uop_i[NK_LN_U_VS2+:NK_VRF_ADDR_W];
-  assign rq_push_addr[RD_ALU_C*NK_VRF_ADDR_W+:NK_VRF_ADDR_W] = alu_uop_i[NK_LN_U_VD+:NK_VRF_ADDR_W];
+  // A scalar operand enters the first operand queue with its data.
+  assign rq_push[RD_ALU_A] = alu_accept && alu_need[0];
+  assign rq_push[RD_ALU_B] = alu_accept && alu_need[1];
+  assign rq_push[RD_ALU_C] = alu_accept && alu_need[2];
+  assign rq_push_addr[RD_ALU_A*AW+:AW] = alu_uop_i[NK_LN_U_VS1+:AW];
+  assign rq_push_addr[RD_ALU_B*AW+:AW] = alu_uop_i[NK_LN_U_VS2+:AW];
+  assign rq_push_addr[RD_ALU_C*AW+:AW] = alu_uop_i[NK_LN_U_VD+:AW];
 
   // ---------------------------------------------------------------- ALU fire
-  wire [NK_LN_UOP_W-1:0] alu_head_uop = alu_head[NK_LN_UOP_W-1:0];
-  wire [2:0] alu_head_need = alu_head[NK_LN_UOP_W+:3];
-  wire [NK_LN_OP_W-1:0] alu_head_op = alu_head_uop[NK_LN_U_OP+:NK_LN_OP_W];
+  wire [NK_LN_AQ_W-1:0] alu_head_entry = alu_head[NK_LN_AQ_W-1:0];
+  wire [2:0] alu_head_need = alu_head[NK_LN_AQ_W+:3];
+  wire [NK_LN_OP_W-1:0] alu_head_op = alu_head_entry[NK_LN_A_OP+:NK_LN_OP_W];
   wire alu_head_red_last = (alu_head_op >= NK_ALU_REDSUM) && (alu_head_op <= NK_ALU_WREDSUM) &&
-      alu_head_uop[NK_LN_U_LAST];
+      alu_head_entry[NK_LN_A_LAST];
   wire alu_busy;
   wire [2:0] alu_inflight;
   wire alu_red_block;
-  wire [3:0] alu_wq_count;
+  wire [AWQ_CNT_W-1:0] alu_wq_count;
   wire alu_operands = (!alu_head_need[0] || rq_head_valid[RD_ALU_A]) &&
       (!alu_head_need[1] || rq_head_valid[RD_ALU_B]) &&
       (!alu_head_need[2] || rq_head_valid[RD_ALU_C]);
-  wire alu_credit = ({1'b0, alu_wq_count} + {2'd0, alu_inflight}) < WQ_DEPTH;
+  wire alu_credit = ({1'b0, alu_wq_count} + {{(AWQ_CNT_W - 2) {1'b0}}, alu_inflight}) <
+      NK_LN_AWQ_DEPTH;
 
   assign alu_fire = !alu_uq_empty && alu_operands && alu_credit && !alu_busy &&
       !(alu_head_red_last && alu_red_block);
@@ -314,24 +310,22 @@ module nk_lane (
   assign rq_pop[RD_ALU_B] = alu_fire && alu_head_need[1];
   assign rq_pop[RD_ALU_C] = alu_fire && alu_head_need[2];
 
-  wire                     alu_wq_push;
-  wire                     alu_wq_we;
-  wire [NK_VRF_ADDR_W-1:0] alu_wq_addr;
-  wire [    NK_LANE_W-1:0] alu_wq_data;
-  wire [  NK_LN_TAG_W-1:0] alu_wq_tag;
-  wire                     alu_wq_sat;
-  wire                     alu_idle;
+  wire            alu_wq_push;
+  wire            alu_wq_we;
+  wire [  AW-1:0] alu_wq_addr;
+  wire [NK_LANE_W-1:0] alu_wq_data;
+  wire            alu_wq_sat;
+  wire            alu_idle;
 
   nk_lane_alu u_alu (
       .clk_i      (clk_unit),
       .rst_ni     (rst_ni),
       .fire_i     (alu_fire),
-      .uop_i      (alu_head_uop),
+      .entry_i    (alu_head_entry),
       .a_i        (rq_head_data[RD_ALU_A*NK_LANE_W+:NK_LANE_W]),
       .b_i        (rq_head_data[RD_ALU_B*NK_LANE_W+:NK_LANE_W]),
       .c_i        (rq_head_data[RD_ALU_C*NK_LANE_W+:NK_LANE_W]),
       .lane_idx_i (lane_idx_i),
-      .v0_i       (v0_o),
       .busy_o     (alu_busy),
       .inflight_o (alu_inflight),
       .red_block_o(alu_red_block),
@@ -339,7 +333,6 @@ module nk_lane (
       .wq_we_o    (alu_wq_we),
       .wq_addr_o  (alu_wq_addr),
       .wq_data_o  (alu_wq_data),
-      .wq_tag_o   (alu_wq_tag),
       .wq_sat_o   (alu_wq_sat),
       .red_valid_o(red_valid_o),
       .red_data_o (red_data_o),
@@ -348,7 +341,7 @@ module nk_lane (
   );
 
   nk_lane_wrq #(
-      .DEPTH(WQ_DEPTH),
+      .DEPTH(NK_LN_AWQ_DEPTH),
       .WORDS(1)
   ) u_alu_wq (
       .clk_i      (clk_i),
@@ -357,15 +350,13 @@ module nk_lane (
       .push_we_i  (alu_wq_we),
       .push_addr_i(alu_wq_addr),
       .push_data_i(alu_wq_data),
-      .push_tag_i (alu_wq_tag),
       .push_sat_i (alu_wq_sat),
       .count_o    (alu_wq_count),
       .wreq_o     (wreq[WR_ALU]),
-      .waddr_o    (waddr[WR_ALU*NK_VRF_ADDR_W+:NK_VRF_ADDR_W]),
+      .waddr_o    (waddr[WR_ALU*AW+:AW]),
       .wdata_o    (wdata[WR_ALU*NK_LANE_W+:NK_LANE_W]),
       .wgnt_i     (wgnt[WR_ALU]),
       .done_o     (alu_done_o),
-      .done_tag_o (alu_done_tag_o),
       .done_sat_o (alu_done_sat_o)
   );
 
@@ -373,46 +364,21 @@ module nk_lane (
   // MAC issue
   // ==========================================================================
 
-  wire [NK_LN_OP_W-1:0] mac_op = mac_uop_i[NK_LN_U_OP+:NK_LN_OP_W];
-  wire mac_wide = (mac_op >= NK_MAC_WMULU) && (mac_op <= NK_MAC_WMACCUS);
-  wire mac_acc = (mac_op >= NK_MAC_MACC) && (mac_op <= NK_MAC_NMSUB) ||
-      (mac_op >= NK_MAC_WMACCU) && (mac_op <= NK_MAC_WMACCUS);
-  wire [6:0] mac_count = 7'd8 >> mac_uop_i[NK_LN_U_SEW+:NK_SEW_W];
-  wire mac_full_body;
-  wire [63:0] unused_mac_en;
-  wire [7:0] unused_mac_window;
-
-  nk_lane_en u_mac_en (
-      .uop_i      (mac_uop_i),
-      .lane_idx_i (lane_idx_i),
-      .v0_i       (v0_o),
-      .v0_data_i  (1'b1),
-      .count_i    (mac_count),
-      .en_o       (unused_mac_en),
-      .full_o     (mac_full_body),
-      .v0_window_o(unused_mac_window)
-  );
-
-  wire                   mac_partial = !mac_full_body || !mac_uop_i[NK_LN_U_VM];
-  wire                   mac_need_a = !mac_uop_i[NK_LN_U_ASCALAR];
-  wire                   mac_need_c = mac_acc || mac_partial;
-  wire                   mac_need_d = mac_wide && (mac_acc || mac_partial);
-
-  wire                   mac_accept = mac_valid_i && mac_ready_o;
-  wire                   mac_uq_full;
-  wire                   mac_uq_empty;
-  wire [NK_LN_UOP_W+3:0] mac_head;
-  wire                   mac_fire;
+  wire                  mac_accept = mac_valid_i && mac_ready_o;
+  wire                  mac_uq_full;
+  wire                  mac_uq_empty;
+  wire [NK_LN_MQ_W+1:0] mac_head;
+  wire                  mac_pop;
 
   nk_lane_fifo #(
-      .WIDTH(NK_LN_UOP_W + 4),
+      .WIDTH(NK_LN_MQ_W + 2),
       .DEPTH(NK_LN_UQ_DEPTH)
   ) u_mac_uq (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .push_i     (mac_accept),
-      .push_data_i({mac_need_d, mac_need_c, 1'b1, mac_need_a, mac_uop_i}),
-      .pop_i      (mac_fire),
+      .push_data_i({mac_need, mac_entry}),
+      .pop_i      (mac_pop),
       .head_o     (mac_head),
       .full_o     (mac_uq_full),
       .empty_o    (mac_uq_empty)
@@ -420,17 +386,14 @@ module nk_lane (
 
   assign mac_ready_o = !mac_uq_full;
 
-  assign rq_push[RD_MAC_A] = mac_accept && mac_need_a;
+  assign rq_push[RD_MAC_A] = mac_accept;
   assign rq_push[RD_MAC_B] = mac_accept;
-  assign rq_push[RD_MAC_C] = mac_accept && mac_need_c;
-  assign rq_push[RD_MAC_D] = mac_accept && mac_need_d;
-  assign rq_push_addr[RD_MAC_A*NK_VRF_ADDR_W+:NK_VRF_ADDR_W] =
-      mac_uop_i[NK_LN_U_VS1+:NK_VRF_ADDR_W];
-  assign rq_push_addr[RD_MAC_B*NK_VRF_ADDR_W+:NK_VRF_ADDR_W] =
-      mac_uop_i[NK_LN_U_VS2+:NK_VRF_ADDR_W];
-  assign rq_push_addr[RD_MAC_C*NK_VRF_ADDR_W+:NK_VRF_ADDR_W] = mac_uop_i[NK_LN_U_VD+:NK_VRF_ADDR_W];
-  assign rq_push_addr[RD_MAC_D*NK_VRF_ADDR_W+:NK_VRF_ADDR_W] =
-      mac_uop_i[NK_LN_U_VD+:NK_VRF_ADDR_W] | {{(NK_VRF_ADDR_W - 1) {1'b0}}, 1'b1};
+  assign rq_push[RD_MAC_C] = mac_accept && mac_need[0];
+  assign rq_push[RD_MAC_D] = mac_accept && mac_need[1];
+  assign rq_push_addr[RD_MAC_A*AW+:AW] = mac_uop_i[NK_LN_U_VS1+:AW];
+  assign rq_push_addr[RD_MAC_B*AW+:AW] = mac_uop_i[NK_LN_U_VS2+:AW];
+  assign rq_push_addr[RD_MAC_C*AW+:AW] = mac_uop_i[NK_LN_U_VD+:AW];
+  assign rq_push_addr[RD_MAC_D*AW+:AW] = mac_uop_i[NK_LN_U_VD+:AW] | {{(AW - 1) {1'b0}}, 1'b1};
 
   // ---------------------------------------------------------------- accumulator copy
   // A chained multiply-accumulate reads back the words the MAC wrote a few
@@ -438,32 +401,37 @@ module nk_lane (
   // stream, so bank conflicts cannot slow the accumulate chain.
   wire [1:0] acc_hit;
   wire [2*NK_LANE_W-1:0] acc_data;
+  wire [WRITERS-1:0] written = wreq & wgnt;
 
   nk_lane_accbuf #(
-      .WRITERS(WRITERS),
-      .READS  (2)
+      .OTHERS(3)
   ) u_accbuf (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .wr_valid_i(wreq & wgnt),
-      .wr_alloc_i(5'b00110),
-      .wr_addr_i(waddr),
-      .wr_data_i(wdata),
-      .rd_addr_i({
-        rq_push_addr[RD_MAC_D*NK_VRF_ADDR_W+:NK_VRF_ADDR_W],
-        rq_push_addr[RD_MAC_C*NK_VRF_ADDR_W+:NK_VRF_ADDR_W]
-      }),
-      .rd_hit_o(acc_hit),
-      .rd_data_o(acc_data)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .mac_valid_i  (written[WR_MAC1:WR_MAC0]),
+      .mac_addr_i   (waddr[WR_MAC0*AW+:2*AW]),
+      .mac_data_i   (wdata[WR_MAC0*NK_LANE_W+:2*NK_LANE_W]),
+      .other_valid_i({written[WR_XW], written[WR_LSW], written[WR_ALU]}),
+      .other_addr_i ({waddr[WR_XW*AW+:AW], waddr[WR_LSW*AW+:AW], waddr[WR_ALU*AW+:AW]}),
+      .rd_addr_i    ({rq_push_addr[RD_MAC_D*AW+:AW], rq_push_addr[RD_MAC_C*AW+:AW]}),
+      .rd_hit_o     (acc_hit),
+      .rd_data_o    (acc_data)
   );
 
+  // ---------------------------------------------------------------- data pushed with the operand
   genvar fill;
   generate
     for (fill = 0; fill < READERS; fill = fill + 1) begin : g_fill
-      if (fill == RD_MAC_C) begin : g_c
+      if (fill == RD_ALU_A) begin : g_alu_a
+        assign rq_fill[fill] = alu_uop_i[NK_LN_U_ASCALAR];
+        assign rq_fill_data[fill*NK_LANE_W+:NK_LANE_W] = alu_scalar_word;
+      end else if (fill == RD_MAC_A) begin : g_mac_a
+        assign rq_fill[fill] = mac_uop_i[NK_LN_U_ASCALAR];
+        assign rq_fill_data[fill*NK_LANE_W+:NK_LANE_W] = mac_scalar_word;
+      end else if (fill == RD_MAC_C) begin : g_mac_c
         assign rq_fill[fill] = acc_hit[0];
         assign rq_fill_data[fill*NK_LANE_W+:NK_LANE_W] = acc_data[0+:NK_LANE_W];
-      end else if (fill == RD_MAC_D) begin : g_d
+      end else if (fill == RD_MAC_D) begin : g_mac_d
         assign rq_fill[fill] = acc_hit[1];
         assign rq_fill_data[fill*NK_LANE_W+:NK_LANE_W] = acc_data[NK_LANE_W+:NK_LANE_W];
       end else begin : g_none
@@ -473,72 +441,74 @@ module nk_lane (
     end
   endgenerate
 
-  // ---------------------------------------------------------------- MAC fire
-  wire [3:0] mac_head_need = mac_head[NK_LN_UOP_W+:4];
+  // ---------------------------------------------------------------- MAC passes
+  // Every pass of a multi-pass word reads the queue heads, which are popped
+  // with the last pass. The write-back slot is reserved at the first pass.
+  wire [NK_LN_MQ_W-1:0] mac_head_entry = mac_head[NK_LN_MQ_W-1:0];
+  wire [1:0] mac_head_need = mac_head[NK_LN_MQ_W+:2];
   wire mac_busy;
-  wire [2:0] mac_inflight;
-  wire [3:0] mac_wq_count;
-  wire mac_operands = (!mac_head_need[0] || rq_head_valid[RD_MAC_A]) &&
-      (!mac_head_need[1] || rq_head_valid[RD_MAC_B]) &&
-      (!mac_head_need[2] || rq_head_valid[RD_MAC_C]) &&
-      (!mac_head_need[3] || rq_head_valid[RD_MAC_D]);
-  wire mac_credit = ({1'b0, mac_wq_count} + {2'd0, mac_inflight}) < WQ_DEPTH;
+  wire [1:0] mac_inflight;
+  wire [MWQ_CNT_W-1:0] mac_wq_count;
+  wire mac_operands = rq_head_valid[RD_MAC_A] && rq_head_valid[RD_MAC_B] &&
+      (!mac_head_need[0] || rq_head_valid[RD_MAC_C]) &&
+      (!mac_head_need[1] || rq_head_valid[RD_MAC_D]);
+  wire mac_credit = ({1'b0, mac_wq_count} + {{(MWQ_CNT_W - 1) {1'b0}}, mac_inflight}) <
+      NK_LN_MWQ_DEPTH;
+  wire mac_go = !mac_uq_empty && mac_operands && (mac_busy || mac_credit);
 
-  assign mac_fire = !mac_uq_empty && mac_operands && mac_credit && !mac_busy;
-  assign rq_pop[RD_MAC_A] = mac_fire && mac_head_need[0];
-  assign rq_pop[RD_MAC_B] = mac_fire && mac_head_need[1];
-  assign rq_pop[RD_MAC_C] = mac_fire && mac_head_need[2];
-  assign rq_pop[RD_MAC_D] = mac_fire && mac_head_need[3];
+  assign rq_pop[RD_MAC_A] = mac_pop;
+  assign rq_pop[RD_MAC_B] = mac_pop;
+  assign rq_pop[RD_MAC_C] = mac_pop && mac_head_need[0];
+  assign rq_pop[RD_MAC_D] = mac_pop && mac_head_need[1];
 
-  wire                       mac_wq_push;
-  wire [                1:0] mac_wq_we;
-  wire [2*NK_VRF_ADDR_W-1:0] mac_wq_addr;
-  wire [    2*NK_LANE_W-1:0] mac_wq_data;
-  wire [    NK_LN_TAG_W-1:0] mac_wq_tag;
-  wire                       mac_wq_sat;
-  wire                       mac_idle;
+  wire                   mac_wq_push;
+  wire [            1:0] mac_wq_we;
+  wire [       AW-1:0] mac_wq_vd;
+  wire [2*NK_LANE_W-1:0] mac_wq_data;
+  wire                   mac_wq_sat;
+  wire                   mac_idle;
 
   nk_lane_mac u_mac (
       .clk_i     (clk_unit),
       .rst_ni    (rst_ni),
-      .fire_i    (mac_fire),
-      .uop_i     (mac_head[NK_LN_UOP_W-1:0]),
+      .go_i      (mac_go),
+      .op_i      (mac_head_entry[NK_LN_M_OP+:NK_LN_OP_W]),
+      .sew_i     (mac_head_entry[NK_LN_M_SEW+:NK_SEW_W]),
+      .vxrm_i    (mac_head_entry[NK_LN_M_VXRM+:NK_VXRM_W]),
+      .vd_i      (mac_head_entry[NK_LN_M_VD+:AW]),
+      .en_i      (mac_head_entry[NK_LN_M_EN+:8]),
       .a_i       (rq_head_data[RD_MAC_A*NK_LANE_W+:NK_LANE_W]),
       .b_i       (rq_head_data[RD_MAC_B*NK_LANE_W+:NK_LANE_W]),
       .c_i       (rq_head_data[RD_MAC_C*NK_LANE_W+:NK_LANE_W]),
       .d_i       (rq_head_data[RD_MAC_D*NK_LANE_W+:NK_LANE_W]),
-      .lane_idx_i(lane_idx_i),
-      .v0_i      (v0_o),
       .busy_o    (mac_busy),
+      .pop_o     (mac_pop),
       .inflight_o(mac_inflight),
       .wq_push_o (mac_wq_push),
       .wq_we_o   (mac_wq_we),
-      .wq_addr_o (mac_wq_addr),
+      .wq_vd_o   (mac_wq_vd),
       .wq_data_o (mac_wq_data),
-      .wq_tag_o  (mac_wq_tag),
       .wq_sat_o  (mac_wq_sat),
       .idle_o    (mac_idle)
   );
 
   nk_lane_wrq #(
-      .DEPTH(WQ_DEPTH),
+      .DEPTH(NK_LN_MWQ_DEPTH),
       .WORDS(2)
   ) u_mac_wq (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .push_i     (mac_wq_push),
       .push_we_i  (mac_wq_we),
-      .push_addr_i(mac_wq_addr),
+      .push_addr_i(mac_wq_vd),
       .push_data_i(mac_wq_data),
-      .push_tag_i (mac_wq_tag),
       .push_sat_i (mac_wq_sat),
       .count_o    (mac_wq_count),
       .wreq_o     (wreq[WR_MAC1:WR_MAC0]),
-      .waddr_o    (waddr[WR_MAC0*NK_VRF_ADDR_W+:2*NK_VRF_ADDR_W]),
+      .waddr_o    (waddr[WR_MAC0*AW+:2*AW]),
       .wdata_o    (wdata[WR_MAC0*NK_LANE_W+:2*NK_LANE_W]),
       .wgnt_i     (wgnt[WR_MAC1:WR_MAC0]),
       .done_o     (mac_done_o),
-      .done_tag_o (mac_done_tag_o),
       .done_sat_o (mac_done_sat_o)
   );
 
@@ -547,7 +517,7 @@ module nk_lane (
   // ==========================================================================
 
   assign rq_push[RD_LSR] = lsr_valid_i && lsr_ready_o;
-  assign rq_push_addr[RD_LSR*NK_VRF_ADDR_W+:NK_VRF_ADDR_W] = lsr_addr_i;
+  assign rq_push_addr[RD_LSR*AW+:AW] = lsr_addr_i;
   assign rq_pop[RD_LSR] = lsr_data_ready_i && rq_head_valid[RD_LSR];
   assign lsr_ready_o = !rq_full[RD_LSR];
   assign lsr_data_valid_o = rq_head_valid[RD_LSR];
@@ -557,7 +527,7 @@ module nk_lane (
   wire lsw_empty;
 
   assign rq_push[RD_LSM] = 1'b0;
-  assign rq_push_addr[RD_LSM*NK_VRF_ADDR_W+:NK_VRF_ADDR_W] = {NK_VRF_ADDR_W{1'b0}};
+  assign rq_push_addr[RD_LSM*AW+:AW] = {AW{1'b0}};
   assign rq_pop[RD_LSM] = 1'b0;
 
   nk_lane_lsw u_lsw (
@@ -570,11 +540,11 @@ module nk_lane (
       .full_o      (lsw_full),
       .empty_o     (lsw_empty),
       .rreq_o      (rreq[RD_LSM]),
-      .raddr_o     (raddr[RD_LSM*NK_VRF_ADDR_W+:NK_VRF_ADDR_W]),
+      .raddr_o     (raddr[RD_LSM*AW+:AW]),
       .rgnt_i      (rgnt[RD_LSM]),
       .bank_rdata_i(bank_rdata),
       .wreq_o      (wreq[WR_LSW]),
-      .waddr_o     (waddr[WR_LSW*NK_VRF_ADDR_W+:NK_VRF_ADDR_W]),
+      .waddr_o     (waddr[WR_LSW*AW+:AW]),
       .wdata_o     (wdata[WR_LSW*NK_LANE_W+:NK_LANE_W]),
       .wgnt_i      (wgnt[WR_LSW]),
       .done_o      (lsw_done_o)
@@ -589,8 +559,7 @@ module nk_lane (
   generate
     for (port = 0; port < XR_PORTS; port = port + 1) begin : g_xr
       assign rq_push[RD_XR0+port] = xr_valid_i[port] && xr_ready_o[port];
-      assign rq_push_addr[(RD_XR0+port)*NK_VRF_ADDR_W+:NK_VRF_ADDR_W] =
-          xr_addr_i[port*NK_VRF_ADDR_W+:NK_VRF_ADDR_W];
+      assign rq_push_addr[(RD_XR0+port)*AW+:AW] = xr_addr_i[port*AW+:AW];
       assign rq_pop[RD_XR0+port] = xr_data_ready_i[port] && rq_head_valid[RD_XR0+port];
       assign xr_ready_o[port] = !rq_full[RD_XR0+port];
       assign xr_data_valid_o[port] = rq_head_valid[RD_XR0+port];
@@ -599,12 +568,11 @@ module nk_lane (
     end
   endgenerate
 
-  wire [2:0] xw_count;
-  wire [NK_LN_TAG_W-1:0] unused_xw_tag;
+  wire [XW_CNT_W-1:0] xw_count;
   wire unused_xw_sat;
 
   nk_lane_wrq #(
-      .DEPTH(NK_LN_LSQ_DEPTH),
+      .DEPTH(NK_LN_XQ_DEPTH),
       .WORDS(1)
   ) u_xw (
       .clk_i      (clk_i),
@@ -613,28 +581,25 @@ module nk_lane (
       .push_we_i  (1'b1),
       .push_addr_i(xw_addr_i),
       .push_data_i(xw_data_i),
-      .push_tag_i ({NK_LN_TAG_W{1'b0}}),
       .push_sat_i (1'b0),
       .count_o    (xw_count),
       .wreq_o     (wreq[WR_XW]),
-      .waddr_o    (waddr[WR_XW*NK_VRF_ADDR_W+:NK_VRF_ADDR_W]),
+      .waddr_o    (waddr[WR_XW*AW+:AW]),
       .wdata_o    (wdata[WR_XW*NK_LANE_W+:NK_LANE_W]),
       .wgnt_i     (wgnt[WR_XW]),
       .done_o     (xw_done_o),
-      .done_tag_o (unused_xw_tag),
       .done_sat_o (unused_xw_sat)
   );
 
-  assign xw_ready_o = (xw_count < NK_LN_LSQ_DEPTH);
+  assign xw_ready_o = (xw_count < NK_LN_XQ_DEPTH);
 
   // ---------------------------------------------------------------- idle
   assign idle_o = alu_uq_empty && mac_uq_empty && alu_idle && mac_idle && (&rq_empty) &&
-      (alu_wq_count == 4'd0) && (mac_wq_count == 4'd0) && (xw_count == 3'd0) && lsw_empty &&
-      !red_valid_o;
+      (alu_wq_count == {AWQ_CNT_W{1'b0}}) && (mac_wq_count == {MWQ_CNT_W{1'b0}}) &&
+      (xw_count == {XW_CNT_W{1'b0}}) && lsw_empty && !red_valid_o;
 
-  wire unused_bits = ^{unused_alu_en, unused_alu_window, unused_mac_en, unused_mac_window,
-      unused_on_test, unused_xw_tag, unused_xw_sat, rq_push[RD_LSM], rq_pop[RD_LSM],
-      rq_push_addr[RD_LSM*NK_VRF_ADDR_W+:NK_VRF_ADDR_W], rq_head_data[RD_LSM*NK_LANE_W+:NK_LANE_W],
-      rq_fill[RD_LSM], rq_fill_data[RD_LSM*NK_LANE_W+:NK_LANE_W]};
+  wire unused_bits = ^{unused_on_test, unused_xw_sat, rq_push[RD_LSM], rq_pop[RD_LSM], rq_push_addr[RD_LSM*AW+:AW],
+      rq_head_data[RD_LSM*NK_LANE_W+:NK_LANE_W], rq_fill[RD_LSM],
+      rq_fill_data[RD_LSM*NK_LANE_W+:NK_LANE_W]};
 
 endmodule

@@ -5,10 +5,11 @@
 module nk_lane_accbuf (
     clk_i,
     rst_ni,
-    wr_valid_i,
-    wr_alloc_i,
-    wr_addr_i,
-    wr_data_i,
+    mac_valid_i,
+    mac_addr_i,
+    mac_data_i,
+    other_valid_i,
+    other_addr_i,
     rd_addr_i,
     rd_hit_o,
     rd_data_o
@@ -16,8 +17,7 @@ module nk_lane_accbuf (
 
   `include "nk_vec.vh"
 
-  parameter WRITERS = 2;
-  parameter READS = 2;
+  parameter OTHERS = 3;
 
   localparam ENTRIES = 16;
   localparam INDEX_W = 4;
@@ -25,42 +25,41 @@ module nk_lane_accbuf (
 
   input wire clk_i;
   input wire rst_ni;
-  input wire [WRITERS-1:0] wr_valid_i;
-  input wire [WRITERS-1:0] wr_alloc_i;
-  input wire [WRITERS*NK_VRF_ADDR_W-1:0] wr_addr_i;
-  input wire [WRITERS*NK_LANE_W-1:0] wr_data_i;
-  input wire [READS*NK_VRF_ADDR_W-1:0] rd_addr_i;
-  output wire [READS-1:0] rd_hit_o;
-  output wire [READS*NK_LANE_W-1:0] rd_data_o;
+  input wire [1:0] mac_valid_i;
+  input wire [2*NK_VRF_ADDR_W-1:0] mac_addr_i;
+  input wire [2*NK_LANE_W-1:0] mac_data_i;
+  input wire [OTHERS-1:0] other_valid_i;
+  input wire [OTHERS*NK_VRF_ADDR_W-1:0] other_addr_i;
+  input wire [2*NK_VRF_ADDR_W-1:0] rd_addr_i;
+  output wire [1:0] rd_hit_o;
+  output wire [2*NK_LANE_W-1:0] rd_data_o;
 
-  reg     [          ENTRIES-1:0] valid_q;
-  reg     [            TAG_W-1:0] tag_q       [0:ENTRIES-1];
-  reg     [        NK_LANE_W-1:0] data_q      [0:ENTRIES-1];
+  reg     [        ENTRIES-1:0] valid_q;
+  wire    [  ENTRIES*TAG_W-1:0] tag_all;
+  wire    [ENTRIES*NK_LANE_W-1:0] data_all;
 
-  // ---------------------------------------------------------------- snoop every VRF write
-  // MAC writes allocate an entry, and any other write to a held word updates
-  // it, so the copy always equals the banks.
-  reg     [          ENTRIES-1:0] update;
-  reg     [    ENTRIES*TAG_W-1:0] update_tag;
-  reg     [ENTRIES*NK_LANE_W-1:0] update_data;
-  reg     [          INDEX_W-1:0] index;
-  reg     [            TAG_W-1:0] tag;
-  integer                         entry;
-  integer                         port;
+  // ---------------------------------------------------------------- writes
+  // Only MAC writes allocate. The second MAC port carries the odd word of a
+  // widening result, so an even entry has one source. Any other write to a
+  // held word drops it, and the next read of that word goes to the banks.
+  wire    [INDEX_W-1:0] mac0_index = mac_addr_i[0+:INDEX_W];
+  wire    [INDEX_W-1:0] mac1_index = mac_addr_i[NK_VRF_ADDR_W+:INDEX_W];
+  reg     [  ENTRIES-1:0] fill0;
+  reg     [  ENTRIES-1:0] fill1;
+  reg     [  ENTRIES-1:0] drop;
+  integer                 entry;
+  integer                 port;
 
   always @* begin
-    update      = {ENTRIES{1'b0}};
-    update_tag  = {(ENTRIES * TAG_W) {1'b0}};
-    update_data = {(ENTRIES * NK_LANE_W) {1'b0}};
-    for (port = 0; port < WRITERS; port = port + 1) begin
-      index = wr_addr_i[port*NK_VRF_ADDR_W+:INDEX_W];
-      tag   = wr_addr_i[port*NK_VRF_ADDR_W+INDEX_W+:TAG_W];
-      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-        if (wr_valid_i[port] && ({1'b0, index} == entry[INDEX_W:0]) &&
-            (wr_alloc_i[port] || (valid_q[entry] && (tag_q[entry] == tag)))) begin
-          update[entry] = 1'b1;
-          update_tag[entry*TAG_W+:TAG_W] = tag;
-          update_data[entry*NK_LANE_W+:NK_LANE_W] = wr_data_i[port*NK_LANE_W+:NK_LANE_W];
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      fill0[entry] = mac_valid_i[0] && (mac0_index == entry[INDEX_W-1:0]);
+      fill1[entry] = mac_valid_i[1] && (mac1_index == entry[INDEX_W-1:0]) && entry[0];
+      drop[entry]  = 1'b0;
+      for (port = 0; port < OTHERS; port = port + 1) begin
+        if (other_valid_i[port] &&
+            (other_addr_i[port*NK_VRF_ADDR_W+:INDEX_W] == entry[INDEX_W-1:0]) &&
+            (other_addr_i[port*NK_VRF_ADDR_W+INDEX_W+:TAG_W] == tag_all[entry*TAG_W+:TAG_W])) begin
+          drop[entry] = 1'b1;
         end
       end
     end
@@ -70,28 +69,56 @@ module nk_lane_accbuf (
     if (!rst_ni) begin
       valid_q <= {ENTRIES{1'b0}};
     end else begin
-      valid_q <= valid_q | update;
+      valid_q <= (valid_q & ~drop) | fill0 | fill1;
     end
   end
 
-  always @(posedge clk_i) begin
-    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      if (update[entry]) begin
-        tag_q[entry]  <= update_tag[entry*TAG_W+:TAG_W];
-        data_q[entry] <= update_data[entry*NK_LANE_W+:NK_LANE_W];
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------- lookups
-  genvar read;
+  // Each entry has its own clock gate, which replaces a load multiplexer on
+  // every stored bit.
+  genvar slot;
   generate
-    for (read = 0; read < READS; read = read + 1) begin : g_read
-      wire [INDEX_W-1:0] rd_index = rd_addr_i[read*NK_VRF_ADDR_W+:INDEX_W];
-      wire [  TAG_W-1:0] rd_tag = rd_addr_i[read*NK_VRF_ADDR_W+INDEX_W+:TAG_W];
-      assign rd_hit_o[read] = valid_q[rd_index] && (tag_q[rd_index] == rd_tag);
-      assign rd_data_o[read*NK_LANE_W+:NK_LANE_W] = data_q[rd_index];
+    for (slot = 0; slot < ENTRIES; slot = slot + 1) begin : g_entry
+      wire                 clk_entry;
+      reg  [    TAG_W-1:0] tag_q;
+      reg  [NK_LANE_W-1:0] data_q;
+
+      nk_clk_gate u_gate (
+          .clk_i(clk_i),
+          .en_i (fill0[slot] || fill1[slot]),
+          .clk_o(clk_entry)
+      );
+
+      // An even entry is only ever filled from the first port.
+      wire second = (slot % 2 == 1) && !fill0[slot];
+
+      always @(posedge clk_entry) begin
+        if (second) begin
+          tag_q  <= mac_addr_i[NK_VRF_ADDR_W+INDEX_W+:TAG_W];
+          data_q <= mac_data_i[NK_LANE_W+:NK_LANE_W];
+        end else begin
+          tag_q  <= mac_addr_i[INDEX_W+:TAG_W];
+          data_q <= mac_data_i[0+:NK_LANE_W];
+        end
+      end
+
+      assign tag_all[slot*TAG_W+:TAG_W] = tag_q;
+      assign data_all[slot*NK_LANE_W+:NK_LANE_W] = data_q;
     end
   endgenerate
+
+  // ---------------------------------------------------------------- lookups
+  // The second read is always the odd word of a widening destination.
+  wire [INDEX_W-1:0] low_index = rd_addr_i[0+:INDEX_W];
+  wire [INDEX_W-1:0] high_index = {rd_addr_i[NK_VRF_ADDR_W+1+:INDEX_W-1], 1'b1};
+  wire [  TAG_W-1:0] low_tag = rd_addr_i[INDEX_W+:TAG_W];
+  wire [  TAG_W-1:0] high_tag = rd_addr_i[NK_VRF_ADDR_W+INDEX_W+:TAG_W];
+
+  assign rd_hit_o[0] = valid_q[low_index] && (tag_all[low_index*TAG_W+:TAG_W] == low_tag);
+  assign rd_hit_o[1] = valid_q[high_index] && (tag_all[high_index*TAG_W+:TAG_W] == high_tag);
+  assign rd_data_o   = {
+    data_all[high_index*NK_LANE_W+:NK_LANE_W], data_all[low_index*NK_LANE_W+:NK_LANE_W]
+  };
+
+  wire unused_bits = rd_addr_i[NK_VRF_ADDR_W];
 
 endmodule

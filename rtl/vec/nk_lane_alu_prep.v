@@ -1,40 +1,34 @@
 // ============================================================================
-// nk_lane_alu_prep.v : ALU operand preparation and element enables
+// nk_lane_alu_prep.v : ALU operand preparation
 // ============================================================================
 
 module nk_lane_alu_prep (
-    uop_i,
+    entry_i,
     a_i,
     b_i,
     lane_idx_i,
-    v0_i,
     ew_o,
     x_o,
     y_o,
     p_o,
     q_o,
-    cin_o,
-    en_o,
-    v0_window_o
+    cin_o
 );
 
   `include "nk_vec.vh"
   `include "nk_lane.vh"
   `include "nk_lane_fn.vh"
 
-  input wire [NK_LN_UOP_W-1:0] uop_i;
+  input wire [NK_LN_AQ_W-1:0] entry_i;
   input wire [NK_LANE_W-1:0] a_i;
   input wire [NK_LANE_W-1:0] b_i;
   input wire [1:0] lane_idx_i;
-  input wire [NK_LN_MASK_BITS-1:0] v0_i;
   output wire [NK_SEW_W-1:0] ew_o;
   output reg [NK_LANE_W-1:0] x_o;
   output reg [NK_LANE_W-1:0] y_o;
   output reg [NK_LANE_W-1:0] p_o;
   output reg [NK_LANE_W-1:0] q_o;
   output reg [7:0] cin_o;
-  output wire [63:0] en_o;
-  output wire [7:0] v0_window_o;
 
   // ==========================================================================
   // Element helpers
@@ -97,11 +91,13 @@ module nk_lane_alu_prep (
   // Decode
   // ==========================================================================
 
-  wire [NK_LN_OP_W-1:0] op = uop_i[NK_LN_U_OP+:NK_LN_OP_W];
-  wire [NK_SEW_W-1:0] sew = uop_i[NK_LN_U_SEW+:NK_SEW_W];
-  wire vm = uop_i[NK_LN_U_VM];
-  wire [NK_LN_PART_W-1:0] part = uop_i[NK_LN_U_PART+:NK_LN_PART_W];
-  wire [NK_LN_MIDX_W-1:0] midx = uop_i[NK_LN_U_MIDX+:NK_LN_MIDX_W];
+  wire [NK_LN_OP_W-1:0] op = entry_i[NK_LN_A_OP+:NK_LN_OP_W];
+  wire [NK_SEW_W-1:0] sew = entry_i[NK_LN_A_SEW+:NK_SEW_W];
+  wire vm = entry_i[NK_LN_A_VM];
+  wire [NK_LN_PART_W-1:0] part = entry_i[NK_LN_A_PART+:NK_LN_PART_W];
+  wire [NK_LN_MIDX_W-1:0] midx = entry_i[NK_LN_A_MIDX+:NK_LN_MIDX_W];
+  wire [7:0] elem_en = entry_i[NK_LN_A_EN+:8];
+  wire [7:0] v0_window = entry_i[NK_LN_A_V0+:8];
 
   wire op_wide = (op >= NK_ALU_WADDU) && (op <= NK_ALU_WSUB);
   wire op_widew = (op >= NK_ALU_WADDUW) && (op <= NK_ALU_WSUBW);
@@ -111,15 +107,13 @@ module nk_lane_alu_prep (
   wire op_red = (op >= NK_ALU_REDSUM) && (op <= NK_ALU_WREDSUM);
   wire op_wred = (op == NK_ALU_WREDSUMU) || (op == NK_ALU_WREDSUM);
   wire op_mlogic = (op >= NK_ALU_MAND) && (op <= NK_ALU_MXNOR);
-  wire op_v0data = (op == NK_ALU_ADC) || (op == NK_ALU_SBC) || (op == NK_ALU_MADC) ||
-      (op == NK_ALU_MSBC) || (op == NK_ALU_MERGE);
   wire op_signed_widen = (op == NK_ALU_WADD) || (op == NK_ALU_WSUB) || (op == NK_ALU_WADDW) ||
       (op == NK_ALU_WSUBW) || (op == NK_ALU_WREDSUM);
 
   wire [NK_SEW_W-1:0] ew = (op_wide || op_widew || op_narrow || op_wred) ? sew + 2'd1 : sew;
 
   // ---------------------------------------------------------------- operands
-  reg [63:0] a_vec;
+  wire [63:0] a_vec = a_i;
   reg [1:0] ext_log;
   reg [63:0] ext_chunk;
   reg [63:0] index_vec;
@@ -128,8 +122,6 @@ module nk_lane_alu_prep (
   integer k;
 
   always @* begin
-    a_vec = uop_i[NK_LN_U_ASCALAR] ? replicate(uop_i[NK_LN_U_SCALAR+:64], sew) : a_i;
-
     case (op)
       NK_ALU_ZEXT2, NK_ALU_SEXT2: ext_log = 2'd1;
       NK_ALU_ZEXT4, NK_ALU_SEXT4: ext_log = 2'd2;
@@ -181,31 +173,13 @@ module nk_lane_alu_prep (
     end
   end
 
-  // ---------------------------------------------------------------- element enables
-  wire [63:0] en_e1;
-  wire [ 7:0] v0_window;
-  wire        unused_full;
-
-  assign en_o        = en_e1;
-  assign v0_window_o = v0_window;
-
-  nk_lane_en u_en (
-      .uop_i      (uop_i),
-      .lane_idx_i (lane_idx_i),
-      .v0_i       (v0_i),
-      .v0_data_i  (op_v0data),
-      .count_i    (7'd0),
-      .en_o       (en_e1),
-      .full_o     (unused_full),
-      .v0_window_o(v0_window)
-  );
-
+  // ---------------------------------------------------------------- reduction masking
   reg [ 7:0] red_en;
   reg [63:0] x_red_masked;
 
   always @* begin
     // Disabled elements of a reduction contribute the identity.
-    red_en = en_e1[7:0] & slot_valid(ew);
+    red_en = elem_en & slot_valid(ew);
     x_red_masked = (x_o & slot_bits(red_en, ew)) |
         (red_identity(op_wred ? NK_ALU_REDSUM : op, ew) & ~slot_bits(red_en, ew));
   end
@@ -247,5 +221,8 @@ module nk_lane_alu_prep (
   end
 
   assign ew_o = ew;
+
+  wire unused_bits = ^{entry_i[NK_LN_A_VXRM+:NK_VXRM_W], entry_i[NK_LN_A_VD+:NK_VRF_ADDR_W],
+      entry_i[NK_LN_A_FIRST], entry_i[NK_LN_A_LAST], entry_i[NK_LN_A_RANGE+:NK_LN_RANGE_W]};
 
 endmodule

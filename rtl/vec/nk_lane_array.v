@@ -91,11 +91,11 @@ module nk_lane_array (
   wire [                SLOTS-1:0] alu_ready;
   wire [                SLOTS-1:0] mac_valid;
   wire [                SLOTS-1:0] mac_ready;
+  wire [  SLOTS*NK_LN_RANGE_W-1:0] alu_range;
+  wire [  SLOTS*NK_LN_RANGE_W-1:0] mac_range;
   wire [                SLOTS-1:0] alu_done;
-  wire [    SLOTS*NK_LN_TAG_W-1:0] alu_tag;
   wire [                SLOTS-1:0] alu_sat;
   wire [                SLOTS-1:0] mac_done;
-  wire [    SLOTS*NK_LN_TAG_W-1:0] mac_tag;
   wire [                SLOTS-1:0] mac_sat;
   wire [                SLOTS-1:0] red_valid;
   wire [      SLOTS*NK_LANE_W-1:0] red_data;
@@ -130,8 +130,10 @@ module nk_lane_array (
       .lane_map_i           (lane_map_i),
       .alu_valid_i          (alu_valid_i),
       .alu_ready_o          (alu_ready_o),
+      .alu_uop_i            (alu_uop_i),
       .mac_valid_i          (mac_valid_i),
       .mac_ready_o          (mac_ready_o),
+      .mac_uop_i            (mac_uop_i),
       .xl_valid_i           (xl_valid_i),
       .xl_ready_o           (xl_ready_o),
       .xl_uop_i             (xl_uop_i),
@@ -158,13 +160,13 @@ module nk_lane_array (
       .lane_idx_o           (lane_idx),
       .lane_alu_valid_o     (alu_valid),
       .lane_alu_ready_i     (alu_ready),
+      .lane_alu_range_o     (alu_range),
       .lane_mac_valid_o     (mac_valid),
       .lane_mac_ready_i     (mac_ready),
+      .lane_mac_range_o     (mac_range),
       .lane_alu_done_i      (alu_done),
-      .lane_alu_tag_i       (alu_tag),
       .lane_alu_sat_i       (alu_sat),
       .lane_mac_done_i      (mac_done),
-      .lane_mac_tag_i       (mac_tag),
       .lane_mac_sat_i       (mac_sat),
       .lane_red_valid_i     (red_valid),
       .lane_red_data_i      (red_data),
@@ -207,14 +209,14 @@ module nk_lane_array (
           .alu_valid_i     (alu_valid[slot]),
           .alu_ready_o     (alu_ready[slot]),
           .alu_uop_i       (alu_uop_i),
+          .alu_range_i     (alu_range[slot*NK_LN_RANGE_W+:NK_LN_RANGE_W]),
           .mac_valid_i     (mac_valid[slot]),
           .mac_ready_o     (mac_ready[slot]),
           .mac_uop_i       (mac_uop_i),
+          .mac_range_i     (mac_range[slot*NK_LN_RANGE_W+:NK_LN_RANGE_W]),
           .alu_done_o      (alu_done[slot]),
-          .alu_done_tag_o  (alu_tag[slot*NK_LN_TAG_W+:NK_LN_TAG_W]),
           .alu_done_sat_o  (alu_sat[slot]),
           .mac_done_o      (mac_done[slot]),
-          .mac_done_tag_o  (mac_tag[slot*NK_LN_TAG_W+:NK_LN_TAG_W]),
           .mac_done_sat_o  (mac_sat[slot]),
           .red_valid_o     (red_valid[slot]),
           .red_data_o      (red_data[slot*NK_LANE_W+:NK_LANE_W]),

@@ -13,12 +13,10 @@ module nk_lane_div (
     old_i,
     keep_i,
     vd_i,
-    tag_i,
     busy_o,
     done_o,
     word_o,
-    vd_o,
-    tag_o
+    vd_o
 );
 
   `include "nk_vec.vh"
@@ -34,12 +32,10 @@ module nk_lane_div (
   input wire [63:0] old_i;
   input wire [63:0] keep_i;
   input wire [NK_VRF_ADDR_W-1:0] vd_i;
-  input wire [NK_LN_TAG_W-1:0] tag_i;
   output wire busy_o;
   output reg done_o;
   output reg [63:0] word_o;
   output reg [NK_VRF_ADDR_W-1:0] vd_o;
-  output reg [NK_LN_TAG_W-1:0] tag_o;
 
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_ITER = 2'd1;
@@ -230,32 +226,58 @@ module nk_lane_div (
     end
   end
 
-  always @(posedge clk_i) begin
-    case (state_q)
-      ST_IDLE: begin
-        if (start_i) begin
-          sew_q <= sew_i;
-          rem_q <= (op_i == NK_ALU_REMU) || (op_i == NK_ALU_REM);
-          num_q <= (spread(sign_num, sew_i) & add1_sum) | (~spread(sign_num, sew_i) & dividend_i);
-          den_q <= (spread(sign_den, sew_i) & add2_sum) | (~spread(sign_den, sew_i) & divisor_i);
-          rem_acc_q <= 64'd0;
-          neg_quo_q <= sign_num ^ sign_den;
-          neg_rem_q <= sign_num;
-          den_zero_q <= zero_bits(divisor_i, sew_i);
-          old_q <= old_i;
-          keep_q <= keep_i;
-          vd_o <= vd_i;
-          tag_o <= tag_i;
-        end
-      end
-      ST_ITER: begin
-        num_q     <= shift_in(num_q, ge, sew_q);
-        rem_acc_q <= (ge_mask & add1_sum) | (~ge_mask & rem_shifted);
-      end
-      default: begin
-        word_o <= (result & keep_q) | (old_q & ~keep_q);
-      end
-    endcase
+  // Operand registers load at the start, the running quotient and
+  // remainder in every step and the result at the end, each behind its own
+  // clock gate.
+  wire start = (state_q == ST_IDLE) && start_i;
+  wire step = (state_q == ST_ITER);
+  wire finish = (state_q == ST_POST);
+  wire clk_start;
+  wire clk_step;
+  wire clk_finish;
+
+  nk_clk_gate u_start_gate (
+      .clk_i(clk_i),
+      .en_i (start),
+      .clk_o(clk_start)
+  );
+
+  nk_clk_gate u_step_gate (
+      .clk_i(clk_i),
+      .en_i (start || step),
+      .clk_o(clk_step)
+  );
+
+  nk_clk_gate u_finish_gate (
+      .clk_i(clk_i),
+      .en_i (finish),
+      .clk_o(clk_finish)
+  );
+
+  always @(posedge clk_start) begin
+    sew_q      <= sew_i;
+    rem_q      <= (op_i == NK_ALU_REMU) || (op_i == NK_ALU_REM);
+    den_q      <= (spread(sign_den, sew_i) & add2_sum) | (~spread(sign_den, sew_i) & divisor_i);
+    neg_quo_q  <= sign_num ^ sign_den;
+    neg_rem_q  <= sign_num;
+    den_zero_q <= zero_bits(divisor_i, sew_i);
+    old_q      <= old_i;
+    keep_q     <= keep_i;
+    vd_o       <= vd_i;
+  end
+
+  always @(posedge clk_step) begin
+    if (step) begin
+      num_q     <= shift_in(num_q, ge, sew_q);
+      rem_acc_q <= (ge_mask & add1_sum) | (~ge_mask & rem_shifted);
+    end else begin
+      num_q <= (spread(sign_num, sew_i) & add1_sum) | (~spread(sign_num, sew_i) & dividend_i);
+      rem_acc_q <= 64'd0;
+    end
+  end
+
+  always @(posedge clk_finish) begin
+    word_o <= (result & keep_q) | (old_q & ~keep_q);
   end
 
   // ---------------------------------------------------------------- zero divisor detect

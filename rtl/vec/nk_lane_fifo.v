@@ -27,14 +27,14 @@ module nk_lane_fifo (
   output wire full_o;
   output wire empty_o;
 
-  reg [WIDTH-1:0] data_q[0:DEPTH-1];
+  wire [DEPTH*WIDTH-1:0] entries;
   reg [PTR_W:0] wr_ptr_q;
   reg [PTR_W:0] rd_ptr_q;
 
   wire [PTR_W-1:0] wr_idx = wr_ptr_q[PTR_W-1:0];
   wire [PTR_W-1:0] rd_idx = rd_ptr_q[PTR_W-1:0];
 
-  assign head_o  = data_q[rd_idx];
+  assign head_o  = entries[rd_idx*WIDTH+:WIDTH];
   assign full_o  = (wr_ptr_q[PTR_W] != rd_ptr_q[PTR_W]) && (wr_idx == rd_idx);
   assign empty_o = (wr_ptr_q == rd_ptr_q);
 
@@ -52,10 +52,27 @@ module nk_lane_fifo (
     end
   end
 
-  always @(posedge clk_i) begin
-    if (push_i) begin
-      data_q[wr_idx] <= push_data_i;
+  // ---------------------------------------------------------------- entries
+  // Each entry has its own clock gate, which replaces a load multiplexer on
+  // every stored bit.
+  genvar entry;
+  generate
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_entry
+      wire clk_entry;
+      reg [WIDTH-1:0] data_q;
+
+      nk_clk_gate u_gate (
+          .clk_i(clk_i),
+          .en_i (push_i && (wr_idx == entry)),
+          .clk_o(clk_entry)
+      );
+
+      always @(posedge clk_entry) begin
+        data_q <= push_data_i;
+      end
+
+      assign entries[entry*WIDTH+:WIDTH] = data_q;
     end
-  end
+  endgenerate
 
 endmodule

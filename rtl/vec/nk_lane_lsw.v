@@ -46,9 +46,9 @@ module nk_lane_lsw (
   input wire wgnt_i;
   output reg done_o;
 
-  reg  [NK_VRF_ADDR_W-1:0] addr_q                       [0:DEPTH-1];
-  reg  [    NK_LANE_W-1:0] data_q                       [0:DEPTH-1];
-  reg  [              7:0] be_q                         [0:DEPTH-1];
+  wire [NK_VRF_ADDR_W-1:0] entry_addr                   [0:DEPTH-1];
+  wire [    NK_LANE_W-1:0] entry_data                   [0:DEPTH-1];
+  wire [              7:0] entry_be                     [0:DEPTH-1];
   reg  [        DEPTH-1:0] valid_q;
   reg  [        DEPTH-1:0] merge_q;
   reg  [        DEPTH-1:0] asked_q;
@@ -87,7 +87,7 @@ module nk_lane_lsw (
         pick_valid = 1'b1;
         for (older = 0; older < DEPTH; older = older + 1) begin
           if (older < age) begin
-            if (addr_q[rd_idx+older[PTR_W-1:0]] == addr_q[scan_idx]) begin
+            if (entry_addr[rd_idx+older[PTR_W-1:0]] == entry_addr[scan_idx]) begin
               pick_blocked = 1'b1;
             end
           end
@@ -97,28 +97,28 @@ module nk_lane_lsw (
   end
 
   assign rreq_o  = pick_valid && !pick_blocked;
-  assign raddr_o = addr_q[pick_idx];
+  assign raddr_o = entry_addr[pick_idx];
 
   // ---------------------------------------------------------------- merge on return
-  wire    [NK_LANE_W-1:0] ret_word = bank_rdata_i[addr_q[ret_idx_q][2:0]*NK_LANE_W+:NK_LANE_W];
+  wire    [NK_LANE_W-1:0] ret_word = bank_rdata_i[entry_addr[ret_idx_q][2:0]*NK_LANE_W+:NK_LANE_W];
   reg     [NK_LANE_W-1:0] be_mask;
   integer                 byte_idx;
 
   always @* begin
     for (byte_idx = 0; byte_idx < 8; byte_idx = byte_idx + 1) begin
-      be_mask[8*byte_idx+:8] = {8{be_q[ret_idx_q][byte_idx]}};
+      be_mask[8*byte_idx+:8] = {8{entry_be[ret_idx_q][byte_idx]}};
     end
   end
 
   // ---------------------------------------------------------------- head write
   wire head_ready = valid_q[rd_idx] && (!merge_q[rd_idx] || (asked_q[rd_idx] && !(ret_valid_q &&
       (ret_idx_q == rd_idx))));
-  wire head_skip = (be_q[rd_idx] == 8'd0);
+  wire head_skip = (entry_be[rd_idx] == 8'd0);
   wire pop = head_ready && (head_skip || wgnt_i);
 
   assign wreq_o  = head_ready && !head_skip;
-  assign waddr_o = addr_q[rd_idx];
-  assign wdata_o = data_q[rd_idx];
+  assign waddr_o = entry_addr[rd_idx];
+  assign wdata_o = entry_data[rd_idx];
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -150,15 +150,46 @@ module nk_lane_lsw (
     end
   end
 
-  always @(posedge clk_i) begin
-    if (push_i) begin
-      addr_q[wr_idx] <= push_addr_i;
-      data_q[wr_idx] <= push_data_i;
-      be_q[wr_idx]   <= push_be_i;
+  // ---------------------------------------------------------------- entries
+  // Each entry has clock gates for its address and its data, which replace
+  // a load multiplexer on every stored bit. A returning merge read
+  // overwrites the bytes that the load did not write.
+  genvar entry;
+  generate
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_entry
+      wire                     push_here = push_i && (wr_idx == entry);
+      wire                     merge_here = ret_valid_q && (ret_idx_q == entry);
+      wire                     clk_push;
+      wire                     clk_data;
+      reg  [NK_VRF_ADDR_W-1:0] addr_q;
+      reg  [              7:0] be_q;
+      reg  [    NK_LANE_W-1:0] data_q;
+
+      nk_clk_gate u_push_gate (
+          .clk_i(clk_i),
+          .en_i (push_here),
+          .clk_o(clk_push)
+      );
+
+      nk_clk_gate u_data_gate (
+          .clk_i(clk_i),
+          .en_i (push_here || merge_here),
+          .clk_o(clk_data)
+      );
+
+      always @(posedge clk_push) begin
+        addr_q <= push_addr_i;
+        be_q   <= push_be_i;
+      end
+
+      always @(posedge clk_data) begin
+        data_q <= push_here ? push_data_i : ((data_q & be_mask) | (ret_word & ~be_mask));
+      end
+
+      assign entry_addr[entry] = addr_q;
+      assign entry_be[entry]   = be_q;
+      assign entry_data[entry] = data_q;
     end
-    if (ret_valid_q) begin
-      data_q[ret_idx_q] <= (data_q[ret_idx_q] & be_mask) | (ret_word & ~be_mask);
-    end
-  end
+  endgenerate
 
 endmodule

@@ -5,21 +5,23 @@
 module nk_lane_mac (
     clk_i,
     rst_ni,
-    fire_i,
-    uop_i,
+    go_i,
+    op_i,
+    sew_i,
+    vxrm_i,
+    vd_i,
+    en_i,
     a_i,
     b_i,
     c_i,
     d_i,
-    lane_idx_i,
-    v0_i,
     busy_o,
+    pop_o,
     inflight_o,
     wq_push_o,
     wq_we_o,
-    wq_addr_o,
+    wq_vd_o,
     wq_data_o,
-    wq_tag_o,
     wq_sat_o,
     idle_o
 );
@@ -30,169 +32,126 @@ module nk_lane_mac (
 
   input wire clk_i;
   input wire rst_ni;
-  input wire fire_i;
-  input wire [NK_LN_UOP_W-1:0] uop_i;
+  input wire go_i;
+  input wire [NK_LN_OP_W-1:0] op_i;
+  input wire [NK_SEW_W-1:0] sew_i;
+  input wire [NK_VXRM_W-1:0] vxrm_i;
+  input wire [NK_VRF_ADDR_W-1:0] vd_i;
+  input wire [7:0] en_i;
   input wire [NK_LANE_W-1:0] a_i;
   input wire [NK_LANE_W-1:0] b_i;
   input wire [NK_LANE_W-1:0] c_i;
   input wire [NK_LANE_W-1:0] d_i;
-  input wire [1:0] lane_idx_i;
-  input wire [NK_LN_MASK_BITS-1:0] v0_i;
   output wire busy_o;
-  output wire [2:0] inflight_o;
-  output reg wq_push_o;
-  output reg [1:0] wq_we_o;
-  output reg [2*NK_VRF_ADDR_W-1:0] wq_addr_o;
-  output reg [2*NK_LANE_W-1:0] wq_data_o;
-  output reg [NK_LN_TAG_W-1:0] wq_tag_o;
-  output reg wq_sat_o;
+  output wire pop_o;
+  output wire [1:0] inflight_o;
+  output wire wq_push_o;
+  output wire [1:0] wq_we_o;
+  output wire [NK_VRF_ADDR_W-1:0] wq_vd_o;
+  output wire [2*NK_LANE_W-1:0] wq_data_o;
+  output wire wq_sat_o;
   output wire idle_o;
 
-  // ==========================================================================
-  // Helpers
-  // ==========================================================================
+  // Operand kinds, carried down the pipeline as one code.
+  localparam [1:0] KIND_LOW = 2'd0;
+  localparam [1:0] KIND_HIGH = 2'd1;
+  localparam [1:0] KIND_SMUL = 2'd2;
 
-  // ==========================================================================
-  // Issue: decode, enables and operand hold
-  // ==========================================================================
-
-  wire [NK_LN_OP_W-1:0] op = uop_i[NK_LN_U_OP+:NK_LN_OP_W];
-  wire [  NK_SEW_W-1:0] sew = uop_i[NK_LN_U_SEW+:NK_SEW_W];
-  wire                  op_madd = (op == NK_MAC_MADD) || (op == NK_MAC_NMSUB);
-
-  wire [          63:0] en_issue;
-  wire [           7:0] unused_window;
-  wire                  unused_full;
-
-  nk_lane_en u_en (
-      .uop_i      (uop_i),
-      .lane_idx_i (lane_idx_i),
-      .v0_i       (v0_i),
-      .v0_data_i  (1'b0),
-      .count_i    (7'd0),
-      .en_o       (en_issue),
-      .full_o     (unused_full),
-      .v0_window_o(unused_window)
-  );
-
-  reg [2:0] passes;
-
-  always @* begin
-    case (sew)
-      NK_SEW_8:  passes = 3'd2;
-      NK_SEW_16: passes = 3'd1;
-      NK_SEW_32: passes = 3'd2;
-      default:   passes = 3'd4;
-    endcase
-  end
-
-  reg hold_valid_q;
-  reg [2:0] hold_pass_q;
-  reg [2:0] hold_passes_q;
-  reg [NK_LN_OP_W-1:0] hold_op_q;
-  reg [NK_SEW_W-1:0] hold_sew_q;
-  reg [NK_VXRM_W-1:0] hold_vxrm_q;
-  reg [NK_LN_TAG_W-1:0] hold_tag_q;
-  reg [NK_VRF_ADDR_W-1:0] hold_vd_q;
-  reg [63:0] hold_m1_q;
-  reg [63:0] hold_m2_q;
-  reg [63:0] hold_b_q;
-  reg [63:0] hold_c_q;
-  reg [63:0] hold_d_q;
-  reg [7:0] hold_en_q;
-
-  // ---------------------------------------------------------------- current pass
-  // The first pass multiplies straight from the operand queues, and later
-  // passes of a multi-pass word from the held copy.
-  wire [2:0] cur_pass = fire_i ? 3'd0 : hold_pass_q;
-  wire [2:0] cur_passes = fire_i ? passes : hold_passes_q;
-  wire cur_last = (cur_pass == cur_passes - 3'd1);
-  wire [NK_LN_OP_W-1:0] cur_op = fire_i ? op : hold_op_q;
-  wire [NK_SEW_W-1:0] cur_sew = fire_i ? sew : hold_sew_q;
-  wire [NK_VXRM_W-1:0] cur_vxrm = fire_i ? uop_i[NK_LN_U_VXRM+:NK_VXRM_W] : hold_vxrm_q;
-  wire [NK_LN_TAG_W-1:0] cur_tag = fire_i ? uop_i[NK_LN_U_TAG+:NK_LN_TAG_W] : hold_tag_q;
-  wire [NK_VRF_ADDR_W-1:0] cur_vd = fire_i ? uop_i[NK_LN_U_VD+:NK_VRF_ADDR_W] : hold_vd_q;
-  wire [63:0] cur_m1 = !fire_i ? hold_m1_q : uop_i[NK_LN_U_ASCALAR] ? replicate(
-      uop_i[NK_LN_U_SCALAR+:64], sew
-  ) : a_i;
-  wire [63:0] cur_m2 = !fire_i ? hold_m2_q : op_madd ? c_i : b_i;
-  wire [63:0] cur_b = fire_i ? b_i : hold_b_q;
-  wire [63:0] cur_c = fire_i ? c_i : hold_c_q;
-  wire [63:0] cur_d = fire_i ? d_i : hold_d_q;
-  wire [7:0] cur_en = fire_i ? en_issue[7:0] : hold_en_q;
-  wire m_enter = fire_i || hold_valid_q;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_valid_q  <= 1'b0;
-      hold_pass_q   <= 3'd0;
-      hold_passes_q <= 3'd1;
-      hold_op_q     <= {NK_LN_OP_W{1'b0}};
-      hold_sew_q    <= NK_SEW_8;
-    end else if (m_enter) begin
-      hold_valid_q  <= !cur_last;
-      hold_pass_q   <= cur_pass + 3'd1;
-      hold_passes_q <= cur_passes;
-      hold_op_q     <= cur_op;
-      hold_sew_q    <= cur_sew;
-    end
-  end
-
-  always @(posedge clk_i) begin
-    if (fire_i) begin
-      hold_vxrm_q <= cur_vxrm;
-      hold_tag_q  <= cur_tag;
-      hold_vd_q   <= cur_vd;
-      hold_m1_q   <= cur_m1;
-      hold_m2_q   <= cur_m2;
-      hold_b_q    <= b_i;
-      hold_c_q    <= c_i;
-      hold_d_q    <= d_i;
-      hold_en_q   <= en_issue[7:0];
-    end
-  end
+  integer k;
 
   // ==========================================================================
   // M: four 17x17 multiplies per pass
   // ==========================================================================
 
-  wire m1_signed = !((cur_op == NK_MAC_MULHU) || (cur_op == NK_MAC_MULHSU) ||
-      (cur_op == NK_MAC_WMULU) || (cur_op == NK_MAC_WMULSU) ||
-      (cur_op == NK_MAC_WMACCU) || (cur_op == NK_MAC_WMACCUS));
-  wire m2_signed = !((cur_op == NK_MAC_MULHU) || (cur_op == NK_MAC_WMULU) ||
-      (cur_op == NK_MAC_WMACCU) || (cur_op == NK_MAC_WMACCSU));
+  // A multi-pass word stays at the head of the operand queues until its last
+  // pass, so every pass reads its operands straight from the queue heads.
+  reg  [1:0] pass_q;
+  reg  [1:0] passes;
+
+  always @* begin
+    case (sew_i)
+      NK_SEW_8:  passes = 2'd1;
+      NK_SEW_16: passes = 2'd0;
+      NK_SEW_32: passes = 2'd1;
+      default:   passes = 2'd3;
+    endcase
+  end
+
+  wire last = (pass_q == passes);
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_q <= 2'd0;
+    end else if (go_i) begin
+      pass_q <= last ? 2'd0 : pass_q + 2'd1;
+    end
+  end
+
+  assign busy_o = (pass_q != 2'd0);
+  assign pop_o  = go_i && last;
+
+  wire op_madd = (op_i == NK_MAC_MADD) || (op_i == NK_MAC_NMSUB);
+  wire op_wide = (op_i >= NK_MAC_WMULU) && (op_i <= NK_MAC_WMACCUS);
+  wire m1_signed = !((op_i == NK_MAC_MULHU) || (op_i == NK_MAC_MULHSU) ||
+      (op_i == NK_MAC_WMULU) || (op_i == NK_MAC_WMULSU) ||
+      (op_i == NK_MAC_WMACCU) || (op_i == NK_MAC_WMACCUS));
+  wire m2_signed = !((op_i == NK_MAC_MULHU) || (op_i == NK_MAC_WMULU) ||
+      (op_i == NK_MAC_WMACCU) || (op_i == NK_MAC_WMACCSU));
+  wire [63:0] m1 = a_i;
+  wire [63:0] m2 = op_madd ? c_i : b_i;
 
   reg [16:0] mul_x[0:3];
   reg [16:0] mul_y[0:3];
+  reg [1:0] half_x;
+  reg [1:0] half_y;
+  reg [15:0] x16;
+  reg [15:0] y16;
   wire [33:0] mul_p[0:3];
-  integer k;
 
+  // Every multiplier input is one halfword of its operand, or one byte of it
+  // at SEW 8, with the sign bit of the operand's top chunk.
   always @* begin
     for (k = 0; k < 4; k = k + 1) begin
-      case (cur_sew)
+      case (sew_i)
         NK_SEW_8: begin
-          mul_x[k] = {{9{m1_signed & cur_m1[32*cur_pass[0]+8*k+7]}}, cur_m1[32*cur_pass[0]+8*k+:8]};
-          mul_y[k] = {{9{m2_signed & cur_m2[32*cur_pass[0]+8*k+7]}}, cur_m2[32*cur_pass[0]+8*k+:8]};
+          half_x = {pass_q[0], k[1]};
+          half_y = {pass_q[0], k[1]};
         end
         NK_SEW_16: begin
-          mul_x[k] = {m1_signed & cur_m1[16*k+15], cur_m1[16*k+:16]};
-          mul_y[k] = {m2_signed & cur_m2[16*k+15], cur_m2[16*k+:16]};
+          half_x = k[1:0];
+          half_y = k[1:0];
+        end
+        NK_SEW_32: begin
+          half_x = {pass_q[0], k[1]};
+          half_y = {pass_q[0], k[0]};
+        end
+        default: begin
+          half_x = pass_q;
+          half_y = k[1:0];
+        end
+      endcase
+      x16 = m1[16*half_x+:16];
+      y16 = m2[16*half_y+:16];
+      case (sew_i)
+        NK_SEW_8: begin
+          mul_x[k] = k[0] ? {{9{m1_signed & x16[15]}}, x16[15:8]} :
+              {{9{m1_signed & x16[7]}}, x16[7:0]};
+          mul_y[k] = k[0] ? {{9{m2_signed & y16[15]}}, y16[15:8]} :
+              {{9{m2_signed & y16[7]}}, y16[7:0]};
+        end
+        NK_SEW_16: begin
+          mul_x[k] = {m1_signed & x16[15], x16};
+          mul_y[k] = {m2_signed & y16[15], y16};
         end
         NK_SEW_32: begin
           // Partial k multiplies half k[1] of one operand by half k[0] of the other.
-          mul_x[k] = {
-            m1_signed & k[1] & cur_m1[32*cur_pass[0]+31], cur_m1[32*cur_pass[0]+16*k[1]+:16]
-          };
-          mul_y[k] = {
-            m2_signed & k[0] & cur_m2[32*cur_pass[0]+31], cur_m2[32*cur_pass[0]+16*k[0]+:16]
-          };
+          mul_x[k] = {m1_signed & k[1] & x16[15], x16};
+          mul_y[k] = {m2_signed & k[0] & y16[15], y16};
         end
         default: begin
           // Pass p forms row p: chunk p of the first operand by every chunk of the second.
-          mul_x[k] = {
-            m1_signed & (cur_pass[1:0] == 2'd3) & cur_m1[63], cur_m1[16*cur_pass[1:0]+:16]
-          };
-          mul_y[k] = {m2_signed & (k == 3) & cur_m2[63], cur_m2[16*k+:16]};
+          mul_x[k] = {m1_signed & (pass_q == 2'd3) & x16[15], x16};
+          mul_y[k] = {m2_signed & (k == 3) & y16[15], y16};
         end
       endcase
     end
@@ -205,51 +164,79 @@ module nk_lane_mac (
     end
   endgenerate
 
+  // ---------------------------------------------------------------- addend and old destination
+  // The low word is the addend of a single-width operation and the high word
+  // the old destination; a widening operation uses both words for both.
+  wire [127:0] pair = {op_wide ? d_i : c_i, (op_wide || !op_madd) ? c_i : b_i};
+
+  reg [1:0] kind;
+
+  always @* begin
+    case (op_i)
+      NK_MAC_MULH, NK_MAC_MULHU, NK_MAC_MULHSU: kind = KIND_HIGH;
+      NK_MAC_SMUL:                              kind = KIND_SMUL;
+      default:                                  kind = KIND_LOW;
+    endcase
+  end
+
   // ---------------------------------------------------------------- M registers
   reg                     m_valid_q;
   reg                     m_last_q;
   reg [              1:0] m_pass_q;
-  reg [   NK_LN_OP_W-1:0] m_op_q;
   reg [     NK_SEW_W-1:0] m_sew_q;
+  reg                     m_wide_q;
+  reg                     m_acc_q;
+  reg                     m_neg_q;
+  reg [              1:0] m_kind_q;
   reg [    NK_VXRM_W-1:0] m_vxrm_q;
-  reg [  NK_LN_TAG_W-1:0] m_tag_q;
   reg [NK_VRF_ADDR_W-1:0] m_vd_q;
-  reg [             33:0] m_p_q     [0:3];
-  reg [             63:0] m_b_q;
-  reg [             63:0] m_c_q;
-  reg [             63:0] m_d_q;
   reg [              7:0] m_en_q;
+  reg [            127:0] m_pair_q;
+  reg [             33:0] m_product_q[0:3];
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       m_valid_q <= 1'b0;
       m_last_q  <= 1'b0;
       m_pass_q  <= 2'd0;
-      m_op_q    <= {NK_LN_OP_W{1'b0}};
       m_sew_q   <= NK_SEW_8;
     end else begin
-      m_valid_q <= m_enter;
-      if (m_enter) begin
-        m_last_q <= cur_last;
-        m_pass_q <= cur_pass[1:0];
-        m_op_q   <= cur_op;
-        m_sew_q  <= cur_sew;
+      m_valid_q <= go_i;
+      if (go_i) begin
+        m_last_q <= last;
+        m_pass_q <= pass_q;
+        m_sew_q  <= sew_i;
       end
     end
   end
 
-  always @(posedge clk_i) begin
-    if (m_enter) begin
-      m_vxrm_q <= cur_vxrm;
-      m_tag_q  <= cur_tag;
-      m_vd_q   <= cur_vd;
-      for (k = 0; k < 4; k = k + 1) begin
-        m_p_q[k] <= mul_p[k];
-      end
-      m_b_q  <= cur_b;
-      m_c_q  <= cur_c;
-      m_d_q  <= cur_d;
-      m_en_q <= cur_en;
+  // Data registers of each stage sit behind one clock gate, loaded only when
+  // the stage takes a pass.
+  wire clk_m;
+  wire clk_a;
+  wire clk_r;
+  wire clk_row;
+  wire clk_low0;
+  wire clk_low1;
+
+  nk_clk_gate u_m_gate (
+      .clk_i(clk_i),
+      .en_i (go_i),
+      .clk_o(clk_m)
+  );
+
+  always @(posedge clk_m) begin
+    m_wide_q <= op_wide;
+    m_acc_q  <= (op_i >= NK_MAC_MACC) && (op_i <= NK_MAC_NMSUB) ||
+        (op_i >= NK_MAC_WMACCU) && (op_i <= NK_MAC_WMACCUS);
+    m_neg_q  <= (op_i == NK_MAC_NMSAC) || (op_i == NK_MAC_NMSUB);
+    m_kind_q <= kind;
+    m_vxrm_q <= vxrm_i;
+    m_vd_q   <= vd_i;
+    m_en_q   <= en_i;
+    m_pair_q <= pair;
+    for (k = 0; k < 4; k = k + 1) begin
+      m_product_q[k] <= mul_p[k];
     end
   end
 
@@ -257,305 +244,309 @@ module nk_lane_mac (
   // A: product assembly
   // ==========================================================================
 
-  wire signed [63:0] part0 = {{30{m_p_q[0][33]}}, m_p_q[0]};
-  wire signed [63:0] part1 = {{30{m_p_q[1][33]}}, m_p_q[1]};
-  wire signed [63:0] part2 = {{30{m_p_q[2][33]}}, m_p_q[2]};
-  wire signed [63:0] part3 = {{30{m_p_q[3][33]}}, m_p_q[3]};
-  wire [63:0] prod32 = part0 + (part1 <<< 16) + (part2 <<< 16) + (part3 <<< 32);
+  // One five-input sum serves both multi-pass widths. At SEW 32 it adds the
+  // four partials of one 32x32 product. At SEW 64 it adds row p to the
+  // running sum shifted right by 16 bits, so the low 16 bits of the running
+  // sum are final after each pass and retire.
+  wire               m_sew64 = (m_sew_q == NK_SEW_64);
+  reg  signed [81:0] row_sum_q;
+  reg         [15:0] row_low0_q;
+  reg         [15:0] row_low1_q;
 
-  // A 64-bit product accumulates one row per pass, shifted right by 16 bits
-  // so that the low 16 bits of the running sum are final and retire.
-  reg signed [81:0] row_acc_q;
-  reg [31:0] row_low_q;
-  wire signed [81:0] row_prev = (m_pass_q == 2'd0) ? 82'sd0 : (row_acc_q >>> 16);
-  wire signed [81:0] row_sum = row_prev + {{48{m_p_q[0][33]}}, m_p_q[0]} +
-      ({{48{m_p_q[1][33]}}, m_p_q[1]} <<< 16) + ({{48{m_p_q[2][33]}}, m_p_q[2]} <<< 32) +
-      ({{48{m_p_q[3][33]}}, m_p_q[3]} <<< 48);
+  wire signed [81:0] part0 = {{48{m_product_q[0][33]}}, m_product_q[0]};
+  wire signed [81:0] part1 = {{48{m_product_q[1][33]}}, m_product_q[1]};
+  wire signed [81:0] part2 = {{48{m_product_q[2][33]}}, m_product_q[2]};
+  wire signed [81:0] part3 = {{48{m_product_q[3][33]}}, m_product_q[3]};
+  wire signed [81:0] carried = (m_sew64 && (m_pass_q != 2'd0)) ? (row_sum_q >>> 16) : 82'sd0;
+  wire signed [81:0] sum_a = carried + part0 + (part1 <<< 16) +
+      (m_sew64 ? (part2 <<< 32) : (part2 <<< 16)) + (m_sew64 ? (part3 <<< 48) : (part3 <<< 32));
 
-  always @(posedge clk_i) begin
-    if (m_valid_q && (m_sew_q == NK_SEW_64)) begin
-      row_acc_q <= row_sum;
-      case (m_pass_q)
-        2'd1:    row_low_q[15:0] <= row_acc_q[15:0];
-        2'd2:    row_low_q[31:16] <= row_acc_q[15:0];
-        default: ;
-      endcase
-    end
+  nk_clk_gate u_row_gate (
+      .clk_i(clk_i),
+      .en_i (m_valid_q && m_sew64),
+      .clk_o(clk_row)
+  );
+
+  nk_clk_gate u_low0_gate (
+      .clk_i(clk_i),
+      .en_i (m_valid_q && m_sew64 && (m_pass_q == 2'd1)),
+      .clk_o(clk_low0)
+  );
+
+  nk_clk_gate u_low1_gate (
+      .clk_i(clk_i),
+      .en_i (m_valid_q && m_sew64 && (m_pass_q == 2'd2)),
+      .clk_o(clk_low1)
+  );
+
+  always @(posedge clk_row) begin
+    row_sum_q <= sum_a;
+  end
+
+  always @(posedge clk_low0) begin
+    row_low0_q <= row_sum_q[15:0];
+  end
+
+  always @(posedge clk_low1) begin
+    row_low1_q <= row_sum_q[15:0];
+  end
+
+  reg [127:0] product_a;
+
+  always @* begin
+    product_a = 128'd0;
+    case (m_sew_q)
+      NK_SEW_8: begin
+        for (k = 0; k < 4; k = k + 1) begin
+          product_a[16*k+:16] = m_product_q[k][15:0];
+        end
+      end
+      NK_SEW_16: begin
+        for (k = 0; k < 4; k = k + 1) begin
+          product_a[32*k+:32] = m_product_q[k][31:0];
+        end
+      end
+      NK_SEW_32: product_a[63:0] = sum_a[63:0];
+      default:   product_a = {sum_a[79:0], row_sum_q[15:0], row_low1_q, row_low0_q};
+    endcase
   end
 
   // ---------------------------------------------------------------- A registers
   reg                     a_valid_q;
   reg                     a_last_q;
   reg [              1:0] a_pass_q;
-  reg [   NK_LN_OP_W-1:0] a_op_q;
   reg [     NK_SEW_W-1:0] a_sew_q;
+  reg                     a_wide_q;
+  reg                     a_acc_q;
+  reg                     a_neg_q;
+  reg [              1:0] a_kind_q;
   reg [    NK_VXRM_W-1:0] a_vxrm_q;
-  reg [  NK_LN_TAG_W-1:0] a_tag_q;
   reg [NK_VRF_ADDR_W-1:0] a_vd_q;
-  reg [            127:0] a_prod_q;
-  reg [             63:0] a_b_q;
-  reg [             63:0] a_c_q;
-  reg [             63:0] a_d_q;
   reg [              7:0] a_en_q;
-
-  reg [            127:0] prod_a;
-
-  always @* begin
-    case (m_sew_q)
-      NK_SEW_8: begin
-        prod_a = 128'd0;
-        for (k = 0; k < 4; k = k + 1) begin
-          prod_a[16*k+:16] = m_p_q[k][15:0];
-        end
-      end
-      NK_SEW_16: begin
-        prod_a = 128'd0;
-        for (k = 0; k < 4; k = k + 1) begin
-          prod_a[32*k+:32] = m_p_q[k][31:0];
-        end
-      end
-      NK_SEW_32: prod_a = {64'd0, prod32};
-      default:   prod_a = {row_sum[79:0], row_acc_q[15:0], row_low_q[31:0]};
-    endcase
-  end
+  reg [            127:0] a_pair_q;
+  reg [            127:0] a_product_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       a_valid_q <= 1'b0;
       a_last_q  <= 1'b0;
       a_pass_q  <= 2'd0;
-      a_op_q    <= {NK_LN_OP_W{1'b0}};
       a_sew_q   <= NK_SEW_8;
+      a_wide_q  <= 1'b0;
     end else begin
       a_valid_q <= m_valid_q;
       if (m_valid_q) begin
         a_last_q <= m_last_q;
         a_pass_q <= m_pass_q;
-        a_op_q   <= m_op_q;
         a_sew_q  <= m_sew_q;
+        a_wide_q <= m_wide_q;
       end
     end
   end
 
-  always @(posedge clk_i) begin
-    if (m_valid_q) begin
-      a_vxrm_q <= m_vxrm_q;
-      a_tag_q  <= m_tag_q;
-      a_vd_q   <= m_vd_q;
-      a_prod_q <= prod_a;
-      a_b_q    <= m_b_q;
-      a_c_q    <= m_c_q;
-      a_d_q    <= m_d_q;
-      a_en_q   <= m_en_q;
-    end
+  nk_clk_gate u_a_gate (
+      .clk_i(clk_i),
+      .en_i (m_valid_q),
+      .clk_o(clk_a)
+  );
+
+  always @(posedge clk_a) begin
+    a_acc_q     <= m_acc_q;
+    a_neg_q     <= m_neg_q;
+    a_kind_q    <= m_kind_q;
+    a_vxrm_q    <= m_vxrm_q;
+    a_vd_q      <= m_vd_q;
+    a_en_q      <= m_en_q;
+    a_pair_q    <= m_pair_q;
+    a_product_q <= product_a;
   end
 
   // ==========================================================================
   // R: accumulate, round and saturate
   // ==========================================================================
 
-  wire a_wide = (a_op_q >= NK_MAC_WMULU) && (a_op_q <= NK_MAC_WMACCUS);
-  wire a_high = (a_op_q == NK_MAC_MULH) || (a_op_q == NK_MAC_MULHU) || (a_op_q == NK_MAC_MULHSU);
-  wire a_neg = (a_op_q == NK_MAC_NMSAC) || (a_op_q == NK_MAC_NMSUB);
-  wire a_smul = (a_op_q == NK_MAC_SMUL);
-  wire a_acc = (a_op_q >= NK_MAC_MACC) && (a_op_q <= NK_MAC_NMSUB) ||
-      (a_op_q >= NK_MAC_WMACCU) && (a_op_q <= NK_MAC_WMACCUS);
-  wire a_madd = (a_op_q == NK_MAC_MADD) || (a_op_q == NK_MAC_NMSUB);
-  wire [63:0] addend_word = a_madd ? a_b_q : a_c_q;
+  // A pass forms its results in a frame of up to four elements, which is
+  // repeated across both destination words, so no pass needs its own
+  // placement. The enables of the pass pick the right copy, and one SIMD
+  // add at the destination width serves accumulation, negation and the
+  // rounding increment of vsmul.
+  wire [NK_SEW_W-1:0] dest_ew = a_wide_q ? a_sew_q + 2'd1 : a_sew_q;
+  wire [127:0] old_pair = {a_pair_q[127:64], a_wide_q ? a_pair_q[63:0] : a_pair_q[127:64]};
+  wire [127:0] addend = !a_acc_q ? 128'd0 : a_wide_q ? a_pair_q : {64'd0, a_pair_q[63:0]};
 
-  // Result of this pass within the two destination words.
-  reg [127:0] res_r;
-  reg [127:0] res_keep_r;
-  reg [7:0] sat_r;
-  reg [15:0] p16;
-  reg [31:0] p32;
-  reg [63:0] p64;
-  reg [63:0] wide_add;
-  reg [16:0] s8;
-  reg [32:0] s16;
-  reg [64:0] s32;
-  reg [64:0] s64;
-  reg [31:0] add32;
-  reg [7:0] add8;
-  reg [15:0] add16;
-  reg [63:0] add64;
-  reg [3:0] elem;
+  reg [127:0] frame;
+  reg [127:0] term;
+  reg [7:0] active;
+  reg [3:0] round4;
+  reg [3:0] sat4;
+  reg [15:0] round_bits;
+  reg [7:0] sat_bits;
+  reg [15:0] part16;
+  reg [31:0] part32;
+  reg [63:0] part64;
 
   always @* begin
-    res_r      = 128'd0;
-    res_keep_r = 128'd0;
-    sat_r      = 8'd0;
-    p16        = 16'd0;
-    p32        = 32'd0;
-    p64        = 64'd0;
-    wide_add   = 64'd0;
-    s8         = 17'd0;
-    s16        = 33'd0;
-    s32        = 65'd0;
-    s64        = 65'd0;
-    add8       = 8'd0;
-    add16      = 16'd0;
-    add32      = 32'd0;
-    add64      = 64'd0;
-    elem       = 4'd0;
+    frame  = 128'd0;
+    active = 8'd0;
+    round4 = 4'd0;
+    sat4   = 4'd0;
+    part16 = 16'd0;
+    part32 = 32'd0;
+    part64 = 64'd0;
     case (a_sew_q)
       NK_SEW_8: begin
         for (k = 0; k < 4; k = k + 1) begin
-          elem = {1'b0, a_pass_q[0], k[1:0]};
-          p16  = a_prod_q[16*k+:16];
-          if (a_wide) begin
-            wide_add = a_pass_q[0] ? a_d_q : a_c_q;
-            add16 = a_acc ? wide_add[16*k+:16] : 16'd0;
-            res_r[64*a_pass_q[0]+16*k+:16] = add16 + p16;
-            res_keep_r[64*a_pass_q[0]+16*k+:16] = {16{a_en_q[elem[2:0]]}};
+          part16 = a_product_q[16*k+:16];
+          active[4*a_pass_q[0]+k] = 1'b1;
+          if (a_wide_q) begin
+            frame[16*k+:16] = part16;
           end else begin
-            add8 = addend_word[8*elem+:8];
-            if (a_smul) begin
-              s8 = ({{8{p16[15]}}, p16[15:7]}) +
-                  {16'd0, round_inc(a_vxrm_q, p16[7], p16[6], |p16[5:0])};
-              if (s8[8] != s8[7]) begin
-                sat_r[elem[2:0]] = 1'b1;
-                res_r[8*elem+:8] = s8[8] ? 8'h80 : 8'h7f;
-              end else begin
-                res_r[8*elem+:8] = s8[7:0];
-              end
-            end else if (a_high) begin
-              res_r[8*elem+:8] = p16[15:8];
-            end else if (a_acc) begin
-              res_r[8*elem+:8] = a_neg ? add8 - p16[7:0] : add8 + p16[7:0];
-            end else begin
-              res_r[8*elem+:8] = p16[7:0];
-            end
-            res_keep_r[8*elem+:8] = {8{a_en_q[elem[2:0]]}};
+            case (a_kind_q)
+              KIND_HIGH: frame[8*k+:8] = part16[15:8];
+              KIND_SMUL: frame[8*k+:8] = part16[14:7];
+              default:   frame[8*k+:8] = part16[7:0];
+            endcase
           end
+          round4[k] = round_inc(a_vxrm_q, part16[7], part16[6], |part16[5:0]);
+          sat4[k]   = part16[14] & !part16[15];
         end
       end
       NK_SEW_16: begin
         for (k = 0; k < 4; k = k + 1) begin
-          p32 = a_prod_q[32*k+:32];
-          if (a_wide) begin
-            wide_add = k[1] ? a_d_q : a_c_q;
-            add32 = a_acc ? wide_add[32*k[0]+:32] : 32'd0;
-            res_r[32*k+:32] = add32 + p32;
-            res_keep_r[32*k+:32] = {32{a_en_q[k]}};
+          part32 = a_product_q[32*k+:32];
+          active[k] = 1'b1;
+          if (a_wide_q) begin
+            frame[32*k+:32] = part32;
           end else begin
-            add16 = addend_word[16*k+:16];
-            if (a_smul) begin
-              s16 = {{16{p32[31]}}, p32[31:15]} +
-                  {32'd0, round_inc(a_vxrm_q, p32[15], p32[14], |p32[13:0])};
-              if (s16[16] != s16[15]) begin
-                sat_r[k] = 1'b1;
-                res_r[16*k+:16] = s16[16] ? 16'h8000 : 16'h7fff;
-              end else begin
-                res_r[16*k+:16] = s16[15:0];
-              end
-            end else if (a_high) begin
-              res_r[16*k+:16] = p32[31:16];
-            end else if (a_acc) begin
-              res_r[16*k+:16] = a_neg ? add16 - p32[15:0] : add16 + p32[15:0];
-            end else begin
-              res_r[16*k+:16] = p32[15:0];
-            end
-            res_keep_r[16*k+:16] = {16{a_en_q[k]}};
+            case (a_kind_q)
+              KIND_HIGH: frame[16*k+:16] = part32[31:16];
+              KIND_SMUL: frame[16*k+:16] = part32[30:15];
+              default:   frame[16*k+:16] = part32[15:0];
+            endcase
           end
+          round4[k] = round_inc(a_vxrm_q, part32[15], part32[14], |part32[13:0]);
+          sat4[k]   = part32[30] & !part32[31];
         end
       end
       NK_SEW_32: begin
-        p64 = a_prod_q[63:0];
-        if (a_wide) begin
-          wide_add = a_pass_q[0] ? a_d_q : a_c_q;
-          add64 = a_acc ? wide_add : 64'd0;
-          res_r[64*a_pass_q[0]+:64] = add64 + p64;
-          res_keep_r[64*a_pass_q[0]+:64] = {64{a_en_q[{2'd0, a_pass_q[0]}]}};
+        part64 = a_product_q[63:0];
+        active[{2'd0, a_pass_q[0]}] = 1'b1;
+        if (a_wide_q) begin
+          frame[63:0] = part64;
         end else begin
-          add32 = addend_word[32*a_pass_q[0]+:32];
-          if (a_smul) begin
-            s32 = {{32{p64[63]}}, p64[63:31]} +
-                {64'd0, round_inc(a_vxrm_q, p64[31], p64[30], |p64[29:0])};
-            if (s32[32] != s32[31]) begin
-              sat_r[{2'd0, a_pass_q[0]}] = 1'b1;
-              res_r[32*a_pass_q[0]+:32]  = s32[32] ? 32'h8000_0000 : 32'h7fff_ffff;
-            end else begin
-              res_r[32*a_pass_q[0]+:32] = s32[31:0];
-            end
-          end else if (a_high) begin
-            res_r[32*a_pass_q[0]+:32] = p64[63:32];
-          end else if (a_acc) begin
-            res_r[32*a_pass_q[0]+:32] = a_neg ? add32 - p64[31:0] : add32 + p64[31:0];
-          end else begin
-            res_r[32*a_pass_q[0]+:32] = p64[31:0];
-          end
-          res_keep_r[32*a_pass_q[0]+:32] = {32{a_en_q[{2'd0, a_pass_q[0]}]}};
+          case (a_kind_q)
+            KIND_HIGH: frame[31:0] = part64[63:32];
+            KIND_SMUL: frame[31:0] = part64[62:31];
+            default:   frame[31:0] = part64[31:0];
+          endcase
         end
+        round4[0] = round_inc(a_vxrm_q, part64[31], part64[30], |part64[29:0]);
+        sat4[0]   = part64[62] & !part64[63];
       end
       default: begin
         // Only the last of the four passes holds the whole product.
-        add64 = addend_word;
-        if (!a_last_q) begin
-          res_r = 128'd0;
-        end else if (a_smul) begin
-          s64 = a_prod_q[127:63] +
-              {64'd0, round_inc(a_vxrm_q, a_prod_q[63], a_prod_q[62], |a_prod_q[61:0])};
-          if (s64[64] != s64[63]) begin
-            sat_r[0] = 1'b1;
-            res_r[63:0] = s64[64] ? 64'h8000_0000_0000_0000 : 64'h7fff_ffff_ffff_ffff;
-          end else begin
-            res_r[63:0] = s64[63:0];
-          end
-        end else if (a_high) begin
-          res_r[63:0] = a_prod_q[127:64];
-        end else if (a_acc) begin
-          res_r[63:0] = a_neg ? add64 - a_prod_q[63:0] : add64 + a_prod_q[63:0];
-        end else begin
-          res_r[63:0] = a_prod_q[63:0];
-        end
-        res_keep_r[63:0] = {64{a_en_q[0] && a_last_q}};
+        active[0] = a_last_q;
+        case (a_kind_q)
+          KIND_HIGH: frame[63:0] = a_product_q[127:64];
+          KIND_SMUL: frame[63:0] = a_product_q[126:63];
+          default:   frame[63:0] = a_product_q[63:0];
+        endcase
+        round4[0] = round_inc(a_vxrm_q, a_product_q[63], a_product_q[62], |a_product_q[61:0]);
+        sat4[0]   = a_product_q[126] & !a_product_q[127];
       end
     endcase
+
+    // Frames of 32, 64 and 128 bits.
+    if ((a_sew_q == NK_SEW_16) && a_wide_q) begin
+      term = frame;
+    end else if (((a_sew_q == NK_SEW_8) || (a_sew_q == NK_SEW_32)) && !a_wide_q) begin
+      term = {4{frame[31:0]}};
+    end else begin
+      term = {2{frame[63:0]}};
+    end
+
+    // Rounding and saturation only for vsmul, which is never widening.
+    case (a_sew_q)
+      NK_SEW_8: begin
+        round_bits = {4{round4}};
+        sat_bits   = {2{sat4}};
+      end
+      NK_SEW_16: begin
+        round_bits = {8'd0, {2{round4}}};
+        sat_bits   = {4'd0, sat4};
+      end
+      NK_SEW_32: begin
+        round_bits = {12'd0, {4{round4[0]}}};
+        sat_bits   = {8{sat4[0]}};
+      end
+      default: begin
+        round_bits = {14'd0, {2{round4[0]}}};
+        sat_bits   = {7'd0, sat4[0]};
+      end
+    endcase
+    if (a_kind_q != KIND_SMUL) begin
+      round_bits = 16'd0;
+      sat_bits   = 8'd0;
+    end
   end
 
-  // ---------------------------------------------------------------- result assembly over passes
-  reg  [127:0] asm_data_q;
-  reg  [127:0] asm_keep_q;
-  reg          asm_sat_q;
-  wire [127:0] asm_data = (a_pass_q == 2'd0) ? res_r : (asm_data_q | res_r);
-  wire [127:0] asm_keep = (a_pass_q == 2'd0) ? res_keep_r : (asm_keep_q | res_keep_r);
-  wire         asm_sat = ((a_pass_q != 2'd0) && asm_sat_q) || (|sat_r);
+  wire [127:0] sum_r;
+  wire [ 15:0] unused_carry;
+
+  nk_lane_add #(
+      .BYTES(16)
+  ) u_add (
+      .ew_i  (dest_ew),
+      .a_i   (a_neg_q ? ~term : term),
+      .b_i   (addend),
+      .cin_i (a_neg_q ? 16'hffff : round_bits),
+      .sum_o (sum_r),
+      .cout_o(unused_carry)
+  );
+
+  // ---------------------------------------------------------------- merge over passes
+  reg [127:0] result_q;
+  reg sat_q;
+
+  wire [7:0] write_slots = a_en_q & active;
+  wire [7:0] sat_slots = write_slots & sat_bits;
+  wire [127:0] keep = wide_bits(write_slots, dest_ew);
+  wire [127:0] saturated = wide_bits(sat_slots, dest_ew);
+  wire [127:0] max_positive = ~wide_msbs(dest_ew);
+  wire [127:0] clipped = (sum_r & ~saturated) | (max_positive & saturated);
+  wire [127:0] base = (a_pass_q == 2'd0) ? old_pair : result_q;
+  wire [127:0] result_r = (clipped & keep) | (base & ~keep);
+  wire sat_r = ((a_pass_q != 2'd0) && sat_q) || (|sat_slots);
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      asm_sat_q <= 1'b0;
+      sat_q <= 1'b0;
     end else if (a_valid_q) begin
-      asm_sat_q <= asm_sat;
+      sat_q <= sat_r;
     end
   end
 
-  always @(posedge clk_i) begin
-    if (a_valid_q) begin
-      asm_data_q <= asm_data;
-      asm_keep_q <= asm_keep;
-    end
+  nk_clk_gate u_r_gate (
+      .clk_i(clk_i),
+      .en_i (a_valid_q),
+      .clk_o(clk_r)
+  );
+
+  always @(posedge clk_r) begin
+    result_q <= result_r;
   end
 
   // ---------------------------------------------------------------- write queue push
-  wire [127:0] old_pair = {a_d_q, a_c_q};
-
-  always @* begin
-    wq_push_o = a_valid_q && a_last_q;
-    wq_we_o   = a_wide ? 2'b11 : 2'b01;
-    wq_addr_o = {a_vd_q | {{(NK_VRF_ADDR_W - 1) {1'b0}}, 1'b1}, a_vd_q};
-    wq_data_o = (asm_data & asm_keep) | (old_pair & ~asm_keep);
-    wq_tag_o  = a_tag_q;
-    wq_sat_o  = asm_sat;
-  end
+  assign wq_push_o  = a_valid_q && a_last_q;
+  assign wq_we_o    = a_wide_q ? 2'b11 : 2'b01;
+  assign wq_vd_o    = a_vd_q;
+  assign wq_data_o  = result_r;
+  assign wq_sat_o   = sat_r;
 
   // ---------------------------------------------------------------- status
-  assign busy_o = hold_valid_q;
-  assign inflight_o = {2'd0, hold_valid_q} + {2'd0, m_valid_q && m_last_q} +
-      {2'd0, a_valid_q && a_last_q};
-  assign idle_o = !hold_valid_q && !m_valid_q && !a_valid_q;
+  assign inflight_o = {1'b0, m_valid_q && m_last_q} + {1'b0, a_valid_q && a_last_q};
+  assign idle_o     = (pass_q == 2'd0) && !m_valid_q && !a_valid_q;
 
-  wire unused_bits = ^{unused_window, en_issue[63:8], s8[16:9], s16[32:17], s32[64:33],
-      row_sum[81:80]};
+  wire unused_bits = ^{unused_carry, sum_a[81:80]};
 
 endmodule

@@ -23,6 +23,7 @@ module nk_lane_rdq (
   `include "nk_vec.vh"
 
   parameter DEPTH = 4;
+  parameter FILL = 0;
 
   localparam PTR_W = $clog2(DEPTH);
 
@@ -42,8 +43,8 @@ module nk_lane_rdq (
   output wire full_o;
   output wire empty_o;
 
-  reg  [NK_VRF_ADDR_W-1:0] addr_q      [0:DEPTH-1];
-  reg  [    NK_LANE_W-1:0] data_q      [0:DEPTH-1];
+  wire [DEPTH*NK_VRF_ADDR_W-1:0] addr_all;
+  wire [    DEPTH*NK_LANE_W-1:0] data_all;
   reg  [        DEPTH-1:0] ready_q;
   reg  [        DEPTH-1:0] filled_q;
   reg  [          PTR_W:0] wr_ptr_q;
@@ -58,24 +59,29 @@ module nk_lane_rdq (
   wire [        PTR_W-1:0] rd_idx;
   wire [    NK_LANE_W-1:0] ret_data;
   wire                     ret_at_head;
+  wire                     push_fill;
 
   assign wr_idx   = wr_ptr_q[PTR_W-1:0];
   assign req_idx  = req_ptr_q[PTR_W-1:0];
   assign rd_idx   = rd_ptr_q[PTR_W-1:0];
   assign ret_data = bank_rdata_i[ret_bank_q*NK_LANE_W+:NK_LANE_W];
 
-  // ---------------------------------------------------------------- bank request
-  // Entries pushed with their data skip the bank.
-  wire req_pending = (req_ptr_q != wr_ptr_q);
-  wire req_skip = req_pending && filled_q[req_idx];
+  // Entries pushed with their data skip the bank; only some queues take them.
+  assign push_fill = (FILL != 0) && push_i && push_fill_i;
 
-  assign req_o        = req_pending && !filled_q[req_idx];
-  assign req_addr_o   = addr_q[req_idx];
+  // ---------------------------------------------------------------- bank request
+  // With no older entry waiting, an entry asks for its bank in the cycle it
+  // is pushed, so its data can reach the head one cycle later.
+  wire req_pending = (req_ptr_q != wr_ptr_q);
+  wire req_skip = req_pending ? filled_q[req_idx] : push_fill;
+
+  assign req_o        = req_pending ? !filled_q[req_idx] : (push_i && !push_fill);
+  assign req_addr_o   = req_pending ? addr_all[req_idx*NK_VRF_ADDR_W+:NK_VRF_ADDR_W] : push_addr_i;
 
   // ---------------------------------------------------------------- head, bypassed from the bank in the return cycle
   assign ret_at_head  = ret_valid_q && (ret_idx_q == rd_idx);
   assign head_valid_o = ready_q[rd_idx] || ret_at_head;
-  assign head_data_o  = ready_q[rd_idx] ? data_q[rd_idx] : ret_data;
+  assign head_data_o  = ready_q[rd_idx] ? data_all[rd_idx*NK_LANE_W+:NK_LANE_W] : ret_data;
   assign empty_o      = (rd_ptr_q == wr_ptr_q);
   assign full_o       = (rd_ptr_q[PTR_W] != wr_ptr_q[PTR_W]) && (rd_idx == wr_idx);
 
@@ -103,7 +109,7 @@ module nk_lane_rdq (
       ret_valid_q <= gnt_i;
       if (gnt_i) begin
         ret_idx_q  <= req_idx;
-        ret_bank_q <= addr_q[req_idx][2:0];
+        ret_bank_q <= req_addr_o[2:0];
       end
       if (ret_valid_q && !(pop_i && ret_at_head)) begin
         ready_q[ret_idx_q] <= 1'b1;
@@ -112,23 +118,49 @@ module nk_lane_rdq (
         ready_q[rd_idx] <= 1'b0;
       end
       if (push_i) begin
-        ready_q[wr_idx]  <= push_fill_i;
-        filled_q[wr_idx] <= push_fill_i;
+        ready_q[wr_idx]  <= push_fill;
+        filled_q[wr_idx] <= push_fill;
       end
     end
   end
 
   // ---------------------------------------------------------------- storage
-  always @(posedge clk_i) begin
-    if (push_i) begin
-      addr_q[wr_idx] <= push_addr_i;
+  // Every entry has clock gates for its address and its data, which replace
+  // a load multiplexer on every stored bit.
+  genvar entry;
+  generate
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_entry
+      wire                     push_here = push_i && (wr_idx == entry);
+      wire                     fill_here = push_fill && (wr_idx == entry);
+      wire                     ret_here = ret_valid_q && (ret_idx_q == entry);
+      wire                     clk_addr;
+      wire                     clk_data;
+      reg  [NK_VRF_ADDR_W-1:0] addr_q;
+      reg  [    NK_LANE_W-1:0] data_q;
+
+      nk_clk_gate u_addr_gate (
+          .clk_i(clk_i),
+          .en_i (push_here),
+          .clk_o(clk_addr)
+      );
+
+      nk_clk_gate u_data_gate (
+          .clk_i(clk_i),
+          .en_i (fill_here || ret_here),
+          .clk_o(clk_data)
+      );
+
+      always @(posedge clk_addr) begin
+        addr_q <= push_addr_i;
+      end
+
+      always @(posedge clk_data) begin
+        data_q <= fill_here ? push_data_i : ret_data;
+      end
+
+      assign addr_all[entry*NK_VRF_ADDR_W+:NK_VRF_ADDR_W] = addr_q;
+      assign data_all[entry*NK_LANE_W+:NK_LANE_W] = data_q;
     end
-    if (ret_valid_q) begin
-      data_q[ret_idx_q] <= ret_data;
-    end
-    if (push_i && push_fill_i) begin
-      data_q[wr_idx] <= push_data_i;
-    end
-  end
+  endgenerate
 
 endmodule

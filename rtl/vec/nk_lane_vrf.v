@@ -143,18 +143,32 @@ module nk_lane_vrf (
   // ---------------------------------------------------------------- copy of v0
   // Words 0 and 1 sit in banks 0 and 1, row 0. The copy holds data, not
   // control, and is kept over reset like the banks themselves.
-  reg [NK_LN_MASK_BITS-1:0] v0_q;
+  reg  [NK_LANE_W-1:0] v0_low_q;
+  reg  [NK_LANE_W-1:0] v0_high_q;
+  wire                 clk_v0_low;
+  wire                 clk_v0_high;
 
-  always @(posedge clk_i) begin
-    if (bank_we[0] && (bank_wrow[0+:ROW_W] == {ROW_W{1'b0}})) begin
-      v0_q[63:0] <= bank_wdata[63:0];
-    end
-    if (bank_we[1] && (bank_wrow[ROW_W+:ROW_W] == {ROW_W{1'b0}})) begin
-      v0_q[127:64] <= bank_wdata[127:64];
-    end
+  nk_clk_gate u_v0_low_gate (
+      .clk_i(clk_i),
+      .en_i (bank_we[0] && (bank_wrow[0+:ROW_W] == {ROW_W{1'b0}})),
+      .clk_o(clk_v0_low)
+  );
+
+  nk_clk_gate u_v0_high_gate (
+      .clk_i(clk_i),
+      .en_i (bank_we[1] && (bank_wrow[ROW_W+:ROW_W] == {ROW_W{1'b0}})),
+      .clk_o(clk_v0_high)
+  );
+
+  always @(posedge clk_v0_low) begin
+    v0_low_q <= bank_wdata[63:0];
   end
 
-  assign v0_o = v0_q;
+  always @(posedge clk_v0_high) begin
+    v0_high_q <= bank_wdata[127:64];
+  end
+
+  assign v0_o = {v0_high_q, v0_low_q};
 
   wire unused_bits = ^{bank_wdata[NK_VRF_BANKS*NK_LANE_W-1:2*NK_LANE_W],
       bank_wrow[NK_VRF_BANKS*ROW_W-1:2*ROW_W]};

@@ -9,7 +9,6 @@ module nk_lane_wrq (
     push_we_i,
     push_addr_i,
     push_data_i,
-    push_tag_i,
     push_sat_i,
     count_o,
     wreq_o,
@@ -17,12 +16,10 @@ module nk_lane_wrq (
     wdata_o,
     wgnt_i,
     done_o,
-    done_tag_o,
     done_sat_o
 );
 
   `include "nk_vec.vh"
-  `include "nk_lane.vh"
 
   parameter DEPTH = 4;
   parameter WORDS = 1;
@@ -33,9 +30,8 @@ module nk_lane_wrq (
   input wire rst_ni;
   input wire push_i;
   input wire [WORDS-1:0] push_we_i;
-  input wire [WORDS*NK_VRF_ADDR_W-1:0] push_addr_i;
+  input wire [NK_VRF_ADDR_W-1:0] push_addr_i;
   input wire [WORDS*NK_LANE_W-1:0] push_data_i;
-  input wire [NK_LN_TAG_W-1:0] push_tag_i;
   input wire push_sat_i;
   output wire [PTR_W:0] count_o;
   output wire [WORDS-1:0] wreq_o;
@@ -43,22 +39,20 @@ module nk_lane_wrq (
   output wire [WORDS*NK_LANE_W-1:0] wdata_o;
   input wire [WORDS-1:0] wgnt_i;
   output reg done_o;
-  output reg [NK_LN_TAG_W-1:0] done_tag_o;
   output reg done_sat_o;
 
-  reg  [WORDS*NK_VRF_ADDR_W-1:0] addr_q     [0:DEPTH-1];
-  reg  [    WORDS*NK_LANE_W-1:0] data_q     [0:DEPTH-1];
-  reg  [        NK_LN_TAG_W-1:0] tag_q      [0:DEPTH-1];
-  reg  [              DEPTH-1:0] sat_q;
-  reg  [        DEPTH*WORDS-1:0] left_q;
-  reg  [                PTR_W:0] wr_ptr_q;
-  reg  [                PTR_W:0] rd_ptr_q;
+  wire [  DEPTH*NK_VRF_ADDR_W-1:0] addr_all;
+  wire [DEPTH*WORDS*NK_LANE_W-1:0] data_all;
+  reg  [            DEPTH-1:0] sat_q;
+  reg  [      DEPTH*WORDS-1:0] left_q;
+  reg  [              PTR_W:0] wr_ptr_q;
+  reg  [              PTR_W:0] rd_ptr_q;
 
-  wire [              PTR_W-1:0] wr_idx;
-  wire [              PTR_W-1:0] rd_idx;
-  wire                           head_valid;
-  wire [              WORDS-1:0] head_left;
-  wire                           pop;
+  wire [            PTR_W-1:0] wr_idx;
+  wire [            PTR_W-1:0] rd_idx;
+  wire                         head_valid;
+  wire [            WORDS-1:0] head_left;
+  wire                         pop;
 
   assign wr_idx     = wr_ptr_q[PTR_W-1:0];
   assign rd_idx     = rd_ptr_q[PTR_W-1:0];
@@ -67,17 +61,25 @@ module nk_lane_wrq (
   assign count_o    = wr_ptr_q - rd_ptr_q;
 
   // ---------------------------------------------------------------- bank requests of the head entry
-  assign wreq_o     = head_valid ? left_q[rd_idx*WORDS+:WORDS] : {WORDS{1'b0}};
-  assign waddr_o    = addr_q[rd_idx];
-  assign wdata_o    = data_q[rd_idx];
-  assign pop        = head_valid && (head_left == {WORDS{1'b0}});
+  // Word w of an entry goes to the base address with w in its low bits.
+  genvar word;
+  generate
+    for (word = 0; word < WORDS; word = word + 1) begin : g_word
+      localparam [NK_VRF_ADDR_W-1:0] LOW = word;
+      assign waddr_o[word*NK_VRF_ADDR_W+:NK_VRF_ADDR_W] =
+          addr_all[rd_idx*NK_VRF_ADDR_W+:NK_VRF_ADDR_W] | LOW;
+    end
+  endgenerate
+
+  assign wreq_o  = head_valid ? left_q[rd_idx*WORDS+:WORDS] : {WORDS{1'b0}};
+  assign wdata_o = data_all[rd_idx*WORDS*NK_LANE_W+:WORDS*NK_LANE_W];
+  assign pop     = head_valid && (head_left == {WORDS{1'b0}});
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_ptr_q   <= {(PTR_W + 1) {1'b0}};
       rd_ptr_q   <= {(PTR_W + 1) {1'b0}};
       done_o     <= 1'b0;
-      done_tag_o <= {NK_LN_TAG_W{1'b0}};
       done_sat_o <= 1'b0;
     end else begin
       if (push_i) begin
@@ -87,7 +89,6 @@ module nk_lane_wrq (
         rd_ptr_q <= rd_ptr_q + 1'b1;
       end
       done_o     <= pop;
-      done_tag_o <= tag_q[rd_idx];
       done_sat_o <= pop && sat_q[rd_idx];
     end
   end
@@ -108,12 +109,29 @@ module nk_lane_wrq (
     end
   end
 
-  always @(posedge clk_i) begin
-    if (push_i) begin
-      addr_q[wr_idx] <= push_addr_i;
-      data_q[wr_idx] <= push_data_i;
-      tag_q[wr_idx]  <= push_tag_i;
+  // Each entry has its own clock gate, which replaces a load multiplexer on
+  // every stored bit.
+  genvar entry;
+  generate
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_entry
+      wire                         clk_entry;
+      reg  [    NK_VRF_ADDR_W-1:0] addr_q;
+      reg  [WORDS*NK_LANE_W-1:0] data_q;
+
+      nk_clk_gate u_gate (
+          .clk_i(clk_i),
+          .en_i (push_i && (wr_idx == entry)),
+          .clk_o(clk_entry)
+      );
+
+      always @(posedge clk_entry) begin
+        addr_q <= push_addr_i;
+        data_q <= push_data_i;
+      end
+
+      assign addr_all[entry*NK_VRF_ADDR_W+:NK_VRF_ADDR_W] = addr_q;
+      assign data_all[entry*WORDS*NK_LANE_W+:WORDS*NK_LANE_W] = data_q;
     end
-  end
+  endgenerate
 
 endmodule

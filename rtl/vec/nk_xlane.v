@@ -8,8 +8,10 @@ module nk_xlane (
     lane_map_i,
     alu_valid_i,
     alu_ready_o,
+    alu_uop_i,
     mac_valid_i,
     mac_ready_o,
+    mac_uop_i,
     xl_valid_i,
     xl_ready_o,
     xl_uop_i,
@@ -36,13 +38,13 @@ module nk_xlane (
     lane_idx_o,
     lane_alu_valid_o,
     lane_alu_ready_i,
+    lane_alu_range_o,
     lane_mac_valid_o,
     lane_mac_ready_i,
+    lane_mac_range_o,
     lane_alu_done_i,
-    lane_alu_tag_i,
     lane_alu_sat_i,
     lane_mac_done_i,
-    lane_mac_tag_i,
     lane_mac_sat_i,
     lane_red_valid_i,
     lane_red_data_i,
@@ -85,8 +87,10 @@ module nk_xlane (
   input wire [NK_LN_MAP_W-1:0] lane_map_i;
   input wire alu_valid_i;
   output wire alu_ready_o;
+  input wire [NK_LN_UOP_W-1:0] alu_uop_i;
   input wire mac_valid_i;
   output wire mac_ready_o;
+  input wire [NK_LN_UOP_W-1:0] mac_uop_i;
   input wire xl_valid_i;
   output wire xl_ready_o;
   input wire [NK_XL_UOP_W-1:0] xl_uop_i;
@@ -110,16 +114,16 @@ module nk_xlane (
   input wire [NK_GROUP_W-1:0] ls_wr_data_i;
   input wire [31:0] ls_wr_be_i;
   output wire ls_wr_done_o;
-  output reg [SLOTS*IW-1:0] lane_idx_o;
+  output wire [SLOTS*IW-1:0] lane_idx_o;
   output wire [SLOTS-1:0] lane_alu_valid_o;
   input wire [SLOTS-1:0] lane_alu_ready_i;
+  output wire [SLOTS*NK_LN_RANGE_W-1:0] lane_alu_range_o;
   output wire [SLOTS-1:0] lane_mac_valid_o;
   input wire [SLOTS-1:0] lane_mac_ready_i;
+  output wire [SLOTS*NK_LN_RANGE_W-1:0] lane_mac_range_o;
   input wire [SLOTS-1:0] lane_alu_done_i;
-  input wire [SLOTS*NK_LN_TAG_W-1:0] lane_alu_tag_i;
   input wire [SLOTS-1:0] lane_alu_sat_i;
   input wire [SLOTS-1:0] lane_mac_done_i;
-  input wire [SLOTS*NK_LN_TAG_W-1:0] lane_mac_tag_i;
   input wire [SLOTS-1:0] lane_mac_sat_i;
   input wire [SLOTS-1:0] lane_red_valid_i;
   input wire [SLOTS*NK_LANE_W-1:0] lane_red_data_i;
@@ -152,22 +156,51 @@ module nk_xlane (
   // Lane map
   // ==========================================================================
 
-  reg [SLOTS-1:0] mapped;
+  // The map is registered where it enters, with its per-slot decode, so no
+  // path runs from lane_map_i to a lane port. It changes only while the
+  // lanes are idle, and the array reports busy until the copy has caught up.
+  reg [NK_LN_MAP_W-1:0] map_q;
+  reg [SLOTS*IW-1:0] lane_idx_q;
+  reg [SLOTS-1:0] mapped_q;
+  reg [SLOTS*IW-1:0] lane_idx_d;
+  reg [SLOTS-1:0] mapped_d;
+  reg [IW-1:0] new_slot;
+  reg [IW-1:0] slot;
+  integer lane;
+
+  always @* begin
+    mapped_d   = {SLOTS{1'b0}};
+    lane_idx_d = {(SLOTS * IW) {1'b0}};
+    for (lane = 0; lane < NK_LANES; lane = lane + 1) begin
+      new_slot = lane_map_i[lane*IW+:IW];
+      mapped_d[new_slot] = 1'b1;
+      lane_idx_d[new_slot*IW+:IW] = lane[IW-1:0];
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      map_q      <= NK_LN_MAP_IDENTITY;
+      lane_idx_q <= {3'd0, 3'd3, 3'd2, 3'd1, 3'd0};
+      mapped_q   <= 5'b01111;
+    end else begin
+      map_q      <= lane_map_i;
+      lane_idx_q <= lane_idx_d;
+      mapped_q   <= mapped_d;
+    end
+  end
+
+  assign lane_idx_o = lane_idx_q;
+
   reg [NK_LANES-1:0] all_alu_ready;
   reg [NK_LANES-1:0] all_mac_ready;
   reg [NK_LANES-1:0] all_lsr_ready;
   reg [NK_LANES-1:0] all_lsr_valid;
   reg [NK_LANES-1:0] all_lsw_ready;
-  reg [IW-1:0] slot;
-  integer lane;
 
   always @* begin
-    mapped     = {SLOTS{1'b0}};
-    lane_idx_o = {(SLOTS * IW) {1'b0}};
     for (lane = 0; lane < NK_LANES; lane = lane + 1) begin
-      slot = lane_map_i[lane*IW+:IW];
-      mapped[slot] = 1'b1;
-      lane_idx_o[slot*IW+:IW] = lane[IW-1:0];
+      slot = map_q[lane*IW+:IW];
       all_alu_ready[lane] = lane_alu_ready_i[slot];
       all_mac_ready[lane] = lane_mac_ready_i[slot];
       all_lsr_ready[lane] = lane_lsr_ready_i[slot];
@@ -178,11 +211,41 @@ module nk_xlane (
     lane_lsw_data_o = {(SLOTS * NK_LANE_W) {1'b0}};
     lane_lsw_be_o   = {(SLOTS * 8) {1'b0}};
     for (lane = 0; lane < NK_LANES; lane = lane + 1) begin
-      slot = lane_map_i[lane*IW+:IW];
+      slot = map_q[lane*IW+:IW];
       lane_lsw_data_o[slot*NK_LANE_W+:NK_LANE_W] = ls_wr_data_i[lane*NK_LANE_W+:NK_LANE_W];
       lane_lsw_be_o[slot*8+:8] = ls_wr_be_i[lane*8+:8];
     end
   end
+
+  wire [SLOTS-1:0] mapped = mapped_q;
+  wire map_settled = (map_q == lane_map_i);
+
+  // ---------------------------------------------------------------- element ranges
+  // The body of every ALU and MAC word is worked out here once per slot and
+  // sent with the micro-operation, so no lane computes it from vstart and vl.
+  reg [SLOTS*2-1:0] slot_lane;
+
+  always @* begin
+    for (lane = 0; lane < SLOTS; lane = lane + 1) begin
+      slot_lane[2*lane+:2] = lane_idx_q[lane*IW+:2];
+    end
+  end
+
+  nk_xlane_range u_alu_range (
+      .vstart_i   (alu_uop_i[NK_LN_U_VSTART+:NK_VSTART_W]),
+      .vl_i       (alu_uop_i[NK_LN_U_VL+:NK_VL_W]),
+      .midx_i     (alu_uop_i[NK_LN_U_MIDX+:NK_LN_MIDX_W]),
+      .slot_lane_i(slot_lane),
+      .range_o    (lane_alu_range_o)
+  );
+
+  nk_xlane_range u_mac_range (
+      .vstart_i   (mac_uop_i[NK_LN_U_VSTART+:NK_VSTART_W]),
+      .vl_i       (mac_uop_i[NK_LN_U_VL+:NK_VL_W]),
+      .midx_i     (mac_uop_i[NK_LN_U_MIDX+:NK_LN_MIDX_W]),
+      .slot_lane_i(slot_lane),
+      .range_o    (lane_mac_range_o)
+  );
 
   // ==========================================================================
   // ALU and MAC issue
@@ -205,10 +268,10 @@ module nk_xlane (
   nk_xlane_done u_alu_done (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .lane_map_i (lane_map_i),
+      .lane_map_i (map_q),
       .issue_i    (alu_fire),
+      .issue_tag_i(alu_uop_i[NK_LN_U_TAG+:NK_LN_TAG_W]),
       .lane_done_i(lane_alu_done_i),
-      .lane_tag_i (lane_alu_tag_i),
       .lane_sat_i (lane_alu_sat_i),
       .room_o     (alu_room),
       .done_o     (alu_done_o),
@@ -219,10 +282,10 @@ module nk_xlane (
   nk_xlane_done u_mac_done (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .lane_map_i (lane_map_i),
+      .lane_map_i (map_q),
       .issue_i    (mac_fire),
+      .issue_tag_i(mac_uop_i[NK_LN_U_TAG+:NK_LN_TAG_W]),
       .lane_done_i(lane_mac_done_i),
-      .lane_tag_i (lane_mac_tag_i),
       .lane_sat_i (lane_mac_sat_i),
       .room_o     (mac_room),
       .done_o     (mac_done_o),
@@ -250,13 +313,15 @@ module nk_xlane (
   assign ls_wr_ready_o         = (&all_lsw_ready) && ls_wr_room && rst_ni;
   assign lane_lsw_valid_o      = {SLOTS{ls_wr_fire}} & mapped;
 
-  nk_xlane_done u_ls_done (
+  nk_xlane_done #(
+      .TAGGED(0)
+  ) u_ls_done (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .lane_map_i (lane_map_i),
+      .lane_map_i (map_q),
       .issue_i    (ls_wr_fire),
+      .issue_tag_i({NK_LN_TAG_W{1'b0}}),
       .lane_done_i(lane_lsw_done_i),
-      .lane_tag_i ({(SLOTS * NK_LN_TAG_W) {1'b0}}),
       .lane_sat_i ({SLOTS{1'b0}}),
       .room_o     (ls_wr_room),
       .done_o     (ls_wr_done_o),
@@ -269,11 +334,13 @@ module nk_xlane (
   // ==========================================================================
 
   wire xl_ready;
+  wire eng_idle;
 
   nk_xlane_eng u_eng (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .lane_map_i     (lane_map_i),
+      .lane_map_i     (map_q),
+      .mapped_i       (mapped_q),
       .xl_valid_i     (xl_valid_i),
       .xl_ready_o     (xl_ready),
       .xl_uop_i       (xl_uop_i),
@@ -295,11 +362,16 @@ module nk_xlane (
       .red_data_i     (lane_red_data_i),
       .red_ready_o    (lane_red_ready_o),
       .v0_i           (lane_v0_i),
-      .idle_o         (xl_idle_o)
+      .idle_o         (eng_idle)
   );
+
+  assign xl_idle_o = eng_idle && map_settled;
 
   assign xl_ready_o = xl_ready && rst_ni;
 
-  wire unused_bits = ^{unused_ls_tag, unused_ls_sat};
+  // The lanes take the rest of each ALU and MAC micro-operation straight from the ports.
+  wire unused_bits = ^{unused_ls_tag, unused_ls_sat, alu_uop_i[NK_LN_U_VSTART-1:NK_LN_U_TAG+NK_LN_TAG_W],
+      alu_uop_i[NK_LN_U_TAG-1:0], mac_uop_i[NK_LN_U_VSTART-1:NK_LN_U_TAG+NK_LN_TAG_W],
+      mac_uop_i[NK_LN_U_TAG-1:0]};
 
 endmodule

@@ -1,5 +1,5 @@
 // ============================================================================
-// nk_xlane_gather.v : slide window, mask counts and viota prefix
+// nk_xlane_gather.v : slide window, mask counts and viota bits
 // ============================================================================
 
 module nk_xlane_gather (
@@ -19,8 +19,7 @@ module nk_xlane_gather (
     lane_count_o,
     lane_found_o,
     lane_first_o,
-    iota_prefix_o,
-    iota_total_o,
+    iota_bits_o,
     slots_en_o
 );
 
@@ -44,8 +43,7 @@ module nk_xlane_gather (
   output reg [NK_LANES*8-1:0] lane_count_o;
   output reg [NK_LANES-1:0] lane_found_o;
   output reg [NK_LANES*9-1:0] lane_first_o;
-  output reg [6*32-1:0] iota_prefix_o;
-  output reg [5:0] iota_total_o;
+  output reg [31:0] iota_bits_o;
   output reg [NK_LANES*8-1:0] slots_en_o;
 
   // Element e of a group sits in logical lane e mod 4, slot e / 4. Linear
@@ -67,19 +65,49 @@ module nk_xlane_gather (
     end
   endfunction
 
-  // Index of the lowest set bit, from the isolated bit and an OR tree.
+  // Index of the lowest set bit, by a tree of pairs: each level keeps the
+  // lower half when it holds a set bit and adds one index bit.
   function automatic [6:0] lowest_index;
     input [127:0] bits;
-    reg [127:0] lowest;
+    reg [63:0] any1;
+    reg [63:0] idx1;
+    reg [31:0] any2;
+    reg [63:0] idx2;
+    reg [15:0] any3;
+    reg [47:0] idx3;
+    reg [7:0] any4;
+    reg [31:0] idx4;
+    reg [3:0] any5;
+    reg [19:0] idx5;
+    reg any_low;
+    reg [11:0] idx6;
+    integer node;
     begin
-      lowest = bits & (~bits + 128'd1);
-      lowest_index[0] = |(lowest &{16{8'haa}});
-      lowest_index[1] = |(lowest &{16{8'hcc}});
-      lowest_index[2] = |(lowest &{16{8'hf0}});
-      lowest_index[3] = |(lowest &{8{16'hff00}});
-      lowest_index[4] = |(lowest &{4{32'hffff_0000}});
-      lowest_index[5] = |(lowest &{2{64'hffff_ffff_0000_0000}});
-      lowest_index[6] = |(lowest &{{64{1'b1}}, 64'd0});
+      for (node = 0; node < 64; node = node + 1) begin
+        any1[node] = bits[2*node] | bits[2*node+1];
+        idx1[node] = !bits[2*node];
+      end
+      for (node = 0; node < 32; node = node + 1) begin
+        any2[node] = any1[2*node] | any1[2*node+1];
+        idx2[2*node+:2] = any1[2*node] ? {1'b0, idx1[2*node]} : {1'b1, idx1[2*node+1]};
+      end
+      for (node = 0; node < 16; node = node + 1) begin
+        any3[node] = any2[2*node] | any2[2*node+1];
+        idx3[3*node+:3] = any2[2*node] ? {1'b0, idx2[4*node+:2]} : {1'b1, idx2[4*node+2+:2]};
+      end
+      for (node = 0; node < 8; node = node + 1) begin
+        any4[node] = any3[2*node] | any3[2*node+1];
+        idx4[4*node+:4] = any3[2*node] ? {1'b0, idx3[6*node+:3]} : {1'b1, idx3[6*node+3+:3]};
+      end
+      for (node = 0; node < 4; node = node + 1) begin
+        any5[node] = any4[2*node] | any4[2*node+1];
+        idx5[5*node+:5] = any4[2*node] ? {1'b0, idx4[8*node+:4]} : {1'b1, idx4[8*node+4+:4]};
+      end
+      for (node = 0; node < 2; node = node + 1) begin
+        idx6[6*node+:6] = any5[2*node] ? {1'b0, idx5[10*node+:5]} : {1'b1, idx5[10*node+5+:5]};
+      end
+      any_low = any5[0] | any5[1];
+      lowest_index = any_low ? {1'b0, idx6[5:0]} : {1'b1, idx6[11:6]};
     end
   endfunction
 
@@ -109,40 +137,33 @@ module nk_xlane_gather (
   assign lin_src0_o = linearize(src0_i, sew_i);
 
   // ---------------------------------------------------------------- slide window
-  wire [255:0] lin0 = s1v_i ? linearize(src0_i, sew_i) : 256'd0;
+  // The inserted scalar is replicated to every element, and the insert mask
+  // picks the element at ins_pos.
+  wire [255:0] lin0 = s1v_i ? lin_src0_o : 256'd0;
   wire [255:0] lin1 = s2v_i ? linearize(src1_i, sew_i) : 256'd0;
   wire [  4:0] shift_bytes = shift_i << sew_i;
   wire [511:0] window = {lin1, lin0} >> {shift_bytes, 3'd0};
-  wire [  4:0] ins_byte = ins_pos_i << sew_i;
+  wire [255:0] ins_data = {4{replicate(scalar_i, sew_i)}};
   reg  [255:0] ins_mask;
-  wire [255:0] ins_data = {192'd0, scalar_i} << {ins_byte, 3'd0};
+  reg  [  4:0] byte_pos;
 
   always @* begin
-    case (sew_i)
-      NK_SEW_8:  ins_mask = {248'd0, 8'hff};
-      NK_SEW_16: ins_mask = {240'd0, 16'hffff};
-      NK_SEW_32: ins_mask = {224'd0, 32'hffff_ffff};
-      default:   ins_mask = {192'd0, 64'hffff_ffff_ffff_ffff};
-    endcase
-    if (ins_i) begin
-      ins_mask = ins_mask << {ins_byte, 3'd0};
-    end else begin
-      ins_mask = 256'd0;
+    for (lane = 0; lane < 32; lane = lane + 1) begin
+      byte_pos = lane[4:0];
+      ins_mask[8*lane+:8] = {8{ins_i && ((byte_pos >> sew_i) == ins_pos_i)}};
     end
   end
 
   assign slide_lin_o = (window[255:0] & ~ins_mask) | (ins_data & ins_mask);
 
-  // ---------------------------------------------------------------- mask counts, first index, iota prefix
+  // ---------------------------------------------------------------- mask counts, first index, viota bits
   reg     [127:0] active;
-  reg     [ 31:0] iota_bits;
   reg     [127:0] mask_word;
   reg     [127:0] slot_en;
   integer         j;
-  integer         span;
 
   always @* begin
-    iota_bits = 32'd0;
+    iota_bits_o = 32'd0;
     for (lane = 0; lane < NK_LANES; lane = lane + 1) begin
       active = {src1_i[lane*NK_LANE_W+:NK_LANE_W], src0_i[lane*NK_LANE_W+:NK_LANE_W]} &
           en_i[lane*NK_LN_MASK_BITS+:NK_LN_MASK_BITS];
@@ -154,24 +175,11 @@ module nk_xlane_gather (
       slot_en = en_i[lane*NK_LN_MASK_BITS+:NK_LN_MASK_BITS] >> midx_i;
       slots_en_o[lane*8+:8] = slot_en[7:0];
       for (j = 0; j < 8; j = j + 1) begin
-        iota_bits[4*j+lane] = mask_word[j] & slot_en[j] && (j < (8 >> sew_i));
+        iota_bits_o[4*j+lane] = mask_word[j] & slot_en[j] && (j < (8 >> sew_i));
       end
     end
-
-    // Prefix count in element order, in log2(32) steps.
-    for (j = 0; j < 32; j = j + 1) begin
-      iota_prefix_o[6*j+:6] = (j == 0) ? 6'd0 : {5'd0, iota_bits[j-1]};
-    end
-    for (span = 1; span < 32; span = span << 1) begin
-      for (j = 31; j >= 0; j = j - 1) begin
-        if (j >= span) begin
-          iota_prefix_o[6*j+:6] = iota_prefix_o[6*j+:6] + iota_prefix_o[6*(j-span)+:6];
-        end
-      end
-    end
-    iota_total_o = iota_prefix_o[6*31+:6] + {5'd0, iota_bits[31]};
   end
 
-  wire unused_bits = ^{window[511:256], slot_en[127:8]};
+  wire unused_bits = ^{window[511:256], slot_en[127:8], mask_word[127:8]};
 
 endmodule

@@ -140,6 +140,12 @@ module tb_lane;
   int read_addr_q[$];
   bit trace = 1'b0;
 
+  // Queue sizing figures: cycles a port held valid without ready, and the
+  // VRF read requests of lane 0 that a bank conflict kept waiting.
+  int stall[5] = '{0, 0, 0, 0, 0};
+  int bank_asked = 0;
+  int bank_waited = 0;
+
   function automatic void hold(int port, longint rmask, longint wmask);
     masks_t m;
     m.rmask = rmask;
@@ -237,6 +243,13 @@ module tb_lane;
       if (ls_wr_done) begin
         release_port(3);
       end
+      stall[0] += int'(alu_valid && !alu_ready);
+      stall[1] += int'(mac_valid && !mac_ready);
+      stall[2] += int'(xl_valid && !xl_ready);
+      stall[3] += int'(ls_rd_valid && !ls_rd_ready);
+      stall[4] += int'(ls_wr_valid && !ls_wr_ready);
+      bank_asked += $countones(u_dut.g_lane[0].u_lane.rreq);
+      bank_waited += $countones(u_dut.g_lane[0].u_lane.rreq & ~u_dut.g_lane[0].u_lane.rgnt);
       if (trace && in_perf) begin
         $display("%0d: mac valid %b ready %b done %b", cycle, mac_valid, mac_ready, mac_done);
       end
@@ -411,6 +424,12 @@ module tb_lane;
     $display(
         "shortest accept-to-done latency in cycles: ALU %0d, MAC %0d, cross-lane %0d, VRF write %0d",
         min_latency[0], min_latency[1], min_latency[2], min_latency[3]);
+    $display(
+        "cycles with valid and no ready: ALU %0d, MAC %0d, cross-lane %0d, VRF read %0d, VRF write %0d",
+        stall[0], stall[1], stall[2], stall[3], stall[4]);
+    $display("lane 0 VRF read requests: %0d cycles asked, %0d cycles kept waiting by a bank conflict",
+             bank_asked, bank_waited);
+    $display("all lane tests: %0d cycles", cycle);
     if (lt_report() != 0) begin
       $fatal(1, "lane tests failed");
     end
