@@ -1400,6 +1400,103 @@ all ones. The rules are these:
   vm_ld_pending_i is high and its bytes overlap the range vm_ld_lo_i to
   vm_ld_hi_i.
 
+10.5 Lane array
+---------------
+
+nk_lane_array holds the five lane slices and nk_xlane. nk_vseq issues
+micro-operations to it on three ports (ALU, MAC and cross-lane), and nk_vlsu
+reads and writes the VRF through it one element group at a time. The
+micro-operation fields are defined in nk_lane.vh (NK_LN_U_* for the ALU and
+MAC, NK_XL_U_* for the cross-lane port). Word addresses name one 64-bit word
+of a lane slice: register r, word w is address 2r + w. The ports are listed
+in the following table, from the array's side.
+
+====================  =====  ====  ==========================================================
+Signal                Width  Dir   Description
+====================  =====  ====  ==========================================================
+lane_map_i            12     in    Slot of each logical lane, three bits per lane
+lane_idle_o           5      out   Per slot: no work in flight and the lane map settled
+alu_valid_i           1      in    ALU micro-operation offered
+alu_ready_o           1      out   ALU micro-operation taken in this cycle if valid
+alu_uop_i             128    in    ALU micro-operation
+mac_valid_i           1      in    MAC micro-operation offered
+mac_ready_o           1      out   MAC micro-operation taken if valid
+mac_uop_i             128    in    MAC micro-operation
+xl_valid_i            1      in    Cross-lane micro-operation offered
+xl_ready_o            1      out   Cross-lane micro-operation taken if valid
+xl_uop_i              136    in    Cross-lane micro-operation
+alu_done_o            1      out   One ALU micro-operation completed in every lane
+alu_done_tag_o        2      out   Its tag, with alu_done_o
+alu_done_sat_o        1      out   Some lane saturated, with alu_done_o
+mac_done_o            1      out   One MAC micro-operation completed in every lane
+mac_done_tag_o        2      out   Its tag
+mac_done_sat_o        1      out   Some lane saturated
+xl_done_o             1      out   One cross-lane micro-operation completed
+xl_done_tag_o         2      out   Its tag
+xl_done_data_o        64     out   Scalar result of vmv.x.s, vcpop.m and vfirst.m
+vxsat_o               1      out   alu_done_o and alu_done_sat_o, or the same for the MAC
+ls_rd_valid_i         1      in    VRF read of one element group
+ls_rd_ready_o         1      out   Read taken if valid
+ls_rd_addr_i          6      in    Word address
+ls_rd_data_valid_o    1      out   Read data of the oldest read
+ls_rd_data_ready_i    1      in    Read data taken
+ls_rd_data_o          256    out   One word per logical lane, lane 0 lowest
+ls_wr_valid_i         1      in    VRF write of one element group
+ls_wr_ready_o         1      out   Write taken if valid
+ls_wr_addr_i          6      in    Word address
+ls_wr_data_i          256    in    One word per logical lane
+ls_wr_be_i            32     in    Byte enables, eight per logical lane
+ls_wr_done_o          1      out   The oldest write is in the VRF of every lane
+====================  =====  ====  ==========================================================
+
+Every ready depends only on state inside the array, never on the valid of
+its own port, and every ready is low while rst_ni is low. Each port takes at
+most one transfer per cycle and completes its transfers in the order it took
+them. A micro-operation or VRF access goes to every mapped slot in the same
+cycle. Words in a slot that no logical lane maps to are not written.
+
+The array does not check hazards between transfers. A transfer that reads a
+word must be taken no earlier than the cycle of the done of every older
+transfer that writes it, and a transfer that writes a word no earlier than
+the done of every older transfer that reads or writes it. nk_vseq and nk_vlsu
+keep this rule with their scoreboard, and the lane testbench applies it to
+every item. A micro-operation that reads v0 counts v0 as a read word.
+
+nk_xlane computes the element range of every ALU and MAC micro-operation
+once for each slot, from vstart, vl, the element index and the slot's logical
+lane, and sends it with the micro-operation, so the lanes do not derive it
+themselves. Each lane then forms its element enables once, at accept, from
+that range and its copy of v0.
+
+The lane map is registered where it enters nk_xlane. nk_vseq may change it
+only while every bit of lane_idle_o is high, and lane_idle_o stays low until
+the registered copy equals lane_map_i, which takes one cycle.
+
+The sizes and latencies in the following table were measured by make
+test-lane. The shortest latency is from the cycle a transfer is taken to the
+cycle of its done. A chained vwmacc.vx at SEW 16, eight micro-operations per
+tap over sixteen taps, runs at one micro-operation per cycle as long as the
+MAC latency is at most eight cycles.
+
+=========================================  ===========================================
+Figure                                     Value
+=========================================  ===========================================
+Shortest latency, ALU                      6 cycles
+Shortest latency, MAC                      5 cycles
+Shortest latency, cross-lane               4 cycles
+Shortest latency, VRF write                2 cycles
+Chained vwmacc.vx, 128 micro-operations    130 cycles
+Operand and micro-operation queues         2 entries per unit and stream
+ALU and MAC write-back queues              8 and 4 entries
+=========================================  ===========================================
+
+An operand queue asks for its bank in the cycle an entry is pushed when no
+older entry is waiting, so its data reaches the head one cycle later. Two
+entries cover that cycle and one cycle lost to a bank conflict, which the
+random tests see on about 5% of lane 0's read requests. Deeper queues shorten
+no test: make test-lane, rebuilt with NK_LN_UQ_DEPTH and NK_LN_XQ_DEPTH at
+four, runs the same number of cycles as with two.
+
 11 Partition control
 ====================
 

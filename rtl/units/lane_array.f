@@ -11,6 +11,7 @@ rtl/vec/nk_lane_fifo.v
 rtl/vec/nk_lane_issue.v
 rtl/vec/nk_lane_lsw.v
 rtl/vec/nk_lane_mac.v
+rtl/vec/nk_lane_mul.v
 rtl/vec/nk_lane_rdq.v
 rtl/vec/nk_lane_shift.v
 rtl/vec/nk_lane_vrf.v

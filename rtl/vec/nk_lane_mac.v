@@ -160,7 +160,11 @@ module nk_lane_mac (
   genvar mul;
   generate
     for (mul = 0; mul < 4; mul = mul + 1) begin : g_mul
-      assign mul_p[mul] = $signed(mul_x[mul]) * $signed(mul_y[mul]);
+      nk_lane_mul u_mul (
+          .x_i      (mul_x[mul]),
+          .y_i      (mul_y[mul]),
+          .product_o(mul_p[mul])
+      );
     end
   endgenerate
 
