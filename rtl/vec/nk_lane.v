@@ -310,12 +310,12 @@ module nk_lane (
   assign rq_pop[RD_ALU_B] = alu_fire && alu_head_need[1];
   assign rq_pop[RD_ALU_C] = alu_fire && alu_head_need[2];
 
-  wire            alu_wq_push;
-  wire            alu_wq_we;
-  wire [  AW-1:0] alu_wq_addr;
+  wire                 alu_wq_push;
+  wire                 alu_wq_we;
+  wire [       AW-1:0] alu_wq_addr;
   wire [NK_LANE_W-1:0] alu_wq_data;
-  wire            alu_wq_sat;
-  wire            alu_idle;
+  wire                 alu_wq_sat;
+  wire                 alu_idle;
 
   nk_lane_alu u_alu (
       .clk_i      (clk_unit),
@@ -463,7 +463,7 @@ module nk_lane (
 
   wire                   mac_wq_push;
   wire [            1:0] mac_wq_we;
-  wire [       AW-1:0] mac_wq_vd;
+  wire [         AW-1:0] mac_wq_vd;
   wire [2*NK_LANE_W-1:0] mac_wq_data;
   wire                   mac_wq_sat;
   wire                   mac_idle;

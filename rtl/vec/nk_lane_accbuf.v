@@ -34,21 +34,21 @@ module nk_lane_accbuf (
   output wire [1:0] rd_hit_o;
   output wire [2*NK_LANE_W-1:0] rd_data_o;
 
-  reg     [        ENTRIES-1:0] valid_q;
-  wire    [  ENTRIES*TAG_W-1:0] tag_all;
+  reg     [          ENTRIES-1:0] valid_q;
+  wire    [    ENTRIES*TAG_W-1:0] tag_all;
   wire    [ENTRIES*NK_LANE_W-1:0] data_all;
 
   // ---------------------------------------------------------------- writes
   // Only MAC writes allocate. The second MAC port carries the odd word of a
   // widening result, so an even entry has one source. Any other write to a
   // held word drops it, and the next read of that word goes to the banks.
-  wire    [INDEX_W-1:0] mac0_index = mac_addr_i[0+:INDEX_W];
-  wire    [INDEX_W-1:0] mac1_index = mac_addr_i[NK_VRF_ADDR_W+:INDEX_W];
-  reg     [  ENTRIES-1:0] fill0;
-  reg     [  ENTRIES-1:0] fill1;
-  reg     [  ENTRIES-1:0] drop;
-  integer                 entry;
-  integer                 port;
+  wire    [          INDEX_W-1:0] mac0_index = mac_addr_i[0+:INDEX_W];
+  wire    [          INDEX_W-1:0] mac1_index = mac_addr_i[NK_VRF_ADDR_W+:INDEX_W];
+  reg     [          ENTRIES-1:0] fill0;
+  reg     [          ENTRIES-1:0] fill1;
+  reg     [          ENTRIES-1:0] drop;
+  integer                         entry;
+  integer                         port;
 
   always @* begin
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
@@ -115,7 +115,7 @@ module nk_lane_accbuf (
 
   assign rd_hit_o[0] = valid_q[low_index] && (tag_all[low_index*TAG_W+:TAG_W] == low_tag);
   assign rd_hit_o[1] = valid_q[high_index] && (tag_all[high_index*TAG_W+:TAG_W] == high_tag);
-  assign rd_data_o   = {
+  assign rd_data_o = {
     data_all[high_index*NK_LANE_W+:NK_LANE_W], data_all[low_index*NK_LANE_W+:NK_LANE_W]
   };
 

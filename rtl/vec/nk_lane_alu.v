@@ -95,24 +95,24 @@ module nk_lane_alu (
   );
 
   // ---------------------------------------------------------------- E1 registers
-  reg                      e1_valid_q;
-  reg [    NK_LN_OP_W-1:0] e1_op_q;
-  reg [      NK_SEW_W-1:0] e1_sew_q;
-  reg [      NK_SEW_W-1:0] e1_ew_q;
-  reg [     NK_VXRM_W-1:0] e1_vxrm_q;
-  reg [ NK_VRF_ADDR_W-1:0] e1_vd_q;
-  reg                      e1_first_q;
-  reg                      e1_last_q;
-  reg                      e1_part_q;
-  reg [               5:0] e1_offset_q;
-  reg [              63:0] e1_x_q;
-  reg [              63:0] e1_y_q;
-  reg [              63:0] e1_p_q;
-  reg [              63:0] e1_q_q;
-  reg [               7:0] e1_cin_q;
-  reg [              63:0] e1_old_q;
-  reg [               7:0] e1_en_q;
-  reg [               7:0] e1_v0_q;
+  reg                     e1_valid_q;
+  reg [   NK_LN_OP_W-1:0] e1_op_q;
+  reg [     NK_SEW_W-1:0] e1_sew_q;
+  reg [     NK_SEW_W-1:0] e1_ew_q;
+  reg [    NK_VXRM_W-1:0] e1_vxrm_q;
+  reg [NK_VRF_ADDR_W-1:0] e1_vd_q;
+  reg                     e1_first_q;
+  reg                     e1_last_q;
+  reg                     e1_part_q;
+  reg [              5:0] e1_offset_q;
+  reg [             63:0] e1_x_q;
+  reg [             63:0] e1_y_q;
+  reg [             63:0] e1_p_q;
+  reg [             63:0] e1_q_q;
+  reg [              7:0] e1_cin_q;
+  reg [             63:0] e1_old_q;
+  reg [              7:0] e1_en_q;
+  reg [              7:0] e1_v0_q;
   reg [NK_LN_RANGE_W-1:0] e1_range_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -166,8 +166,8 @@ module nk_lane_alu (
   wire e1_red = (e1_op_q >= NK_ALU_REDSUM) && (e1_op_q <= NK_ALU_WREDSUM);
   wire e2_enter = e1_valid_q && !e1_div;
 
-  reg [63:0] red_acc_q;
-  wire [63:0] red_base = e1_first_q ? e1_y_q : red_acc_q;
+  reg [63:0] reduction_q;
+  wire [63:0] red_base = e1_first_q ? e1_y_q : reduction_q;
 
   wire [63:0] add_q_in = !e1_red ? e1_q_q :
       ((e1_op_q == NK_ALU_REDSUM) || (e1_op_q == NK_ALU_WREDSUMU) ||
@@ -275,7 +275,7 @@ module nk_lane_alu (
   end
 
   reg        red_valid_q;
-  reg [63:0] red_data_q;
+  reg [63:0] partial_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -305,40 +305,40 @@ module nk_lane_alu (
   );
 
   always @(posedge clk_acc) begin
-    red_acc_q <= red_next;
+    reduction_q <= red_next;
   end
 
   always @(posedge clk_partial) begin
-    red_data_q <= red_next;
+    partial_q <= red_next;
   end
 
   assign red_valid_o = red_valid_q;
-  assign red_data_o  = red_data_q;
+  assign red_data_o  = partial_q;
 
   // A reduction may end only when the previous partial result has been taken.
   assign red_block_o = red_valid_q || (e1_valid_q && e1_red && e1_last_q);
 
   // ---------------------------------------------------------------- E2 registers
-  reg                      e2_valid_q;
-  reg [    NK_LN_OP_W-1:0] e2_op_q;
-  reg [      NK_SEW_W-1:0] e2_sew_q;
-  reg [      NK_SEW_W-1:0] e2_ew_q;
-  reg [     NK_VXRM_W-1:0] e2_vxrm_q;
-  reg [ NK_VRF_ADDR_W-1:0] e2_vd_q;
-  reg                      e2_first_q;
-  reg                      e2_last_q;
-  reg                      e2_part_q;
-  reg [               5:0] e2_offset_q;
-  reg [              63:0] e2_x_q;
-  reg [              63:0] e2_y_q;
-  reg [              63:0] e2_sum_q;
-  reg [               7:0] e2_cout_q;
-  reg [              63:0] e2_word_q;
-  reg [               7:0] e2_rnd_q;
-  reg [               7:0] e2_eq_q;
-  reg [              63:0] e2_old_q;
-  reg [               7:0] e2_en_q;
-  reg [               7:0] e2_v0_q;
+  reg                     e2_valid_q;
+  reg [   NK_LN_OP_W-1:0] e2_op_q;
+  reg [     NK_SEW_W-1:0] e2_sew_q;
+  reg [     NK_SEW_W-1:0] e2_ew_q;
+  reg [    NK_VXRM_W-1:0] e2_vxrm_q;
+  reg [NK_VRF_ADDR_W-1:0] e2_vd_q;
+  reg                     e2_first_q;
+  reg                     e2_last_q;
+  reg                     e2_part_q;
+  reg [              5:0] e2_offset_q;
+  reg [             63:0] e2_x_q;
+  reg [             63:0] e2_y_q;
+  reg [             63:0] e2_sum_q;
+  reg [              7:0] e2_cout_q;
+  reg [             63:0] e2_word_q;
+  reg [              7:0] e2_rnd_q;
+  reg [              7:0] e2_eq_q;
+  reg [             63:0] e2_old_q;
+  reg [              7:0] e2_en_q;
+  reg [              7:0] e2_v0_q;
   reg [NK_LN_RANGE_W-1:0] e2_range_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -455,8 +455,7 @@ module nk_lane_alu (
 
   // ---------------------------------------------------------------- status
   assign busy_o = div_busy || (e1_valid_q && e1_div);
-  assign inflight_o = {2'd0, e1_valid_q} + {2'd0, e2_valid_q} + {2'd0, e3_valid} +
-      {2'd0, div_busy};
+  assign inflight_o = {2'd0, e1_valid_q} + {2'd0, e2_valid_q} + {2'd0, e3_valid} + {2'd0, div_busy};
   assign idle_o = !e1_valid_q && !e2_valid_q && !e3_valid && !div_busy;
 
 endmodule

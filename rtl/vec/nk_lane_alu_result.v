@@ -92,24 +92,24 @@ module nk_lane_alu_result (
     end
   endfunction
 
-  integer k;
+  integer        k;
 
   // ==========================================================================
   // E3: rounding add, compares and selection
   // ==========================================================================
 
-  wire [ 7:0] sign_x = slot_sign(e2_x_i, e2_ew_i);
-  wire [ 7:0] sign_y = slot_sign(e2_y_i, e2_ew_i);
-  wire [ 7:0] sign_sum = slot_sign(e2_sum_i, e2_ew_i);
-  wire        e2_sub = (e2_op_i == NK_ALU_ASUBU) || (e2_op_i == NK_ALU_ASUB);
-  wire        e2_avg_signed = (e2_op_i == NK_ALU_AADD) || (e2_op_i == NK_ALU_ASUB);
-  wire        e2_avg = (e2_op_i >= NK_ALU_AADDU) && (e2_op_i <= NK_ALU_ASUB);
+  wire    [ 7:0] sign_x = slot_sign(e2_x_i, e2_ew_i);
+  wire    [ 7:0] sign_y = slot_sign(e2_y_i, e2_ew_i);
+  wire    [ 7:0] sign_sum = slot_sign(e2_sum_i, e2_ew_i);
+  wire           e2_sub = (e2_op_i == NK_ALU_ASUBU) || (e2_op_i == NK_ALU_ASUB);
+  wire           e2_avg_signed = (e2_op_i == NK_ALU_AADD) || (e2_op_i == NK_ALU_ASUB);
+  wire           e2_avg = (e2_op_i >= NK_ALU_AADDU) && (e2_op_i <= NK_ALU_ASUB);
 
-  reg  [63:0] avg_half;
-  reg  [ 7:0] avg_rnd;
-  reg         avg_top;
-  reg  [ 7:0] sum_lsb;
-  reg  [ 7:0] sum_bit1;
+  reg     [63:0] avg_half;
+  reg     [ 7:0] avg_rnd;
+  reg            avg_top;
+  reg     [ 7:0] sum_lsb;
+  reg     [ 7:0] sum_bit1;
 
   // Averaging keeps the carry as an extra top bit and halves the sum.
   always @* begin
@@ -232,21 +232,21 @@ module nk_lane_alu_result (
   end
 
   // ---------------------------------------------------------------- E3 registers
-  reg                      e3_valid_q;
-  reg [    NK_LN_OP_W-1:0] e3_op_q;
-  reg [      NK_SEW_W-1:0] e3_sew_q;
-  reg [      NK_SEW_W-1:0] e3_ew_q;
-  reg [ NK_VRF_ADDR_W-1:0] e3_vd_q;
-  reg                      e3_first_q;
-  reg                      e3_last_q;
-  reg                      e3_part_q;
-  reg [               5:0] e3_offset_q;
-  reg [              63:0] e3_res_q;
-  reg [               7:0] e3_mbits_q;
-  reg [               7:0] e3_sat_q;
-  reg [               7:0] e3_sat_neg_q;
-  reg [              63:0] e3_old_q;
-  reg [               7:0] e3_en_q;
+  reg                     e3_valid_q;
+  reg [   NK_LN_OP_W-1:0] e3_op_q;
+  reg [     NK_SEW_W-1:0] e3_sew_q;
+  reg [     NK_SEW_W-1:0] e3_ew_q;
+  reg [NK_VRF_ADDR_W-1:0] e3_vd_q;
+  reg                     e3_first_q;
+  reg                     e3_last_q;
+  reg                     e3_part_q;
+  reg [              5:0] e3_offset_q;
+  reg [             63:0] e3_res_q;
+  reg [              7:0] e3_mbits_q;
+  reg [              7:0] e3_sat_q;
+  reg [              7:0] e3_sat_neg_q;
+  reg [             63:0] e3_old_q;
+  reg [              7:0] e3_en_q;
   reg [NK_LN_RANGE_W-1:0] e3_range_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -385,13 +385,12 @@ module nk_lane_alu_result (
   end
 
   // ---------------------------------------------------------------- narrowing hold and mask assembly
-  reg  [31:0] hold_data_q;
-  reg  [31:0] hold_mask_q;
-  reg  [63:0] mask_acc_q;
-  wire [63:0] mask_base = e3_first_q ? e3_old_q : mask_acc_q;
+  reg [31:0] hold_data_q;
+  reg [31:0] hold_mask_q;
+  reg [63:0] mask_word_q;
+  wire [63:0] mask_base = e3_first_q ? e3_old_q : mask_word_q;
   wire [63:0] mask_en = {56'd0, e3_slots} << e3_offset_q;
-  wire [63:0] mask_new = (mask_base & ~mask_en) |
-      (({56'd0, e3_mbits_q & e3_slots}) << e3_offset_q);
+  wire [63:0] mask_new = (mask_base & ~mask_en) | (({56'd0, e3_mbits_q & e3_slots}) << e3_offset_q);
 
   wire clk_hold;
   wire clk_mask;
@@ -414,7 +413,7 @@ module nk_lane_alu_result (
   end
 
   always @(posedge clk_mask) begin
-    mask_acc_q <= mask_new;
+    mask_word_q <= mask_new;
   end
 
   // ---------------------------------------------------------------- result word

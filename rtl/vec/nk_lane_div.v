@@ -100,12 +100,12 @@ module nk_lane_div (
   reg  [         5:0] count_q;
   reg  [NK_SEW_W-1:0] sew_q;
   reg                 rem_q;
-  reg  [        63:0] num_q;
-  reg  [        63:0] rem_acc_q;
-  reg  [        63:0] den_q;
-  reg  [         7:0] neg_quo_q;
-  reg  [         7:0] neg_rem_q;
-  reg  [         7:0] den_zero_q;
+  reg  [        63:0] numerator_q;
+  reg  [        63:0] remainder_q;
+  reg  [        63:0] denominator_q;
+  reg  [         7:0] negate_quotient_q;
+  reg  [         7:0] negate_remainder_q;
+  reg  [         7:0] divisor_zero_q;
   reg  [        63:0] old_q;
   reg  [        63:0] keep_q;
 
@@ -126,15 +126,15 @@ module nk_lane_div (
   wire [         7:0] add2_cout;
   reg  [         1:0] add_sew;
 
-  wire [        63:0] rem_shifted = shift_in(rem_acc_q, msbs(num_q, sew_q), sew_q);
-  wire [         7:0] rem_top = msbs(rem_acc_q, sew_q);
+  wire [        63:0] rem_shifted = shift_in(remainder_q, msbs(numerator_q, sew_q), sew_q);
+  wire [         7:0] rem_top = msbs(remainder_q, sew_q);
 
   always @* begin
     add_sew  = sew_q;
     add1_a   = rem_shifted;
-    add1_b   = ~den_q;
+    add1_b   = ~denominator_q;
     add1_cin = 8'hff;
-    add2_a   = ~rem_acc_q;
+    add2_a   = ~remainder_q;
     case (state_q)
       ST_IDLE: begin
         add_sew = sew_i;
@@ -143,7 +143,7 @@ module nk_lane_div (
         add2_a  = ~divisor_i;
       end
       ST_POST: begin
-        add1_a = ~num_q;
+        add1_a = ~numerator_q;
         add1_b = 64'd0;
       end
       default: ;
@@ -183,19 +183,19 @@ module nk_lane_div (
 
   // ---------------------------------------------------------------- quotient and remainder
   wire [63:0] quo_final = (spread(
-      den_zero_q, sew_q
+      divisor_zero_q, sew_q
   ) & {64{1'b1}}) | (~spread(
-      den_zero_q, sew_q
+      divisor_zero_q, sew_q
   ) & ((spread(
-      neg_quo_q, sew_q
+      negate_quotient_q, sew_q
   ) & add1_sum) | (~spread(
-      neg_quo_q, sew_q
-  ) & num_q)));
+      negate_quotient_q, sew_q
+  ) & numerator_q)));
   wire [63:0] rem_final = (spread(
-      neg_rem_q, sew_q
+      negate_remainder_q, sew_q
   ) & add2_sum) | (~spread(
-      neg_rem_q, sew_q
-  ) & rem_acc_q);
+      negate_remainder_q, sew_q
+  ) & remainder_q);
   wire [63:0] result = rem_q ? rem_final : quo_final;
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -255,24 +255,24 @@ module nk_lane_div (
   );
 
   always @(posedge clk_start) begin
-    sew_q      <= sew_i;
-    rem_q      <= (op_i == NK_ALU_REMU) || (op_i == NK_ALU_REM);
-    den_q      <= (spread(sign_den, sew_i) & add2_sum) | (~spread(sign_den, sew_i) & divisor_i);
-    neg_quo_q  <= sign_num ^ sign_den;
-    neg_rem_q  <= sign_num;
-    den_zero_q <= zero_bits(divisor_i, sew_i);
-    old_q      <= old_i;
-    keep_q     <= keep_i;
-    vd_o       <= vd_i;
+    sew_q <= sew_i;
+    rem_q <= (op_i == NK_ALU_REMU) || (op_i == NK_ALU_REM);
+    denominator_q <= (spread(sign_den, sew_i) & add2_sum) | (~spread(sign_den, sew_i) & divisor_i);
+    negate_quotient_q <= sign_num ^ sign_den;
+    negate_remainder_q <= sign_num;
+    divisor_zero_q <= zero_bits(divisor_i, sew_i);
+    old_q <= old_i;
+    keep_q <= keep_i;
+    vd_o <= vd_i;
   end
 
   always @(posedge clk_step) begin
     if (step) begin
-      num_q     <= shift_in(num_q, ge, sew_q);
-      rem_acc_q <= (ge_mask & add1_sum) | (~ge_mask & rem_shifted);
+      numerator_q <= shift_in(numerator_q, ge, sew_q);
+      remainder_q <= (ge_mask & add1_sum) | (~ge_mask & rem_shifted);
     end else begin
-      num_q <= (spread(sign_num, sew_i) & add1_sum) | (~spread(sign_num, sew_i) & dividend_i);
-      rem_acc_q <= 64'd0;
+      numerator_q <= (spread(sign_num, sew_i) & add1_sum) | (~spread(sign_num, sew_i) & dividend_i);
+      remainder_q <= 64'd0;
     end
   end
 

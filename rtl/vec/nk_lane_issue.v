@@ -87,17 +87,17 @@ module nk_lane_issue (
     end
   end
 
-  assign alu_entry_o[NK_LN_A_OP+:NK_LN_OP_W]       = alu_op;
-  assign alu_entry_o[NK_LN_A_SEW+:NK_SEW_W]        = alu_sew;
-  assign alu_entry_o[NK_LN_A_VXRM+:NK_VXRM_W]      = alu_uop_i[NK_LN_U_VXRM+:NK_VXRM_W];
-  assign alu_entry_o[NK_LN_A_VD+:AW]               = alu_uop_i[NK_LN_U_VD+:AW];
-  assign alu_entry_o[NK_LN_A_VM]                   = alu_vm;
-  assign alu_entry_o[NK_LN_A_PART+:NK_LN_PART_W]   = alu_uop_i[NK_LN_U_PART+:NK_LN_PART_W];
-  assign alu_entry_o[NK_LN_A_FIRST]                = alu_first;
-  assign alu_entry_o[NK_LN_A_LAST]                 = alu_uop_i[NK_LN_U_LAST];
-  assign alu_entry_o[NK_LN_A_MIDX+:NK_LN_MIDX_W]   = alu_midx;
-  assign alu_entry_o[NK_LN_A_EN+:8]                = alu_en;
-  assign alu_entry_o[NK_LN_A_V0+:8]                = alu_v0;
+  assign alu_entry_o[NK_LN_A_OP+:NK_LN_OP_W] = alu_op;
+  assign alu_entry_o[NK_LN_A_SEW+:NK_SEW_W] = alu_sew;
+  assign alu_entry_o[NK_LN_A_VXRM+:NK_VXRM_W] = alu_uop_i[NK_LN_U_VXRM+:NK_VXRM_W];
+  assign alu_entry_o[NK_LN_A_VD+:AW] = alu_uop_i[NK_LN_U_VD+:AW];
+  assign alu_entry_o[NK_LN_A_VM] = alu_vm;
+  assign alu_entry_o[NK_LN_A_PART+:NK_LN_PART_W] = alu_uop_i[NK_LN_U_PART+:NK_LN_PART_W];
+  assign alu_entry_o[NK_LN_A_FIRST] = alu_first;
+  assign alu_entry_o[NK_LN_A_LAST] = alu_uop_i[NK_LN_U_LAST];
+  assign alu_entry_o[NK_LN_A_MIDX+:NK_LN_MIDX_W] = alu_midx;
+  assign alu_entry_o[NK_LN_A_EN+:8] = alu_en;
+  assign alu_entry_o[NK_LN_A_V0+:8] = alu_v0;
   assign alu_entry_o[NK_LN_A_RANGE+:NK_LN_RANGE_W] = alu_range_i;
 
   assign alu_scalar_word_o = replicate(alu_uop_i[NK_LN_U_SCALAR+:64], alu_sew);
@@ -128,8 +128,8 @@ module nk_lane_issue (
   // word, bit 1 its odd partner of a widening destination.
   wire mac_partial = !mac_full_body || !mac_vm;
 
-  assign mac_need_o[0] = mac_acc || mac_partial;
-  assign mac_need_o[1] = mac_wide && (mac_acc || mac_partial);
+  assign mac_need_o[0]                        = mac_acc || mac_partial;
+  assign mac_need_o[1]                        = mac_wide && (mac_acc || mac_partial);
 
   assign mac_entry_o[NK_LN_M_OP+:NK_LN_OP_W]  = mac_op;
   assign mac_entry_o[NK_LN_M_SEW+:NK_SEW_W]   = mac_sew;
@@ -137,7 +137,7 @@ module nk_lane_issue (
   assign mac_entry_o[NK_LN_M_VD+:AW]          = mac_uop_i[NK_LN_U_VD+:AW];
   assign mac_entry_o[NK_LN_M_EN+:8]           = mac_en;
 
-  assign mac_scalar_word_o = replicate(mac_uop_i[NK_LN_U_SCALAR+:64], mac_sew);
+  assign mac_scalar_word_o                    = replicate(mac_uop_i[NK_LN_U_SCALAR+:64], mac_sew);
 
   wire unused_bits = ^{alu_body[63:8], mac_body[63:8], alu_v0_shifted[NK_LN_MASK_BITS-1:8],
       mac_v0_shifted[NK_LN_MASK_BITS-1:8], alu_uop_i[NK_LN_U_TAG+:NK_LN_TAG_W],

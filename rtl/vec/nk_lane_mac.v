@@ -65,8 +65,8 @@ module nk_lane_mac (
 
   // A multi-pass word stays at the head of the operand queues until its last
   // pass, so every pass reads its operands straight from the queue heads.
-  reg  [1:0] pass_q;
-  reg  [1:0] passes;
+  reg [1:0] pass_q;
+  reg [1:0] passes;
 
   always @* begin
     case (sew_i)
@@ -173,7 +173,7 @@ module nk_lane_mac (
   // the old destination; a widening operation uses both words for both.
   wire [127:0] pair = {op_wide ? d_i : c_i, (op_wide || !op_madd) ? c_i : b_i};
 
-  reg [1:0] kind;
+  reg  [  1:0] kind;
 
   always @* begin
     case (op_i)
@@ -233,11 +233,11 @@ module nk_lane_mac (
     m_wide_q <= op_wide;
     m_acc_q  <= (op_i >= NK_MAC_MACC) && (op_i <= NK_MAC_NMSUB) ||
         (op_i >= NK_MAC_WMACCU) && (op_i <= NK_MAC_WMACCUS);
-    m_neg_q  <= (op_i == NK_MAC_NMSAC) || (op_i == NK_MAC_NMSUB);
+    m_neg_q <= (op_i == NK_MAC_NMSAC) || (op_i == NK_MAC_NMSUB);
     m_kind_q <= kind;
     m_vxrm_q <= vxrm_i;
-    m_vd_q   <= vd_i;
-    m_en_q   <= en_i;
+    m_vd_q <= vd_i;
+    m_en_q <= en_i;
     m_pair_q <= pair;
     for (k = 0; k < 4; k = k + 1) begin
       m_product_q[k] <= mul_p[k];
@@ -252,10 +252,10 @@ module nk_lane_mac (
   // four partials of one 32x32 product. At SEW 64 it adds row p to the
   // running sum shifted right by 16 bits, so the low 16 bits of the running
   // sum are final after each pass and retire.
-  wire               m_sew64 = (m_sew_q == NK_SEW_64);
-  reg  signed [81:0] row_sum_q;
-  reg         [15:0] row_low0_q;
-  reg         [15:0] row_low1_q;
+  wire m_sew64 = (m_sew_q == NK_SEW_64);
+  reg signed [81:0] row_sum_q;
+  reg [15:0] row_low0_q;
+  reg [15:0] row_low1_q;
 
   wire signed [81:0] part0 = {{48{m_product_q[0][33]}}, m_product_q[0]};
   wire signed [81:0] part1 = {{48{m_product_q[1][33]}}, m_product_q[1]};

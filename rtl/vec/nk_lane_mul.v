@@ -22,12 +22,12 @@ module nk_lane_mul (
 
   // ---------------------------------------------------------------- recoding
   // Digit i of y is -2, -1, 0, 1 or 2, from bits 2i + 1, 2i and 2i - 1.
-  wire [18:0] y_bits = {y_i[16], y_i, 1'b0};
-  reg  [ 2:0] group;
-  reg  [17:0] magnitude;
-  reg  [17:0] row      [0:ROWS-1];
-  reg  [ROWS-1:0] negative;
-  integer idx;
+  wire    [    18:0] y_bits = {y_i[16], y_i, 1'b0};
+  reg     [     2:0] group;
+  reg     [    17:0] magnitude;
+  reg     [    17:0] row                           [0:ROWS-1];
+  reg     [ROWS-1:0] negative;
+  integer            idx;
 
   always @* begin
     for (idx = 0; idx < ROWS; idx = idx + 1) begin

@@ -45,25 +45,25 @@ module nk_lane_rdq (
 
   wire [DEPTH*NK_VRF_ADDR_W-1:0] addr_all;
   wire [    DEPTH*NK_LANE_W-1:0] data_all;
-  reg  [        DEPTH-1:0] ready_q;
-  reg  [        DEPTH-1:0] filled_q;
-  reg  [          PTR_W:0] wr_ptr_q;
-  reg  [          PTR_W:0] req_ptr_q;
-  reg  [          PTR_W:0] rd_ptr_q;
-  reg                      ret_valid_q;
-  reg  [        PTR_W-1:0] ret_idx_q;
-  reg  [              2:0] ret_bank_q;
+  reg  [              DEPTH-1:0] ready_q;
+  reg  [              DEPTH-1:0] filled_q;
+  reg  [                PTR_W:0] wr_ptr_q;
+  reg  [                PTR_W:0] req_ptr_q;
+  reg  [                PTR_W:0] rd_ptr_q;
+  reg                            ret_valid_q;
+  reg  [              PTR_W-1:0] ret_idx_q;
+  reg  [                    2:0] ret_bank_q;
 
-  wire [        PTR_W-1:0] wr_idx;
-  wire [        PTR_W-1:0] req_idx;
-  wire [        PTR_W-1:0] rd_idx;
-  wire [    NK_LANE_W-1:0] ret_data;
-  wire                     ret_at_head;
-  wire                     push_fill;
+  wire [              PTR_W-1:0] wr_idx;
+  wire [              PTR_W-1:0] req_idx;
+  wire [              PTR_W-1:0] rd_idx;
+  wire [          NK_LANE_W-1:0] ret_data;
+  wire                           ret_at_head;
+  wire                           push_fill;
 
-  assign wr_idx   = wr_ptr_q[PTR_W-1:0];
-  assign req_idx  = req_ptr_q[PTR_W-1:0];
-  assign rd_idx   = rd_ptr_q[PTR_W-1:0];
+  assign wr_idx = wr_ptr_q[PTR_W-1:0];
+  assign req_idx = req_ptr_q[PTR_W-1:0];
+  assign rd_idx = rd_ptr_q[PTR_W-1:0];
   assign ret_data = bank_rdata_i[ret_bank_q*NK_LANE_W+:NK_LANE_W];
 
   // Entries pushed with their data skip the bank; only some queues take them.

@@ -43,16 +43,16 @@ module nk_lane_wrq (
 
   wire [  DEPTH*NK_VRF_ADDR_W-1:0] addr_all;
   wire [DEPTH*WORDS*NK_LANE_W-1:0] data_all;
-  reg  [            DEPTH-1:0] sat_q;
-  reg  [      DEPTH*WORDS-1:0] left_q;
-  reg  [              PTR_W:0] wr_ptr_q;
-  reg  [              PTR_W:0] rd_ptr_q;
+  reg  [                DEPTH-1:0] sat_q;
+  reg  [          DEPTH*WORDS-1:0] left_q;
+  reg  [                  PTR_W:0] wr_ptr_q;
+  reg  [                  PTR_W:0] rd_ptr_q;
 
-  wire [            PTR_W-1:0] wr_idx;
-  wire [            PTR_W-1:0] rd_idx;
-  wire                         head_valid;
-  wire [            WORDS-1:0] head_left;
-  wire                         pop;
+  wire [                PTR_W-1:0] wr_idx;
+  wire [                PTR_W-1:0] rd_idx;
+  wire                             head_valid;
+  wire [                WORDS-1:0] head_left;
+  wire                             pop;
 
   assign wr_idx     = wr_ptr_q[PTR_W-1:0];
   assign rd_idx     = rd_ptr_q[PTR_W-1:0];
@@ -114,8 +114,8 @@ module nk_lane_wrq (
   genvar entry;
   generate
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_entry
-      wire                         clk_entry;
-      reg  [    NK_VRF_ADDR_W-1:0] addr_q;
+      wire                       clk_entry;
+      reg  [  NK_VRF_ADDR_W-1:0] addr_q;
       reg  [WORDS*NK_LANE_W-1:0] data_q;
 
       nk_clk_gate u_gate (

@@ -365,7 +365,7 @@ module nk_xlane (
       .idle_o         (eng_idle)
   );
 
-  assign xl_idle_o = eng_idle && map_settled;
+  assign xl_idle_o  = eng_idle && map_settled;
 
   assign xl_ready_o = xl_ready && rst_ni;
 

@@ -287,7 +287,7 @@ module nk_xlane_eng (
   // reduction waits until the first has taken them.
   wire x1_free;
   wire x1_reducing;
-  reg x_data_ok;
+  reg  x_data_ok;
 
   always @* begin
     x_data_ok = !q2_empty && !(x_red && x1_reducing);
@@ -355,18 +355,18 @@ module nk_xlane_eng (
   );
 
   // ---------------------------------------------------------------- X1 registers
-  reg                               x1_valid_q;
-  reg                               x1_last_q;
-  reg  [           NK_XL_UOP_W-1:0] x1_uop_q;
-  reg  [                     255:0] x1_lin_q;
+  reg                           x1_valid_q;
+  reg                           x1_last_q;
+  reg  [       NK_XL_UOP_W-1:0] x1_uop_q;
+  reg  [                 255:0] x1_linear_q;
   reg  [NK_LANES*NK_LANE_W-1:0] x1_old_q;
-  reg  [                      31:0] x1_en_q;
-  reg  [            NK_LANES*8-1:0] x1_count_q;
-  reg  [              NK_LANES-1:0] x1_found_q;
-  reg  [            NK_LANES*9-1:0] x1_first_q;
-  reg  [                 SLOTS-1:0] x1_slots_q;
+  reg  [                  31:0] x1_enable_q;
+  reg  [        NK_LANES*8-1:0] x1_count_q;
+  reg  [          NK_LANES-1:0] x1_found_q;
+  reg  [        NK_LANES*9-1:0] x1_first_q;
+  reg  [             SLOTS-1:0] x1_slots_q;
 
-  wire                              x2_take;
+  wire                          x2_take;
 
   assign x1_free = !x1_valid_q || x2_take;
 
@@ -402,8 +402,7 @@ module nk_xlane_eng (
     limit     = 8'd0;
     for (lane = 0; lane < NK_LANES; lane = lane + 1) begin
       // Elements 4j + lane below the first set element, in lane-local index j.
-      limit_num = {1'b0, first_elem} + ((x_op == NK_XL_MSIF) ? 10'd4 : 10'd3) -
-          {8'd0, lane[1:0]};
+      limit_num = {1'b0, first_elem} + ((x_op == NK_XL_MSIF) ? 10'd4 : 10'd3) - {8'd0, lane[1:0]};
       limit = (({1'b0, first_elem} + ((x_op == NK_XL_MSIF) ? 10'd1 : 10'd0)) >
           {8'd0, lane[1:0]}) ? limit_num[9:2] : 8'd0;
       if (!any_found) begin
@@ -469,16 +468,16 @@ module nk_xlane_eng (
 
   always @(posedge clk_x1) begin
     case (x_op)
-      NK_XL_SLIDE:                        x1_lin_q <= slide_lin;
-      NK_XL_MSBF, NK_XL_MSIF, NK_XL_MSOF: x1_lin_q <= set_words;
-      NK_XL_IOTA:                         x1_lin_q <= {224'd0, iota_bits};
-      NK_XL_COPY:                         x1_lin_q <= {192'd0, copy_src};
+      NK_XL_SLIDE:                        x1_linear_q <= slide_lin;
+      NK_XL_MSBF, NK_XL_MSIF, NK_XL_MSOF: x1_linear_q <= set_words;
+      NK_XL_IOTA:                         x1_linear_q <= {224'd0, iota_bits};
+      NK_XL_COPY:                         x1_linear_q <= {192'd0, copy_src};
       default: begin
-        x1_lin_q <= q2_head[NK_XL_U_MASK] ? linearize_mask(src0) : lin_src0;
+        x1_linear_q <= q2_head[NK_XL_U_MASK] ? linearize_mask(src0) : lin_src0;
       end
     endcase
     x1_old_q   <= src2;
-    x1_en_q    <= slots_en;
+    x1_enable_q    <= slots_en;
     x1_slots_q <= x_slots;
   end
 
@@ -495,9 +494,9 @@ module nk_xlane_eng (
       .x1_valid_i    (x1_valid_q),
       .x1_last_i     (x1_last_q),
       .x1_uop_i      (x1_uop_q),
-      .x1_lin_i      (x1_lin_q),
+      .x1_linear_i   (x1_linear_q),
       .x1_old_i      (x1_old_q),
-      .x1_en_i       (x1_en_q),
+      .x1_enable_i   (x1_enable_q),
       .x1_count_i    (x1_count_q),
       .x1_slots_i    (x1_slots_q),
       .any_found_i   (any_found),

@@ -9,9 +9,9 @@ module nk_xlane_finish (
     x1_valid_i,
     x1_last_i,
     x1_uop_i,
-    x1_lin_i,
+    x1_linear_i,
     x1_old_i,
-    x1_en_i,
+    x1_enable_i,
     x1_count_i,
     x1_slots_i,
     any_found_i,
@@ -46,9 +46,9 @@ module nk_xlane_finish (
   input wire x1_valid_i;
   input wire x1_last_i;
   input wire [NK_XL_UOP_W-1:0] x1_uop_i;
-  input wire [255:0] x1_lin_i;
+  input wire [255:0] x1_linear_i;
   input wire [NK_LANES*NK_LANE_W-1:0] x1_old_i;
-  input wire [NK_LANES*8-1:0] x1_en_i;
+  input wire [NK_LANES*8-1:0] x1_enable_i;
   input wire [NK_LANES*8-1:0] x1_count_i;
   input wire [SLOTS-1:0] x1_slots_i;
   input wire any_found_i;
@@ -111,9 +111,9 @@ module nk_xlane_finish (
   wire y_msf = (y_op == NK_XL_MSBF) || (y_op == NK_XL_MSIF) || (y_op == NK_XL_MSOF);
 
   reg [2:0] y_step_q;
-  reg [63:0] red_acc_q;
+  reg [63:0] reduction_q;
   reg [9:0] iota_base_q;
-  wire w_free;
+  wire write_free;
   wire cq_room;
   integer lane;
   integer slot_i;
@@ -144,11 +144,11 @@ module nk_xlane_finish (
       3'd1:    partial_slot = lane_map_i[2*IW+:IW];
       default: partial_slot = lane_map_i[3*IW+:IW];
     endcase
-    fold_a = (y_step_q == 3'd0) ? red_data_i[lane_map_i[0+:IW]*NK_LANE_W+:NK_LANE_W] : red_acc_q;
+    fold_a = (y_step_q == 3'd0) ? red_data_i[lane_map_i[0+:IW]*NK_LANE_W+:NK_LANE_W] : reduction_q;
     if (y_step_q <= 3'd2) begin
       fold_b = red_data_i[partial_slot*NK_LANE_W+:NK_LANE_W];
     end else begin
-      fold_b = red_acc_q >> (7'd64 >> (y_step_q - 3'd2));
+      fold_b = reduction_q >> (7'd64 >> (y_step_q - 3'd2));
     end
   end
 
@@ -170,7 +170,7 @@ module nk_xlane_finish (
     end
   endfunction
 
-  wire [31:0] iota_bits = x1_lin_i[31:0];
+  wire [31:0] iota_bits = x1_linear_i[31:0];
   reg [5:0] group_prefix[0:7];
   reg [9:0] group_base[0:7];
   reg [5:0] iota_total;
@@ -215,25 +215,25 @@ module nk_xlane_finish (
     y_write  = 1'b1;
     lane_sum = 11'd0;
     keep     = 64'd0;
-    spread   = delinearize(x1_lin_i, (y_op == NK_XL_RESHUF) ? y_sew_to : y_sew);
+    spread   = delinearize(x1_linear_i, (y_op == NK_XL_RESHUF) ? y_sew_to : y_sew);
     case (y_op)
       NK_XL_SLIDE: begin
         for (lane = 0; lane < NK_LANES; lane = lane + 1) begin
-          keep = slot_bits(x1_en_i[lane*8+:8], y_sew);
+          keep = slot_bits(x1_enable_i[lane*8+:8], y_sew);
           y_words[lane*NK_LANE_W+:NK_LANE_W] = (spread[lane*NK_LANE_W+:NK_LANE_W] & keep) |
               (x1_old_i[lane*NK_LANE_W+:NK_LANE_W] & ~keep);
         end
       end
       NK_XL_RESHUF: begin
-        y_words = x1_uop_i[NK_XL_U_MASK_TO] ? delinearize_mask(x1_lin_i) : spread;
+        y_words = x1_uop_i[NK_XL_U_MASK_TO] ? delinearize_mask(x1_linear_i) : spread;
       end
       NK_XL_MVXS: begin
         y_write = 1'b0;
         case (y_sew)
-          NK_SEW_8:  y_data = {{56{x1_lin_i[7]}}, x1_lin_i[7:0]};
-          NK_SEW_16: y_data = {{48{x1_lin_i[15]}}, x1_lin_i[15:0]};
-          NK_SEW_32: y_data = {{32{x1_lin_i[31]}}, x1_lin_i[31:0]};
-          default:   y_data = x1_lin_i[63:0];
+          NK_SEW_8:  y_data = {{56{x1_linear_i[7]}}, x1_linear_i[7:0]};
+          NK_SEW_16: y_data = {{48{x1_linear_i[15]}}, x1_linear_i[15:0]};
+          NK_SEW_32: y_data = {{32{x1_linear_i[31]}}, x1_linear_i[31:0]};
+          default:   y_data = x1_linear_i[63:0];
         endcase
       end
       NK_XL_CPOP: begin
@@ -247,23 +247,24 @@ module nk_xlane_finish (
         y_write = 1'b0;
         y_data  = any_found_i ? {55'd0, first_elem_i} : {64{1'b1}};
       end
-      NK_XL_MSBF, NK_XL_MSIF, NK_XL_MSOF: y_words = x1_lin_i;
+      NK_XL_MSBF, NK_XL_MSIF, NK_XL_MSOF: y_words = x1_linear_i;
       NK_XL_IOTA: begin
         for (lane = 0; lane < NK_LANES; lane = lane + 1) begin
           for (j = 0; j < 8; j = j + 1) begin
             case (y_sew)
-              NK_SEW_8:  y_words[lane*NK_LANE_W+8*j+:8] = iota_value[4*j+lane][7:0];
+              NK_SEW_8: y_words[lane*NK_LANE_W+8*j+:8] = iota_value[4*j+lane][7:0];
               NK_SEW_16: if (j < 4) y_words[lane*NK_LANE_W+16*j+:16] = {6'd0, iota_value[4*j+lane]};
-              NK_SEW_32: if (j < 2) y_words[lane*NK_LANE_W+32*j+:32] = {22'd0, iota_value[4*j+lane]};
-              default:   if (j < 1) y_words[lane*NK_LANE_W+:64] = {54'd0, iota_value[4*j+lane]};
+              NK_SEW_32:
+              if (j < 2) y_words[lane*NK_LANE_W+32*j+:32] = {22'd0, iota_value[4*j+lane]};
+              default: if (j < 1) y_words[lane*NK_LANE_W+:64] = {54'd0, iota_value[4*j+lane]};
             endcase
           end
-          keep = slot_bits(x1_en_i[lane*8+:8], y_sew);
+          keep = slot_bits(x1_enable_i[lane*8+:8], y_sew);
           y_words[lane*NK_LANE_W+:NK_LANE_W] = (y_words[lane*NK_LANE_W+:NK_LANE_W] & keep) |
               (x1_old_i[lane*NK_LANE_W+:NK_LANE_W] & ~keep);
         end
       end
-      NK_XL_COPY: y_words[0+:NK_LANE_W] = x1_lin_i[63:0];
+      NK_XL_COPY: y_words[0+:NK_LANE_W] = x1_linear_i[63:0];
       default: begin
         // Reduction: combine the four lanes, fold until slot 0 holds the
         // result, then merge it into lane 0.
@@ -277,9 +278,9 @@ module nk_xlane_finish (
   // X2 takes one cycle per step and waits for a free write stage when it writes.
   wire y_step_write = y_write && (!y_red || y_finish);
   wire y_complete = y_finish && x1_last_i;
-  wire y_go = x1_valid_i && (!y_step_write || w_free) && (!y_complete || cq_room);
+  wire y_go = x1_valid_i && (!y_step_write || write_free) && (!y_complete || cq_room);
 
-  assign x2_take_o = y_go && y_finish;
+  assign x2_take_o   = y_go && y_finish;
   assign red_ready_o = {SLOTS{x2_take_o && y_red}} & x1_slots_i;
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -303,22 +304,22 @@ module nk_xlane_finish (
   );
 
   always @(posedge clk_acc) begin
-    red_acc_q <= fold_res;
+    reduction_q <= fold_res;
   end
 
   // ==========================================================================
   // Write stage and completion
   // ==========================================================================
 
-  reg  [          SLOTS-1:0] w_pending_q;
-  reg  [       SLOTS*AW-1:0] w_addr_q;
-  reg  [SLOTS*NK_LANE_W-1:0] w_data_q;
-  wire [          SLOTS-1:0] w_left = w_pending_q & ~xw_ready_i;
+  reg  [          SLOTS-1:0] write_pending_q;
+  reg  [       SLOTS*AW-1:0] write_addr_q;
+  reg  [SLOTS*NK_LANE_W-1:0] write_data_q;
+  wire [          SLOTS-1:0] write_left = write_pending_q & ~xw_ready_i;
   reg  [          SLOTS-1:0] y_slots;
   reg  [             IW-1:0] y_slot;
   reg  [        SLOTS*2-1:0] y_need;
 
-  assign w_free = (w_left == {SLOTS{1'b0}});
+  assign write_free = (write_left == {SLOTS{1'b0}});
 
   always @* begin
     y_slots = {SLOTS{1'b0}};
@@ -342,11 +343,11 @@ module nk_xlane_finish (
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      w_pending_q <= {SLOTS{1'b0}};
+      write_pending_q <= {SLOTS{1'b0}};
     end else if (y_go && y_step_write) begin
-      w_pending_q <= y_slots;
+      write_pending_q <= y_slots;
     end else begin
-      w_pending_q <= w_left;
+      write_pending_q <= write_left;
     end
   end
 
@@ -360,22 +361,22 @@ module nk_xlane_finish (
 
   always @(posedge clk_write) begin
     for (slot_i = 0; slot_i < SLOTS; slot_i = slot_i + 1) begin
-      w_addr_q[slot_i*AW+:AW] <= y_msf ? {y_vd[AW-1:1], x1_last_i} : y_vd;
-      w_data_q[slot_i*NK_LANE_W+:NK_LANE_W] <= {NK_LANE_W{1'b0}};
+      write_addr_q[slot_i*AW+:AW] <= y_msf ? {y_vd[AW-1:1], x1_last_i} : y_vd;
+      write_data_q[slot_i*NK_LANE_W+:NK_LANE_W] <= {NK_LANE_W{1'b0}};
     end
     if ((y_op == NK_XL_COPY) || y_red) begin
-      w_data_q[y_slot*NK_LANE_W+:NK_LANE_W] <= y_words[0+:NK_LANE_W];
+      write_data_q[y_slot*NK_LANE_W+:NK_LANE_W] <= y_words[0+:NK_LANE_W];
     end else begin
       for (lane = 0; lane < NK_LANES; lane = lane + 1) begin
-        w_data_q[lane_map_i[lane*IW+:IW]*NK_LANE_W+:NK_LANE_W] <=
+        write_data_q[lane_map_i[lane*IW+:IW]*NK_LANE_W+:NK_LANE_W] <=
             y_words[lane*NK_LANE_W+:NK_LANE_W];
       end
     end
   end
 
-  assign xw_valid_o = w_pending_q;
-  assign xw_addr_o  = w_addr_q;
-  assign xw_data_o  = w_data_q;
+  assign xw_valid_o = write_pending_q;
+  assign xw_addr_o  = write_addr_q;
+  assign xw_data_o  = write_data_q;
 
   // ---------------------------------------------------------------- completion queue
   localparam CQ_W = NK_LN_TAG_W + 64 + SLOTS * 2;
@@ -383,8 +384,8 @@ module nk_xlane_finish (
   wire [   CQ_W-1:0] cq_head;
   wire               cq_full;
   wire               cq_empty;
-  reg  [SLOTS*4-1:0] done_cnt_q;
-  reg  [SLOTS*4-1:0] done_cnt;
+  reg  [SLOTS*4-1:0] done_count_q;
+  reg  [SLOTS*4-1:0] done_count;
   reg                cq_ok;
   wire               cq_pop;
 
@@ -407,8 +408,8 @@ module nk_xlane_finish (
   always @* begin
     cq_ok = !cq_empty;
     for (slot_i = 0; slot_i < SLOTS; slot_i = slot_i + 1) begin
-      done_cnt[slot_i*4+:4] = done_cnt_q[slot_i*4+:4] + {3'd0, xw_done_i[slot_i]};
-      if (done_cnt[slot_i*4+:4] < {2'b0, cq_head[NK_LN_TAG_W+64+2*slot_i+:2]}) begin
+      done_count[slot_i*4+:4] = done_count_q[slot_i*4+:4] + {3'd0, xw_done_i[slot_i]};
+      if (done_count[slot_i*4+:4] < {2'b0, cq_head[NK_LN_TAG_W+64+2*slot_i+:2]}) begin
         cq_ok = 1'b0;
       end
     end
@@ -416,20 +417,20 @@ module nk_xlane_finish (
 
   assign cq_pop = cq_ok;
 
-  reg [SLOTS*4-1:0] done_cnt_next;
+  reg [SLOTS*4-1:0] done_count_next;
 
   always @* begin
     for (slot_i = 0; slot_i < SLOTS; slot_i = slot_i + 1) begin
-      done_cnt_next[slot_i*4+:4] = done_cnt[slot_i*4+:4] -
+      done_count_next[slot_i*4+:4] = done_count[slot_i*4+:4] -
           (cq_pop ? {2'b0, cq_head[NK_LN_TAG_W+64+2*slot_i+:2]} : 4'd0);
     end
   end
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_cnt_q <= {(SLOTS * 4) {1'b0}};
+      done_count_q <= {(SLOTS * 4) {1'b0}};
     end else begin
-      done_cnt_q <= done_cnt_next;
+      done_count_q <= done_count_next;
     end
   end
 
@@ -437,6 +438,6 @@ module nk_xlane_finish (
   assign xl_done_tag_o  = cq_head[0+:NK_LN_TAG_W];
   assign xl_done_data_o = cq_head[NK_LN_TAG_W+:64];
 
-  assign idle_o = !x1_valid_i && (w_pending_q == {SLOTS{1'b0}}) && cq_empty;
+  assign idle_o         = !x1_valid_i && (write_pending_q == {SLOTS{1'b0}}) && cq_empty;
 
 endmodule

@@ -48,8 +48,10 @@ module nk_xlane_range (
 
   always @* begin
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      range_o[slot*NK_LN_RANGE_W+NK_LN_R_LO+:NK_LN_BOUND_W] = clamp(lo_base, slot_lane_i[2*slot+:2]);
-      range_o[slot*NK_LN_RANGE_W+NK_LN_R_HI+:NK_LN_BOUND_W] = clamp(hi_base, slot_lane_i[2*slot+:2]);
+      range_o[slot*NK_LN_RANGE_W+NK_LN_R_LO+:NK_LN_BOUND_W] =
+          clamp(lo_base, slot_lane_i[2*slot+:2]);
+      range_o[slot*NK_LN_RANGE_W+NK_LN_R_HI+:NK_LN_BOUND_W] =
+          clamp(hi_base, slot_lane_i[2*slot+:2]);
     end
   end
 

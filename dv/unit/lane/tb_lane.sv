@@ -427,8 +427,9 @@ module tb_lane;
     $display(
         "cycles with valid and no ready: ALU %0d, MAC %0d, cross-lane %0d, VRF read %0d, VRF write %0d",
         stall[0], stall[1], stall[2], stall[3], stall[4]);
-    $display("lane 0 VRF read requests: %0d cycles asked, %0d cycles kept waiting by a bank conflict",
-             bank_asked, bank_waited);
+    $display(
+        "lane 0 VRF read requests: %0d cycles asked, %0d cycles kept waiting by a bank conflict",
+        bank_asked, bank_waited);
     $display("all lane tests: %0d cycles", cycle);
     if (lt_report() != 0) begin
       $fatal(1, "lane tests failed");
