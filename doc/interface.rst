@@ -1433,8 +1433,7 @@ its own tile memory with 32 int16 taps and writes int16 outputs to its own
 tile memory, so no request leaves a tile while it runs. The kernel is
 listed in the following table.
 
-=====================  ============================================================
-
+=====================  ===================================================================
 Item                   Value
 =====================  ===================================================================
 Taps                   32, held in tile memory and loaded with lh, one per tap
@@ -1458,7 +1457,7 @@ overlap the taps of the next. The expected outputs and the final vxsat of
 every hart are computed by dv/tests/fir_golden.py, independently of the
 model. make fir runs the kernel (dv/tests/cases/fir.S) on the cluster and
 prints the MAC rate, and make fir-model checks its results on the model.
-=======
+
 10.6 Lane array
 ---------------
 
