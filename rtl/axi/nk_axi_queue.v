@@ -124,12 +124,12 @@ module nk_axi_queue (
   // queue has room, and each partition queue takes one offer per cycle in
   // rotating order among the rows. All four queues can fill in one cycle,
   // so the issue arbiter sees every partition's backlog.
-  reg  [   ROW_W-1:0] sp_ptr_q [0:NK_PARTS-1];
-  reg  [   ROW_W-1:0] sp_pick  [0:NK_PARTS-1];
-  reg  [NK_PARTS-1:0] sp_any;
-  reg  [    ROWS-1:0] sp_cand;
-  reg  [    ROWS-1:0] sp_upper;
-  reg  [    ROWS-1:0] sp_pool;
+  reg  [   ROW_W-1:0] offer_ptr_q [0:NK_PARTS-1];
+  reg  [   ROW_W-1:0] offer_pick  [0:NK_PARTS-1];
+  reg  [NK_PARTS-1:0] offer_any;
+  reg  [    ROWS-1:0] offer_cand;
+  reg  [    ROWS-1:0] offer_upper;
+  reg  [    ROWS-1:0] offer_pool;
   wire [NK_PARTS-1:0] push;
   wire [NK_PARTS-1:0] room;
   wire [NK_PARTS-1:0] empty;
@@ -141,16 +141,16 @@ module nk_axi_queue (
     integer p;
     for (p = 0; p < NK_PARTS; p = p + 1) begin
       for (i = 0; i < ROWS; i = i + 1) begin
-        sp_cand[i] = offer_valid_i[i] &&
+        offer_cand[i] = offer_valid_i[i] &&
                      (offer_i[i*ENTRY_W+NK_H_PART_LSB+:NK_PART_W] == p[NK_PART_W-1:0]);
-        sp_upper[i] = sp_cand[i] && (i >= sp_ptr_q[p]);
+        offer_upper[i] = offer_cand[i] && (i >= offer_ptr_q[p]);
       end
-      sp_pool    = (|sp_upper) ? sp_upper : sp_cand;
-      sp_any[p]  = |sp_cand;
-      sp_pick[p] = {ROW_W{1'b0}};
+      offer_pool    = (|offer_upper) ? offer_upper : offer_cand;
+      offer_any[p]  = |offer_cand;
+      offer_pick[p] = {ROW_W{1'b0}};
       for (i = ROWS - 1; i >= 0; i = i - 1) begin
-        if (sp_pool[i]) begin
-          sp_pick[p] = i[ROW_W-1:0];
+        if (offer_pool[i]) begin
+          offer_pick[p] = i[ROW_W-1:0];
         end
       end
     end
@@ -162,25 +162,25 @@ module nk_axi_queue (
     take_slot_o = {(ROWS * SLOT_W) {1'b0}};
     for (p = 0; p < NK_PARTS; p = p + 1) begin
       if (push[p]) begin
-        take_o[sp_pick[p]] = 1'b1;
-        take_slot_o[sp_pick[p]*SLOT_W+:SLOT_W] = {p[NK_PART_W-1:0], wr_q[p]};
+        take_o[offer_pick[p]] = 1'b1;
+        take_slot_o[offer_pick[p]*SLOT_W+:SLOT_W] = {p[NK_PART_W-1:0], wr_q[p]};
       end
     end
   end
 
-  assign push   = sp_any & room;
+  assign push   = offer_any & room;
   assign room_o = room;
 
   always @(posedge clk_i or negedge rst_ni) begin : row_ptrs
     integer p;
     if (!rst_ni) begin
       for (p = 0; p < NK_PARTS; p = p + 1) begin
-        sp_ptr_q[p] <= {ROW_W{1'b0}};
+        offer_ptr_q[p] <= {ROW_W{1'b0}};
       end
     end else begin
       for (p = 0; p < NK_PARTS; p = p + 1) begin
         if (push[p]) begin
-          sp_ptr_q[p] <= sp_pick[p] + 1'b1;
+          offer_ptr_q[p] <= offer_pick[p] + 1'b1;
         end
       end
     end
@@ -194,9 +194,9 @@ module nk_axi_queue (
   // and compared with every burst in flight. The comparison uses a 12-bit
   // fold of the block address, so a request may also wait for a burst to
   // another block with the same fold; that costs time, never order, and
-  // keeps four search ports affordable. The hold set then only
-  // shrinks as bursts complete, or grows when a burst of the same block
-  // issues, so the head never waits for a search.
+  // keeps four search ports affordable. The hold set then only shrinks as
+  // bursts complete, or grows when a burst of the same block issues, so the
+  // head never waits for a search.
   wire [ BLK_W-1:0] iss_block;
   wire [   IDS-1:0] iss_onehot;
   wire [NK_PARTS-1:0] in_blocked;
@@ -236,12 +236,12 @@ module nk_axi_queue (
       wire                    rq_permitted;
       wire [      HASH_W-1:0] rq_hash;
 
-      assign rq_payload = offer_i[sp_pick[g]*ENTRY_W+NK_F_PAYLOAD_LSB+:NK_PAYLOAD_W];
+      assign rq_payload = offer_i[offer_pick[g]*ENTRY_W+NK_F_PAYLOAD_LSB+:NK_PAYLOAD_W];
       assign rq_op = rq_payload[NK_H_OP_LSB+:NK_H_OP_W];
       assign rq_size = rq_payload[NK_H_SIZE_LSB+:NK_H_SIZE_W];
       assign rq_addr = rq_payload[NK_H_ADDR_LSB+:NK_PADDR_W];
       assign rq_hash = fold(rq_addr[NK_PADDR_W-1:NK_BLOCK_LSB]);
-      assign rq_multi = offer_i[sp_pick[g]*ENTRY_W+NK_F_TYPE_LSB+:NK_F_TYPE_W] == NK_FT_HEAD;
+      assign rq_multi = offer_i[offer_pick[g]*ENTRY_W+NK_F_TYPE_LSB+:NK_F_TYPE_W] == NK_FT_HEAD;
 
       // A request of several flits must be a write of 16 to 64 bytes.
       assign rq_legal = ((rq_op == NK_OP_READ) || (rq_op == NK_OP_FETCH) || (rq_op == NK_OP_WRITE)) &&
@@ -307,9 +307,9 @@ module nk_axi_queue (
       always @(posedge clk_i) begin
         if (push[g]) begin
           slot_q[wr_slot] <= {
-            offer_i[sp_pick[g]*ENTRY_W+NK_F_TYPE_LSB+:NK_F_TYPE_W] == NK_FT_HEAD,
-            sp_pick[g],
-            offer_vc_i[sp_pick[g]],
+            offer_i[offer_pick[g]*ENTRY_W+NK_F_TYPE_LSB+:NK_F_TYPE_W] == NK_FT_HEAD,
+            offer_pick[g],
+            offer_vc_i[offer_pick[g]],
             in_payload[g*NK_PAYLOAD_W+:NK_PAYLOAD_W]
           };
         end
@@ -352,55 +352,55 @@ module nk_axi_queue (
   // the rows that have one for it, so a slot is written from one bus.
   reg [NK_BLOCK_W-1:0] data_q     [0:SLOT_ALL-1];
   reg [  SLOT_ALL-1:0] complete_q;
-  reg [     ROW_W-1:0] bd_ptr_q   [0:NK_PARTS-1];
-  reg [     ROW_W-1:0] bd_pick    [0:NK_PARTS-1];
-  reg [  NK_PARTS-1:0] bd_any;
-  reg [      ROWS-1:0] bd_cand;
-  reg [      ROWS-1:0] bd_upper;
-  reg [      ROWS-1:0] bd_pool;
+  reg [     ROW_W-1:0] body_ptr_q [0:NK_PARTS-1];
+  reg [     ROW_W-1:0] body_pick  [0:NK_PARTS-1];
+  reg [  NK_PARTS-1:0] body_any;
+  reg [      ROWS-1:0] body_cand;
+  reg [      ROWS-1:0] body_upper;
+  reg [      ROWS-1:0] body_pool;
 
-  always @(*) begin : body_pick
+  always @(*) begin : body_select
     integer i;
     integer p;
     body_ready_o = {ROWS{1'b0}};
     for (p = 0; p < NK_PARTS; p = p + 1) begin
       for (i = 0; i < ROWS; i = i + 1) begin
-        bd_cand[i]  = body_valid_i[i] && (body_slot_i[i*SLOT_W+1+:NK_PART_W] == p[NK_PART_W-1:0]);
-        bd_upper[i] = bd_cand[i] && (i >= bd_ptr_q[p]);
+        body_cand[i]  = body_valid_i[i] && (body_slot_i[i*SLOT_W+1+:NK_PART_W] == p[NK_PART_W-1:0]);
+        body_upper[i] = body_cand[i] && (i >= body_ptr_q[p]);
       end
-      bd_pool    = (|bd_upper) ? bd_upper : bd_cand;
-      bd_any[p]  = |bd_cand;
-      bd_pick[p] = {ROW_W{1'b0}};
+      body_pool    = (|body_upper) ? body_upper : body_cand;
+      body_any[p]  = |body_cand;
+      body_pick[p] = {ROW_W{1'b0}};
       for (i = ROWS - 1; i >= 0; i = i - 1) begin
-        if (bd_pool[i]) begin
-          bd_pick[p] = i[ROW_W-1:0];
+        if (body_pool[i]) begin
+          body_pick[p] = i[ROW_W-1:0];
         end
       end
-      if (bd_any[p]) begin
-        body_ready_o[bd_pick[p]] = 1'b1;
+      if (body_any[p]) begin
+        body_ready_o[body_pick[p]] = 1'b1;
       end
     end
   end
 
   generate
     for (g = 0; g < NK_PARTS; g = g + 1) begin : g_body
-      wire                    bd_slot;
-      wire [             1:0] bd_lane;
-      wire                    bd_tail;
-      wire [NK_PAYLOAD_W-1:0] bd_data;
+      wire                    body_slot;
+      wire [             1:0] body_lane;
+      wire                    body_tail;
+      wire [NK_PAYLOAD_W-1:0] body_data;
 
-      assign bd_slot = body_slot_i[bd_pick[g]*SLOT_W];
-      assign bd_lane = body_lane_i[bd_pick[g]*2+:2];
-      assign bd_tail = body_tail_i[bd_pick[g]];
-      assign bd_data = body_i[bd_pick[g]*NK_PAYLOAD_W+:NK_PAYLOAD_W];
+      assign body_slot = body_slot_i[body_pick[g]*SLOT_W];
+      assign body_lane = body_lane_i[body_pick[g]*2+:2];
+      assign body_tail = body_tail_i[body_pick[g]];
+      assign body_data = body_i[body_pick[g]*NK_PAYLOAD_W+:NK_PAYLOAD_W];
 
       always @(posedge clk_i) begin : data_regs
         integer s;
         integer l;
         for (s = 0; s < SLOTS; s = s + 1) begin
           for (l = 0; l < NK_BLOCK_W / NK_PAYLOAD_W; l = l + 1) begin
-            if (bd_any[g] && bd_slot == s[0] && bd_lane == l[1:0]) begin
-              data_q[g*SLOTS+s][l*NK_PAYLOAD_W+:NK_PAYLOAD_W] <= bd_data;
+            if (body_any[g] && body_slot == s[0] && body_lane == l[1:0]) begin
+              data_q[g*SLOTS+s][l*NK_PAYLOAD_W+:NK_PAYLOAD_W] <= body_data;
             end
           end
         end
@@ -409,18 +409,18 @@ module nk_axi_queue (
       always @(posedge clk_i or negedge rst_ni) begin : complete_regs
         integer s;
         if (!rst_ni) begin
-          bd_ptr_q[g] <= {ROW_W{1'b0}};
+          body_ptr_q[g] <= {ROW_W{1'b0}};
           for (s = 0; s < SLOTS; s = s + 1) begin
             complete_q[g*SLOTS+s] <= 1'b0;
           end
         end else begin
-          if (bd_any[g]) begin
-            bd_ptr_q[g] <= bd_pick[g] + 1'b1;
+          if (body_any[g]) begin
+            body_ptr_q[g] <= body_pick[g] + 1'b1;
           end
           for (s = 0; s < SLOTS; s = s + 1) begin
             if (push[g] && wr_q[g] == s[0]) begin
               complete_q[g*SLOTS+s] <= 1'b0;
-            end else if (bd_any[g] && bd_tail && bd_slot == s[0]) begin
+            end else if (body_any[g] && body_tail && body_slot == s[0]) begin
               complete_q[g*SLOTS+s] <= 1'b1;
             end
           end
@@ -459,7 +459,7 @@ module nk_axi_queue (
       elig[p] = !empty[p] && (hold_q[hd_slot[p]] == {IDS{1'b0}}) &&
                 quota_ok_i[p] && pool_avail_i && ready;
       hd_long[p] = hd_entry[NK_H_SIZE_LSB+:NK_H_SIZE_W] == NK_SZ_64;
-      backlog[p] = !empty[p] || sp_any[p];
+      backlog[p] = !empty[p] || offer_any[p];
     end
   end
 
