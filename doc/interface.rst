@@ -1040,17 +1040,16 @@ hrsp_status_i[p]    2      in    OK or ACCESS
 hrsp_data_i[p]      512    in    Read data in block lanes
 ==================  =====  ====  ===========================================================
 
-nk_smem grants the request of partition p only while hrsp_space_o[p] is
-high, repeats the window check for partition p (Section 4.3), and for a
-blocked request changes no memory and answers status ACCESS. Each bank serves
-one access per cycle and the bank of a word is its word lane, so responses
-with status OK that arrive in the same cycle never share a word lane. The NI
-relies on this when it stores them (Section 9.9), and a bound checker of the
-NI reports a violation. The NI builds
-the response packet and queues it in the response queue of partition p. It
-injects responses from the four queues with a deficit round robin over flits,
-weighted by WEIGHT. An ACCESS response is also reported to nk_part as a
-WINDOW error (Section 11.5).
+nk_smem grants the request of partition p only while hrsp_space_o[p] is high,
+repeats the window check for partition p (Section 4.3), and for a blocked
+request changes no memory and answers status ACCESS. Each bank serves one
+access per cycle and the bank of a word is its word lane, so responses with
+status OK that arrive in the same cycle never share a word lane. The NI relies
+on this when it stores them (Section 9.9), and a bound checker of the NI
+reports a violation. The NI builds the response packet and queues it in the
+response queue of partition p. It injects responses from the four queues with
+a deficit round robin over flits, weighted by WEIGHT. An ACCESS response is
+also reported to nk_part as a WINDOW error (Section 11.5).
 
 9.4 NI regulator
 ----------------
@@ -1068,9 +1067,10 @@ refills by its rate every cycle, up to its burst.
 nk_ni is one module per tile, split into nk_ni_req (issue queue, regulator,
 packetizer), nk_ni_rsp (tracker, response buffer, delivery), nk_ni_home
 (ejection buffers and partition request queues) and nk_ni_hrsp (response
-queues, response RAM, weighted injection and error reports). Its ports are listed in the following
-table. The home signals are flat vectors with partition p in slice p, as in
-Section 9.3. cfg_i is registered once inside the NI.
+queues, response RAM, weighted injection and error reports). Its ports are
+listed in the following table. The home signals are flat vectors with
+partition p in slice p, as in Section 9.3. cfg_i is registered once inside the
+NI.
 
 ======================  =========  ====  ===============================================
 Port                    Width      Dir   Description
