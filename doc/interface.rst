@@ -682,6 +682,7 @@ dreq_size_o      3      out   0 to 3
 dreq_addr_o      40     out   Byte address, naturally aligned to the size
 dreq_wdata_o     64     out   Store or AMO data in byte lanes
 dreq_id_o        2      out   Load table entry, used for every operation except WRITE
+dreq_check_o     1      out   Check only: the request is checked and neither performed nor answered
 dreq_fault_i     1      in    With the handshake: the request is blocked
 drsp_valid_i     1      in    Response valid
 drsp_store_i     1      in    The response is the acknowledgment of a WRITE
@@ -697,6 +698,12 @@ it. A remote request is answered at any later time, and responses to
 different requests may come in any order. A blocked request gets no response.
 At most one response is given per cycle. A local response always goes out in
 its cycle, and a remote response waits for a cycle without one.
+
+An SC that fails in the core, because the core holds no reservation for its
+address, is still presented with dreq_check_o high, because its access faults
+come before its result. The tile port takes such a request at once, with
+dreq_fault_i giving the outcome of the checks, and it reaches no bank and no
+NI, costs no token and gets no response.
 
 8.3 Instruction refill port
 ---------------------------
@@ -1888,8 +1895,8 @@ trc_late_data_o      64     Its value
 ===================  =====  ===========================================================
 
 An interrupt is reported on the first instruction that it pre-empts, with
-trc_trap_o and trc_intr_o high. An SC that fails in the core without a
-request writes 1 to rd at WB.
+trc_trap_o and trc_intr_o high. An SC that fails in the core
+(Section 8.2) writes 1 to rd at WB.
 
 17.2 Bank trace
 ---------------

@@ -22,6 +22,7 @@ module nk_core (
     dreq_addr_o,
     dreq_wdata_o,
     dreq_id_o,
+    dreq_check_o,
     dreq_fault_i,
     drsp_valid_i,
     drsp_store_i,
@@ -138,6 +139,7 @@ module nk_core (
   output wire [NK_PADDR_W-1:0] dreq_addr_o;
   output wire [63:0] dreq_wdata_o;
   output wire [NK_LOAD_ID_W-1:0] dreq_id_o;
+  output wire dreq_check_o;
   input wire dreq_fault_i;
   input wire drsp_valid_i;
   input wire drsp_store_i;
@@ -955,8 +957,10 @@ module nk_core (
     end
   end
 
+  // An SC that fails here is still shown to the tile port, marked check
+  // only, because its access faults come before its result.
   wire [63:0] mem_lanes = mem_data_q << {mem_result_q[2:0], 3'b000};
-  wire mem_req = mem_valid_q && mem_mem_op && !mem_exc && !mem_sc_fail && mem_go && !flush;
+  wire mem_req = mem_valid_q && mem_mem_op && !mem_exc && mem_go && !flush;
 
   // ==========================================================================
   // WB: commit, traps, CSRs, vector dispatch, multiplier stage 3
@@ -1269,7 +1273,7 @@ module nk_core (
       wb_rd_q <= mem_rd_q;
       wb_late_q <= mem_late_q;
       wb_async_q <= mem_async_q;
-      wb_issued_q <= lsu_m_hs && !dreq_fault_i;
+      wb_issued_q <= lsu_m_hs && !dreq_fault_i && !mem_sc_fail;
       wb_pc_q <= mem_pc_q;
       wb_insn_q <= mem_insn_q;
       wb_result_q <= mem_result_q;
@@ -1302,7 +1306,7 @@ module nk_core (
       wb_chk_fault_q <= 1'b0;
     end else begin
       if (lsu_pend_hs) begin
-        wb_issued_q <= !dreq_fault_i;
+        wb_issued_q <= !dreq_fault_i && !wb_sc_fail_q;
       end
       if (req_fault_wb) begin
         wb_exc_q   <= 1'b1;
@@ -1347,6 +1351,7 @@ module nk_core (
       .m_wdata_i      (mem_lanes),
       .m_rd_i         (mem_wr_q ? mem_rd_q : 5'd0),
       .m_unsigned_i   (mem_unsigned_q),
+      .m_check_i      (mem_sc_fail),
       .m_defer_i      (irq_pending),
       .m_hs_o         (lsu_m_hs),
       .pend_o         (lsu_pend),
@@ -1365,6 +1370,7 @@ module nk_core (
       .dreq_addr_o    (dreq_addr_o),
       .dreq_wdata_o   (dreq_wdata_o),
       .dreq_id_o      (dreq_id_o),
+      .dreq_check_o   (dreq_check_o),
       .dreq_fault_i   (dreq_fault_i),
       .drsp_valid_i   (drsp_valid_i),
       .drsp_store_i   (drsp_store_i),

@@ -13,6 +13,7 @@ module nk_core_lsu (
     m_wdata_i,
     m_rd_i,
     m_unsigned_i,
+    m_check_i,
     m_defer_i,
     m_hs_o,
     pend_o,
@@ -31,6 +32,7 @@ module nk_core_lsu (
     dreq_addr_o,
     dreq_wdata_o,
     dreq_id_o,
+    dreq_check_o,
     dreq_fault_i,
     drsp_valid_i,
     drsp_store_i,
@@ -81,6 +83,7 @@ module nk_core_lsu (
   input wire [63:0] m_wdata_i;
   input wire [4:0] m_rd_i;
   input wire m_unsigned_i;
+  input wire m_check_i;
   input wire m_defer_i;
   output wire m_hs_o;
   output wire pend_o;
@@ -99,6 +102,7 @@ module nk_core_lsu (
   output wire [NK_PADDR_W-1:0] dreq_addr_o;
   output wire [63:0] dreq_wdata_o;
   output wire [NK_LOAD_ID_W-1:0] dreq_id_o;
+  output wire dreq_check_o;
   input wire dreq_fault_i;
   input wire drsp_valid_i;
   input wire drsp_store_i;
@@ -148,6 +152,7 @@ module nk_core_lsu (
   reg     [            63:0] pd_wdata_q;
   reg     [             4:0] pd_rd_q;
   reg                        pd_unsigned_q;
+  reg                        pd_check_q;
   reg     [NK_LOAD_ID_W-1:0] pd_id_q;
 
   integer                    i_free;
@@ -205,12 +210,14 @@ module nk_core_lsu (
   assign dreq_addr_o  = pd_valid_q ? pd_addr_q : m_addr_i;
   assign dreq_wdata_o = pd_valid_q ? pd_wdata_q : m_wdata_i;
   assign dreq_id_o    = (pd_valid_q && pd_shown_q) ? pd_id_q : free_id;
+  assign dreq_check_o = pd_valid_q ? pd_check_q : m_check_i;
 
   wire hs = dreq_valid_o && dreq_ready_i;
   wire hs_ok = hs && !dreq_fault_i;
   wire [4:0] hs_rd = pd_valid_q ? pd_rd_q : m_rd_i;
   wire hs_uns = pd_valid_q ? pd_unsigned_q : m_unsigned_i;
   wire hs_write = (dreq_op_o == NK_OP_WRITE);
+  wire hs_entry = hs_ok && !hs_write && !dreq_check_o;
   wire       hs_local = (dreq_addr_o[NK_PADDR_W-1:NK_SMEM_SIZE_LOG] == SMEM_TAG) &&
                         (dreq_addr_o[NK_TILE_MEM_LOG+:NK_TILE_ID_W] == tile_id_i);
 
@@ -232,6 +239,7 @@ module nk_core_lsu (
       pd_wdata_q    <= 64'd0;
       pd_rd_q       <= 5'd0;
       pd_unsigned_q <= 1'b0;
+      pd_check_q    <= 1'b0;
       pd_id_q       <= {NK_LOAD_ID_W{1'b0}};
     end else if (pd_valid_q) begin
       if (pend_hs_o || (pend_kill_i && !pd_shown_q)) begin
@@ -250,6 +258,7 @@ module nk_core_lsu (
       pd_wdata_q    <= m_wdata_i;
       pd_rd_q       <= m_rd_i;
       pd_unsigned_q <= m_unsigned_i;
+      pd_check_q    <= m_check_i;
       pd_id_q       <= free_id;
     end
   end
@@ -331,7 +340,7 @@ module nk_core_lsu (
         lt_valid_q[drsp_id_i] <= 1'b0;
       end
 
-      if (hs_ok && !hs_write) begin
+      if (hs_entry) begin
         lt_valid_q[dreq_id_o]    <= 1'b1;
         lt_atomic_q[dreq_id_o]   <= (dreq_op_o != NK_OP_READ);
         lt_sc_q[dreq_id_o]       <= (dreq_op_o == NK_OP_SC);
@@ -363,7 +372,7 @@ module nk_core_lsu (
     if (!rst_ni) begin
       resv_valid_o <= 1'b0;
       resv_addr_o  <= {NK_PADDR_W{1'b0}};
-    end else if (hs_ok && (dreq_op_o == NK_OP_LR)) begin
+    end else if (hs_entry && (dreq_op_o == NK_OP_LR)) begin
       resv_valid_o <= 1'b1;
       resv_addr_o  <= dreq_addr_o;
     end else if (resv_clear_i) begin

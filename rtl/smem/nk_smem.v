@@ -14,6 +14,7 @@ module nk_smem (
     dreq_addr_i,
     dreq_wdata_i,
     dreq_id_i,
+    dreq_check_i,
     dreq_fault_o,
     drsp_valid_o,
     drsp_store_o,
@@ -121,6 +122,7 @@ module nk_smem (
   input wire [NK_PADDR_W-1:0] dreq_addr_i;
   input wire [NK_WORD_W-1:0] dreq_wdata_i;
   input wire [NK_LOAD_ID_W-1:0] dreq_id_i;
+  input wire dreq_check_i;
   output wire dreq_fault_o;
   output wire drsp_valid_o;
   output wire drsp_store_o;
@@ -273,6 +275,7 @@ module nk_smem (
       .dreq_addr_i  (dreq_addr_i),
       .dreq_wdata_i (dreq_wdata_i),
       .dreq_id_i    (dreq_id_i),
+      .dreq_check_i (dreq_check_i),
       .dreq_fault_o (dreq_fault_o),
       .drsp_valid_o (drsp_valid_o),
       .drsp_store_o (drsp_store_o),

@@ -15,6 +15,7 @@ module nk_smem_tport (
     dreq_addr_i,
     dreq_wdata_i,
     dreq_id_i,
+    dreq_check_i,
     dreq_fault_o,
     drsp_valid_o,
     drsp_store_o,
@@ -109,6 +110,7 @@ module nk_smem_tport (
   input wire [NK_PADDR_W-1:0] dreq_addr_i;
   input wire [NK_WORD_W-1:0] dreq_wdata_i;
   input wire [NK_LOAD_ID_W-1:0] dreq_id_i;
+  input wire dreq_check_i;
   output wire dreq_fault_o;
   output wire drsp_valid_o;
   output wire drsp_store_o;
@@ -361,7 +363,7 @@ module nk_smem_tport (
   wire vl_afford = afford(port_enable, token_words, vl_words_used);
 
   // ---------------------------------------------------------------- arbiter requests
-  wire d_bid = run_i && dreq_valid_i && !d_fault && d_local && d_afford;
+  wire d_bid = run_i && dreq_valid_i && !dreq_check_i && !d_fault && d_local && d_afford;
   wire i_bid = run_i && ireq_valid_i && !i_fault && i_local && i_afford;
   wire vl_bid = run_i && vlreq_valid_i && !vl_fault && vl_afford;
 
@@ -395,7 +397,7 @@ module nk_smem_tport (
   // The selection is kept while the NI has not taken the request, so the
   // payload stays stable until the handshake.
   wire [SRCS-1:0] remote_bid;
-  assign remote_bid[0] = run_i && dreq_valid_i && !d_fault && !d_local;
+  assign remote_bid[0] = run_i && dreq_valid_i && !dreq_check_i && !d_fault && !d_local;
   assign remote_bid[1] = run_i && ireq_valid_i && !i_fault && !i_local;
   assign remote_bid[2] = run_i && vrreq_valid_i && !vr_fault;
 
@@ -464,7 +466,7 @@ module nk_smem_tport (
   wire remote_refill = remote_fire && (remote_sel == 2'd1);
   wire remote_vector = remote_fire && (remote_sel == 2'd2);
 
-  assign dreq_ready_o  = run_i && (d_fault || grant_i[0] || remote_core);
+  assign dreq_ready_o  = run_i && (d_fault || dreq_check_i || grant_i[0] || remote_core);
   assign ireq_ready_o  = run_i && (i_fault || grant_i[1] || remote_refill);
   assign vlreq_ready_o = run_i && (vl_fault || grant_i[2]);
   assign vrreq_ready_o = run_i && (vr_fault || remote_vector);

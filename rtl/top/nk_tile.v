@@ -83,6 +83,7 @@ module nk_tile (
   wire [             NK_PADDR_W-1:0] dreq_addr;
   wire [                       63:0] dreq_wdata;
   wire [           NK_LOAD_ID_W-1:0] dreq_id;
+  wire                               dreq_check;
   wire                               dreq_fault;
   wire                               drsp_valid;
   wire                               drsp_store;
@@ -288,6 +289,7 @@ module nk_tile (
       .dreq_addr_o      (dreq_addr),
       .dreq_wdata_o     (dreq_wdata),
       .dreq_id_o        (dreq_id),
+      .dreq_check_o     (dreq_check),
       .dreq_fault_i     (dreq_fault),
       .drsp_valid_i     (drsp_valid),
       .drsp_store_i     (drsp_store),
@@ -544,6 +546,7 @@ module nk_tile (
       .dreq_addr_i       (dreq_addr),
       .dreq_wdata_i      (dreq_wdata),
       .dreq_id_i         (dreq_id),
+      .dreq_check_i      (dreq_check),
       .dreq_fault_o      (dreq_fault),
       .drsp_valid_o      (drsp_valid),
       .drsp_store_o      (drsp_store),

@@ -62,7 +62,7 @@ module nk_core_tb;
   // ---------------------------------------------------------------- DUT nets
   logic mtip, msip, meip, barrier_evt;
   logic fetch_en, hold, icache_inv, held;
-  logic dreq_valid, dreq_ready, dreq_fault;
+  logic dreq_valid, dreq_ready, dreq_fault, dreq_check;
   logic [ 3:0] dreq_op;
   logic [ 2:0] dreq_size;
   logic [39:0] dreq_addr;
@@ -120,6 +120,7 @@ module nk_core_tb;
       .dreq_addr_o      (dreq_addr),
       .dreq_wdata_o     (dreq_wdata),
       .dreq_id_o        (dreq_id),
+      .dreq_check_o     (dreq_check),
       .dreq_fault_i     (dreq_fault),
       .drsp_valid_i     (drsp_valid),
       .drsp_store_i     (drsp_store),
@@ -511,7 +512,9 @@ module nk_core_tb;
       older_open = rsp_q.size();
 
       // data port, with the scalar and vector ordering rules
-      if (dreq_valid && dreq_ready && !dreq_fault) begin
+      if (dreq_valid && dreq_ready && !dreq_fault && dreq_check) begin
+        if (dreq_op != OP_SC) fail($sformatf("check-only request at %h is not an SC", dreq_addr));
+      end else if (dreq_valid && dreq_ready && !dreq_fault) begin
         logic [39:0] last;
         last = dreq_addr + (40'd1 << dreq_size) - 40'd1;
         foreach (rsp_q[k]) begin

@@ -80,6 +80,7 @@ module nk_smem_tb;
   logic [  39:0] dreq_addr = 0;
   logic [  63:0] dreq_wdata = 0;
   logic [   1:0] dreq_id = 0;
+  logic          dreq_check = 0;
   logic          dreq_fault;
   logic          drsp_valid;
   logic          drsp_store;
@@ -173,6 +174,7 @@ module nk_smem_tb;
       .dreq_addr_i       (dreq_addr),
       .dreq_wdata_i      (dreq_wdata),
       .dreq_id_i         (dreq_id),
+      .dreq_check_i      (dreq_check),
       .dreq_fault_o      (dreq_fault),
       .drsp_valid_o      (drsp_valid),
       .drsp_store_o      (drsp_store),
@@ -261,6 +263,7 @@ module nk_smem_tb;
     int          size;
     logic [39:0] addr;
     logic [63:0] wdata;
+    bit          check;
   } core_req_t;
 
   typedef struct {
@@ -375,6 +378,7 @@ module nk_smem_tb;
   int                      stat_local = 0;
   int                      stat_remote = 0;
   int                      stat_fault = 0;
+  int                      stat_check = 0;
   int                      stat_home = 0;
   int                      stat_home_blocked = 0;
   int                      stat_rmw_words = 0;
@@ -446,6 +450,7 @@ module nk_smem_tb;
             dreq_addr  <= core_cur.addr;
             dreq_wdata <= core_cur.wdata;
             dreq_id    <= 2'(id);
+            dreq_check <= core_cur.check;
           end
         end
       end
@@ -589,9 +594,11 @@ module nk_smem_tb;
           core_cur.op,
           core_cur.addr
           ));
-    if (fault) begin
-      stat_fault++;
-      check(!(tpreq_fire && tpreq_src == 2'd0), "blocked core request sent to the NI");
+    if (fault || core_cur.check) begin
+      if (fault) stat_fault++;
+      else stat_check++;
+      check(!(tpreq_fire && tpreq_src == 2'd0),
+            "blocked or check-only core request sent to the NI");
       if (core_needs_id(core_cur.op)) core_id_busy[dreq_id] = 1'b0;
       return;
     end
@@ -943,6 +950,8 @@ module nk_smem_tb;
               core_cur.op, core_cur.size, core_cur.addr
           ))
         check(dreq_ready, "blocked core request not answered at once");
+      if (dreq_valid && run_expected && core_cur.check)
+        check(dreq_ready, "check-only core request not answered at once");
 
       check_responses();
 
@@ -991,6 +1000,7 @@ module nk_smem_tb;
     request.size  = size;
     request.addr  = addr;
     request.wdata = wdata;
+    request.check = 1'b0;
     core_q.push_back(request);
   endtask
 
@@ -1120,6 +1130,8 @@ module nk_smem_tb;
     endcase
     addr = addr & ~40'((1 << size) - 1);
     push_core(op, size, addr, rand64());
+    // An SC that the core fails itself comes as a check-only request
+    if (op == OP_SC && pick(2) == 0) core_q[$].check = 1'b1;
   endtask
 
   task automatic random_home(int p);
@@ -1566,11 +1578,12 @@ module nk_smem_tb;
     final_readback();
 
     $display(
-        "local %0d, remote %0d, faults %0d, home %0d (%0d blocked), SC %0d won %0d lost, local-remote collisions %0d",
-        stat_local, stat_remote, stat_fault, stat_home, stat_home_blocked, sc_success_count,
-        sc_fail_count, stat_collisions);
+        "local %0d, remote %0d, faults %0d, check only %0d, home %0d (%0d blocked), SC %0d won %0d lost, local-remote collisions %0d",
+        stat_local, stat_remote, stat_fault, stat_check, stat_home, stat_home_blocked,
+        sc_success_count, sc_fail_count, stat_collisions);
     $display("worst wait %0d cycles, bound %0d", wait_worst, progress_bound());
     $display("%0d passed, %0d failed", passed, failed);
+    check(stat_check > 0, "no check-only core request was sent");
     if (failed != 0) $fatal(1);
     $finish;
   end

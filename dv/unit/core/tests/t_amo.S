@@ -140,9 +140,21 @@
   CHECK a2, 8
   CHECK a3, 8
 
+  # An SC that fails in the core still faults outside tile memory
+  TEST(10)
+  li    s11, 0
+  li    s2, 0x80001000
+  sc.d  a2, a1, (s2)
+  CHECK s11, 7
+  li    s11, 0
+  lr.d  a1, (s1)
+  sc.w  a2, a1, (s2)
+  CHECK s11, 7
+
   PASS
 
 handler:
+  csrr  s11, mcause
   csrr  t0, mepc
   addi  t0, t0, 4
   csrw  mepc, t0
