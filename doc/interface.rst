@@ -1407,6 +1407,32 @@ all ones. The rules are these:
   vm_ld_pending_i is high and its bytes overlap the range vm_ld_lo_i to
   vm_ld_hi_i.
 
+10.5 Pipeline costs
+-------------------
+
+The core issues one instruction per cycle when nothing stalls it. The costs
+of the other cases are listed in the following table, for a warm instruction
+cache and a trained branch history table. A bubble is a cycle in which no
+instruction leaves EX.
+
+===============================================  ================================
+Case                                             Cost
+===============================================  ================================
+ALU result used by the next instruction          No stall (bypass from MEM or WB)
+Local load used by the next instruction          Two bubbles
+Local load used by the third instruction         No stall
+Branch predicted taken, and JAL                  One bubble
+Branch mispredicted, in either direction         Two bubbles
+JALR (predicted not taken)                       Two bubbles
+MUL, MULH, MULHSU, MULHU                         Six cycles in EX
+MULW                                             Four cycles in EX
+DIV, DIVU, REM, REMU                             36 cycles in EX
+DIVW, DIVUW, REMW, REMUW                         20 cycles in EX
+===============================================  ================================
+
+A branch is resolved in EX. The multiplier retires 16 bits of the product per cycle, and the
+divider produces two quotient bits per cycle. Both hold EX while they run.
+
 11 Partition control
 ====================
 

@@ -553,7 +553,7 @@ module nk_core (
   assign id_ready = !id_valid_q || id_go;
 
   // ==========================================================================
-  // EX: ALU, branch resolution, address generation, divider, multiplier stage 1
+  // EX: ALU, branch resolution, address generation, divider, multiplier
   // ==========================================================================
 
   reg [63:0] ex_pc_q;
@@ -599,7 +599,7 @@ module nk_core (
   reg        ex_exc_q;
   reg [ 4:0] ex_cause_q;
   reg        ex_redir_done_q;
-  reg        ex_div_started_q;
+  reg        ex_md_started_q;
 
   // ---------------------------------------------------------------- MEM and WB results for bypass
   reg [63:0] mem_result_q;
@@ -695,7 +695,11 @@ module nk_core (
   wire        div_busy;
   wire        div_done;
   wire [63:0] div_result;
-  wire        div_start = ex_valid_q && ex_div_q && !ex_exc_q && !div_busy && !ex_div_started_q;
+  wire        div_start = ex_valid_q && ex_div_q && !ex_exc_q && !div_busy && !ex_md_started_q;
+  wire        mul_busy;
+  wire        mul_done;
+  wire [63:0] mul_result;
+  wire        mul_start = ex_valid_q && ex_mul_q && !ex_exc_q && !mul_busy && !ex_md_started_q;
 
   nk_core_div u_div (
       .clk_i   (clk_i),
@@ -712,6 +716,21 @@ module nk_core (
       .result_o(div_result)
   );
 
+  nk_core_mul u_mul (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .start_i (mul_start),
+      .kill_i  (flush),
+      .ack_i   (ex_go),
+      .fn_i    (ex_md_fn_q),
+      .word_i  (ex_alu_word_q),
+      .a_i     (ex_slow1),
+      .b_i     (ex_slow2),
+      .busy_o  (mul_busy),
+      .done_o  (mul_done),
+      .result_o(mul_result)
+  );
+
   // ---------------------------------------------------------------- EX result and advance
   reg [63:0] ex_result;
 
@@ -724,12 +743,14 @@ module nk_core (
       ex_result = ex_link_q;
     end else if (ex_div_q) begin
       ex_result = div_result;
+    end else if (ex_mul_q) begin
+      ex_result = mul_result;
     end else begin
       ex_result = alu_result;
     end
   end
 
-  wire ex_done = !ex_div_q || ex_exc_q || div_done;
+  wire ex_done = ex_exc_q || (ex_div_q ? div_done : (!ex_mul_q || mul_done));
   wire mem_ready;
 
   assign ex_go    = ex_valid_q && ex_done && mem_ready;
@@ -754,109 +775,109 @@ module nk_core (
   // ---------------------------------------------------------------- ID to EX register
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ex_valid_q       <= 1'b0;
-      ex_wr_q          <= 1'b0;
-      ex_rd_q          <= 5'd0;
-      ex_slow_q        <= 1'b0;
-      ex_async_q       <= 1'b0;
-      ex_pc_q          <= 64'd0;
-      ex_insn_q        <= 32'd0;
-      ex_rs1_q         <= 64'd0;
-      ex_rs2_q         <= 64'd0;
-      ex_src1_q        <= SRC_RF;
-      ex_src2_q        <= SRC_RF;
-      ex_imm_q         <= 64'd0;
-      ex_target_q      <= 64'd0;
-      ex_link_q        <= 64'd0;
-      ex_alu_fn_q      <= 3'd0;
-      ex_alu_alt_q     <= 1'b0;
-      ex_alu_word_q    <= 1'b0;
-      ex_a_pc_q        <= 1'b0;
-      ex_a_zero_q      <= 1'b0;
-      ex_b_imm_q       <= 1'b0;
-      ex_branch_q      <= 1'b0;
-      ex_jal_q         <= 1'b0;
-      ex_jalr_q        <= 1'b0;
-      ex_load_q        <= 1'b0;
-      ex_store_q       <= 1'b0;
-      ex_amo_q         <= 1'b0;
-      ex_amo_fn_q      <= 5'd0;
-      ex_size_q        <= 2'd0;
-      ex_unsigned_q    <= 1'b0;
-      ex_mul_q         <= 1'b0;
-      ex_div_q         <= 1'b0;
-      ex_md_fn_q       <= 2'd0;
-      ex_csr_q         <= 1'b0;
-      ex_csr_write_q   <= 1'b0;
-      ex_csr_fn_q      <= 2'd0;
-      ex_mret_q        <= 1'b0;
-      ex_wfi_q         <= 1'b0;
-      ex_fence_q       <= 1'b0;
-      ex_fence_i_q     <= 1'b0;
-      ex_vec_q         <= 1'b0;
-      ex_vec_mem_q     <= 1'b0;
-      ex_vec_cfg_q     <= 1'b0;
-      ex_vec_scalar_q  <= 1'b0;
-      ex_pred_q        <= 1'b0;
-      ex_count_q       <= 2'd0;
-      ex_exc_q         <= 1'b0;
-      ex_cause_q       <= 5'd0;
-      ex_redir_done_q  <= 1'b0;
-      ex_div_started_q <= 1'b0;
+      ex_valid_q      <= 1'b0;
+      ex_wr_q         <= 1'b0;
+      ex_rd_q         <= 5'd0;
+      ex_slow_q       <= 1'b0;
+      ex_async_q      <= 1'b0;
+      ex_pc_q         <= 64'd0;
+      ex_insn_q       <= 32'd0;
+      ex_rs1_q        <= 64'd0;
+      ex_rs2_q        <= 64'd0;
+      ex_src1_q       <= SRC_RF;
+      ex_src2_q       <= SRC_RF;
+      ex_imm_q        <= 64'd0;
+      ex_target_q     <= 64'd0;
+      ex_link_q       <= 64'd0;
+      ex_alu_fn_q     <= 3'd0;
+      ex_alu_alt_q    <= 1'b0;
+      ex_alu_word_q   <= 1'b0;
+      ex_a_pc_q       <= 1'b0;
+      ex_a_zero_q     <= 1'b0;
+      ex_b_imm_q      <= 1'b0;
+      ex_branch_q     <= 1'b0;
+      ex_jal_q        <= 1'b0;
+      ex_jalr_q       <= 1'b0;
+      ex_load_q       <= 1'b0;
+      ex_store_q      <= 1'b0;
+      ex_amo_q        <= 1'b0;
+      ex_amo_fn_q     <= 5'd0;
+      ex_size_q       <= 2'd0;
+      ex_unsigned_q   <= 1'b0;
+      ex_mul_q        <= 1'b0;
+      ex_div_q        <= 1'b0;
+      ex_md_fn_q      <= 2'd0;
+      ex_csr_q        <= 1'b0;
+      ex_csr_write_q  <= 1'b0;
+      ex_csr_fn_q     <= 2'd0;
+      ex_mret_q       <= 1'b0;
+      ex_wfi_q        <= 1'b0;
+      ex_fence_q      <= 1'b0;
+      ex_fence_i_q    <= 1'b0;
+      ex_vec_q        <= 1'b0;
+      ex_vec_mem_q    <= 1'b0;
+      ex_vec_cfg_q    <= 1'b0;
+      ex_vec_scalar_q <= 1'b0;
+      ex_pred_q       <= 1'b0;
+      ex_count_q      <= 2'd0;
+      ex_exc_q        <= 1'b0;
+      ex_cause_q      <= 5'd0;
+      ex_redir_done_q <= 1'b0;
+      ex_md_started_q <= 1'b0;
     end else if (flush) begin
-      ex_valid_q       <= 1'b0;
-      ex_redir_done_q  <= 1'b0;
-      ex_div_started_q <= 1'b0;
+      ex_valid_q      <= 1'b0;
+      ex_redir_done_q <= 1'b0;
+      ex_md_started_q <= 1'b0;
     end else if (ex_ready) begin
-      ex_valid_q       <= id_go && !ex_redirect;
-      ex_wr_q          <= id_wr;
-      ex_rd_q          <= dc_rd;
-      ex_slow_q        <= dc_mul || dc_csr || dc_vec_cfg || dc_load || dc_amo || dc_vec_scalar;
-      ex_async_q       <= dc_load || dc_amo || dc_vec_scalar;
-      ex_pc_q          <= id_pc_q;
-      ex_insn_q        <= id_insn_q;
-      ex_rs1_q         <= rf_rs1;
-      ex_rs2_q         <= rf_rs2;
-      ex_src1_q        <= id_use1 ? id_chk1[1:0] : SRC_RF;
-      ex_src2_q        <= id_use2 ? id_chk2[1:0] : SRC_RF;
-      ex_imm_q         <= dc_imm;
-      ex_target_q      <= id_target;
-      ex_link_q        <= id_link;
-      ex_alu_fn_q      <= dc_alu_fn;
-      ex_alu_alt_q     <= dc_alu_alt;
-      ex_alu_word_q    <= dc_alu_word;
-      ex_a_pc_q        <= dc_a_pc;
-      ex_a_zero_q      <= dc_a_zero;
-      ex_b_imm_q       <= dc_b_imm;
-      ex_branch_q      <= dc_branch && !id_exc;
-      ex_jal_q         <= dc_jal && !id_exc;
-      ex_jalr_q        <= dc_jalr && !id_exc;
-      ex_load_q        <= dc_load && !id_exc;
-      ex_store_q       <= dc_store && !id_exc;
-      ex_amo_q         <= dc_amo && !id_exc;
-      ex_amo_fn_q      <= dc_amo_fn;
-      ex_size_q        <= dc_size;
-      ex_unsigned_q    <= dc_unsigned;
-      ex_mul_q         <= dc_mul && !id_exc;
-      ex_div_q         <= dc_div && !id_exc;
-      ex_md_fn_q       <= dc_md_fn;
-      ex_csr_q         <= dc_csr && !id_exc;
-      ex_csr_write_q   <= dc_csr_write;
-      ex_csr_fn_q      <= dc_csr_fn;
-      ex_mret_q        <= dc_mret && !id_exc;
-      ex_wfi_q         <= dc_wfi && !id_exc;
-      ex_fence_q       <= dc_fence && !id_exc;
-      ex_fence_i_q     <= dc_fence_i && !id_exc;
-      ex_vec_q         <= dc_vec && !id_exc;
-      ex_vec_mem_q     <= dc_vec_mem && !id_exc;
-      ex_vec_cfg_q     <= dc_vec_cfg && !id_exc;
-      ex_vec_scalar_q  <= dc_vec_scalar && !id_exc;
-      ex_pred_q        <= id_pred_taken;
-      ex_count_q       <= id_count_q;
-      ex_exc_q         <= id_exc;
-      ex_cause_q       <= id_cause;
-      ex_redir_done_q  <= 1'b0;
-      ex_div_started_q <= 1'b0;
+      ex_valid_q      <= id_go && !ex_redirect;
+      ex_wr_q         <= id_wr;
+      ex_rd_q         <= dc_rd;
+      ex_slow_q       <= dc_csr || dc_vec_cfg || dc_load || dc_amo || dc_vec_scalar;
+      ex_async_q      <= dc_load || dc_amo || dc_vec_scalar;
+      ex_pc_q         <= id_pc_q;
+      ex_insn_q       <= id_insn_q;
+      ex_rs1_q        <= rf_rs1;
+      ex_rs2_q        <= rf_rs2;
+      ex_src1_q       <= id_use1 ? id_chk1[1:0] : SRC_RF;
+      ex_src2_q       <= id_use2 ? id_chk2[1:0] : SRC_RF;
+      ex_imm_q        <= dc_imm;
+      ex_target_q     <= id_target;
+      ex_link_q       <= id_link;
+      ex_alu_fn_q     <= dc_alu_fn;
+      ex_alu_alt_q    <= dc_alu_alt;
+      ex_alu_word_q   <= dc_alu_word;
+      ex_a_pc_q       <= dc_a_pc;
+      ex_a_zero_q     <= dc_a_zero;
+      ex_b_imm_q      <= dc_b_imm;
+      ex_branch_q     <= dc_branch && !id_exc;
+      ex_jal_q        <= dc_jal && !id_exc;
+      ex_jalr_q       <= dc_jalr && !id_exc;
+      ex_load_q       <= dc_load && !id_exc;
+      ex_store_q      <= dc_store && !id_exc;
+      ex_amo_q        <= dc_amo && !id_exc;
+      ex_amo_fn_q     <= dc_amo_fn;
+      ex_size_q       <= dc_size;
+      ex_unsigned_q   <= dc_unsigned;
+      ex_mul_q        <= dc_mul && !id_exc;
+      ex_div_q        <= dc_div && !id_exc;
+      ex_md_fn_q      <= dc_md_fn;
+      ex_csr_q        <= dc_csr && !id_exc;
+      ex_csr_write_q  <= dc_csr_write;
+      ex_csr_fn_q     <= dc_csr_fn;
+      ex_mret_q       <= dc_mret && !id_exc;
+      ex_wfi_q        <= dc_wfi && !id_exc;
+      ex_fence_q      <= dc_fence && !id_exc;
+      ex_fence_i_q    <= dc_fence_i && !id_exc;
+      ex_vec_q        <= dc_vec && !id_exc;
+      ex_vec_mem_q    <= dc_vec_mem && !id_exc;
+      ex_vec_cfg_q    <= dc_vec_cfg && !id_exc;
+      ex_vec_scalar_q <= dc_vec_scalar && !id_exc;
+      ex_pred_q       <= id_pred_taken;
+      ex_count_q      <= id_count_q;
+      ex_exc_q        <= id_exc;
+      ex_cause_q      <= id_cause;
+      ex_redir_done_q <= 1'b0;
+      ex_md_started_q <= 1'b0;
     end else begin
       // Held in EX: capture the forwarded operands now, because their
       // producers may move on before this instruction leaves.
@@ -867,14 +888,14 @@ module nk_core (
       if (ex_redirect) begin
         ex_redir_done_q <= 1'b1;
       end
-      if (div_start) begin
-        ex_div_started_q <= 1'b1;
+      if (div_start || mul_start) begin
+        ex_md_started_q <= 1'b1;
       end
     end
   end
 
   // ==========================================================================
-  // MEM: PMP, tile port request, multiplier stage 2
+  // MEM: PMP, tile port request
   // ==========================================================================
 
   reg [63:0] mem_pc_q;
@@ -886,7 +907,6 @@ module nk_core (
   reg [ 4:0] mem_amo_fn_q;
   reg [ 1:0] mem_size_q;
   reg        mem_unsigned_q;
-  reg        mem_mul_q;
   reg        mem_late_q;
   reg        mem_csr_q;
   reg        mem_csr_write_q;
@@ -963,7 +983,7 @@ module nk_core (
   wire mem_req = mem_valid_q && mem_mem_op && !mem_exc && mem_go && !flush;
 
   // ==========================================================================
-  // WB: commit, traps, CSRs, vector dispatch, multiplier stage 3
+  // WB: commit, traps, CSRs, vector dispatch
   // ==========================================================================
 
   reg [63:0] wb_pc_q;
@@ -973,7 +993,6 @@ module nk_core (
   reg wb_lr_q;
   reg wb_sc_q;
   reg wb_sc_fail_q;
-  reg wb_mul_q;
   reg wb_csr_q;
   reg wb_csr_write_q;
   reg [1:0] wb_csr_fn_q;
@@ -1116,28 +1135,11 @@ module nk_core (
   wire chk_take = vm_chk_valid_i && wb_valid_q && wb_vec_mem_q && !wb_chk_q &&
                   ((wb_vd_done_q && !wb_vd_illegal_q) || vec_accept);
 
-  // ---------------------------------------------------------------- multiplier
-  wire [63:0] mul_result;
-
-  nk_core_mul u_mul (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .s1_en_i (ex_go && ex_mul_q),
-      .s2_en_i (mem_go && mem_mul_q),
-      .fn_i    (ex_md_fn_q),
-      .word_i  (ex_alu_word_q),
-      .a_i     (ex_slow1),
-      .b_i     (ex_slow2),
-      .result_o(mul_result)
-  );
-
   // ---------------------------------------------------------------- register write
   reg [63:0] wb_value;
 
   always @(*) begin
-    if (wb_mul_q) begin
-      wb_value = mul_result;
-    end else if (wb_csr_q) begin
+    if (wb_csr_q) begin
       wb_value = csr_vec ? wb_vc_rdata_q : csr_rdata;
     end else if (wb_vec_cfg_q) begin
       wb_value = wb_vl_q;
@@ -1171,7 +1173,6 @@ module nk_core (
       mem_amo_fn_q     <= 5'd0;
       mem_size_q       <= 2'd0;
       mem_unsigned_q   <= 1'b0;
-      mem_mul_q        <= 1'b0;
       mem_csr_q        <= 1'b0;
       mem_csr_write_q  <= 1'b0;
       mem_csr_fn_q     <= 2'd0;
@@ -1193,7 +1194,7 @@ module nk_core (
       mem_rd_q         <= ex_rd_q;
       mem_slow_q       <= ex_slow_q;
       mem_async_q      <= ex_async_q;
-      mem_late_q       <= ex_mul_q || ex_csr_q || ex_vec_cfg_q;
+      mem_late_q       <= ex_csr_q || ex_vec_cfg_q;
       mem_pc_q         <= ex_pc_q;
       mem_insn_q       <= ex_insn_q;
       mem_result_q     <= ex_result;
@@ -1204,7 +1205,6 @@ module nk_core (
       mem_amo_fn_q     <= ex_amo_fn_q;
       mem_size_q       <= ex_size_q;
       mem_unsigned_q   <= ex_unsigned_q;
-      mem_mul_q        <= ex_mul_q;
       mem_csr_q        <= ex_csr_q;
       mem_csr_write_q  <= ex_csr_write_q;
       mem_csr_fn_q     <= ex_csr_fn_q;
@@ -1242,7 +1242,6 @@ module nk_core (
       wb_lr_q         <= 1'b0;
       wb_sc_q         <= 1'b0;
       wb_sc_fail_q    <= 1'b0;
-      wb_mul_q        <= 1'b0;
       wb_csr_q        <= 1'b0;
       wb_csr_write_q  <= 1'b0;
       wb_csr_fn_q     <= 2'd0;
@@ -1282,7 +1281,6 @@ module nk_core (
       wb_lr_q <= mem_lr;
       wb_sc_q <= mem_sc;
       wb_sc_fail_q <= mem_sc_fail;
-      wb_mul_q <= mem_mul_q;
       wb_csr_q <= mem_csr_q;
       wb_csr_write_q <= mem_csr_write_q;
       wb_csr_fn_q <= mem_csr_fn_q;

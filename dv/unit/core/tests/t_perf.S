@@ -50,6 +50,22 @@
   MEASURE b_jalr
   CHECK a0, 21
 
+  # MUL: six cycles in EX, MULW four
+  TEST(8)
+  MEASURE b_mul
+  CHECK a0, 49
+  TEST(9)
+  MEASURE b_mulw
+  CHECK a0, 17
+
+  # DIV: 36 cycles in EX, DIVW 20
+  TEST(10)
+  MEASURE b_div
+  CHECK a0, 73
+  TEST(11)
+  MEASURE b_divw
+  CHECK a0, 41
+
   PASS
 
   .align 6
@@ -241,6 +257,58 @@ b_jalr:
   la    t0, 83f
   jr    t0
 83:
+  csrr  t6, mcycle
+  sub   a0, t6, t5
+  ret
+
+  .align 6
+b_mul:
+  li    t1, 0x123456789
+  li    t2, -77
+  csrr  t5, mcycle
+  mul   t3, t1, t2
+  mulh  t4, t1, t2
+  mulhu a1, t1, t2
+  mulhsu a2, t1, t2
+  mul   a3, t2, t1
+  mulh  a4, t2, t1
+  mulhu a5, t2, t1
+  mulhsu a6, t2, t1
+  csrr  t6, mcycle
+  sub   a0, t6, t5
+  ret
+
+  .align 6
+b_mulw:
+  li    t1, 0x123456789
+  li    t2, -77
+  csrr  t5, mcycle
+  mulw  t3, t1, t2
+  mulw  t4, t2, t1
+  mulw  a1, t1, t1
+  mulw  a2, t2, t2
+  csrr  t6, mcycle
+  sub   a0, t6, t5
+  ret
+
+  .align 6
+b_div:
+  li    t1, 0x123456789
+  li    t2, -77
+  csrr  t5, mcycle
+  div   t3, t1, t2
+  remu  t4, t1, t2
+  csrr  t6, mcycle
+  sub   a0, t6, t5
+  ret
+
+  .align 6
+b_divw:
+  li    t1, 0x123456789
+  li    t2, -77
+  csrr  t5, mcycle
+  divw  t3, t1, t2
+  remuw t4, t1, t2
   csrr  t6, mcycle
   sub   a0, t6, t5
   ret
