@@ -1422,15 +1422,17 @@ ALU result used by the next instruction          No stall (bypass from MEM or WB
 Local load used by the next instruction          Two bubbles
 Local load used by the third instruction         No stall
 Branch predicted taken, and JAL                  One bubble
-Branch mispredicted, in either direction         Two bubbles
-JALR (predicted not taken)                       Two bubbles
+Branch mispredicted, in either direction         Three bubbles
+JALR (predicted not taken)                       Three bubbles
 MUL, MULH, MULHSU, MULHU                         Six cycles in EX
 MULW                                             Four cycles in EX
 DIV, DIVU, REM, REMU                             36 cycles in EX
 DIVW, DIVUW, REMW, REMUW                         20 cycles in EX
 ===============================================  ================================
 
-A branch is resolved in EX. The multiplier retires 16 bits of the product per cycle, and the
+A branch is resolved in EX and its redirect reaches the fetch address one
+cycle later, from a register, which gives the third bubble of a misprediction
+or a JALR. The multiplier retires 16 bits of the product per cycle, and the
 divider produces two quotient bits per cycle. Both hold EX while they run.
 
 11 Partition control

@@ -261,24 +261,38 @@ module nk_core (
   // IF: fetch and instruction cache
   // ==========================================================================
 
-  // A redirect from WB reaches fetch one cycle late, from a register, to keep
-  // the commit decision off the RAM address. ID drops what IF holds then.
+  // Redirects from WB and EX reach fetch one cycle late, from registers, to
+  // keep the commit decision and the branch compare off the RAM address. ID
+  // drops what IF holds then.
   reg                         flush_q;
   reg  [                63:0] flush_pc_q;
+  reg                         ex_redirect_q;
+  reg  [                63:0] ex_redirect_pc_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flush_q    <= 1'b0;
-      flush_pc_q <= 64'd0;
+      flush_q          <= 1'b0;
+      flush_pc_q       <= 64'd0;
+      ex_redirect_q    <= 1'b0;
+      ex_redirect_pc_q <= 64'd0;
     end else begin
-      flush_q    <= flush;
-      flush_pc_q <= flush_pc;
+      flush_q          <= flush;
+      flush_pc_q       <= flush_pc;
+      ex_redirect_q    <= ex_redirect && !flush;
+      ex_redirect_pc_q <= ex_redirect_pc;
     end
   end
 
-  wire fe_redirect = flush_q || ex_redirect || id_redirect;
-  wire [63:0] fe_redirect_pc = flush_q ? flush_pc_q : ex_redirect ? ex_redirect_pc : id_target;
-  wire fence_i_inval;
+  wire        fe_redirect = flush_q || ex_redirect_q || id_redirect;
+  wire [63:0] fe_redirect_pc = flush_q ? flush_pc_q : ex_redirect_q ? ex_redirect_pc_q : id_target;
+
+  // A wrong-path line is not refilled while a branch or JALR in EX may still
+  // redirect fetch.
+  reg         ex_valid_q;
+  reg         ex_branch_q;
+  reg         ex_jalr_q;
+  wire        fe_miss_block = ex_valid_q && (ex_branch_q || ex_jalr_q);
+  wire        fence_i_inval;
 
   nk_core_fetch u_fetch (
       .clk_i        (clk_i),
@@ -287,6 +301,7 @@ module nk_core (
       .boot_addr_i  (boot_addr_i),
       .redirect_i   (fe_redirect),
       .redirect_pc_i(fe_redirect_pc),
+      .miss_block_i (fe_miss_block),
       .id_ready_i   (id_ready),
       .hold_i       (hold_i),
       .inval_i      (icache_inv_i || fence_i_inval),
@@ -332,7 +347,7 @@ module nk_core (
       id_fault_q      <= 1'b0;
       id_count_q      <= 2'd0;
       id_redir_done_q <= 1'b0;
-    end else if (flush || flush_q || ex_redirect) begin
+    end else if (flush || flush_q || ex_redirect || ex_redirect_q) begin
       id_valid_q      <= 1'b0;
       id_redir_done_q <= 1'b0;
     end else if (id_ready) begin
@@ -462,7 +477,9 @@ module nk_core (
 
   // ---------------------------------------------------------------- direct branch prediction
   wire id_pred_taken = dc_branch && id_count_q[1] && !id_target[1];
-  assign id_redirect = id_valid_q && !id_exc && !id_redir_done_q && (dc_jal || id_pred_taken);
+  // The exception decode stays off this path: a redirect for an instruction
+  // that traps only fetches a wrong path, which its trap discards.
+  assign id_redirect = id_valid_q && !id_redir_done_q && (dc_jal || id_pred_taken);
 
   // ---------------------------------------------------------------- register read
   wire [63:0] rf_rs1;
@@ -488,7 +505,6 @@ module nk_core (
 
   // ---------------------------------------------------------------- hazards and operand sources
   // Stage registers below are declared ahead of their pipeline sections.
-  reg        ex_valid_q;
   reg        ex_wr_q;
   reg  [4:0] ex_rd_q;
   reg        ex_slow_q;
@@ -571,9 +587,7 @@ module nk_core (
   reg        ex_a_pc_q;
   reg        ex_a_zero_q;
   reg        ex_b_imm_q;
-  reg        ex_branch_q;
   reg        ex_jal_q;
-  reg        ex_jalr_q;
   reg        ex_load_q;
   reg        ex_store_q;
   reg        ex_amo_q;

@@ -9,6 +9,7 @@ module nk_core_fetch (
     boot_addr_i,
     redirect_i,
     redirect_pc_i,
+    miss_block_i,
     id_ready_i,
     hold_i,
     inval_i,
@@ -51,6 +52,7 @@ module nk_core_fetch (
   input wire [NK_PADDR_W-1:0] boot_addr_i;
   input wire redirect_i;
   input wire [63:0] redirect_pc_i;
+  input wire miss_block_i;
   input wire id_ready_i;
   input wire hold_i;
   input wire inval_i;
@@ -173,7 +175,7 @@ module nk_core_fetch (
       .lk_hit_o     (lk_hit),
       .lk_fault_o   (lk_fault),
       .lk_insn_o    (lk_insn),
-      .miss_ok_i    (!redirect_i && !pc_fault),
+      .miss_ok_i    (!redirect_i && !miss_block_i && !pc_fault),
       .busy_o       (ic_busy),
       .inval_i      (inval_i),
       .hold_i       (hold_i),

@@ -35,20 +35,20 @@
   MEASURE b_ld1
   CHECK a0, 33
 
-  # trained loop: a taken branch costs one bubble, the exit two
+  # trained loop: a taken branch costs one bubble, the mispredicted exit three
   TEST(5)
   MEASURE b_loop
-  CHECK a0, 51
+  CHECK a0, 52
 
   # JAL: one bubble each
   TEST(6)
   MEASURE b_jal
   CHECK a0, 17
 
-  # JALR: predicted not taken, two bubbles each
+  # JALR: predicted not taken, three bubbles each
   TEST(7)
   MEASURE b_jalr
-  CHECK a0, 21
+  CHECK a0, 25
 
   # MUL: six cycles in EX, MULW four
   TEST(8)
