@@ -1426,14 +1426,15 @@ Branch mispredicted, in either direction         Three bubbles
 JALR (predicted not taken)                       Three bubbles
 MUL, MULH, MULHSU, MULHU                         Six cycles in EX
 MULW                                             Four cycles in EX
-DIV, DIVU, REM, REMU                             36 cycles in EX
-DIVW, DIVUW, REMW, REMUW                         20 cycles in EX
+DIV, DIVU, REM, REMU                             66 cycles in EX (two by zero)
+DIVW, DIVUW, REMW, REMUW                         34 cycles in EX (two by zero)
 ===============================================  ================================
 
 A branch is resolved in EX and its redirect reaches the fetch address one
 cycle later, from a register, which gives the third bubble of a misprediction
-or a JALR. The multiplier retires 16 bits of the product per cycle, and the
-divider produces two quotient bits per cycle. Both hold EX while they run.
+or a JALR. One iterative unit multiplies and divides, and it holds EX while it runs.
+A multiply retires 16 bits of the product per cycle, and a divide produces
+one quotient bit per cycle.
 
 11 Partition control
 ====================

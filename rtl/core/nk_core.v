@@ -705,44 +705,26 @@ module nk_core (
     end
   end
 
-  // ---------------------------------------------------------------- divider
-  wire        div_busy;
-  wire        div_done;
-  wire [63:0] div_result;
-  wire        div_start = ex_valid_q && ex_div_q && !ex_exc_q && !div_busy && !ex_md_started_q;
-  wire        mul_busy;
-  wire        mul_done;
-  wire [63:0] mul_result;
-  wire        mul_start = ex_valid_q && ex_mul_q && !ex_exc_q && !mul_busy && !ex_md_started_q;
+  // ---------------------------------------------------------------- multiplier and divider
+  wire md_busy;
+  wire md_done;
+  wire [63:0] md_result;
+  wire md_start = ex_valid_q && (ex_mul_q || ex_div_q) && !ex_exc_q && !md_busy && !ex_md_started_q;
 
-  nk_core_div u_div (
+  nk_core_muldiv u_muldiv (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .start_i (div_start),
+      .start_i (md_start),
       .kill_i  (flush),
       .ack_i   (ex_go),
+      .div_i   (ex_div_q),
       .fn_i    (ex_md_fn_q),
       .word_i  (ex_alu_word_q),
       .a_i     (ex_slow1),
       .b_i     (ex_slow2),
-      .busy_o  (div_busy),
-      .done_o  (div_done),
-      .result_o(div_result)
-  );
-
-  nk_core_mul u_mul (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .start_i (mul_start),
-      .kill_i  (flush),
-      .ack_i   (ex_go),
-      .fn_i    (ex_md_fn_q),
-      .word_i  (ex_alu_word_q),
-      .a_i     (ex_slow1),
-      .b_i     (ex_slow2),
-      .busy_o  (mul_busy),
-      .done_o  (mul_done),
-      .result_o(mul_result)
+      .busy_o  (md_busy),
+      .done_o  (md_done),
+      .result_o(md_result)
   );
 
   // ---------------------------------------------------------------- EX result and advance
@@ -755,16 +737,14 @@ module nk_core (
       ex_result = jalr_target;
     end else if (ex_jal_q || ex_jalr_q) begin
       ex_result = ex_link_q;
-    end else if (ex_div_q) begin
-      ex_result = div_result;
-    end else if (ex_mul_q) begin
-      ex_result = mul_result;
+    end else if (ex_div_q || ex_mul_q) begin
+      ex_result = md_result;
     end else begin
       ex_result = alu_result;
     end
   end
 
-  wire ex_done = ex_exc_q || (ex_div_q ? div_done : (!ex_mul_q || mul_done));
+  wire ex_done = ex_exc_q || !(ex_div_q || ex_mul_q) || md_done;
   wire mem_ready;
 
   assign ex_go    = ex_valid_q && ex_done && mem_ready;
@@ -902,7 +882,7 @@ module nk_core (
       if (ex_redirect) begin
         ex_redir_done_q <= 1'b1;
       end
-      if (div_start || mul_start) begin
+      if (md_start) begin
         ex_md_started_q <= 1'b1;
       end
     end

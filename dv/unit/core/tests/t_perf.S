@@ -58,13 +58,13 @@
   MEASURE b_mulw
   CHECK a0, 17
 
-  # DIV: 36 cycles in EX, DIVW 20
+  # DIV: 66 cycles in EX, DIVW 34
   TEST(10)
   MEASURE b_div
-  CHECK a0, 73
+  CHECK a0, 133
   TEST(11)
   MEASURE b_divw
-  CHECK a0, 41
+  CHECK a0, 69
 
   PASS
 
