@@ -265,26 +265,23 @@ module nk_core (
   // keep the commit decision and the branch compare off the RAM address. ID
   // drops what IF holds then.
   reg                         flush_q;
-  reg  [                63:0] flush_pc_q;
   reg                         ex_redirect_q;
-  reg  [                63:0] ex_redirect_pc_q;
+  reg  [                63:0] redirect_pc_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flush_q          <= 1'b0;
-      flush_pc_q       <= 64'd0;
-      ex_redirect_q    <= 1'b0;
-      ex_redirect_pc_q <= 64'd0;
+      flush_q       <= 1'b0;
+      ex_redirect_q <= 1'b0;
+      redirect_pc_q <= 64'd0;
     end else begin
-      flush_q          <= flush;
-      flush_pc_q       <= flush_pc;
-      ex_redirect_q    <= ex_redirect && !flush;
-      ex_redirect_pc_q <= ex_redirect_pc;
+      flush_q       <= flush;
+      ex_redirect_q <= ex_redirect && !flush;
+      redirect_pc_q <= flush ? flush_pc : ex_redirect_pc;
     end
   end
 
   wire        fe_redirect = flush_q || ex_redirect_q || id_redirect;
-  wire [63:0] fe_redirect_pc = flush_q ? flush_pc_q : ex_redirect_q ? ex_redirect_pc_q : id_target;
+  wire [63:0] fe_redirect_pc = (flush_q || ex_redirect_q) ? redirect_pc_q : id_target;
 
   // A wrong-path line is not refilled while a branch or JALR in EX may still
   // redirect fetch.
@@ -452,10 +449,9 @@ module nk_core (
 
   // ---------------------------------------------------------------- ID exceptions
   assign id_target = id_pc_q + dc_imm;
-  wire [63:0] id_link = id_pc_q + 64'd4;
 
-  reg         id_exc;
-  reg  [ 4:0] id_cause;
+  reg       id_exc;
+  reg [4:0] id_cause;
 
   always @(*) begin
     id_exc   = 1'b1;
@@ -579,8 +575,6 @@ module nk_core (
   reg [ 1:0] ex_src1_q;
   reg [ 1:0] ex_src2_q;
   reg [63:0] ex_imm_q;
-  reg [63:0] ex_target_q;
-  reg [63:0] ex_link_q;
   reg [ 2:0] ex_alu_fn_q;
   reg        ex_alu_alt_q;
   reg        ex_alu_word_q;
@@ -662,15 +656,18 @@ module nk_core (
   );
 
   // ---------------------------------------------------------------- branch resolution
-  wire [63:0] jalr_sum = ex_slow1 + ex_imm_q;
-  wire [63:0] jalr_target = jalr_sum & ~64'd1;
-  wire        br_misalign = ex_branch_q && br_taken && ex_target_q[1];
+  // The ALU adds the branch or JAL target (PC plus offset) and the JALR
+  // target (rs1 plus offset); neither instruction has another use for it.
+  wire [63:0] ex_target = alu_result;
+  wire [63:0] ex_link = {ex_pc_q[63:2] + 62'd1, ex_pc_q[1:0]};
+  wire [63:0] jalr_target = alu_result & ~64'd1;
+  wire        br_misalign = ex_branch_q && br_taken && ex_target[1];
   wire        jr_misalign = ex_jalr_q && jalr_target[1];
   wire        br_wrong = ex_branch_q && (br_taken != ex_pred_q) && !br_misalign;
 
   assign ex_redirect    = ex_valid_q && !ex_exc_q && !ex_redir_done_q &&
                           (br_wrong || (ex_jalr_q && !jr_misalign));
-  assign ex_redirect_pc = ex_jalr_q ? jalr_target : (br_taken ? ex_target_q : ex_link_q);
+  assign ex_redirect_pc = ex_jalr_q ? jalr_target : (br_taken ? ex_target : ex_link);
 
   // ---------------------------------------------------------------- memory address checks
   reg ex_addr_misalign;
@@ -732,11 +729,11 @@ module nk_core (
 
   always @(*) begin
     if (br_misalign || (ex_exc_q && (ex_cause_q == EXC_INSN_MISALIGN))) begin
-      ex_result = ex_target_q;
+      ex_result = ex_target;
     end else if (jr_misalign) begin
       ex_result = jalr_target;
     end else if (ex_jal_q || ex_jalr_q) begin
-      ex_result = ex_link_q;
+      ex_result = ex_link;
     end else if (ex_div_q || ex_mul_q) begin
       ex_result = md_result;
     end else begin
@@ -781,8 +778,6 @@ module nk_core (
       ex_src1_q       <= SRC_RF;
       ex_src2_q       <= SRC_RF;
       ex_imm_q        <= 64'd0;
-      ex_target_q     <= 64'd0;
-      ex_link_q       <= 64'd0;
       ex_alu_fn_q     <= 3'd0;
       ex_alu_alt_q    <= 1'b0;
       ex_alu_word_q   <= 1'b0;
@@ -835,8 +830,6 @@ module nk_core (
       ex_src1_q       <= id_use1 ? id_chk1[1:0] : SRC_RF;
       ex_src2_q       <= id_use2 ? id_chk2[1:0] : SRC_RF;
       ex_imm_q        <= dc_imm;
-      ex_target_q     <= id_target;
-      ex_link_q       <= id_link;
       ex_alu_fn_q     <= dc_alu_fn;
       ex_alu_alt_q    <= dc_alu_alt;
       ex_alu_word_q   <= dc_alu_word;
@@ -1003,10 +996,9 @@ module nk_core (
   reg wb_vd_shown_q;
   reg wb_vd_done_q;
   reg wb_vd_illegal_q;
-  reg [63:0] wb_vl_q;
+  reg [63:0] wb_vec_value_q;
   reg wb_vc_shown_q;
   reg wb_vc_done_q;
-  reg [63:0] wb_vc_rdata_q;
   reg wb_chk_q;
   reg wb_chk_fault_q;
   reg [3:0] wb_chk_cause_q;
@@ -1134,9 +1126,9 @@ module nk_core (
 
   always @(*) begin
     if (wb_csr_q) begin
-      wb_value = csr_vec ? wb_vc_rdata_q : csr_rdata;
+      wb_value = csr_vec ? wb_vec_value_q : csr_rdata;
     end else if (wb_vec_cfg_q) begin
-      wb_value = wb_vl_q;
+      wb_value = wb_vec_value_q;
     end else if (wb_sc_q) begin
       wb_value = 64'd1;
     end else begin
@@ -1252,10 +1244,9 @@ module nk_core (
       wb_vd_shown_q   <= 1'b0;
       wb_vd_done_q    <= 1'b0;
       wb_vd_illegal_q <= 1'b0;
-      wb_vl_q         <= 64'd0;
+      wb_vec_value_q  <= 64'd0;
       wb_vc_shown_q   <= 1'b0;
       wb_vc_done_q    <= 1'b0;
-      wb_vc_rdata_q   <= 64'd0;
       wb_chk_q        <= 1'b0;
       wb_chk_fault_q  <= 1'b0;
       wb_chk_cause_q  <= 4'd0;
@@ -1310,14 +1301,14 @@ module nk_core (
       if (vd_hs) begin
         wb_vd_done_q    <= 1'b1;
         wb_vd_illegal_q <= vd_illegal_i;
-        wb_vl_q         <= vd_vl_i;
+        wb_vec_value_q  <= vd_vl_i;
       end
       if (vc_valid_o) begin
         wb_vc_shown_q <= 1'b1;
       end
       if (vc_valid_o && vc_ready_i) begin
-        wb_vc_done_q  <= 1'b1;
-        wb_vc_rdata_q <= vc_rdata_i;
+        wb_vc_done_q   <= 1'b1;
+        wb_vec_value_q <= vc_rdata_i;
       end
       if (chk_take) begin
         wb_chk_q       <= 1'b1;

@@ -237,6 +237,8 @@ module nk_core_decode (
       OPC_JAL: begin
         write_rd_o = 1'b1;
         imm_o      = imm_j;
+        a_pc_o     = 1'b1;
+        b_imm_o    = 1'b1;
         is_jal_o   = 1'b1;
       end
 
@@ -244,6 +246,7 @@ module nk_core_decode (
         use_rs1_o  = 1'b1;
         write_rd_o = 1'b1;
         imm_o      = imm_i;
+        b_imm_o    = 1'b1;
         is_jalr_o  = 1'b1;
         illegal_o  = (funct3 != 3'b000);
       end
@@ -252,6 +255,8 @@ module nk_core_decode (
         use_rs1_o   = 1'b1;
         use_rs2_o   = 1'b1;
         imm_o       = imm_b;
+        a_pc_o      = 1'b1;
+        b_imm_o     = 1'b1;
         is_branch_o = 1'b1;
         illegal_o   = (funct3[2:1] == 2'b01);
       end

@@ -79,7 +79,7 @@ module nk_core_icache (
   reg rf_err_q;
   reg rf_stale_q;
   reg [SETS-1:0] valid_q[0:WAYS-1];
-  reg [SETS-1:0] lru_q;
+  reg next_way_q;
   reg fault_valid_q;
   reg [NK_PADDR_W-1:NK_BLOCK_LSB] fault_line_q;
 
@@ -155,7 +155,8 @@ module nk_core_icache (
   // ---------------------------------------------------------------- refill
   wire miss_start = (rf_state_q == RF_IDLE) && lk_valid_i && !lk_hit_o && !lk_fault_o &&
                     miss_ok_i && !hold_i && !inval_i;
-  wire victim = !valid_q[0][lk_set] ? 1'b0 : !valid_q[1][lk_set] ? 1'b1 : lru_q[lk_set];
+  // An invalid way is filled first; otherwise the ways take turns.
+  wire victim = !valid_q[0][lk_set] ? 1'b0 : !valid_q[1][lk_set] ? 1'b1 : next_way_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -214,14 +215,14 @@ module nk_core_icache (
     end
   end
 
-  // ---------------------------------------------------------------- valid and LRU
+  // ---------------------------------------------------------------- valid and replacement
   // The victim way is invalidated when its refill starts, because a refill
   // that ends in error leaves part of the old line overwritten.
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q[0] <= {SETS{1'b0}};
       valid_q[1] <= {SETS{1'b0}};
-      lru_q      <= {SETS{1'b0}};
+      next_way_q <= 1'b0;
     end else begin
       if (inval_i) begin
         valid_q[0] <= {SETS{1'b0}};
@@ -235,11 +236,8 @@ module nk_core_icache (
         end
       end
 
-      if (lk_hit_o) begin
-        lru_q[lk_set] <= !way_hit[1];
-      end
       if (fill_last) begin
-        lru_q[rf_set] <= !rf_way_q;
+        next_way_q <= !next_way_q;
       end
     end
   end
