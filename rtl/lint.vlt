@@ -24,3 +24,7 @@ lint_off -rule SYNCASYNCNET -file "*rtl/common/nk_rst_sync.v"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vec/nk_vlsu.v" -match "*ck_stride_i*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vec/nk_vlsu.v" -match "*vlreq_fault_i*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vec/nk_vlsu.v" -match "*vrreq_fault_i*"
+
+// Local vector port addresses are 8-byte aligned, so the tile port reads no
+// byte offset of them.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/smem/nk_smem_tport.v" -match "*vlreq_addr_i*"

@@ -27,6 +27,20 @@ localparam NK_RATE_W           = 16;
 localparam NK_RATE_FRAC        = 8;
 localparam NK_BURST_W          = 16;
 
+// ---------------------------------------------------------------- local window bounds
+// A window as one tile memory sees it: the page bits above the tile's 32
+// pages are compared with the tile once, when the bus is registered, and only
+// the low five page bits are left for each request.
+localparam NK_LWIN_LOW_W       = 5;
+localparam NK_LWIN_BASE_LSB    = 0;
+localparam NK_LWIN_LIMIT_LSB   = 5;
+localparam NK_LWIN_BASE_BELOW  = 10;
+localparam NK_LWIN_BASE_AT     = 11;
+localparam NK_LWIN_LIMIT_ABOVE = 12;
+localparam NK_LWIN_LIMIT_AT    = 13;
+localparam NK_LWIN_PERM_LSB    = 14;
+localparam NK_LWIN_W           = 17;
+
 // ---------------------------------------------------------------- bus layout
 localparam NK_CFG_TILE_PART_LSB = 2216;
 localparam NK_CFG_SAFETY_LSB    = 2248;

@@ -234,22 +234,74 @@ module nk_smem (
 
   localparam [NK_CFG_W-1:0] CFG_RESET = cfg_reset({NK_PERM_W{1'b1}});
 
-  reg [NK_CFG_W-1:0] cfg_q;
-  reg                run_q;
+  // Window 0 of the reset table spans every page, the others none.
+  function automatic [NK_PARTS*NK_WINDOWS*NK_LWIN_W-1:0] bounds_reset;
+    input [NK_PERM_W-1:0] open_perm;
+    integer index;
+    begin
+      bounds_reset = {(NK_PARTS * NK_WINDOWS * NK_LWIN_W) {1'b0}};
+      for (index = 0; index < NK_PARTS * NK_WINDOWS; index = index + 1) begin
+        bounds_reset[index*NK_LWIN_W+NK_LWIN_BASE_BELOW] = 1'b1;
+      end
+      for (index = 0; index < NK_PARTS; index = index + 1) begin
+        bounds_reset[index*NK_WINDOWS*NK_LWIN_W+NK_LWIN_LIMIT_LSB+:NK_LWIN_LOW_W] =
+            {NK_LWIN_LOW_W{1'b1}};
+        bounds_reset[index*NK_WINDOWS*NK_LWIN_W+NK_LWIN_LIMIT_ABOVE] = 1'b1;
+        bounds_reset[index*NK_WINDOWS*NK_LWIN_W+NK_LWIN_PERM_LSB+:NK_PERM_W] = open_perm;
+      end
+    end
+  endfunction
+
+  localparam [NK_PARTS*NK_WINDOWS*NK_LWIN_W-1:0] BOUNDS_RESET = bounds_reset({NK_PERM_W{1'b1}});
+
+  // ---------------------------------------------------------------- configuration register
+  // Only what this tile uses is registered: the block of its own partition,
+  // every partition's weight, and every partition's windows reduced to this
+  // tile memory, which the home checks and the local vector check need.
+  wire [NK_PART_W-1:0] cfg_part = cfg_i[NK_CFG_TILE_PART_LSB+tile_id_i*NK_PART_W+:NK_PART_W];
+  wire [NK_PARTS*NK_WINDOWS*NK_LWIN_W-1:0] cfg_bounds;
+
+  reg [NK_PART_W-1:0] own_part_q;
+  reg [NK_CFG_PART_W-1:0] own_cfg_q;
+  reg [NK_PARTS*NK_WEIGHT_W-1:0] weight_q;
+  reg [NK_PARTS*NK_WINDOWS*NK_LWIN_W-1:0] bounds_q;
+  reg run_q;
+  integer weight_part;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cfg_q <= CFG_RESET;
-      run_q <= 1'b0;
+      own_part_q <= {NK_PART_W{1'b0}};
+      own_cfg_q  <= CFG_RESET[NK_CFG_PART_W-1:0];
+      weight_q   <= {NK_PARTS{NK_RST_WEIGHT}};
+      bounds_q   <= BOUNDS_RESET;
+      run_q      <= 1'b0;
     end else begin
-      cfg_q <= cfg_i;
-      run_q <= 1'b1;
+      own_part_q <= cfg_part;
+      own_cfg_q  <= cfg_i[cfg_part*NK_CFG_PART_W+:NK_CFG_PART_W];
+      for (weight_part = 0; weight_part < NK_PARTS; weight_part = weight_part + 1) begin
+        weight_q[weight_part*NK_WEIGHT_W+:NK_WEIGHT_W] <=
+            cfg_i[weight_part*NK_CFG_PART_W+NK_CFG_P_WEIGHT_LSB+:NK_WEIGHT_W];
+      end
+      bounds_q <= cfg_bounds;
+      run_q    <= 1'b1;
     end
   end
 
-  wire [NK_PART_W-1:0] own_part = cfg_q[NK_CFG_TILE_PART_LSB+tile_id_i*NK_PART_W+:NK_PART_W];
-  wire [NK_CFG_PART_W-1:0] cfg_own = cfg_q[own_part*NK_CFG_PART_W+:NK_CFG_PART_W];
-  wire [NK_PARTS*NK_WEIGHT_W-1:0] weights;
+  generate
+    for (part = 0; part < NK_PARTS; part = part + 1) begin : g_bound
+      nk_smem_win_bound u_bound (
+          .cfg_part_i(cfg_i[part*NK_CFG_PART_W+:NK_CFG_PART_W]),
+          .tile_id_i (tile_id_i),
+          .bounds_o  (cfg_bounds[part*NK_WINDOWS*NK_LWIN_W+:NK_WINDOWS*NK_LWIN_W])
+      );
+    end
+  endgenerate
+
+  wire [NK_PART_W-1:0] own_part = own_part_q;
+  wire [NK_CFG_PART_W-1:0] cfg_own = own_cfg_q;
+  wire [NK_WINDOWS*NK_LWIN_W-1:0] own_bounds =
+      bounds_q[own_part_q*NK_WINDOWS*NK_LWIN_W+:NK_WINDOWS*NK_LWIN_W];
+  wire [NK_PARTS*NK_WEIGHT_W-1:0] weights = weight_q;
 
   // ---------------------------------------------------------------- tile port
   wire [TPORT_SRCS-1:0] tp_valid;
@@ -268,6 +320,7 @@ module nk_smem (
       .run_i        (run_q),
       .tile_id_i    (tile_id_i),
       .cfg_own_i    (cfg_own),
+      .own_bounds_i (own_bounds),
       .dreq_valid_i (dreq_valid_i),
       .dreq_ready_o (dreq_ready_o),
       .dreq_op_i    (dreq_op_i),
@@ -379,9 +432,9 @@ module nk_smem (
       reg [NK_WORD_BYTES-1:0] lane_mask;
       integer lane;
 
-      nk_win_check u_win (
-          .cfg_part_i (cfg_q[part*NK_CFG_PART_W+:NK_CFG_PART_W]),
-          .addr_i     (addr),
+      nk_smem_win_local u_win (
+          .bounds_i   (bounds_q[part*NK_WINDOWS*NK_LWIN_W+:NK_WINDOWS*NK_LWIN_W]),
+          .page_i     (addr[NK_PAGE_LSB+:NK_LWIN_LOW_W]),
           .op_i       (op),
           .permitted_o(permitted)
       );
@@ -411,8 +464,6 @@ module nk_smem (
       assign home_row[part*NK_BANKS*NK_ROW_W+:NK_BANKS*NK_ROW_W] = {NK_BANKS{addr[NK_ROW_LSB+:NK_ROW_W]}};
       assign home_cost[part*COST_W+:COST_W] = cost;
       assign home_mask[part*NK_BANKS*NK_WORD_BYTES+:NK_BANKS*NK_WORD_BYTES] = masks;
-      assign weights[part*NK_WEIGHT_W+:NK_WEIGHT_W] =
-          cfg_q[part*NK_CFG_PART_W+NK_CFG_P_WEIGHT_LSB+:NK_WEIGHT_W];
 
       // A blocked request is taken at once, changes no memory and is
       // answered with ACCESS in the same slot as a granted one.

@@ -8,6 +8,7 @@ module nk_smem_tport (
     run_i,
     tile_id_i,
     cfg_own_i,
+    own_bounds_i,
     dreq_valid_i,
     dreq_ready_o,
     dreq_op_i,
@@ -102,6 +103,7 @@ module nk_smem_tport (
   input wire run_i;
   input wire [NK_TILE_ID_W-1:0] tile_id_i;
   input wire [NK_CFG_PART_W-1:0] cfg_own_i;
+  input wire [NK_WINDOWS*NK_LWIN_W-1:0] own_bounds_i;
 
   input wire dreq_valid_i;
   output wire dreq_ready_o;
@@ -227,14 +229,15 @@ module nk_smem_tport (
   wire i_mapped = i_smem || is_dram(ireq_addr_i);
   wire i_permitted;
 
-  wire [NK_PADDR_W-1:0] vl_last = vlreq_addr_i + {{(NK_PADDR_W - COUNT_W - 3) {1'b0}},
-                                                  vlreq_count_i - 1'b1, 3'b000};
+  // The last word stays in this tile memory when the word offset does not
+  // carry out of the tile, so only the offset is added.
+  localparam OFFSET_W = NK_TILE_MEM_LOG - 3;
+  wire [OFFSET_W:0] vl_last_offset = {1'b0, vlreq_addr_i[NK_TILE_MEM_LOG-1:3]}
+                                   + {{(OFFSET_W - COUNT_W + 1) {1'b0}}, vlreq_count_i - 1'b1};
   wire vl_first_local = is_smem(
       vlreq_addr_i[NK_PADDR_W-1:NK_SMEM_SIZE_LOG]
   ) && (vlreq_addr_i[NK_SMEM_SIZE_LOG-1:NK_TILE_MEM_LOG] == tile_id_i);
-  wire vl_last_local = is_smem(
-      vl_last[NK_PADDR_W-1:NK_SMEM_SIZE_LOG]
-  ) && (vl_last[NK_SMEM_SIZE_LOG-1:NK_TILE_MEM_LOG] == tile_id_i);
+  wire vl_last_local = vl_first_local && !vl_last_offset[OFFSET_W];
   wire [NK_OP_W-1:0] vl_op = vlreq_we_i ? NK_OP_WRITE : NK_OP_READ;
   wire vl_first_permitted;
   wire vl_last_permitted;
@@ -257,17 +260,18 @@ module nk_smem_tport (
       .permitted_o(i_permitted)
   );
 
-  // A local vector request may cross a page, so both ends are checked.
-  nk_win_check u_win_vl_first (
-      .cfg_part_i (cfg_own_i),
-      .addr_i     (vlreq_addr_i),
+  // A local vector request may cross a page, so both ends are checked,
+  // against the windows reduced to this tile memory.
+  nk_smem_win_local u_win_vl_first (
+      .bounds_i   (own_bounds_i),
+      .page_i     (vlreq_addr_i[NK_PAGE_LSB+:NK_LWIN_LOW_W]),
       .op_i       (vl_op),
       .permitted_o(vl_first_permitted)
   );
 
-  nk_win_check u_win_vl_last (
-      .cfg_part_i (cfg_own_i),
-      .addr_i     (vl_last),
+  nk_smem_win_local u_win_vl_last (
+      .bounds_i   (own_bounds_i),
+      .page_i     (vl_last_offset[NK_PAGE_LSB-3+:NK_LWIN_LOW_W]),
       .op_i       (vl_op),
       .permitted_o(vl_last_permitted)
   );

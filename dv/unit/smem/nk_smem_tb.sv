@@ -1521,6 +1521,9 @@ module nk_smem_tb;
     ref_model.win[0][0] = '{base: 28'h0, limit: 28'hfff_ffff, perm: 3'b111};
     ref_model.win[2][0] = '{base: tile_page, limit: tile_page, perm: 3'b011};
     ref_model.win[3][0] = '{base: tile_page, limit: tile_page, perm: 3'b001};
+    // windows that start in the tile below or end in the tile above
+    ref_model.win[2][1] = '{base: tile_page - 3, limit: tile_page + 4, perm: 3'b011};
+    ref_model.win[3][1] = '{base: tile_page + 30, limit: tile_page + 40, perm: 3'b001};
     ref_model.weight[0] = 8'd1;
     ref_model.weight[1] = 8'd2;
     ref_model.weight[2] = 8'd0;
