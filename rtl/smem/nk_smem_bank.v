@@ -85,7 +85,9 @@ module nk_smem_bank (
   reg [NK_WORD_W-1:0] w_rdata_q;
   reg [NK_WORD_W-1:0] w_wdata_q;
   reg [NK_WORD_BYTES-1:0] w_wmask_q;
-  reg [NK_WORD_W-1:0] w_rsp_q;
+  reg w_returns_old_q;
+  reg w_is_sc_q;
+  reg w_sc_fail_q;
 
   // ---------------------------------------------------------------- RAM
   // The write back of a read-modify-write owns the port; the arbiter sees
@@ -219,55 +221,59 @@ module nk_smem_bank (
 
   // ---------------------------------------------------------------- write back stage
   wire m_returns_old = (m_op_q != NK_OP_WRITE) && !m_is_sc;
-  wire [    NK_WORD_W-1:0] m_rsp = m_is_sc ? {{(NK_WORD_W - 1) {1'b0}}, !m_sc_ok} :
-                                   m_returns_old ? m_old : {NK_WORD_W{1'b0}};
   wire [NK_WORD_W-1:0] m_new = m_whole_q ? m_wdata_q : m_write ? m_merged : m_old;
   wire [NK_WORD_BYTES-1:0] m_wmask = m_write ? m_mask_q : {NK_WORD_BYTES{1'b0}};
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      w_valid_q   <= 1'b0;
-      w_we_q      <= 1'b0;
-      w_row_q     <= {NK_ROW_W{1'b0}};
-      w_op_q      <= NK_OP_READ;
-      w_hart_q    <= {NK_HART_W{1'b0}};
-      w_is_hart_q <= 1'b0;
-      w_src_q     <= {NK_SRC_W{1'b0}};
-      w_rdata_q   <= {NK_WORD_W{1'b0}};
-      w_wdata_q   <= {NK_WORD_W{1'b0}};
-      w_wmask_q   <= {NK_WORD_BYTES{1'b0}};
-      w_rsp_q     <= {NK_WORD_W{1'b0}};
+      w_valid_q       <= 1'b0;
+      w_we_q          <= 1'b0;
+      w_row_q         <= {NK_ROW_W{1'b0}};
+      w_op_q          <= NK_OP_READ;
+      w_hart_q        <= {NK_HART_W{1'b0}};
+      w_is_hart_q     <= 1'b0;
+      w_src_q         <= {NK_SRC_W{1'b0}};
+      w_rdata_q       <= {NK_WORD_W{1'b0}};
+      w_wdata_q       <= {NK_WORD_W{1'b0}};
+      w_wmask_q       <= {NK_WORD_BYTES{1'b0}};
+      w_returns_old_q <= 1'b0;
+      w_is_sc_q       <= 1'b0;
+      w_sc_fail_q     <= 1'b0;
     end else begin
       w_valid_q <= m_valid_q;
       w_we_q    <= m_write && m_rmw_q;
       if (m_valid_q) begin
-        w_row_q     <= m_row_q;
-        w_op_q      <= m_op_q;
-        w_hart_q    <= m_is_hart_q ? m_hart_q : {NK_HART_W{1'b0}};
-        w_is_hart_q <= m_is_hart_q;
-        w_src_q     <= m_src_q;
-        w_rdata_q   <= m_old;
-        w_wdata_q   <= m_new;
-        w_wmask_q   <= m_wmask;
-        w_rsp_q     <= m_rsp;
+        w_row_q         <= m_row_q;
+        w_op_q          <= m_op_q;
+        w_hart_q        <= m_is_hart_q ? m_hart_q : {NK_HART_W{1'b0}};
+        w_is_hart_q     <= m_is_hart_q;
+        w_src_q         <= m_src_q;
+        w_rdata_q       <= m_old;
+        w_wdata_q       <= m_new;
+        w_wmask_q       <= m_wmask;
+        w_returns_old_q <= m_returns_old;
+        w_is_sc_q       <= m_is_sc;
+        w_sc_fail_q     <= !m_sc_ok;
       end
     end
   end
 
   // ---------------------------------------------------------------- outputs
-  assign busy_o        = w_we_q;
-  assign hold_valid_o  = m_valid_q && m_rmw_q;
-  assign hold_row_o    = m_row_q;
-  assign rsp_word_o    = w_rsp_q;
+  assign busy_o = w_we_q;
+  assign hold_valid_o = m_valid_q && m_rmw_q;
+  assign hold_row_o = m_row_q;
+  // The response is the old word kept for the trace, an SC result or zero.
+  assign rsp_word_o    = w_is_sc_q ? {{(NK_WORD_W - 1) {1'b0}}, w_sc_fail_q} :
+                         w_returns_old_q ? w_rdata_q : {NK_WORD_W{1'b0}};
 
-  assign trc_valid_o   = w_valid_q;
-  assign trc_op_o      = w_op_q;
-  assign trc_row_o     = w_row_q;
-  assign trc_hart_o    = w_hart_q;
+  assign trc_valid_o = w_valid_q;
+  assign trc_op_o = w_op_q;
+  assign trc_row_o = w_row_q;
+  assign trc_hart_o = w_hart_q;
   assign trc_is_hart_o = w_is_hart_q;
-  assign trc_src_o     = w_src_q;
-  assign trc_rdata_o   = w_rdata_q;
-  assign trc_wmask_o   = w_wmask_q;
-  assign trc_wdata_o   = w_wdata_q;
+  assign trc_src_o = w_src_q;
+  assign trc_rdata_o = w_rdata_q;
+  assign trc_wmask_o = w_wmask_q;
+  assign trc_wdata_o = w_wdata_q;
 
 endmodule
