@@ -140,20 +140,26 @@ module nk_smem_bank (
 
   // ---------------------------------------------------------------- modify stage
   wire [NK_WORD_W-1:0] m_old = m_whole_q ? {NK_WORD_W{1'b0}} : ram_rdata;
-  wire                 m_narrow = (m_mask_q != FULL_MASK);
-  wire                 m_upper = m_mask_q[NK_WORD_BYTES/2];
+  wire m_narrow = (m_mask_q != FULL_MASK);
+  wire m_upper = m_mask_q[NK_WORD_BYTES/2];
 
   // AMO operands, 32-bit ones sign-extended; the extension keeps the
   // unsigned order too, so one 64-bit comparator serves both widths
-  wire [   HALF_W-1:0] m_old_half = m_upper ? m_old[NK_WORD_W-1:HALF_W] : m_old[HALF_W-1:0];
-  wire [   HALF_W-1:0] m_arg_half = m_upper ? m_wdata_q[NK_WORD_W-1:HALF_W] : m_wdata_q[HALF_W-1:0];
+  wire [HALF_W-1:0] m_old_half = m_upper ? m_old[NK_WORD_W-1:HALF_W] : m_old[HALF_W-1:0];
+  wire [HALF_W-1:0] m_arg_half = m_upper ? m_wdata_q[NK_WORD_W-1:HALF_W] : m_wdata_q[HALF_W-1:0];
   wire [NK_WORD_W-1:0] m_a = m_narrow ? {{HALF_W{m_old_half[HALF_W-1]}}, m_old_half} : m_old;
   wire [NK_WORD_W-1:0] m_b = m_narrow ? {{HALF_W{m_arg_half[HALF_W-1]}}, m_arg_half} : m_wdata_q;
-  wire [NK_WORD_W-1:0] m_sum = m_a + m_b;
-  wire                 m_lt_signed = $signed(m_a) < $signed(m_b);
-  wire                 m_lt_unsigned = m_a < m_b;
+  // One adder serves AMOADD and, as a - b, the four compares
+  wire m_compare = (m_op_q == NK_OP_AMOMIN) || (m_op_q == NK_OP_AMOMAX)
+                 || (m_op_q == NK_OP_AMOMINU) || (m_op_q == NK_OP_AMOMAXU);
+  wire [NK_WORD_W:0] m_total = {1'b0, m_a} + {1'b0, m_compare ? ~m_b : m_b}
+                             + {{NK_WORD_W{1'b0}}, m_compare};
+  wire [NK_WORD_W-1:0] m_sum = m_total[NK_WORD_W-1:0];
+  wire m_lt_unsigned = !m_total[NK_WORD_W];
+  wire m_lt_signed = (m_a[NK_WORD_W-1] != m_b[NK_WORD_W-1]) ? m_a[NK_WORD_W-1]
+                                                            : m_total[NK_WORD_W-1];
 
-  reg  [NK_WORD_W-1:0] m_result;
+  reg [NK_WORD_W-1:0] m_result;
   always @* begin
     case (m_op_q)
       NK_OP_AMOADD:  m_result = m_sum;
