@@ -486,7 +486,6 @@ module nk_core (
 
   nk_core_regfile u_regfile (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
       .rs1_i      (dc_rs1),
       .rs2_i      (dc_rs2),
       .rs1_data_o (rf_rs1),

@@ -44,7 +44,6 @@ module nk_core_fetch (
   localparam PMP_ENTRIES = 8;
   localparam PA_W = 38;
   localparam DATA_IDX = 9;
-  localparam [1:0] WEAK_NOT_TAKEN = 2'b01;
 
   input wire clk_i;
   input wire rst_ni;
@@ -191,14 +190,10 @@ module nk_core_fetch (
   );
 
   // ---------------------------------------------------------------- branch history table
-  integer b;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (b = 0; b < BHT_ENTRIES; b = b + 1) begin
-        bht_q[b] <= WEAK_NOT_TAKEN;
-      end
-    end else if (bht_we_i) begin
+  // The counters only steer prediction, so they are not reset: any start
+  // value gives the same results, only the first branches' costs differ.
+  always @(posedge clk_i) begin
+    if (bht_we_i) begin
       bht_q[bht_index_i] <= bht_count_i;
     end
   end

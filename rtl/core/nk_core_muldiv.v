@@ -166,48 +166,27 @@ module nk_core_muldiv (
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q     <= ST_IDLE;
-      count_q     <= {COUNT_W{1'b0}};
-      div_q       <= 1'b0;
-      fn_q        <= FN_MUL;
-      word_q      <= 1'b0;
-      negate_q    <= 1'b0;
-      zero_q      <= 1'b0;
-      a_q         <= 64'd0;
-      b_q         <= 64'd0;
-      acc_sum_q   <= {ACC_W{1'b0}};
-      acc_carry_q <= {ACC_W{1'b0}};
-      acc_cin_q   <= 1'b0;
-      low_q       <= 64'd0;
+      state_q  <= ST_IDLE;
+      count_q  <= {COUNT_W{1'b0}};
+      div_q    <= 1'b0;
+      fn_q     <= FN_MUL;
+      word_q   <= 1'b0;
+      negate_q <= 1'b0;
+      zero_q   <= 1'b0;
     end else if (kill_i) begin
       state_q <= ST_IDLE;
     end else begin
       case (state_q)
         ST_IDLE: begin
           if (start_i) begin
-            count_q     <= {COUNT_W{1'b0}};
-            div_q       <= div_i;
-            fn_q        <= fn_i;
-            word_q      <= word_i;
-            negate_q    <= fn_i[1] ? a_neg : (a_neg ^ b_neg);
-            zero_q      <= div_i && (b_ext == 64'd0);
-            acc_sum_q   <= {ACC_W{1'b0}};
-            acc_carry_q <= {ACC_W{1'b0}};
-            acc_cin_q   <= 1'b0;
-            b_q         <= b_i;
-            // A divide by zero needs no steps; a_q keeps the dividend for
-            // the remainder.
-            if (!div_i) begin
-              state_q <= ST_ITER;
-              a_q     <= a_i;
-            end else if (b_ext == 64'd0) begin
-              state_q <= ST_DONE;
-              a_q     <= a_ext;
-            end else begin
-              state_q <= ST_ITER;
-              a_q     <= b_mag;
-              low_q   <= word_i ? {a_mag[31:0], 32'd0} : a_mag;
-            end
+            count_q  <= {COUNT_W{1'b0}};
+            div_q    <= div_i;
+            fn_q     <= fn_i;
+            word_q   <= word_i;
+            negate_q <= fn_i[1] ? a_neg : (a_neg ^ b_neg);
+            zero_q   <= div_i && (b_ext == 64'd0);
+            // A divide by zero needs no steps
+            state_q  <= (div_i && (b_ext == 64'd0)) ? ST_DONE : ST_ITER;
           end
         end
 
@@ -215,15 +194,6 @@ module nk_core_muldiv (
           count_q <= count_q + 1'b1;
           if (count_q == last) begin
             state_q <= ST_DONE;
-          end
-          if (div_q) begin
-            acc_sum_q <= quot_bit ? diff[64:0] : shifted;
-            low_q     <= {low_q[62:0], quot_bit};
-          end else begin
-            acc_sum_q   <= tree_sum[PROD_W-1:DIGIT_W];
-            acc_carry_q <= tree_carry[PROD_W-1:DIGIT_W];
-            acc_cin_q   <= retire[DIGIT_W];
-            low_q       <= {retire[DIGIT_W-1:0], low_q[63:DIGIT_W]};
           end
         end
 
@@ -233,6 +203,36 @@ module nk_core_muldiv (
           end
         end
       endcase
+    end
+  end
+
+  // ---------------------------------------------------------------- operand and accumulator registers
+  // These hold data only and are loaded at every start, so they are not
+  // reset. A divide by zero keeps the dividend in a_q for the remainder.
+  always @(posedge clk_i) begin
+    if ((state_q == ST_IDLE) && start_i) begin
+      acc_sum_q   <= {ACC_W{1'b0}};
+      acc_carry_q <= {ACC_W{1'b0}};
+      acc_cin_q   <= 1'b0;
+      b_q         <= b_i;
+      if (!div_i) begin
+        a_q <= a_i;
+      end else if (b_ext == 64'd0) begin
+        a_q <= a_ext;
+      end else begin
+        a_q   <= b_mag;
+        low_q <= word_i ? {a_mag[31:0], 32'd0} : a_mag;
+      end
+    end else if (state_q == ST_ITER) begin
+      if (div_q) begin
+        acc_sum_q <= quot_bit ? diff[64:0] : shifted;
+        low_q     <= {low_q[62:0], quot_bit};
+      end else begin
+        acc_sum_q   <= tree_sum[PROD_W-1:DIGIT_W];
+        acc_carry_q <= tree_carry[PROD_W-1:DIGIT_W];
+        acc_cin_q   <= retire[DIGIT_W];
+        low_q       <= {retire[DIGIT_W-1:0], low_q[63:DIGIT_W]};
+      end
     end
   end
 

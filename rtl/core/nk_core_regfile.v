@@ -4,7 +4,6 @@
 
 module nk_core_regfile (
     clk_i,
-    rst_ni,
     rs1_i,
     rs2_i,
     rs1_data_o,
@@ -20,7 +19,6 @@ module nk_core_regfile (
   localparam REGS = 32;
 
   input wire clk_i;
-  input wire rst_ni;
   input wire [4:0] rs1_i;
   input wire [4:0] rs2_i;
   output reg [63:0] rs1_data_o;
@@ -37,19 +35,14 @@ module nk_core_regfile (
   integer r;
 
   // ---------------------------------------------------------------- write ports
-  // The scoreboard keeps the two ports on different registers.
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (r = 1; r < REGS; r = r + 1) begin
-        regs_q[r] <= 64'd0;
-      end
-    end else begin
-      for (r = 1; r < REGS; r = r + 1) begin
-        if (wb_we_i && (wb_rd_i == r[4:0])) begin
-          regs_q[r] <= wb_data_i;
-        end else if (late_we_i && (late_rd_i == r[4:0])) begin
-          regs_q[r] <= late_data_i;
-        end
+  // The scoreboard keeps the two ports on different registers. The registers
+  // hold data only and are not reset; start-up code writes every one.
+  always @(posedge clk_i) begin
+    for (r = 1; r < REGS; r = r + 1) begin
+      if (wb_we_i && (wb_rd_i == r[4:0])) begin
+        regs_q[r] <= wb_data_i;
+      end else if (late_we_i && (late_rd_i == r[4:0])) begin
+        regs_q[r] <= late_data_i;
       end
     end
   end
