@@ -36,9 +36,9 @@ bind nk_core nk_core_chk u_nk_core_chk (
     .trc_rd_we_o  (trc_rd_we_o),
     .trc_rd_late_o(trc_rd_late_o),
     .ex_valid_q   (ex_valid_q),
-    .ex_src1_q    (ex_src1_q),
-    .ex_src2_q    (ex_src2_q),
-    .ex_slow_use  (ex_branch_q || ex_jalr_q || ex_mul_q || ex_div_q)
+    .ex_src1_q    (u_ex.ex_src1_q),
+    .ex_src2_q    (u_ex.ex_src2_q),
+    .ex_slow_use  (u_ex.ex_branch_q || u_ex.ex_jalr_q || u_ex.ex_mul_q || u_ex.ex_div_q)
 );
 
 bind nk_core_lsu nk_core_lsu_chk u_nk_core_lsu_chk (
