@@ -443,26 +443,16 @@ module nk_core_csr (
     end
   end
 
-  // NAPOT masks are registered from the address registers. A CSR write
-  // refetches the next instruction, so no access sees a stale mask.
-  reg [ENTRIES*PA_W-1:0] mask_d;
-  reg                    ones;
+  // NAPOT masks: bit k is set while address bits below k are all ones
+  reg ones;
 
   always @(*) begin
     for (e_mask = 0; e_mask < ENTRIES; e_mask = e_mask + 1) begin
       ones = 1'b1;
       for (k = 0; k < PA_W; k = k + 1) begin
-        mask_d[e_mask*PA_W+k] = ones;
-        ones                  = ones & pmp_addr_q[e_mask][k];
+        pmp_mask_o[e_mask*PA_W+k] = ones;
+        ones                      = ones & pmp_addr_q[e_mask][k];
       end
-    end
-  end
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pmp_mask_o <= {(ENTRIES * PA_W) {1'b0}};
-    end else begin
-      pmp_mask_o <= mask_d;
     end
   end
 

@@ -235,8 +235,6 @@ module nk_core_lsu (
       pd_shown_q    <= 1'b0;
       pd_op_q       <= NK_OP_READ;
       pd_size_q     <= NK_SZ_1;
-      pd_addr_q     <= {NK_PADDR_W{1'b0}};
-      pd_wdata_q    <= 64'd0;
       pd_rd_q       <= 5'd0;
       pd_unsigned_q <= 1'b0;
       pd_check_q    <= 1'b0;
@@ -254,12 +252,18 @@ module nk_core_lsu (
       pd_shown_q    <= m_show;
       pd_op_q       <= m_op_i;
       pd_size_q     <= m_size_i;
-      pd_addr_q     <= m_addr_i;
-      pd_wdata_q    <= m_wdata_i;
       pd_rd_q       <= m_rd_i;
       pd_unsigned_q <= m_unsigned_i;
       pd_check_q    <= m_check_i;
       pd_id_q       <= free_id;
+    end
+  end
+
+  // The address and data are read only while pd_valid_q is set.
+  always @(posedge clk_i) begin
+    if (!pd_valid_q && m_valid_i && !m_hs_o) begin
+      pd_addr_q  <= m_addr_i;
+      pd_wdata_q <= m_wdata_i;
     end
   end
 
