@@ -896,18 +896,20 @@ round the partitions. The tile's own partition brings its four sources (core,
 refill, nk_vlsu and its own home queue) in a rotation that moves past the
 first of them each time that one is granted. A grant is charged to the
 current partition only, in bank cycles: one per word, two per
-read-modify-write word. A partition that becomes current is credited
-16 x WEIGHT bank cycles, minus any overdraw carried from its last turn
-(kept up to 255). The turn passes on when the credit is spent or the
+read-modify-write word. The charge is made in the cycle after the grant, so
+the turn passes on one cycle after the credit is spent, and the grants of
+that cycle are carried as overdraw. A partition that becomes current is
+credited 16 x WEIGHT bank cycles, minus any overdraw carried from its last
+turn (kept up to 255). The turn passes on when the credit is spent or the
 partition has nothing waiting, but not while its first source waits for a
 hazard, so every turn grants its first request. A home request is a source
 only while hrsp_space_i of its partition is high, and a local request only
 while the tile-port bucket can pay for it.
 
 A request that is a source and stays one is granted within
-4 x sum over p of (48 x W(p) + 2) cycles, where W(p) is WEIGHT of partition
-p with 0 read as 1. With every weight 1 this is 800 cycles. The bound follows
-from a turn of partition p lasting at most 48 x W(p) + 2 cycles and from the
+4 x sum over p of (48 x W(p) + 3) cycles, where W(p) is WEIGHT of partition
+p with 0 read as 1. With every weight 1 this is 816 cycles. The bound follows
+from a turn of partition p lasting at most 48 x W(p) + 3 cycles and from the
 own partition's rotation reaching any of its four sources within four turns.
 It is checked in simulation (test-smem) and is not yet proved formally.
 

@@ -204,30 +204,43 @@ module nk_smem_arb (
   end
 
   // ---------------------------------------------------------------- deficit round robin
+  // The grants of a cycle are charged in the next cycle, from registers, to
+  // keep the charge adder and the credit update off the grant path. Grants
+  // made in the cycle a turn ends go to the debt of that turn's partition.
   reg [   NK_PARTS-1:0] waiting;
-  reg [   CREDIT_W-1:0] charge;
+  reg [       SRCS-1:0] charged;
   reg [  NK_PART_W-1:0] src_part;
   reg [  NK_PART_W-1:0] next_part;
   reg [  NK_PART_W-1:0] scan_part;
   reg                   next_found;
   reg [NK_WEIGHT_W-1:0] next_weight;
+  reg [       SRCS-1:0] charged_q;
+  reg [SRCS*COST_W-1:0] charged_cost_q;
+  reg [  NK_PART_W-1:0] charged_part_q;
+  reg [   CREDIT_W-1:0] charge;
 
   always @* begin : drr_charge
     integer src;
     waiting = {NK_PARTS{1'b0}};
+    charged = {SRCS{1'b0}};
     charge  = {CREDIT_W{1'b0}};
     for (src = 0; src < SRCS; src = src + 1) begin
       src_part = (src < SRC_HOME) ? own_part_i : src[NK_PART_W-1:0] - SRC_HOME[NK_PART_W-1:0];
       if (src_valid_i[src]) begin
         waiting[src_part] = 1'b1;
       end
-      if (grant_o[src] && (src_part == cur_q)) begin
-        charge = charge + {{(CREDIT_W - COST_W) {1'b0}}, src_cost_i[src*COST_W+:COST_W]};
+      charged[src] = grant_o[src] && (src_part == cur_q);
+      if (charged_q[src]) begin
+        charge = charge + {{(CREDIT_W - COST_W) {1'b0}}, charged_cost_q[src*COST_W+:COST_W]};
       end
     end
   end
 
-  wire [CREDIT_W-1:0] credit_left = credit_q - charge;
+  wire stale = (charged_part_q != cur_q);
+  wire [CREDIT_W-1:0] credit_left = stale ? credit_q : (credit_q - charge);
+  wire [DEBT_W:0] stale_sum = {1'b0, debt_q[charged_part_q]} + charge[DEBT_W:0];
+  wire [DEBT_W-1:0] stale_debt = (stale_sum[DEBT_W] || (charge[CREDIT_W-1:DEBT_W+1] != 0)) ?
+                                 {DEBT_W{1'b1}} : stale_sum[DEBT_W-1:0];
   wire credit_spent = credit_left[CREDIT_W-1] || (credit_left == {CREDIT_W{1'b0}});
   wire [CREDIT_W-1:0] overdraw = ~credit_left + 1'b1;
   wire overdraw_cap = (overdraw[CREDIT_W-1:DEBT_W] != {(CREDIT_W - DEBT_W) {1'b0}});
@@ -257,23 +270,36 @@ module nk_smem_arb (
   wire [CREDIT_W-1:0] quantum = {
     {(CREDIT_W - NK_WEIGHT_W - QUANTUM_SHIFT) {1'b0}}, next_weight, {QUANTUM_SHIFT{1'b0}}
   };
-  wire [DEBT_W-1:0] next_debt = (next_part == cur_q) ? debt_left : debt_q[next_part];
+  wire [DEBT_W-1:0] next_debt = (next_part == cur_q) ? debt_left :
+                                (stale && (next_part == charged_part_q)) ? stale_debt :
+                                debt_q[next_part];
 
   always @(posedge clk_i or negedge rst_ni) begin : drr_state
     integer step;
     if (!rst_ni) begin
-      cur_q    <= {NK_PART_W{1'b0}};
-      credit_q <= {CREDIT_W{1'b0}};
+      cur_q          <= {NK_PART_W{1'b0}};
+      credit_q       <= {CREDIT_W{1'b0}};
+      charged_q      <= {SRCS{1'b0}};
+      charged_cost_q <= {(SRCS * COST_W) {1'b0}};
+      charged_part_q <= {NK_PART_W{1'b0}};
       for (step = 0; step < NK_PARTS; step = step + 1) begin
         debt_q[step] <= {DEBT_W{1'b0}};
       end
-    end else if (rotate && next_found) begin
-      debt_q[cur_q]     <= debt_left;
-      debt_q[next_part] <= {DEBT_W{1'b0}};
-      cur_q             <= next_part;
-      credit_q          <= quantum - {{(CREDIT_W - DEBT_W) {1'b0}}, next_debt};
     end else begin
-      credit_q <= credit_left;
+      charged_q      <= charged;
+      charged_cost_q <= src_cost_i;
+      charged_part_q <= cur_q;
+      if (stale) begin
+        debt_q[charged_part_q] <= stale_debt;
+      end
+      if (rotate && next_found) begin
+        debt_q[cur_q]     <= debt_left;
+        debt_q[next_part] <= {DEBT_W{1'b0}};
+        cur_q             <= next_part;
+        credit_q          <= quantum - {{(CREDIT_W - DEBT_W) {1'b0}}, next_debt};
+      end else begin
+        credit_q <= credit_left;
+      end
     end
   end
 

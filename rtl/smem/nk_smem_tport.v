@@ -298,14 +298,24 @@ module nk_smem_tport (
   assign vrreq_fault_o = vr_fault;
 
   // ---------------------------------------------------------------- regulator
-  wire [           NK_RATE_W-1:0] port_rate = cfg_own_i[NK_CFG_P_PRATE_LSB+:NK_RATE_W];
-  wire [          NK_BURST_W-1:0] port_burst = cfg_own_i[NK_CFG_P_PBURST_LSB+:NK_BURST_W];
-  wire                            port_enable = cfg_own_i[NK_CFG_P_PEN];
-  wire [             TOKEN_W-1:0] token_full = {1'b0, port_burst, {NK_RATE_FRAC{1'b0}}};
-  reg  [             TOKEN_W-1:0] tokens_q;
+  wire [NK_RATE_W-1:0] port_rate = cfg_own_i[NK_CFG_P_PRATE_LSB+:NK_RATE_W];
+  wire [NK_BURST_W-1:0] port_burst = cfg_own_i[NK_CFG_P_PBURST_LSB+:NK_BURST_W];
+  wire port_enable = cfg_own_i[NK_CFG_P_PEN];
+  wire [TOKEN_W-1:0] token_full = {1'b0, port_burst, {NK_RATE_FRAC{1'b0}}};
+  reg [TOKEN_W-1:0] tokens_q;
+
+  // A grant is charged in the cycle after it, from registers, so the level
+  // seen at the start of a cycle is the register minus that charge.
+  reg [2:0] charged_q;
+  reg [COST_W-1:0] charged_words_q;
+  wire [              COST_W-1:0] token_charge = (charged_q[0] ? 5'd1 : 5'd0)
+                                               + (charged_q[1] ? 5'd8 : 5'd0)
+                                               + (charged_q[2] ? charged_words_q : 5'd0);
+  wire [             TOKEN_W-1:0] token_level = tokens_q - {{(TOKEN_W - COST_W - NK_RATE_FRAC) {1'b0}},
+                                                            token_charge, {NK_RATE_FRAC{1'b0}}};
 
   // Token level in whole words; the sign bit marks a debt
-  wire [TOKEN_W-NK_RATE_FRAC-1:0] token_words = tokens_q[TOKEN_W-1:NK_RATE_FRAC];
+  wire [TOKEN_W-NK_RATE_FRAC-1:0] token_words = token_level[TOKEN_W-1:NK_RATE_FRAC];
 
   function automatic afford;
     input enable;
@@ -380,20 +390,23 @@ module nk_smem_tport (
   assign src_wdata_o = {vl_words, {NK_BLOCK_W{1'b0}}, {NK_BANKS{dreq_wdata_i}}};
 
   // ---------------------------------------------------------------- token bucket
-  wire [COST_W-1:0] token_charge = (grant_i[0] ? 5'd1 : 5'd0) + (grant_i[1] ? 5'd8 : 5'd0)
-                                 + (grant_i[2] ? vl_words_used : 5'd0);
-  wire [TOKEN_W-1:0] token_refill = tokens_q + {{(TOKEN_W - NK_RATE_W) {1'b0}}, port_rate};
+  wire [TOKEN_W-1:0] token_refill = token_level + {{(TOKEN_W - NK_RATE_W) {1'b0}}, port_rate};
   wire token_over = !token_refill[TOKEN_W-1] && (token_refill > token_full);
   wire [TOKEN_W-1:0] token_capped = token_over ? token_full : token_refill;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tokens_q <= {TOKEN_W{1'b0}};
+      tokens_q        <= {TOKEN_W{1'b0}};
+      charged_q       <= 3'd0;
+      charged_words_q <= {COST_W{1'b0}};
     end else if (!port_enable) begin
-      tokens_q <= token_full;
+      tokens_q        <= token_full;
+      charged_q       <= 3'd0;
+      charged_words_q <= {COST_W{1'b0}};
     end else begin
-      tokens_q <= token_capped - {{(TOKEN_W - COST_W - NK_RATE_FRAC) {1'b0}}, token_charge,
-                                  {NK_RATE_FRAC{1'b0}}};
+      tokens_q        <= token_capped;
+      charged_q       <= grant_i;
+      charged_words_q <= vl_words_used;
     end
   end
 
