@@ -32,6 +32,7 @@ nk_addr.vh              Address map, tile and bank geometry, pages and blocks
 nk_noc.vh               Node coordinates, router ports, virtual channels, flit and header fields
 nk_mem.vh               Memory operations, sizes, response status, requester codes
 nk_cfg.vh               Configuration bus layout, register offsets, interrupt sources
+nk_core.vh              Core control word, operand sources, trap causes, AMO codes
 nk_vec.vh               Vector unit geometry
 nk_lane.vh              Lane operation codes and issue fields
 ======================  ==========================================================
@@ -1426,17 +1427,18 @@ Local load used by the third instruction         No stall
 Branch predicted taken, and JAL                  One bubble
 Branch mispredicted, in either direction         Three bubbles
 JALR (predicted not taken)                       Three bubbles
-MUL, MULH, MULHSU, MULHU                         Six cycles in EX
-MULW                                             Four cycles in EX
-DIV, DIVU, REM, REMU                             66 cycles in EX (two by zero)
-DIVW, DIVUW, REMW, REMUW                         34 cycles in EX (two by zero)
+Independent multiplies                           One per cycle
+Multiply result used by the next instruction     Two bubbles
+DIV, DIVU, REM, REMU                             36 cycles in EX
+DIVW, DIVUW, REMW, REMUW                         20 cycles in EX
 ===============================================  ================================
 
 A branch is resolved in EX and its redirect reaches the fetch address one
 cycle later, from a register, which gives the third bubble of a misprediction
-or a JALR. One iterative unit multiplies and divides, and it holds EX while it runs.
-A multiply retires 16 bits of the product per cycle, and a divide produces
-one quotient bit per cycle.
+or a JALR. The multiplier is pipelined over EX, MEM and WB: Booth radix-4
+partial products and their carry-save sum in EX, the lower half of the final
+add in MEM and the upper half in WB. The divider is iterative, radix 4, and
+holds EX while it runs.
 
 11 Partition control
 ====================

@@ -553,6 +553,7 @@ module nk_core (
   assign id_ctl[NK_CTL_VEC_MEM]       = dc_vec_mem && !id_exc;
   assign id_ctl[NK_CTL_VEC_CFG]       = dc_vec_cfg && !id_exc;
   assign id_ctl[NK_CTL_VEC_SCALAR]    = dc_vec_scalar && !id_exc;
+  assign id_ctl[NK_CTL_MUL]           = dc_mul && !id_exc;
 
   // ==========================================================================
   // EX: ALU, branch resolution, address generation, multiply and divide
@@ -565,6 +566,8 @@ module nk_core (
   wire [        63:0] ex_data;
   wire                ex_exc;
   wire [         4:0] ex_cause;
+  wire                mul_s2_en;
+  wire [        63:0] mul_result;
 
   nk_core_ex u_ex (
       .clk_i        (clk_i),
@@ -577,7 +580,7 @@ module nk_core (
       .id_ctl_i     (id_ctl),
       .id_wr_i      (id_wr),
       .id_rd_i      (dc_rd),
-      .id_slow_i    (dc_csr || dc_vec_cfg || dc_load || dc_amo || dc_vec_scalar),
+      .id_slow_i    (dc_mul || dc_csr || dc_vec_cfg || dc_load || dc_amo || dc_vec_scalar),
       .id_async_i   (dc_load || dc_amo || dc_vec_scalar),
       .id_rs1_i     (rf_rs1),
       .id_rs2_i     (rf_rs2),
@@ -603,6 +606,8 @@ module nk_core (
       .mem_result_i (mem_result_q),
       .wb_result_i  (wb_result_q),
       .due_data_i   (due_data),
+      .mul_s2_en_i  (mul_s2_en),
+      .mul_result_o (mul_result),
       .ex_valid_o   (ex_valid_q),
       .ex_wr_o      (ex_wr_q),
       .ex_rd_o      (ex_rd_q),
@@ -664,6 +669,8 @@ module nk_core (
       .ex_data_i       (ex_data),
       .ex_exc_i        (ex_exc),
       .ex_cause_i      (ex_cause),
+      .mul_s2_en_o     (mul_s2_en),
+      .mul_result_i    (mul_result),
       .mem_valid_o     (mem_valid_q),
       .mem_wr_o        (mem_wr_q),
       .mem_rd_o        (mem_rd_q),

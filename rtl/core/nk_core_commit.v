@@ -25,6 +25,8 @@ module nk_core_commit (
     ex_data_i,
     ex_exc_i,
     ex_cause_i,
+    mul_s2_en_o,
+    mul_result_i,
     mem_valid_o,
     mem_wr_o,
     mem_rd_o,
@@ -135,6 +137,8 @@ module nk_core_commit (
   input wire [63:0] ex_data_i;
   input wire ex_exc_i;
   input wire [4:0] ex_cause_i;
+  output wire mul_s2_en_o;
+  input wire [63:0] mul_result_i;
   output wire mem_valid_o;
   output wire mem_wr_o;
   output wire [4:0] mem_rd_o;
@@ -476,7 +480,9 @@ module nk_core_commit (
   reg [63:0] wb_value;
 
   always @(*) begin
-    if (wb_csr) begin
+    if (wb_ctl_q[NK_CTL_MUL]) begin
+      wb_value = mul_result_i;
+    end else if (wb_csr) begin
       wb_value = csr_vec ? wb_vec_value_q : csr_rdata;
     end else if (wb_vec_cfg) begin
       wb_value = wb_vec_value_q;
@@ -511,7 +517,7 @@ module nk_core_commit (
       mem_rd_q    <= ex_rd_i;
       mem_slow_q  <= ex_slow_i;
       mem_async_q <= ex_async_i;
-      mem_late_q  <= ex_ctl_i[NK_CTL_CSR] || ex_ctl_i[NK_CTL_VEC_CFG];
+      mem_late_q  <= ex_ctl_i[NK_CTL_MUL] || ex_ctl_i[NK_CTL_CSR] || ex_ctl_i[NK_CTL_VEC_CFG];
       mem_ctl_q   <= ex_ctl_i;
       mem_exc_q   <= ex_exc_i;
       mem_cause_q <= ex_cause_i;
@@ -632,6 +638,7 @@ module nk_core_commit (
   assign mem_slow_o       = mem_slow_q;
   assign mem_async_o      = mem_async_q;
   assign mem_go_o         = mem_go;
+  assign mul_s2_en_o      = mem_go && mem_ctl_q[NK_CTL_MUL];
   assign mem_ready_o      = mem_ready;
   assign mem_result_o     = mem_result_q;
   assign wb_valid_o       = wb_valid_q;

@@ -39,6 +39,8 @@ module nk_core_ex (
     mem_result_i,
     wb_result_i,
     due_data_i,
+    mul_s2_en_i,
+    mul_result_o,
     ex_valid_o,
     ex_wr_o,
     ex_rd_o,
@@ -102,6 +104,8 @@ module nk_core_ex (
   input wire [63:0] mem_result_i;
   input wire [63:0] wb_result_i;
   input wire [63:0] due_data_i;
+  input wire mul_s2_en_i;
+  output wire [63:0] mul_result_o;
   output wire ex_valid_o;
   output wire ex_wr_o;
   output wire [4:0] ex_rd_o;
@@ -150,7 +154,7 @@ module nk_core_ex (
   reg                 ex_exc_q;
   reg  [         4:0] ex_cause_q;
   reg                 ex_redirect_done_q;
-  reg                 ex_muldiv_started_q;
+  reg                 ex_divide_started_q;
   reg  [        63:0] ex_pc_q;
   reg  [        31:0] ex_insn_q;
   reg  [        63:0] ex_rs1_q;
@@ -254,27 +258,38 @@ module nk_core_ex (
     end
   end
 
-  // ---------------------------------------------------------------- multiplier and divider
-  wire muldiv_busy;
-  wire muldiv_done;
-  wire [63:0] muldiv_result;
-  wire        muldiv_start = ex_valid_q && (ex_mul_q || ex_div_q) && !ex_exc_q && !muldiv_busy &&
-                             !ex_muldiv_started_q;
+  // ---------------------------------------------------------------- divider
+  wire        div_busy;
+  wire        div_done;
+  wire [63:0] div_result;
+  wire        div_start = ex_valid_q && ex_div_q && !ex_exc_q && !div_busy && !ex_divide_started_q;
 
-  nk_core_muldiv u_muldiv (
+  nk_core_div u_div (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .start_i (muldiv_start),
+      .start_i (div_start),
       .kill_i  (flush_i),
       .ack_i   (ex_go),
-      .div_i   (ex_div_q),
       .fn_i    (ex_md_fn_q),
       .word_i  (ex_alu_word_q),
       .a_i     (ex_slow1),
       .b_i     (ex_slow2),
-      .busy_o  (muldiv_busy),
-      .done_o  (muldiv_done),
-      .result_o(muldiv_result)
+      .busy_o  (div_busy),
+      .done_o  (div_done),
+      .result_o(div_result)
+  );
+
+  // ---------------------------------------------------------------- multiplier
+  // Stage 1 runs in EX, stage 2 in MEM and the result is ready in WB.
+  nk_core_mul u_mul (
+      .clk_i   (clk_i),
+      .s1_en_i (ex_go && ex_mul_q),
+      .s2_en_i (mul_s2_en_i),
+      .fn_i    (ex_md_fn_q),
+      .word_i  (ex_alu_word_q),
+      .a_i     (ex_slow1),
+      .b_i     (ex_slow2),
+      .result_o(mul_result_o)
   );
 
   // ---------------------------------------------------------------- result and advance
@@ -285,14 +300,14 @@ module nk_core_ex (
       ex_result_o = jalr_target;
     end else if (ex_jal_q || ex_jalr_q) begin
       ex_result_o = ex_link;
-    end else if (ex_div_q || ex_mul_q) begin
-      ex_result_o = muldiv_result;
+    end else if (ex_div_q) begin
+      ex_result_o = div_result;
     end else begin
       ex_result_o = alu_result;
     end
   end
 
-  wire ex_done = ex_exc_q || !(ex_div_q || ex_mul_q) || muldiv_done;
+  wire ex_done = !ex_div_q || ex_exc_q || div_done;
 
   assign ex_go    = ex_valid_q && ex_done && mem_ready_i;
   assign ex_ready = !ex_valid_q || ex_go;
@@ -341,11 +356,11 @@ module nk_core_ex (
       ex_exc_q            <= 1'b0;
       ex_cause_q          <= 5'd0;
       ex_redirect_done_q  <= 1'b0;
-      ex_muldiv_started_q <= 1'b0;
+      ex_divide_started_q <= 1'b0;
     end else if (flush_i) begin
       ex_valid_q          <= 1'b0;
       ex_redirect_done_q  <= 1'b0;
-      ex_muldiv_started_q <= 1'b0;
+      ex_divide_started_q <= 1'b0;
     end else if (ex_ready) begin
       ex_valid_q          <= id_go_i && !ex_redirect;
       ex_wr_q             <= id_wr_i;
@@ -372,15 +387,15 @@ module nk_core_ex (
       ex_exc_q            <= id_exc_i;
       ex_cause_q          <= id_cause_i;
       ex_redirect_done_q  <= 1'b0;
-      ex_muldiv_started_q <= 1'b0;
+      ex_divide_started_q <= 1'b0;
     end else begin
       ex_src1_q <= SRC_RF;
       ex_src2_q <= SRC_RF;
       if (ex_redirect) begin
         ex_redirect_done_q <= 1'b1;
       end
-      if (muldiv_start) begin
-        ex_muldiv_started_q <= 1'b1;
+      if (div_start) begin
+        ex_divide_started_q <= 1'b1;
       end
     end
   end

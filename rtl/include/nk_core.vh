@@ -52,4 +52,5 @@ localparam NK_CTL_VEC        = 19;
 localparam NK_CTL_VEC_MEM    = 20;
 localparam NK_CTL_VEC_CFG    = 21;
 localparam NK_CTL_VEC_SCALAR = 22;
-localparam NK_CTL_W          = 23;
+localparam NK_CTL_MUL        = 23;
+localparam NK_CTL_W          = 24;

@@ -50,21 +50,26 @@
   MEASURE b_jalr
   CHECK a0, 25
 
-  # MUL: six cycles in EX, MULW four
+  # independent multiplies: one per cycle
   TEST(8)
   MEASURE b_mul
-  CHECK a0, 49
+  CHECK a0, 9
   TEST(9)
   MEASURE b_mulw
-  CHECK a0, 17
+  CHECK a0, 5
 
-  # DIV: 66 cycles in EX, DIVW 34
+  # a multiply used by the next instruction: two bubbles
   TEST(10)
-  MEASURE b_div
-  CHECK a0, 133
+  MEASURE b_mul_dep
+  CHECK a0, 14
+
+  # DIV: 36 cycles in EX, DIVW 20
   TEST(11)
+  MEASURE b_div
+  CHECK a0, 73
+  TEST(12)
   MEASURE b_divw
-  CHECK a0, 69
+  CHECK a0, 41
 
   PASS
 
@@ -287,6 +292,20 @@ b_mulw:
   mulw  t4, t2, t1
   mulw  a1, t1, t1
   mulw  a2, t2, t2
+  csrr  t6, mcycle
+  sub   a0, t6, t5
+  ret
+
+  .align 6
+b_mul_dep:
+  li    t1, 3
+  li    t2, 5
+  csrr  t5, mcycle
+  mul   t3, t1, t2
+  mul   t3, t3, t2
+  mul   t3, t3, t2
+  mul   t3, t3, t2
+  mul   t3, t3, t2
   csrr  t6, mcycle
   sub   a0, t6, t5
   ret
