@@ -32,6 +32,7 @@ nk_addr.vh              Address map, tile and bank geometry, pages and blocks
 nk_noc.vh               Node coordinates, router ports, virtual channels, flit and header fields
 nk_mem.vh               Memory operations, sizes, response status, requester codes
 nk_cfg.vh               Configuration bus layout, register offsets, interrupt sources
+nk_core.vh              Core control word, operand sources, trap causes, AMO codes
 nk_vec.vh               Vector unit geometry
 nk_lane.vh              Lane operation codes and issue fields
 ======================  ==========================================================
@@ -691,6 +692,7 @@ dreq_size_o      3      out   0 to 3
 dreq_addr_o      40     out   Byte address, naturally aligned to the size
 dreq_wdata_o     64     out   Store or AMO data in byte lanes
 dreq_id_o        2      out   Load table entry, used for every operation except WRITE
+dreq_check_o     1      out   Check only: the request is checked and neither performed nor answered
 dreq_fault_i     1      in    With the handshake: the request is blocked
 drsp_valid_i     1      in    Response valid
 drsp_store_i     1      in    The response is the acknowledgment of a WRITE
@@ -706,6 +708,12 @@ it. A remote request is answered at any later time, and responses to
 different requests may come in any order. A blocked request gets no response.
 At most one response is given per cycle. A local response always goes out in
 its cycle, and a remote response waits for a cycle without one.
+
+An SC that fails in the core, because the core holds no reservation for its
+address, is still presented with dreq_check_o high, because its access faults
+come before its result. The tile port takes such a request at once, with
+dreq_fault_i giving the outcome of the checks, and it reaches no bank and no
+NI, costs no token and gets no response.
 
 8.3 Instruction refill port
 ---------------------------
@@ -898,18 +906,20 @@ round the partitions. The tile's own partition brings its four sources (core,
 refill, nk_vlsu and its own home queue) in a rotation that moves past the
 first of them each time that one is granted. A grant is charged to the
 current partition only, in bank cycles: one per word, two per
-read-modify-write word. A partition that becomes current is credited
-16 x WEIGHT bank cycles, minus any overdraw carried from its last turn
-(kept up to 255). The turn passes on when the credit is spent or the
+read-modify-write word. The charge is made in the cycle after the grant, so
+the turn passes on one cycle after the credit is spent, and the grants of
+that cycle are carried as overdraw. A partition that becomes current is
+credited 16 x WEIGHT bank cycles, minus any overdraw carried from its last
+turn (kept up to 255). The turn passes on when the credit is spent or the
 partition has nothing waiting, but not while its first source waits for a
 hazard, so every turn grants its first request. A home request is a source
 only while hrsp_space_i of its partition is high, and a local request only
 while the tile-port bucket can pay for it.
 
 A request that is a source and stays one is granted within
-4 x sum over p of (48 x W(p) + 2) cycles, where W(p) is WEIGHT of partition
-p with 0 read as 1. With every weight 1 this is 800 cycles. The bound follows
-from a turn of partition p lasting at most 48 x W(p) + 2 cycles and from the
+4 x sum over p of (48 x W(p) + 3) cycles, where W(p) is WEIGHT of partition
+p with 0 read as 1. With every weight 1 this is 816 cycles. The bound follows
+from a turn of partition p lasting at most 48 x W(p) + 3 cycles and from the
 own partition's rotation reaching any of its four sources within four turns.
 It is checked in simulation (test-smem) and is not yet proved formally.
 
@@ -1433,7 +1443,7 @@ its own tile memory with 32 int16 taps and writes int16 outputs to its own
 tile memory, so no request leaves a tile while it runs. The kernel is
 listed in the following table.
 
-=====================  ===================================================================
+=====================  ============================================================
 Item                   Value
 =====================  ===================================================================
 Taps                   32, held in tile memory and loaded with lh, one per tap
@@ -1554,6 +1564,36 @@ entries cover that cycle and one cycle lost to a bank conflict, which the
 random tests see on about 5% of lane 0's read requests. Deeper queues shorten
 no test: make test-lane, rebuilt with NK_LN_UQ_DEPTH and NK_LN_XQ_DEPTH at
 four, runs the same number of cycles as with two.
+=======
+10.7 Pipeline costs
+-------------------
+
+The core issues one instruction per cycle when nothing stalls it. The costs
+of the other cases are listed in the following table, for a warm instruction
+cache and a trained branch history table. A bubble is a cycle in which no
+instruction leaves EX.
+
+===============================================  ================================
+Case                                             Cost
+===============================================  ================================
+ALU result used by the next instruction          No stall (bypass from MEM or WB)
+Local load used by the next instruction          Two bubbles
+Local load used by the third instruction         No stall
+Branch predicted taken, and JAL                  One bubble
+Branch mispredicted, in either direction         Three bubbles
+JALR (predicted not taken)                       Three bubbles
+Independent multiplies                           One per cycle
+Multiply result used by the next instruction     Two bubbles
+DIV, DIVU, REM, REMU                             36 cycles in EX
+DIVW, DIVUW, REMW, REMUW                         20 cycles in EX
+===============================================  ================================
+
+A branch is resolved in EX and its redirect reaches the fetch address one
+cycle later, from a register, which gives the third bubble of a misprediction
+or a JALR. The multiplier is pipelined over EX, MEM and WB: Booth radix-4
+partial products and their carry-save sum in EX, the lower half of the final
+add in MEM and the upper half in WB. The divider is iterative, radix 4, and
+holds EX while it runs.
 
 11 Partition control
 ====================
@@ -2592,8 +2632,8 @@ trc_late_data_o      64     Its value
 ===================  =====  ===========================================================
 
 An interrupt is reported on the first instruction that it pre-empts, with
-trc_trap_o and trc_intr_o high. An SC that fails in the core without a
-request writes 1 to rd at WB.
+trc_trap_o and trc_intr_o high. An SC that fails in the core
+(Section 8.2) writes 1 to rd at WB.
 
 17.2 Bank trace
 ---------------

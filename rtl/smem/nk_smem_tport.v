@@ -8,6 +8,7 @@ module nk_smem_tport (
     run_i,
     tile_id_i,
     cfg_own_i,
+    own_bounds_i,
     dreq_valid_i,
     dreq_ready_o,
     dreq_op_i,
@@ -15,6 +16,7 @@ module nk_smem_tport (
     dreq_addr_i,
     dreq_wdata_i,
     dreq_id_i,
+    dreq_check_i,
     dreq_fault_o,
     drsp_valid_o,
     drsp_store_o,
@@ -101,6 +103,7 @@ module nk_smem_tport (
   input wire run_i;
   input wire [NK_TILE_ID_W-1:0] tile_id_i;
   input wire [NK_CFG_PART_W-1:0] cfg_own_i;
+  input wire [NK_WINDOWS*NK_LWIN_W-1:0] own_bounds_i;
 
   input wire dreq_valid_i;
   output wire dreq_ready_o;
@@ -109,6 +112,7 @@ module nk_smem_tport (
   input wire [NK_PADDR_W-1:0] dreq_addr_i;
   input wire [NK_WORD_W-1:0] dreq_wdata_i;
   input wire [NK_LOAD_ID_W-1:0] dreq_id_i;
+  input wire dreq_check_i;
   output wire dreq_fault_o;
   output wire drsp_valid_o;
   output wire drsp_store_o;
@@ -225,14 +229,15 @@ module nk_smem_tport (
   wire i_mapped = i_smem || is_dram(ireq_addr_i);
   wire i_permitted;
 
-  wire [NK_PADDR_W-1:0] vl_last = vlreq_addr_i + {{(NK_PADDR_W - COUNT_W - 3) {1'b0}},
-                                                  vlreq_count_i - 1'b1, 3'b000};
+  // The last word stays in this tile memory when the word offset does not
+  // carry out of the tile, so only the offset is added.
+  localparam OFFSET_W = NK_TILE_MEM_LOG - 3;
+  wire [OFFSET_W:0] vl_last_offset = {1'b0, vlreq_addr_i[NK_TILE_MEM_LOG-1:3]}
+                                   + {{(OFFSET_W - COUNT_W + 1) {1'b0}}, vlreq_count_i - 1'b1};
   wire vl_first_local = is_smem(
       vlreq_addr_i[NK_PADDR_W-1:NK_SMEM_SIZE_LOG]
   ) && (vlreq_addr_i[NK_SMEM_SIZE_LOG-1:NK_TILE_MEM_LOG] == tile_id_i);
-  wire vl_last_local = is_smem(
-      vl_last[NK_PADDR_W-1:NK_SMEM_SIZE_LOG]
-  ) && (vl_last[NK_SMEM_SIZE_LOG-1:NK_TILE_MEM_LOG] == tile_id_i);
+  wire vl_last_local = vl_first_local && !vl_last_offset[OFFSET_W];
   wire [NK_OP_W-1:0] vl_op = vlreq_we_i ? NK_OP_WRITE : NK_OP_READ;
   wire vl_first_permitted;
   wire vl_last_permitted;
@@ -255,17 +260,18 @@ module nk_smem_tport (
       .permitted_o(i_permitted)
   );
 
-  // A local vector request may cross a page, so both ends are checked.
-  nk_win_check u_win_vl_first (
-      .cfg_part_i (cfg_own_i),
-      .addr_i     (vlreq_addr_i),
+  // A local vector request may cross a page, so both ends are checked,
+  // against the windows reduced to this tile memory.
+  nk_smem_win_local u_win_vl_first (
+      .bounds_i   (own_bounds_i),
+      .page_i     (vlreq_addr_i[NK_PAGE_LSB+:NK_LWIN_LOW_W]),
       .op_i       (vl_op),
       .permitted_o(vl_first_permitted)
   );
 
-  nk_win_check u_win_vl_last (
-      .cfg_part_i (cfg_own_i),
-      .addr_i     (vl_last),
+  nk_smem_win_local u_win_vl_last (
+      .bounds_i   (own_bounds_i),
+      .page_i     (vl_last_offset[NK_PAGE_LSB-3+:NK_LWIN_LOW_W]),
       .op_i       (vl_op),
       .permitted_o(vl_last_permitted)
   );
@@ -292,14 +298,24 @@ module nk_smem_tport (
   assign vrreq_fault_o = vr_fault;
 
   // ---------------------------------------------------------------- regulator
-  wire [           NK_RATE_W-1:0] port_rate = cfg_own_i[NK_CFG_P_PRATE_LSB+:NK_RATE_W];
-  wire [          NK_BURST_W-1:0] port_burst = cfg_own_i[NK_CFG_P_PBURST_LSB+:NK_BURST_W];
-  wire                            port_enable = cfg_own_i[NK_CFG_P_PEN];
-  wire [             TOKEN_W-1:0] token_full = {1'b0, port_burst, {NK_RATE_FRAC{1'b0}}};
-  reg  [             TOKEN_W-1:0] tokens_q;
+  wire [NK_RATE_W-1:0] port_rate = cfg_own_i[NK_CFG_P_PRATE_LSB+:NK_RATE_W];
+  wire [NK_BURST_W-1:0] port_burst = cfg_own_i[NK_CFG_P_PBURST_LSB+:NK_BURST_W];
+  wire port_enable = cfg_own_i[NK_CFG_P_PEN];
+  wire [TOKEN_W-1:0] token_full = {1'b0, port_burst, {NK_RATE_FRAC{1'b0}}};
+  reg [TOKEN_W-1:0] tokens_q;
+
+  // A grant is charged in the cycle after it, from registers, so the level
+  // seen at the start of a cycle is the register minus that charge.
+  reg [2:0] charged_q;
+  reg [COST_W-1:0] charged_words_q;
+  wire [              COST_W-1:0] token_charge = (charged_q[0] ? 5'd1 : 5'd0)
+                                               + (charged_q[1] ? 5'd8 : 5'd0)
+                                               + (charged_q[2] ? charged_words_q : 5'd0);
+  wire [             TOKEN_W-1:0] token_level = tokens_q - {{(TOKEN_W - COST_W - NK_RATE_FRAC) {1'b0}},
+                                                            token_charge, {NK_RATE_FRAC{1'b0}}};
 
   // Token level in whole words; the sign bit marks a debt
-  wire [TOKEN_W-NK_RATE_FRAC-1:0] token_words = tokens_q[TOKEN_W-1:NK_RATE_FRAC];
+  wire [TOKEN_W-NK_RATE_FRAC-1:0] token_words = token_level[TOKEN_W-1:NK_RATE_FRAC];
 
   function automatic afford;
     input enable;
@@ -361,7 +377,7 @@ module nk_smem_tport (
   wire vl_afford = afford(port_enable, token_words, vl_words_used);
 
   // ---------------------------------------------------------------- arbiter requests
-  wire d_bid = run_i && dreq_valid_i && !d_fault && d_local && d_afford;
+  wire d_bid = run_i && dreq_valid_i && !dreq_check_i && !d_fault && d_local && d_afford;
   wire i_bid = run_i && ireq_valid_i && !i_fault && i_local && i_afford;
   wire vl_bid = run_i && vlreq_valid_i && !vl_fault && vl_afford;
 
@@ -374,20 +390,23 @@ module nk_smem_tport (
   assign src_wdata_o = {vl_words, {NK_BLOCK_W{1'b0}}, {NK_BANKS{dreq_wdata_i}}};
 
   // ---------------------------------------------------------------- token bucket
-  wire [COST_W-1:0] token_charge = (grant_i[0] ? 5'd1 : 5'd0) + (grant_i[1] ? 5'd8 : 5'd0)
-                                 + (grant_i[2] ? vl_words_used : 5'd0);
-  wire [TOKEN_W-1:0] token_refill = tokens_q + {{(TOKEN_W - NK_RATE_W) {1'b0}}, port_rate};
+  wire [TOKEN_W-1:0] token_refill = token_level + {{(TOKEN_W - NK_RATE_W) {1'b0}}, port_rate};
   wire token_over = !token_refill[TOKEN_W-1] && (token_refill > token_full);
   wire [TOKEN_W-1:0] token_capped = token_over ? token_full : token_refill;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tokens_q <= {TOKEN_W{1'b0}};
+      tokens_q        <= {TOKEN_W{1'b0}};
+      charged_q       <= 3'd0;
+      charged_words_q <= {COST_W{1'b0}};
     end else if (!port_enable) begin
-      tokens_q <= token_full;
+      tokens_q        <= token_full;
+      charged_q       <= 3'd0;
+      charged_words_q <= {COST_W{1'b0}};
     end else begin
-      tokens_q <= token_capped - {{(TOKEN_W - COST_W - NK_RATE_FRAC) {1'b0}}, token_charge,
-                                  {NK_RATE_FRAC{1'b0}}};
+      tokens_q        <= token_capped;
+      charged_q       <= grant_i;
+      charged_words_q <= vl_words_used;
     end
   end
 
@@ -395,7 +414,7 @@ module nk_smem_tport (
   // The selection is kept while the NI has not taken the request, so the
   // payload stays stable until the handshake.
   wire [SRCS-1:0] remote_bid;
-  assign remote_bid[0] = run_i && dreq_valid_i && !d_fault && !d_local;
+  assign remote_bid[0] = run_i && dreq_valid_i && !dreq_check_i && !d_fault && !d_local;
   assign remote_bid[1] = run_i && ireq_valid_i && !i_fault && !i_local;
   assign remote_bid[2] = run_i && vrreq_valid_i && !vr_fault;
 
@@ -464,7 +483,7 @@ module nk_smem_tport (
   wire remote_refill = remote_fire && (remote_sel == 2'd1);
   wire remote_vector = remote_fire && (remote_sel == 2'd2);
 
-  assign dreq_ready_o  = run_i && (d_fault || grant_i[0] || remote_core);
+  assign dreq_ready_o  = run_i && (d_fault || dreq_check_i || grant_i[0] || remote_core);
   assign ireq_ready_o  = run_i && (i_fault || grant_i[1] || remote_refill);
   assign vlreq_ready_o = run_i && (vl_fault || grant_i[2]);
   assign vrreq_ready_o = run_i && (vr_fault || remote_vector);
