@@ -989,6 +989,8 @@ int nk_hart_step(nk_model_t *m, int hart, nk_commit_t *c)
     nk_hart_trap(m, h, e.cause, e.tval);
     return 1;
   }
+  if (c->rd_valid)
+    h->rd_pc[c->rd] = pc;
   h->pc = npc;
   h->minstret++;
   return 0;

@@ -187,6 +187,7 @@ typedef struct {
   int      vsnap_next;
   uint64_t vector_races;  /* vector loads whose bank saw other data */
   uint32_t vscalar_rd;    /* late writes from vmv.x.s, vcpop.m, vfirst.m */
+  uint64_t rd_pc[32];     /* last instruction that wrote each register */
   uint64_t adopted;
   uint64_t seq;
 } nk_hart_t;

@@ -513,8 +513,9 @@ int nk_model_late_write(nk_model_t *m, int hart, int rd, uint64_t value)
     return 0;
   }
   if (h->x[rd] != value) {
-    nk_model_report(m, "hart %d: late write x%d = 0x%016llx, model 0x%016llx", hart, rd,
-                    (unsigned long long)value, (unsigned long long)h->x[rd]);
+    nk_model_report(m, "hart %d: late write x%d = 0x%016llx, model 0x%016llx (pc 0x%llx)", hart,
+                    rd, (unsigned long long)value, (unsigned long long)h->x[rd],
+                    (unsigned long long)h->rd_pc[rd]);
     return 1;
   }
   return 0;

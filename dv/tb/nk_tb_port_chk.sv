@@ -26,27 +26,23 @@ module nk_tb_port_chk (
 );
 
   // ---------------------------------------------------------------- cycles since the release
-  // A flip-flop whose reset net starts low at power-up sees no falling edge,
-  // so it clears only at the first clock edge in reset. The check is armed
-  // by that edge; every later reset is checked from the moment it falls.
+  // The ports are unknown at power-up until rst_ni is first asserted.
   int unsigned since_release = 0;
-  bit          armed = 1'b0;
+  bit          reset_seen = 1'b0;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       since_release <= 0;
+      reset_seen    <= 1'b1;
     end else if (since_release < 8) begin
       since_release <= since_release + 1;
     end
   end
 
-  always @(posedge clk_i) begin
-    if (!rst_ni) armed <= 1'b1;
-  end
-
   // ---------------------------------------------------------------- reset
   a_reset_quiet :
-  assert property (@(posedge clk_i) armed && since_release < 2 |->
+  assert property (@(posedge clk_i)
+                   (reset_seen || !rst_ni) && since_release < 2 |->
                    axil_ready_i == 3'b0 && out_valid_i == 6'b0)
   else $error("nk_tb_port_chk: port active within reset");
 

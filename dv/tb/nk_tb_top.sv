@@ -15,6 +15,7 @@ module nk_tb_top;
   localparam int DRAIN_CYCLES = 3000;
   localparam int RESET_WAIT = 20000;
   localparam int QUIET_CYCLES = 200;
+  localparam int MISMATCH_LIMIT = 200;
 
   // ---------------------------------------------------------------- clocks and reset
   logic clk_i = 1'b0;
@@ -27,6 +28,18 @@ module nk_tb_top;
 
   longint unsigned cycle = 0;
   always @(posedge clk_i) cycle <= cycle + 1;
+
+  // ---------------------------------------------------------------- power-up
+  // A simulator clears a flip-flop with an asynchronous reset only on a falling
+  // edge of its reset net, while hardware clears it for as long as the net is
+  // low. The cluster's synchronized reset is therefore held high from time 0
+  // until just before rst_ni first falls, so that the fall is an edge on it
+  // whatever value the synchronizer powers up with.
+  initial begin
+    force u_dut.u_rst_sync.rst_no = 1'b1;
+    #(CLK_HALF / 4.0);
+    release u_dut.u_rst_sync.rst_no;
+  end
 
   // ---------------------------------------------------------------- cluster ports
   logic [  5:0] m_axi_awid;
@@ -515,8 +528,15 @@ module nk_tb_top;
       start_program();
     end
 
-    while (!(nk_dpi_tohost_seen() != 0) && cycle < max_cycles) @(posedge clk_i);
-    if (!(nk_dpi_tohost_seen() != 0)) begin
+    // A run that has diverged from the model stops early.
+    while (!(nk_dpi_tohost_seen() != 0) && cycle < max_cycles &&
+           nk_dpi_mismatches() < MISMATCH_LIMIT)
+      @(posedge clk_i);
+    if (nk_dpi_mismatches() >= MISMATCH_LIMIT) begin
+      $display("nk_tb_top: stopped after %0d model mismatches at cycle %0d", nk_dpi_mismatches(),
+               cycle);
+      failures++;
+    end else if (!(nk_dpi_tohost_seen() != 0)) begin
       $display("nk_tb_top: watchdog, no program end after %0d cycles", cycle);
       failures++;
     end

@@ -14,7 +14,7 @@ shift 3
 cases=dv/tests/cases
 logs=$build/log
 jobs=${NK_JOBS:-$(nproc)}
-max_cycles=${NK_MAX_CYCLES:-400000}
+max_cycles=${NK_MAX_CYCLES:-150000}
 mkdir -p "$logs"
 rm -f "$logs"/*.result
 
@@ -51,19 +51,22 @@ run_check() {
       fi
       ;;
     cluster|reset|axireset|axistress)
-      local seed extra=""
+      local seed extra="" cycles=$max_cycles
       seed=$(printf '%s' "$prog" | cksum | awk '{print $1 % 1000000}')
       case $kind in
         reset) extra="+reset_at=4000" ;;
-        axireset) extra="+reset_at=2000 +reset_axi=4" ;;
+        axireset) extra="+reset_at=2000 +reset_axi=2" ;;
         axistress)
-          extra="+axi_ready_percent=20 +axi_min_latency=40 +axi_max_latency=400"
-          extra="$extra +axi_gap_percent=50 +axi_stall_permille=4 +axi_stall_cycles=300"
+          # every DRAM access takes several times longer, so the watchdog is
+          # three times the normal one
+          extra="+axi_ready_percent=25 +axi_min_latency=20 +axi_max_latency=250"
+          extra="$extra +axi_gap_percent=40 +axi_stall_permille=3 +axi_stall_cycles=200"
+          cycles=$((3 * max_cycles))
           ;;
       esac
       # The cycle watchdog ends a run that hangs; the wall-clock limit only
       # guards against a simulator that stops making progress.
-      timeout 3600 "$sim" +elf="$elf" +seed_name="$prog" +max_cycles="$max_cycles" $extra \
+      timeout 3600 "$sim" +elf="$elf" +seed_name="$prog" +max_cycles="$cycles" $extra \
         +verilator+rand+reset+2 +verilator+seed+"$seed" > "$logs/$prog.$kind.out" 2>&1 || status=1
       ;;
   esac

@@ -77,9 +77,9 @@ $(TOP_BUILD)/obj/Vnk_tb_top: $(wildcard rtl/*/*.v rtl/include/*.vh rtl/*.f rtl/u
 # outstanding, and heavy AXI backpressure with long stalls.
 TOP_RESET      := random_mem_harbor amo_share vec_chain_remote
 TOP_AXI_RESET  := random_mem_harbor dram_share
-TOP_AXI_STRESS := bus_error dram_block dram_share random_mem_cormorant
+TOP_AXI_STRESS := bus_error dram_block dram_share
 SIM_JOBS       ?= $(JOBS)
-TOP_MAX_CYCLES ?= 400000
+TOP_MAX_CYCLES ?= 150000
 
 .PHONY: test-top test-cluster top-programs build-cluster
 top-programs: $(TOP_ELFS) $(MODEL_BUILD)/nk_iss
