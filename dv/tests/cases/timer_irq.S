@@ -55,10 +55,18 @@ wait_irq:
         j       wait_irq
 1:      ret
 
+/* The compare write is posted, so the timer interrupt stays pending until
+   nk_part has performed it. The handler waits for that before it returns,
+   or the interrupt would be taken a second time. */
         .balign 4
 handler:
         csrr    s3, mcause
         li      t6, -1
         sd      t6, 0(s1)
+        fence
+        li      t5, MIP_MTIP
+1:      csrr    t4, mip
+        and     t4, t4, t5
+        bnez    t4, 1b
         addi    s2, s2, 1
         mret
