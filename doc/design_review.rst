@@ -36,8 +36,9 @@ The findings of the first reading are listed in the following table.
      - Bank pipeline model with the hold rule and four weakened copies that
        each give a counterexample (make model, Section 19.3 of the
        specification); phases "read-modify-write hazards" and "model
-       counterexamples" of make test-smem. The top-level program smem_rmw runs
-       on the model only (make test-top); it has not run on the cluster.
+       counterexamples" of make test-smem. The top-level program smem_rmw
+       (stack stores and loads to one word) runs on the model and on the
+       cluster and passes (make test-top).
    * - DR-02
      - High
      - A slow DRAM load of a5 followed by a fast write of a5 is overwritten by
@@ -45,8 +46,8 @@ The findings of the first reading are listed in the following table.
        have the same hazard.
      - An instruction whose destination is pending stalls in ID.
      - Test 5 of t_mem in make test-core (a DRAM load of a5 followed by li and
-       a local load of a5). The program load_waw runs on the model and against
-       QEMU (make test-top); it has not run on the cluster.
+       a local load of a5). The program load_waw runs on the model, against
+       QEMU and on the cluster and passes (make test-top).
    * - DR-03
      - High
      - Harts could not read mtime and could not write another hart's msip, so
@@ -55,8 +56,7 @@ The findings of the first reading are listed in the following table.
        partition (interface Section 5.2).
      - make test-part: a timer set from mtime by its own hart, and software
        interrupts inside and across partitions. The programs timer_irq, ipi
-       and ipi_partition run on the model (make test-top); they have not run on
-       the cluster.
+       and ipi_partition run on the model and on the cluster (make test-top).
    * - DR-04
      - High
      - A masked or tail-undisturbed write at SEW 16 into a register last
@@ -64,8 +64,11 @@ The findings of the first reading are listed in the following table.
        which are then read as EEW 16.
      - A partial write of a register recorded at another EEW is preceded by a
        reshuffle.
-     - The program vec_mask_sew runs on the model (make test-top); it has not
-       run on the cluster.
+     - The programs vec_mask_sew and vec_mask_sew_cmp run on the model and on
+       the cluster (make test-top). vec_mask_sew_cmp, with its mask written by
+       a compare, passes. vec_mask_sew, with its mask written by vmv.s.x,
+       fails on the cluster because a register written as data is not
+       converted when it is read as a mask; it is a known issue.
    * - DR-05
      - High
      - Chaining by group index lets vslidedown.vi after a two-group vle16 read
@@ -73,8 +76,13 @@ The findings of the first reading are listed in the following table.
        reductions mismatch the same way.
      - Chaining progress is tracked in elements, and a consumer waits for every
        source element it reads.
-     - The program vec_chain_remote runs on the model (make test-top); it has
-       not run on the cluster.
+     - The programs vec_chain_remote (slide-down and reduction behind a remote
+       load) and vec_chain_widen (widening multiply-accumulate, reductions
+       and slide-down, each chained behind a remote load) run on the model and
+       on the cluster (make test-top). On the cluster the chained results
+       match the model, and both programs then fail on their final local
+       vector store, whose first word is wrong after a random power-up state;
+       both are known issues.
    * - DR-06
      - High
      - A scalar load passes an older vector load of the same bytes and sees an
@@ -82,8 +90,8 @@ The findings of the first reading are listed in the following table.
      - A scalar load waits for an older vector load unless its bytes lie
        outside the load's range; indexed loads are always waited for
        (interface Section 10.4).
-     - The program vec_load_order runs on the model (make test-top); it has
-       not run on the cluster. The core side of the rule is checked in
+     - The program vec_load_order runs on the model and on the cluster and
+       passes (make test-top). The core side of the rule is checked in
        make test-core (t_vec).
    * - DR-07
      - High
@@ -193,7 +201,10 @@ following table. Each held for the plan as written.
        layout at once.
      - To be settled in the vector sequencer and written into the
        specification.
-     - Not yet written.
+     - The program vec_narrow_overlap (this case, a masked vnsrl at SEW 32
+       and a vnclip onto its own source) runs on the model and on the cluster
+       (make test-top). It fails on the cluster, where bytes 32 to 63 of v4
+       keep the EEW 16 lane layout; it is a known issue.
    * - DR-19
      - High
      - A vector store whose check passed under the old table waits in the queue
@@ -202,7 +213,10 @@ following table. Each held for the plan as written.
      - The hold stops new checks only; the tile reports held only when every
        vector memory instruction whose check has begun has completed
        (interface Section 11.4).
-     - Not yet written: commit under vector store traffic.
+     - Not yet written: commit under vector store traffic that changes a
+       window in use. commit_traffic commits with long remote vector stores in
+       flight and passes on the cluster, but its commits leave every access
+       permitted.
    * - DR-20
      - High
      - After a commit moves a tile to another partition, the hart keeps
@@ -219,4 +233,11 @@ following table. Each held for the plan as written.
        read its cause or clear it, and cannot move the history read pointer.
      - SAFE_CAUSE, SAFE_CLEAR, HIST_RDPTR and HIST_WRPTR in the cluster control
        region, open to the safety partition's harts only (interface Section 5).
-     - Not yet written: handler program clearing FENCED.
+     - The program safe_regs runs on the model and on the cluster and passes
+       (make test-top): a hart of the safety partition (moved to partition 1)
+       reads SAFE_CAUSE and HIST_WRPTR, writes SAFE_CLEAR and HIST_RDPTR and
+       takes the error log's external interrupt; a hart of another partition
+       reads zero, changes nothing and gets no external interrupt; wrong
+       sizes and read-only or write-only directions are refused; the error
+       log count and its oldest entry are read back at the end. A handler
+       that clears FENCED after a fence is not yet written.
