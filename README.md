@@ -34,14 +34,16 @@ tables, timers, barriers and the AXI4-Lite configuration port.
 |---|---|
 | doc/interface.rst | Ports, address and register maps, packet formats, unit interfaces, ordering, errors, reset |
 | doc/design_review.rst | Findings of the plan review, their fixes and the tests that cover them |
+| doc/implementation.rst | Synthesis, timing and layout targets, constraints and their reports |
 | sw/include/nk_regs.h | Register header for software |
 
 ## Features
 
-Every unit below is built in its final microarchitecture, passes `make lint`
-and `make elab`, and is wired into `nk_tile` and `nk_cluster`. The test that
-exercises each one is named beside it. The cluster as a whole has not yet run
-a program on the RTL (see the known issues).
+Every unit below is built in its final microarchitecture and passes `make
+lint` and `make elab`. All but nk_lhm are wired into `nk_tile` and
+`nk_cluster`. The test that exercises each one is named beside it. The
+cluster runs part of the test programs on the RTL (`make test-cluster`, see
+the known issues).
 
 | Unit | What is built | Test |
 |---|---|---|
@@ -52,12 +54,16 @@ a program on the RTL (see the known issues).
 | nk_part | AXI4-Lite port, partition tables with shadow commit and quiesce, timers, IPIs, barriers, boot control, interrupt routing, error log, mesh endpoint | `make test-part` |
 | nk_core | RV64IMA_Zicsr, M and U modes, PMP, 16 KiB instruction cache, branch history table, four outstanding loads, precise traps, vector dispatch | `make test-core` (harness with a tile-port model) |
 | nk_lane, nk_xlane | VRF slice, SIMD ALU with fixed point, three-stage MAC, divider, reduction tree, slide network, lane map | `make test-lane` (independent C model over DPI) |
-| nk_vseq, nk_vlsu | Decode and legality, vtype/vl, queue, chaining in elements, EEW record and reshuffle, unit-stride/mask/whole-register accesses, element check and vstart restart | lint and elab only; no committed test yet |
+| nk_vseq, nk_vlsu | Decode and legality, vtype/vl, queue, chaining in elements, EEW record and reshuffle, unit-stride/mask/whole-register accesses, element check and vstart restart | `make test-cluster` (vector programs on the RTL) |
+| nk_lhm | Pattern repository, per-lane schedule with adaptive interval and depth, clock step and temperature handshakes, visit sequencer with nominal retest, lane maps and fence requests, 256-entry history drained to a ring over its own mesh endpoint | `make test-lhm` (unit testbench with an independent model); not yet placed in `nk_cluster` |
 
-The C reference model (`dv/model`), 47 test programs (`dv/tests/cases`) and
-the cluster testbench (`dv/tb`) are in place. `make test-top` runs every
-program on the model, with bank reordering and co-simulation checks, and
-compares single-hart programs with QEMU.
+The C reference model (`dv/model`), 55 written test programs and 20 random
+streams on fixed seeds (`dv/tests/cases`) and the cluster testbench (`dv/tb`)
+are in place. `make test-top` runs every program on the model, with bank
+reordering and co-simulation checks, and compares single-hart programs with
+QEMU. `make fir-model` and `make svc-model` check the FIR kernel and the
+partition service programs on the model; their figures are measured only on
+the RTL (`make fir`, `make svc`), which has not run them yet.
 
 ## Build and test
 
@@ -99,17 +105,31 @@ pattern coverage) has been measured on the cluster yet.
 | Core: CPI of ALU code, local load to the third instruction, branch costs | As specified (1, no stall, 1 and 2 bubbles) | `make test-core` |
 | Mesh protocol model | 2,155,674 states, no error | `make model` |
 | Bank pipeline model | 4,184,870 states, no error | `make model` |
+| nk_lhm, ASAP7 cells and slow-corner setup slack before placement (area mapping) | 14,935 cells, +1,025 ps | `make synth-lhm` |
 
 ## Known issues
 
 The following are not built, not measured, or built and failing.
 
-- The cluster has not run a program on the RTL. `make test-cluster` builds the
-  cluster testbench and runs every program against the model; it is not part
-  of `make test` until it passes.
-- nk_lhm, the lane health monitor, is specified (doc/interface.rst Section 13)
-  and not built. The east port of row 1 has no node, and the lanes have no
-  test register or input multiplexer yet.
+- `make test-cluster` builds the cluster testbench and runs every program
+  on the RTL against the model; it is not part of `make test` yet. The
+  scalar ALU, branch, load/store, multiply/divide, CSR, PMP, DRAM and
+  two-partition IPI programs pass there; atomics, barriers, remote tile
+  memory, interrupts and most vector programs do not yet, and a random
+  power-up state of the reset synchronizer can stop a run at its first clock
+  edge in a bound reset check.
+- nk_lhm is built and passes its unit test, but it is not yet placed in
+  `nk_cluster`: the east port of row 1 has no node, the clock step and
+  temperature ports stay low, and the lanes have no test register, input
+  multiplexer or idle counter yet, so no lane is tested or spared.
+- nk_lhm does not fence a lane whose nominal retest is aborted in the same
+  visit (it is logged as an unconfirmed fail), skips a lane that is never
+  idle with only a count, and does not check that the repository's patterns
+  match PAT_COUNT.
+- The cluster checks of the programs in dv/tests/cases/known_issues.txt fail
+  for the reasons given there (strided and indexed accesses, the masked-off
+  element check), and the co-simulation check drops bank events when sixteen
+  harts issue vector loads at once (fir, svc_share_bank, svc_latency).
 - Strided and indexed vector accesses are not built and raise an
   illegal-instruction exception. Lane sparing is not built.
 - An instruction whose destination overlaps a source recorded at another EEW
