@@ -3,6 +3,7 @@
 # ============================================================================
 
 SHELL       := /bin/bash
+.DEFAULT_GOAL := all
 BUILD       := build
 JOBS        ?= $(shell nproc)
 export TMPDIR ?= /tmp
@@ -24,6 +25,7 @@ include $(UNIT_MK)
 include syn/syn.mk
 ifneq ($(wildcard dv/tb/top.mk),)
 include dv/tb/top.mk
+include $(wildcard dv/tests/*.mk)
 TEST_SUITES += test-top
 endif
 

@@ -367,7 +367,7 @@ int nk_dpi_unperformed(void)
  * processes bank events, then retirements, then late writes
  * ========================================================================== */
 
-#define QUEUE_MAX 256
+#define QUEUE_MAX 2048
 
 typedef struct {
   int       hart;
