@@ -56,7 +56,8 @@ The findings of the first reading are listed in the following table.
        partition (interface Section 5.2).
      - make test-part: a timer set from mtime by its own hart, and software
        interrupts inside and across partitions. The programs timer_irq, ipi
-       and ipi_partition run on the model and on the cluster (make test-top).
+       and ipi_partition run on the model and on the cluster and pass (make
+       test-top).
    * - DR-04
      - High
      - A masked or tail-undisturbed write at SEW 16 into a register last

@@ -97,9 +97,12 @@ for prog in "$@"; do
   fi
 done
 
-# cluster runs first, since they take longest
-printf '%s\n' "${checks[@]}" | grep -Ev '^(iss|order|cosim|qemu) ' > "$logs/checks.list"
-printf '%s\n' "${checks[@]}" | grep -E '^(iss|order|cosim|qemu) ' >> "$logs/checks.list"
+# Cluster runs go first, since they take longest, and of them the AXI and
+# reset runs, which take longest of all.
+: > "$logs/checks.list"
+for kind in axistress axireset reset cluster iss order cosim qemu; do
+  printf '%s\n' "${checks[@]}" | grep "^$kind " >> "$logs/checks.list"
+done
 xargs -P "$jobs" -L 1 bash -c 'run_check "$0" "$1"' < "$logs/checks.list"
 
 # ---------------------------------------------------------------- summary
