@@ -12,6 +12,7 @@ int      nk_dpi_config_offset(int index);
 int      nk_dpi_config_value(int index);
 long long nk_dpi_entry(void);
 void     nk_dpi_cfg_write(int offset, int value);
+void     nk_dpi_commit_copied(void);
 void     nk_dpi_tick(void);
 void     nk_dpi_push_vreq(int hart, long long addr, int bytes, int write);
 void     nk_dpi_push_bank(int tile, int bank, int src, int op, int row, int hart, int is_hart,
@@ -306,6 +307,8 @@ int nk_cosim_check(const char *elf, uint32_t seed, uint64_t max_cycles)
     fetch_written |= offset == 0x10;
     nk_cfg_write(design, (uint32_t)offset, (uint32_t)nk_dpi_config_value(i));
     nk_dpi_cfg_write(offset, nk_dpi_config_value(i));
+    /* the second model commits at once, as nk_part does with idle tiles */
+    nk_dpi_commit_copied();
   }
   if (!fetch_written) {
     nk_cfg_write(design, 0x10, 1);

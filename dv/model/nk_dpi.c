@@ -36,6 +36,7 @@ int nk_dpi_init(const char *elf, int ordered, int trace)
   model = nk_model_create();
   model->opt.ordered = ordered;
   model->opt.vreq_observed = ordered;
+  model->opt.commit_at_copy = 1;
   model->log = stdout;
   trace_on = trace;
   memset(retired, 0, sizeof retired);
@@ -114,6 +115,10 @@ void nk_dpi_cfg_write(int offset, int value)
 }
 
 void nk_dpi_tick(void) { nk_model_tick(model, 1); }
+
+/* nk_part has copied the shadow table (its icache_inv pulse, or the end of
+ * the commit seen through STATUS). */
+void nk_dpi_commit_copied(void) { nk_commit_apply(model); }
 
 int nk_dpi_is_bus_error(long long addr)
 {

@@ -348,6 +348,39 @@ static nk_part_t shadow_part[NK_PARTS];
 static uint32_t shadow_tile_part;
 static uint8_t shadow_safety_part;
 
+/* A commit written but not yet copied, with the shadow as it was then:
+   shadow writes during a commit take effect at the next one. */
+static int       commit_pending;
+static uint32_t  commit_mask;
+static nk_part_t commit_part[NK_PARTS];
+static uint32_t  commit_tile_part;
+static uint8_t   commit_safety_part;
+
+static void commit_copy(nk_model_t *m, uint32_t value, const nk_part_t *part, uint32_t tile_part,
+                        uint8_t safety_part)
+{
+  for (int p = 0; p < NK_PARTS; p++)
+    if (value & (1u << p))
+      m->part[p] = part[p];
+  if ((value & (1u << m->safety_part)) || (value & (1u << safety_part)))
+    m->safety_part = safety_part;
+  for (int t = 0; t < NK_HARTS; t++) {
+    int new_part = (int)((tile_part >> (2 * t)) & 3);
+    if ((value & (1u << m->tile_part[t])) || (value & (1u << new_part)))
+      m->tile_part[t] = (uint8_t)new_part;
+  }
+}
+
+/* Applies the pending commit; returns 1 when there was one. */
+int nk_commit_apply(nk_model_t *m)
+{
+  if (!commit_pending)
+    return 0;
+  commit_pending = 0;
+  commit_copy(m, commit_mask, commit_part, commit_tile_part, commit_safety_part);
+  return 1;
+}
+
 void nk_cfg_write(nk_model_t *m, uint32_t offset, uint32_t value)
 {
   if (offset == CR_FETCH_EN) {
@@ -387,15 +420,18 @@ void nk_cfg_write(nk_model_t *m, uint32_t offset, uint32_t value)
   } else if (offset == CR_TILE_PART) {
     shadow_tile_part = value;
   } else if (offset == CR_COMMIT) {
-    for (int p = 0; p < NK_PARTS; p++)
-      if (value & (1u << p))
-        m->part[p] = shadow_part[p];
-    if ((value & (1u << m->safety_part)) || (value & (1u << shadow_safety_part)))
-      m->safety_part = shadow_safety_part;
-    for (int t = 0; t < NK_HARTS; t++) {
-      int new_part = (int)((shadow_tile_part >> (2 * t)) & 3);
-      if ((value & (1u << m->tile_part[t])) || (value & (1u << new_part)))
-        m->tile_part[t] = (uint8_t)new_part;
+    /* nk_part copies the table only once the involved tiles are quiet; in a
+       cluster run the testbench applies it when it sees the copy */
+    if (m->opt.commit_at_copy) {
+      if (!commit_pending) {
+        commit_pending = 1;
+        commit_mask = value;
+        memcpy(commit_part, shadow_part, sizeof commit_part);
+        commit_tile_part = shadow_tile_part;
+        commit_safety_part = shadow_safety_part;
+      }
+    } else {
+      commit_copy(m, value, shadow_part, shadow_tile_part, shadow_safety_part);
     }
   } else if (offset >= CR_PART_SHADOW && offset < CR_PART_SHADOW + 0x100 * NK_PARTS) {
     int p = (int)((offset - CR_PART_SHADOW) >> 8);
@@ -617,6 +653,7 @@ void nk_model_reset(nk_model_t *m)
   memset(m->part, 0, sizeof m->part);
   memset(shadow_part, 0, sizeof shadow_part);
   shadow_tile_part = 0;
+  commit_pending = 0;
 
   /* reset table: one partition open over the whole address space */
   m->part[0].win[0].base = 0;

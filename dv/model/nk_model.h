@@ -219,6 +219,7 @@ typedef struct {
   int      fractional_lmul; /* 0: fractional LMUL sets vill */
   int      illegal_tval;    /* mtval holds the instruction on illegal */
   int      vreq_observed;   /* nk_vlsu requests arrive from the testbench */
+  int      commit_at_copy;  /* a commit takes effect when the testbench sees the copy */
 } nk_options_t;
 
 #define NK_BUS_ERRORS 16
@@ -306,6 +307,7 @@ void     nk_ctrl_write(nk_model_t *m, int hart, uint64_t offset, int size, uint6
 void     nk_cfg_write(nk_model_t *m, uint32_t offset, uint32_t value);
 uint32_t nk_cfg_read(nk_model_t *m, uint32_t offset);
 void     nk_model_tick(nk_model_t *m, uint64_t cycles);
+int      nk_commit_apply(nk_model_t *m);
 uint64_t nk_irq_pending(nk_model_t *m, int hart);
 
 /* ------------------------------------------------------------- home operations */

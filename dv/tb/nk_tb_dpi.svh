@@ -13,6 +13,7 @@ import "DPI-C" function int nk_dpi_config_value(input int index);
 import "DPI-C" function longint nk_dpi_entry();
 import "DPI-C" function void nk_dpi_cfg_write(input int offset, input int value);
 import "DPI-C" function void nk_dpi_tick();
+import "DPI-C" function void nk_dpi_commit_copied();
 import "DPI-C" function int nk_dpi_is_bus_error(input longint addr);
 import "DPI-C" function void nk_dpi_reset(input string elf);
 

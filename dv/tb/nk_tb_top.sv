@@ -269,6 +269,15 @@ module nk_tb_top;
     end
   end
 
+  // ---------------------------------------------------------------- partition commit
+  // The model takes a committed table when nk_part copies it, which is later
+  // than the COMMIT write once traffic has to drain. The involved tiles are
+  // held from the copy until the icache_inv pulse five cycles later, so the
+  // pulse marks the copy as far as any hart can tell.
+  always @(posedge clk_i) begin
+    if (rst_ni && u_dut.u_part.icache_inv_o != '0) nk_dpi_commit_copied();
+  end
+
   // ---------------------------------------------------------------- AXI4-Lite master
   task automatic axil_write(input logic [15:0] addr, input logic [31:0] data);
     int waited = 0;
@@ -340,6 +349,8 @@ module nk_tb_top;
         $display("nk_tb_top: partition commit still busy after %0d polls", polls);
         monitor_errors++;
       end
+      // a commit that involves no tile gives no icache_inv pulse
+      nk_dpi_commit_copied();
     end
   endtask
 

@@ -6,7 +6,7 @@
 /* Harts 1 and 2 run in partition 1, regulated to 1/16 flit per cycle so
    that their stores to region R in tile 9 take hundreds of cycles to
    drain. When the SoC moves mtime to 2^32 (marker 1), hart 1 issues two
-   512-byte vector stores to R and hart 2 fifteen posted scalar stores.
+   512-byte vector stores to R and hart 2 ten posted scalar stores.
    300 cycles later the SoC commits a table in which partition 1 has lost R
    and execute permission on tile 1's code page, and tile 2 has moved to
    partition 2, which has neither R nor execute permission on tile 2's code
@@ -36,7 +36,11 @@
 #define CODE2      0x10040000
 #define MTIME      (NK_CTRL_BASE + NK_HR_MTIME_OFFSET)
 #define READY      0x600df1a6c0ffee77
-#define STORES     15
+/* Ten stores pass the tile port before the commit holds the tile. With
+   fifteen, the last three were still waiting at the tile port behind the
+   regulated ones, were checked after the commit, and faulted, which the
+   specification allows. */
+#define STORES     10
 #define POLLS      4000
 #define MAX_GAP    300
 
