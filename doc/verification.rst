@@ -228,4 +228,41 @@ lane side of Section 13.8 and the map change of Section 13.9 are not built
 yet, so no test runs them.
 
 2 Cluster
-==
+=========
+
+The cluster testbench, its checks and its program conventions are described
+in the document Nootka-MC Top-Level Verification (dv/tb). One Verilator
+build serves every program. nk_tile is a hierarchical block, compiled once
+for its 16 instances, and the monitors and the tile memory backdoor are bound
+inside it. The figures below were measured on the eight-core machine while
+other builds and simulations kept it loaded (load average 20 to 30), so
+wall-clock times are longer than on an idle machine and CPU seconds are the
+better measure. The builds are listed in the following table. Each ran with
+JOBS=3 from an empty object folder.
+
+====================================  ===================  ===================  ===================
+Build (make build-cluster)            Lane array as block  nk_tile as block     nk_tile, C++ at -O2
+====================================  ===================  ===================  ===================
+CPU time                              1,606 s              426 s                923 s
+Wall time on the loaded machine       46.5 min             11.0 min             23.2 min
+Peak memory                           2.1 GB               0.38 GB              0.54 GB
+Simulator size                        17.2 MB              3.4 MB               not recorded
+====================================  ===================  ===================  ===================
+
+Simulation speed is given in clock cycles per CPU second for the cluster
+run of a program with its make test-top seed, the two builds of each
+comparison run one after the other. The comparisons are listed in the
+following table.
+
+=====================  ===========================  ===========================
+Program                Lane array as block          nk_tile as block
+=====================  ===========================  ===========================
+random_alu_kelp        268 cycles/s                 503 cycles/s
+dram_share             275 cycles/s                 538 cycles/s
+=====================  ===========================  ===========================
+
+With nk_tile as block, random_alu_kelp ran at 478 cycles per CPU second
+with the C++ at -O1 and at 480 at -O2, so -O1 is kept. After the program end
+the testbench waits until the cluster is quiet, at most 3,000 cycles, where
+it used to wait 3,000 cycles every time, so a short program such as isa_alu
+now takes 1,625 cycles instead of 4,370.
