@@ -23,36 +23,43 @@ module nk_xlane_range (
 
   // Element 4j + lane sits at lane-local index j, and the word holds j from
   // midx on. The body vstart <= i < vl becomes lo <= k < hi in the word, with
-  // lo = ceil((vstart - lane) / 4) - midx, and hi alike from vl. The part
-  // common to all slots is formed once.
-  wire signed [11:0] lo_base = $signed({3'd0, vstart_i}) + 12'sd3 - $signed({3'd0, midx_i, 2'd0});
-  wire signed [11:0] hi_base = $signed({2'd0, vl_i}) + 12'sd3 - $signed({3'd0, midx_i, 2'd0});
-
+  // lo = ceil((vstart - lane) / 4) - midx and hi alike from vl. The bounds of
+  // each logical lane are formed once and routed to the slot that serves it.
   function automatic [NK_LN_BOUND_W-1:0] clamp;
-    input signed [11:0] base;
-    input [1:0] lane;
-    reg signed [11:0] quarter;
+    input [7:0] body;
+    input [NK_LN_MIDX_W-1:0] first;
+    reg [8:0] offset;
     begin
-      quarter = (base - $signed({10'd0, lane})) >>> 2;
-      if (quarter < 0) begin
+      offset = {1'b0, body} - {2'b0, first};
+      if (offset[8]) begin
         clamp = {NK_LN_BOUND_W{1'b0}};
-      end else if (quarter > 12'sd64) begin
+      end else if (offset[7] || (offset[6] && (offset[5:0] != 6'd0))) begin
         clamp = 7'd64;
       end else begin
-        clamp = quarter[NK_LN_BOUND_W-1:0];
+        clamp = offset[NK_LN_BOUND_W-1:0];
       end
     end
   endfunction
 
+  reg [NK_LANES*NK_LN_RANGE_W-1:0] lane_range;
+  reg [9:0] lo_sum;
+  reg [10:0] hi_sum;
+  integer lane;
   integer slot;
 
   always @* begin
+    for (lane = 0; lane < NK_LANES; lane = lane + 1) begin
+      lo_sum = {1'b0, vstart_i} + 10'd3 - lane[9:0];
+      hi_sum = {1'b0, vl_i} + 11'd3 - lane[10:0];
+      lane_range[lane*NK_LN_RANGE_W+NK_LN_R_LO+:NK_LN_BOUND_W] = clamp(lo_sum[9:2], midx_i);
+      lane_range[lane*NK_LN_RANGE_W+NK_LN_R_HI+:NK_LN_BOUND_W] = clamp(hi_sum[9:2], midx_i);
+    end
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      range_o[slot*NK_LN_RANGE_W+NK_LN_R_LO+:NK_LN_BOUND_W] =
-          clamp(lo_base, slot_lane_i[2*slot+:2]);
-      range_o[slot*NK_LN_RANGE_W+NK_LN_R_HI+:NK_LN_BOUND_W] =
-          clamp(hi_base, slot_lane_i[2*slot+:2]);
+      range_o[slot*NK_LN_RANGE_W+:NK_LN_RANGE_W] =
+          lane_range[slot_lane_i[2*slot+:2]*NK_LN_RANGE_W+:NK_LN_RANGE_W];
     end
   end
+
+  wire unused_bits = ^{lo_sum[1:0], hi_sum[10], hi_sum[1:0]};
 
 endmodule
