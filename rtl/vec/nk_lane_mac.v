@@ -52,7 +52,7 @@ module nk_lane_mac (
   output wire wq_sat_o;
   output wire idle_o;
 
-  // Operand kinds, carried down the pipeline as one code.
+  // Part of the product that a result takes.
   localparam [1:0] KIND_LOW = 2'd0;
   localparam [1:0] KIND_HIGH = 2'd1;
   localparam [1:0] KIND_SMUL = 2'd2;
@@ -66,18 +66,18 @@ module nk_lane_mac (
   // A multi-pass word stays at the head of the operand queues until its last
   // pass, so every pass reads its operands straight from the queue heads.
   reg [1:0] pass_q;
-  reg [1:0] passes;
+  reg [1:0] last_pass;
 
   always @* begin
     case (sew_i)
-      NK_SEW_8:  passes = 2'd1;
-      NK_SEW_16: passes = 2'd0;
-      NK_SEW_32: passes = 2'd1;
-      default:   passes = 2'd3;
+      NK_SEW_8:  last_pass = 2'd1;
+      NK_SEW_16: last_pass = 2'd0;
+      NK_SEW_32: last_pass = 2'd1;
+      default:   last_pass = 2'd3;
     endcase
   end
 
-  wire last = (pass_q == passes);
+  wire last = (pass_q == last_pass);
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
