@@ -125,7 +125,7 @@ The following are not built, not measured, or built and failing.
   from `make synth-<unit>` with the area mapping script (pessimistic): nk_smem
   -1,371 ps (vlreq_addr_i into the tile-port regulator), nk_vseq -4,304 ps
   (issue scoreboard). nk_axi +816, nk_rtr +481, nk_ni +653 (run with a raised
-  memory limit, see below), nk_core +188, nk_vlsu +478, nk_xlane +148 ps. One
+  memory limit, see below), nk_core +188, nk_vlsu +478, nk_xlane +193 ps. One
   lane (+457 ps) has 2,903 untimed endpoints, its ALU and MAC, because its
   clock selector is tied to the functional clock in the unit build. nk_part does not
   map (ABC failed): its commit copy uses variable part-selects over the
@@ -135,7 +135,7 @@ The following are not built, not measured, or built and failing.
 - Area is over the layout figure of 40,000 cells per unit and 250,000 per
   tile (`make synth-<unit>`): nk_axi 198,741, nk_rtr 78,558, nk_ni 92,682,
   nk_smem 87,303, nk_core 109,735, nk_vseq 47,066, nk_vlsu 88,493, nk_xlane
-  54,755 and one lane 97,317 cells, about 1.05 million per tile. One lane is
+  56,700 and one lane 97,317 cells, about 1.05 million per tile. One lane is
   over its budget of 70,000: its VRF banks keep a load multiplexer on every
   stored bit because the flop RAM wrapper has no clock gates, and its four
   17x17 multipliers are a large share of the rest.
