@@ -4,9 +4,15 @@
 
 # ---------------------------------------------------------------- clocks
 # ASAP7 libraries are in picoseconds.
-set clk_period  2500
-set io_fraction 0.30
-set io_delay    [expr {$clk_period * $io_fraction}]
+set clk_period   2500
+set io_fraction  0.30
+set io_max_delay [expr {$clk_period * $io_fraction}]
+
+# A neighbouring block can launch an input from a flip-flop right behind the
+# port and capture an output there with no logic between. Minimum delays are
+# therefore zero, so every block is hold-safe without margin from its
+# neighbours.
+set io_min_delay 0
 
 create_clock -name clk_i -period $clk_period [get_ports clk_i]
 
@@ -15,8 +21,9 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 if {[llength [get_ports -quiet clk_test_i]] > 0} {
   create_clock -name clk_test_i -period $clk_period [get_ports clk_test_i]
 
-  # Both clocks reach the lane units through nk_clk_sel. No data is timed
-  # between them because the lane's operands are held still while it runs on
+  # Both clocks reach the lane units through nk_clk_sel, so check_setup
+  # reports their flip-flops as having two clocks. No data is timed between
+  # the clocks because the lane's operands are held still while it runs on
   # clk_test_i and its result is read only after it is back on clk_i. The
   # selector's own handoff passes through nk_sync in each domain.
   set_clock_groups -asynchronous -group [get_clocks clk_i] -group [get_clocks clk_test_i]
@@ -25,10 +32,10 @@ if {[llength [get_ports -quiet clk_test_i]] > 0} {
 # ---------------------------------------------------------------- ports
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay  -clock clk_i -max $io_delay $data_inputs
-set_input_delay  -clock clk_i -min $io_delay $data_inputs
-set_output_delay -clock clk_i -max $io_delay [all_outputs]
-set_output_delay -clock clk_i -min $io_delay [all_outputs]
+set_input_delay  -clock clk_i -max $io_max_delay $data_inputs
+set_input_delay  -clock clk_i -min $io_min_delay $data_inputs
+set_output_delay -clock clk_i -max $io_max_delay [all_outputs]
+set_output_delay -clock clk_i -min $io_min_delay [all_outputs]
 
 # ---------------------------------------------------------------- reset
 # At the cluster rst_ni is asynchronous and reaches only the clear pins of
