@@ -104,6 +104,21 @@ localparam NK_XL_U_MASK      = 134;
 localparam NK_XL_U_MASK_TO   = 135;
 localparam NK_XL_UOP_W       = 136;
 
+// ---------------------------------------------------------------- test pattern, lane fields of the control word
+localparam NK_PAT_OP         = 0;
+localparam NK_PAT_UNIT       = 7;
+localparam NK_PAT_SEW        = 8;
+localparam NK_PAT_VXRM       = 10;
+localparam NK_PAT_SAT        = 17;
+localparam NK_PAT_PART       = 18;
+localparam NK_PAT_MASK       = 24;
+localparam NK_PAT_CTRL_W     = 32;
+
+// ---------------------------------------------------------------- lane test
+localparam NK_LN_IDLE_W      = 8;
+localparam NK_LN_CLOCK_WAIT  = 32;
+localparam NK_LN_SETTLE      = 2;
+
 // ---------------------------------------------------------------- ALU operations
 localparam [6:0] NK_ALU_ADD      = 7'd0;
 localparam [6:0] NK_ALU_SUB      = 7'd1;

@@ -14,9 +14,11 @@ rtl/vec/nk_lane_mac.v
 rtl/vec/nk_lane_mul.v
 rtl/vec/nk_lane_rdq.v
 rtl/vec/nk_lane_shift.v
+rtl/vec/nk_lane_test.v
 rtl/vec/nk_lane_vrf.v
 rtl/vec/nk_lane_wrq.v
 rtl/vec/nk_xlane.v
+rtl/vec/nk_xlane_copy.v
 rtl/vec/nk_xlane_done.v
 rtl/vec/nk_xlane_eng.v
 rtl/vec/nk_xlane_finish.v

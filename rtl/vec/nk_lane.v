@@ -15,6 +15,7 @@ module nk_lane (
     mac_ready_o,
     mac_uop_i,
     mac_range_i,
+    uop_offered_i,
     alu_done_o,
     alu_done_sat_o,
     mac_done_o,
@@ -46,11 +47,19 @@ module nk_lane (
     xw_data_i,
     xw_done_o,
     v0_o,
-    idle_o
+    idle_o,
+    tst_valid_i,
+    tst_cmd_i,
+    tst_word_i,
+    tst_data_i,
+    tst_idle_i,
+    tst_done_o,
+    tst_result_o
 );
 
   `include "nk_vec.vh"
   `include "nk_lane.vh"
+  `include "nk_lhm.vh"
 
   localparam XR_PORTS = 3;
   localparam READERS = 12;
@@ -90,6 +99,7 @@ module nk_lane (
   output wire mac_ready_o;
   input wire [NK_LN_UOP_W-1:0] mac_uop_i;
   input wire [NK_LN_RANGE_W-1:0] mac_range_i;
+  input wire uop_offered_i;
   output wire alu_done_o;
   output wire alu_done_sat_o;
   output wire mac_done_o;
@@ -122,20 +132,28 @@ module nk_lane (
   output wire xw_done_o;
   output wire [NK_LN_MASK_BITS-1:0] v0_o;
   output wire idle_o;
+  input wire tst_valid_i;
+  input wire [NK_TST_CMD_W-1:0] tst_cmd_i;
+  input wire [NK_TST_WCODE_W-1:0] tst_word_i;
+  input wire [NK_LANE_W-1:0] tst_data_i;
+  input wire [NK_LN_IDLE_W-1:0] tst_idle_i;
+  output wire tst_done_o;
+  output wire [NK_TST_RES_W-1:0] tst_result_o;
 
   // ==========================================================================
   // Clocks and VRF
   // ==========================================================================
 
   wire clk_unit;
-  wire unused_on_test;
+  wire tst_sel;
+  wire tst_on;
 
   nk_clk_sel u_clk_sel (
       .clk_i     (clk_i),
       .clk_test_i(clk_test_i),
       .rst_ni    (rst_ni),
-      .sel_test_i(1'b0),
-      .on_test_o (unused_on_test),
+      .sel_test_i(tst_sel),
+      .on_test_o (tst_on),
       .clk_o     (clk_unit)
   );
 
@@ -278,7 +296,9 @@ module nk_lane (
       .empty_o    (alu_uq_empty)
   );
 
-  assign alu_ready_o = !alu_uq_full;
+  wire tst_busy;
+
+  assign alu_ready_o = !alu_uq_full && !tst_busy;
 
   // A scalar operand enters the first operand queue with its data.
   assign rq_push[RD_ALU_A] = alu_accept && alu_need[0];
@@ -310,22 +330,30 @@ module nk_lane (
   assign rq_pop[RD_ALU_B] = alu_fire && alu_head_need[1];
   assign rq_pop[RD_ALU_C] = alu_fire && alu_head_need[2];
 
-  wire                 alu_wq_push;
-  wire                 alu_wq_we;
-  wire [       AW-1:0] alu_wq_addr;
-  wire [NK_LANE_W-1:0] alu_wq_data;
-  wire                 alu_wq_sat;
-  wire                 alu_idle;
+  wire                  alu_wq_push;
+  wire                  alu_wq_we;
+  wire [        AW-1:0] alu_wq_addr;
+  wire [ NK_LANE_W-1:0] alu_wq_data;
+  wire                  alu_wq_sat;
+  wire                  alu_idle;
+
+  wire                  unit_alu_fire;
+  wire [NK_LN_AQ_W-1:0] unit_alu_entry;
+  wire [ NK_LANE_W-1:0] unit_alu_a;
+  wire [ NK_LANE_W-1:0] unit_alu_b;
+  wire [ NK_LANE_W-1:0] unit_alu_c;
+  wire [           1:0] unit_lane_idx;
 
   nk_lane_alu u_alu (
       .clk_i      (clk_unit),
       .rst_ni     (rst_ni),
-      .fire_i     (alu_fire),
-      .entry_i    (alu_head_entry),
-      .a_i        (rq_head_data[RD_ALU_A*NK_LANE_W+:NK_LANE_W]),
-      .b_i        (rq_head_data[RD_ALU_B*NK_LANE_W+:NK_LANE_W]),
-      .c_i        (rq_head_data[RD_ALU_C*NK_LANE_W+:NK_LANE_W]),
-      .lane_idx_i (lane_idx_i),
+      .test_i     (tst_busy),
+      .fire_i     (unit_alu_fire),
+      .entry_i    (unit_alu_entry),
+      .a_i        (unit_alu_a),
+      .b_i        (unit_alu_b),
+      .c_i        (unit_alu_c),
+      .lane_idx_i (unit_lane_idx),
       .busy_o     (alu_busy),
       .inflight_o (alu_inflight),
       .red_block_o(alu_red_block),
@@ -346,7 +374,7 @@ module nk_lane (
   ) u_alu_wq (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .push_i     (alu_wq_push),
+      .push_i     (alu_wq_push && !tst_busy),
       .push_we_i  (alu_wq_we),
       .push_addr_i(alu_wq_addr),
       .push_data_i(alu_wq_data),
@@ -370,6 +398,9 @@ module nk_lane (
   wire [NK_LN_MQ_W+1:0] mac_head;
   wire                  mac_pop;
 
+  // A test drives the MAC's passes itself, so its pops never reach the queues.
+  wire                  mac_done_pass = mac_pop && !tst_busy;
+
   nk_lane_fifo #(
       .WIDTH(NK_LN_MQ_W + 2),
       .DEPTH(NK_LN_UQ_DEPTH)
@@ -378,13 +409,13 @@ module nk_lane (
       .rst_ni     (rst_ni),
       .push_i     (mac_accept),
       .push_data_i({mac_need, mac_entry}),
-      .pop_i      (mac_pop),
+      .pop_i      (mac_done_pass),
       .head_o     (mac_head),
       .full_o     (mac_uq_full),
       .empty_o    (mac_uq_empty)
   );
 
-  assign mac_ready_o = !mac_uq_full;
+  assign mac_ready_o = !mac_uq_full && !tst_busy;
 
   assign rq_push[RD_MAC_A] = mac_accept;
   assign rq_push[RD_MAC_B] = mac_accept;
@@ -456,10 +487,10 @@ module nk_lane (
       NK_LN_MWQ_DEPTH;
   wire mac_go = !mac_uq_empty && mac_operands && (mac_busy || mac_credit);
 
-  assign rq_pop[RD_MAC_A] = mac_pop;
-  assign rq_pop[RD_MAC_B] = mac_pop;
-  assign rq_pop[RD_MAC_C] = mac_pop && mac_head_need[0];
-  assign rq_pop[RD_MAC_D] = mac_pop && mac_head_need[1];
+  assign rq_pop[RD_MAC_A] = mac_done_pass;
+  assign rq_pop[RD_MAC_B] = mac_done_pass;
+  assign rq_pop[RD_MAC_C] = mac_done_pass && mac_head_need[0];
+  assign rq_pop[RD_MAC_D] = mac_done_pass && mac_head_need[1];
 
   wire                   mac_wq_push;
   wire [            1:0] mac_wq_we;
@@ -468,19 +499,26 @@ module nk_lane (
   wire                   mac_wq_sat;
   wire                   mac_idle;
 
+  wire                   unit_mac_go;
+  wire [ NK_LN_MQ_W-1:0] unit_mac_entry;
+  wire [  NK_LANE_W-1:0] unit_mac_a;
+  wire [  NK_LANE_W-1:0] unit_mac_b;
+  wire [  NK_LANE_W-1:0] unit_mac_c;
+  wire [  NK_LANE_W-1:0] unit_mac_d;
+
   nk_lane_mac u_mac (
       .clk_i     (clk_unit),
       .rst_ni    (rst_ni),
-      .go_i      (mac_go),
-      .op_i      (mac_head_entry[NK_LN_M_OP+:NK_LN_OP_W]),
-      .sew_i     (mac_head_entry[NK_LN_M_SEW+:NK_SEW_W]),
-      .vxrm_i    (mac_head_entry[NK_LN_M_VXRM+:NK_VXRM_W]),
-      .vd_i      (mac_head_entry[NK_LN_M_VD+:AW]),
-      .en_i      (mac_head_entry[NK_LN_M_EN+:8]),
-      .a_i       (rq_head_data[RD_MAC_A*NK_LANE_W+:NK_LANE_W]),
-      .b_i       (rq_head_data[RD_MAC_B*NK_LANE_W+:NK_LANE_W]),
-      .c_i       (rq_head_data[RD_MAC_C*NK_LANE_W+:NK_LANE_W]),
-      .d_i       (rq_head_data[RD_MAC_D*NK_LANE_W+:NK_LANE_W]),
+      .go_i      (unit_mac_go),
+      .op_i      (unit_mac_entry[NK_LN_M_OP+:NK_LN_OP_W]),
+      .sew_i     (unit_mac_entry[NK_LN_M_SEW+:NK_SEW_W]),
+      .vxrm_i    (unit_mac_entry[NK_LN_M_VXRM+:NK_VXRM_W]),
+      .vd_i      (unit_mac_entry[NK_LN_M_VD+:AW]),
+      .en_i      (unit_mac_entry[NK_LN_M_EN+:8]),
+      .a_i       (unit_mac_a),
+      .b_i       (unit_mac_b),
+      .c_i       (unit_mac_c),
+      .d_i       (unit_mac_d),
       .busy_o    (mac_busy),
       .pop_o     (mac_pop),
       .inflight_o(mac_inflight),
@@ -498,7 +536,7 @@ module nk_lane (
   ) u_mac_wq (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .push_i     (mac_wq_push),
+      .push_i     (mac_wq_push && !tst_busy),
       .push_we_i  (mac_wq_we),
       .push_addr_i(mac_wq_vd),
       .push_data_i(mac_wq_data),
@@ -593,12 +631,68 @@ module nk_lane (
 
   assign xw_ready_o = (xw_count < NK_LN_XQ_DEPTH);
 
-  // ---------------------------------------------------------------- idle
-  assign idle_o = alu_uq_empty && mac_uq_empty && alu_idle && mac_idle && (&rq_empty) &&
-      (alu_wq_count == {AWQ_CNT_W{1'b0}}) && (mac_wq_count == {MWQ_CNT_W{1'b0}}) &&
-      (xw_count == {XW_CNT_W{1'b0}}) && lsw_empty && !red_valid_o;
+  // ==========================================================================
+  // Lane test
+  // ==========================================================================
 
-  wire unused_bits = ^{unused_on_test, unused_xw_sat, rq_push[RD_LSM], rq_pop[RD_LSM], rq_push_addr[RD_LSM*AW+:AW],
+  // The unit status below is read only while the units run on clk_i.
+  wire unit_idle = alu_uq_empty && mac_uq_empty && alu_idle && mac_idle && !red_valid_o;
+
+  nk_lane_test u_test (
+      .clk_i        (clk_i),
+      .clk_unit_i   (clk_unit),
+      .rst_ni       (rst_ni),
+      .tst_valid_i  (tst_valid_i),
+      .tst_cmd_i    (tst_cmd_i),
+      .tst_word_i   (tst_word_i),
+      .tst_data_i   (tst_data_i),
+      .tst_idle_i   (tst_idle_i),
+      .tst_done_o   (tst_done_o),
+      .tst_result_o (tst_result_o),
+      .unit_idle_i  (unit_idle),
+      .uop_offered_i(uop_offered_i),
+      .busy_o       (tst_busy),
+      .sel_test_o   (tst_sel),
+      .on_test_i    (tst_on),
+      .alu_fire_i   (alu_fire),
+      .alu_entry_i  (alu_head_entry),
+      .alu_a_i      (rq_head_data[RD_ALU_A*NK_LANE_W+:NK_LANE_W]),
+      .alu_b_i      (rq_head_data[RD_ALU_B*NK_LANE_W+:NK_LANE_W]),
+      .alu_c_i      (rq_head_data[RD_ALU_C*NK_LANE_W+:NK_LANE_W]),
+      .lane_idx_i   (lane_idx_i),
+      .alu_fire_o   (unit_alu_fire),
+      .alu_entry_o  (unit_alu_entry),
+      .alu_a_o      (unit_alu_a),
+      .alu_b_o      (unit_alu_b),
+      .alu_c_o      (unit_alu_c),
+      .lane_idx_o   (unit_lane_idx),
+      .alu_push_i   (alu_wq_push),
+      .alu_data_i   (alu_wq_data),
+      .alu_sat_i    (alu_wq_sat),
+      .mac_go_i     (mac_go),
+      .mac_entry_i  (mac_head_entry),
+      .mac_a_i      (rq_head_data[RD_MAC_A*NK_LANE_W+:NK_LANE_W]),
+      .mac_b_i      (rq_head_data[RD_MAC_B*NK_LANE_W+:NK_LANE_W]),
+      .mac_c_i      (rq_head_data[RD_MAC_C*NK_LANE_W+:NK_LANE_W]),
+      .mac_d_i      (rq_head_data[RD_MAC_D*NK_LANE_W+:NK_LANE_W]),
+      .mac_go_o     (unit_mac_go),
+      .mac_entry_o  (unit_mac_entry),
+      .mac_a_o      (unit_mac_a),
+      .mac_b_o      (unit_mac_b),
+      .mac_c_o      (unit_mac_c),
+      .mac_d_o      (unit_mac_d),
+      .mac_busy_i   (mac_busy),
+      .mac_push_i   (mac_wq_push),
+      .mac_data_i   (mac_wq_data),
+      .mac_sat_i    (mac_wq_sat)
+  );
+
+  // ---------------------------------------------------------------- idle
+  assign idle_o = unit_idle && !tst_busy && (&rq_empty) &&
+      (alu_wq_count == {AWQ_CNT_W{1'b0}}) && (mac_wq_count == {MWQ_CNT_W{1'b0}}) &&
+      (xw_count == {XW_CNT_W{1'b0}}) && lsw_empty;
+
+  wire unused_bits = ^{unused_xw_sat, rq_push[RD_LSM], rq_pop[RD_LSM], rq_push_addr[RD_LSM*AW+:AW],
       rq_head_data[RD_LSM*NK_LANE_W+:NK_LANE_W], rq_fill[RD_LSM],
       rq_fill_data[RD_LSM*NK_LANE_W+:NK_LANE_W]};
 

@@ -5,6 +5,7 @@
 module nk_lane_alu (
     clk_i,
     rst_ni,
+    test_i,
     fire_i,
     entry_i,
     a_i,
@@ -31,6 +32,7 @@ module nk_lane_alu (
 
   input wire clk_i;
   input wire rst_ni;
+  input wire test_i;
   input wire fire_i;
   input wire [NK_LN_AQ_W-1:0] entry_i;
   input wire [NK_LANE_W-1:0] a_i;
@@ -421,6 +423,7 @@ module nk_lane_alu (
   nk_lane_alu_result u_result (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .test_i     (test_i),
       .e2_valid_i (e2_valid_q),
       .e2_op_i    (e2_op_q),
       .e2_sew_i   (e2_sew_q),

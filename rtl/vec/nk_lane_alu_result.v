@@ -5,6 +5,7 @@
 module nk_lane_alu_result (
     clk_i,
     rst_ni,
+    test_i,
     e2_valid_i,
     e2_op_i,
     e2_sew_i,
@@ -43,6 +44,7 @@ module nk_lane_alu_result (
 
   input wire clk_i;
   input wire rst_ni;
+  input wire test_i;
   input wire e2_valid_i;
   input wire [NK_LN_OP_W-1:0] e2_op_i;
   input wire [NK_SEW_W-1:0] e2_sew_i;
@@ -392,18 +394,21 @@ module nk_lane_alu_result (
   wire [63:0] mask_en = {56'd0, e3_slots} << e3_offset_q;
   wire [63:0] mask_new = (mask_base & ~mask_en) | (({56'd0, e3_mbits_q & e3_slots}) << e3_offset_q);
 
+  // A test word may fall between two words of one instruction, so it
+  // leaves the narrowing half and the mask word of that instruction alone
+  // and takes the old destination in place of the held half.
   wire clk_hold;
   wire clk_mask;
 
   nk_clk_gate u_hold_gate (
       .clk_i(clk_i),
-      .en_i (e3_valid_q && e3_narrow && !e3_part_q),
+      .en_i (e3_valid_q && e3_narrow && !e3_part_q && !test_i),
       .clk_o(clk_hold)
   );
 
   nk_clk_gate u_mask_gate (
       .clk_i(clk_i),
-      .en_i (e3_valid_q && e3_mask_out),
+      .en_i (e3_valid_q && e3_mask_out && !test_i),
       .clk_o(clk_mask)
   );
 
@@ -430,7 +435,7 @@ module nk_lane_alu_result (
     if (e3_narrow) begin
       we_e4   = e3_part_q;
       word_e4 = {narrow_half, hold_data_q};
-      keep_e4 = {narrow_mask[31:0], hold_mask_q};
+      keep_e4 = {narrow_mask[31:0], hold_mask_q & {32{!test_i}}};
       sat_e4  = |(clip_sat & e3_slots);
     end else if (e3_mask_out) begin
       we_e4   = e3_last_q;

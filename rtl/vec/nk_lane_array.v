@@ -38,11 +38,25 @@ module nk_lane_array (
     ls_wr_addr_i,
     ls_wr_data_i,
     ls_wr_be_i,
-    ls_wr_done_o
+    ls_wr_done_o,
+    copy_valid_i,
+    copy_ready_o,
+    copy_from_i,
+    copy_to_i,
+    copy_done_o,
+    tst_valid_i,
+    tst_slot_i,
+    tst_cmd_i,
+    tst_word_i,
+    tst_data_i,
+    tst_idle_i,
+    tst_done_o,
+    tst_result_o
 );
 
   `include "nk_vec.vh"
   `include "nk_lane.vh"
+  `include "nk_lhm.vh"
 
   localparam SLOTS = NK_LANE_SLOTS;
   localparam XR = 3;
@@ -85,6 +99,19 @@ module nk_lane_array (
   input wire [NK_GROUP_W-1:0] ls_wr_data_i;
   input wire [31:0] ls_wr_be_i;
   output wire ls_wr_done_o;
+  input wire copy_valid_i;
+  output wire copy_ready_o;
+  input wire [IW-1:0] copy_from_i;
+  input wire [IW-1:0] copy_to_i;
+  output wire copy_done_o;
+  input wire tst_valid_i;
+  input wire [IW-1:0] tst_slot_i;
+  input wire [NK_TST_CMD_W-1:0] tst_cmd_i;
+  input wire [NK_TST_WCODE_W-1:0] tst_word_i;
+  input wire [NK_LANE_W-1:0] tst_data_i;
+  input wire [NK_LN_IDLE_W-1:0] tst_idle_i;
+  output reg tst_done_o;
+  output reg [NK_TST_RES_W-1:0] tst_result_o;
 
   wire [             SLOTS*IW-1:0] lane_idx;
   wire [                SLOTS-1:0] alu_valid;
@@ -123,6 +150,7 @@ module nk_lane_array (
   wire [                SLOTS-1:0] xw_done;
   wire [SLOTS*NK_LN_MASK_BITS-1:0] v0;
   wire                             xl_idle;
+  wire [                SLOTS-1:0] offered;
 
   nk_xlane u_xlane (
       .clk_i                (clk_i),
@@ -157,7 +185,13 @@ module nk_lane_array (
       .ls_wr_data_i         (ls_wr_data_i),
       .ls_wr_be_i           (ls_wr_be_i),
       .ls_wr_done_o         (ls_wr_done_o),
+      .copy_valid_i         (copy_valid_i),
+      .copy_ready_o         (copy_ready_o),
+      .copy_from_i          (copy_from_i),
+      .copy_to_i            (copy_to_i),
+      .copy_done_o          (copy_done_o),
       .lane_idx_o           (lane_idx),
+      .lane_offered_o       (offered),
       .lane_alu_valid_o     (alu_valid),
       .lane_alu_ready_i     (alu_ready),
       .lane_alu_range_o     (alu_range),
@@ -196,7 +230,9 @@ module nk_lane_array (
       .xl_idle_o            (xl_idle)
   );
 
-  wire [SLOTS-1:0] slot_idle;
+  wire [             SLOTS-1:0] slot_idle;
+  wire [             SLOTS-1:0] slot_tst_done;
+  wire [SLOTS*NK_TST_RES_W-1:0] slot_tst_result;
 
   genvar slot;
   generate
@@ -214,6 +250,7 @@ module nk_lane_array (
           .mac_ready_o     (mac_ready[slot]),
           .mac_uop_i       (mac_uop_i),
           .mac_range_i     (mac_range[slot*NK_LN_RANGE_W+:NK_LN_RANGE_W]),
+          .uop_offered_i   (offered[slot]),
           .alu_done_o      (alu_done[slot]),
           .alu_done_sat_o  (alu_sat[slot]),
           .mac_done_o      (mac_done[slot]),
@@ -245,10 +282,31 @@ module nk_lane_array (
           .xw_data_i       (xw_data[slot*NK_LANE_W+:NK_LANE_W]),
           .xw_done_o       (xw_done[slot]),
           .v0_o            (v0[slot*NK_LN_MASK_BITS+:NK_LN_MASK_BITS]),
-          .idle_o          (slot_idle[slot])
+          .idle_o          (slot_idle[slot]),
+          .tst_valid_i     (tst_valid_i && (tst_slot_i == slot)),
+          .tst_cmd_i       (tst_cmd_i),
+          .tst_word_i      (tst_word_i),
+          .tst_data_i      (tst_data_i),
+          .tst_idle_i      (tst_idle_i),
+          .tst_done_o      (slot_tst_done[slot]),
+          .tst_result_o    (slot_tst_result[slot*NK_TST_RES_W+:NK_TST_RES_W])
       );
     end
   endgenerate
+
+  // ---------------------------------------------------------------- test answers
+  // Only the lane addressed since the last ARM can answer.
+  integer answer;
+
+  always @* begin
+    tst_done_o   = 1'b0;
+    tst_result_o = {NK_TST_RES_W{1'b0}};
+    for (answer = 0; answer < SLOTS; answer = answer + 1) begin
+      tst_done_o = tst_done_o || slot_tst_done[answer];
+      tst_result_o = tst_result_o |
+          (slot_tst_result[answer*NK_TST_RES_W+:NK_TST_RES_W] & {NK_TST_RES_W{slot_tst_done[answer]}});
+    end
+  end
 
   // The cross-lane engine serves every slot, so its work counts against all of them.
   assign lane_idle_o = slot_idle & {SLOTS{xl_idle}};

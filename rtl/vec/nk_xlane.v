@@ -35,7 +35,13 @@ module nk_xlane (
     ls_wr_data_i,
     ls_wr_be_i,
     ls_wr_done_o,
+    copy_valid_i,
+    copy_ready_o,
+    copy_from_i,
+    copy_to_i,
+    copy_done_o,
     lane_idx_o,
+    lane_offered_o,
     lane_alu_valid_o,
     lane_alu_ready_i,
     lane_alu_range_o,
@@ -114,7 +120,13 @@ module nk_xlane (
   input wire [NK_GROUP_W-1:0] ls_wr_data_i;
   input wire [31:0] ls_wr_be_i;
   output wire ls_wr_done_o;
+  input wire copy_valid_i;
+  output wire copy_ready_o;
+  input wire [IW-1:0] copy_from_i;
+  input wire [IW-1:0] copy_to_i;
+  output wire copy_done_o;
   output wire [SLOTS*IW-1:0] lane_idx_o;
+  output wire [SLOTS-1:0] lane_offered_o;
   output wire [SLOTS-1:0] lane_alu_valid_o;
   input wire [SLOTS-1:0] lane_alu_ready_i;
   output wire [SLOTS*NK_LN_RANGE_W-1:0] lane_alu_range_o;
@@ -265,6 +277,9 @@ module nk_xlane (
   assign lane_alu_valid_o = {SLOTS{alu_fire}} & mapped;
   assign lane_mac_valid_o = {SLOTS{mac_fire}} & mapped;
 
+  // A lane starts a test only in a cycle in which nothing is offered to it.
+  assign lane_offered_o   = {SLOTS{alu_valid_i || mac_valid_i}} & mapped;
+
   nk_xlane_done u_alu_done (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -333,18 +348,46 @@ module nk_xlane (
   // Cross-lane engine
   // ==========================================================================
 
-  wire xl_ready;
-  wire eng_idle;
+  wire                   xl_ready;
+  wire                   eng_valid;
+  wire                   eng_ready;
+  wire [NK_XL_UOP_W-1:0] eng_uop;
+  wire                   eng_done;
+  wire                   eng_idle;
+  wire                   copy_idle;
+  wire                   copy_ready;
+
+  nk_xlane_copy u_copy (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .copy_valid_i(copy_valid_i && copy_ready_o),
+      .copy_ready_o(copy_ready),
+      .copy_from_i (copy_from_i),
+      .copy_to_i   (copy_to_i),
+      .copy_done_o (copy_done_o),
+      .xl_valid_i  (xl_valid_i && xl_ready_o),
+      .xl_ready_o  (xl_ready),
+      .xl_uop_i    (xl_uop_i),
+      .xl_done_o   (xl_done_o),
+      .eng_valid_o (eng_valid),
+      .eng_ready_i (eng_ready),
+      .eng_uop_o   (eng_uop),
+      .eng_done_i  (eng_done),
+      .eng_idle_i  (eng_idle),
+      .idle_o      (copy_idle)
+  );
+
+  assign copy_ready_o = copy_ready && rst_ni;
 
   nk_xlane_eng u_eng (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .lane_map_i     (map_q),
       .mapped_i       (mapped_q),
-      .xl_valid_i     (xl_valid_i),
-      .xl_ready_o     (xl_ready),
-      .xl_uop_i       (xl_uop_i),
-      .xl_done_o      (xl_done_o),
+      .xl_valid_i     (eng_valid),
+      .xl_ready_o     (eng_ready),
+      .xl_uop_i       (eng_uop),
+      .xl_done_o      (eng_done),
       .xl_done_tag_o  (xl_done_tag_o),
       .xl_done_data_o (xl_done_data_o),
       .xr_valid_o     (lane_xr_valid_o),
@@ -365,7 +408,7 @@ module nk_xlane (
       .idle_o         (eng_idle)
   );
 
-  assign xl_idle_o  = eng_idle && map_settled;
+  assign xl_idle_o  = eng_idle && copy_idle && map_settled;
 
   assign xl_ready_o = xl_ready && rst_ni;
 

@@ -95,3 +95,34 @@ bind nk_lane_array nk_xlane_chk u_xlane_chk (
     .lane_xw_addr_o    (xw_addr),
     .lane_xw_data_o    (xw_data)
 );
+
+bind nk_lane nk_lane_test_chk #(
+    .AWQ_CNT_W(AWQ_CNT_W),
+    .MWQ_CNT_W(MWQ_CNT_W)
+) u_test_chk (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .busy_i        (tst_busy),
+    .sel_test_i    (tst_sel),
+    .on_test_i     (tst_on),
+    .unit_idle_i   (unit_idle),
+    .uop_offered_i (uop_offered_i),
+    .alu_ready_i   (alu_ready_o),
+    .mac_ready_i   (mac_ready_o),
+    .idle_i        (idle_o),
+    .alu_wq_count_i(alu_wq_count),
+    .mac_wq_count_i(mac_wq_count),
+    .tst_done_i    (tst_done_o)
+);
+
+bind nk_xlane_copy nk_xlane_copy_chk u_copy_chk (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .state_q    (state_q),
+    .issued_q   (issued_q),
+    .written_q  (written_q),
+    .xl_done_o  (xl_done_o),
+    .copy_done_o(copy_done_o),
+    .eng_valid_o(eng_valid_o),
+    .eng_ready_i(eng_ready_i)
+);

@@ -10,7 +10,8 @@
 
 /* ---------------------------------------------------------------- item kinds */
 enum { IT_END = 0, IT_LSW, IT_ALU, IT_MAC, IT_XL, IT_CHECK, IT_MAP, IT_RESET, IT_PERF_BEGIN,
-       IT_PERF_END };
+       IT_PERF_END, IT_TEST, IT_COPY, IT_TEST_CLOCK };
+enum { TST_PASS = 0, TST_FAIL = 1, TST_ABORTED = 2 };
 enum { PORT_ALU = 0, PORT_MAC = 1, PORT_XL = 2, PORT_LS = 3 };
 
 typedef struct {
@@ -34,6 +35,16 @@ typedef struct {
 
 #define MAX_ITEMS 200000
 #define MAX_EXPECT 4096
+#define MAX_PATTERNS 4096
+
+/* One test on the test bus: the pattern words in word-code order (CTRL, A,
+ * B, C, D, E0, E1), which of them are sent, the slot, IDLE_CYCLES and the
+ * answer the lane must give. abort_after sends ABORT that many cycles after
+ * the ARM; reset_after resets the array that many cycles after it instead. */
+typedef struct {
+  uint64_t word[7];
+  int sent, slot, idle, expect, abort_after, reset_after, answered;
+} pattern_t;
 
 static item_t *items;
 static int n_items, next_item, check_item;
@@ -47,6 +58,17 @@ static int reported_fails;
 static uint64_t rng;
 static int tag_counter;
 static char test_name[64] = "";
+static pattern_t patterns[MAX_PATTERNS];
+static int n_patterns;
+
+/* Defined with the DPI entry points, so it shares their C linkage. */
+#ifdef __cplusplus
+extern "C" {
+#endif
+static void fail_note(const char *what);
+#ifdef __cplusplus
+}
+#endif
 
 /* ==========================================================================
  * Random numbers on named seeds
@@ -771,6 +793,311 @@ static void test_wmacc_rate(void) {
 }
 
 /* ==========================================================================
+ * Lane health monitor tests
+ * ========================================================================== */
+
+static const int alu_cmp_ops[] = {ALU_SEQ, ALU_SNE,  ALU_SLTU, ALU_SLT,  ALU_SLEU,
+                                  ALU_SLE, ALU_SGTU, ALU_SGT,  ALU_MADC, ALU_MSBC};
+static const int alu_narrow_ops[] = {ALU_NSRL, ALU_NSRA, ALU_NCLIPU, ALU_NCLIP};
+
+/* Control word fields of the pattern format; nk_lhm reads only HAS_*. */
+static uint64_t pattern_ctrl(int mac, int op, int sew, int vxrm, int part, int mask) {
+  return (uint64_t)op | ((uint64_t)mac << 7) | ((uint64_t)sew << 8) | ((uint64_t)vxrm << 10) |
+         ((uint64_t)part << 18) | ((uint64_t)(mask & 0xff) << 24);
+}
+
+/* Completes a pattern from its control word and operands: the expected
+ * words and flag from the model, and the HAS fields of the operands that
+ * are not zero (and, at random, of some that are). */
+static void finish_pattern(pattern_t *p, uint64_t ctrl, uint64_t operand[4]) {
+  uint64_t result[2];
+  int k, sat, mac = (int)((ctrl >> 7) & 1), op = (int)(ctrl & 0x7f);
+  int wide = mac && op >= MAC_WMULU && op <= MAC_WMACCUS;
+  for (k = 0; k < 4; k++) {
+    if (rand_below(5) == 0) {
+      operand[k] = 0;
+    }
+  }
+  sat = ref_test(ctrl, operand, result);
+  memset(p, 0, sizeof(*p));
+  p->sent = 1 | (1 << 5);
+  for (k = 0; k < 4; k++) {
+    p->word[1 + k] = operand[k];
+    if (operand[k] != 0 || rand_below(2)) {
+      ctrl |= 1ull << (12 + k);
+      p->sent |= 1 << (1 + k);
+    }
+  }
+  if (wide) {
+    ctrl |= 1ull << 16;
+    p->sent |= 1 << 6;
+  }
+  ctrl |= (uint64_t)sat << 17;
+  p->word[0] = ctrl;
+  p->word[5] = result[0];
+  p->word[6] = wide ? result[1] : 0;
+}
+
+static void random_pattern(pattern_t *p, int mac) {
+  uint64_t operand[4];
+  int k, op, sew = rand_below(4), part = 0, vxrm = rand_below(4), kind = rand_below(6);
+  for (k = 0; k < 4; k++) {
+    operand[k] = random_word();
+  }
+  if (mac) {
+    op = rand_below(16);
+    if (op >= MAC_WMULU && op <= MAC_WMACCUS && sew == SEW64) {
+      sew = rand_below(3);
+    }
+  } else if (kind == 0) {
+    op = ALU_WADDU + rand_below(8);
+    sew = rand_below(3);
+    part = rand_below(2);
+  } else if (kind == 1) {
+    int f_log = 1 + rand_below(3);
+    sew = f_log + rand_below(4 - f_log);
+    op = (rand_below(2) ? ALU_SEXT2 : ALU_ZEXT2) + f_log - 1;
+    part = rand_below(1 << f_log);
+  } else if (kind == 2) {
+    op = alu_narrow_ops[rand_below(4)];
+    sew = rand_below(3);
+    part = rand_below(2);
+  } else if (kind == 3) {
+    op = alu_cmp_ops[rand_below(10)];
+  } else if (kind == 4) {
+    op = ALU_MAND + rand_below(8);
+  } else {
+    op = alu_single_ops[rand_below(28)];
+  }
+  finish_pattern(p, pattern_ctrl(mac, op, sew, vxrm, part, (int)next_random()), operand);
+}
+
+/* A pattern whose expected saturation flag is set. */
+static void saturating_pattern(pattern_t *p) {
+  static const int ops[] = {ALU_SADDU, ALU_SADD, ALU_SSUBU, ALU_SSUB, ALU_NCLIPU, ALU_NCLIP};
+  static const uint64_t most_negative[4] = {0x8080808080808080ull, 0x8000800080008000ull,
+                                            0x8000000080000000ull, 0x8000000000000000ull};
+  int tries;
+  for (tries = 0; tries < 1000; tries++) {
+    uint64_t operand[4];
+    int k, mac = rand_below(3) == 0, sew = rand_below(mac ? 4 : 3), which = rand_below(6);
+    int op = mac ? MAC_SMUL : ops[which];
+    for (k = 0; k < 4; k++) {
+      operand[k] = random_word();
+    }
+    if (mac) {
+      /* The product of two most negative elements overflows. */
+      operand[0] = operand[1] = most_negative[sew];
+    }
+    finish_pattern(p, pattern_ctrl(mac, op, sew, rand_below(4), rand_below(2), 0), operand);
+    if ((p->word[0] >> 17) & 1) {
+      return;
+    }
+  }
+  fprintf(stderr, "lane_gen: no saturating pattern found\n");
+  failed++;
+}
+
+static void emit_test(const pattern_t *p) {
+  item_t *it;
+  if (n_patterns >= MAX_PATTERNS) {
+    fprintf(stderr, "lane_gen: too many patterns\n");
+    exit(2);
+  }
+  patterns[n_patterns] = *p;
+  it = new_item(IT_TEST);
+  it->addr = n_patterns++;
+}
+
+/* Wrong expected values: one bit of E0 or E1, or the saturation flag. */
+static void corrupt(pattern_t *p) {
+  int which = rand_below(3), bit = rand_below(64);
+  if (which == 0 || (which == 1 && !((p->word[0] >> 16) & 1))) {
+    p->word[5] ^= 1ull << bit;
+  } else if (which == 1) {
+    p->word[6] ^= 1ull << bit;
+  } else {
+    p->word[0] ^= 1ull << 17;
+  }
+  p->expect = TST_FAIL;
+}
+
+static void emit_test_clock(int half_period) {
+  item_t *it = new_item(IT_TEST_CLOCK);
+  it->addr = half_period;
+}
+
+static void emit_copy(int from, int to) {
+  item_t *it = new_item(IT_COPY);
+  it->addr = from | (to << 3);
+  ref_copy(from, to);
+}
+
+static void random_traffic(int count) {
+  int rep;
+  for (rep = 0; rep < count; rep++) {
+    if (rand_below(2)) {
+      gen_single(alu_single_ops[rand_below(28)], rand_below(4));
+    } else {
+      lane_uop_t u;
+      int sew = rand_below(4);
+      random_lane_uop(&u, rand_below(8), sew, 8 >> sew);
+      emit_lane(PORT_MAC, &u, bit_of(u.vs1) | bit_of(u.vs2) | bit_of(u.vd), bit_of(u.vd));
+    }
+  }
+}
+
+/* Patterns on an idle array, on every slot, spare included: each passes
+ * with its expected values and fails with a corrupted copy of them. A
+ * divide or reduction is answered FAIL without running, and an ARM that
+ * cannot start is withdrawn with ABORT. The VRF is checked untouched. */
+static void test_lhm_idle(void) {
+  int slot, rep;
+  pattern_t p;
+  fill_all();
+  for (slot = 0; slot < 5; slot++) {
+    emit_test_clock(3 + slot);
+    for (rep = 0; rep < 48; rep++) {
+      random_pattern(&p, rep & 1);
+      p.slot = slot;
+      p.idle = rand_below(6);
+      emit_test(&p);
+      if ((rep & 3) == 0) {
+        corrupt(&p);
+        emit_test(&p);
+      }
+    }
+    random_pattern(&p, 0);
+    p.word[0] = (p.word[0] & ~0xffull) | (uint64_t)(rand_below(2) ? ALU_DIVU + rand_below(4)
+                                                                  : ALU_REDSUM + rand_below(10));
+    p.slot = slot;
+    p.expect = TST_FAIL;
+    emit_test(&p);
+    random_pattern(&p, 1);
+    p.slot = slot;
+    p.idle = 255;
+    p.abort_after = 20;
+    p.expect = TST_ABORTED;
+    emit_test(&p);
+  }
+  emit_check();
+}
+
+/* Tests armed while ALU and MAC traffic runs: each starts in a gap, the
+ * operations that meet it wait and then complete as the model says. */
+static void test_lhm_traffic(void) {
+  static const int halves[] = {3, 4, 5, 7};
+  int batch, rep;
+  pattern_t p;
+  for (batch = 0; batch < 16; batch++) {
+    emit_test_clock(halves[batch & 3]);
+    fill_all();
+    for (rep = 0; rep < 64; rep++) {
+      random_traffic(1);
+      if ((rep & 3) == 0) {
+        random_pattern(&p, rand_below(2));
+        p.slot = rand_below(5);
+        p.idle = rand_below(4);
+        if (rand_below(6) == 0) {
+          corrupt(&p);
+        }
+        emit_test(&p);
+      }
+    }
+    emit_check();
+  }
+}
+
+/* SEW-64 multiplies take four passes; tests with no idle requirement are
+ * armed among them and may start only between words. */
+static void test_lhm_sew64(void) {
+  static const int ops[] = {MAC_MUL, MAC_MULH, MAC_MULHU, MAC_MULHSU, MAC_MACC,
+                            MAC_NMSAC, MAC_MADD, MAC_NMSUB, MAC_SMUL};
+  int batch, rep;
+  pattern_t p;
+  for (batch = 0; batch < 8; batch++) {
+    emit_test_clock(batch & 1 ? 3 : 5);
+    fill_all();
+    for (rep = 0; rep < 48; rep++) {
+      lane_uop_t u;
+      random_lane_uop(&u, ops[rand_below(9)], SEW64, 1);
+      emit_lane(PORT_MAC, &u, bit_of(u.vs1) | bit_of(u.vs2) | bit_of(u.vd), bit_of(u.vd));
+      if ((rep & 1) == 0) {
+        do {
+          random_pattern(&p, 1);
+        } while (((p.word[0] >> 8) & 3) != SEW64);
+        p.slot = rand_below(4);
+        p.idle = 0;
+        emit_test(&p);
+      }
+    }
+    emit_check();
+  }
+}
+
+/* Saturating patterns, alone and among operations that do not saturate:
+ * no done and no vxsat comes from a test. */
+static void test_lhm_sat(void) {
+  int batch, rep;
+  pattern_t p;
+  for (batch = 0; batch < 8; batch++) {
+    fill_all();
+    for (rep = 0; rep < 24; rep++) {
+      saturating_pattern(&p);
+      p.slot = rand_below(5);
+      p.idle = rand_below(3);
+      emit_test(&p);
+      if (batch & 1) {
+        gen_single(rand_below(2) ? ALU_ADD : ALU_XOR, rand_below(4));
+      }
+    }
+    emit_check();
+  }
+}
+
+/* A reset while a test runs on the test clock: the selector returns to
+ * clk_i with the reset, and the next operations and tests run normally. */
+static void test_lhm_reset(void) {
+  int batch;
+  pattern_t p;
+  for (batch = 0; batch < 4; batch++) {
+    emit_test_clock(4 + batch);
+    fill_all();
+    random_pattern(&p, batch & 1);
+    p.slot = batch;
+    p.reset_after = 3 + 2 * batch;
+    emit_test(&p);
+    ref_reset();
+    fill_all();
+    random_traffic(16);
+    random_pattern(&p, batch & 1);
+    p.slot = batch;
+    emit_test(&p);
+    emit_check();
+  }
+}
+
+/* Whole-slice copy from each active slot to the spare and back, with the
+ * map moved each time. Every word of the copied slice is checked. */
+static void test_lane_copy(void) {
+  int from;
+  for (from = 0; from < 4; from++) {
+    int map[4] = {0, 1, 2, 3};
+    fill_all();
+    emit_copy(from, 4);
+    map[from] = 4;
+    emit_map(map);
+    emit_check();
+    random_traffic(24);
+    emit_check();
+    emit_copy(4, from);
+    map[from] = from;
+    emit_map(map);
+    emit_check();
+  }
+}
+
+/* ==========================================================================
  * DPI entry points
  * ========================================================================== */
 
@@ -791,12 +1118,24 @@ static const test_t tests[] = {
     {"lane_mixed", test_mixed},     {"lane_xlane", test_xlane},
     {"lane_ls_merge", test_ls_merge}, {"lane_spare", test_spare},
     {"lane_reset", test_reset},     {"lane_wmacc_rate", test_wmacc_rate},
+    {"lane_lhm_idle", test_lhm_idle}, {"lane_lhm_traffic", test_lhm_traffic},
+    {"lane_lhm_sew64", test_lhm_sew64}, {"lane_lhm_sat", test_lhm_sat},
+    {"lane_lhm_reset", test_lhm_reset}, {"lane_copy", test_lane_copy},
 };
 
 /* A test passes when every one of its checks passed. */
 static void close_test(void) {
+  int index;
+  char msg[200];
   if (!test_open) {
     return;
+  }
+  /* Every ARM gets exactly one answer, unless a reset took it. */
+  for (index = 0; index < n_patterns; index++) {
+    if (!patterns[index].answered && !patterns[index].reset_after) {
+      snprintf(msg, sizeof(msg), "test %d got no answer", index);
+      fail_note(msg);
+    }
   }
   printf("%s: %ld checks passed, %ld checks failed\n", test_name, passed - test_passed,
          failed - test_failed);
@@ -819,6 +1158,7 @@ int lt_start(const char *name) {
   }
   n_items = 0;
   next_item = 0;
+  n_patterns = 0;
   for (i = 0; i < 4; i++) {
     exp_head[i] = exp_tail[i] = 0;
   }
@@ -937,6 +1277,41 @@ void lt_perf(int cycles, int uops) {
   /* One element group per cycle, less the pipeline fill of one tap. */
   if (uops < cycles - 16) {
     snprintf(msg, sizeof(msg), "rate %.3f below one element group per cycle", rate);
+    fail_note(msg);
+  } else {
+    passed++;
+  }
+}
+
+/* Pattern of test item index: its words, which are sent, the slot,
+ * IDLE_CYCLES, and the abort and reset delays. */
+void lt_pattern(int index, svBitVecVal *words, int *sent, int *slot, int *idle, int *abort_after,
+                int *reset_after) {
+  const pattern_t *p = &patterns[index];
+  int w;
+  for (w = 0; w < 7; w++) {
+    words[2 * w] = (uint32_t)p->word[w];
+    words[2 * w + 1] = (uint32_t)(p->word[w] >> 32);
+  }
+  *sent = p->sent;
+  *slot = p->slot;
+  *idle = p->idle;
+  *abort_after = p->abort_after;
+  *reset_after = p->reset_after;
+}
+
+void lt_test_answer(int index, int result) {
+  char msg[200];
+  pattern_t *p = &patterns[index];
+  if (p->answered) {
+    snprintf(msg, sizeof(msg), "test %d answered twice", index);
+    fail_note(msg);
+    return;
+  }
+  p->answered = 1;
+  if (result != p->expect) {
+    snprintf(msg, sizeof(msg), "test %d (ctrl %016llx, slot %d): answer %d, expected %d", index,
+             (unsigned long long)p->word[0], p->slot, result, p->expect);
     fail_note(msg);
   } else {
     passed++;

@@ -614,3 +614,67 @@ int ref_xl(const xl_uop_t *u, uint64_t *result) {
   }
   return 0;
 }
+
+/* ==========================================================================
+ * Lane health monitor
+ * ========================================================================== */
+
+/* Whole-slice copy between physical slots, as a fence does before the map
+ * switch. */
+void ref_copy(int from, int to) { memcpy(slice[to], slice[from], sizeof(slice[to])); }
+
+/* Result of a test pattern: one micro-operation on lane 0 with vs2 = A, vs1
+ * = B, old vd = C, its odd partner = D and v0 = MASK, every element in the
+ * body, the first and last word of its instruction at mask index 0. The
+ * lane state is set aside meanwhile, because a test leaves no trace in it.
+ * Returns the saturation flag. */
+int ref_test(uint64_t ctrl, const uint64_t operand[4], uint64_t result[2]) {
+  static uint64_t saved[5][64];
+  int saved_map[4], lane, sat;
+  uint64_t saved_red = red_total, saved_iota = iota_count;
+  int op = (int)(ctrl & 0x7f), mac = (int)((ctrl >> 7) & 1);
+  int narrow = !mac && (op == ALU_NSRL || op == ALU_NSRA || op == ALU_NCLIPU || op == ALU_NCLIP);
+  int wide = mac && op >= MAC_WMULU && op <= MAC_WMACCUS;
+  lane_uop_t u;
+
+  memcpy(saved, slice, sizeof(saved));
+  memcpy(saved_map, lane_map, sizeof(saved_map));
+  memset(slice, 0, sizeof(slice));
+  for (lane = 0; lane < 4; lane++) {
+    lane_map[lane] = lane;
+  }
+  slice[0][0] = (ctrl >> 24) & 0xff;
+  slice[0][2] = operand[0];
+  slice[0][4] = operand[1];
+  slice[0][6] = operand[2];
+  slice[0][7] = operand[3];
+
+  memset(&u, 0, sizeof(u));
+  u.op = op;
+  u.sew = (int)((ctrl >> 8) & 3);
+  u.vxrm = (int)((ctrl >> 10) & 3);
+  u.part = (int)((ctrl >> 18) & 7);
+  u.vs2 = 2;
+  u.vs1 = 4;
+  u.vd = 6;
+  u.first = 1;
+  u.last = 1;
+  u.vl = 512;
+  u.vm = mac || !(op == ALU_ADC || op == ALU_SBC || op == ALU_MADC || op == ALU_MSBC ||
+                  op == ALU_MERGE);
+  sat = mac ? ref_mac(&u) : ref_alu(&u);
+  result[0] = slice[0][6];
+  result[1] = wide ? slice[0][7] : 0;
+
+  /* A narrowing test puts its narrow elements in the upper half of the word
+   * whatever its part, and keeps the low half of C. */
+  if (narrow && (u.part & 1) == 0) {
+    result[0] = (result[0] << 32) | (operand[2] & 0xffffffffull);
+  }
+
+  memcpy(slice, saved, sizeof(saved));
+  memcpy(lane_map, saved_map, sizeof(saved_map));
+  red_total = saved_red;
+  iota_count = saved_iota;
+  return sat;
+}

@@ -63,5 +63,7 @@ uint64_t ref_word(int lane, int addr);
 int ref_alu(const lane_uop_t *u);
 int ref_mac(const lane_uop_t *u);
 int ref_xl(const xl_uop_t *u, uint64_t *result);
+void ref_copy(int from, int to);
+int ref_test(uint64_t ctrl, const uint64_t operand[4], uint64_t result[2]);
 
 #endif

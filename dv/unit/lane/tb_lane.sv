@@ -33,6 +33,19 @@ module tb_lane;
     input int uops
   );
   import "DPI-C" function int lt_report();
+  import "DPI-C" function void lt_pattern(
+    input int index,
+    output bit [447:0] words,
+    output int sent,
+    output int slot,
+    output int idle,
+    output int abort_after,
+    output int reset_after
+  );
+  import "DPI-C" function void lt_test_answer(
+    input int index,
+    input int result
+  );
 
   localparam int IT_END = 0;
   localparam int IT_LSW = 1;
@@ -44,6 +57,16 @@ module tb_lane;
   localparam int IT_RESET = 7;
   localparam int IT_PERF_BEGIN = 8;
   localparam int IT_PERF_END = 9;
+  localparam int IT_TEST = 10;
+  localparam int IT_COPY = 11;
+  localparam int IT_TEST_CLOCK = 12;
+
+  localparam int TST_WORD = 0;
+  localparam int TST_ARM = 1;
+  localparam int TST_ABORT = 2;
+
+  // Test answers may leave a lane at most this many cycles after the start.
+  localparam int TEST_LIMIT = 64;
 
   localparam int WATCHDOG = 2_000_000;
 
@@ -55,8 +78,14 @@ module tb_lane;
   logic clk_test = 1'b0;
   logic rst_n = 1'b0;
 
+  // The test clock's half period is set per test; it is never slower than clk.
+  int   test_half = 4;
+
   always #5 clk = ~clk;
-  always #7 clk_test = ~clk_test;
+
+  /* verilator lint_off ZERODLY */
+  always #(test_half) clk_test = ~clk_test;
+  /* verilator lint_on ZERODLY */
 
   logic [11:0] lane_map = 12'b011_010_001_000;
   logic [ 4:0] lane_idle;
@@ -77,6 +106,16 @@ module tb_lane;
   logic [  5:0] ls_wr_addr = '0;
   logic [255:0] ls_wr_data = '0;
   logic [ 31:0] ls_wr_be = '0;
+  logic copy_valid = 1'b0, copy_ready, copy_done;
+  logic [2:0] copy_from = '0, copy_to = '0;
+  logic tst_valid = 1'b0;
+  logic [2:0] tst_slot = '0;
+  logic [1:0] tst_cmd = '0;
+  logic [2:0] tst_word = '0;
+  logic [63:0] tst_data = '0;
+  logic [7:0] tst_idle = '0;
+  logic tst_done;
+  logic [1:0] tst_result;
 
   nk_lane_array u_dut (
       .clk_i             (clk),
@@ -114,7 +153,20 @@ module tb_lane;
       .ls_wr_addr_i      (ls_wr_addr),
       .ls_wr_data_i      (ls_wr_data),
       .ls_wr_be_i        (ls_wr_be),
-      .ls_wr_done_o      (ls_wr_done)
+      .ls_wr_done_o      (ls_wr_done),
+      .copy_valid_i      (copy_valid),
+      .copy_ready_o      (copy_ready),
+      .copy_from_i       (copy_from),
+      .copy_to_i         (copy_to),
+      .copy_done_o       (copy_done),
+      .tst_valid_i       (tst_valid),
+      .tst_slot_i        (tst_slot),
+      .tst_cmd_i         (tst_cmd),
+      .tst_word_i        (tst_word),
+      .tst_data_i        (tst_data),
+      .tst_idle_i        (tst_idle),
+      .tst_done_o        (tst_done),
+      .tst_result_o      (tst_result)
   );
 
   // ==========================================================================
@@ -220,6 +272,28 @@ module tb_lane;
     read_addr_q.delete();
   endfunction
 
+  // ---------------------------------------------------------------- test and copy state
+  bit test_running = 1'b0;
+  int test_index = 0;
+  bit answer_seen = 1'b0;
+  int answer_result = 0;
+  bit copy_running = 1'b0;
+  bit copy_seen = 1'b0;
+  int tests_answered = 0;
+  int longest_busy = 0;
+  int longest_wait = 0;
+  int wait_run = 0;
+  int busy_run[5] = '{0, 0, 0, 0, 0};
+  logic [4:0] lane_busy;
+
+  assign lane_busy = {
+    u_dut.g_lane[4].u_lane.tst_busy,
+    u_dut.g_lane[3].u_lane.tst_busy,
+    u_dut.g_lane[2].u_lane.tst_busy,
+    u_dut.g_lane[1].u_lane.tst_busy,
+    u_dut.g_lane[0].u_lane.tst_busy
+  };
+
   // ---------------------------------------------------------------- read data backpressure
   // nk_vlsu refuses read data in every third cycle.
   always @(negedge clk) ls_rd_data_ready <= (cycle % 3) != 2;
@@ -243,6 +317,36 @@ module tb_lane;
       if (ls_wr_done) begin
         release_port(3);
       end
+      if (tst_done) begin
+        if (!test_running || answer_seen) lt_fail("test answer with no ARM outstanding");
+        answer_seen   = 1'b1;
+        answer_result = int'(tst_result);
+        tests_answered++;
+      end
+      if (copy_done) begin
+        if (!copy_running || copy_seen) lt_fail("copy done with no copy outstanding");
+        copy_seen = 1'b1;
+      end
+
+      // A lane holds its readies low from the cycle after a test starts
+      // until its answer, so that is the longest an operation can wait.
+      for (int s = 0; s < 5; s++) begin
+        if (lane_busy[s]) begin
+          busy_run[s]++;
+          if (busy_run[s] == TEST_LIMIT + 1) begin
+            lt_fail($sformatf("slot %0d kept its test running past %0d cycles", s, TEST_LIMIT));
+          end
+        end else begin
+          if (busy_run[s] > longest_busy) longest_busy = busy_run[s];
+          busy_run[s] = 0;
+        end
+      end
+      if (((alu_valid && !alu_ready) || (mac_valid && !mac_ready)) && (lane_busy != 5'd0)) begin
+        wait_run++;
+        if (wait_run > longest_wait) longest_wait = wait_run;
+      end else begin
+        wait_run = 0;
+      end
       stall[0] += int'(alu_valid && !alu_ready);
       stall[1] += int'(mac_valid && !mac_ready);
       stall[2] += int'(xl_valid && !xl_ready);
@@ -264,7 +368,7 @@ module tb_lane;
         end
       end
     end
-    if (!rst_n && (alu_ready || mac_ready || xl_ready || ls_rd_ready || ls_wr_ready)) begin
+    if (!rst_n && (alu_ready || mac_ready || xl_ready || ls_rd_ready || ls_wr_ready || copy_ready)) begin
       lt_fail("a port is ready while rst_ni is low");
     end
     if (cycle > WATCHDOG) begin
@@ -285,7 +389,50 @@ module tb_lane;
   endtask
 
   task automatic drain();
-    while (!all_done()) @(negedge clk);
+    while (!all_done() || test_running) @(negedge clk);
+  endtask
+
+  // ---------------------------------------------------------------- test bus
+  task automatic send_command(int cmd, int word, longint data);
+    tst_valid = 1'b1;
+    tst_cmd   = cmd[1:0];
+    tst_word  = word[2:0];
+    tst_data  = data;
+    @(negedge clk);
+    tst_valid = 1'b0;
+  endtask
+
+  // Sends the pattern's words and ARM as nk_lhm does, one command per
+  // cycle, and waits for the answer, sending ABORT or resetting the array
+  // on the way when the pattern asks for it.
+  task automatic run_test();
+    bit [447:0] words;
+    int index, sent, slot, idle, abort_after, reset_after, waited;
+    index = test_index;
+    lt_pattern(index, words, sent, slot, idle, abort_after, reset_after);
+    tst_slot    = slot[2:0];
+    tst_idle    = idle[7:0];
+    answer_seen = 1'b0;
+    for (int w = 0; w < 7; w++) begin
+      if (sent[w]) send_command(TST_WORD, w, words[64*w+:64]);
+    end
+    send_command(TST_ARM, 0, 0);
+    waited = 0;
+    while (!answer_seen) begin
+      if (reset_after != 0 && waited == reset_after) begin
+        do_reset();
+        test_running = 1'b0;
+        return;
+      end
+      if (abort_after != 0 && waited == abort_after) begin
+        send_command(TST_ABORT, 0, 0);
+      end else begin
+        @(negedge clk);
+      end
+      waited++;
+    end
+    lt_test_answer(index, answer_result);
+    test_running = 1'b0;
   endtask
 
   task automatic do_reset();
@@ -295,6 +442,8 @@ module tb_lane;
     xl_valid    = 1'b0;
     ls_rd_valid = 1'b0;
     ls_wr_valid = 1'b0;
+    tst_valid   = 1'b0;
+    copy_valid  = 1'b0;
     repeat (3) @(negedge clk);
     flush_scoreboard();
     rst_n = 1'b1;
@@ -389,6 +538,41 @@ module tb_lane;
           lt_perf(cycle - perf_start, perf_uops);
           in_perf = 1'b0;
         end
+        IT_TEST: begin
+          bit [447:0] words;
+          int sent, slot, idle, abort_after, reset_after;
+          while (test_running) @(negedge clk);
+          lt_pattern(addr, words, sent, slot, idle, abort_after, reset_after);
+          test_index = addr;
+          if (reset_after != 0) begin
+            // Nothing else is in flight when the reset comes.
+            drain();
+            test_running = 1'b1;
+            run_test();
+          end else begin
+            test_running = 1'b1;
+            fork
+              run_test();
+            join_none
+          end
+        end
+        IT_COPY: begin
+          drain();
+          while (lane_idle != 5'b11111) @(negedge clk);
+          copy_from    = addr[2:0];
+          copy_to      = addr[5:3];
+          copy_valid   = 1'b1;
+          copy_running = 1'b1;
+          copy_seen    = 1'b0;
+          while (!copy_ready) @(negedge clk);
+          @(negedge clk);
+          copy_valid = 1'b0;
+          while (!copy_seen) @(negedge clk);
+          copy_running = 1'b0;
+        end
+        IT_TEST_CLOCK: begin
+          test_half = addr;
+        end
         default: lt_fail($sformatf("unknown item kind %0d", kind));
       endcase
     end
@@ -410,7 +594,13 @@ module tb_lane;
         "lane_ls_merge",
         "lane_spare",
         "lane_reset",
-        "lane_wmacc_rate"
+        "lane_wmacc_rate",
+        "lane_lhm_idle",
+        "lane_lhm_traffic",
+        "lane_lhm_sew64",
+        "lane_lhm_sat",
+        "lane_lhm_reset",
+        "lane_copy"
     };
     string only;
     trace = $test$plusargs("trace");
@@ -430,6 +620,9 @@ module tb_lane;
     $display(
         "lane 0 VRF read requests: %0d cycles asked, %0d cycles kept waiting by a bank conflict",
         bank_asked, bank_waited);
+    $display(
+        "lane tests: %0d answers, longest test %0d cycles, longest wait of an operation on a test %0d cycles",
+        tests_answered, longest_busy, longest_wait);
     $display("all lane tests: %0d cycles", cycle);
     if (lt_report() != 0) begin
       $fatal(1, "lane tests failed");

@@ -1,0 +1,412 @@
+// ============================================================================
+// nk_lane_test.v : lane test register, input multiplexer and compare
+// ============================================================================
+
+module nk_lane_test (
+    clk_i,
+    clk_unit_i,
+    rst_ni,
+    tst_valid_i,
+    tst_cmd_i,
+    tst_word_i,
+    tst_data_i,
+    tst_idle_i,
+    tst_done_o,
+    tst_result_o,
+    unit_idle_i,
+    uop_offered_i,
+    busy_o,
+    sel_test_o,
+    on_test_i,
+    alu_fire_i,
+    alu_entry_i,
+    alu_a_i,
+    alu_b_i,
+    alu_c_i,
+    lane_idx_i,
+    alu_fire_o,
+    alu_entry_o,
+    alu_a_o,
+    alu_b_o,
+    alu_c_o,
+    lane_idx_o,
+    alu_push_i,
+    alu_data_i,
+    alu_sat_i,
+    mac_go_i,
+    mac_entry_i,
+    mac_a_i,
+    mac_b_i,
+    mac_c_i,
+    mac_d_i,
+    mac_go_o,
+    mac_entry_o,
+    mac_a_o,
+    mac_b_o,
+    mac_c_o,
+    mac_d_o,
+    mac_busy_i,
+    mac_push_i,
+    mac_data_i,
+    mac_sat_i
+);
+
+  `include "nk_vec.vh"
+  `include "nk_lane.vh"
+  `include "nk_lhm.vh"
+
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_ARMED = 3'd1;
+  localparam [2:0] ST_RUN = 3'd2;
+  localparam [2:0] ST_BACK = 3'd3;
+  localparam [2:0] ST_SETTLE = 3'd4;
+  localparam [2:0] ST_DRAIN = 3'd5;
+
+  localparam WAIT_W = $clog2(NK_LN_CLOCK_WAIT + 1);
+  localparam SETTLE_W = $clog2(NK_LN_SETTLE + 1);
+  localparam OPERANDS = 6;
+
+  input wire clk_i;
+  input wire clk_unit_i;
+  input wire rst_ni;
+  input wire tst_valid_i;
+  input wire [NK_TST_CMD_W-1:0] tst_cmd_i;
+  input wire [NK_TST_WCODE_W-1:0] tst_word_i;
+  input wire [NK_LANE_W-1:0] tst_data_i;
+  input wire [NK_LN_IDLE_W-1:0] tst_idle_i;
+  output reg tst_done_o;
+  output reg [NK_TST_RES_W-1:0] tst_result_o;
+  input wire unit_idle_i;
+  input wire uop_offered_i;
+  output reg busy_o;
+  output reg sel_test_o;
+  input wire on_test_i;
+  input wire alu_fire_i;
+  input wire [NK_LN_AQ_W-1:0] alu_entry_i;
+  input wire [NK_LANE_W-1:0] alu_a_i;
+  input wire [NK_LANE_W-1:0] alu_b_i;
+  input wire [NK_LANE_W-1:0] alu_c_i;
+  input wire [1:0] lane_idx_i;
+  output wire alu_fire_o;
+  output wire [NK_LN_AQ_W-1:0] alu_entry_o;
+  output wire [NK_LANE_W-1:0] alu_a_o;
+  output wire [NK_LANE_W-1:0] alu_b_o;
+  output wire [NK_LANE_W-1:0] alu_c_o;
+  output wire [1:0] lane_idx_o;
+  input wire alu_push_i;
+  input wire [NK_LANE_W-1:0] alu_data_i;
+  input wire alu_sat_i;
+  input wire mac_go_i;
+  input wire [NK_LN_MQ_W-1:0] mac_entry_i;
+  input wire [NK_LANE_W-1:0] mac_a_i;
+  input wire [NK_LANE_W-1:0] mac_b_i;
+  input wire [NK_LANE_W-1:0] mac_c_i;
+  input wire [NK_LANE_W-1:0] mac_d_i;
+  output wire mac_go_o;
+  output wire [NK_LN_MQ_W-1:0] mac_entry_o;
+  output wire [NK_LANE_W-1:0] mac_a_o;
+  output wire [NK_LANE_W-1:0] mac_b_o;
+  output wire [NK_LANE_W-1:0] mac_c_o;
+  output wire [NK_LANE_W-1:0] mac_d_o;
+  input wire mac_busy_i;
+  input wire mac_push_i;
+  input wire [2*NK_LANE_W-1:0] mac_data_i;
+  input wire mac_sat_i;
+
+  reg [2:0] state_q;
+
+  // ==========================================================================
+  // Test register
+  // ==========================================================================
+
+  wire word_cmd = tst_valid_i && (tst_cmd_i == NK_TST_WORD) && (state_q == ST_IDLE);
+  wire ctrl_cmd = word_cmd && (tst_word_i == NK_TW_CTRL);
+  wire arm_cmd = tst_valid_i && (tst_cmd_i == NK_TST_ARM);
+  wire abort_cmd = tst_valid_i && (tst_cmd_i == NK_TST_ABORT);
+
+  // A control word clears every other word, so an operand that the pattern
+  // does not name is zero.
+  wire [NK_LANE_W-1:0] operand_data = tst_data_i & {NK_LANE_W{!ctrl_cmd}};
+  wire clk_ctrl;
+  reg [NK_PAT_CTRL_W-1:0] ctrl_q;
+  wire [OPERANDS*NK_LANE_W-1:0] operands;
+
+  nk_clk_gate u_ctrl_gate (
+      .clk_i(clk_i),
+      .en_i (ctrl_cmd),
+      .clk_o(clk_ctrl)
+  );
+
+  always @(posedge clk_ctrl) begin
+    ctrl_q <= tst_data_i[NK_PAT_CTRL_W-1:0];
+  end
+
+  genvar word;
+  generate
+    for (word = 0; word < OPERANDS; word = word + 1) begin : g_word
+      localparam [NK_TST_WCODE_W-1:0] CODE = word + 1;
+      wire                 clk_word;
+      reg  [NK_LANE_W-1:0] word_q;
+
+      nk_clk_gate u_gate (
+          .clk_i(clk_i),
+          .en_i (word_cmd && ((tst_word_i == CODE) || (tst_word_i == NK_TW_CTRL))),
+          .clk_o(clk_word)
+      );
+
+      always @(posedge clk_word) begin
+        word_q <= operand_data;
+      end
+
+      assign operands[word*NK_LANE_W+:NK_LANE_W] = word_q;
+    end
+  endgenerate
+
+  wire [NK_LANE_W-1:0] pat_a = operands[0*NK_LANE_W+:NK_LANE_W];
+  wire [NK_LANE_W-1:0] pat_b = operands[1*NK_LANE_W+:NK_LANE_W];
+  wire [NK_LANE_W-1:0] pat_c = operands[2*NK_LANE_W+:NK_LANE_W];
+  wire [NK_LANE_W-1:0] pat_d = operands[3*NK_LANE_W+:NK_LANE_W];
+  wire [NK_LANE_W-1:0] pat_e0 = operands[4*NK_LANE_W+:NK_LANE_W];
+  wire [NK_LANE_W-1:0] pat_e1 = operands[5*NK_LANE_W+:NK_LANE_W];
+
+  // ---------------------------------------------------------------- pattern fields
+  wire [NK_LN_OP_W-1:0] pat_op = ctrl_q[NK_PAT_OP+:NK_LN_OP_W];
+  wire pat_mac = ctrl_q[NK_PAT_UNIT];
+
+  // Divides and reductions are never run, because their result would depend
+  // on state outside the pattern or take longer than a test may.
+  wire pat_runs = pat_mac ? (pat_op <= NK_MAC_SMUL) :
+      ((pat_op < NK_ALU_DIVU) || ((pat_op >= NK_ALU_MAND) && (pat_op <= NK_ALU_MXNOR)));
+
+  // One word with every element active: the first and last of its
+  // instruction, mask index 0 and a body that covers the whole word.
+  reg [NK_LN_AQ_W-1:0] test_alu_entry;
+  reg [NK_LN_MQ_W-1:0] test_mac_entry;
+
+  always @* begin
+    test_alu_entry = {NK_LN_AQ_W{1'b0}};
+    test_alu_entry[NK_LN_A_OP+:NK_LN_OP_W] = pat_op;
+    test_alu_entry[NK_LN_A_SEW+:NK_SEW_W] = ctrl_q[NK_PAT_SEW+:NK_SEW_W];
+    test_alu_entry[NK_LN_A_VXRM+:NK_VXRM_W] = ctrl_q[NK_PAT_VXRM+:NK_VXRM_W];
+    test_alu_entry[NK_LN_A_PART+:NK_LN_PART_W] = ctrl_q[NK_PAT_PART+:NK_LN_PART_W];
+    test_alu_entry[NK_LN_A_FIRST] = 1'b1;
+    test_alu_entry[NK_LN_A_LAST] = 1'b1;
+    test_alu_entry[NK_LN_A_EN+:8] = 8'hff;
+    test_alu_entry[NK_LN_A_V0+:8] = ctrl_q[NK_PAT_MASK+:8];
+    test_alu_entry[NK_LN_A_RANGE+NK_LN_R_HI+:NK_LN_BOUND_W] = 7'd64;
+
+    test_mac_entry = {NK_LN_MQ_W{1'b0}};
+    test_mac_entry[NK_LN_M_OP+:NK_LN_OP_W] = pat_op;
+    test_mac_entry[NK_LN_M_SEW+:NK_SEW_W] = ctrl_q[NK_PAT_SEW+:NK_SEW_W];
+    test_mac_entry[NK_LN_M_VXRM+:NK_VXRM_W] = ctrl_q[NK_PAT_VXRM+:NK_VXRM_W];
+    test_mac_entry[NK_LN_M_EN+:8] = 8'hff;
+  end
+
+  // ==========================================================================
+  // Input multiplexer
+  // ==========================================================================
+
+  // The ALU and MAC get no functional fire while busy_o is high, because
+  // their queues were empty at the start and stay closed, so the test
+  // fire is simply added.
+  wire started;
+  wire test_first = busy_o && on_test_i && !started;
+  wire test_fire = test_first && !pat_mac;
+  wire test_go = pat_mac && (test_first || (started && mac_busy_i));
+
+  assign alu_fire_o  = alu_fire_i || test_fire;
+  assign alu_entry_o = busy_o ? test_alu_entry : alu_entry_i;
+  assign alu_a_o     = busy_o ? pat_b : alu_a_i;
+  assign alu_b_o     = busy_o ? pat_a : alu_b_i;
+  assign alu_c_o     = busy_o ? pat_c : alu_c_i;
+  assign lane_idx_o  = lane_idx_i & {2{!busy_o}};
+
+  assign mac_go_o    = mac_go_i || test_go;
+  assign mac_entry_o = busy_o ? test_mac_entry : mac_entry_i;
+  assign mac_a_o     = busy_o ? pat_b : mac_a_i;
+  assign mac_b_o     = busy_o ? pat_a : mac_b_i;
+  assign mac_c_o     = busy_o ? pat_c : mac_c_i;
+  assign mac_d_o     = busy_o ? pat_d : mac_d_i;
+
+  // ==========================================================================
+  // Run and capture, clocked with the unit
+  // ==========================================================================
+
+  // These registers run on whichever clock the selector gives the unit.
+  // busy_o changes only while that is clk_i, so it is safe to read here.
+  // Once fired, a multi-pass multiply keeps its passes going on either
+  // clock, so a late switch back can never leave it half done.
+  reg  started_q;
+  reg  captured_q;
+  wire capture = started_q && !captured_q && (pat_mac ? mac_push_i : alu_push_i);
+
+  assign started = started_q;
+
+  always @(posedge clk_unit_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q  <= 1'b0;
+      captured_q <= 1'b0;
+    end else if (!busy_o) begin
+      started_q  <= 1'b0;
+      captured_q <= 1'b0;
+    end else begin
+      if (test_first) begin
+        started_q <= 1'b1;
+      end
+      if (capture) begin
+        captured_q <= 1'b1;
+      end
+    end
+  end
+
+  wire                 clk_capture;
+  reg  [NK_LANE_W-1:0] result_lo_q;
+  reg  [NK_LANE_W-1:0] result_hi_q;
+  reg                  result_sat_q;
+
+  nk_clk_gate u_capture_gate (
+      .clk_i(clk_unit_i),
+      .en_i (capture),
+      .clk_o(clk_capture)
+  );
+
+  always @(posedge clk_capture) begin
+    result_lo_q  <= pat_mac ? mac_data_i[NK_LANE_W-1:0] : alu_data_i;
+    result_hi_q  <= mac_data_i[2*NK_LANE_W-1:NK_LANE_W] & {NK_LANE_W{pat_mac}};
+    result_sat_q <= pat_mac ? mac_sat_i : alu_sat_i;
+  end
+
+  // ==========================================================================
+  // Control on clk_i
+  // ==========================================================================
+
+  wire on_test_sync;
+  wire captured_sync;
+
+  nk_sync u_on_test_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (on_test_i),
+      .q_o   (on_test_sync)
+  );
+
+  nk_sync u_captured_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (captured_q),
+      .q_o   (captured_sync)
+  );
+
+  // ---------------------------------------------------------------- idle counter
+  reg [NK_LN_IDLE_W-1:0] idle_count_q;
+  wire idle_now = unit_idle_i && !uop_offered_i;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_count_q <= {NK_LN_IDLE_W{1'b0}};
+    end else if (busy_o || !idle_now) begin
+      idle_count_q <= {NK_LN_IDLE_W{1'b0}};
+    end else if (idle_count_q != {NK_LN_IDLE_W{1'b1}}) begin
+      idle_count_q <= idle_count_q + 1'b1;
+    end
+  end
+
+  // The start cycle has no micro-operation presented, so the test never
+  // takes the cycle of a waiting one, and the readies drop from the next.
+  wire start = (state_q == ST_ARMED) && !abort_cmd && idle_now &&
+      (idle_count_q >= tst_idle_i) && !captured_sync;
+
+  // ---------------------------------------------------------------- compare
+  wire match = (result_lo_q == pat_e0) &&
+      (!ctrl_q[NK_PAT_HAS_E1] || (result_hi_q == pat_e1)) &&
+      (result_sat_q == ctrl_q[NK_PAT_SAT]);
+
+  // ---------------------------------------------------------------- sequence
+  // The selector is left for clk_i when the capture has been seen, or when
+  // the test clock has not arrived within NK_LN_CLOCK_WAIT cycles. After
+  // the selector reports the test clock off, NK_LN_SETTLE more cycles
+  // cover the selector's own synchronizer, which may resolve a cycle later
+  // than this one.
+  reg [WAIT_W-1:0] wait_q;
+  reg [SETTLE_W-1:0] settle_q;
+  reg clock_seen_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q      <= ST_IDLE;
+      busy_o       <= 1'b0;
+      sel_test_o   <= 1'b0;
+      wait_q       <= {WAIT_W{1'b0}};
+      settle_q     <= {SETTLE_W{1'b0}};
+      clock_seen_q <= 1'b0;
+      tst_done_o   <= 1'b0;
+      tst_result_o <= NK_TST_PASS;
+    end else begin
+      tst_done_o <= 1'b0;
+      case (state_q)
+        ST_IDLE: begin
+          if (arm_cmd && pat_runs) begin
+            state_q <= ST_ARMED;
+          end else if (arm_cmd) begin
+            tst_done_o   <= 1'b1;
+            tst_result_o <= NK_TST_FAIL;
+          end
+        end
+        ST_ARMED: begin
+          if (abort_cmd) begin
+            state_q      <= ST_IDLE;
+            tst_done_o   <= 1'b1;
+            tst_result_o <= NK_TST_ABORTED;
+          end else if (start) begin
+            state_q      <= ST_RUN;
+            busy_o       <= 1'b1;
+            sel_test_o   <= 1'b1;
+            wait_q       <= {WAIT_W{1'b0}};
+            clock_seen_q <= 1'b0;
+          end
+        end
+        ST_RUN: begin
+          if (on_test_sync) begin
+            clock_seen_q <= 1'b1;
+          end else if (!clock_seen_q) begin
+            wait_q <= wait_q + 1'b1;
+          end
+          if (captured_sync || (!clock_seen_q && !on_test_sync && (wait_q == NK_LN_CLOCK_WAIT))) begin
+            state_q    <= ST_BACK;
+            sel_test_o <= 1'b0;
+          end
+        end
+        ST_BACK: begin
+          if (!on_test_sync) begin
+            state_q  <= ST_SETTLE;
+            settle_q <= {SETTLE_W{1'b0}};
+          end
+        end
+        ST_SETTLE: begin
+          settle_q <= settle_q + 1'b1;
+          if (settle_q == NK_LN_SETTLE - 1) begin
+            state_q <= ST_DRAIN;
+          end
+        end
+        ST_DRAIN: begin
+          // Back on clk_i: the run registers are synchronous again.
+          if (unit_idle_i && (captured_q || !started_q)) begin
+            state_q      <= ST_IDLE;
+            busy_o       <= 1'b0;
+            tst_done_o   <= 1'b1;
+            tst_result_o <= (captured_q && match) ? NK_TST_PASS : NK_TST_FAIL;
+          end
+        end
+        default: begin
+          state_q    <= ST_IDLE;
+          busy_o     <= 1'b0;
+          sel_test_o <= 1'b0;
+        end
+      endcase
+    end
+  end
+
+  wire unused_bits = ^{ctrl_q[NK_PAT_MASK-1:NK_PAT_PART+NK_LN_PART_W],
+      ctrl_q[NK_PAT_HAS_D:NK_PAT_HAS_A]};
+
+endmodule
