@@ -1443,7 +1443,7 @@ its own tile memory with 32 int16 taps and writes int16 outputs to its own
 tile memory, so no request leaves a tile while it runs. The kernel is
 listed in the following table.
 
-=====================  ============================================================
+=====================  ===================================================================
 Item                   Value
 =====================  ===================================================================
 Taps                   32, held in tile memory and loaded with lh, one per tap
@@ -1564,7 +1564,7 @@ entries cover that cycle and one cycle lost to a bank conflict, which the
 random tests see on about 5% of lane 0's read requests. Deeper queues shorten
 no test: make test-lane, rebuilt with NK_LN_UQ_DEPTH and NK_LN_XQ_DEPTH at
 four, runs the same number of cycles as with two.
-=======
+
 10.7 Pipeline costs
 -------------------
 
