@@ -810,6 +810,7 @@ module nk_vlsu (
       tf_count_q     <= {(TF_W + 1) {1'b0}};
       s1_valid_q     <= 1'b0;
       s2_valid_q     <= 1'b0;
+      st_carry_q     <= {NK_WORD_W{1'b0}};
       st_carry_msk_q <= {NK_WORD_BYTES{1'b0}};
       st_flush_q     <= 1'b0;
       for (k = 0; k < 2; k = k + 1) begin
@@ -979,7 +980,10 @@ module nk_vlsu (
       if (s2_free) begin
         s2_valid_q <= s1_valid_q;
       end
+      // The carried word is ORed into the next group, so it starts and is
+      // left at zero outside a local store.
       if (s2_lr_go) begin
+        st_carry_q     <= s2_merged[WIN_W-1-:NK_WORD_W];
         st_carry_msk_q <= s2_mmsk[WIN_BYTES-1-:NK_WORD_BYTES];
         if (s2_last_q) begin
           st_flush_q <= 1'b1;
@@ -987,6 +991,7 @@ module nk_vlsu (
       end
       if (flush_go) begin
         st_flush_q                    <= 1'b0;
+        st_carry_q                    <= {NK_WORD_W{1'b0}};
         st_carry_msk_q                <= {NK_WORD_BYTES{1'b0}};
         xs_flushed_q[st_flush_slot_q] <= 1'b1;
       end
@@ -1083,13 +1088,9 @@ module nk_vlsu (
       s2_win_q  <= st_win;
       s2_msk_q  <= st_wmsk;
     end
-    // the carried word is ORed into the next group, so it is cleared once written
     if (s2_lr_go) begin
-      st_carry_q      <= s2_merged[WIN_W-1-:NK_WORD_W];
       st_flush_slot_q <= s2_slot_q;
       st_flush_w_q    <= s2_wg + 37'd4;
-    end else if (flush_go) begin
-      st_carry_q <= {NK_WORD_W{1'b0}};
     end
   end
 
