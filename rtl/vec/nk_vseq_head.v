@@ -26,7 +26,9 @@ module nk_vseq_head (
     rs_need_o,
     rs_reg_o,
     rs_to_sew_o,
+    rs_to_mask_o,
     rs_from_o,
+    rs_from_mask_o,
     sd_o,
     lay_sew_o,
     nd_o,
@@ -49,6 +51,7 @@ module nk_vseq_head (
 
   // ---------------------------------------------------------------- classes
   localparam [1:0] U_ALU = 2'd0;
+  localparam [1:0] U_MAC = 2'd1;
   localparam [3:0] C_SINGLE = 4'd0;
   localparam [3:0] C_WIDEN = 4'd1;
   localparam [3:0] C_WMAC = 4'd2;
@@ -100,7 +103,9 @@ module nk_vseq_head (
   output reg rs_need_o;
   output reg [4:0] rs_reg_o;
   output wire [1:0] rs_to_sew_o;
+  output wire rs_to_mask_o;
   output wire [1:0] rs_from_o;
+  output wire rs_from_mask_o;
   output reg [1:0] sd_o;
   output wire [1:0] lay_sew_o;
   output reg [3:0] nd_o;
@@ -135,6 +140,8 @@ module nk_vseq_head (
   reg in_b;
   reg in_a;
   reg in_d;
+  reg in_m;
+  reg hd_reads_d;
 
   function automatic [3:0] group_regs;
     input [2:0] emul;
@@ -144,14 +151,12 @@ module nk_vseq_head (
   endfunction
 
   // A register read at a layout other than its record is converted first,
-  // and so is one that is written only in part. Mask layouts have no
-  // conversion in the cross-lane network and are left as they are.
+  // and so is one that is written only in part.
   function automatic needs_conv;
     input [2:0] have;
     input [2:0] want;
     begin
-      needs_conv = (have != want) && (have != LAY_NONE) && (have != LAY_MASK) && (want != LAY_MASK)
-                && (want != LAY_NONE);
+      needs_conv = (have != want) && (have != LAY_NONE) && (want != LAY_NONE);
     end
   endfunction
 
@@ -321,8 +326,14 @@ module nk_vseq_head (
       hd_partial = hd_vstart_i != 0;
     end
 
-    // first register that needs a conversion; a register that is read as
-    // well is only ever converted to its read layout
+    // multiply-accumulate forms read the old destination
+    hd_reads_d = (hd_unit_i == U_MAC)
+              && (((hd_cls_i == C_SINGLE) && (hd_op_i >= NK_MAC_MACC) && (hd_op_i <= NK_MAC_NMSUB))
+                  || ((hd_cls_i == C_WMAC) && (hd_op_i >= NK_MAC_WMACCU)));
+
+    // First register that needs a conversion. A register that is read as
+    // well is only ever converted to its read layout, and v0 read as data
+    // by a masked instruction keeps its data layout.
     rs_need_o = 1'b0;
     rs_reg_o = 5'd0;
     rs_to = 3'd0;
@@ -335,11 +346,18 @@ module nk_vseq_head (
         in_b = 1'b0;
       end
       in_a = hd_vs1_vec_i && in_group(k[4:0], hd_vs1_i, hd_na);
-      in_d = hd_writes && hd_partial && in_group(k[4:0], hd_vd_i, nd_o) && (hd_cls_i != C_WHOLE);
+      in_d = hd_writes && (hd_partial || hd_reads_d) && in_group(k[4:0], hd_vd_i, nd_o)
+          && (hd_cls_i != C_WHOLE);
+      in_m = !hd_vm_i && (k == 0);
       if (in_d && !in_a && !in_b && needs_conv(rec_q[k], hd_lay_d)) begin
         rs_need_o = 1'b1;
         rs_reg_o = k[4:0];
         rs_to = hd_lay_d;
+      end
+      if (in_m && !in_a && !in_b && needs_conv(rec_q[k], LAY_MASK)) begin
+        rs_need_o = 1'b1;
+        rs_reg_o = k[4:0];
+        rs_to = LAY_MASK;
       end
       if (in_a && needs_conv(rec_q[k], hd_lay_a)) begin
         rs_need_o = 1'b1;
@@ -361,7 +379,9 @@ module nk_vseq_head (
   end
 
   assign rs_from_o   = rec_q[rs_reg_o][1:0];
+  assign rs_from_mask_o = rec_q[rs_reg_o] == LAY_MASK;
   assign rs_to_sew_o = rs_to[1:0];
+  assign rs_to_mask_o = rs_to == LAY_MASK;
   assign lay_sew_o   = hd_lay_d[1:0];
 
   // ==========================================================================

@@ -194,6 +194,8 @@ module nk_vseq_issue (
   reg [1:0] sl_vxrm_q[0:SLOTS-1];
   reg [OFF_W-1:0] sl_off_q[0:SLOTS-1];
   reg [GROUPS_W-1:0] sl_nw_q[0:SLOTS-1];
+  reg [SLOTS-1:0] sl_mask_from_q;
+  reg [SLOTS-1:0] sl_mask_to_q;
 
   assign idle_o = (sl_valid_q == {SLOTS{1'b0}}) && !hd_valid_i;
 
@@ -613,6 +615,8 @@ module nk_vseq_issue (
     xuop[NK_XL_U_MIDX+:NK_LN_MIDX_W] = uo_midx[P_XL];
     xuop[NK_XL_U_VSTART+:NK_VSTART_W] = uo_vstart[P_XL];
     xuop[NK_XL_U_VL+:NK_VL_W] = sl_vl_q[c3];
+    xuop[NK_XL_U_MASK] = sl_mask_from_q[c3];
+    xuop[NK_XL_U_MASK_TO] = sl_mask_to_q[c3];
 
     // final step of a reduction: combine the lane accumulators into vd[0]
     tuop = {NK_XL_UOP_W{1'b0}};
@@ -639,6 +643,8 @@ module nk_vseq_issue (
   wire [4:0] rs_reg;
   wire [1:0] rs_to;
   wire [1:0] rs_from;
+  wire rs_to_mask;
+  wire rs_from_mask;
   wire [1:0] hd_sd;
   wire [1:0] hd_lay_d;
   wire [3:0] hd_nd;
@@ -681,7 +687,9 @@ module nk_vseq_issue (
       .rs_need_o   (rs_need),
       .rs_reg_o    (rs_reg),
       .rs_to_sew_o (rs_to),
+      .rs_to_mask_o(rs_to_mask),
       .rs_from_o   (rs_from),
+      .rs_from_mask_o(rs_from_mask),
       .sd_o        (hd_sd),
       .lay_sew_o   (hd_lay_d),
       .nd_o        (hd_nd),
@@ -1078,6 +1086,8 @@ module nk_vseq_issue (
       sl_vstart_q[hd_slot] <= {NK_VSTART_W{1'b0}};
       sl_off_q[hd_slot]    <= {OFF_W{1'b0}};
       sl_nw_q[hd_slot]     <= 5'd2;
+      sl_mask_from_q[hd_slot] <= rs_from_mask;
+      sl_mask_to_q[hd_slot] <= rs_to_mask;
     end
     if (hd_go) begin
       sl_op_q[hd_slot] <= hd_op_i;
@@ -1094,6 +1104,8 @@ module nk_vseq_issue (
       sl_vxrm_q[hd_slot] <= hd_vxrm_i;
       sl_off_q[hd_slot] <= hd_off;
       sl_nw_q[hd_slot] <= {hd_nb, 1'b0};
+      sl_mask_from_q[hd_slot] <= 1'b0;
+      sl_mask_to_q[hd_slot] <= 1'b0;
     end
   end
 
