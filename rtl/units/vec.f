@@ -6,3 +6,5 @@ rtl/vec/nk_vseq.v
 rtl/vec/nk_vseq_decode.v
 rtl/vec/nk_vseq_head.v
 rtl/vec/nk_vseq_issue.v
+rtl/vec/nk_vseq_legal.v
+rtl/vec/nk_vseq_vset.v
