@@ -308,7 +308,9 @@ module nk_vseq_head (
       alo_o = 7'd0;
       ahi_o = 7'd0;
     end
-    if ((hd_cls_i == C_MVSX) || ((hd_cls_i == C_SINGLE) && (hd_unit_i == U_ALU) && (hd_op_i == NK_ALU_ID))) begin
+    // vid.v and the unmasked vmv.v.* carry vs2 = 0 without reading it
+    if ((hd_cls_i == C_MVSX) || ((hd_cls_i == C_SINGLE) && (hd_unit_i == U_ALU)
+        && ((hd_op_i == NK_ALU_ID) || (hd_op_i == NK_ALU_MV)))) begin
       blo_o = 7'd0;
       bhi_o = 7'd0;
       nb_o  = 4'd0;

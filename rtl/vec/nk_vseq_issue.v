@@ -435,7 +435,7 @@ module nk_vseq_issue (
           uo_rd_b[k] = 1'b0;
         end
         C_SINGLE: begin
-          uo_rd_b[k] = !((k == 0) && (sl_op_q[c] == NK_ALU_ID));
+          uo_rd_b[k] = !((k == 0) && ((sl_op_q[c] == NK_ALU_ID) || (sl_op_q[c] == NK_ALU_MV)));
         end
         C_RESHUF: begin
           uo_a[k] = uo_d[k];
