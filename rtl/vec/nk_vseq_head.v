@@ -68,6 +68,7 @@ module nk_vseq_head (
   localparam [3:0] C_WRED = 4'd14;
   localparam [3:0] C_XLOP = 4'd15;
 
+  localparam SLIDE_UP = 5;
   localparam SLIDE_ONE = 6;
   localparam [2:0] MODE_MASK = 3'd1;
   localparam [2:0] MODE_WHOLE = 3'd2;
@@ -319,11 +320,14 @@ module nk_vseq_head (
       dhi_o = dlo_o;
     end
 
-    // partial writes keep old elements, which need the new layout first
+    // Partial writes keep old elements, which need the new layout first; a
+    // slide up leaves the elements below its offset alone.
     hd_full = (11'd64 >> sd_o) << (hd_emul_i[2] ? 2'd0 : hd_emul_i[1:0]);
     hd_partial = !hd_vm_i || (hd_vstart_i != 0) || ({1'b0, hd_vl_i} != hd_full) || hd_emul_i[2]
               || (hd_cls_i == C_MVSX) || (hd_cls_i == C_RED) || (hd_cls_i == C_WRED)
-              || (hd_lay_d == LAY_MASK);
+              || (hd_lay_d == LAY_MASK)
+              || ((hd_cls_i == C_XLOP) && (hd_op_i[NK_XL_OP_W-1:0] == NK_XL_SLIDE) && hd_op_i[SLIDE_UP]
+                  && !hd_op_i[SLIDE_ONE] && (off_o != {OFF_W{1'b0}}));
     if ((hd_cls_i == C_WHOLE) || ((hd_cls_i == C_MEM) && (hd_mode_i == MODE_WHOLE))) begin
       hd_partial = hd_vstart_i != 0;
     end
