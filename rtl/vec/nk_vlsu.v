@@ -412,8 +412,11 @@ module nk_vlsu (
   wire [3:0] gen_count = gen_has_words ? gen_span : 4'd0;
   wire [2:0] gen_off = gen_start_w[2:0] - gen_wg[2:0];
 
-  // masked accesses read v0 first, once the older instruction is gone
-  wire gen_mask_rd = gen_active_q && (gen_mask_q != 2'd0) && !xs_valid_q[!gen_slot_q];
+  // A masked access reads v0 first, once the older instruction is gone
+  // and nk_vseq lets it move, which it does only when no older instruction
+  // still has to write v0.
+  wire gen_mask_rd = gen_active_q && (gen_mask_q != 2'd0) && !xs_valid_q[!gen_slot_q]
+                  && (lx_avail_i[gen_slot_q*GROUPS_W+:GROUPS_W] != {GROUPS_W{1'b0}});
 
   // ==========================================================================
   // Local request register
