@@ -260,7 +260,11 @@ module nk_vlsu (
   wire [NK_VSTART_W-1:0] res_elem;
   wire res_local;
 
-  assign ck_ready_o = chk_ready && (q_count_q < QD);
+  // A check starts only once every scalar store of the core is acknowledged,
+  // so the instruction retires after the stores older than it are done.
+  wire ck_room = (q_count_q < QD) && !core_st_pending_i;
+
+  assign ck_ready_o = chk_ready && ck_room;
   wire ck_take = ck_valid_i && ck_ready_o;
 
   nk_vlsu_check u_check (
@@ -272,7 +276,7 @@ module nk_vlsu (
       .pmp_addr_i  (pmp_addr_i),
       .priv_u_i    (priv_u_i),
       .hold_i      (hold_i),
-      .req_valid_i (ck_valid_i && (q_count_q < QD)),
+      .req_valid_i (ck_valid_i && ck_room),
       .req_ready_o (chk_ready),
       .req_store_i (ck_store_i),
       .req_eew_i   (ck_eew_i),

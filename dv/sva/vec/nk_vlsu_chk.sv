@@ -166,6 +166,8 @@ module nk_vlsu_chk (
   assert property (@(posedge clk_i) disable iff (!rst_ni) checks_open > 0 |-> vm_busy_o);
   a_no_start_over_scalar_store :
   assert property (@(posedge clk_i) disable iff (!rst_ni) core_st_pending_i |-> !lx_ready_o);
+  a_no_check_over_scalar_store :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) core_st_pending_i |-> !ck_ready_o);
   a_done_has_instruction :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (lx_done_o & ~xs_valid_q) == 2'b00);
 
