@@ -7,4 +7,7 @@ rtl/vec/nk_vseq_decode.v
 rtl/vec/nk_vseq_head.v
 rtl/vec/nk_vseq_issue.v
 rtl/vec/nk_vseq_legal.v
+rtl/vec/nk_vseq_port.v
+rtl/vec/nk_vseq_score.v
+rtl/vec/nk_vseq_step.v
 rtl/vec/nk_vseq_vset.v

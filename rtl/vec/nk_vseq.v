@@ -82,8 +82,8 @@ module nk_vseq (
 
   localparam [1:0] U_LSU = 2'd3;
 
-  localparam QD = NK_VQ_DEPTH;
-  localparam QP_W = 3;
+  localparam QUEUE_DEPTH = NK_VQ_DEPTH;
+  localparam QUEUE_PTR_W = 3;
   localparam GROUPS_W = 5;
   localparam [11:0] LANE_MAP_IDENTITY = 12'b011_010_001_000;
 
@@ -227,20 +227,20 @@ module nk_vseq (
   // Dispatch
   // ==========================================================================
 
-  reg [QP_W:0] q_count_q;
-  wire q_space = q_count_q < QD;
+  reg [QUEUE_PTR_W:0] queue_count_q;
+  wire queue_space = queue_count_q < QUEUE_DEPTH;
   wire csr_busy = vc_valid_i;
   wire fenced = fence_req_i;
 
-  wire accept_ok = dec_vset ? 1'b1 : (q_space && (!is_mem || ck_ready_i));
+  wire accept_ok = dec_vset ? 1'b1 : (queue_space && (!is_mem || ck_ready_i));
   assign vd_ready_o   = vd_valid_i && !fenced && !csr_busy && (illegal || accept_ok);
   assign vd_illegal_o = illegal;
   assign vd_vl_o      = {{(64 - NK_VL_W) {1'b0}}, dec_vl};
 
-  wire vd_take = vd_ready_o && !illegal;
-  wire q_push = vd_take && !dec_vset;
+  wire dispatch_take = vd_ready_o && !illegal;
+  wire queue_push = dispatch_take && !dec_vset;
 
-  assign ck_valid_o  = vd_valid_i && !fenced && !csr_busy && !illegal && is_mem && q_space;
+  assign ck_valid_o  = vd_valid_i && !fenced && !csr_busy && !illegal && is_mem && queue_space;
   assign ck_store_o  = dec_store;
   assign ck_mode_o   = dec_mode;
   assign ck_eew_o    = dec_sew;
@@ -253,72 +253,72 @@ module nk_vseq (
   // Instruction queue
   // ==========================================================================
 
-  reg [1:0] q_unit[0:QD-1];
-  reg [3:0] q_cls[0:QD-1];
-  reg [6:0] q_op[0:QD-1];
-  reg [1:0] q_sew[0:QD-1];
-  reg [2:0] q_emul[0:QD-1];
-  reg [4:0] q_vd[0:QD-1];
-  reg [4:0] q_vs1[0:QD-1];
-  reg [4:0] q_vs2[0:QD-1];
-  reg [QD-1:0] q_vm;
-  reg [QD-1:0] q_vs1_vec;
-  reg [QD-1:0] q_ascalar;
-  reg [63:0] q_scalar[0:QD-1];
-  reg [1:0] q_ext[0:QD-1];
-  reg [NK_VL_W-1:0] q_vl[0:QD-1];
-  reg [NK_VSTART_W-1:0] q_vstart[0:QD-1];
-  reg [1:0] q_vxrm[0:QD-1];
-  reg [QD-1:0] q_store;
-  reg [2:0] q_mode[0:QD-1];
-  reg [QP_W-1:0] q_head_q;
-  reg [QP_W-1:0] q_tail_q;
+  reg [1:0] queue_unit[0:QUEUE_DEPTH-1];
+  reg [3:0] queue_cls[0:QUEUE_DEPTH-1];
+  reg [6:0] queue_op[0:QUEUE_DEPTH-1];
+  reg [1:0] queue_sew[0:QUEUE_DEPTH-1];
+  reg [2:0] queue_emul[0:QUEUE_DEPTH-1];
+  reg [4:0] queue_vd[0:QUEUE_DEPTH-1];
+  reg [4:0] queue_vs1[0:QUEUE_DEPTH-1];
+  reg [4:0] queue_vs2[0:QUEUE_DEPTH-1];
+  reg [QUEUE_DEPTH-1:0] queue_vm;
+  reg [QUEUE_DEPTH-1:0] queue_vs1_vec;
+  reg [QUEUE_DEPTH-1:0] queue_ascalar;
+  reg [63:0] queue_scalar[0:QUEUE_DEPTH-1];
+  reg [1:0] queue_ext[0:QUEUE_DEPTH-1];
+  reg [NK_VL_W-1:0] queue_vl[0:QUEUE_DEPTH-1];
+  reg [NK_VSTART_W-1:0] queue_vstart[0:QUEUE_DEPTH-1];
+  reg [1:0] queue_vxrm[0:QUEUE_DEPTH-1];
+  reg [QUEUE_DEPTH-1:0] queue_store;
+  reg [2:0] queue_mode[0:QUEUE_DEPTH-1];
+  reg [QUEUE_PTR_W-1:0] queue_head_q;
+  reg [QUEUE_PTR_W-1:0] queue_tail_q;
 
-  wire hd_valid = q_count_q != 0;
-  wire hd_ready;
-  wire q_pop = hd_valid && hd_ready;
+  wire head_valid = queue_count_q != 0;
+  wire head_ready;
+  wire queue_pop = head_valid && head_ready;
   wire issue_idle;
 
   always @(posedge clk_i) begin
-    if (q_push) begin
-      q_unit[q_tail_q]   <= dec_unit;
-      q_cls[q_tail_q]    <= dec_cls;
-      q_op[q_tail_q]     <= dec_op;
-      q_sew[q_tail_q]    <= dec_sew;
-      q_emul[q_tail_q]   <= dec_emul;
-      q_vd[q_tail_q]     <= dec_vd;
-      q_vs1[q_tail_q]    <= dec_vs1;
-      q_vs2[q_tail_q]    <= dec_vs2;
-      q_scalar[q_tail_q] <= dec_scalar;
-      q_ext[q_tail_q]    <= dec_ext;
-      q_vl[q_tail_q]     <= is_mem ? dec_evl : vl_q;
-      q_vstart[q_tail_q] <= vstart_q;
-      q_vxrm[q_tail_q]   <= vxrm_q;
-      q_mode[q_tail_q]   <= dec_mode;
+    if (queue_push) begin
+      queue_unit[queue_tail_q]   <= dec_unit;
+      queue_cls[queue_tail_q]    <= dec_cls;
+      queue_op[queue_tail_q]     <= dec_op;
+      queue_sew[queue_tail_q]    <= dec_sew;
+      queue_emul[queue_tail_q]   <= dec_emul;
+      queue_vd[queue_tail_q]     <= dec_vd;
+      queue_vs1[queue_tail_q]    <= dec_vs1;
+      queue_vs2[queue_tail_q]    <= dec_vs2;
+      queue_scalar[queue_tail_q] <= dec_scalar;
+      queue_ext[queue_tail_q]    <= dec_ext;
+      queue_vl[queue_tail_q]     <= is_mem ? dec_evl : vl_q;
+      queue_vstart[queue_tail_q] <= vstart_q;
+      queue_vxrm[queue_tail_q]   <= vxrm_q;
+      queue_mode[queue_tail_q]   <= dec_mode;
     end
   end
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      q_head_q  <= {QP_W{1'b0}};
-      q_tail_q  <= {QP_W{1'b0}};
-      q_count_q <= {(QP_W + 1) {1'b0}};
-      q_vm      <= {QD{1'b1}};
-      q_vs1_vec <= {QD{1'b0}};
-      q_ascalar <= {QD{1'b0}};
-      q_store   <= {QD{1'b0}};
+      queue_head_q  <= {QUEUE_PTR_W{1'b0}};
+      queue_tail_q  <= {QUEUE_PTR_W{1'b0}};
+      queue_count_q <= {(QUEUE_PTR_W + 1) {1'b0}};
+      queue_vm      <= {QUEUE_DEPTH{1'b1}};
+      queue_vs1_vec <= {QUEUE_DEPTH{1'b0}};
+      queue_ascalar <= {QUEUE_DEPTH{1'b0}};
+      queue_store   <= {QUEUE_DEPTH{1'b0}};
     end else begin
-      if (q_push) begin
-        q_tail_q            <= q_tail_q + 1'b1;
-        q_vm[q_tail_q]      <= dec_vm;
-        q_vs1_vec[q_tail_q] <= dec_vs1_vec;
-        q_ascalar[q_tail_q] <= dec_ascalar;
-        q_store[q_tail_q]   <= dec_store && is_mem;
+      if (queue_push) begin
+        queue_tail_q                <= queue_tail_q + 1'b1;
+        queue_vm[queue_tail_q]      <= dec_vm;
+        queue_vs1_vec[queue_tail_q] <= dec_vs1_vec;
+        queue_ascalar[queue_tail_q] <= dec_ascalar;
+        queue_store[queue_tail_q]   <= dec_store && is_mem;
       end
-      if (q_pop) begin
-        q_head_q <= q_head_q + 1'b1;
+      if (queue_pop) begin
+        queue_head_q <= queue_head_q + 1'b1;
       end
-      q_count_q <= q_count_q + {{QP_W{1'b0}}, q_push} - {{QP_W{1'b0}}, q_pop};
+      queue_count_q <= queue_count_q + {{QUEUE_PTR_W{1'b0}}, queue_push} - {{QUEUE_PTR_W{1'b0}}, queue_pop};
     end
   end
 
@@ -329,26 +329,26 @@ module nk_vseq (
   nk_vseq_issue u_issue (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .hd_valid_i    (hd_valid),
-      .hd_ready_o    (hd_ready),
-      .hd_unit_i     (q_unit[q_head_q]),
-      .hd_cls_i      (q_cls[q_head_q]),
-      .hd_op_i       (q_op[q_head_q]),
-      .hd_sew_i      (q_sew[q_head_q]),
-      .hd_emul_i     (q_emul[q_head_q]),
-      .hd_vd_i       (q_vd[q_head_q]),
-      .hd_vs1_i      (q_vs1[q_head_q]),
-      .hd_vs2_i      (q_vs2[q_head_q]),
-      .hd_vm_i       (q_vm[q_head_q]),
-      .hd_vs1_vec_i  (q_vs1_vec[q_head_q]),
-      .hd_ascalar_i  (q_ascalar[q_head_q]),
-      .hd_scalar_i   (q_scalar[q_head_q]),
-      .hd_ext_i      (q_ext[q_head_q]),
-      .hd_vl_i       (q_vl[q_head_q]),
-      .hd_vstart_i   (q_vstart[q_head_q]),
-      .hd_vxrm_i     (q_vxrm[q_head_q]),
-      .hd_store_i    (q_store[q_head_q]),
-      .hd_mode_i     (q_mode[q_head_q]),
+      .head_valid_i  (head_valid),
+      .head_ready_o  (head_ready),
+      .head_unit_i   (queue_unit[queue_head_q]),
+      .head_cls_i    (queue_cls[queue_head_q]),
+      .head_op_i     (queue_op[queue_head_q]),
+      .head_sew_i    (queue_sew[queue_head_q]),
+      .head_emul_i   (queue_emul[queue_head_q]),
+      .head_vd_i     (queue_vd[queue_head_q]),
+      .head_vs1_i    (queue_vs1[queue_head_q]),
+      .head_vs2_i    (queue_vs2[queue_head_q]),
+      .head_vm_i     (queue_vm[queue_head_q]),
+      .head_vs1_vec_i(queue_vs1_vec[queue_head_q]),
+      .head_ascalar_i(queue_ascalar[queue_head_q]),
+      .head_scalar_i (queue_scalar[queue_head_q]),
+      .head_ext_i    (queue_ext[queue_head_q]),
+      .head_vl_i     (queue_vl[queue_head_q]),
+      .head_vstart_i (queue_vstart[queue_head_q]),
+      .head_vxrm_i   (queue_vxrm[queue_head_q]),
+      .head_store_i  (queue_store[queue_head_q]),
+      .head_mode_i   (queue_mode[queue_head_q]),
       .idle_o        (issue_idle),
       .sr_valid_o    (vr_valid_o),
       .sr_rd_o       (vr_rd_o),
@@ -380,7 +380,7 @@ module nk_vseq (
 
   // The lanes report their own idle state too, and every vector instruction
   // must be complete before a CSR access or a fence is answered.
-  wire unit_idle = issue_idle && (q_count_q == 0) && !vr_valid_o && (&lane_idle_i);
+  wire unit_idle = issue_idle && (queue_count_q == 0) && !vr_valid_o && (&lane_idle_i);
 
   // ==========================================================================
   // CSR port
@@ -435,7 +435,7 @@ module nk_vseq (
     end else begin
 
       // vsetvl family and vstart
-      if (vd_take && dec_vset) begin
+      if (dispatch_take && dec_vset) begin
         vill_q  <= dec_vill;
         vlmul_q <= dec_vtype[2:0];
         vsew_q  <= dec_vtype[5:3];
@@ -443,7 +443,7 @@ module nk_vseq (
         vma_q   <= dec_vtype[7];
         vl_q    <= dec_vl;
       end
-      if (vd_take) begin
+      if (dispatch_take) begin
         vstart_q <= {NK_VSTART_W{1'b0}};
       end
       if (vm_chk_valid_i && vm_chk_fault_i) begin

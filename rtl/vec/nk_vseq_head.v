@@ -5,144 +5,133 @@
 module nk_vseq_head (
     clk_i,
     rst_ni,
-    hd_unit_i,
-    hd_cls_i,
-    hd_op_i,
-    hd_sew_i,
-    hd_emul_i,
-    hd_vd_i,
-    hd_vs1_i,
-    hd_vs2_i,
-    hd_vm_i,
-    hd_vs1_vec_i,
-    hd_scalar_i,
-    hd_ext_i,
-    hd_vl_i,
-    hd_vstart_i,
-    hd_store_i,
-    hd_mode_i,
-    hd_go_i,
-    rs_go_i,
-    rs_need_o,
-    rs_reg_o,
-    rs_to_sew_o,
-    rs_to_mask_o,
-    rs_from_o,
-    rs_from_mask_o,
-    sd_o,
-    lay_sew_o,
-    nd_o,
-    nb_o,
-    u0_o,
-    u1_o,
-    dlo_o,
-    dhi_o,
-    alo_o,
-    ahi_o,
-    blo_o,
-    bhi_o,
-    endwr_o,
-    off_o,
-    lsu_layout_o
+    head_unit_i,
+    head_cls_i,
+    head_op_i,
+    head_sew_i,
+    head_emul_i,
+    head_vd_i,
+    head_vs1_i,
+    head_vs2_i,
+    head_vm_i,
+    head_vs1_vec_i,
+    head_scalar_i,
+    head_ext_i,
+    head_vl_i,
+    head_vstart_i,
+    head_store_i,
+    head_mode_i,
+    head_go_i,
+    conv_go_i,
+    conv_need_o,
+    conv_reg_o,
+    conv_to_sew_o,
+    conv_to_mask_o,
+    conv_from_o,
+    conv_from_mask_o,
+    dst_sew_o,
+    dst_layout_sew_o,
+    dst_regs_o,
+    src2_regs_o,
+    group_first_o,
+    group_end_o,
+    dst_lo_o,
+    dst_hi_o,
+    src1_lo_o,
+    src1_hi_o,
+    src2_lo_o,
+    src2_hi_o,
+    end_write_o,
+    slide_groups_o,
+    slide_rest_o,
+    slide_elems_o,
+    slide_vstart_o,
+    last_group_o,
+    last_pos_o,
+    store_layouts_o
 );
 
   `include "nk_vec.vh"
   `include "nk_lane.vh"
 
-  // ---------------------------------------------------------------- classes
-  localparam [1:0] U_ALU = 2'd0;
-  localparam [1:0] U_MAC = 2'd1;
-  localparam [3:0] C_SINGLE = 4'd0;
-  localparam [3:0] C_WIDEN = 4'd1;
-  localparam [3:0] C_WMAC = 4'd2;
-  localparam [3:0] C_NARROW = 4'd3;
-  localparam [3:0] C_EXT = 4'd4;
-  localparam [3:0] C_MASKOUT = 4'd5;
-  localparam [3:0] C_MASKLOG = 4'd6;
-  localparam [3:0] C_RED = 4'd7;
-  localparam [3:0] C_XSCALAR = 4'd8;
-  localparam [3:0] C_MVSX = 4'd9;
-  localparam [3:0] C_WHOLE = 4'd10;
-  localparam [3:0] C_MEM = 4'd11;
-  localparam [3:0] C_WIDEW = 4'd12;
-  localparam [3:0] C_WRED = 4'd14;
-  localparam [3:0] C_XLOP = 4'd15;
-
-  localparam SLIDE_UP = 5;
-  localparam SLIDE_ONE = 6;
-  localparam [2:0] MODE_MASK = 3'd1;
-  localparam [2:0] MODE_WHOLE = 3'd2;
-
-  // ---------------------------------------------------------------- layouts
-  localparam [2:0] LAY_MASK = 3'd4;
-  localparam [2:0] LAY_NONE = 3'd7;
-
-  localparam PTR_W = 7;
-  localparam GROUPS_W = 5;
-  localparam OFF_W = 10;
+  localparam PTR_W = NK_VS_PTR_W;
+  localparam GROUPS_W = NK_VS_GROUPS_W;
+  localparam OFF_W = NK_VS_OFF_W;
 
   input wire clk_i;
   input wire rst_ni;
-  input wire [1:0] hd_unit_i;
-  input wire [3:0] hd_cls_i;
-  input wire [6:0] hd_op_i;
-  input wire [1:0] hd_sew_i;
-  input wire [2:0] hd_emul_i;
-  input wire [4:0] hd_vd_i;
-  input wire [4:0] hd_vs1_i;
-  input wire [4:0] hd_vs2_i;
-  input wire hd_vm_i;
-  input wire hd_vs1_vec_i;
-  input wire [63:0] hd_scalar_i;
-  input wire [1:0] hd_ext_i;
-  input wire [NK_VL_W-1:0] hd_vl_i;
-  input wire [NK_VSTART_W-1:0] hd_vstart_i;
-  input wire hd_store_i;
-  input wire [2:0] hd_mode_i;
-  input wire hd_go_i;
-  input wire rs_go_i;
-  output reg rs_need_o;
-  output reg [4:0] rs_reg_o;
-  output wire [1:0] rs_to_sew_o;
-  output wire rs_to_mask_o;
-  output wire [1:0] rs_from_o;
-  output wire rs_from_mask_o;
-  output reg [1:0] sd_o;
-  output wire [1:0] lay_sew_o;
-  output reg [3:0] nd_o;
-  output reg [3:0] nb_o;
-  output reg [GROUPS_W-1:0] u0_o;
-  output reg [GROUPS_W-1:0] u1_o;
-  output reg [PTR_W-1:0] dlo_o;
-  output reg [PTR_W-1:0] dhi_o;
-  output reg [PTR_W-1:0] alo_o;
-  output reg [PTR_W-1:0] ahi_o;
-  output reg [PTR_W-1:0] blo_o;
-  output reg [PTR_W-1:0] bhi_o;
-  output reg endwr_o;
-  output reg [OFF_W-1:0] off_o;
-  output reg [8*3-1:0] lsu_layout_o;
+  input wire [1:0] head_unit_i;
+  input wire [3:0] head_cls_i;
+  input wire [6:0] head_op_i;
+  input wire [1:0] head_sew_i;
+  input wire [2:0] head_emul_i;
+  input wire [4:0] head_vd_i;
+  input wire [4:0] head_vs1_i;
+  input wire [4:0] head_vs2_i;
+  input wire head_vm_i;
+  input wire head_vs1_vec_i;
+  input wire [63:0] head_scalar_i;
+  input wire [1:0] head_ext_i;
+  input wire [NK_VL_W-1:0] head_vl_i;
+  input wire [NK_VSTART_W-1:0] head_vstart_i;
+  input wire head_store_i;
+  input wire [2:0] head_mode_i;
+  input wire head_go_i;
+  input wire conv_go_i;
+  output reg conv_need_o;
+  output reg [4:0] conv_reg_o;
+  output wire [1:0] conv_to_sew_o;
+  output wire conv_to_mask_o;
+  output wire [1:0] conv_from_o;
+  output wire conv_from_mask_o;
+  output reg [1:0] dst_sew_o;
+  output wire [1:0] dst_layout_sew_o;
+  output reg [3:0] dst_regs_o;
+  output reg [3:0] src2_regs_o;
+  output reg [GROUPS_W-1:0] group_first_o;
+  output reg [GROUPS_W-1:0] group_end_o;
+  output reg [PTR_W-1:0] dst_lo_o;
+  output reg [PTR_W-1:0] dst_hi_o;
+  output reg [PTR_W-1:0] src1_lo_o;
+  output reg [PTR_W-1:0] src1_hi_o;
+  output reg [PTR_W-1:0] src2_lo_o;
+  output reg [PTR_W-1:0] src2_hi_o;
+  output reg end_write_o;
+  output reg [GROUPS_W-1:0] slide_groups_o;
+  output reg [GROUPS_W-1:0] slide_rest_o;
+  output reg [GROUPS_W-1:0] slide_elems_o;
+  output reg [NK_VSTART_W-1:0] slide_vstart_o;
+  output reg [GROUPS_W-1:0] last_group_o;
+  output reg [GROUPS_W-1:0] last_pos_o;
+  output reg [8*3-1:0] store_layouts_o;
 
-  // rec_q holds the layout each register was last written in (LAY_NONE
+  // layout_q holds the layout each register was last written in (NK_VLAY_NONE
   // after reset, when any layout may be assumed).
-  reg [2:0] rec_q[0:NK_VREGS-1];
+  reg [2:0] layout_q[0:NK_VREGS-1];
 
-  reg [2:0] rs_to;
-  reg [2:0] hd_lay_d;
-  reg [2:0] hd_lay_b;
-  reg [2:0] hd_lay_a;
-  reg [3:0] hd_na;
-  reg [1:0] hd_loop_s;
-  reg [9:0] hd_lob;
-  reg [9:0] hd_hib;
-  reg hd_writes;
-  reg hd_partial;
-  reg [10:0] hd_full;
-  reg in_b;
-  reg in_a;
-  reg in_d;
-  reg in_m;
-  reg hd_reads_d;
+  reg [2:0] conv_to;
+  reg [2:0] dst_layout;
+  reg [2:0] src2_layout;
+  reg [2:0] src1_layout;
+  reg [3:0] src1_regs;
+  reg [1:0] loop_sew;
+  reg [9:0] low_byte;
+  reg [9:0] high_byte;
+  reg writes;
+  reg partial;
+  reg [10:0] full_elems;
+  reg in_src2;
+  reg in_src1;
+  reg in_dst;
+  reg [4:0] group_reg;
+  reg [OFF_W-1:0] offset;
+  reg [OFF_W-1:0] offset_groups;
+  reg [2:0] elems_log;
+  reg slide_up;
+  reg [NK_VL_W-1:0] last_elem;
+  reg [NK_VL_W-1:0] last_groups;
+  reg in_mask;
+  reg reads_dst;
 
   function automatic [3:0] group_regs;
     input [2:0] emul;
@@ -157,15 +146,15 @@ module nk_vseq_head (
     input [2:0] have;
     input [2:0] want;
     begin
-      needs_conv = (have != want) && (have != LAY_NONE) && (want != LAY_NONE);
+      needs_conv = (have != want) && (have != NK_VLAY_NONE) && (want != NK_VLAY_NONE);
     end
   endfunction
 
   // a whole-register store unpacks each register in its recorded layout
-  function automatic [2:0] lsu_lay;
+  function automatic [2:0] store_layout;
     input [2:0] rec;
     begin
-      lsu_lay = (rec == LAY_NONE) ? 3'd0 : rec;
+      store_layout = (rec == NK_VLAY_NONE) ? 3'd0 : rec;
     end
   endfunction
 
@@ -181,234 +170,267 @@ module nk_vseq_head (
   always @(*) begin : head_decode
     integer k;
 
-    sd_o      = hd_sew_i;
-    hd_lay_d  = {1'b0, hd_sew_i};
-    hd_lay_b  = {1'b0, hd_sew_i};
-    hd_lay_a  = {1'b0, hd_sew_i};
-    nd_o      = group_regs(hd_emul_i);
-    nb_o      = group_regs(hd_emul_i);
-    hd_na     = group_regs(hd_emul_i);
-    hd_loop_s = hd_sew_i;
-    hd_writes = 1'b1;
-    endwr_o   = 1'b0;
-    off_o     = (hd_scalar_i[63:OFF_W-1] != 0) ? {OFF_W{1'b1}} : hd_scalar_i[OFF_W-1:0];
-    if ((hd_cls_i == C_XLOP) && hd_op_i[SLIDE_ONE]) begin
-      off_o = {{(OFF_W - 1) {1'b0}}, 1'b1};
+    dst_sew_o   = head_sew_i;
+    dst_layout  = {1'b0, head_sew_i};
+    src2_layout = {1'b0, head_sew_i};
+    src1_layout = {1'b0, head_sew_i};
+    dst_regs_o  = group_regs(head_emul_i);
+    src2_regs_o = group_regs(head_emul_i);
+    src1_regs   = group_regs(head_emul_i);
+    loop_sew    = head_sew_i;
+    writes      = 1'b1;
+    end_write_o = 1'b0;
+    offset      = (head_scalar_i[63:OFF_W-1] != 0) ? {OFF_W{1'b1}} : head_scalar_i[OFF_W-1:0];
+    if ((head_cls_i == NK_VC_XLOP) && head_op_i[NK_VOP_SLIDE_ONE]) begin
+      offset = {{(OFF_W - 1) {1'b0}}, 1'b1};
     end
 
-    case (hd_cls_i)
-      C_WIDEN, C_WIDEW, C_WMAC: begin
-        sd_o    = hd_sew_i + 1'b1;
-        hd_lay_d = {1'b0, hd_sew_i + 1'b1};
-        nb_o    = group_regs(hd_emul_i - 1'b1);
-        hd_na    = nb_o;
-        if (hd_cls_i == C_WIDEW) begin
-          hd_lay_b = hd_lay_d;
-          nb_o    = nd_o;
+    case (head_cls_i)
+      NK_VC_WIDEN, NK_VC_WIDEW, NK_VC_WMAC: begin
+        dst_sew_o   = head_sew_i + 1'b1;
+        dst_layout  = {1'b0, head_sew_i + 1'b1};
+        src2_regs_o = group_regs(head_emul_i - 1'b1);
+        src1_regs   = src2_regs_o;
+        if (head_cls_i == NK_VC_WIDEW) begin
+          src2_layout = dst_layout;
+          src2_regs_o = dst_regs_o;
         end
-        hd_loop_s = (hd_cls_i == C_WMAC) ? hd_sew_i : hd_sew_i + 1'b1;
+        loop_sew = (head_cls_i == NK_VC_WMAC) ? head_sew_i : head_sew_i + 1'b1;
       end
-      C_NARROW: begin
-        hd_lay_b = {1'b0, hd_sew_i + 1'b1};
-        nb_o    = group_regs(hd_emul_i + 1'b1);
+      NK_VC_NARROW: begin
+        src2_layout = {1'b0, head_sew_i + 1'b1};
+        src2_regs_o = group_regs(head_emul_i + 1'b1);
       end
-      C_EXT: begin
-        hd_lay_b = {1'b0, hd_sew_i - hd_ext_i};
-        nb_o    = group_regs(hd_emul_i - {1'b0, hd_ext_i});
+      NK_VC_EXT: begin
+        src2_layout = {1'b0, head_sew_i - head_ext_i};
+        src2_regs_o = group_regs(head_emul_i - {1'b0, head_ext_i});
       end
-      C_MASKOUT, C_MASKLOG: begin
-        hd_lay_d = LAY_MASK;
-        nd_o    = 4'd1;
-        endwr_o = 1'b1;
-        if (hd_cls_i == C_MASKLOG) begin
-          hd_lay_b = LAY_MASK;
-          hd_lay_a = LAY_MASK;
-          nb_o    = 4'd1;
-          hd_na    = 4'd1;
-        end
-      end
-      C_RED, C_WRED: begin
-        nd_o    = 4'd1;
-        hd_na    = 4'd1;
-        endwr_o = 1'b1;
-        if (hd_cls_i == C_WRED) begin
-          sd_o    = hd_sew_i + 1'b1;
-          hd_lay_d = {1'b0, hd_sew_i + 1'b1};
-          hd_lay_a = hd_lay_d;
+      NK_VC_MASKOUT, NK_VC_MASKLOG: begin
+        dst_layout  = NK_VLAY_MASK;
+        dst_regs_o  = 4'd1;
+        end_write_o = 1'b1;
+        if (head_cls_i == NK_VC_MASKLOG) begin
+          src2_layout = NK_VLAY_MASK;
+          src1_layout = NK_VLAY_MASK;
+          src2_regs_o = 4'd1;
+          src1_regs   = 4'd1;
         end
       end
-      C_XSCALAR: begin
-        hd_writes = 1'b0;
-        hd_lay_b  = (hd_op_i[NK_XL_OP_W-1:0] == NK_XL_MVXS) ? {1'b0, hd_sew_i} : LAY_MASK;
-        nb_o      = 4'd1;
+      NK_VC_RED, NK_VC_WRED: begin
+        dst_regs_o  = 4'd1;
+        src1_regs   = 4'd1;
+        end_write_o = 1'b1;
+        if (head_cls_i == NK_VC_WRED) begin
+          dst_sew_o   = head_sew_i + 1'b1;
+          dst_layout  = {1'b0, head_sew_i + 1'b1};
+          src1_layout = dst_layout;
+        end
       end
-      C_MVSX: begin
-        nd_o = 4'd1;
+      NK_VC_XSCALAR: begin
+        writes = 1'b0;
+        src2_layout = (head_op_i[NK_XL_OP_W-1:0] == NK_XL_MVXS) ? {1'b0, head_sew_i} : NK_VLAY_MASK;
+        src2_regs_o = 4'd1;
       end
-      C_XLOP: begin
-        if (hd_op_i[NK_XL_OP_W-1:0] != NK_XL_SLIDE) begin
-          hd_lay_b = LAY_MASK;
-          nb_o    = 4'd1;
-          if (hd_op_i[NK_XL_OP_W-1:0] != NK_XL_IOTA) begin
-            hd_lay_d = LAY_MASK;
-            nd_o    = 4'd1;
-            endwr_o = 1'b1;
+      NK_VC_MVSX: begin
+        dst_regs_o = 4'd1;
+      end
+      NK_VC_XLOP: begin
+        if (head_op_i[NK_XL_OP_W-1:0] != NK_XL_SLIDE) begin
+          src2_layout = NK_VLAY_MASK;
+          src2_regs_o = 4'd1;
+          if (head_op_i[NK_XL_OP_W-1:0] != NK_XL_IOTA) begin
+            dst_layout  = NK_VLAY_MASK;
+            dst_regs_o  = 4'd1;
+            end_write_o = 1'b1;
           end
         end
       end
-      C_WHOLE: begin
-        hd_lay_b = rec_q[hd_vs2_i];
-        hd_lay_d = rec_q[hd_vs2_i];
+      NK_VC_WHOLE: begin
+        src2_layout = layout_q[head_vs2_i];
+        dst_layout  = layout_q[head_vs2_i];
       end
-      C_MEM: begin
-        hd_writes = !hd_store_i;
-        hd_lay_d  = (hd_mode_i == MODE_MASK) ? LAY_MASK : {1'b0, hd_sew_i};
-        hd_lay_b  = hd_lay_d;
+      NK_VC_MEM: begin
+        writes = !head_store_i;
+        dst_layout = (head_mode_i == NK_VMODE_MASK) ? NK_VLAY_MASK : {1'b0, head_sew_i};
+        src2_layout = dst_layout;
       end
       default: begin
       end
     endcase
 
     // words touched, from vstart and vl at the loop EEW
-    hd_lob = {1'b0, hd_vstart_i} << hd_loop_s;
-    hd_hib = hd_vl_i << hd_loop_s;
-    if ((hd_cls_i == C_WHOLE) || ((hd_cls_i == C_MEM) && (hd_mode_i == MODE_WHOLE))) begin
-      hd_hib = {nd_o, 6'd0};
+    low_byte  = {1'b0, head_vstart_i} << loop_sew;
+    high_byte = head_vl_i << loop_sew;
+    if ((head_cls_i == NK_VC_WHOLE) || ((head_cls_i == NK_VC_MEM) && (head_mode_i == NK_VMODE_WHOLE))) begin
+      high_byte = {dst_regs_o, 6'd0};
     end
-    u0_o = hd_lob[9:5];
-    u1_o = (hd_hib > hd_lob) ? hd_hib[9:5] + {4'd0, hd_hib[4:0] != 5'd0} : u0_o;
-    case (hd_cls_i)
-      C_MASKLOG: begin
-        u0_o = 5'd0;
-        u1_o = (hd_vl_i > 10'd256) ? 5'd2 : 5'd1;
+    group_first_o = low_byte[9:5];
+    group_end_o = (high_byte > low_byte) ? high_byte[9:5] + {4'd0, high_byte[4:0] != 5'd0} : group_first_o;
+    case (head_cls_i)
+      NK_VC_MASKLOG: begin
+        group_first_o = 5'd0;
+        group_end_o   = (head_vl_i > 10'd256) ? 5'd2 : 5'd1;
       end
-      C_MVSX, C_XSCALAR: begin
-        u0_o = 5'd0;
-        u1_o = 5'd1;
+      NK_VC_MVSX, NK_VC_XSCALAR: begin
+        group_first_o = 5'd0;
+        group_end_o   = 5'd1;
       end
-      C_XLOP: begin
-        u0_o = 5'd0;
-        if ((hd_op_i[NK_XL_OP_W-1:0] != NK_XL_SLIDE) && (hd_op_i[NK_XL_OP_W-1:0] != NK_XL_IOTA)) begin
-          u1_o = (hd_vl_i != 0) ? 5'd1 : 5'd0;
+      NK_VC_XLOP: begin
+        group_first_o = 5'd0;
+        if ((head_op_i[NK_XL_OP_W-1:0] != NK_XL_SLIDE) && (head_op_i[NK_XL_OP_W-1:0] != NK_XL_IOTA)) begin
+          group_end_o = (head_vl_i != 0) ? 5'd1 : 5'd0;
         end
       end
       default: begin
       end
     endcase
 
+    // A slide by q groups plus r elements reads source groups u + q and
+    // u + q + 1 (down) or u - q - 1 and u - q (up). Elements below the offset
+    // of a slide up are left alone, and one whose offset reaches vl writes
+    // nothing.
+    elems_log = 3'd5 - {1'b0, head_sew_i};
+    slide_elems_o = 5'd1 << elems_log;
+    offset_groups = offset >> elems_log;
+    slide_groups_o = (offset_groups[OFF_W-1:GROUPS_W] != 0) ? {GROUPS_W{1'b1}}
+                                                           : offset_groups[GROUPS_W-1:0];
+    slide_rest_o = offset[GROUPS_W-1:0] & (slide_elems_o - 1'b1);
+    slide_up       = (head_cls_i == NK_VC_XLOP) && (head_op_i[NK_XL_OP_W-1:0] == NK_XL_SLIDE)
+                  && head_op_i[NK_VOP_SLIDE_UP] && !head_op_i[NK_VOP_SLIDE_ONE];
+    slide_vstart_o = head_vstart_i;
+    if (slide_up && (offset > {1'b0, head_vstart_i})) begin
+      slide_vstart_o = offset[NK_VSTART_W-1:0];
+    end
+    if (slide_up && (offset >= head_vl_i)) begin
+      group_end_o = group_first_o;
+    end
+    last_elem = head_vl_i - 1'b1;
+    last_groups = last_elem >> elems_log;
+    last_group_o = (last_groups[NK_VL_W-1:GROUPS_W] != 0) ? {GROUPS_W{1'b1}}
+                                                         : last_groups[GROUPS_W-1:0];
+    last_pos_o = last_elem[GROUPS_W-1:0] & (slide_elems_o - 1'b1);
+
     // hazard ranges in absolute words
-    dlo_o = {1'b0, hd_vd_i, 1'b0};
-    dhi_o = {1'b0, hd_vd_i, 1'b0} + {2'd0, nd_o, 1'b0};
-    blo_o = {1'b0, hd_vs2_i, 1'b0};
-    bhi_o = {1'b0, hd_vs2_i, 1'b0} + {2'd0, nb_o, 1'b0};
-    alo_o = {1'b0, hd_vs1_i, 1'b0};
-    ahi_o = hd_vs1_vec_i ? {1'b0, hd_vs1_i, 1'b0} + {2'd0, hd_na, 1'b0} : {1'b0, hd_vs1_i, 1'b0};
-    if (hd_cls_i == C_MEM) begin
-      blo_o = hd_store_i ? {1'b0, hd_vd_i, 1'b0} : 7'd0;
-      bhi_o = hd_store_i ? dhi_o : 7'd0;
-      alo_o = 7'd0;
-      ahi_o = 7'd0;
+    dst_lo_o = {1'b0, head_vd_i, 1'b0};
+    dst_hi_o = {1'b0, head_vd_i, 1'b0} + {2'd0, dst_regs_o, 1'b0};
+    src2_lo_o = {1'b0, head_vs2_i, 1'b0};
+    src2_hi_o = {1'b0, head_vs2_i, 1'b0} + {2'd0, src2_regs_o, 1'b0};
+    src1_lo_o = {1'b0, head_vs1_i, 1'b0};
+    src1_hi_o = head_vs1_vec_i ? {1'b0, head_vs1_i, 1'b0} + {2'd0, src1_regs, 1'b0} : {1'b0, head_vs1_i, 1'b0};
+    if (head_cls_i == NK_VC_MEM) begin
+      src2_lo_o = head_store_i ? {1'b0, head_vd_i, 1'b0} : 7'd0;
+      src2_hi_o = head_store_i ? dst_hi_o : 7'd0;
+      src1_lo_o = 7'd0;
+      src1_hi_o = 7'd0;
     end
     // vid.v and the unmasked vmv.v.* carry vs2 = 0 without reading it
-    if ((hd_cls_i == C_MVSX) || ((hd_cls_i == C_SINGLE) && (hd_unit_i == U_ALU)
-        && ((hd_op_i == NK_ALU_ID) || (hd_op_i == NK_ALU_MV)))) begin
-      blo_o = 7'd0;
-      bhi_o = 7'd0;
-      nb_o  = 4'd0;
+    if ((head_cls_i == NK_VC_MVSX) || ((head_cls_i == NK_VC_SINGLE) && (head_unit_i == NK_VU_ALU)
+        && ((head_op_i == NK_ALU_ID) || (head_op_i == NK_ALU_MV)))) begin
+      src2_lo_o   = 7'd0;
+      src2_hi_o   = 7'd0;
+      src2_regs_o = 4'd0;
     end
-    if (!hd_writes) begin
-      dhi_o = dlo_o;
+    if (!writes) begin
+      dst_hi_o = dst_lo_o;
     end
 
-    // Partial writes keep old elements, which need the new layout first; a
-    // slide up leaves the elements below its offset alone.
-    hd_full = (11'd64 >> sd_o) << (hd_emul_i[2] ? 2'd0 : hd_emul_i[1:0]);
-    hd_partial = !hd_vm_i || (hd_vstart_i != 0) || ({1'b0, hd_vl_i} != hd_full) || hd_emul_i[2]
-              || (hd_cls_i == C_MVSX) || (hd_cls_i == C_RED) || (hd_cls_i == C_WRED)
-              || (hd_lay_d == LAY_MASK)
-              || ((hd_cls_i == C_XLOP) && (hd_op_i[NK_XL_OP_W-1:0] == NK_XL_SLIDE) && hd_op_i[SLIDE_UP]
-                  && !hd_op_i[SLIDE_ONE] && (off_o != {OFF_W{1'b0}}));
-    if ((hd_cls_i == C_WHOLE) || ((hd_cls_i == C_MEM) && (hd_mode_i == MODE_WHOLE))) begin
-      hd_partial = hd_vstart_i != 0;
+    // partial writes keep old elements, which need the new layout first
+    full_elems = (11'd64 >> dst_sew_o) << (head_emul_i[2] ? 2'd0 : head_emul_i[1:0]);
+    partial = !head_vm_i || (head_vstart_i != 0) || ({1'b0, head_vl_i} != full_elems) || head_emul_i[2]
+              || (head_cls_i == NK_VC_MVSX) || (head_cls_i == NK_VC_RED) || (head_cls_i == NK_VC_WRED)
+              || (dst_layout == NK_VLAY_MASK) || (slide_up && (offset != {OFF_W{1'b0}}));
+    if ((head_cls_i == NK_VC_WHOLE) || ((head_cls_i == NK_VC_MEM) && (head_mode_i == NK_VMODE_WHOLE))) begin
+      partial = head_vstart_i != 0;
     end
 
     // multiply-accumulate forms read the old destination
-    hd_reads_d = (hd_unit_i == U_MAC)
-              && (((hd_cls_i == C_SINGLE) && (hd_op_i >= NK_MAC_MACC) && (hd_op_i <= NK_MAC_NMSUB))
-                  || ((hd_cls_i == C_WMAC) && (hd_op_i >= NK_MAC_WMACCU)));
+    reads_dst = (head_unit_i == NK_VU_MAC)
+              && (((head_cls_i == NK_VC_SINGLE) && (head_op_i >= NK_MAC_MACC) && (head_op_i <= NK_MAC_NMSUB))
+                  || ((head_cls_i == NK_VC_WMAC) && (head_op_i >= NK_MAC_WMACCU)));
 
     // First register that needs a conversion. A register that is read as
     // well is only ever converted to its read layout, and v0 read as data
-    // by a masked instruction keeps its data layout.
-    rs_need_o = 1'b0;
-    rs_reg_o = 5'd0;
-    rs_to = 3'd0;
+    // by a masked instruction keeps its data layout. A whole-register move
+    // first brings its source group to the layout of the group's first
+    // register, which the destination then records.
+    conv_need_o = 1'b0;
+    conv_reg_o = 5'd0;
+    conv_to = 3'd0;
     for (k = NK_VREGS - 1; k >= 0; k = k - 1) begin
-      in_b = in_group(k[4:0], hd_vs2_i, nb_o) && (hd_cls_i != C_MVSX);
-      if (hd_cls_i == C_MEM) begin
-        in_b = hd_store_i && (hd_mode_i != MODE_WHOLE) && in_group(k[4:0], hd_vd_i, nd_o);
+      in_src2 = in_group(k[4:0], head_vs2_i, src2_regs_o) && (head_cls_i != NK_VC_MVSX);
+      if (head_cls_i == NK_VC_MEM) begin
+        in_src2 = head_store_i && (head_mode_i != NK_VMODE_WHOLE) &&
+            in_group(k[4:0], head_vd_i, dst_regs_o);
       end
-      if (hd_cls_i == C_WHOLE) begin
-        in_b = 1'b0;
+      in_src1 = head_vs1_vec_i && in_group(k[4:0], head_vs1_i, src1_regs);
+      in_dst = writes && (partial || reads_dst) && in_group(k[4:0], head_vd_i, dst_regs_o) &&
+          (head_cls_i != NK_VC_WHOLE);
+      in_mask = !head_vm_i && (k == 0);
+      if (in_dst && !in_src1 && !in_src2 && needs_conv(layout_q[k], dst_layout)) begin
+        conv_need_o = 1'b1;
+        conv_reg_o = k[4:0];
+        conv_to = dst_layout;
       end
-      in_a = hd_vs1_vec_i && in_group(k[4:0], hd_vs1_i, hd_na);
-      in_d = hd_writes && (hd_partial || hd_reads_d) && in_group(k[4:0], hd_vd_i, nd_o)
-          && (hd_cls_i != C_WHOLE);
-      in_m = !hd_vm_i && (k == 0);
-      if (in_d && !in_a && !in_b && needs_conv(rec_q[k], hd_lay_d)) begin
-        rs_need_o = 1'b1;
-        rs_reg_o = k[4:0];
-        rs_to = hd_lay_d;
+      if (in_mask && !in_src1 && !in_src2 && needs_conv(layout_q[k], NK_VLAY_MASK)) begin
+        conv_need_o = 1'b1;
+        conv_reg_o = k[4:0];
+        conv_to = NK_VLAY_MASK;
       end
-      if (in_m && !in_a && !in_b && needs_conv(rec_q[k], LAY_MASK)) begin
-        rs_need_o = 1'b1;
-        rs_reg_o = k[4:0];
-        rs_to = LAY_MASK;
+      if (in_src1 && needs_conv(layout_q[k], src1_layout)) begin
+        conv_need_o = 1'b1;
+        conv_reg_o = k[4:0];
+        conv_to = src1_layout;
       end
-      if (in_a && needs_conv(rec_q[k], hd_lay_a)) begin
-        rs_need_o = 1'b1;
-        rs_reg_o = k[4:0];
-        rs_to = hd_lay_a;
-      end
-      if (in_b && needs_conv(rec_q[k], hd_lay_b)) begin
-        rs_need_o = 1'b1;
-        rs_reg_o = k[4:0];
-        rs_to = hd_lay_b;
+      if (in_src2 && needs_conv(layout_q[k], src2_layout)) begin
+        conv_need_o = 1'b1;
+        conv_reg_o = k[4:0];
+        conv_to = src2_layout;
       end
     end
 
-    // a whole-register store unpacks each register in its recorded layout
+    // A whole-register store unpacks each register in its recorded layout.
+    // The group of 2^n registers starts on a multiple of 2^n, so register k
+    // of it keeps the upper bits of vd and takes its lower bits from k.
     for (k = 0; k < 8; k = k + 1) begin
-      lsu_layout_o[3*k+:3] = (hd_store_i && (hd_mode_i == MODE_WHOLE)) ?
-          lsu_lay(rec_q[hd_vd_i+k[4:0]]) : hd_lay_d;
+      if (k >= 4) begin
+        group_reg = {head_vd_i[4:3], k[2:0]};
+      end else if (k >= 2) begin
+        group_reg = {head_vd_i[4:2], k[1:0]};
+      end else if (k == 1) begin
+        group_reg = {head_vd_i[4:1], 1'b1};
+      end else begin
+        group_reg = head_vd_i;
+      end
+      store_layouts_o[3*k+:3] = (head_store_i && (head_mode_i == NK_VMODE_WHOLE)) ?
+          store_layout(layout_q[group_reg]) : dst_layout;
     end
   end
 
-  assign rs_from_o   = rec_q[rs_reg_o][1:0];
-  assign rs_from_mask_o = rec_q[rs_reg_o] == LAY_MASK;
-  assign rs_to_sew_o = rs_to[1:0];
-  assign rs_to_mask_o = rs_to == LAY_MASK;
-  assign lay_sew_o   = hd_lay_d[1:0];
+  assign conv_from_o = layout_q[conv_reg_o][1:0];
+  assign conv_from_mask_o = layout_q[conv_reg_o] == NK_VLAY_MASK;
+  assign conv_to_sew_o = conv_to[1:0];
+  assign conv_to_mask_o = conv_to == NK_VLAY_MASK;
+  assign dst_layout_sew_o = dst_layout[1:0];
 
   // ==========================================================================
   // Record updates
   // ==========================================================================
 
-  always @(posedge clk_i or negedge rst_ni) begin : record_state
+  always @(posedge clk_i or negedge rst_ni) begin : layout_state
     integer k;
 
     if (!rst_ni) begin
       for (k = 0; k < NK_VREGS; k = k + 1) begin
-        rec_q[k] <= LAY_NONE;
+        layout_q[k] <= NK_VLAY_NONE;
       end
     end else begin
-      if (rs_go_i) begin
-        rec_q[rs_reg_o] <= rs_to;
+      if (conv_go_i) begin
+        layout_q[conv_reg_o] <= conv_to;
       end
-      if (hd_go_i) begin
+      if (head_go_i) begin
         for (k = 0; k < NK_VREGS; k = k + 1) begin
-          if (hd_writes && in_group(k[4:0], hd_vd_i, nd_o)) begin
-            rec_q[k] <= (hd_cls_i == C_WHOLE) ? rec_q[hd_vs2_i+(k[4:0]-hd_vd_i)] : hd_lay_d;
+          if (writes && in_group(k[4:0], head_vd_i, dst_regs_o)) begin
+            layout_q[k] <= dst_layout;
           end
         end
       end

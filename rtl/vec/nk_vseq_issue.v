@@ -1,30 +1,30 @@
 // ============================================================================
-// nk_vseq_issue.v : vector scoreboard, chaining and unit sequencers
+// nk_vseq_issue.v : vector slots, allocation and completion
 // ============================================================================
 
 module nk_vseq_issue (
     clk_i,
     rst_ni,
-    hd_valid_i,
-    hd_ready_o,
-    hd_unit_i,
-    hd_cls_i,
-    hd_op_i,
-    hd_sew_i,
-    hd_emul_i,
-    hd_vd_i,
-    hd_vs1_i,
-    hd_vs2_i,
-    hd_vm_i,
-    hd_vs1_vec_i,
-    hd_ascalar_i,
-    hd_scalar_i,
-    hd_ext_i,
-    hd_vl_i,
-    hd_vstart_i,
-    hd_vxrm_i,
-    hd_store_i,
-    hd_mode_i,
+    head_valid_i,
+    head_ready_o,
+    head_unit_i,
+    head_cls_i,
+    head_op_i,
+    head_sew_i,
+    head_emul_i,
+    head_vd_i,
+    head_vs1_i,
+    head_vs2_i,
+    head_vm_i,
+    head_vs1_vec_i,
+    head_ascalar_i,
+    head_scalar_i,
+    head_ext_i,
+    head_vl_i,
+    head_vstart_i,
+    head_vxrm_i,
+    head_store_i,
+    head_mode_i,
     idle_o,
     sr_valid_o,
     sr_rd_o,
@@ -57,68 +57,39 @@ module nk_vseq_issue (
   `include "nk_vec.vh"
   `include "nk_lane.vh"
 
-  // ---------------------------------------------------------------- units
-  localparam [1:0] U_XL = 2'd2;
-  localparam [1:0] U_LSU = 2'd3;
+  localparam SLOTS = NK_VS_SLOTS;
+  localparam SL_W = NK_VS_SLOT_W;
+  localparam WORDS = NK_VS_WORDS;
+  localparam PTR_W = NK_VS_PTR_W;
+  localparam GROUPS_W = NK_VS_GROUPS_W;
   localparam PORTS = 3;
-  localparam P_XL = 2;
-
-  // ---------------------------------------------------------------- classes
-  localparam [3:0] C_SINGLE = 4'd0;
-  localparam [3:0] C_WIDEN = 4'd1;
-  localparam [3:0] C_WMAC = 4'd2;
-  localparam [3:0] C_NARROW = 4'd3;
-  localparam [3:0] C_EXT = 4'd4;
-  localparam [3:0] C_MASKOUT = 4'd5;
-  localparam [3:0] C_MASKLOG = 4'd6;
-  localparam [3:0] C_RED = 4'd7;
-  localparam [3:0] C_XSCALAR = 4'd8;
-  localparam [3:0] C_MVSX = 4'd9;
-  localparam [3:0] C_WHOLE = 4'd10;
-  localparam [3:0] C_MEM = 4'd11;
-  localparam [3:0] C_WIDEW = 4'd12;
-  localparam [3:0] C_RESHUF = 4'd13;
-  localparam [3:0] C_WRED = 4'd14;
-  localparam [3:0] C_XLOP = 4'd15;
-
-  // slide variants in the op field
-  localparam SLIDE_UP = 5;
-  localparam SLIDE_ONE = 6;
-
-
-  // ---------------------------------------------------------------- layouts
-
-  // ---------------------------------------------------------------- slots
-  localparam SLOTS = 8;
-  localparam SL_W = 3;
-  localparam PTR_W = 7;
-  localparam DF_DEPTH = 8;
-  localparam DF_W = 3;
-  localparam GROUPS_W = 5;
-  localparam OFF_W = 10;
+  localparam LANE_SLOTS = 6;
+  localparam MEM_SLOT = 6;
+  localparam OUT_W = 5;
+  localparam TAIL_INFO_W = 5 + 5 + 5 + 3 + 1 + 2 + NK_VL_W;
 
   input wire clk_i;
   input wire rst_ni;
-  input wire hd_valid_i;
-  output wire hd_ready_o;
-  input wire [1:0] hd_unit_i;
-  input wire [3:0] hd_cls_i;
-  input wire [6:0] hd_op_i;
-  input wire [1:0] hd_sew_i;
-  input wire [2:0] hd_emul_i;
-  input wire [4:0] hd_vd_i;
-  input wire [4:0] hd_vs1_i;
-  input wire [4:0] hd_vs2_i;
-  input wire hd_vm_i;
-  input wire hd_vs1_vec_i;
-  input wire hd_ascalar_i;
-  input wire [63:0] hd_scalar_i;
-  input wire [1:0] hd_ext_i;
-  input wire [NK_VL_W-1:0] hd_vl_i;
-  input wire [NK_VSTART_W-1:0] hd_vstart_i;
-  input wire [1:0] hd_vxrm_i;
-  input wire hd_store_i;
-  input wire [2:0] hd_mode_i;
+  input wire head_valid_i;
+  output wire head_ready_o;
+  input wire [1:0] head_unit_i;
+  input wire [3:0] head_cls_i;
+  input wire [6:0] head_op_i;
+  input wire [1:0] head_sew_i;
+  input wire [2:0] head_emul_i;
+  input wire [4:0] head_vd_i;
+  input wire [4:0] head_vs1_i;
+  input wire [4:0] head_vs2_i;
+  input wire head_vm_i;
+  input wire head_vs1_vec_i;
+  input wire head_ascalar_i;
+  input wire [63:0] head_scalar_i;
+  input wire [1:0] head_ext_i;
+  input wire [NK_VL_W-1:0] head_vl_i;
+  input wire [NK_VSTART_W-1:0] head_vstart_i;
+  input wire [1:0] head_vxrm_i;
+  input wire head_store_i;
+  input wire [2:0] head_mode_i;
   output wire idle_o;
   output reg sr_valid_o;
   output reg [4:0] sr_rd_o;
@@ -133,611 +104,476 @@ module nk_vseq_issue (
   output reg [2*GROUPS_W-1:0] lx_avail_o;
   input wire [2*GROUPS_W-1:0] lx_prog_i;
   input wire [1:0] lx_done_i;
-  output reg alu_valid_o;
+  output wire alu_valid_o;
   input wire alu_ready_i;
-  output reg [NK_LN_UOP_W-1:0] alu_uop_o;
-  output reg mac_valid_o;
+  output wire [NK_LN_UOP_W-1:0] alu_uop_o;
+  output wire mac_valid_o;
   input wire mac_ready_i;
-  output reg [NK_LN_UOP_W-1:0] mac_uop_o;
-  output reg xl_valid_o;
+  output wire [NK_LN_UOP_W-1:0] mac_uop_o;
+  output wire xl_valid_o;
   input wire xl_ready_i;
-  output reg [NK_XL_UOP_W-1:0] xl_uop_o;
+  output wire [NK_XL_UOP_W-1:0] xl_uop_o;
   input wire alu_done_i;
   input wire mac_done_i;
   input wire xl_done_i;
   input wire [63:0] xl_done_data_i;
 
-
   // ==========================================================================
-  // Slot state
-  // ==========================================================================
-
-  // Slots 2u and 2u + 1 belong to unit u. One of them issues while the other
-  // may still wait for the dones of the previous instruction.
-  reg [SLOTS-1:0] sl_valid_q;
-  reg [SLOTS-1:0] sl_issued_q;
-  reg [SLOTS-1:0] sl_tail_q;
-  reg [SLOTS-1:0] sl_v0_q;
-  reg [SLOTS-1:0] sl_endwr_q;
-  reg [SLOTS-1:0] sl_started_q;
-  reg [SLOTS-1:0] sl_part_q;
-  reg [SLOTS-1:0] sl_store_q;
-  reg [SLOTS-1:0] sl_vm_q;
-  reg [SLOTS-1:0] sl_vs1_vec_q;
-  reg [SLOTS-1:0] sl_ascalar_q;
-  reg [SLOTS-1:0] sl_older_q[0:SLOTS-1];
-  reg [3:0] sl_cls_q[0:SLOTS-1];
-  reg [4:0] sl_out_q[0:SLOTS-1];
-  reg [GROUPS_W-1:0] sl_u_q[0:SLOTS-1];
-  reg [GROUPS_W-1:0] sl_uend_q[0:SLOTS-1];
-  reg [PTR_W-1:0] sl_dlo_q[0:SLOTS-1];
-  reg [PTR_W-1:0] sl_dhi_q[0:SLOTS-1];
-  reg [PTR_W-1:0] sl_wr_q[0:SLOTS-1];
-  reg [PTR_W-1:0] sl_alo_q[0:SLOTS-1];
-  reg [PTR_W-1:0] sl_ahi_q[0:SLOTS-1];
-  reg [PTR_W-1:0] sl_ard_q[0:SLOTS-1];
-  reg [PTR_W-1:0] sl_blo_q[0:SLOTS-1];
-  reg [PTR_W-1:0] sl_bhi_q[0:SLOTS-1];
-  reg [PTR_W-1:0] sl_brd_q[0:SLOTS-1];
-
-  // payload
-  reg [6:0] sl_op_q[0:SLOTS-1];
-  reg [1:0] sl_sew_q[0:SLOTS-1];
-  reg [1:0] sl_sew_to_q[0:SLOTS-1];
-  reg [4:0] sl_vd_q[0:SLOTS-1];
-  reg [4:0] sl_vs1_q[0:SLOTS-1];
-  reg [4:0] sl_vs2_q[0:SLOTS-1];
-  reg [63:0] sl_scalar_q[0:SLOTS-1];
-  reg [1:0] sl_ext_q[0:SLOTS-1];
-  reg [NK_VL_W-1:0] sl_vl_q[0:SLOTS-1];
-  reg [NK_VSTART_W-1:0] sl_vstart_q[0:SLOTS-1];
-  reg [1:0] sl_vxrm_q[0:SLOTS-1];
-  reg [OFF_W-1:0] sl_off_q[0:SLOTS-1];
-  reg [GROUPS_W-1:0] sl_nw_q[0:SLOTS-1];
-  reg [SLOTS-1:0] sl_mask_from_q;
-  reg [SLOTS-1:0] sl_mask_to_q;
-
-  assign idle_o = (sl_valid_q == {SLOTS{1'b0}}) && !hd_valid_i;
-
-  // ==========================================================================
-  // Hazard test
+  // EEW record and head decode
   // ==========================================================================
 
-  // A word is blocked for slot s when an older slot still has to write it,
-  // or, for a write, still has to read it. Pointers only grow, so a view
-  // that is a cycle old is always safe.
-  function automatic word_blocked;
-    input [SL_W-1:0] s;
-    input [PTR_W-1:0] w;
-    input is_write;
-    integer i;
-    begin
-      word_blocked = 1'b0;
-      for (i = 0; i < SLOTS; i = i + 1) begin
-        if (sl_valid_q[i] && sl_older_q[s][i]) begin
-          if ((w >= sl_dlo_q[i]) && (w < sl_dhi_q[i]) && (w >= sl_wr_q[i])) begin
-            word_blocked = 1'b1;
-          end
-          if (is_write && (w >= sl_alo_q[i]) && (w < sl_ahi_q[i]) && (w >= sl_ard_q[i])) begin
-            word_blocked = 1'b1;
-          end
-          if (is_write && (w >= sl_blo_q[i]) && (w < sl_bhi_q[i]) && (w >= sl_brd_q[i])) begin
-            word_blocked = 1'b1;
-          end
-          if (is_write && (w < 7'd2) && sl_v0_q[i]) begin
-            word_blocked = 1'b1;
-          end
-        end
-      end
-    end
-  endfunction
+  wire conv_need;
+  wire [4:0] conv_reg;
+  wire [1:0] conv_to;
+  wire conv_to_mask;
+  wire [1:0] conv_from;
+  wire conv_from_mask;
+  wire [1:0] head_dst_sew;
+  wire [1:0] head_layout_sew;
+  wire [3:0] head_dst_regs;
+  wire [3:0] head_src2_regs;
+  wire [GROUPS_W-1:0] head_group_first;
+  wire [GROUPS_W-1:0] head_group_end;
+  wire [PTR_W-1:0] head_dst_lo;
+  wire [PTR_W-1:0] head_dst_hi;
+  wire [PTR_W-1:0] head_src1_lo;
+  wire [PTR_W-1:0] head_src1_hi;
+  wire [PTR_W-1:0] head_src2_lo;
+  wire [PTR_W-1:0] head_src2_hi;
+  wire head_end_write;
+  wire [GROUPS_W-1:0] head_slide_groups;
+  wire [GROUPS_W-1:0] head_slide_rest;
+  wire [GROUPS_W-1:0] head_slide_elems;
+  wire [NK_VSTART_W-1:0] head_slide_vstart;
+  wire [GROUPS_W-1:0] head_last_group;
+  wire [GROUPS_W-1:0] head_last_pos;
+  wire [8*3-1:0] head_store_layouts;
+  wire conv_go;
+  wire head_go;
 
-  function automatic [PTR_W-1:0] base_word;
-    input [4:0] vreg;
-    input [GROUPS_W-1:0] offset;
-    begin
-      base_word = {vreg, 1'b0} + {2'd0, offset};
-    end
-  endfunction
+  nk_vseq_head u_head (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .head_unit_i     (head_unit_i),
+      .head_cls_i      (head_cls_i),
+      .head_op_i       (head_op_i),
+      .head_sew_i      (head_sew_i),
+      .head_emul_i     (head_emul_i),
+      .head_vd_i       (head_vd_i),
+      .head_vs1_i      (head_vs1_i),
+      .head_vs2_i      (head_vs2_i),
+      .head_vm_i       (head_vm_i),
+      .head_vs1_vec_i  (head_vs1_vec_i),
+      .head_scalar_i   (head_scalar_i),
+      .head_ext_i      (head_ext_i),
+      .head_vl_i       (head_vl_i),
+      .head_vstart_i   (head_vstart_i),
+      .head_store_i    (head_store_i),
+      .head_mode_i     (head_mode_i),
+      .head_go_i       (head_go),
+      .conv_go_i       (conv_go),
+      .conv_need_o     (conv_need),
+      .conv_reg_o      (conv_reg),
+      .conv_to_sew_o   (conv_to),
+      .conv_to_mask_o  (conv_to_mask),
+      .conv_from_o     (conv_from),
+      .conv_from_mask_o(conv_from_mask),
+      .dst_sew_o       (head_dst_sew),
+      .dst_layout_sew_o(head_layout_sew),
+      .dst_regs_o      (head_dst_regs),
+      .src2_regs_o     (head_src2_regs),
+      .group_first_o   (head_group_first),
+      .group_end_o     (head_group_end),
+      .dst_lo_o        (head_dst_lo),
+      .dst_hi_o        (head_dst_hi),
+      .src1_lo_o       (head_src1_lo),
+      .src1_hi_o       (head_src1_hi),
+      .src2_lo_o       (head_src2_lo),
+      .src2_hi_o       (head_src2_hi),
+      .end_write_o     (head_end_write),
+      .slide_groups_o  (head_slide_groups),
+      .slide_rest_o    (head_slide_rest),
+      .slide_elems_o   (head_slide_elems),
+      .slide_vstart_o  (head_slide_vstart),
+      .last_group_o    (head_last_group),
+      .last_pos_o      (head_last_pos),
+      .store_layouts_o (head_store_layouts)
+  );
 
   // ==========================================================================
-  // Issuing slot of each port
+  // Slot allocation
   // ==========================================================================
 
-  // The ALU port also carries the accumulation steps of reductions, and the
-  // cross-lane port their final step, which takes priority once every
-  // accumulation step is done.
-  reg [SL_W-1:0] cur[0:PORTS-1];
-  reg [PORTS-1:0] cur_any;
-  reg tail_any;
-  reg [SL_W-1:0] tail_slot;
+  // Slots 2u and 2u + 1 belong to unit u. A new instruction may take the free
+  // one while the other is still issuing, so the unit's port moves on to it
+  // without a gap.
+  reg [SLOTS-1:0] valid_q;
+  reg [SLOTS-1:0] issued_q;
+  reg [SLOTS-1:0] tail_q;
 
-  always @(*) begin : port_slots
-    integer k;
-    integer j;
+  wire [1:0] alloc_unit = conv_need ? NK_VU_XL : head_unit_i;
+  wire pair_free_lo = !valid_q[{alloc_unit, 1'b0}];
+  wire pair_free_hi = !valid_q[{alloc_unit, 1'b1}];
+  wire alloc_pick = !pair_free_lo;
+  wire [SL_W-1:0] alloc_slot = {alloc_unit, alloc_pick};
+  wire alloc_ok = (pair_free_lo || pair_free_hi) && !((alloc_unit == NK_VU_LSU) && lx_valid_o);
 
-    for (k = 0; k < PORTS; k = k + 1) begin
-      cur[k]     = {SL_W{1'b0}};
-      cur_any[k] = 1'b0;
-      for (j = SLOTS - 1; j >= 0; j = j - 1) begin
-        if ((j / 2 == k) && sl_valid_q[j] && !sl_issued_q[j] && !sl_tail_q[j]) begin
-          cur[k]     = j[SL_W-1:0];
-          cur_any[k] = 1'b1;
-        end
-      end
-    end
-    tail_any  = 1'b0;
-    tail_slot = {SL_W{1'b0}};
-    for (j = 1; j >= 0; j = j - 1) begin
-      if (sl_valid_q[j] && sl_tail_q[j] && (sl_out_q[j] == 5'd0)) begin
-        tail_any  = 1'b1;
-        tail_slot = j[SL_W-1:0];
-      end
-    end
-  end
+  assign head_ready_o = head_valid_i && alloc_ok && !conv_need;
+  assign conv_go      = head_valid_i && alloc_ok && conv_need;
+  assign head_go      = head_ready_o;
 
-  // ==========================================================================
-  // Micro-operation of each port
-  // ==========================================================================
+  wire alloc = conv_go || head_go;
+  wire head_reduces = (head_cls_i == NK_VC_RED) || (head_cls_i == NK_VC_WRED);
 
-  reg [PTR_W-1:0] uo_d[0:PORTS-1];
-  reg [PTR_W-1:0] uo_a[0:PORTS-1];
-  reg [PTR_W-1:0] uo_b[0:PORTS-1];
-  reg [PORTS-1:0] uo_d2;
-  reg [PORTS-1:0] uo_rd_a;
-  reg [PORTS-1:0] uo_rd_b;
-  reg [PORTS-1:0] uo_rd_b2;
-  reg [PORTS-1:0] uo_wr;
-  reg [PORTS-1:0] uo_last;
-  reg [PORTS-1:0] uo_step;
-  reg [PORTS-1:0] uo_first;
-  reg [PORTS-1:0] uo_mlast;
-  reg [PORTS-1:0] uo_s1v;
-  reg [PORTS-1:0] uo_s2v;
-  reg [PORTS-1:0] uo_ins;
-  reg [NK_LN_MIDX_W-1:0] uo_midx[0:PORTS-1];
-  reg [2:0] uo_part[0:PORTS-1];
-  reg [NK_XL_SHIFT_W-1:0] uo_shift[0:PORTS-1];
-  reg [NK_XL_SHIFT_W-1:0] uo_ins_pos[0:PORTS-1];
-  reg [NK_VSTART_W-1:0] uo_vstart[0:PORTS-1];
-  reg [PTR_W-1:0] uo_nwr[0:PORTS-1];
-  reg [PTR_W-1:0] uo_nard[0:PORTS-1];
-  reg [PTR_W-1:0] uo_nbrd[0:PORTS-1];
-  reg [PORTS-1:0] uo_ok;
+  // ---------------------------------------------------------------- payload of the new slot
+  reg [3:0] new_cls;
+  reg [6:0] new_op;
+  reg [1:0] new_sew;
+  reg [1:0] new_sew_to;
+  reg [4:0] new_vd;
+  reg [4:0] new_vs1;
+  reg [4:0] new_vs2;
+  reg new_vs1_vec;
+  reg new_ascalar;
+  reg new_vm;
+  reg [63:0] new_scalar;
+  reg [NK_VL_W-1:0] new_vl;
+  reg [NK_VSTART_W-1:0] new_vstart;
+  reg new_mask_from;
+  reg new_mask_to;
+  reg new_end_write;
+  reg [GROUPS_W-1:0] new_group_first;
+  reg [GROUPS_W-1:0] new_group_end;
+  reg [GROUPS_W-1:0] new_src_words;
+  reg [PTR_W-1:0] new_dst_lo;
+  reg [PTR_W-1:0] new_dst_hi;
+  reg [PTR_W-1:0] new_src1_lo;
+  reg [PTR_W-1:0] new_src1_hi;
+  reg [PTR_W-1:0] new_src2_lo;
+  reg [PTR_W-1:0] new_src2_hi;
 
-  reg [SL_W-1:0] c;
-  reg [SL_W-1:0] c2;
-  reg [SL_W-1:0] c3;
-  reg [GROUPS_W-1:0] cu;
-  reg [GROUPS_W-1:0] cu_next;
-  reg [1:0] cs;
-  reg [2:0] per_word;
-  reg [6:0] mask_run;
-  reg [OFF_W-1:0] sl_qw;
-  reg [GROUPS_W-1:0] sl_q;
-  reg [NK_VL_W-1:0] last_group;
-  reg [GROUPS_W-1:0] sl_r;
-  reg [GROUPS_W-1:0] sl_e;
-  reg [GROUPS_W:0] src_a;
-  reg [GROUPS_W:0] src_b;
-  reg [NK_VL_W-1:0] last_elem;
-
-  always @(*) begin : port_uops
-    integer k;
-
-    for (k = 0; k < PORTS; k = k + 1) begin
-      c             = cur[k];
-      cu            = sl_u_q[c];
-      cu_next       = cu + 1'b1;
-      cs            = sl_sew_q[c];
-      per_word      = 3'd3 - {1'b0, cs};
-      uo_d[k]       = base_word(sl_vd_q[c], cu);
-      uo_a[k]       = base_word(sl_vs1_q[c], cu);
-      uo_b[k]       = base_word(sl_vs2_q[c], cu);
-      uo_d2[k]      = 1'b0;
-      uo_rd_a[k]    = sl_vs1_vec_q[c];
-      uo_rd_b[k]    = 1'b1;
-      uo_rd_b2[k]   = 1'b0;
-      uo_wr[k]      = 1'b1;
-      uo_first[k]   = 1'b1;
-      uo_mlast[k]   = 1'b1;
-      uo_s1v[k]     = 1'b1;
-      uo_s2v[k]     = 1'b1;
-      uo_ins[k]     = 1'b0;
-      uo_part[k]    = 3'd0;
-      uo_shift[k]   = {NK_XL_SHIFT_W{1'b0}};
-      uo_ins_pos[k] = {NK_XL_SHIFT_W{1'b0}};
-      uo_vstart[k]  = sl_vstart_q[c];
-      uo_midx[k]    = {2'd0, cu} << per_word;
-      uo_last[k]    = cu_next >= sl_uend_q[c];
-      uo_step[k]    = 1'b1;
-      uo_nwr[k]     = uo_d[k] + 1'b1;
-      uo_nard[k]    = uo_a[k] + 1'b1;
-      uo_nbrd[k]    = uo_b[k] + 1'b1;
-      sl_qw         = sl_off_q[c] >> (3'd5 - {1'b0, cs});
-      sl_q          = (sl_qw[OFF_W-1:GROUPS_W] != 0) ? {GROUPS_W{1'b1}} : sl_qw[GROUPS_W-1:0];
-      sl_r          = sl_off_q[c][GROUPS_W-1:0] & ((5'd1 << (3'd5 - {1'b0, cs})) - 1'b1);
-      sl_e          = 5'd0;
-      src_a         = {1'b0, cu};
-      src_b         = {1'b0, cu};
-      last_elem     = sl_vl_q[c] - 1'b1;
-      last_group    = {NK_VL_W{1'b0}};
-      mask_run      = 7'd0;
-
-      case (sl_cls_q[c])
-        C_WIDEN, C_WIDEW: begin
-          uo_a[k]    = base_word(sl_vs1_q[c], cu >> 1);
-          uo_part[k] = {2'd0, cu[0]};
-          uo_midx[k] = {2'd0, cu} << (per_word - 1'b1);
-          uo_nard[k] = base_word(sl_vs1_q[c], cu_next >> 1);
-          if (sl_cls_q[c] == C_WIDEN) begin
-            uo_b[k]    = base_word(sl_vs2_q[c], cu >> 1);
-            uo_nbrd[k] = base_word(sl_vs2_q[c], cu_next >> 1);
-          end
-        end
-        C_WMAC: begin
-          uo_d[k]   = base_word(sl_vd_q[c], {cu[GROUPS_W-2:0], 1'b0});
-          uo_d2[k]  = 1'b1;
-          uo_nwr[k] = uo_d[k] + 7'd2;
-        end
-        C_NARROW: begin
-          uo_b[k]     = base_word(sl_vs2_q[c], {cu[GROUPS_W-2:0], sl_part_q[c]});
-          uo_part[k]  = {2'd0, sl_part_q[c]};
-          uo_first[k] = !sl_part_q[c];
-          uo_mlast[k] = sl_part_q[c];
-          uo_midx[k]  = ({2'd0, cu} << per_word) + ({6'd0, sl_part_q[c]} << (per_word - 1'b1));
-          uo_last[k]  = uo_last[k] && sl_part_q[c];
-          uo_step[k]  = sl_part_q[c];
-          uo_nwr[k]   = sl_part_q[c] ? uo_d[k] + 1'b1 : uo_d[k];
-          uo_nard[k]  = sl_part_q[c] ? uo_a[k] + 1'b1 : uo_a[k];
-          uo_nbrd[k]  = uo_b[k] + 1'b1;
-        end
-        C_EXT: begin
-          uo_b[k]    = base_word(sl_vs2_q[c], cu >> sl_ext_q[c]);
-          uo_part[k] = cu[2:0] & ((3'd1 << sl_ext_q[c]) - 1'b1);
-          uo_nbrd[k] = base_word(sl_vs2_q[c], cu_next >> sl_ext_q[c]);
-        end
-        C_MASKOUT: begin
-          // one mask word takes 2^(3 + SEW code) micro-operations
-          mask_run    = (7'd1 << (3'd3 + {1'b0, cs})) - 1'b1;
-          uo_d[k]     = base_word(sl_vd_q[c], cu >> (3'd3 + {1'b0, cs}));
-          uo_first[k] = ({2'd0, cu} & mask_run) == 7'd0;
-          uo_mlast[k] = uo_last[k] || (({2'd0, cu_next} & mask_run) == 7'd0);
-          uo_nwr[k]   = sl_dhi_q[c];
-        end
-        C_MASKLOG: begin
-          uo_midx[k] = {cu[0], 6'd0};
-        end
-        C_RED, C_WRED: begin
-          // accumulation steps on the ALU; vs1 element 0 seeds the first
-          uo_wr[k]    = 1'b0;
-          uo_a[k]     = {1'b0, sl_vs1_q[c], 1'b0};
-          uo_nard[k]  = sl_ahi_q[c];
-          uo_first[k] = (cu == sl_u_q[c]) && !sl_started_q[c];
-          if (sl_cls_q[c] == C_WRED) begin
-            uo_part[k]  = {2'd0, sl_part_q[c]};
-            uo_midx[k]  = ({2'd0, cu} << per_word) + ({6'd0, sl_part_q[c]} << (per_word - 1'b1));
-            uo_first[k] = uo_first[k] && !sl_part_q[c];
-            uo_last[k]  = uo_last[k] && sl_part_q[c];
-            uo_step[k]  = sl_part_q[c];
-            uo_nbrd[k]  = sl_part_q[c] ? uo_b[k] + 1'b1 : uo_b[k];
-          end
-          uo_mlast[k] = uo_last[k];
-          uo_nwr[k]   = sl_dlo_q[c];
-        end
-        C_XSCALAR: begin
-          uo_wr[k]    = 1'b0;
-          uo_b[k]     = {1'b0, sl_vs2_q[c], 1'b0};
-          uo_rd_b2[k] = sl_op_q[c][NK_XL_OP_W-1:0] != NK_XL_MVXS;
-          uo_nbrd[k]  = sl_bhi_q[c];
-        end
-        C_MVSX: begin
-          uo_rd_b[k] = 1'b0;
-        end
-        C_SINGLE: begin
-          uo_rd_b[k] = !((k == 0) && ((sl_op_q[c] == NK_ALU_ID) || (sl_op_q[c] == NK_ALU_MV)));
-        end
-        C_RESHUF: begin
-          uo_a[k] = uo_d[k];
-          uo_b[k] = uo_d[k];
-        end
-        C_XLOP: begin
-          if (sl_op_q[c][NK_XL_OP_W-1:0] != NK_XL_SLIDE) begin
-            // viota and the set-before-first family read both mask words
-            uo_b[k]     = {1'b0, sl_vs2_q[c], 1'b0};
-            uo_rd_b2[k] = 1'b1;
-            uo_nbrd[k]  = uo_last[k] ? sl_bhi_q[c] : sl_blo_q[c];
-            uo_d2[k]    = sl_op_q[c][NK_XL_OP_W-1:0] != NK_XL_IOTA;
-            uo_nwr[k]   = uo_d2[k] ? sl_dhi_q[c] : uo_d[k] + 1'b1;
-          end else begin
-            // source words of destination group cu for offset q groups plus r
-            sl_e = 5'd1 << (3'd5 - {1'b0, cs});
-            if (!sl_op_q[c][SLIDE_UP]) begin
-              src_a       = {1'b0, cu} + {1'b0, sl_q};
-              src_b       = src_a + 1'b1;
-              uo_shift[k] = sl_r;
-            end else if (sl_r == 5'd0) begin
-              src_a       = {1'b0, cu} - {1'b0, sl_q};
-              src_b       = src_a;
-              uo_shift[k] = 5'd0;
-            end else begin
-              src_a       = {1'b0, cu} - {1'b0, sl_q} - 1'b1;
-              src_b       = src_a + 1'b1;
-              uo_shift[k] = sl_e - sl_r;
-            end
-            uo_s1v[k] = !src_a[GROUPS_W] && (src_a[GROUPS_W-1:0] < sl_nw_q[c]);
-            uo_s2v[k]   = !src_b[GROUPS_W] && (src_b[GROUPS_W-1:0] < sl_nw_q[c])
-                     && !(sl_op_q[c][SLIDE_UP] && (sl_r == 5'd0));
-            uo_a[k] = base_word(sl_vs2_q[c], src_a[GROUPS_W-1:0]);
-            uo_b[k] = base_word(sl_vs2_q[c], src_b[GROUPS_W-1:0]);
-            uo_rd_a[k] = uo_s1v[k];
-            uo_rd_b[k] = uo_s2v[k];
-            uo_nard[k] = sl_alo_q[c];
-            uo_nbrd[k] = uo_s2v[k] ? uo_b[k] + 1'b1 : (uo_s1v[k] ? uo_a[k] + 1'b1 : sl_brd_q[c]);
-            if (sl_op_q[c][SLIDE_UP] && !sl_op_q[c][SLIDE_ONE]
-              && ({{(NK_VSTART_W - OFF_W + 1) {1'b0}}, sl_off_q[c][OFF_W-2:0]} > sl_vstart_q[c])) begin
-              uo_vstart[k] = sl_off_q[c][NK_VSTART_W-1:0];
-            end
-            if (sl_op_q[c][SLIDE_ONE]) begin
-              last_group    = last_elem >> (3'd5 - {1'b0, cs});
-              uo_ins[k]     = sl_op_q[c][SLIDE_UP] ? (cu == 5'd0) : ({5'd0, cu} == last_group);
-              uo_ins_pos[k] = sl_op_q[c][SLIDE_UP] ? 5'd0 : last_elem[4:0] & (sl_e - 1'b1);
-            end
-          end
-        end
-        default: begin
-        end
-      endcase
+  always @(*) begin
+    if (conv_need) begin
+      new_cls         = NK_VC_RESHUF;
+      new_op          = {2'b00, NK_XL_RESHUF};
+      new_sew         = conv_from;
+      new_sew_to      = conv_to;
+      new_vd          = conv_reg;
+      new_vs1         = conv_reg;
+      new_vs2         = conv_reg;
+      new_vs1_vec     = 1'b0;
+      new_ascalar     = 1'b0;
+      new_vm          = 1'b1;
+      new_scalar      = 64'd0;
+      new_vl          = head_vl_i;
+      new_vstart      = {NK_VSTART_W{1'b0}};
+      new_mask_from   = conv_from_mask;
+      new_mask_to     = conv_to_mask;
+      new_end_write   = 1'b0;
+      new_group_first = {GROUPS_W{1'b0}};
+      new_group_end   = 5'd2;
+      new_src_words   = 5'd2;
+      new_dst_lo      = {1'b0, conv_reg, 1'b0};
+      new_dst_hi      = {1'b0, conv_reg, 1'b0} + 7'd2;
+      new_src1_lo     = {PTR_W{1'b0}};
+      new_src1_hi     = {PTR_W{1'b0}};
+      new_src2_lo     = new_dst_lo;
+      new_src2_hi     = new_dst_hi;
+    end else begin
+      new_cls = head_cls_i;
+      new_op = head_op_i;
+      new_sew = (head_cls_i == NK_VC_WHOLE) ? head_layout_sew : head_sew_i;
+      new_sew_to = head_dst_sew;
+      new_vd = head_vd_i;
+      new_vs1 = head_vs1_i;
+      new_vs2 = head_vs2_i;
+      new_vs1_vec = head_vs1_vec_i || head_reduces;
+      new_ascalar = head_ascalar_i;
+      new_vm = head_vm_i;
+      new_scalar = head_scalar_i;
+      new_vl        = (head_cls_i == NK_VC_MVSX) ? {{(NK_VL_W - 1) {1'b0}}, head_vl_i != 0} :
+                     (head_cls_i == NK_VC_WHOLE) ? {head_dst_regs, 6'd0} >> head_layout_sew : head_vl_i;
+      new_vstart = head_vstart_i;
+      new_mask_from = 1'b0;
+      new_mask_to = 1'b0;
+      new_end_write = head_end_write;
+      new_group_first = head_group_first;
+      new_group_end = head_group_end;
+      new_src_words = {head_src2_regs, 1'b0};
+      new_dst_lo = head_dst_lo;
+      new_dst_hi = head_dst_hi;
+      new_src1_lo = head_src1_lo;
+      new_src1_hi = head_reduces ? head_src1_lo + 7'd1 : head_src1_hi;
+      new_src2_lo = head_src2_lo;
+      new_src2_hi = head_src2_hi;
     end
   end
 
-  // hazard verdict of each port's micro-operation
-  always @(*) begin : port_hazards
+  // ==========================================================================
+  // Scoreboard
+  // ==========================================================================
+
+  wire [SLOTS-1:0] older_pair;
+  wire [PORTS*WORDS-1:0] read_block;
+  wire [PORTS*WORDS-1:0] write_block;
+  wire [PORTS*SL_W-1:0] check_slot;
+  wire [2*GROUPS_W-1:0] mem_avail;
+
+  wire [PORTS-1:0] done;
+  wire [PORTS*SL_W-1:0] done_slot;
+  wire [PORTS-1:0] done_write_en;
+  wire [PORTS*PTR_W-1:0] done_written;
+  wire [PORTS*PTR_W-1:0] done_read1;
+  wire [PORTS*PTR_W-1:0] done_read2;
+  wire [PORTS-1:0] done_last;
+  wire [PORTS-1:0] done_scalar;
+
+  // Memory slots: register group, access kind and progress. nk_vlsu
+  // generates the slot of the last handshake, so the scoreboard answers for
+  // that slot, or for the new one in the cycle it is taken.
+  wire lx_take = lx_valid_o && lx_ready_i;
+  reg [4:0] mem_vreg_q[0:1];
+  reg [1:0] mem_store_q;
+  reg [1:0] mem_vm_q;
+  reg [GROUPS_W-1:0] mem_words_q[0:1];
+  reg [1:0] mem_exec_q;
+  reg mem_pend_q;
+  reg mem_gen_q;
+  wire mem_query = lx_take ? mem_pend_q : mem_gen_q;
+  reg [2*PTR_W-1:0] mem_prog;
+
+  always @(*) begin : memory_progress
     integer k;
 
-    for (k = 0; k < PORTS; k = k + 1) begin
-      c2       = cur[k];
-      uo_ok[k] = !word_blocked(c2, uo_d[k], uo_wr[k]);
-      if (uo_d2[k]) begin
-        uo_ok[k] = uo_ok[k] && !word_blocked(c2, uo_d[k] + 1'b1, 1'b1);
-      end
-      if (uo_rd_a[k]) begin
-        uo_ok[k] = uo_ok[k] && !word_blocked(c2, uo_a[k], 1'b0);
-      end
-      if (uo_rd_b[k]) begin
-        uo_ok[k] = uo_ok[k] && !word_blocked(c2, uo_b[k], 1'b0);
-      end
-      if (uo_rd_b2[k]) begin
-        uo_ok[k] = uo_ok[k] && !word_blocked(c2, uo_b[k] + 1'b1, 1'b0);
-      end
-      if (!sl_vm_q[c2]) begin
-        uo_ok[k] = uo_ok[k] && !word_blocked(c2, 7'd0, 1'b0) && !word_blocked(c2, 7'd1, 1'b0);
-      end
+    for (k = 0; k < 2; k = k + 1) begin
+      mem_prog[k*PTR_W+:PTR_W] = (valid_q[MEM_SLOT+k] && mem_exec_q[k]) ?
+          {1'b0, mem_vreg_q[k], 1'b0} + {2'd0, lx_prog_i[k*GROUPS_W+:GROUPS_W]} : {PTR_W{1'b0}};
     end
   end
+
+  nk_vseq_score u_score (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .valid_i        (valid_q),
+      .alloc_i        (alloc),
+      .alloc_slot_i   (alloc_slot),
+      .alloc_v0_i     (head_go && !head_vm_i),
+      .alloc_dst_lo_i (new_dst_lo),
+      .alloc_dst_hi_i (new_dst_hi),
+      .alloc_src1_lo_i(new_src1_lo),
+      .alloc_src1_hi_i(new_src1_hi),
+      .alloc_src2_lo_i(new_src2_lo),
+      .alloc_src2_hi_i(new_src2_hi),
+      .done_i         (done),
+      .done_slot_i    (done_slot),
+      .done_write_en_i(done_write_en),
+      .done_written_i (done_written),
+      .done_read1_i   (done_read1),
+      .done_read2_i   (done_read2),
+      .done_last_i    (done_last),
+      .mem_prog_i     (mem_prog),
+      .mem_query_i    (mem_query),
+      .mem_store_i    (mem_store_q),
+      .mem_vm_i       (mem_vm_q),
+      .mem_vreg_i     ({mem_vreg_q[1], mem_vreg_q[0]}),
+      .mem_words_i    ({mem_words_q[1], mem_words_q[0]}),
+      .port_slot_i    (check_slot),
+      .older_pair_o   (older_pair),
+      .read_block_o   (read_block),
+      .write_block_o  (write_block),
+      .mem_avail_o    (mem_avail)
+  );
 
   // ==========================================================================
   // Issue ports
   // ==========================================================================
 
-  // A done FIFO per port records, in issue order, the slot of each
-  // micro-operation and the pointers that its done makes true.
-  reg [SL_W-1:0] df_slot_q[0:PORTS-1][0:DF_DEPTH-1];
-  reg [PTR_W-1:0] df_wr_q[0:PORTS-1][0:DF_DEPTH-1];
-  reg [PTR_W-1:0] df_ard_q[0:PORTS-1][0:DF_DEPTH-1];
-  reg [PTR_W-1:0] df_brd_q[0:PORTS-1][0:DF_DEPTH-1];
-  reg [DF_DEPTH-1:0] df_last_q[0:PORTS-1];
-  reg [DF_W-1:0] df_rd_q[0:PORTS-1];
-  reg [DF_W-1:0] df_wp_q[0:PORTS-1];
-  reg [DF_W:0] df_cnt_q[0:PORTS-1];
+  wire [PORTS-1:0] port_load;
+  wire [PORTS-1:0] port_load_pick;
+  wire [PORTS-1:0] port_load_last;
+  wire [PORTS-1:0] port_load_tail;
+  wire [PORTS-1:0] port_free;
+  wire [PORTS-1:0] port_scalar_go;
+  wire [2*TAIL_INFO_W-1:0] tail_info;
+  wire [2*TAIL_INFO_W-1:0] unused_tail_info_mac;
+  wire [2*TAIL_INFO_W-1:0] unused_tail_info_xl;
 
-  reg [SL_W-1:0] out_slot_q[0:PORTS-1];
-  reg [PTR_W-1:0] out_wr_q[0:PORTS-1];
-  reg [PTR_W-1:0] out_ard_q[0:PORTS-1];
-  reg [PTR_W-1:0] out_brd_q[0:PORTS-1];
-  reg [PORTS-1:0] out_last_q;
-
-  reg [PORTS-1:0] port_free;
-  reg [PORTS-1:0] port_take;
-  reg [PORTS-1:0] port_done;
-  reg [PORTS-1:0] go;
   reg tail_go;
+  reg [SL_W-1:0] tail_slot;
+  reg [NK_XL_UOP_W-1:0] tail_uop;
   reg sr_busy_q;
 
-  always @(*) begin : port_issue
-    integer k;
+  genvar port;
+  generate
+    for (port = 0; port < PORTS; port = port + 1) begin : g_port
+      localparam UOP_W = (port == 2) ? NK_XL_UOP_W : NK_LN_UOP_W;
 
-    port_take[0] = alu_valid_o && alu_ready_i;
-    port_take[1] = mac_valid_o && mac_ready_i;
-    port_take[2] = xl_valid_o && xl_ready_i;
-    port_done[0] = alu_done_i;
-    port_done[1] = mac_done_i;
-    port_done[2] = xl_done_i;
-    port_free[0] = !alu_valid_o || alu_ready_i;
-    port_free[1] = !mac_valid_o || mac_ready_i;
-    port_free[2] = !xl_valid_o || xl_ready_i;
-    for (k = 0; k < PORTS; k = k + 1) begin
-      go[k] = cur_any[k] && port_free[k] && uo_ok[k] && (df_cnt_q[k] < (DF_DEPTH - 1));
+      wire port_ready;
+      wire port_valid;
+      wire [UOP_W-1:0] port_uop;
+      wire port_done;
+      wire [2*TAIL_INFO_W-1:0] port_tail_info;
+      wire [UOP_W-1:0] port_tail_uop;
+
+      if (port == 0) begin : g_alu
+        assign port_ready  = alu_ready_i;
+        assign port_done   = alu_done_i;
+        assign alu_valid_o = port_valid;
+        assign alu_uop_o   = port_uop;
+        assign tail_info   = port_tail_info;
+      end else if (port == 1) begin : g_mac
+        assign port_ready           = mac_ready_i;
+        assign port_done            = mac_done_i;
+        assign mac_valid_o          = port_valid;
+        assign mac_uop_o            = port_uop;
+        assign unused_tail_info_mac = port_tail_info;
+      end else begin : g_xl
+        assign port_ready          = xl_ready_i;
+        assign port_done           = xl_done_i;
+        assign xl_valid_o          = port_valid;
+        assign xl_uop_o            = port_uop;
+        assign unused_tail_info_xl = port_tail_info;
+      end
+      assign port_tail_uop = tail_uop[UOP_W-1:0];
+
+      nk_vseq_port #(
+          .PORT (port),
+          .UOP_W(UOP_W)
+      ) u_port (
+          .clk_i               (clk_i),
+          .rst_ni              (rst_ni),
+          .alloc_i             (alloc && (alloc_unit == port)),
+          .alloc_pick_i        (alloc_pick),
+          .alloc_cls_i         (new_cls),
+          .alloc_op_i          (new_op),
+          .alloc_sew_i         (new_sew),
+          .alloc_sew_to_i      (new_sew_to),
+          .alloc_vd_i          (new_vd),
+          .alloc_vs1_i         (new_vs1),
+          .alloc_vs2_i         (new_vs2),
+          .alloc_vs1_vec_i     (new_vs1_vec),
+          .alloc_ascalar_i     (new_ascalar),
+          .alloc_vm_i          (new_vm),
+          .alloc_scalar_i      (new_scalar),
+          .alloc_ext_i         (head_ext_i),
+          .alloc_vl_i          (new_vl),
+          .alloc_vstart_i      (new_vstart),
+          .alloc_vxrm_i        (head_vxrm_i),
+          .alloc_mask_from_i   (new_mask_from),
+          .alloc_mask_to_i     (new_mask_to),
+          .alloc_end_write_i   (new_end_write),
+          .alloc_group_first_i (new_group_first),
+          .alloc_group_end_i   (new_group_end),
+          .alloc_src_words_i   (new_src_words),
+          .alloc_slide_groups_i(head_slide_groups),
+          .alloc_slide_rest_i  (head_slide_rest),
+          .alloc_slide_elems_i (head_slide_elems),
+          .alloc_slide_vstart_i(head_slide_vstart),
+          .alloc_last_group_i  (head_last_group),
+          .alloc_last_pos_i    (head_last_pos),
+          .alloc_dst_lo_i      (new_dst_lo),
+          .alloc_dst_hi_i      (new_dst_hi),
+          .alloc_src1_hi_i     (new_src1_hi),
+          .alloc_src2_lo_i     (new_src2_lo),
+          .alloc_src2_hi_i     (new_src2_hi),
+          .valid_i             (valid_q[2*port+:2]),
+          .issued_i            (issued_q[2*port+:2]),
+          .tail_i              (tail_q[2*port+:2]),
+          .older_i             (older_pair[2*port]),
+          .check_slot_o        (check_slot[port*SL_W+:SL_W]),
+          .read_block_i        (read_block[port*WORDS+:WORDS]),
+          .write_block_i       (write_block[port*WORDS+:WORDS]),
+          .scalar_hold_i       (sr_valid_o || sr_busy_q),
+          .tail_go_i           ((port == 2) && tail_go),
+          .tail_slot_i         (tail_slot),
+          .tail_uop_i          (port_tail_uop),
+          .uop_valid_o         (port_valid),
+          .uop_ready_i         (port_ready),
+          .uop_o               (port_uop),
+          .free_o              (port_free[port]),
+          .load_o              (port_load[port]),
+          .load_pick_o         (port_load_pick[port]),
+          .load_last_o         (port_load_last[port]),
+          .load_tail_o         (port_load_tail[port]),
+          .scalar_go_o         (port_scalar_go[port]),
+          .done_i              (port_done),
+          .done_slot_o         (done_slot[port*SL_W+:SL_W]),
+          .done_write_en_o     (done_write_en[port]),
+          .done_written_o      (done_written[port*PTR_W+:PTR_W]),
+          .done_read1_o        (done_read1[port*PTR_W+:PTR_W]),
+          .done_read2_o        (done_read2[port*PTR_W+:PTR_W]),
+          .done_last_o         (done_last[port]),
+          .done_scalar_o       (done_scalar[port]),
+          .tail_info_o         (port_tail_info)
+      );
+
+      assign done[port] = port_done;
     end
-    tail_go = tail_any && port_free[P_XL] && (df_cnt_q[P_XL] < (DF_DEPTH - 1)) &&
-        !word_blocked(tail_slot, {1'b0, sl_vd_q[tail_slot], 1'b0}, 1'b1);
-    if (tail_go || ((sl_cls_q[cur[P_XL]] == C_XSCALAR) && (sr_valid_o || sr_busy_q))) begin
-      go[P_XL] = 1'b0;
+  endgenerate
+
+  // ==========================================================================
+  // Final step of reductions
+  // ==========================================================================
+
+  // A reduction slot whose accumulation steps are all done sends its final
+  // step on the cross-lane port, ahead of that port's own candidate. Its
+  // verdict is kept a cycle ahead like the candidates'.
+  reg [LANE_SLOTS-1:0] load_event;
+  reg [LANE_SLOTS-1:0] done_event;
+  reg [OUT_W-1:0] out_q[0:LANE_SLOTS-1];
+  reg [OUT_W-1:0] out_next[0:LANE_SLOTS-1];
+  reg [1:0] tail_ready_q;
+  reg [1:0] tail_ready_d;
+  reg [TAIL_INFO_W-1:0] tail_fields;
+  reg tail_next;
+
+  always @(*) begin : slot_events
+    integer s;
+    integer p;
+
+    load_event = {LANE_SLOTS{1'b0}};
+    done_event = {LANE_SLOTS{1'b0}};
+    for (p = 0; p < PORTS; p = p + 1) begin
+      if (port_load[p]) begin
+        load_event[2*p+port_load_pick[p]] = 1'b1;
+      end
+      if (done[p]) begin
+        done_event[done_slot[p*SL_W+:SL_W]] = 1'b1;
+      end
+    end
+    if (tail_go) begin
+      load_event[tail_slot] = 1'b1;
+    end
+    for (s = 0; s < LANE_SLOTS; s = s + 1) begin
+      out_next[s] = out_q[s] + {{(OUT_W - 1) {1'b0}}, load_event[s]}
+                  - {{(OUT_W - 1) {1'b0}}, done_event[s]};
     end
   end
 
-  // ---------------------------------------------------------------- micro-operation formats
-  reg [NK_LN_UOP_W-1:0] lane_uop[0:1];
-  reg [NK_XL_UOP_W-1:0] xuop;
-  reg [NK_XL_UOP_W-1:0] tuop;
+  always @(*) begin : tail_issue
+    integer s;
 
-  always @(*) begin : uop_formats
-    integer k;
+    tail_go   = (tail_ready_q != 2'b00) && port_free[2];
+    tail_slot = {{(SL_W - 1) {1'b0}}, !tail_ready_q[0]};
 
-    for (k = 0; k < 2; k = k + 1) begin
-      c3                                       = cur[k];
-      lane_uop[k]                              = {NK_LN_UOP_W{1'b0}};
-      lane_uop[k][NK_LN_U_SCALAR+:64]          = sl_scalar_q[c3];
-      lane_uop[k][NK_LN_U_OP+:NK_LN_OP_W]      = sl_op_q[c3];
-      lane_uop[k][NK_LN_U_SEW+:NK_SEW_W]       = sl_sew_q[c3];
-      lane_uop[k][NK_LN_U_VXRM+:NK_VXRM_W]     = sl_vxrm_q[c3];
-      lane_uop[k][NK_LN_U_TAG+:NK_LN_TAG_W]    = c3[NK_LN_TAG_W-1:0];
-      lane_uop[k][NK_LN_U_VD+:NK_VRF_ADDR_W]   = uo_d[k][NK_VRF_ADDR_W-1:0];
-      lane_uop[k][NK_LN_U_VS1+:NK_VRF_ADDR_W]  = uo_a[k][NK_VRF_ADDR_W-1:0];
-      lane_uop[k][NK_LN_U_VS2+:NK_VRF_ADDR_W]  = uo_b[k][NK_VRF_ADDR_W-1:0];
-      lane_uop[k][NK_LN_U_ASCALAR]             = sl_ascalar_q[c3];
-      lane_uop[k][NK_LN_U_VM]                  = sl_vm_q[c3];
-      lane_uop[k][NK_LN_U_PART+:NK_LN_PART_W]  = uo_part[k];
-      lane_uop[k][NK_LN_U_FIRST]               = uo_first[k] || !sl_started_q[c3];
-      lane_uop[k][NK_LN_U_LAST]                = uo_mlast[k];
-      lane_uop[k][NK_LN_U_MIDX+:NK_LN_MIDX_W]  = uo_midx[k];
-      lane_uop[k][NK_LN_U_VSTART+:NK_VSTART_W] = uo_vstart[k];
-      lane_uop[k][NK_LN_U_VL+:NK_VL_W]         = sl_vl_q[c3];
+    for (s = 0; s < 2; s = s + 1) begin
+      tail_next       = (tail_q[s] || (port_load_tail[0] && (port_load_pick[0] == s[0])))
+                     && !(tail_go && (tail_slot == s[SL_W-1:0]));
+      tail_ready_d[s] = tail_next && (out_next[s] == {OUT_W{1'b0}});
     end
 
-    c3 = cur[P_XL];
-    xuop = {NK_XL_UOP_W{1'b0}};
-    xuop[NK_XL_U_SCALAR+:64] = sl_scalar_q[c3];
-    xuop[NK_XL_U_OP+:NK_XL_OP_W] = sl_op_q[c3][NK_XL_OP_W-1:0];
-    xuop[NK_XL_U_SEW+:NK_SEW_W] = sl_sew_q[c3];
-    xuop[NK_XL_U_SEW_TO+:NK_SEW_W] = sl_sew_to_q[c3];
-    xuop[NK_XL_U_TAG+:NK_LN_TAG_W] = c3[NK_LN_TAG_W-1:0];
-    xuop[NK_XL_U_VD+:NK_VRF_ADDR_W] = uo_d[P_XL][NK_VRF_ADDR_W-1:0];
-    xuop[NK_XL_U_VS1+:NK_VRF_ADDR_W] = uo_a[P_XL][NK_VRF_ADDR_W-1:0];
-    xuop[NK_XL_U_VS2+:NK_VRF_ADDR_W] = uo_b[P_XL][NK_VRF_ADDR_W-1:0];
-    xuop[NK_XL_U_S1V] = uo_s1v[P_XL];
-    xuop[NK_XL_U_S2V] = uo_s2v[P_XL];
-    xuop[NK_XL_U_VM] = sl_vm_q[c3];
-    xuop[NK_XL_U_FIRST] = !sl_started_q[c3];
-    xuop[NK_XL_U_SHIFT+:NK_XL_SHIFT_W] = uo_shift[P_XL];
-    xuop[NK_XL_U_INS] = uo_ins[P_XL];
-    xuop[NK_XL_U_INS_POS+:NK_XL_SHIFT_W] = uo_ins_pos[P_XL];
-    xuop[NK_XL_U_MIDX+:NK_LN_MIDX_W] = uo_midx[P_XL];
-    xuop[NK_XL_U_VSTART+:NK_VSTART_W] = uo_vstart[P_XL];
-    xuop[NK_XL_U_VL+:NK_VL_W] = sl_vl_q[c3];
-    xuop[NK_XL_U_MASK] = sl_mask_from_q[c3];
-    xuop[NK_XL_U_MASK_TO] = sl_mask_to_q[c3];
-
-    // final step of a reduction: combine the lane accumulators into vd[0]
-    tuop = {NK_XL_UOP_W{1'b0}};
-    tuop[NK_XL_U_OP+:NK_XL_OP_W]      = (sl_cls_q[tail_slot] == C_WRED) ? NK_XL_REDSUM
-                                                                       : NK_XL_REDSUM + {2'd0, sl_op_q[tail_slot][2:0]};
-    tuop[NK_XL_U_SEW+:NK_SEW_W] = sl_sew_to_q[tail_slot];
-    tuop[NK_XL_U_TAG+:NK_LN_TAG_W] = tail_slot[NK_LN_TAG_W-1:0];
-    tuop[NK_XL_U_VD+:NK_VRF_ADDR_W] = {sl_vd_q[tail_slot], 1'b0};
-    tuop[NK_XL_U_VS1+:NK_VRF_ADDR_W] = {sl_vs1_q[tail_slot], 1'b0};
-    tuop[NK_XL_U_VS2+:NK_VRF_ADDR_W] = {sl_vs2_q[tail_slot], 1'b0};
-    tuop[NK_XL_U_VM] = 1'b1;
-    tuop[NK_XL_U_VL+:NK_VL_W] = sl_vl_q[tail_slot];
+    tail_fields = tail_info[tail_slot[0]*TAIL_INFO_W+:TAIL_INFO_W];
+    tail_uop = {NK_XL_UOP_W{1'b0}};
+    tail_uop[NK_XL_U_OP+:NK_XL_OP_W] = tail_fields[18] ? NK_XL_REDSUM
+                                                      : NK_XL_REDSUM + {2'd0, tail_fields[17:15]};
+    tail_uop[NK_XL_U_SEW+:NK_SEW_W] = tail_fields[20:19];
+    tail_uop[NK_XL_U_TAG+:NK_LN_TAG_W] = tail_slot[NK_LN_TAG_W-1:0];
+    tail_uop[NK_XL_U_VD+:NK_VRF_ADDR_W] = {tail_fields[4:0], 1'b0};
+    tail_uop[NK_XL_U_VS1+:NK_VRF_ADDR_W] = {tail_fields[9:5], 1'b0};
+    tail_uop[NK_XL_U_VS2+:NK_VRF_ADDR_W] = {tail_fields[14:10], 1'b0};
+    tail_uop[NK_XL_U_VM] = 1'b1;
+    tail_uop[NK_XL_U_VL+:NK_VL_W] = tail_fields[21+:NK_VL_W];
   end
-
-  // ==========================================================================
-  // Head instruction: EEW record, reshuffles and slot allocation
-  // ==========================================================================
-
-  // ==========================================================================
-  // EEW record and head decode
-  // ==========================================================================
-
-  wire rs_need;
-  wire [4:0] rs_reg;
-  wire [1:0] rs_to;
-  wire [1:0] rs_from;
-  wire rs_to_mask;
-  wire rs_from_mask;
-  wire [1:0] hd_sd;
-  wire [1:0] hd_lay_d;
-  wire [3:0] hd_nd;
-  wire [3:0] hd_nb;
-  wire [GROUPS_W-1:0] hd_u0;
-  wire [GROUPS_W-1:0] hd_u1;
-  wire [PTR_W-1:0] hd_dlo;
-  wire [PTR_W-1:0] hd_dhi;
-  wire [PTR_W-1:0] hd_alo;
-  wire [PTR_W-1:0] hd_ahi;
-  wire [PTR_W-1:0] hd_blo;
-  wire [PTR_W-1:0] hd_bhi;
-  wire hd_endwr;
-  wire [OFF_W-1:0] hd_off;
-  wire [8*3-1:0] hd_lsu_layout;
-  wire rs_go;
-  wire hd_go;
-
-  nk_vseq_head u_head (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .hd_unit_i   (hd_unit_i),
-      .hd_cls_i    (hd_cls_i),
-      .hd_op_i     (hd_op_i),
-      .hd_sew_i    (hd_sew_i),
-      .hd_emul_i   (hd_emul_i),
-      .hd_vd_i     (hd_vd_i),
-      .hd_vs1_i    (hd_vs1_i),
-      .hd_vs2_i    (hd_vs2_i),
-      .hd_vm_i     (hd_vm_i),
-      .hd_vs1_vec_i(hd_vs1_vec_i),
-      .hd_scalar_i (hd_scalar_i),
-      .hd_ext_i    (hd_ext_i),
-      .hd_vl_i     (hd_vl_i),
-      .hd_vstart_i (hd_vstart_i),
-      .hd_store_i  (hd_store_i),
-      .hd_mode_i   (hd_mode_i),
-      .hd_go_i     (hd_go),
-      .rs_go_i     (rs_go),
-      .rs_need_o   (rs_need),
-      .rs_reg_o    (rs_reg),
-      .rs_to_sew_o (rs_to),
-      .rs_to_mask_o(rs_to_mask),
-      .rs_from_o   (rs_from),
-      .rs_from_mask_o(rs_from_mask),
-      .sd_o        (hd_sd),
-      .lay_sew_o   (hd_lay_d),
-      .nd_o        (hd_nd),
-      .nb_o        (hd_nb),
-      .u0_o        (hd_u0),
-      .u1_o        (hd_u1),
-      .dlo_o       (hd_dlo),
-      .dhi_o       (hd_dhi),
-      .alo_o       (hd_alo),
-      .ahi_o       (hd_ahi),
-      .blo_o       (hd_blo),
-      .bhi_o       (hd_bhi),
-      .endwr_o     (hd_endwr),
-      .off_o       (hd_off),
-      .lsu_layout_o(hd_lsu_layout)
-  );
-
-  reg [1:0] hd_unit_x;
-  reg [SL_W-1:0] hd_slot;
-  reg hd_slot_ok;
-
-  always @(*) begin
-    // a free slot of the unit, and the unit not still issuing
-    hd_unit_x  = rs_need ? U_XL : hd_unit_i;
-    hd_slot    = {hd_unit_x, 1'b0};
-    hd_slot_ok = 1'b0;
-    if (!sl_valid_q[{hd_unit_x, 1'b1}]) begin
-      hd_slot    = {hd_unit_x, 1'b1};
-      hd_slot_ok = 1'b1;
-    end
-    if (!sl_valid_q[{hd_unit_x, 1'b0}]) begin
-      hd_slot    = {hd_unit_x, 1'b0};
-      hd_slot_ok = 1'b1;
-    end
-    if ((hd_unit_x != U_LSU) && cur_any[hd_unit_x]) begin
-      hd_slot_ok = 1'b0;
-    end
-    if ((hd_unit_x == U_LSU) && lx_valid_o) begin
-      hd_slot_ok = 1'b0;
-    end
-  end
-
-  assign hd_ready_o = hd_valid_i && hd_slot_ok && !rs_need;
-  assign rs_go      = hd_valid_i && hd_slot_ok && rs_need;
-  assign hd_go      = hd_ready_o;
-  wire alloc = rs_go || hd_go;
-  wire [GROUPS_W-1:0] alloc_u0 = rs_go ? 5'd0 : hd_u0;
-  wire [GROUPS_W-1:0] alloc_u1 = rs_go ? 5'd2 : hd_u1;
 
   // ==========================================================================
   // Load/store slots
@@ -745,368 +581,140 @@ module nk_vseq_issue (
 
   // Memory slot k of nk_vseq is execution slot k of nk_vlsu, which reports
   // progress and completion per slot.
-  reg [1:0] lsu_exec_q;
-  reg lsu_pend_q;
-  reg [SL_W-1:0] lsu_s;
-  reg [PTR_W-1:0] lsu_first;
-  reg [PTR_W-1:0] lsu_lim;
-  reg [PTR_W-1:0] lsu_blk;
-  reg [PTR_W-1:0] lsu_cand;
-  reg [PTR_W-1:0] lsu_avail[0:1];
-
-  wire lx_take = lx_valid_o && lx_ready_i;
-  assign lx_slot_o = lsu_pend_q;
-
-  // First word of each memory slot's group that an older slot still blocks.
-  always @(*) begin : memory_avail
-    integer k;
-    integer j;
-
-    for (k = 0; k < 2; k = k + 1) begin
-      lsu_s     = {U_LSU, k[0]};
-      lsu_first = sl_store_q[lsu_s] ? sl_blo_q[lsu_s] : sl_dlo_q[lsu_s];
-      lsu_lim   = sl_store_q[lsu_s] ? sl_bhi_q[lsu_s] : sl_dhi_q[lsu_s];
-      lsu_blk   = lsu_lim;
-      lsu_cand  = {PTR_W{1'b0}};
-      for (j = 0; j < SLOTS; j = j + 1) begin
-        if (sl_valid_q[j] && sl_older_q[lsu_s][j]) begin
-          lsu_cand = (sl_wr_q[j] > sl_dlo_q[j]) ? sl_wr_q[j] : sl_dlo_q[j];
-          if ((sl_dhi_q[j] > lsu_first) && (sl_dlo_q[j] < lsu_lim) && (lsu_cand < sl_dhi_q[j])
-              && (lsu_cand < lsu_blk)) begin
-            lsu_blk = (lsu_cand > lsu_first) ? lsu_cand : lsu_first;
-          end
-          if (!sl_store_q[lsu_s]) begin
-            lsu_cand = (sl_ard_q[j] > sl_alo_q[j]) ? sl_ard_q[j] : sl_alo_q[j];
-            if ((sl_ahi_q[j] > lsu_first) && (sl_alo_q[j] < lsu_lim) && (lsu_cand < sl_ahi_q[j])
-                && (lsu_cand < lsu_blk)) begin
-              lsu_blk = (lsu_cand > lsu_first) ? lsu_cand : lsu_first;
-            end
-            lsu_cand = (sl_brd_q[j] > sl_blo_q[j]) ? sl_brd_q[j] : sl_blo_q[j];
-            if ((sl_bhi_q[j] > lsu_first) && (sl_blo_q[j] < lsu_lim) && (lsu_cand < sl_bhi_q[j])
-                && (lsu_cand < lsu_blk)) begin
-              lsu_blk = (lsu_cand > lsu_first) ? lsu_cand : lsu_first;
-            end
-            if (sl_v0_q[j] && (lsu_first < 7'd2)) begin
-              lsu_blk = lsu_first;
-            end
-          end
-          if (!sl_vm_q[lsu_s] && (sl_dlo_q[j] < 7'd2) && (sl_wr_q[j] < 7'd2) && (sl_dhi_q[j] > sl_wr_q[j])) begin
-            lsu_blk = lsu_first;
-          end
-        end
-      end
-      lsu_avail[k] = lsu_blk - {1'b0, sl_vd_q[lsu_s], 1'b0};
-    end
-  end
+  assign lx_slot_o = mem_pend_q;
 
   // ==========================================================================
-  // State
+  // Slot state
   // ==========================================================================
 
-  reg [SLOTS-1:0] go_slot;
-  reg [SLOTS-1:0] done_slot;
-  reg [SL_W-1:0] done_of[0:PORTS-1];
+  reg [4:0] xl_vd_q[0:1];
 
-  always @(*) begin : slot_events
-    integer k;
-
-    go_slot   = {SLOTS{1'b0}};
-    done_slot = {SLOTS{1'b0}};
-    for (k = 0; k < PORTS; k = k + 1) begin
-      done_of[k] = df_slot_q[k][df_rd_q[k]];
-      if (go[k]) begin
-        go_slot[cur[k]] = 1'b1;
-      end
-      if (port_done[k]) begin
-        done_slot[done_of[k]] = 1'b1;
-      end
-    end
-    if (tail_go) begin
-      go_slot[tail_slot] = 1'b1;
-    end
-  end
+  assign idle_o = (valid_q == {SLOTS{1'b0}}) && !head_valid_i;
 
   always @(posedge clk_i or negedge rst_ni) begin : slot_state
+    integer s;
     integer k;
 
     if (!rst_ni) begin
-      sl_valid_q   <= {SLOTS{1'b0}};
-      sl_issued_q  <= {SLOTS{1'b0}};
-      sl_tail_q    <= {SLOTS{1'b0}};
-      sl_v0_q      <= {SLOTS{1'b0}};
-      sl_endwr_q   <= {SLOTS{1'b0}};
-      sl_started_q <= {SLOTS{1'b0}};
-      sl_part_q    <= {SLOTS{1'b0}};
-      sl_store_q   <= {SLOTS{1'b0}};
-      sl_vm_q      <= {SLOTS{1'b1}};
-      sl_vs1_vec_q <= {SLOTS{1'b0}};
-      sl_ascalar_q <= {SLOTS{1'b0}};
-      for (k = 0; k < SLOTS; k = k + 1) begin
-        sl_older_q[k] <= {SLOTS{1'b0}};
-        sl_cls_q[k]   <= C_SINGLE;
-        sl_out_q[k]   <= 5'd0;
-        sl_u_q[k]     <= {GROUPS_W{1'b0}};
-        sl_uend_q[k]  <= {GROUPS_W{1'b0}};
-        sl_dlo_q[k]   <= {PTR_W{1'b0}};
-        sl_dhi_q[k]   <= {PTR_W{1'b0}};
-        sl_wr_q[k]    <= {PTR_W{1'b0}};
-        sl_alo_q[k]   <= {PTR_W{1'b0}};
-        sl_ahi_q[k]   <= {PTR_W{1'b0}};
-        sl_ard_q[k]   <= {PTR_W{1'b0}};
-        sl_blo_q[k]   <= {PTR_W{1'b0}};
-        sl_bhi_q[k]   <= {PTR_W{1'b0}};
-        sl_brd_q[k]   <= {PTR_W{1'b0}};
+      valid_q      <= {SLOTS{1'b0}};
+      issued_q     <= {SLOTS{1'b0}};
+      tail_q       <= {SLOTS{1'b0}};
+      tail_ready_q <= 2'b00;
+      for (s = 0; s < LANE_SLOTS; s = s + 1) begin
+        out_q[s] <= {OUT_W{1'b0}};
       end
-      for (k = 0; k < PORTS; k = k + 1) begin
-        df_rd_q[k]    <= {DF_W{1'b0}};
-        df_wp_q[k]    <= {DF_W{1'b0}};
-        df_cnt_q[k]   <= {(DF_W + 1) {1'b0}};
-        df_last_q[k]  <= {DF_DEPTH{1'b0}};
-        out_slot_q[k] <= {SL_W{1'b0}};
-        out_wr_q[k]   <= {PTR_W{1'b0}};
-        out_ard_q[k]  <= {PTR_W{1'b0}};
-        out_brd_q[k]  <= {PTR_W{1'b0}};
+      for (k = 0; k < 2; k = k + 1) begin
+        mem_vreg_q[k]  <= 5'd0;
+        mem_words_q[k] <= {GROUPS_W{1'b0}};
+        xl_vd_q[k]     <= 5'd0;
       end
-      out_last_q  <= {PORTS{1'b0}};
-      alu_valid_o <= 1'b0;
-      mac_valid_o <= 1'b0;
-      xl_valid_o  <= 1'b0;
+      mem_store_q <= 2'b00;
+      mem_vm_q    <= 2'b11;
+      mem_exec_q  <= 2'b00;
+      mem_pend_q  <= 1'b0;
+      mem_gen_q   <= 1'b0;
       lx_valid_o  <= 1'b0;
       lx_vreg_o   <= 5'd0;
       lx_vm_o     <= 1'b1;
       lx_layout_o <= {(8 * 3) {1'b0}};
       lx_avail_o  <= {(2 * GROUPS_W) {1'b0}};
-      lsu_exec_q  <= 2'b00;
-      lsu_pend_q  <= 1'b0;
       sr_valid_o  <= 1'b0;
       sr_busy_q   <= 1'b0;
       sr_rd_o     <= 5'd0;
       sr_data_o   <= 64'd0;
     end else begin
 
-      // ---------------------------------------------------------------- allocation
-      if (alloc) begin
-        sl_valid_q[hd_slot]   <= 1'b1;
-        sl_issued_q[hd_slot]  <= (hd_go && (hd_unit_i == U_LSU)) || (alloc_u1 <= alloc_u0);
-        sl_tail_q[hd_slot]    <= 1'b0;
-        sl_started_q[hd_slot] <= 1'b0;
-        sl_part_q[hd_slot]    <= 1'b0;
-        sl_u_q[hd_slot]       <= alloc_u0;
-        sl_uend_q[hd_slot]    <= alloc_u1;
-        sl_older_q[hd_slot]   <= sl_valid_q;
-        for (k = 0; k < SLOTS; k = k + 1) begin
-          if (k[SL_W-1:0] != hd_slot) begin
-            sl_older_q[k][hd_slot] <= 1'b0;
+      // ---------------------------------------------------------------- issue progress
+      for (s = 0; s < LANE_SLOTS; s = s + 1) begin
+        out_q[s] <= out_next[s];
+        if (valid_q[s] && issued_q[s] && (out_next[s] == {OUT_W{1'b0}})) begin
+          valid_q[s] <= 1'b0;
+        end
+      end
+      for (k = 0; k < PORTS; k = k + 1) begin
+        if (port_load[k] && port_load_last[k]) begin
+          if (port_load_tail[k]) begin
+            tail_q[2*k+port_load_pick[k]] <= 1'b1;
+          end else begin
+            issued_q[2*k+port_load_pick[k]] <= 1'b1;
           end
         end
       end
-      if (rs_go) begin
-        sl_cls_q[hd_slot]     <= C_RESHUF;
-        sl_store_q[hd_slot]   <= 1'b0;
-        sl_vm_q[hd_slot]      <= 1'b1;
-        sl_vs1_vec_q[hd_slot] <= 1'b0;
-        sl_ascalar_q[hd_slot] <= 1'b0;
-        sl_v0_q[hd_slot]      <= 1'b0;
-        sl_endwr_q[hd_slot]   <= 1'b0;
-        sl_dlo_q[hd_slot]     <= {1'b0, rs_reg, 1'b0};
-        sl_dhi_q[hd_slot]     <= {1'b0, rs_reg, 1'b0} + 7'd2;
-        sl_wr_q[hd_slot]      <= {1'b0, rs_reg, 1'b0};
-        sl_blo_q[hd_slot]     <= {1'b0, rs_reg, 1'b0};
-        sl_bhi_q[hd_slot]     <= {1'b0, rs_reg, 1'b0} + 7'd2;
-        sl_brd_q[hd_slot]     <= {1'b0, rs_reg, 1'b0};
-        sl_alo_q[hd_slot]     <= 7'd0;
-        sl_ahi_q[hd_slot]     <= 7'd0;
-        sl_ard_q[hd_slot]     <= 7'd0;
+      tail_ready_q <= tail_ready_d;
+      if (tail_go) begin
+        tail_q[tail_slot]   <= 1'b0;
+        issued_q[tail_slot] <= 1'b1;
       end
-      if (hd_go) begin
-        sl_cls_q[hd_slot] <= hd_cls_i;
-        sl_store_q[hd_slot] <= hd_store_i && (hd_cls_i == C_MEM);
-        sl_vm_q[hd_slot] <= hd_vm_i;
-        sl_vs1_vec_q[hd_slot] <= hd_vs1_vec_i || (hd_cls_i == C_RED) || (hd_cls_i == C_WRED);
-        sl_ascalar_q[hd_slot] <= hd_ascalar_i;
-        sl_v0_q[hd_slot] <= !hd_vm_i;
-        sl_endwr_q[hd_slot] <= hd_endwr;
-        sl_dlo_q[hd_slot] <= hd_dlo;
-        sl_dhi_q[hd_slot] <= hd_dhi;
-        sl_wr_q[hd_slot] <= hd_dlo;
-        sl_alo_q[hd_slot] <= hd_alo;
-        sl_ahi_q[hd_slot] <= ((hd_cls_i == C_RED) || (hd_cls_i == C_WRED)) ? hd_alo + 7'd1 : hd_ahi;
-        sl_ard_q[hd_slot] <= hd_alo;
-        sl_blo_q[hd_slot] <= hd_blo;
-        sl_bhi_q[hd_slot] <= hd_bhi;
-        sl_brd_q[hd_slot] <= hd_blo;
+
+      // ---------------------------------------------------------------- allocation
+      if (alloc) begin
+        valid_q[alloc_slot] <= 1'b1;
+        issued_q[alloc_slot] <= (head_go && (head_unit_i == NK_VU_LSU)) || (new_group_end <= new_group_first);
+        tail_q[alloc_slot] <= 1'b0;
+        if (alloc_unit == NK_VU_XL) begin
+          xl_vd_q[alloc_pick] <= new_vd;
+        end
       end
 
       // ---------------------------------------------------------------- memory issue
-      if (hd_go && (hd_unit_i == U_LSU)) begin
+      if (head_go && (head_unit_i == NK_VU_LSU)) begin
         lx_valid_o <= 1'b1;
-        lx_vreg_o  <= hd_vd_i;
-        lx_vm_o    <= hd_vm_i;
-        lx_layout_o <= hd_lsu_layout;
-        lsu_pend_q <= hd_slot[0];
+        lx_vreg_o <= head_vd_i;
+        lx_vm_o <= head_vm_i;
+        lx_layout_o <= head_store_layouts;
+        mem_pend_q <= alloc_pick;
+        mem_vreg_q[alloc_pick] <= head_vd_i;
+        mem_store_q[alloc_pick] <= head_store_i;
+        mem_vm_q[alloc_pick] <= head_vm_i;
+        mem_words_q[alloc_pick] <= head_store_i ? head_src2_hi[GROUPS_W-1:0] - head_src2_lo[GROUPS_W-1:0]
+                                              : head_dst_hi[GROUPS_W-1:0] - head_dst_lo[GROUPS_W-1:0];
       end
       if (lx_take) begin
         lx_valid_o <= 1'b0;
+        mem_gen_q  <= mem_pend_q;
       end
       for (k = 0; k < 2; k = k + 1) begin
-        if (lx_take && (lsu_pend_q == k[0])) begin
-          lsu_exec_q[k] <= 1'b1;
+        if (lx_take && (mem_pend_q == k[0])) begin
+          mem_exec_q[k] <= 1'b1;
         end else if (lx_done_i[k]) begin
-          lsu_exec_q[k] <= 1'b0;
-        end
-        lx_avail_o[k*GROUPS_W+:GROUPS_W] <= (lsu_avail[k] > 7'd16) ? 5'd16 : lsu_avail[k][GROUPS_W-1:0];
-
-        // memory slot pointers follow nk_vlsu's progress
-        if (sl_valid_q[6+k] && lsu_exec_q[k]) begin
-          if (sl_store_q[6+k]) begin
-            sl_brd_q[6+k] <= base_word(sl_vd_q[6+k], lx_prog_i[k*GROUPS_W+:GROUPS_W]);
-          end else begin
-            sl_wr_q[6+k] <= base_word(sl_vd_q[6+k], lx_prog_i[k*GROUPS_W+:GROUPS_W]);
-          end
+          mem_exec_q[k] <= 1'b0;
         end
         if (lx_done_i[k]) begin
-          sl_valid_q[6+k] <= 1'b0;
+          valid_q[MEM_SLOT+k] <= 1'b0;
         end
       end
+      lx_avail_o <= mem_avail;
 
-      // ---------------------------------------------------------------- micro-operation issue
-      if (port_take[0]) begin
-        alu_valid_o <= 1'b0;
+      // ---------------------------------------------------------------- scalar results
+      if (port_scalar_go[2]) begin
+        sr_busy_q <= 1'b1;
       end
-      if (port_take[1]) begin
-        mac_valid_o <= 1'b0;
-      end
-      if (port_take[2]) begin
-        xl_valid_o <= 1'b0;
-      end
-      for (k = 0; k < PORTS; k = k + 1) begin
-        if (go[k]) begin
-          out_slot_q[k] <= cur[k];
-          out_wr_q[k] <= uo_nwr[k];
-          out_ard_q[k] <= uo_nard[k];
-          out_brd_q[k] <= uo_nbrd[k];
-          out_last_q[k]        <= uo_last[k] && (sl_cls_q[cur[k]] != C_RED) && (sl_cls_q[cur[k]] != C_WRED);
-          sl_started_q[cur[k]] <= 1'b1;
-          sl_part_q[cur[k]]    <= ((sl_cls_q[cur[k]] == C_NARROW) || (sl_cls_q[cur[k]] == C_WRED))
-                                && !sl_part_q[cur[k]];
-          if (uo_step[k]) begin
-            sl_u_q[cur[k]] <= sl_u_q[cur[k]] + 1'b1;
-          end
-          if (uo_last[k]) begin
-            if ((sl_cls_q[cur[k]] == C_RED) || (sl_cls_q[cur[k]] == C_WRED)) begin
-              sl_tail_q[cur[k]] <= 1'b1;
-            end else begin
-              sl_issued_q[cur[k]] <= 1'b1;
-              sl_v0_q[cur[k]]     <= 1'b0;
-            end
-          end
-          if ((k == P_XL) && (sl_cls_q[cur[k]] == C_XSCALAR)) begin
-            sr_busy_q <= 1'b1;
-          end
-        end
-      end
-      if (tail_go) begin
-        out_slot_q[P_XL]       <= tail_slot;
-        out_wr_q[P_XL]         <= sl_dhi_q[tail_slot];
-        out_ard_q[P_XL]        <= sl_ahi_q[tail_slot];
-        out_brd_q[P_XL]        <= sl_bhi_q[tail_slot];
-        out_last_q[P_XL]       <= 1'b1;
-        sl_tail_q[tail_slot]   <= 1'b0;
-        sl_issued_q[tail_slot] <= 1'b1;
-        sl_v0_q[tail_slot]     <= 1'b0;
-      end
-      if (go[0]) begin
-        alu_valid_o <= 1'b1;
-        alu_uop_o   <= lane_uop[0];
-      end
-      if (go[1]) begin
-        mac_valid_o <= 1'b1;
-        mac_uop_o   <= lane_uop[1];
-      end
-      if (go[P_XL] || tail_go) begin
-        xl_valid_o <= 1'b1;
-        xl_uop_o   <= tail_go ? tuop : xuop;
-      end
-
-      // ---------------------------------------------------------------- done FIFOs
-      for (k = 0; k < PORTS; k = k + 1) begin
-        if (port_take[k]) begin
-          df_slot_q[k][df_wp_q[k]] <= out_slot_q[k];
-          df_wr_q[k][df_wp_q[k]]   <= out_wr_q[k];
-          df_ard_q[k][df_wp_q[k]]  <= out_ard_q[k];
-          df_brd_q[k][df_wp_q[k]]  <= out_brd_q[k];
-          df_last_q[k][df_wp_q[k]] <= out_last_q[k];
-          df_wp_q[k]               <= df_wp_q[k] + 1'b1;
-        end
-        if (port_done[k]) begin
-          df_rd_q[k] <= df_rd_q[k] + 1'b1;
-          if (!sl_endwr_q[done_of[k]] || df_last_q[k][df_rd_q[k]]) begin
-            sl_wr_q[done_of[k]] <= df_wr_q[k][df_rd_q[k]];
-          end
-          sl_ard_q[done_of[k]] <= df_ard_q[k][df_rd_q[k]];
-          sl_brd_q[done_of[k]] <= df_brd_q[k][df_rd_q[k]];
-          if ((k == P_XL) && (sl_cls_q[done_of[k]] == C_XSCALAR)) begin
-            sr_valid_o <= 1'b1;
-            sr_rd_o    <= sl_vd_q[done_of[k]];
-            sr_data_o  <= xl_done_data_i;
-            sr_busy_q  <= 1'b0;
-          end
-        end
-        df_cnt_q[k] <= df_cnt_q[k] + {{DF_W{1'b0}}, port_take[k]} - {{DF_W{1'b0}}, port_done[k]};
+      if (done[2] && done_scalar[2]) begin
+        sr_valid_o <= 1'b1;
+        sr_rd_o    <= xl_vd_q[done_slot[2*SL_W]];
+        sr_data_o  <= xl_done_data_i;
+        sr_busy_q  <= 1'b0;
       end
       if (sr_valid_o && sr_ready_i) begin
         sr_valid_o <= 1'b0;
       end
-
-      // ---------------------------------------------------------------- completion
-      for (k = 0; k < SLOTS - 2; k = k + 1) begin
-        sl_out_q[k] <= sl_out_q[k] + {4'd0, go_slot[k]} - {4'd0, done_slot[k]};
-        if (sl_valid_q[k] && sl_issued_q[k] && !go_slot[k]
-            && ((sl_out_q[k] == 5'd0) || ((sl_out_q[k] == 5'd1) && done_slot[k]))) begin
-          sl_valid_q[k] <= 1'b0;
-        end
-      end
     end
   end
 
-  // ==========================================================================
-  // Slot payload
-  // ==========================================================================
-
-  always @(posedge clk_i) begin
-    if (rs_go) begin
-      sl_op_q[hd_slot]     <= {2'b00, NK_XL_RESHUF};
-      sl_sew_q[hd_slot]    <= rs_from;
-      sl_sew_to_q[hd_slot] <= rs_to;
-      sl_vd_q[hd_slot]     <= rs_reg;
-      sl_vs1_q[hd_slot]    <= rs_reg;
-      sl_vs2_q[hd_slot]    <= rs_reg;
-      sl_scalar_q[hd_slot] <= 64'd0;
-      sl_vl_q[hd_slot]     <= hd_vl_i;
-      sl_vstart_q[hd_slot] <= {NK_VSTART_W{1'b0}};
-      sl_off_q[hd_slot]    <= {OFF_W{1'b0}};
-      sl_nw_q[hd_slot]     <= 5'd2;
-      sl_mask_from_q[hd_slot] <= rs_from_mask;
-      sl_mask_to_q[hd_slot] <= rs_to_mask;
-    end
-    if (hd_go) begin
-      sl_op_q[hd_slot] <= hd_op_i;
-      sl_sew_q[hd_slot] <= (hd_cls_i == C_WHOLE) ? hd_lay_d : hd_sew_i;
-      sl_sew_to_q[hd_slot] <= hd_sd;
-      sl_vd_q[hd_slot] <= hd_vd_i;
-      sl_vs1_q[hd_slot] <= hd_vs1_i;
-      sl_vs2_q[hd_slot] <= hd_vs2_i;
-      sl_scalar_q[hd_slot] <= hd_scalar_i;
-      sl_ext_q[hd_slot] <= hd_ext_i;
-      sl_vl_q[hd_slot]     <= (hd_cls_i == C_MVSX) ? {{(NK_VL_W - 1) {1'b0}}, hd_vl_i != 0} :
-                              (hd_cls_i == C_WHOLE) ? {hd_nd, 6'd0} >> hd_lay_d : hd_vl_i;
-      sl_vstart_q[hd_slot] <= hd_vstart_i;
-      sl_vxrm_q[hd_slot] <= hd_vxrm_i;
-      sl_off_q[hd_slot] <= hd_off;
-      sl_nw_q[hd_slot] <= {hd_nb, 1'b0};
-      sl_mask_from_q[hd_slot] <= 1'b0;
-      sl_mask_to_q[hd_slot] <= 1'b0;
-    end
-  end
+  wire unused_signals = ^{
+    older_pair[7:6],
+    older_pair[5],
+    older_pair[3],
+    older_pair[1],
+    port_free[1:0],
+    unused_tail_info_mac,
+    unused_tail_info_xl,
+    port_load_last[2],
+    port_load_tail[2:1],
+    port_scalar_go[1:0],
+    done_scalar[1:0],
+    head_emul_i,
+    head_mode_i
+  };
 
 endmodule

@@ -34,9 +34,9 @@ bind nk_vseq nk_vseq_chk u_nk_vseq_chk (
     .xl_valid_o    (xl_valid_o),
     .xl_ready_i    (xl_ready_i),
     .xl_uop_o      (xl_uop_o),
-    .q_count_q     (q_count_q),
-    .q_push        (q_push),
-    .q_pop         (q_pop)
+    .q_count_q     (queue_count_q),
+    .q_push        (queue_push),
+    .q_pop         (queue_pop)
 );
 
 bind nk_vseq_issue nk_vseq_issue_chk u_nk_vseq_issue_chk (
@@ -52,10 +52,27 @@ bind nk_vseq_issue nk_vseq_issue_chk u_nk_vseq_issue_chk (
     .mac_done_i (mac_done_i),
     .xl_done_i  (xl_done_i),
     .lx_done_i  (lx_done_i),
-    .sl_valid_q (sl_valid_q),
-    .lsu_exec_q (lsu_exec_q),
-    .go         (go),
-    .tail_go    (tail_go)
+    .valid_q    (valid_q),
+    .issued_q   (issued_q),
+    .mem_exec_q (mem_exec_q),
+    .tail_go    (tail_go),
+    .tail_slot  (tail_slot)
+);
+
+bind nk_vseq_port nk_vseq_port_chk u_nk_vseq_port_chk (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .valid_i     (valid_i),
+    .issued_i    (issued_i),
+    .tail_go_i   (tail_go_i),
+    .go          (go),
+    .load        (load),
+    .feed        (feed),
+    .issue_valid_q(issue_valid_q),
+    .issue_pick_q (issue_pick_q),
+    .issue_ok     (issue_ok),
+    .done_i      (done_i),
+    .done_count_q  (done_count_q)
 );
 
 bind nk_vlsu nk_vlsu_chk u_nk_vlsu_chk (

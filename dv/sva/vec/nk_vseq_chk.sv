@@ -33,7 +33,7 @@ module nk_vseq_chk (
     input logic [127:0] mac_uop_o,
     input logic         xl_valid_o,
     input logic         xl_ready_i,
-    input logic [133:0] xl_uop_o,
+    input logic [135:0] xl_uop_o,
     input logic [  3:0] q_count_q,
     input logic         q_push,
     input logic         q_pop

@@ -1,5 +1,5 @@
 // ============================================================================
-// nk_vseq_issue_chk.sv : scoreboard and done FIFO assertions
+// nk_vseq_issue_chk.sv : slot and done FIFO assertions
 // ============================================================================
 
 module nk_vseq_issue_chk (
@@ -15,10 +15,11 @@ module nk_vseq_issue_chk (
     input logic       mac_done_i,
     input logic       xl_done_i,
     input logic [1:0] lx_done_i,
-    input logic [7:0] sl_valid_q,
-    input logic [1:0] lsu_exec_q,
-    input logic [2:0] go,
-    input logic       tail_go
+    input logic [7:0] valid_q,
+    input logic [7:0] issued_q,
+    input logic [1:0] mem_exec_q,
+    input logic       tail_go,
+    input logic [2:0] tail_slot
 );
 
   localparam int DF_DEPTH = 8;
@@ -55,15 +56,13 @@ module nk_vseq_issue_chk (
   a_xl_fifo_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) open_xl <= DF_DEPTH);
 
-  // ---------------------------------------------------------------- issue sources
-  a_xl_one_source :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(go[2] && tail_go));
-  a_issue_from_valid_slot :
+  // ---------------------------------------------------------------- slots
+  a_tail_from_reduction_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (go != 3'b000) |-> (sl_valid_q[5:0] != 6'd0));
+    tail_go |-> tail_slot < 3'd2 && valid_q[tail_slot] && !issued_q[tail_slot]);
   a_memory_done_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (lx_done_i & ~lsu_exec_q) == 2'b00);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (lx_done_i & ~mem_exec_q) == 2'b00);
   a_memory_slots_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (lsu_exec_q & ~sl_valid_q[7:6]) == 2'b00);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (mem_exec_q & ~valid_q[7:6]) == 2'b00);
 
 endmodule

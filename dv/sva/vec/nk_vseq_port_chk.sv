@@ -1,0 +1,44 @@
+// ============================================================================
+// nk_vseq_port_chk.sv : candidate and issue assertions of one port
+// ============================================================================
+
+module nk_vseq_port_chk (
+    input logic       clk_i,
+    input logic       rst_ni,
+    input logic [1:0] valid_i,
+    input logic [1:0] issued_i,
+    input logic       tail_go_i,
+    input logic       go,
+    input logic       load,
+    input logic       feed,
+    input logic       issue_valid_q,
+    input logic       issue_pick_q,
+    input logic       issue_ok,
+    input logic       done_i,
+    input logic [3:0] done_count_q
+);
+
+  localparam int DF_DEPTH = 8;
+
+  // ---------------------------------------------------------------- candidate
+  // The hazard verdict of the held micro-operation was taken a cycle early;
+  // the scoreboard only frees words, so it must still be clear when it
+  // issues. The scoreboard answers for the held slot unless a new
+  // micro-operation of the other slot is loaded in the same cycle.
+  a_issue_still_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    go && (!load || (feed == issue_pick_q)) |-> issue_ok);
+  a_issue_from_candidate :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) go |-> issue_valid_q && valid_i[issue_pick_q]);
+  a_one_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(go && tail_go_i));
+  a_load_from_feeding_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> valid_i[feed] && !issued_i[feed]);
+
+  // ---------------------------------------------------------------- done FIFO
+  a_done_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_i |-> done_count_q != 0);
+  a_done_fifo_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_count_q <= DF_DEPTH);
+
+endmodule
