@@ -260,7 +260,11 @@ module nk_vlsu (
   wire [NK_VSTART_W-1:0] res_elem;
   wire res_local;
 
-  assign ck_ready_o = chk_ready && (q_count_q < QD);
+  // A check starts only once every scalar store of the core is acknowledged,
+  // so the instruction retires after the stores older than it are done.
+  wire ck_room = (q_count_q < QD) && !core_st_pending_i;
+
+  assign ck_ready_o = chk_ready && ck_room;
   wire ck_take = ck_valid_i && ck_ready_o;
 
   nk_vlsu_check u_check (
@@ -272,7 +276,7 @@ module nk_vlsu (
       .pmp_addr_i  (pmp_addr_i),
       .priv_u_i    (priv_u_i),
       .hold_i      (hold_i),
-      .req_valid_i (ck_valid_i && (q_count_q < QD)),
+      .req_valid_i (ck_valid_i && ck_room),
       .req_ready_o (chk_ready),
       .req_store_i (ck_store_i),
       .req_eew_i   (ck_eew_i),
@@ -412,8 +416,11 @@ module nk_vlsu (
   wire [3:0] gen_count = gen_has_words ? gen_span : 4'd0;
   wire [2:0] gen_off = gen_start_w[2:0] - gen_wg[2:0];
 
-  // masked accesses read v0 first, once the older instruction is gone
-  wire gen_mask_rd = gen_active_q && (gen_mask_q != 2'd0) && !xs_valid_q[!gen_slot_q];
+  // A masked access reads v0 first, once the older instruction is gone
+  // and nk_vseq lets it move, which it does only when no older instruction
+  // still has to write v0.
+  wire gen_mask_rd = gen_active_q && (gen_mask_q != 2'd0) && !xs_valid_q[!gen_slot_q]
+                  && (lx_avail_i[gen_slot_q*GROUPS_W+:GROUPS_W] != {GROUPS_W{1'b0}});
 
   // ==========================================================================
   // Local request register
@@ -810,6 +817,7 @@ module nk_vlsu (
       tf_count_q     <= {(TF_W + 1) {1'b0}};
       s1_valid_q     <= 1'b0;
       s2_valid_q     <= 1'b0;
+      st_carry_q     <= {NK_WORD_W{1'b0}};
       st_carry_msk_q <= {NK_WORD_BYTES{1'b0}};
       st_flush_q     <= 1'b0;
       for (k = 0; k < 2; k = k + 1) begin
@@ -979,7 +987,10 @@ module nk_vlsu (
       if (s2_free) begin
         s2_valid_q <= s1_valid_q;
       end
+      // The carried word is ORed into the next group, so it starts and is
+      // left at zero outside a local store.
       if (s2_lr_go) begin
+        st_carry_q     <= s2_merged[WIN_W-1-:NK_WORD_W];
         st_carry_msk_q <= s2_mmsk[WIN_BYTES-1-:NK_WORD_BYTES];
         if (s2_last_q) begin
           st_flush_q <= 1'b1;
@@ -987,6 +998,7 @@ module nk_vlsu (
       end
       if (flush_go) begin
         st_flush_q                    <= 1'b0;
+        st_carry_q                    <= {NK_WORD_W{1'b0}};
         st_carry_msk_q                <= {NK_WORD_BYTES{1'b0}};
         xs_flushed_q[st_flush_slot_q] <= 1'b1;
       end
@@ -1083,13 +1095,9 @@ module nk_vlsu (
       s2_win_q  <= st_win;
       s2_msk_q  <= st_wmsk;
     end
-    // the carried word is ORed into the next group, so it is cleared once written
     if (s2_lr_go) begin
-      st_carry_q      <= s2_merged[WIN_W-1-:NK_WORD_W];
       st_flush_slot_q <= s2_slot_q;
       st_flush_w_q    <= s2_wg + 37'd4;
-    end else if (flush_go) begin
-      st_carry_q <= {NK_WORD_W{1'b0}};
     end
   end
 
