@@ -40,6 +40,7 @@ module nk_tile (
   `include "nk_cfg.vh"
   `include "nk_vec.vh"
   `include "nk_lane.vh"
+  `include "nk_lhm.vh"
 
   localparam DIRS = 4;
   localparam PMP_ENTRIES = 8;
@@ -450,7 +451,21 @@ module nk_tile (
       .ls_wr_addr_i      (ls_wr_addr),
       .ls_wr_data_i      (ls_wr_data),
       .ls_wr_be_i        (ls_wr_be),
-      .ls_wr_done_o      (ls_wr_done)
+      .ls_wr_done_o      (ls_wr_done),
+      // test bus and slice copy idle until the monitor is placed
+      .copy_valid_i      (1'b0),
+      .copy_ready_o      (),
+      .copy_from_i       ({NK_LANE_IDX_W{1'b0}}),
+      .copy_to_i         ({NK_LANE_IDX_W{1'b0}}),
+      .copy_done_o       (),
+      .tst_valid_i       (1'b0),
+      .tst_slot_i        ({NK_LANE_IDX_W{1'b0}}),
+      .tst_cmd_i         ({NK_TST_CMD_W{1'b0}}),
+      .tst_word_i        ({NK_TST_WCODE_W{1'b0}}),
+      .tst_data_i        ({NK_LANE_W{1'b0}}),
+      .tst_idle_i        ({NK_LN_IDLE_W{1'b0}}),
+      .tst_done_o        (),
+      .tst_result_o      ()
   );
 
   // ---------------------------------------------------------------- vector load/store
