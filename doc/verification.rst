@@ -123,35 +123,6 @@ handshake, the two rules of Section 8.8 in each bank, the fixed response
 latencies, hrsp_space before a home grant, and that no port is ready before
 the first cycle of operation.
 
-
-The cluster testbench, its checks and its program conventions are described
-in the document Nootka-MC Top-Level Verification (dv/tb). One Verilator
-build serves every program. nk_tile is a hierarchical block, compiled once
-for its 16 instances, and the monitors and the tile memory backdoor are bound
-inside it. The build and simulation figures in the following table were
-measured on the eight-core machine while other builds and simulations kept
-it loaded (load average 20 to 30), so wall-clock times are longer than on an
-idle machine and CPU seconds are the better measure. Every build ran with
-JOBS=3.
-
-====================================  ==================  ==================  ==================
-Figure                                Lane array as block nk_tile as block    nk_tile, -O2
-====================================  ==================  ==================  ==================
-Build CPU time (make build-cluster)   1,606 s             426 s               923 s
-Build wall time, loaded machine       46.5 min            11.0 min            23.2 min
-Build peak memory                     2.1 GB              0.38 GB             0.54 GB
-Simulation, dram_share                361 cycles/s        478 cycles/s        not measured
-Simulation, random_alu_kelp           355 cycles/s        499 cycles/s        480 cycles/s
-Simulation, vec_unit_stride           357 cycles/s        596 cycles/s        not measured
-====================================  ==================  ==================  ==================
-
-Simulation speed is in clock cycles per CPU second of the cluster run of
-make test-top, with the seed of that run. The C++ of the model is compiled
-with -O1; -O2 doubles the build time and leaves the simulation speed
-unchanged within 3%. After the program end the testbench now waits only
-until the cluster is quiet, at most 3,000 cycles, so a short program such as
-isa_alu takes 1,625 cycles instead of 4,370.
-=======
 1.3 Lane health monitor
 -----------------------
 

@@ -845,21 +845,12 @@ int nk_hart_step(nk_model_t *m, int hart, nk_commit_t *c)
       c->mem_addr = addr;
       c->mem_store = op != NK_MOP_LR;
       c->mem_wdata = nk_extend(b, size, 0);
-      /* An SC that the core fails locally sends no request, so only the
-         core's own checks (alignment and PMP) can fault it. */
-      if (op == NK_MOP_SC && !(h->lr_valid && h->lr_addr == addr)) {
-        if (addr & (uint64_t)(size - 1))
-          cause = NK_CAUSE_STORE_MISALIGNED;
-        else if (addr < NK_PADDR_LIMIT &&
-                 !nk_pmp_allows(h, addr, (uint64_t)size, NK_ACC_STORE, data_priv(h)))
-          cause = NK_CAUSE_STORE_ACCESS;
-        else
-          cause = 0;
-        if (!cause) {
-          h->lr_valid = 0;
-          write_rd(h, c, rd, 1);
-          break;
-        }
+      /* An SC that the core fails locally sends no request, but the tile
+         port still checks it, so it faults as any other SC would. */
+      if (op == NK_MOP_SC && !cause && !(h->lr_valid && h->lr_addr == addr)) {
+        h->lr_valid = 0;
+        write_rd(h, c, rd, 1);
+        break;
       }
       if (cause) {
         raise(&e, (uint64_t)cause, addr);

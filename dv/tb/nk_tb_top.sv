@@ -387,15 +387,6 @@ module nk_tb_top;
 
   // ---------------------------------------------------------------- reset
   // rst_ni falls between clock edges, as an asynchronous reset may.
-  // The cluster's reset synchronizer can power up low, and then the units
-  // behind it see no falling reset edge. It starts high here, as it would
-  // after rst_ni had been high, and the first assertion of rst_ni clears it.
-  initial begin
-    force u_dut.u_rst_sync.sync_q = '1;
-    #(CLK_HALF / 4.0);
-    release u_dut.u_rst_sync.sync_q;
-  end
-
   task automatic apply_reset();
     if (rst_ni) begin
       #(CLK_HALF / 3.0);

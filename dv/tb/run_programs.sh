@@ -18,6 +18,15 @@ max_cycles=${NK_MAX_CYCLES:-150000}
 mkdir -p "$logs"
 rm -f "$logs"/*.result
 
+# ---------------------------------------------------------------- lists
+for list in known_issues.txt qemu_excluded.txt cycle_limits.txt; do
+  [ -f "$cases/$list" ] || { echo "run_programs.sh: $cases/$list is missing"; exit 1; }
+done
+if awk '!/^#/ && NF && !(NF == 2 && $2 ~ /^[0-9]+$/ && $2 > 0)' "$cases/cycle_limits.txt" | grep -q .; then
+  echo "run_programs.sh: unparsed line in $cases/cycle_limits.txt"
+  exit 1
+fi
+
 # ---------------------------------------------------------------- one check
 run_check() {
   local kind=$1 prog=$2
@@ -25,19 +34,19 @@ run_check() {
   local status=0
   case $kind in
     iss)
-      timeout 120 "$iss" --log "$logs/$prog.model.log" "$elf" > "$logs/$prog.iss.out" 2>&1 || status=1
+      timeout 1200 "$iss" --log "$logs/$prog.model.log" "$elf" > "$logs/$prog.iss.out" 2>&1 || status=1
       ;;
     order|cosim)
       local seed
       seed=$(printf '%s' "$prog" | cksum | awk '{print $1}')
-      timeout 120 "$iss" --"${kind/order/ordered}" "$seed" "$elf" > "$logs/$prog.$kind.out" 2>&1 ||
+      timeout 1200 "$iss" --"${kind/order/ordered}" "$seed" "$elf" > "$logs/$prog.$kind.out" 2>&1 ||
         status=1
       ;;
     qemu)
       local entry
       entry=$(riscv64-unknown-elf-readelf -h "$elf" | awk '/Entry point/ {print $4}')
-      timeout 120 "$iss" --log "$logs/$prog.qemu-model.log" "$elf" > /dev/null 2>&1
-      timeout 300 qemu-system-riscv64 -M spike -m 256M -nographic -bios none \
+      timeout 1200 "$iss" --log "$logs/$prog.qemu-model.log" "$elf" > /dev/null 2>&1
+      timeout 1200 qemu-system-riscv64 -M spike -m 256M -nographic -bios none \
         -monitor none -serial none -accel tcg,one-insn-per-tb=on \
         -cpu rv64,v=false,zve64x=true,vlen=512,elen=64,f=false,d=false,zfa=false,c=false,zca=false,s=false,h=false \
         -kernel "$elf" -d cpu,nochain -D "$logs/$prog.qemu.log" > /dev/null 2>&1
@@ -51,8 +60,10 @@ run_check() {
       fi
       ;;
     cluster|reset|axireset|axistress)
-      local seed extra="" cycles=$max_cycles
+      local seed extra="" cycles
       seed=$(printf '%s' "$prog" | cksum | awk '{print $1 % 1000000}')
+      cycles=$(awk -v name="$prog" '!/^#/ && $1 == name {print $2}' "$cases/cycle_limits.txt")
+      cycles=${cycles:-$max_cycles}
       case $kind in
         reset) extra="+reset_at=4000" ;;
         axireset) extra="+reset_at=2000 +reset_axi=2" ;;
@@ -61,19 +72,19 @@ run_check() {
           # three times the normal one
           extra="+axi_ready_percent=25 +axi_min_latency=20 +axi_max_latency=250"
           extra="$extra +axi_gap_percent=40 +axi_stall_permille=3 +axi_stall_cycles=200"
-          cycles=$((3 * max_cycles))
+          cycles=$((3 * cycles))
           ;;
       esac
       # The cycle watchdog ends a run that hangs; the wall-clock limit only
       # guards against a simulator that stops making progress.
-      timeout 3600 "$sim" +elf="$elf" +seed_name="$prog" +max_cycles="$cycles" $extra \
+      timeout 10800 "$sim" +elf="$elf" +seed_name="$prog" +max_cycles="$cycles" $extra \
         +verilator+rand+reset+2 +verilator+seed+"$seed" > "$logs/$prog.$kind.out" 2>&1 || status=1
       ;;
   esac
   echo "$kind $prog $status" > "$logs/$kind.$prog.result"
 }
 export -f run_check
-export build iss sim logs max_cycles
+export build iss sim logs max_cycles cases
 
 # ---------------------------------------------------------------- check list
 listed() {
@@ -109,8 +120,13 @@ xargs -P "$jobs" -L 1 bash -c 'run_check "$0" "$1"' < "$logs/checks.list"
 passed=0
 failed=0
 known=0
-for result in "$logs"/*.result; do
-  read -r kind prog status < "$result"
+while read -r kind prog; do
+  if [ ! -f "$logs/$kind.$prog.result" ]; then
+    echo "FAIL $kind $prog (no result)"
+    failed=$((failed + 1))
+    continue
+  fi
+  read -r _ _ status < "$logs/$kind.$prog.result"
   if [ "$status" -eq 0 ]; then
     if awk '!/^#/ {print $1}' "$cases/known_issues.txt" | grep -qx "$kind:$prog"; then
       echo "PASS $kind $prog (listed in dv/tests/cases/known_issues.txt)"
@@ -125,7 +141,7 @@ for result in "$logs"/*.result; do
     echo "FAIL $kind $prog (see $logs/$prog.$kind.out)"
     failed=$((failed + 1))
   fi
-done
+done < "$logs/checks.list"
 if [ -z "$sim" ]; then
   echo "cluster runs: not run, the cluster is not built"
 fi

@@ -76,12 +76,12 @@ main:
         li      s10, -1
         lr.d    a0, (s2)
         CHECK   5, s2, 11
-        /* the LR trapped, so the core fails this SC without a request and
-           it cannot reach the tile port check */
+        /* The LR trapped, so the core fails this SC without a request, but
+           the tile port still checks it and the atomic outside tile memory
+           faults. */
         li      s10, -1
         sc.w    a0, t1, (s2)
-        NK_EXPECT s10, -1, 12
-        NK_EXPECT a0, 1, 14
+        CHECK   7, s2, 12
         li      s2, NK_CTRL_BASE + NK_HR_MTIMECMP_OFFSET
         li      s10, -1
         amoswap.d a0, t1, (s2)
