@@ -237,3 +237,53 @@ with the C++ at -O1 and at 480 at -O2, so -O1 is kept. After the program end
 the testbench waits until the cluster is quiet, at most 3,000 cycles, where
 it used to wait 3,000 cycles every time, so a short program such as isa_alu
 now takes 1,625 cycles instead of 4,370.
+
+2.1 Programs on the cluster
+---------------------------
+
+make test-top runs 82 programs on the cluster (60 written programs and 22
+random streams), each once with its seed, and eight of them a second time
+for the reset, axireset and axistress checks. On the current RTL,
+55 programs pass the cluster check and all eight extra runs pass. The
+other 27 fail and are listed in dv/tests/cases/known_issues.txt, where
+make test-top reports them as known. Their causes are listed in the
+following table.
+
+=====================================================  ========  ====================================================
+Cause                                                  Programs  Programs affected
+=====================================================  ========  ====================================================
+Strided and indexed accesses are not built             10        vec_strided_indexed, vec_fault_vstart,
+                                                                 vec_misaligned, vec_chain_dram, vec_chain_tile,
+                                                                 part_block, random_vmem_halibut,
+                                                                 random_vmem_lamprey, random_vtile_sturgeon,
+                                                                 random_vtile_grouper
+Element check faults masked-off elements               2         vec_masked_fault, vec_fault_resume
+Narrowing destination over its source (DR-18)          1         vec_narrow_overlap
+Whole-register moves write the wrong bytes             5         vec_reduce, vec_slide, random_vext_narwhal,
+                                                                 random_vext_manatee, random_vext_wrasse
+vmv.s.x with a nonzero vstart leaves element 0         1         vec_vstart
+Program longer than the 150,000-cycle watchdog         8         vec_lmul_int, vec_lmul_mask, vec_lmul_wide,
+                                                                 random_vcmp_chiton, random_vcmp_limpet,
+                                                                 random_vec_anemone, random_vec_bullkelp,
+                                                                 random_vec_sculpin
+=====================================================  ========  ====================================================
+
+The programs of the last row retire about one instruction every 20 cycles,
+because every result is stored to DRAM and read back by scalar loads that
+wait for the DRAM model, and they show no mismatch up to the watchdog. They
+were not run with a longer watchdog on this RTL. vec_arith is of the same
+kind and passes in 150,575 cycles under its own watchdog of
+dv/tests/cases/cycle_limits.txt.
+
+The run of make test-top with SIM_JOBS=4 took 99 minutes on the loaded
+machine (load average 20 to 40). Its 90 cluster runs used about 6,300 CPU
+seconds, measured from the simulator's report where a run passed and
+estimated at 482 cycles per CPU second where it failed. Taking CPU time as
+the wall time of an idle machine, eight runs at once (SIM_JOBS=8) would take
+about 15 minutes for the cluster part. Once the eight programs of the last
+row run to their end, they add about 3.8 million cycles, and the cluster
+part would take about 27 minutes at SIM_JOBS=8, most of it the single run of
+random_vec_sculpin (about 740,000 cycles). With every program of the table
+running to its end the estimate is about 42 minutes, close to the 45 minutes
+that CI allows the cluster part. Both figures are estimates from the cycles
+per instruction seen, not measurements.

@@ -27,6 +27,13 @@ if awk '!/^#/ && NF && !(NF == 2 && $2 ~ /^[0-9]+$/ && $2 > 0)' "$cases/cycle_li
   exit 1
 fi
 
+# Watchdog of one program: its line in cycle_limits.txt or the default.
+cycle_limit() {
+  local cycles
+  cycles=$(awk -v name="$1" '!/^#/ && $1 == name {print $2}' "$cases/cycle_limits.txt")
+  echo "${cycles:-$max_cycles}"
+}
+
 # ---------------------------------------------------------------- one check
 run_check() {
   local kind=$1 prog=$2
@@ -62,8 +69,7 @@ run_check() {
     cluster|reset|axireset|axistress)
       local seed extra="" cycles
       seed=$(printf '%s' "$prog" | cksum | awk '{print $1 % 1000000}')
-      cycles=$(awk -v name="$prog" '!/^#/ && $1 == name {print $2}' "$cases/cycle_limits.txt")
-      cycles=${cycles:-$max_cycles}
+      cycles=$(cycle_limit "$prog")
       case $kind in
         reset) extra="+reset_at=4000" ;;
         axireset) extra="+reset_at=2000 +reset_axi=2" ;;
@@ -83,7 +89,7 @@ run_check() {
   esac
   echo "$kind $prog $status" > "$logs/$kind.$prog.result"
 }
-export -f run_check
+export -f run_check cycle_limit
 export build iss sim logs max_cycles cases
 
 # ---------------------------------------------------------------- check list
@@ -108,10 +114,17 @@ for prog in "$@"; do
   fi
 done
 
-# Cluster runs go first, since they take longest, and of them the AXI and
-# reset runs, which take longest of all.
+# Cluster runs go first, longest watchdog first, so that the longest runs
+# do not start last. Among equal watchdogs the AXI and reset runs lead.
 : > "$logs/checks.list"
-for kind in axistress axireset reset cluster iss order cosim qemu; do
+for kind in axistress axireset reset cluster; do
+  printf '%s\n' "${checks[@]}" | grep "^$kind " | while read -r kind prog; do
+    weight=$(cycle_limit "$prog")
+    [ "$kind" = axistress ] && weight=$((3 * weight))
+    echo "$weight $kind $prog"
+  done
+done | sort -s -k1,1nr | cut -d' ' -f2- >> "$logs/checks.list"
+for kind in iss order cosim qemu; do
   printf '%s\n' "${checks[@]}" | grep "^$kind " >> "$logs/checks.list"
 done
 xargs -P "$jobs" -L 1 bash -c 'run_check "$0" "$1"' < "$logs/checks.list"

@@ -111,13 +111,12 @@ pattern coverage) has been measured on the cluster yet.
 
 The following are not built, not measured, or built and failing.
 
-- `make test-cluster` builds the cluster testbench and runs every program
-  on the RTL against the model; it is not part of `make test` yet. The
-  scalar ALU, branch, load/store, multiply/divide, CSR, PMP, DRAM and
-  two-partition IPI programs pass there; atomics, barriers, remote tile
-  memory, interrupts and most vector programs do not yet, and a random
-  power-up state of the reset synchronizer can stop a run at its first clock
-  edge in a bound reset check.
+- `make test-top`, part of `make test`, builds the cluster testbench and
+  runs every program on the RTL against the model. 55 of the 82 programs
+  pass there, and all reset, AXI reset and AXI stress runs pass. The other
+  27 are listed in dv/tests/cases/known_issues.txt with their causes, which
+  the verification document groups in its section on programs on the
+  cluster.
 - nk_lhm is built and passes its unit test, but it is not yet placed in
   `nk_cluster`: the east port of row 1 has no node, the clock step and
   temperature ports stay low, and the lanes have no test register, input
@@ -126,10 +125,11 @@ The following are not built, not measured, or built and failing.
   visit (it is logged as an unconfirmed fail), skips a lane that is never
   idle with only a count, and does not check that the repository's patterns
   match PAT_COUNT.
-- The cluster checks of the programs in dv/tests/cases/known_issues.txt fail
-  for the reasons given there (strided and indexed accesses, the masked-off
-  element check), and the co-simulation check drops bank events when sixteen
-  harts issue vector loads at once (fir, svc_share_bank, svc_latency).
+- Eight long vector programs do not end within the 150,000-cycle watchdog
+  of `make test-top`. They show no mismatch up to it and have not been run
+  with a longer watchdog on this RTL.
+- A whole-register move (vmv1r.v to vmv8r.v) writes the wrong bytes, and
+  vmv.s.x entered with a nonzero vstart below vl does not write element 0.
 - Strided and indexed vector accesses are not built and raise an
   illegal-instruction exception. Lane sparing is not built.
 - An instruction whose destination overlaps a source recorded at another EEW
