@@ -41,9 +41,10 @@ tables, timers, barriers and the AXI4-Lite configuration port.
 
 Every unit below is built in its final microarchitecture and passes `make
 lint` and `make elab`. All but nk_lhm are wired into `nk_tile` and
-`nk_cluster`. The test that exercises each one is named beside it. The
-cluster runs part of the test programs on the RTL (`make test-cluster`, see
-the known issues).
+`nk_cluster`. The test that exercises each one is named beside it. `make
+test` runs every test program on the cluster RTL against the model (`make
+test-top`): 55 of the 82 programs pass there, and the other 27 are listed
+with their causes in the known issues.
 
 | Unit | What is built | Test |
 |---|---|---|
@@ -54,16 +55,19 @@ the known issues).
 | nk_part | AXI4-Lite port, partition tables with shadow commit and quiesce, timers, IPIs, barriers, boot control, interrupt routing, error log, mesh endpoint | `make test-part` |
 | nk_core | RV64IMA_Zicsr, M and U modes, PMP, 16 KiB instruction cache, branch history table, four outstanding loads, precise traps, vector dispatch | `make test-core` (harness with a tile-port model) |
 | nk_lane, nk_xlane | VRF slice, SIMD ALU with fixed point, three-stage MAC, divider, reduction tree, slide network, lane map | `make test-lane` (independent C model over DPI) |
-| nk_vseq, nk_vlsu | Decode and legality, vtype/vl, queue, chaining in elements, EEW record and reshuffle, unit-stride/mask/whole-register accesses, element check and vstart restart | `make test-cluster` (vector programs on the RTL) |
+| nk_vseq, nk_vlsu | Decode and legality, vtype/vl, queue, chaining in elements, EEW record and reshuffle, unit-stride/mask/whole-register accesses, element check and vstart restart | `make test-top` (vector programs on the cluster) |
 | nk_lhm | Pattern repository, per-lane schedule with adaptive interval and depth, clock step and temperature handshakes, visit sequencer with nominal retest, lane maps and fence requests, 256-entry history drained to a ring over its own mesh endpoint | `make test-lhm` (unit testbench with an independent model); not yet placed in `nk_cluster` |
 
-The C reference model (`dv/model`), 55 written test programs and 20 random
-streams on fixed seeds (`dv/tests/cases`) and the cluster testbench (`dv/tb`)
-are in place. `make test-top` runs every program on the model, with bank
-reordering and co-simulation checks, and compares single-hart programs with
-QEMU. `make fir-model` and `make svc-model` check the FIR kernel and the
-partition service programs on the model; their figures are measured only on
-the RTL (`make fir`, `make svc`), which has not run them yet.
+The C reference model (`dv/model`), 60 written test programs and 22 random
+streams on fixed seeds (`dv/tests/cases`) and the cluster testbench (`dv/tb`,
+with nk_tile as a Verilator hierarchical block) are in place. `make test-top`
+runs every program on the model, with bank reordering and co-simulation
+checks, compares single-hart programs with QEMU, and runs every program on
+the cluster RTL, some of them again with a reset in mid-traffic, a reset
+while AXI bursts are outstanding, or heavy AXI backpressure. `make fir-model`
+and `make svc-model` check the FIR kernel and the partition service programs
+on the model, and `make fir` and `make svc` measure their figures on the
+cluster.
 
 ## Build and test
 
@@ -90,9 +94,8 @@ the nearest instruction-set simulator that is served.
 
 ## Measured results
 
-The figures below were measured by the make targets named. None of the
-requirements' targets (FIR throughput, partition fairness, victim latency,
-pattern coverage) has been measured on the cluster yet.
+The figures below were measured by the make targets named. The FIR
+throughput and pattern coverage targets have not been measured yet.
 
 | Figure | Result | Target |
 |---|---|---|
@@ -102,74 +105,87 @@ pattern coverage) has been measured on the cluster yet.
 | nk_axi issue shares, weights 1:2:3:4, 4,096-cycle window | 0.100, 0.200, 0.300, 0.400 | `make test-axi` |
 | NI bucket at 0.5 flit per cycle | 0.49 to 0.50 flits per cycle charged | `make test-ni` |
 | NI response shares, weights 2:4 | 0.667 to the heavier partition | `make test-ni` |
-| Core: CPI of ALU code, local load to the third instruction, branch costs | As specified (1, no stall, 1 and 2 bubbles) | `make test-core` |
+| Core: CPI of ALU code, local load to the third instruction, branch costs | As in interface Section 10.7 (1, no stall, taken 1 and mispredicted 3 bubbles) | `make test-core` |
+| Partition shares of one tile's banks, programmed 0.4/0.3/0.2/0.1, 4,096-cycle windows 3 to 10 | 0.392 to 0.407, 0.298 to 0.305, 0.194 to 0.205, 0.095 to 0.107 (worst 6.7% from the programmed share, target 5%) | `make svc` |
+| Partition shares of the AXI port, same programming | 0.369 to 0.374, 0.301 to 0.308, 0.214 to 0.218, 0.109 to 0.110 (worst 10.3%, target 5%) | `make svc` |
+| Victim's worst remote 64-byte read, loaded against unloaded | Tile memory 99 against 91 cycles (1.09x), DRAM 138 against 138 (1.00x); target at most 2x | `make svc` |
 | Mesh protocol model | 2,155,674 states, no error | `make model` |
 | Bank pipeline model | 4,184,870 states, no error | `make model` |
-| nk_lhm, ASAP7 cells and slow-corner setup slack before placement (area mapping) | 14,935 cells, +1,025 ps | `make synth-lhm` |
+
+Synthesis figures follow, in ASAP7 cells and slow-corner setup slack before
+placement, from `make synth-<unit>` with the area mapping unless noted.
+
+| Unit | Cells | Setup slack | Budget (cells) |
+|---|---|---|---|
+| nk_rtr | 53,135 (49,431 with the speed mapping) | +506 ps (+472 ps) | 60,000 |
+| nk_ni | 40,581 (41,414 with the speed mapping) | +436 ps (+466 ps) | 60,000 |
+| nk_smem | 74,439 | -948 ps | 60,000 |
+| nk_axi | 134,550 (123,384 with the speed mapping) | +1,004 ps (speed) | 100,000 |
+| nk_part | 52,322 | +1,151 ps | 60,000 |
+| nk_core | 70,463 | +322 ps | 60,000 |
+| nk_vseq | 39,566 | +53 ps | 40,000 |
+| nk_vlsu | 87,492 | +599 ps | 60,000 |
+| nk_xlane | 55,692 | +181 ps | 60,000 |
+| nk_lane (one of five) | 88,468 | +542 ps | 70,000 |
+| nk_lhm | 14,935 | +1,025 ps | none given |
 
 ## Known issues
 
 The following are not built, not measured, or built and failing.
 
-- `make test-top`, part of `make test`, builds the cluster testbench and
-  runs every program on the RTL against the model. 55 of the 82 programs
-  pass there, and all reset, AXI reset and AXI stress runs pass. The other
-  27 are listed in dv/tests/cases/known_issues.txt with their causes, which
-  the verification document groups in its section on programs on the
-  cluster.
+- 27 of the 82 programs fail their cluster check, each listed with its cause
+  in dv/tests/cases/known_issues.txt (`make test-top` reports them as known):
+  strided and indexed vector accesses are not built and raise an
+  illegal-instruction exception (10 programs); the element check faults
+  masked-off elements (2); whole-register moves write the wrong bytes (5);
+  `vmv.s.x` with a nonzero vstart does not write element 0 (1); the DR-18
+  overlap below (1); and eight long vector programs, which store every result
+  to DRAM and read it back, do not end within their 150,000-cycle watchdog.
 - nk_lhm is built and passes its unit test, but it is not yet placed in
   `nk_cluster`: the east port of row 1 has no node, the clock step and
-  temperature ports stay low, and the lanes have no test register, input
-  multiplexer or idle counter yet, so no lane is tested or spared.
+  temperature ports stay low, and the lanes' test register, input
+  multiplexer, idle counter and slice copy are held idle in nk_tile, so no
+  lane is tested or spared on the cluster. The pattern image and its
+  coverage report are not built.
 - nk_lhm does not fence a lane whose nominal retest is aborted in the same
   visit (it is logged as an unconfirmed fail), skips a lane that is never
   idle with only a count, and does not check that the repository's patterns
   match PAT_COUNT.
-- Eight long vector programs do not end within the 150,000-cycle watchdog
-  of `make test-top`. They show no mismatch up to it and have not been run
-  with a longer watchdog on this RTL.
-- A whole-register move (vmv1r.v to vmv8r.v) writes the wrong bytes, and
-  vmv.s.x entered with a nonzero vstart below vl does not write element 0.
-- Strided and indexed vector accesses are not built and raise an
-  illegal-instruction exception. Lane sparing is not built.
 - An instruction whose destination overlaps a source recorded at another EEW
   (for example `vnsrl.wi v12, v12, 1` with v12 at EEW 32 and vl below VLMAX)
-  leaves its undisturbed elements in the old layout.
-- A register written as a mask and then read as data, or the reverse, is not
-  converted between the two layouts.
-- The vector element check treats masked-off elements like active ones, so a
-  masked-off element at a forbidden address faults.
+  leaves its undisturbed elements in the old layout (DR-18).
 - nk_vlsu ignores the tile port's fault answer and relies on its own element
   check, which a bound assertion watches.
-- Timing at 2.5 ns is not met. Slow-corner setup slack before placement,
-  from `make synth-<unit>` with the area mapping script (pessimistic): nk_smem
-  -1,371 ps (vlreq_addr_i into the tile-port regulator), nk_vseq -4,304 ps
-  (issue scoreboard). nk_axi +816, nk_rtr +481, nk_ni +653 (run with a raised
-  memory limit, see below), nk_core +188, nk_vlsu +478, nk_xlane +193 ps. One
-  lane (+457 ps) has 2,903 untimed endpoints, its ALU and MAC, because its
-  clock selector is tied to the functional clock in the unit build. nk_part does not
-  map (ABC failed): its commit copy uses variable part-selects over the
-  2,216-bit table.
-- nk_ni holds an 8,192-bit array outside the RAM wrappers, which the flow
-  refuses at the 4,096-bit limit.
-- Area is over the layout figure of 40,000 cells per unit and 250,000 per
-  tile (`make synth-<unit>`): nk_axi 198,741, nk_rtr 78,558, nk_ni 92,682,
-  nk_smem 87,303, nk_core 109,735, nk_vseq 47,066, nk_vlsu 88,493, nk_xlane
-  56,700 and one lane 97,317 cells, about 1.05 million per tile. One lane is
-  over its budget of 70,000: its VRF banks keep a load multiplexer on every
-  stored bit because the flop RAM wrapper has no clock gates, and its four
-  17x17 multipliers are a large share of the rest.
-- `make pnr` has laid out only the clock selector wrapper (no unrouted net,
-  no DRC, positive setup and hold at both corners); no unit has been laid
-  out. `make synth` (the full cluster) has not been run.
+- A partition commit holds instruction refills and invalidates the
+  instruction caches of the tiles involved, but instructions already in the
+  core's pipeline when the cache is invalidated still retire, although their
+  lines were checked under the old table (DR-20). The vector side of the
+  hold (DR-19) is not built: a vector memory instruction whose check passed
+  can start under the new table. Neither case has a test yet.
+- The partition shares miss the 5% target (`make svc`, table above): worst
+  6.7% in tile memory and 10.3% at the AXI port. The bank arbiter of nk_smem
+  can leave a waiting request ungranted without bound when other requests
+  withdraw or cost nothing (found by a formal harness, not by a program).
+- Timing at 2.5 ns is not met in nk_smem (-948 ps from vlreq_addr_i to the
+  ready outputs, `make synth-smem`). The other units meet setup at the slow
+  corner before placement, as the table above shows.
+- Over their cell budgets (`make synth-<unit>`): nk_axi 134,550 (best
+  123,384 with the speed mapping, after four attempts; about 20,000 bits of
+  flip-flop storage in its queues, ID pool and reassembly buffers), nk_lane
+  88,468 (after three attempts; its ALU, VRF and MAC take 22,548, 18,350 and
+  17,805 cells of a 92,336-cell hierarchical run), nk_vlsu 87,492, nk_smem
+  74,439 and nk_core 70,463.
+- `make synth` (the cluster from the tile's timing model) has not completed:
+  its first run stopped on an 8,192-bit NI array, since moved behind a RAM
+  wrapper, and its second was stopped before the tile netlist was written.
+  `make pnr`
+  has laid out only the clock selector wrapper. The clock gates of the RAM
+  wrappers use the ASAP7 ICG cell, which the flow may list as do-not-use;
+  this is not checked yet.
 - The FIR throughput target has not been measured.
-- The arbiter proof (`make formal-rtr`) covers the router arbiter alone; no
-  starvation bound is proved for the router or the bank arbiter as a whole.
-- Partitions that share a VC level can stall each other at nk_axi's ejection
-  buffers and at a home NI's intake.
-- nk_part grants error reports by fixed priority, so a high-numbered reporter
-  can wait while lower ones report without pause.
+- The formal proof of the router arbiter runs outside CI (`make
+  formal-rtr`); no starvation bound is proved for the router as a whole.
 - The reference models of the nk_smem and nk_ni tests were written by the
   designers of those units, not independently of them.
-- The planted faults of nk_vseq and nk_vlsu name `make test-top`, which does
-  not run the RTL yet, so they are not run in CI.
+- The planted faults of nk_vseq and nk_vlsu name `make test-top`, whose
+  vector programs do not all pass yet, so they are not run in CI.
