@@ -65,11 +65,9 @@ The findings of the first reading are listed in the following table.
        which are then read as EEW 16.
      - A partial write of a register recorded at another EEW is preceded by a
        reshuffle.
-     - The programs vec_mask_sew and vec_mask_sew_cmp run on the model and on
-       the cluster (make test-top). vec_mask_sew_cmp, with its mask written by
-       a compare, passes. vec_mask_sew, with its mask written by vmv.s.x,
-       fails on the cluster because a register written as data is not
-       converted when it is read as a mask; it is a known issue.
+     - The programs vec_mask_sew (mask written by vmv.s.x) and
+       vec_mask_sew_cmp (mask written by a compare) run on the model and on
+       the cluster and pass (make test-top).
    * - DR-05
      - High
      - Chaining by group index lets vslidedown.vi after a two-group vle16 read
@@ -80,10 +78,7 @@ The findings of the first reading are listed in the following table.
      - The programs vec_chain_remote (slide-down and reduction behind a remote
        load) and vec_chain_widen (widening multiply-accumulate, reductions
        and slide-down, each chained behind a remote load) run on the model and
-       on the cluster (make test-top). On the cluster the chained results
-       match the model, and both programs then fail on their final local
-       vector store, whose first word is wrong after a random power-up state;
-       both are known issues.
+       on the cluster and pass (make test-top).
    * - DR-06
      - High
      - A scalar load passes an older vector load of the same bytes and sees an
