@@ -183,6 +183,10 @@ The following are not built, not measured, or built and failing.
   wrappers use the ASAP7 ICG cell, which the flow may list as do-not-use;
   this is not checked yet.
 - The FIR throughput target has not been measured.
+- `make lint test elab` takes well over ten minutes on eight cores: the
+  cluster part of `make test-top` alone is estimated at about 15 minutes at
+  eight runs at once on an idle machine (doc/verification.rst), after a
+  cluster build of about six minutes with nk_tile as a hierarchical block.
 - The formal proof of the router arbiter runs outside CI (`make
   formal-rtr`); no starvation bound is proved for the router as a whole.
 - The reference models of the nk_smem and nk_ni tests were written by the
