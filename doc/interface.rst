@@ -895,33 +895,40 @@ port, the refill port, the nk_vlsu local port and one home queue per
 partition. A request is granted in one cycle with all its words or not at
 all, so a refill takes all eight banks and a home request of 16, 32 or 64
 bytes takes two, four or eight. Each cycle the sources are visited in a
-priority order, and a source is granted when none of its banks is taken by
-an earlier grant of the cycle and none is held by the two rules of Section
-8.8. The first valid source of the order holds its banks while it waits for
-those rules, which takes at most two cycles, so a request that spans several
-banks is never overtaken indefinitely by single-bank ones.
+priority order. The first valid source of the order is granted unless one of
+its banks is held by the two rules of Section 8.8, and while it waits for
+them no other source is granted. No new read-modify-write can then renew
+the hazard, so the wait ends within two cycles even when another source
+becomes first meanwhile. Once the first source is granted, each later
+source is granted when none of its banks is taken by an earlier grant of the
+cycle or held.
 
 The order starts at the current partition of a deficit round robin and goes
 round the partitions. The tile's own partition brings its four sources (core,
 refill, nk_vlsu and its own home queue) in a rotation that moves past the
 first of them each time that one is granted. A grant is charged to the
 current partition only, in bank cycles: one per word, two per
-read-modify-write word. The charge is made in the cycle after the grant, so
-the turn passes on one cycle after the credit is spent, and the grants of
-that cycle are carried as overdraw. A partition that becomes current is
-credited 16 x WEIGHT bank cycles, minus any overdraw carried from its last
-turn (kept up to 255). The turn passes on when the credit is spent or the
-partition has nothing waiting, but not while its first source waits for a
-hazard, so every turn grants its first request. A home request is a source
-only while hrsp_space_i of its partition is high, and a local request only
-while the tile-port bucket can pay for it.
+read-modify-write word, and one for a grant that reaches no word (a vector
+or home write whose every word has a zero mask). The charge is made in the
+cycle after the grant, and the grants of that cycle are carried as overdraw
+when it spends the credit. A partition that becomes current is credited
+16 x WEIGHT bank cycles, minus any overdraw carried from its last turn (kept
+up to 255). The turn passes on when the partition has nothing waiting, or in
+the cycle in which a charge of the turn spends the credit. A turn that begins
+with no credit passes on once its first source is granted, so every turn
+grants its first request. A home request is a source only while
+hrsp_space_i of its partition is high, and a local request only while the
+tile-port bucket can pay for it.
 
 A request that is a source and stays one is granted within
-4 x sum over p of (48 x W(p) + 3) cycles, where W(p) is WEIGHT of partition
-p with 0 read as 1. With every weight 1 this is 816 cycles. The bound follows
-from a turn of partition p lasting at most 48 x W(p) + 3 cycles and from the
-own partition's rotation reaching any of its four sources within four turns.
-It is checked in simulation (test-smem) and is not yet proved formally.
+4 x sum over p of (48 x W(p) + 2) cycles, where W(p) is WEIGHT of partition
+p with 0 read as 1. With every weight 1 this is 800 cycles. The bound follows
+from a turn of partition p lasting at most 48 x W(p) + 2 cycles, which holds
+at most 16 x W(p) grant cycles of the partition, each after at most two
+cycles of hazard wait, and from the own partition's rotation reaching any of
+its four sources within four turns. Sources other than the waiting one may
+stop and start being sources meanwhile. The bound is checked in simulation
+(make test-smem) and is not yet proved formally.
 
 8.10 Tile port decisions
 ------------------------

@@ -133,10 +133,10 @@ module nk_smem_arb (
   end
 
   // ---------------------------------------------------------------- greedy grant
-  // The first valid source holds its banks while it waits for a hazard, so
-  // a request spanning several banks cannot be overtaken indefinitely.
+  // While the first valid source waits for a hazard nothing else is granted.
+  // Its wait then ends within two cycles, whichever source is first, because
+  // no new read-modify-write can renew the hazard behind it.
   reg [ NK_BANKS-1:0] taken;
-  reg [ NK_BANKS-1:0] reserved;
   reg [ NK_BANKS-1:0] want;
   reg                 head_found;
   reg                 head_wait;
@@ -146,7 +146,6 @@ module nk_smem_arb (
     integer slot;
     grant_o    = {SRCS{1'b0}};
     taken      = {NK_BANKS{1'b0}};
-    reserved   = {NK_BANKS{1'b0}};
     head_found = 1'b0;
     head_wait  = 1'b0;
     for (slot = 0; slot < SRCS; slot = slot + 1) begin
@@ -157,12 +156,11 @@ module nk_smem_arb (
           head_found = 1'b1;
           if (src_ok[pick]) begin
             grant_o[pick] = 1'b1;
-            taken         = taken | want;
+            taken         = want;
           end else begin
-            reserved  = want;
             head_wait = 1'b1;
           end
-        end else if (src_ok[pick] && ((want & (taken | reserved)) == {NK_BANKS{1'b0}})) begin
+        end else if (!head_wait && src_ok[pick] && ((want & taken) == {NK_BANKS{1'b0}})) begin
           grant_o[pick] = 1'b1;
           taken         = taken | want;
         end
@@ -236,6 +234,20 @@ module nk_smem_arb (
     end
   end
 
+  // Requests that occupy no bank cycle (zero-mask writes) still pay one, so
+  // a stream of them cannot keep a turn open.
+  reg [SRCS*COST_W-1:0] cost_floor;
+
+  always @* begin : cost_minimum
+    integer src;
+    cost_floor = src_cost_i;
+    for (src = 0; src < SRCS; src = src + 1) begin
+      if (src_cost_i[src*COST_W+:COST_W] == {COST_W{1'b0}}) begin
+        cost_floor[src*COST_W+:COST_W] = {{(COST_W - 1) {1'b0}}, 1'b1};
+      end
+    end
+  end
+
   wire stale = (charged_part_q != cur_q);
   wire [CREDIT_W-1:0] credit_left = stale ? credit_q : (credit_q - charge);
   wire [DEBT_W:0] stale_sum = {1'b0, debt_q[charged_part_q]} + charge[DEBT_W:0];
@@ -246,9 +258,10 @@ module nk_smem_arb (
   wire overdraw_cap = (overdraw[CREDIT_W-1:DEBT_W] != {(CREDIT_W - DEBT_W) {1'b0}});
   wire [  DEBT_W-1:0] debt_left = !credit_left[CREDIT_W-1] ? {DEBT_W{1'b0}} :
                                   overdraw_cap ? {DEBT_W{1'b1}} : overdraw[DEBT_W-1:0];
-  // A turn does not end while its head waits for a hazard, so every turn
-  // grants its head request at least once.
-  wire rotate = !waiting[cur_q] || (credit_spent && !head_wait);
+  // A turn passes on in the cycle its charge uses up the credit or, when it
+  // began with none, once its head is granted, so every turn grants its head.
+  wire charged_now = (charged_q != {SRCS{1'b0}}) && !stale;
+  wire rotate = !waiting[cur_q] || (credit_spent && (charged_now || !head_wait));
 
   always @* begin : drr_next
     integer step;
@@ -287,7 +300,7 @@ module nk_smem_arb (
       end
     end else begin
       charged_q      <= charged;
-      charged_cost_q <= src_cost_i;
+      charged_cost_q <= cost_floor;
       charged_part_q <= cur_q;
       if (stale) begin
         debt_q[charged_part_q] <= stale_debt;

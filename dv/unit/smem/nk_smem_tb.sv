@@ -364,6 +364,7 @@ module nk_smem_tb;
   // ---------------------------------------------------------------- traffic knobs
   int                      tpreq_ready_percent = 70;
   int                      hrsp_space_percent = 80;
+  bit                      hrsp_space_toggle        [PARTS];
   bit                      regulator_on = 1'b0;
   int                      local_words = 0;
   int                      wait_core = 0;
@@ -426,7 +427,10 @@ module nk_smem_tb;
   always @(posedge clk) begin
     int id;
     tpreq_ready <= chance(tpreq_ready_percent);
-    for (int p = 0; p < PARTS; p++) hrsp_space[p] <= chance(hrsp_space_percent);
+    for (int p = 0; p < PARTS; p++) begin
+      if (hrsp_space_toggle[p]) hrsp_space[p] <= !hrsp_space[p];
+      else hrsp_space[p] <= chance(hrsp_space_percent);
+    end
 
     if (!rst_n) begin
       dreq_valid  <= 1'b0;
@@ -990,7 +994,7 @@ module nk_smem_tb;
     int total;
     total = 0;
     for (int p = 0; p < PARTS; p++)
-    total += 48 * ((ref_model.weight[p] == 0) ? 1 : int'(ref_model.weight[p])) + 3;
+    total += 48 * ((ref_model.weight[p] == 0) ? 1 : int'(ref_model.weight[p])) + 2;
     return 4 * total;
   endfunction
 
@@ -1415,6 +1419,70 @@ module nk_smem_tb;
     end
   endtask
 
+  // A stream of zero-mask vector writes from the own partition, granted
+  // every cycle, while partition 2 keeps bank 6 taken ahead of partition 3
+  task automatic test_zero_cost_stream();
+    int served;
+    hrsp_space_percent = 100;
+    served = stat_home;
+    for (int i = 0; i < 3000; i++) begin
+      @(negedge clk);
+      if (vl_q.size() < 2) push_vl(1'b1, local_addr(i % HOT_ROWS, 0, 0), 8, 64'h0, random_block());
+      if (home_q[2].size() < 2)
+        push_home_word(2, OP_READ, 3, local_addr(i % HOT_ROWS, 6, 0), 0, 10);
+      if (home_q[3].size() < 2)
+        push_home(3, OP_READ, 6, local_addr(i % HOT_ROWS, 0, 0), 0, 0, 11, 1'b1);
+    end
+    vl_q.delete();
+    for (int p = 0; p < PARTS; p++) home_q[p].delete();
+    drain("zero-cost stream");
+    hrsp_space_percent = 80;
+    check(stat_home > served, "no home request served during the zero-cost stream");
+  endtask
+
+  // The own home queue loses its response space every other cycle, so the
+  // first source of the order alternates between it and the vector port,
+  // while partitions 0 and 2 place narrow writes on the banks of whichever
+  // is not first at the time.
+  task automatic test_withdrawing_head();
+    int          served;
+    int          writes_b;
+    int          writes_a;
+    int          offset;
+    logic [39:0] row_a;
+    logic [39:0] row_b;
+    row_a = local_addr(3, 0, 0);
+    row_b = local_addr(4, 0, 0);
+    hrsp_space_percent = 100;
+    hrsp_space_toggle[OWN_PART] = 1'b1;
+    served = stat_home;
+    writes_a = 0;
+    writes_b = 0;
+    for (int i = 0; i < 3000; i++) begin
+      @(negedge clk);
+      if (home_q[OWN_PART].size() < 2)
+        push_home(OWN_PART, OP_READ, 5, row_a + 40'd32, 0, 0, 12, 1'b1);
+      if (vl_q.size() < 2) push_vl(1'b0, row_b + 40'd16, 4, 0, 0);
+      if (home_q[0].size() < 2) begin
+        writes_b++;
+        offset = 16 + 8 * (writes_b % 2);
+        push_home_word(0, OP_WRITE, 2, row_b + 40'(offset), 64'(writes_b), 8);
+      end
+      if (home_q[2].size() < 2) begin
+        writes_a++;
+        offset = 56 - 8 * (writes_a % 2);
+        push_home_word(2, OP_WRITE, 2, row_a + 40'(offset), 64'(writes_a) << 32, 10);
+      end
+      if (home_q[3].size() < 2) push_home(3, OP_READ, 6, row_a, 0, 0, 11, 1'b1);
+    end
+    vl_q.delete();
+    for (int p = 0; p < PARTS; p++) home_q[p].delete();
+    hrsp_space_toggle[OWN_PART] = 1'b0;
+    drain("withdrawing head");
+    hrsp_space_percent = 80;
+    check(stat_home > served, "no home request served while the head withdrew");
+  endtask
+
   task automatic test_regulator();
     int start;
     int allowed;
@@ -1573,6 +1641,10 @@ module nk_smem_tb;
     tpreq_ready_percent = 70;
     phase("weighted bank share");
     test_weighted_share();
+    phase("bank arbitration, zero-cost stream");
+    test_zero_cost_stream();
+    phase("bank arbitration, withdrawing head");
+    test_withdrawing_head();
     phase("tile port regulator");
     test_regulator();
     phase("reset in traffic");
