@@ -1675,6 +1675,22 @@ under the old table, and every later request, instruction fetches from the
 instruction cache included, is checked under the new one. Partitions that are
 not involved keep running throughout.
 
+Inside a tile, held is formed from the signals listed in the following
+table. Only hold and held cross to nk_part, so these names are internal to
+the tile, and nk_part's port list (Section 11.6) stays the contract.
+
+=======  ==============  ==================================================================
+Unit     Signal          Meaning
+=======  ==============  ==================================================================
+nk_core  hold_i          Stop issuing memory instructions and instruction refills
+nk_core  held_o          hold_i is high and no load, store, AMO or refill is outstanding
+nk_vlsu  hold_i          Start no new vector memory check
+nk_vlsu  vm_busy_o       A check is in progress, or an instruction whose check has begun is
+                         queued or executing
+nk_ni    idle_o          No tracker entry is in use
+nk_tile  held_o          Registered AND of hold_i, nk_core held_o, NOT vm_busy_o and idle_o
+=======  ==============  ==================================================================
+
 11.5 Error reports
 ------------------
 
