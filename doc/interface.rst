@@ -910,25 +910,28 @@ first of them each time that one is granted. A grant is charged to the
 current partition only, in bank cycles: one per word, two per
 read-modify-write word, and one for a grant that reaches no word (a vector
 or home write whose every word has a zero mask). The charge is made in the
-cycle after the grant, and the grants of that cycle are carried as overdraw
-when it spends the credit. A partition that becomes current is credited
+cycle after the grant. A partition that becomes current is credited
 16 x WEIGHT bank cycles, minus any overdraw carried from its last turn (kept
-up to 255). The turn passes on when the partition has nothing waiting, or in
-the cycle in which a charge of the turn spends the credit. A turn that begins
-with no credit passes on once its first source is granted, so every turn
-grants its first request. A home request is a source only while
+up to 255). The turn passes on when the partition has nothing waiting, or
+in a cycle in which its first source is granted while the credit, before
+the charges of that cycle, is no larger than that grant's cost. So every
+turn grants its first request, and a turn never waits out a hazard after its
+credit is gone. What the grants of the last cycle cost beyond the remaining
+credit is carried as overdraw. A home request is a source only while
 hrsp_space_i of its partition is high, and a local request only while the
 tile-port bucket can pay for it.
 
 A request that is a source and stays one is granted within
-4 x sum over p of (48 x W(p) + 2) cycles, where W(p) is WEIGHT of partition
-p with 0 read as 1. With every weight 1 this is 800 cycles. The bound follows
-from a turn of partition p lasting at most 48 x W(p) + 2 cycles, which holds
-at most 16 x W(p) grant cycles of the partition, each after at most two
-cycles of hazard wait, and from the own partition's rotation reaching any of
-its four sources within four turns. Sources other than the waiting one may
-stop and start being sources meanwhile. The bound is checked in simulation
-(make test-smem) and is not yet proved formally.
+4 x sum over p of 48 x W(p) cycles, where W(p) is WEIGHT of partition p with
+0 read as 1. With every weight 1 this is 768 cycles. In a turn of partition
+p the first source is granted in at most 16 x W(p) cycles, since each of
+those grants costs at least one bank cycle, and each follows at most two
+cycles of hazard wait, so the turn lasts at most 48 x W(p) cycles. The own
+partition's rotation reaches any of its four sources within four of its
+turns, and the request therefore sees at most four turns of each
+partition. Sources other than the waiting one may stop and start being
+sources meanwhile. The bound is checked in simulation (make test-smem) and is
+not yet proved formally.
 
 8.10 Tile port decisions
 ------------------------

@@ -140,6 +140,7 @@ module nk_smem_arb (
   reg [ NK_BANKS-1:0] want;
   reg                 head_found;
   reg                 head_wait;
+  reg [SRC_IDX_W-1:0] head_src;
   reg [SRC_IDX_W-1:0] pick;
 
   always @* begin : greedy_grant
@@ -148,12 +149,14 @@ module nk_smem_arb (
     taken      = {NK_BANKS{1'b0}};
     head_found = 1'b0;
     head_wait  = 1'b0;
+    head_src   = {SRC_IDX_W{1'b0}};
     for (slot = 0; slot < SRCS; slot = slot + 1) begin
       pick = order[slot];
       want = src_want_i[pick*NK_BANKS+:NK_BANKS];
       if (src_valid_i[pick]) begin
         if (!head_found) begin
           head_found = 1'b1;
+          head_src   = pick;
           if (src_ok[pick]) begin
             grant_o[pick] = 1'b1;
             taken         = want;
@@ -250,18 +253,25 @@ module nk_smem_arb (
 
   wire stale = (charged_part_q != cur_q);
   wire [CREDIT_W-1:0] credit_left = stale ? credit_q : (credit_q - charge);
-  wire [DEBT_W:0] stale_sum = {1'b0, debt_q[charged_part_q]} + charge[DEBT_W:0];
-  wire [DEBT_W-1:0] stale_debt = (stale_sum[DEBT_W] || (charge[CREDIT_W-1:DEBT_W+1] != 0)) ?
+  // A turn that ends with credit left keeps it against the charge of its
+  // last grants, which arrives after the turn has passed on.
+  reg [COST_W-1:0] left_q;
+  wire [CREDIT_W-1:0] stale_charge = charge - {{(CREDIT_W - COST_W) {1'b0}}, left_q};
+  wire [DEBT_W:0] stale_sum = {1'b0, debt_q[charged_part_q]} + stale_charge[DEBT_W:0];
+  wire [DEBT_W-1:0] stale_debt = (stale_sum[DEBT_W] || (stale_charge[CREDIT_W-1:DEBT_W+1] != 0)) ?
                                  {DEBT_W{1'b1}} : stale_sum[DEBT_W-1:0];
-  wire credit_spent = credit_left[CREDIT_W-1] || (credit_left == {CREDIT_W{1'b0}});
+  wire [COST_W-1:0] head_cost = cost_floor[head_src*COST_W+:COST_W];
+  wire head_spends = credit_left[CREDIT_W-1]
+                   || (credit_left <= {{(CREDIT_W - COST_W) {1'b0}}, head_cost});
   wire [CREDIT_W-1:0] overdraw = ~credit_left + 1'b1;
   wire overdraw_cap = (overdraw[CREDIT_W-1:DEBT_W] != {(CREDIT_W - DEBT_W) {1'b0}});
   wire [  DEBT_W-1:0] debt_left = !credit_left[CREDIT_W-1] ? {DEBT_W{1'b0}} :
                                   overdraw_cap ? {DEBT_W{1'b1}} : overdraw[DEBT_W-1:0];
-  // A turn passes on in the cycle its charge uses up the credit or, when it
-  // began with none, once its head is granted, so every turn grants its head.
-  wire charged_now = (charged_q != {SRCS{1'b0}}) && !stale;
-  wire rotate = !waiting[cur_q] || (credit_spent && (charged_now || !head_wait));
+  // A turn ends in the cycle in which its head is granted with no more
+  // credit than that grant costs, judged before the charges of the cycle, so
+  // every turn grants its head at least once and never waits out a hazard
+  // after its credit is gone.
+  wire rotate = !waiting[cur_q] || (head_found && !head_wait && head_spends);
 
   always @* begin : drr_next
     integer step;
@@ -295,13 +305,16 @@ module nk_smem_arb (
       charged_q      <= {SRCS{1'b0}};
       charged_cost_q <= {(SRCS * COST_W) {1'b0}};
       charged_part_q <= {NK_PART_W{1'b0}};
+      left_q         <= {COST_W{1'b0}};
       for (step = 0; step < NK_PARTS; step = step + 1) begin
         debt_q[step] <= {DEBT_W{1'b0}};
       end
     end else begin
-      charged_q      <= charged;
+      charged_q <= charged;
       charged_cost_q <= cost_floor;
       charged_part_q <= cur_q;
+      left_q <= (rotate && waiting[cur_q] && (next_part != cur_q) && !credit_left[CREDIT_W-1]) ?
+                credit_left[COST_W-1:0] : {COST_W{1'b0}};
       if (stale) begin
         debt_q[charged_part_q] <= stale_debt;
       end

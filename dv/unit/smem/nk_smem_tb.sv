@@ -994,7 +994,7 @@ module nk_smem_tb;
     int total;
     total = 0;
     for (int p = 0; p < PARTS; p++)
-    total += 48 * ((ref_model.weight[p] == 0) ? 1 : int'(ref_model.weight[p])) + 2;
+    total += 48 * ((ref_model.weight[p] == 0) ? 1 : int'(ref_model.weight[p]));
     return 4 * total;
   endfunction
 
