@@ -106,6 +106,12 @@ Random traffic                  Seeds SEED_MIXED_TRAFFIC, SEED_HOME_HEAVY, SEED_
                                 4,000 cycles each
 Weighted bank share             All four home queues on one bank for 4,096 cycles; each share of
                                 bank cycles within 5% of WEIGHT / sum of weights
+Bank arbitration, zero-cost     A zero-mask vector write every cycle from the own partition while
+stream                          partition 2 keeps bank 6 taken ahead of a 64-byte read of partition
+                                3, 3,000 cycles
+Bank arbitration, withdrawing   The own home queue loses hrsp_space every other cycle, a vector
+head                            read overlaps it, and partitions 0 and 2 place narrow writes on
+                                the banks of whichever is not first, 3,000 cycles
 Tile port regulator             Rate 0.5 word per cycle, burst 8: words passed within the bucket
                                 limits
 Reset in traffic                Reset during SEED_AFTER_RESET traffic, a request in the first
@@ -116,8 +122,11 @@ Final read back                 Every word used, read through the vector port
 Every response is checked for its exact cycle, data and tag, every port for
 its fault, every remote request for its fields on the NI channel, the local
 priority over remote response beats, and the wait of every request against
-the bound of Section 8.9. Any request that stays unaccepted for 3,000 cycles,
-remote ones included, is a failure. The run ends with the line "N passed, M failed".
+the bound of Section 8.9. The two bank arbitration phases exceed that bound
+on an arbiter that keeps granting other sources while its first source waits
+for a hazard, or that charges nothing for a grant reaching no word. Any
+request that stays unaccepted for 3,000 cycles, remote ones included, is a
+failure. The run ends with the line "N passed, M failed".
 The bound checkers in dv/sva/smem check every request and response
 handshake, the two rules of Section 8.8 in each bank, the fixed response
 latencies, hrsp_space before a home grant, and that no port is ready before
