@@ -5,6 +5,8 @@
 bind nk_ni nk_ni_chk u_nk_ni_chk (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
+    .cfg_i(cfg_i),
+    .tile_id_i(tile_id_i),
     .tpreq_valid_i(tpreq_valid_i),
     .tpreq_ready_o(tpreq_ready_o),
     .tpreq_fields_i({tpreq_op_i, tpreq_size_i, tpreq_addr_i, tpreq_src_i[0]}),

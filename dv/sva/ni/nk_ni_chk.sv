@@ -3,47 +3,49 @@
 // ============================================================================
 
 module nk_ni_chk (
-    input logic         clk_i,
-    input logic         rst_ni,
-    input logic         tpreq_valid_i,
-    input logic         tpreq_ready_o,
-    input logic [ 47:0] tpreq_fields_i,
-    input logic         tprsp_valid_o,
-    input logic         tprsp_ready_i,
-    input logic [137:0] tprsp_fields_o,
-    input logic         lnk_out_valid_o,
-    input logic [142:0] lnk_out_flit_o,
-    input logic         lnk_out_credit_valid_i,
-    input logic [  1:0] lnk_out_credit_vc_i,
-    input logic         lnk_in_valid_i,
-    input logic [142:0] lnk_in_flit_i,
-    input logic         lnk_in_credit_valid_o,
-    input logic [  1:0] lnk_in_credit_vc_o,
-    input logic [  3:0] hreq_valid_o,
-    input logic [  3:0] hreq_ready_i,
-    input logic [ 15:0] hreq_op_o,
-    input logic [ 11:0] hreq_size_o,
-    input logic [159:0] hreq_addr_o,
-    input logic [255:0] hreq_mask_o,
-    input logic [  3:0] hrsp_space_o,
-    input logic [  3:0] hrsp_valid_i,
-    input logic [  7:0] hrsp_status_i,
-    input logic         err_valid_o,
-    input logic         err_ready_i,
-    input logic [ 52:0] err_fields_o,
-    input logic [  2:0] credit_0_i,
-    input logic [  2:0] credit_1_i,
-    input logic [  2:0] credit_2_i,
-    input logic [  2:0] credit_3_i,
-    input logic [  2:0] owed_0_i,
-    input logic [  2:0] owed_1_i,
-    input logic [  2:0] owed_2_i,
-    input logic [  2:0] owed_3_i,
-    input logic [  1:0] issue_count_i,
-    input logic [  4:0] done_count_i,
-    input logic [  1:0] out_count_i,
-    input logic [ 15:0] tracker_valid_i,
-    input logic         idle_o
+    input logic          clk_i,
+    input logic          rst_ni,
+    input logic [2249:0] cfg_i,
+    input logic [   3:0] tile_id_i,
+    input logic          tpreq_valid_i,
+    input logic          tpreq_ready_o,
+    input logic [  47:0] tpreq_fields_i,
+    input logic          tprsp_valid_o,
+    input logic          tprsp_ready_i,
+    input logic [ 137:0] tprsp_fields_o,
+    input logic          lnk_out_valid_o,
+    input logic [ 142:0] lnk_out_flit_o,
+    input logic          lnk_out_credit_valid_i,
+    input logic [   1:0] lnk_out_credit_vc_i,
+    input logic          lnk_in_valid_i,
+    input logic [ 142:0] lnk_in_flit_i,
+    input logic          lnk_in_credit_valid_o,
+    input logic [   1:0] lnk_in_credit_vc_o,
+    input logic [   3:0] hreq_valid_o,
+    input logic [   3:0] hreq_ready_i,
+    input logic [  15:0] hreq_op_o,
+    input logic [  11:0] hreq_size_o,
+    input logic [ 159:0] hreq_addr_o,
+    input logic [ 255:0] hreq_mask_o,
+    input logic [   3:0] hrsp_space_o,
+    input logic [   3:0] hrsp_valid_i,
+    input logic [   7:0] hrsp_status_i,
+    input logic          err_valid_o,
+    input logic          err_ready_i,
+    input logic [  52:0] err_fields_o,
+    input logic [   2:0] credit_0_i,
+    input logic [   2:0] credit_1_i,
+    input logic [   2:0] credit_2_i,
+    input logic [   2:0] credit_3_i,
+    input logic [   2:0] owed_0_i,
+    input logic [   2:0] owed_1_i,
+    input logic [   2:0] owed_2_i,
+    input logic [   2:0] owed_3_i,
+    input logic [   1:0] issue_count_i,
+    input logic [   4:0] done_count_i,
+    input logic [   1:0] out_count_i,
+    input logic [  15:0] tracker_valid_i,
+    input logic          idle_o
 );
 
   localparam int DEPTH = 4;
@@ -183,6 +185,38 @@ module nk_ni_chk (
   a_reset_quiet :
   assert property (@(posedge clk_i) !rst_ni |-> !lnk_out_valid_o && !lnk_in_credit_valid_o &&
                    !err_valid_o && hreq_valid_o == '0 && !tprsp_valid_o);
+
+  // ---------------------------------------------------------------- partition fields
+  // Request packets carry the tile's partition from the active table and
+  // travel on its VC level; responses come back on the same level.
+  logic [2249:0] cfg_q;
+  logic [   1:0] tile_part;
+  logic [   1:0] in_part;
+
+  always_ff @(posedge clk_i) cfg_q <= cfg_i;
+
+  assign tile_part = cfg_q[2216+2*tile_id_i+:2];
+  assign in_part   = lnk_in_flit_i[8:7];
+
+  a_req_partition :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lnk_out_valid_o && !lnk_out_flit_o[130] && out_head |->
+                   lnk_out_flit_o[8:7] == tile_part);
+
+  a_req_level :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lnk_out_valid_o && !lnk_out_flit_o[130] && out_head |->
+                   lnk_out_flit_o[131] == cfg_q[554*tile_part+553]);
+
+  a_home_level :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lnk_in_valid_i && !lnk_in_flit_i[130] && in_head |->
+                   lnk_in_flit_i[131] == cfg_q[554*in_part+553]);
+
+  a_rsp_level :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lnk_in_valid_i && lnk_in_flit_i[130] && in_head |->
+                   lnk_in_flit_i[131] == cfg_q[554*tile_part+553]);
 
   // ---------------------------------------------------------------- queues
   a_issue_queue :
