@@ -90,9 +90,10 @@ the nearest instruction-set simulator that is served.
 
 ## Measured results
 
-The figures below were measured by the make targets named. None of the
-requirements' targets (FIR throughput, partition fairness, victim latency,
-pattern coverage) has been measured on the cluster yet.
+The figures below were measured by the make targets named. Of the
+requirements' targets, partition fairness and victim latency have been
+measured on the cluster (`make svc`, programming of the interface
+specification, Section 11.8); FIR throughput and pattern coverage have not.
 
 | Figure | Result | Target |
 |---|---|---|
@@ -100,6 +101,11 @@ pattern coverage) has been measured on the cluster yet.
 | One VC stream on a link | 1 flit per cycle | `make test-rtr` |
 | Widening int16 multiply-accumulate chain in the lanes | 128 micro-operations in 130 cycles | `make test-lane` |
 | nk_axi issue shares, weights 1:2:3:4, 4,096-cycle window | 0.100, 0.200, 0.300, 0.400 | `make test-axi` |
+| Bank arbiter, longest wait of a source that stays one, weights 1, 2, 0, 3 | 98 cycles, against the bound of 1,344 that the interface specification gives (Section 8.9) | `make test-smem` |
+| Partition shares, bank scenario, largest deviation from the programmed share in windows 3 to 10 | 6.7% (target 5%) | `make svc` |
+| Partition shares, AXI scenario, the same | 10.3% (target 5%), partition 0 served 0.37 against 0.40 | `make svc` |
+| Victim's worst 64-byte read of tile 5, loaded and unloaded | 99 and 91 cycles, ratio 1.09 (target 2) | `make svc` |
+| Victim's worst 64-byte DRAM read, loaded and unloaded | 138 and 138 cycles, ratio 1.00 (target 2) | `make svc` |
 | NI bucket at 0.5 flit per cycle | 0.49 to 0.50 flits per cycle charged | `make test-ni` |
 | NI response shares, weights 2:4 | 0.667 to the heavier partition | `make test-ni` |
 | Core: CPI of ALU code, local load to the third instruction, branch costs | As specified (1, no stall, 1 and 2 bubbles) | `make test-core` |
@@ -163,6 +169,19 @@ The following are not built, not measured, or built and failing.
   no DRC, positive setup and hold at both corners); no unit has been laid
   out. `make synth` (the full cluster) has not been run.
 - The FIR throughput target has not been measured.
+- The fairness target is missed in both scenarios of `make svc`. In the
+  bank scenario the programs credit the eight reads of a vector load when
+  the load completes, and the four harts of a partition run in step, so
+  partition 3's count alternates between about 80 and 90 reads a window. A
+  count of the grants of tile 5's home queues per 4,096 cycles, taken with
+  a probe that is not in the repository, gave partitions 0, 2 and 3 shares
+  among themselves within 1% of the programmed ratio from window 4 on, and
+  7% below it for partition 3 in window 3. In the AXI scenario nk_vlsu
+  keeps at most four remote reads of a hart outstanding, which at the DRAM
+  round trip lets a hart offer fewer reads than partition 0's rate allows
+  (0.031 a cycle). With the same probe, the NI request queues of tiles 0
+  to 3 were empty in 38% to 63% of the cycles, nk_axi's partition queues
+  were mostly empty, and no partition reached its AXI ID quota.
 - The arbiter proof (`make formal-rtr`) covers the router arbiter alone; no
   starvation bound is proved for the router or the bank arbiter as a whole.
 - Partitions that share a VC level can stall each other at nk_axi's ejection
