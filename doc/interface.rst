@@ -1486,6 +1486,19 @@ ls_wr_addr_i          6      in    Word address
 ls_wr_data_i          256    in    One word per logical lane
 ls_wr_be_i            32     in    Byte enables, eight per logical lane
 ls_wr_done_o          1      out   The oldest write is in the VRF of every lane
+copy_valid_i          1      in    Copy of a whole VRF slice offered
+copy_ready_o          1      out   Copy taken if valid
+copy_from_i           3      in    Slot whose 64 words are copied
+copy_to_i             3      in    Slot that receives them
+copy_done_o           1      out   The last word of the copy is written, one cycle
+tst_valid_i           1      in    Test bus command for this tile (Section 13.7)
+tst_slot_i            3      in    Lane slot of the command, 0 to 4
+tst_cmd_i             2      in    0 WORD, 1 ARM, 2 ABORT
+tst_word_i            3      in    Word code of a WORD command
+tst_data_i            64     in    Pattern word of a WORD command
+tst_idle_i            8      in    IDLE_CYCLES, static while a test is armed
+tst_done_o            1      out   Answer of the lane under test, one cycle
+tst_result_o          2      out   With tst_done_o: 0 PASS, 1 FAIL, 2 ABORTED
 ====================  =====  ====  ==========================================================
 
 Every ready depends only on state inside the array, never on the valid of
@@ -1511,9 +1524,27 @@ The lane map is registered where it enters nk_xlane. nk_vseq may change it
 only while every bit of lane_idle_o is high, and lane_idle_o stays low until
 the registered copy equals lane_map_i, which takes one cycle.
 
+The copy port moves the 64 words of the VRF slice of slot copy_from_i into
+slot copy_to_i, by physical slot and whatever the lane map, for the fence of
+Section 13.9. copy_ready_o is high while no copy runs. Once a copy is taken,
+xl_ready_o stays low until copy_done_o. nk_xlane first finishes the
+cross-lane micro-operations it took before, whose dones still appear on
+xl_done_o, and then copies one word per micro-operation through its own
+engine. The copied words raise no xl_done_o, and lane_idle_o is low while
+the copy runs. nk_vseq presents a copy only while every bit of lane_idle_o
+is high, with two different slots of 0 to 4, and offers nothing on the ALU,
+MAC and VRF ports until copy_done_o.
+
+The test bus reaches the array already matched to its tile. tst_valid_i is
+high for a command whose tst_tile_o names this tile, and tst_slot_i picks the
+lane. The lanes' answers are ORed onto tst_done_o and tst_result_o, because
+nk_lhm addresses one lane between an ARM and its answer. A command may name
+any slot, the spare included. The test itself is described in Section 13.8.
+
 The sizes and latencies in the following table were measured by make
 test-lane. The shortest latency is from the cycle a transfer is taken to the
-cycle of its done. A chained vwmacc.vx at SEW 16, eight micro-operations per
+cycle of its done. The copy and test figures are the longest seen, with test
+clocks from the nominal period to 1.7 times its frequency. A chained vwmacc.vx at SEW 16, eight micro-operations per
 tap over sixteen taps, runs at one micro-operation per cycle as long as the
 MAC latency is at most eight cycles.
 
@@ -1525,6 +1556,8 @@ Shortest latency, MAC                      5 cycles
 Shortest latency, cross-lane               4 cycles
 Shortest latency, VRF write                2 cycles
 Chained vwmacc.vx, 128 micro-operations    130 cycles
+Slice copy, accept to copy_done_o          73 cycles
+Lane test, start to answer                 19 cycles
 Operand and micro-operation queues         2 entries per unit and stream
 ALU and MAC write-back queues              8 and 4 entries
 =========================================  ===========================================
@@ -2128,6 +2161,8 @@ Bits   Field     Description
 15     HAS_D     Word D follows (second accumulator word of a widening operation)
 16     HAS_E1    A second expected result word follows E0
 17     SAT       Expected saturation flag
+20:18  PART      Part of the source that a widening, narrowing or extension operation
+                 reads, as in the micro-operation (Section 13.8)
 31:24  MASK      Mask bits of the word's elements, element i in bit i
 63:32  -         Zero
 =====  ========  ======================================================================
@@ -2286,28 +2321,69 @@ micro-operation is presented at either unit. Any such activity clears it. It
 saturates at 255.
 
 An armed lane starts the test in a cycle in which the idle counter is at
-least tst_idle_o and no micro-operation is presented to the ALU or the MAC.
-A test therefore never takes a cycle from an operation waiting to start.
-From the next cycle it keeps alu_ready_o and mac_ready_o low until it has
-answered, so an operation that arrives meanwhile waits at most the test
-length. The test then runs these steps:
+least tst_idle_o, the ALU and the MAC hold nothing and no micro-operation is
+presented to either of them. A test therefore never takes a cycle from an
+operation waiting to start and never lands between the passes of a
+multi-pass multiply. From the next cycle the lane keeps alu_ready_o and
+mac_ready_o low until it has answered, so an operation that arrives
+meanwhile waits at most the test length. The test then runs these steps:
 
-1. The test register drives the input multiplexer of the unit named by UNIT.
+1. The test register drives the input multiplexer of the ALU and the MAC.
    The operands are held still for the whole test.
-2. The clock selector of the unit moves it to clk_test_i, and the unit runs
-   for its pipeline length on clk_test_i. Its result and saturation flag are
-   captured in a capture register clocked with the unit.
-3. The clock selector moves the unit back to clk_i.
+2. The lane raises the test select of the unit's clock selector. The
+   selector stops clk_i to the units and then passes clk_test_i, each side
+   through its own two-flop synchronizer, so no clock pulse is cut short.
+   On the first edge of clk_test_i the unit named by UNIT takes the
+   pattern, and a multi-pass multiply takes its further passes on the next
+   edges. The result and the saturation flag are captured in a capture
+   register clocked with the unit as they leave its pipeline.
+3. When the capture is seen on clk_i, through a synchronizer, the lane drops
+   the test select. When the selector reports clk_test_i off, the lane waits
+   two more cycles, so that clk_i runs the units again, and until the units
+   are empty.
 4. On clk_i the lane compares the captured result with E0 (and E1 when
    HAS_E1 is set) and the captured saturation flag with SAT, and answers
    PASS if all are equal and FAIL otherwise.
 
+If the selector has not reported clk_test_i on within 32 cycles of the
+start, the lane drops the test select and answers FAIL. A unit that took the
+pattern in that last moment finishes it on clk_i, and the lane waits for it
+and compares its result as usual.
+
 The answer must leave the lane at most 64 cycles of clk_i after the start.
-The unit's micro-operation is formed from the control word as nk_vseq would
-issue it for an element group with vs2 = A, vs1 or the scalar = B, old
-vd = C, the second accumulator word = D and the v0 bits = MASK, with every
-element active. A test never writes the VRF, never raises a done signal,
-never sets vxsat and never changes any other state that software can see.
+The unit's micro-operation is formed from the control word as listed in the
+following table. It is the micro-operation that nk_vseq would issue for the
+first word of an element group with every element active.
+
+=========================  =====================================================================
+Field                      Value
+=========================  =====================================================================
+Operation                  OP, SEW and VXRM of the control word, to the unit named by UNIT
+Operands                   vs2 = A, vs1 or the scalar = B, old vd = C, the odd accumulator word
+                           of a widening multiply-accumulate = D
+v0                         MASK, element i of the word in bit i, with vm = 0
+Element enables            Every element of the word is in the body and active
+Part                       PART of the control word
+Position                   First and last word of its instruction, mask index 0
+Logical lane               0, which vid.v shows
+=========================  =====================================================================
+
+A narrowing operation places its narrow elements in the upper half of the
+result word whatever its part, and the lower half is that of C. A real
+narrowing instruction keeps its first half in the ALU between its two
+words, and a test that falls between them leaves that half untouched, as it
+leaves the mask word of a compare that is being assembled.
+
+A pattern whose OP is a divide or remainder (NK_ALU_DIVU to NK_ALU_REM), a
+reduction (NK_ALU_REDSUM to NK_ALU_WREDSUM) or a code that nk_lane.vh does
+not define for its unit is not run. The lane answers FAIL on its ARM at
+once, because a divide can run longer than a test may and a reduction's
+result depends on words outside the pattern. The repository must not hold
+such patterns.
+
+A test never writes the VRF, never raises a done signal, never sets vxsat
+and never changes any other state that software can see. The test register
+takes WORD commands only while no ARM is outstanding.
 
 13.9 Fence, spare and lane maps
 -------------------------------
@@ -2352,7 +2428,8 @@ one request outstanding at a time. In the tile the change runs these steps:
    accepted vector instruction has completed and nk_xlane and the lanes are
    idle.
 2. With map_copy_o set, nk_xlane copies the 64 words of the VRF slice of
-   slot map_from_o into slot map_to_o.
+   slot map_from_o into slot map_to_o, through the copy port of
+   nk_lane_array (Section 10.6).
 3. The lane map of nk_vseq and nk_xlane becomes map_o.
 4. nk_vseq accepts vector instructions again and raises map_ack_i[t].
 

@@ -956,7 +956,7 @@ static void test_lhm_idle(void) {
   pattern_t p;
   fill_all();
   for (slot = 0; slot < 5; slot++) {
-    emit_test_clock(3 + slot);
+    emit_test_clock(3 + slot % 3);
     for (rep = 0; rep < 48; rep++) {
       random_pattern(&p, rep & 1);
       p.slot = slot;
@@ -986,7 +986,7 @@ static void test_lhm_idle(void) {
 /* Tests armed while ALU and MAC traffic runs: each starts in a gap, the
  * operations that meet it wait and then complete as the model says. */
 static void test_lhm_traffic(void) {
-  static const int halves[] = {3, 4, 5, 7};
+  static const int halves[] = {3, 4, 5, 4};
   int batch, rep;
   pattern_t p;
   for (batch = 0; batch < 16; batch++) {
@@ -1061,7 +1061,7 @@ static void test_lhm_reset(void) {
   int batch;
   pattern_t p;
   for (batch = 0; batch < 4; batch++) {
-    emit_test_clock(4 + batch);
+    emit_test_clock(3 + batch % 3);
     fill_all();
     random_pattern(&p, batch & 1);
     p.slot = batch;

@@ -282,6 +282,7 @@ module tb_lane;
   int tests_answered = 0;
   int longest_busy = 0;
   int longest_wait = 0;
+  int longest_copy = 0;
   int wait_run = 0;
   int busy_run[5] = '{0, 0, 0, 0, 0};
   logic [4:0] lane_busy;
@@ -452,7 +453,7 @@ module tb_lane;
   endtask
 
   task automatic run(string name);
-    int kind, addr, map, index;
+    int kind, addr, map, index, copy_start;
     bit [159:0] uop;
     bit [255:0] data;
     bit [ 31:0] be;
@@ -565,10 +566,12 @@ module tb_lane;
           copy_running = 1'b1;
           copy_seen    = 1'b0;
           while (!copy_ready) @(negedge clk);
+          copy_start = cycle;
           @(negedge clk);
           copy_valid = 1'b0;
           while (!copy_seen) @(negedge clk);
           copy_running = 1'b0;
+          if (cycle - copy_start > longest_copy) longest_copy = cycle - copy_start;
         end
         IT_TEST_CLOCK: begin
           test_half = addr;
@@ -623,6 +626,7 @@ module tb_lane;
     $display(
         "lane tests: %0d answers, longest test %0d cycles, longest wait of an operation on a test %0d cycles",
         tests_answered, longest_busy, longest_wait);
+    $display("slice copy: longest %0d cycles from accept to done", longest_copy);
     $display("all lane tests: %0d cycles", cycle);
     if (lt_report() != 0) begin
       $fatal(1, "lane tests failed");
