@@ -32,6 +32,7 @@ nk_addr.vh              Address map, tile and bank geometry, pages and blocks
 nk_noc.vh               Node coordinates, router ports, virtual channels, flit and header fields
 nk_mem.vh               Memory operations, sizes, response status, requester codes
 nk_cfg.vh               Configuration bus layout, register offsets, interrupt sources
+nk_core.vh              Core control word, operand sources, trap causes, AMO codes
 nk_vec.vh               Vector unit geometry
 nk_lane.vh              Lane operation codes and issue fields
 ======================  ==========================================================
@@ -496,9 +497,11 @@ the number of routers on its path.
 
 The output route is computed when a flit is written into the buffer and is
 stored with it, so stage 1 holds only the allocators. The payload of each
-input is kept in a 16 x 128 nk_ram_1r1w (flip-flops), which is read in stage 1
-for the VC that the input stage of switch allocation picked. The type,
-destination and age are kept in flip-flops beside it.
+input is kept in sixteen 128-bit slots of flip-flops, four per VC, and each
+slot is written through its own clock gate (nk_clk_gate) instead of an enable
+on every bit. In stage 1 the slot at the front of the VC that the input stage
+of switch allocation picked is read into a register for stage 2. The type,
+destination and age are kept in flip-flops beside the slots.
 
 The loop of one credit is listed in the following table, for a stream on one
 VC with a receiver that moves every flit out of its buffer at once.
@@ -542,7 +545,9 @@ VC requests without speculation from the next cycle on.
 
 Every arbiter picks the largest age and breaks equal ages with a rotating
 pointer. The requester at the pointer wins a tie, and the pointer moves to
-the requester after the winner whenever a grant is used. The input stage
+the requester after the winner whenever a grant is used. Arbiters that see
+the same requesters share one set of age comparisons: the five output VCs of
+one {vnet, vc}, and the five outputs of switch allocation. The input stage
 uses the age of the flit at the front of each VC. For a head or single flit
 this is its age field, which grows by one, saturating at 63, in every cycle
 it spends at the front without winning the switch, and which it carries out
@@ -687,6 +692,7 @@ dreq_size_o      3      out   0 to 3
 dreq_addr_o      40     out   Byte address, naturally aligned to the size
 dreq_wdata_o     64     out   Store or AMO data in byte lanes
 dreq_id_o        2      out   Load table entry, used for every operation except WRITE
+dreq_check_o     1      out   Check only: the request is checked and neither performed nor answered
 dreq_fault_i     1      in    With the handshake: the request is blocked
 drsp_valid_i     1      in    Response valid
 drsp_store_i     1      in    The response is the acknowledgment of a WRITE
@@ -702,6 +708,12 @@ it. A remote request is answered at any later time, and responses to
 different requests may come in any order. A blocked request gets no response.
 At most one response is given per cycle. A local response always goes out in
 its cycle, and a remote response waits for a cycle without one.
+
+An SC that fails in the core, because the core holds no reservation for its
+address, is still presented with dreq_check_o high, because its access faults
+come before its result. The tile port takes such a request at once, with
+dreq_fault_i giving the outcome of the checks, and it reaches no bank and no
+NI, costs no token and gets no response.
 
 8.3 Instruction refill port
 ---------------------------
@@ -894,18 +906,20 @@ round the partitions. The tile's own partition brings its four sources (core,
 refill, nk_vlsu and its own home queue) in a rotation that moves past the
 first of them each time that one is granted. A grant is charged to the
 current partition only, in bank cycles: one per word, two per
-read-modify-write word. A partition that becomes current is credited
-16 x WEIGHT bank cycles, minus any overdraw carried from its last turn
-(kept up to 255). The turn passes on when the credit is spent or the
+read-modify-write word. The charge is made in the cycle after the grant, so
+the turn passes on one cycle after the credit is spent, and the grants of
+that cycle are carried as overdraw. A partition that becomes current is
+credited 16 x WEIGHT bank cycles, minus any overdraw carried from its last
+turn (kept up to 255). The turn passes on when the credit is spent or the
 partition has nothing waiting, but not while its first source waits for a
 hazard, so every turn grants its first request. A home request is a source
 only while hrsp_space_i of its partition is high, and a local request only
 while the tile-port bucket can pay for it.
 
 A request that is a source and stays one is granted within
-4 x sum over p of (48 x W(p) + 2) cycles, where W(p) is WEIGHT of partition
-p with 0 read as 1. With every weight 1 this is 800 cycles. The bound follows
-from a turn of partition p lasting at most 48 x W(p) + 2 cycles and from the
+4 x sum over p of (48 x W(p) + 3) cycles, where W(p) is WEIGHT of partition
+p with 0 read as 1. With every weight 1 this is 816 cycles. The bound follows
+from a turn of partition p lasting at most 48 x W(p) + 3 cycles and from the
 own partition's rotation reaching any of its four sources within four turns.
 It is checked in simulation (test-smem) and is not yet proved formally.
 
@@ -1036,13 +1050,16 @@ hrsp_status_i[p]    2      in    OK or ACCESS
 hrsp_data_i[p]      512    in    Read data in block lanes
 ==================  =====  ====  ===========================================================
 
-nk_smem grants the request of partition p only while hrsp_space_o[p] is
-high, repeats the window check for partition p (Section 4.3), and for a
-blocked request changes no memory and answers status ACCESS. The NI builds
-the response packet and queues it in the response queue of partition p. It
-injects responses from the four queues with a deficit round robin over flits,
-weighted by WEIGHT. An ACCESS response is also reported to nk_part as a
-WINDOW error (Section 11.5).
+nk_smem grants the request of partition p only while hrsp_space_o[p] is high,
+repeats the window check for partition p (Section 4.3), and for a blocked
+request changes no memory and answers status ACCESS. Each bank serves one
+access per cycle and the bank of a word is its word lane, so responses with
+status OK that arrive in the same cycle never share a word lane. The NI relies
+on this when it stores them (Section 9.9), and a bound checker of the NI
+reports a violation. The NI builds the response packet and queues it in the
+response queue of partition p. It injects responses from the four queues with
+a deficit round robin over flits, weighted by WEIGHT. An ACCESS response is
+also reported to nk_part as a WINDOW error (Section 11.5).
 
 9.4 NI regulator
 ----------------
@@ -1058,10 +1075,12 @@ refills by its rate every cycle, up to its burst.
 ------------
 
 nk_ni is one module per tile, split into nk_ni_req (issue queue, regulator,
-packetizer), nk_ni_rsp (tracker, response buffer, delivery) and nk_ni_home
-(home queues and response injection). Its ports are listed in the following
-table. The home signals are flat vectors with partition p in slice p, as in
-Section 9.3. cfg_i is registered once inside the NI.
+packetizer), nk_ni_rsp (tracker, response buffer, delivery), nk_ni_home
+(ejection buffers and partition request queues) and nk_ni_hrsp (response
+queues, response RAM, weighted injection and error reports). Its ports are
+listed in the following table. The home signals are flat vectors with
+partition p in slice p, as in Section 9.3. cfg_i is registered once inside the
+NI.
 
 ======================  =========  ====  ===============================================
 Port                    Width      Dir   Description
@@ -1210,6 +1229,16 @@ hrsp_space_o[p] is high while fewer than four entries are reserved, grants
 still in the bank pipeline included. A request with a reserved operation code
 (14 or 15) is not offered to nk_smem. The NI answers it itself with status
 ACCESS and zero data, through the same response queue.
+
+Response data is held in a 32 x 512 nk_ram_1r1w, which maps to twelve
+32 x 46 register file macros. The responses with data that arrive in one
+cycle are written together into the lowest free row, each in its own word
+lanes (Section 9.3), and every entry records its row. A row is freed when the
+last flit of every response in it has been sent, so at most 17 rows are in
+use: one per queue entry and one for the packet being sent. Because the macro
+output is valid only in the cycle after a read, the row of a packet is read
+in the cycle before each of its flits. An ACK and a response with status
+ACCESS take no row and carry zero data.
 
 Responses are injected one packet at a time by a deficit round robin over the
 four response queues, counted in flits. A queue is eligible when its head
@@ -1569,6 +1598,36 @@ random tests see on about 5% of lane 0's read requests. Deeper queues shorten
 no test: make test-lane, rebuilt with NK_LN_UQ_DEPTH and NK_LN_XQ_DEPTH at
 four, runs the same number of cycles as with two.
 
+10.7 Pipeline costs
+-------------------
+
+The core issues one instruction per cycle when nothing stalls it. The costs
+of the other cases are listed in the following table, for a warm instruction
+cache and a trained branch history table. A bubble is a cycle in which no
+instruction leaves EX.
+
+===============================================  ================================
+Case                                             Cost
+===============================================  ================================
+ALU result used by the next instruction          No stall (bypass from MEM or WB)
+Local load used by the next instruction          Two bubbles
+Local load used by the third instruction         No stall
+Branch predicted taken, and JAL                  One bubble
+Branch mispredicted, in either direction         Three bubbles
+JALR (predicted not taken)                       Three bubbles
+Independent multiplies                           One per cycle
+Multiply result used by the next instruction     Two bubbles
+DIV, DIVU, REM, REMU                             36 cycles in EX
+DIVW, DIVUW, REMW, REMUW                         20 cycles in EX
+===============================================  ================================
+
+A branch is resolved in EX and its redirect reaches the fetch address one
+cycle later, from a register, which gives the third bubble of a misprediction
+or a JALR. The multiplier is pipelined over EX, MEM and WB: Booth radix-4
+partial products and their carry-save sum in EX, the lower half of the final
+add in MEM and the upper half in WB. The divider is iterative, radix 4, and
+holds EX while it runs.
+
 11 Partition control
 ====================
 
@@ -1661,9 +1720,11 @@ err_part_o        2      out   Partition of the request
 err_addr_o        40     out   Address of the request
 ================  =====  ====  ===============================================================
 
-nk_part logs reports in an eight-entry log in arrival order, reports arriving
-together in the order tile 0 to 15 then nk_axi, and its own HART_REG cases
-last. When the log is full, a report is counted in ERR_STATUS and dropped.
+nk_part logs reports in an eight-entry log in the order it takes them. It
+takes one report per cycle, in rotating order over its eighteen reporters
+(tile 0 to 15, nk_axi, then its own HART_REG cases), so a waiting reporter is
+passed over at most seventeen times. When the log is full, a report is
+counted in ERR_STATUS and dropped.
 
 11.6 nk_part ports
 ------------------
@@ -1733,10 +1794,10 @@ one cycle, which also carries the read data and the error flag. The answer
 of nk_lhm becomes the AXI4-Lite response.
 
 Error reports are taken one per cycle. The grant is registered, so
-err_ready_o does not depend on err_valid_i in the same cycle. Among the
-reporters that are valid, the lowest slot is granted first and nk_part's own
-HART_REG reports come last. A reporter that has just been served is passed
-over for one cycle.
+err_ready_o does not depend on err_valid_i in the same cycle. The search for
+the next grant starts at the slot after the one last granted and leaves out
+the reporter being served, whose valid is still high in the cycle of its
+ready.
 
 The commit waits at step 3 also until axi_busy_i is low for every partition
 in M. The copy, the icache_inv pulse five cycles later and the drop of hold
@@ -1900,25 +1961,41 @@ busy_o                 out    4        Bit p: a request of partition p is held a
 12.2 nk_axi operation
 ---------------------
 
-Every request flit enters the four-flit ejection buffer of its VC, and a
-credit is returned in the cycle after the flit leaves it. Each row has one
-assembly stage per request VC, which collects a packet and checks it against
-the windows of the partition in its header. A finished request moves to the
-queue of its partition, which holds two requests. The request entering a
-queue is compared with every burst in flight at that moment, so a request
-reaches the head already knowing which bursts it must wait for.
+Every request flit enters the four-flit ejection buffer of its VC. The
+flits of a request are taken from there without an assembly stage: each row
+offers at most one head or single flit per cycle, alternating between its
+VCs when both have one, and offers it only to a partition whose queue has
+room. Each partition queue holds two requests and takes at most one offer
+per cycle, in rotating order among the rows, so all four queues can fill in
+the same cycle. When the head of a write of several flits is taken, its
+queue entry becomes the destination of the body flits, which follow from
+the ejection buffer one per cycle per row as they arrive. Such a write can
+issue once its tail flit is in the entry.
+
+A row returns at most one credit per cycle, in rotating order among the
+VCs that are owed one, in the cycle after a flit leaves the ejection buffer
+at the earliest. Flits of the response vnet are never addressed to nk_axi.
+One that arrives is dropped, and its credit is returned in the same way.
+
+A request entering its queue is checked against the windows of its
+partition and compared with every burst in flight. The comparison uses a
+12-bit fold of the block address (address bits 17:6 XOR 29:18 XOR 39:30),
+so a request waits for every burst in flight to its own block and also for
+any burst to another block with the same fold. The wait set then only
+shrinks as bursts complete, or grows when a burst to the same block issues.
 
 The issue arbiter grants at most one request per cycle, read or write. A
-partition can issue when its head holds no block in flight, it holds fewer
-IDs than AXI_QUOTA, an ID is free and the AXI channel it needs has space.
-Each partition has a deficit counter in beats. A partition may issue while
-its counter is above zero, and the issue subtracts the burst length, so the
-counter may end at -1. When no partition that can issue has a counter above
-zero, every partition with a request queued adds its WEIGHT, up to a limit
-of twice its WEIGHT, in the same cycle as the next grant. A partition with
-an empty queue has its counter cleared. The arbiter stays with the partition
-it granted while that partition's counter is above zero, and otherwise moves
-on in rotating order.
+partition can issue when its head waits for no burst, it holds fewer IDs
+than AXI_QUOTA, an ID is free, the AXI channel it needs has space, and, for
+a write of several flits, its tail has arrived. Each partition has a
+deficit counter in beats. A partition may issue while its counter is above
+zero, and the issue subtracts the burst length, so the counter may end at
+-1. When no partition that can issue has a counter above zero, every
+partition adds its WEIGHT, up to a limit of twice its WEIGHT, in the same
+cycle as the next grant. A partition with no request in its queue and no
+head flit waiting in an ejection buffer has its counter cleared. The
+arbiter stays with the partition it granted while that partition's counter
+is above zero, and otherwise moves on in rotating order.
 
 A burst issues as described in Section 12. WSTRB holds exactly the enabled
 bytes of the request, and a write of 32 bytes or fewer is one beat with the
@@ -1934,34 +2011,32 @@ sends one flit per cycle when the row's credit allows.
 
 A request is answered with status ACCESS, without an AXI transaction, when
 its operation is not READ, FETCH or WRITE, its size code is above 6, its
-address is below the DRAM base, or no window of its partition permits it.
-Such a request takes an ID from the pool and from its partition's quota like
-any other, and returns it when its response has been sent, but it never
-holds another request. A partition whose AXI_QUOTA is 0 never issues, and
-its requests wait.
+address is below the DRAM base, no window of its partition permits it, or
+it has several flits and is not a WRITE of 16 to 64 bytes. Such a request
+takes an ID from the pool and from its partition's quota like any other,
+and returns it when its response has been sent, but it never holds another
+request. Its body flits, if any, are taken from the ejection buffer and
+discarded. A partition whose AXI_QUOTA is 0 never issues, and its requests
+wait.
 
 Every ACCESS response is reported as a WINDOW error and every BUS response
 as a BUS error, once. The four rows share one report register, and the last
 flit of an error response waits until its report has been taken, so reports
 are never dropped inside nk_axi.
 
-Flits of the response vnet are never addressed to nk_axi. One that arrives
-is dropped, and its credit is returned in a cycle in which no request flit
-leaves an ejection buffer.
-
-busy_o[p] is high while a request of partition p is in an assembly stage,
-in its queue, or holds an ID.
+busy_o[p] is high while a head flit of partition p waits in an ejection
+buffer, a request of p is in its queue, or p holds an ID.
 
 12.3 nk_axi limits
 ------------------
 
-The two partitions of one VC level share the ejection buffer and the
-assembly stage of each row. A partition that cannot issue (at its quota,
-behind a held block, or below the other partitions' share) fills its queue,
-and its next request then waits in the assembly stage, where it also stops
-the other partition of its level in that row. The safety partition should
-therefore be alone on its VC level, and the NI regulators are expected to
-keep each partition's arrival rate within its share.
+The two partitions of one VC level share the ejection buffer of each row. A
+partition that cannot issue (at its quota, behind a held block, or below the
+other partitions' share) fills its queue, and its next head then waits at
+the front of the ejection buffer, where it also stops the other partition of
+its level in that row. The safety partition should therefore be alone on its
+VC level, and the NI regulators are expected to keep each partition's
+arrival rate within its share.
 
 13 Lane health monitor
 ======================
@@ -2634,8 +2709,8 @@ trc_late_data_o      64     Its value
 ===================  =====  ===========================================================
 
 An interrupt is reported on the first instruction that it pre-empts, with
-trc_trap_o and trc_intr_o high. An SC that fails in the core without a
-request writes 1 to rd at WB.
+trc_trap_o and trc_intr_o high. An SC that fails in the core
+(Section 8.2) writes 1 to rd at WB.
 
 17.2 Bank trace
 ---------------

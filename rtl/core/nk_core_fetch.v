@@ -9,6 +9,7 @@ module nk_core_fetch (
     boot_addr_i,
     redirect_i,
     redirect_pc_i,
+    miss_block_i,
     id_ready_i,
     hold_i,
     inval_i,
@@ -43,7 +44,6 @@ module nk_core_fetch (
   localparam PMP_ENTRIES = 8;
   localparam PA_W = 38;
   localparam DATA_IDX = 9;
-  localparam [1:0] WEAK_NOT_TAKEN = 2'b01;
 
   input wire clk_i;
   input wire rst_ni;
@@ -51,6 +51,7 @@ module nk_core_fetch (
   input wire [NK_PADDR_W-1:0] boot_addr_i;
   input wire redirect_i;
   input wire [63:0] redirect_pc_i;
+  input wire miss_block_i;
   input wire id_ready_i;
   input wire hold_i;
   input wire inval_i;
@@ -173,7 +174,7 @@ module nk_core_fetch (
       .lk_hit_o     (lk_hit),
       .lk_fault_o   (lk_fault),
       .lk_insn_o    (lk_insn),
-      .miss_ok_i    (!redirect_i && !pc_fault),
+      .miss_ok_i    (!redirect_i && !miss_block_i && !pc_fault),
       .busy_o       (ic_busy),
       .inval_i      (inval_i),
       .hold_i       (hold_i),
@@ -189,14 +190,10 @@ module nk_core_fetch (
   );
 
   // ---------------------------------------------------------------- branch history table
-  integer b;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (b = 0; b < BHT_ENTRIES; b = b + 1) begin
-        bht_q[b] <= WEAK_NOT_TAKEN;
-      end
-    end else if (bht_we_i) begin
+  // The counters only steer prediction, so they are not reset: any start
+  // value gives the same results, only the first branches' costs differ.
+  always @(posedge clk_i) begin
+    if (bht_we_i) begin
       bht_q[bht_index_i] <= bht_count_i;
     end
   end

@@ -35,20 +35,41 @@
   MEASURE b_ld1
   CHECK a0, 33
 
-  # trained loop: a taken branch costs one bubble, the exit two
+  # trained loop: a taken branch costs one bubble, the mispredicted exit three
   TEST(5)
   MEASURE b_loop
-  CHECK a0, 51
+  CHECK a0, 52
 
   # JAL: one bubble each
   TEST(6)
   MEASURE b_jal
   CHECK a0, 17
 
-  # JALR: predicted not taken, two bubbles each
+  # JALR: predicted not taken, three bubbles each
   TEST(7)
   MEASURE b_jalr
-  CHECK a0, 21
+  CHECK a0, 25
+
+  # independent multiplies: one per cycle
+  TEST(8)
+  MEASURE b_mul
+  CHECK a0, 9
+  TEST(9)
+  MEASURE b_mulw
+  CHECK a0, 5
+
+  # a multiply used by the next instruction: two bubbles
+  TEST(10)
+  MEASURE b_mul_dep
+  CHECK a0, 14
+
+  # DIV: 36 cycles in EX, DIVW 20
+  TEST(11)
+  MEASURE b_div
+  CHECK a0, 73
+  TEST(12)
+  MEASURE b_divw
+  CHECK a0, 41
 
   PASS
 
@@ -241,6 +262,72 @@ b_jalr:
   la    t0, 83f
   jr    t0
 83:
+  csrr  t6, mcycle
+  sub   a0, t6, t5
+  ret
+
+  .align 6
+b_mul:
+  li    t1, 0x123456789
+  li    t2, -77
+  csrr  t5, mcycle
+  mul   t3, t1, t2
+  mulh  t4, t1, t2
+  mulhu a1, t1, t2
+  mulhsu a2, t1, t2
+  mul   a3, t2, t1
+  mulh  a4, t2, t1
+  mulhu a5, t2, t1
+  mulhsu a6, t2, t1
+  csrr  t6, mcycle
+  sub   a0, t6, t5
+  ret
+
+  .align 6
+b_mulw:
+  li    t1, 0x123456789
+  li    t2, -77
+  csrr  t5, mcycle
+  mulw  t3, t1, t2
+  mulw  t4, t2, t1
+  mulw  a1, t1, t1
+  mulw  a2, t2, t2
+  csrr  t6, mcycle
+  sub   a0, t6, t5
+  ret
+
+  .align 6
+b_mul_dep:
+  li    t1, 3
+  li    t2, 5
+  csrr  t5, mcycle
+  mul   t3, t1, t2
+  mul   t3, t3, t2
+  mul   t3, t3, t2
+  mul   t3, t3, t2
+  mul   t3, t3, t2
+  csrr  t6, mcycle
+  sub   a0, t6, t5
+  ret
+
+  .align 6
+b_div:
+  li    t1, 0x123456789
+  li    t2, -77
+  csrr  t5, mcycle
+  div   t3, t1, t2
+  remu  t4, t1, t2
+  csrr  t6, mcycle
+  sub   a0, t6, t5
+  ret
+
+  .align 6
+b_divw:
+  li    t1, 0x123456789
+  li    t2, -77
+  csrr  t5, mcycle
+  divw  t3, t1, t2
+  remuw t4, t1, t2
   csrr  t6, mcycle
   sub   a0, t6, t5
   ret
