@@ -42,6 +42,7 @@ module nk_part (
     hold_o,
     icache_inv_o,
     held_i,
+    mtime_o,
     lhm_hold_o,
     lhm_held_i,
     lhm_irq_set_i,
@@ -115,6 +116,7 @@ module nk_part (
   output wire [NK_TILES-1:0] hold_o;
   output wire [NK_TILES-1:0] icache_inv_o;
   input wire [NK_TILES-1:0] held_i;
+  output wire [TIME_W-1:0] mtime_o;
   output wire lhm_hold_o;
   input wire lhm_held_i;
   input wire [STICKY_W-1:0] lhm_irq_set_i;
@@ -441,7 +443,8 @@ module nk_part (
     end
   end
 
-  assign irq_o  = irq_q;
-  assign meip_o = meip_q;
+  assign irq_o   = irq_q;
+  assign meip_o  = meip_q;
+  assign mtime_o = mtime;
 
 endmodule
