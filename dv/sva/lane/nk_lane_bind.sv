@@ -126,3 +126,17 @@ bind nk_xlane_copy nk_xlane_copy_chk u_copy_chk (
     .eng_valid_o(eng_valid_o),
     .eng_ready_i(eng_ready_i)
 );
+
+bind nk_xlane_spare nk_xlane_spare_chk u_spare_chk (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .map_req_i   (map_req_i),
+    .map_ack_o   (map_ack_o),
+    .fence_req_o (fence_req_o),
+    .fence_ack_i (fence_ack_i),
+    .copy_valid_o(copy_valid_o),
+    .copy_ready_i(copy_ready_i),
+    .copy_done_i (copy_done_i),
+    .lane_idle_i (lane_idle_i),
+    .lane_map_o  (lane_map_o)
+);

@@ -10,7 +10,7 @@
 
 /* ---------------------------------------------------------------- item kinds */
 enum { IT_END = 0, IT_LSW, IT_ALU, IT_MAC, IT_XL, IT_CHECK, IT_MAP, IT_RESET, IT_PERF_BEGIN,
-       IT_PERF_END, IT_TEST, IT_COPY, IT_TEST_CLOCK };
+       IT_PERF_END, IT_TEST, IT_COPY, IT_TEST_CLOCK, IT_FENCE };
 enum { TST_PASS = 0, TST_FAIL = 1, TST_ABORTED = 2 };
 enum { PORT_ALU = 0, PORT_MAC = 1, PORT_XL = 2, PORT_LS = 3 };
 
@@ -1077,6 +1077,100 @@ static void test_lhm_reset(void) {
   }
 }
 
+/* A lane map request through nk_xlane_spare while earlier micro-operations
+ * are still in flight: the sequencer waits for them, copies slot from to
+ * slot to if asked, and switches the map. The request is withdrawn by a
+ * reset reset_after cycles after it is raised, if that is not zero. */
+static void emit_fence(int copy, int from, int to, const int map[4], int reset_after) {
+  item_t *it = new_item(IT_FENCE);
+  it->addr = from | (to << 3) | (copy << 6) | (reset_after << 8);
+  memcpy(it->map, map, sizeof(it->map));
+  if (reset_after) {
+    ref_reset();
+    return;
+  }
+  if (copy) {
+    ref_copy(from, to);
+  }
+  ref_set_map(map);
+}
+
+/* MAC micro-operations each reading the word the one before wrote. */
+static void mac_chain(int count) {
+  int rep, prev = dest_word();
+  for (rep = 0; rep < count; rep++) {
+    lane_uop_t u;
+    int sew = rand_below(4);
+    random_lane_uop(&u, rand_below(8), sew, 8 >> sew);
+    u.vs2 = prev;
+    if (u.vd == prev) {
+      u.vd = 32 + ((prev + 1) & 31);
+    }
+    emit_lane(PORT_MAC, &u, bit_of(u.vs1) | bit_of(u.vs2) | bit_of(u.vd), bit_of(u.vd));
+    prev = u.vd;
+  }
+}
+
+/* Fences in the middle of traffic and of a MAC chain: each active slot in
+ * turn moves to the spare and back, with lane tests armed on the spare and
+ * the fenced slot. A map change without a copy and a reset in the middle of
+ * a fence follow. Every word is checked after each step. */
+static void test_lane_fence(void) {
+  int from, rep;
+  pattern_t p;
+  int identity[4] = {0, 1, 2, 3};
+  for (from = 0; from < 4; from++) {
+    int map[4] = {0, 1, 2, 3};
+    fill_all();
+    random_traffic(12);
+    mac_chain(10);
+    if (from & 1) {
+      random_pattern(&p, rand_below(2));
+      p.slot = 4;
+      p.idle = 0;
+      emit_test(&p);
+    }
+    map[from] = 4;
+    emit_fence(1, from, 4, map, 0);
+    random_traffic(16);
+    emit_check();
+    mac_chain(8);
+    random_pattern(&p, rand_below(2));
+    p.slot = from;
+    p.idle = rand_below(3);
+    emit_test(&p);
+    emit_fence(1, 4, from, identity, 0);
+    emit_check();
+  }
+
+  /* A map change with no copy moves the contents the logical lanes see. */
+  for (rep = 0; rep < 4; rep++) {
+    int map[4] = {0, 1, 2, 3};
+    fill_all();
+    random_traffic(8);
+    map[rep] = 4;
+    emit_fence(0, 0, 0, map, 0);
+    fill_all();
+    random_traffic(8);
+    emit_check();
+    emit_fence(0, 0, 0, identity, 0);
+    emit_check();
+  }
+
+  /* A reset while a fence waits, copies or switches returns the map to
+   * the identity. */
+  for (rep = 0; rep < 6; rep++) {
+    int map[4] = {0, 1, 2, 3};
+    fill_all();
+    random_traffic(8);
+    map[rep & 3] = 4;
+    emit_fence(1, rep & 3, 4, map, 2 + 14 * rep);
+    fill_all();
+    random_traffic(8);
+    emit_check();
+  }
+}
+
 /* Whole-slice copy from each active slot to the spare and back, with the
  * map moved each time. Every word of the copied slice is checked. */
 static void test_lane_copy(void) {
@@ -1121,6 +1215,7 @@ static const test_t tests[] = {
     {"lane_lhm_idle", test_lhm_idle}, {"lane_lhm_traffic", test_lhm_traffic},
     {"lane_lhm_sew64", test_lhm_sew64}, {"lane_lhm_sat", test_lhm_sat},
     {"lane_lhm_reset", test_lhm_reset}, {"lane_copy", test_lane_copy},
+    {"lane_fence", test_lane_fence},
 };
 
 /* A test passes when every one of its checks passed. */

@@ -60,6 +60,7 @@ module tb_lane;
   localparam int IT_TEST = 10;
   localparam int IT_COPY = 11;
   localparam int IT_TEST_CLOCK = 12;
+  localparam int IT_FENCE = 13;
 
   localparam int TST_WORD = 0;
   localparam int TST_ARM = 1;
@@ -87,7 +88,7 @@ module tb_lane;
   always #(test_half) clk_test = ~clk_test;
   /* verilator lint_on ZERODLY */
 
-  logic [11:0] lane_map = 12'b011_010_001_000;
+  logic [11:0] lane_map;
   logic [ 4:0] lane_idle;
   logic alu_valid = 1'b0, alu_ready;
   logic [127:0] alu_uop = '0;
@@ -116,6 +117,35 @@ module tb_lane;
   logic [7:0] tst_idle = '0;
   logic tst_done;
   logic [1:0] tst_result;
+
+  // The lane map reaches the array through the spare sequencer, which
+  // shares the copy port with the testbench's own copies.
+  logic map_req = 1'b0, map_copy = 1'b0, map_ack;
+  logic [2:0] map_from = '0, map_to = '0;
+  logic [11:0] map_new = 12'b011_010_001_000;
+  logic fence_req, fence_ack = 1'b0;
+  logic spare_copy_valid;
+  logic [2:0] spare_copy_from, spare_copy_to;
+
+  nk_xlane_spare u_spare (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .map_req_i   (map_req),
+      .map_copy_i  (map_copy),
+      .map_from_i  (map_from),
+      .map_to_i    (map_to),
+      .map_i       (map_new),
+      .map_ack_o   (map_ack),
+      .fence_req_o (fence_req),
+      .fence_ack_i (fence_ack),
+      .copy_valid_o(spare_copy_valid),
+      .copy_ready_i(copy_ready),
+      .copy_from_o (spare_copy_from),
+      .copy_to_o   (spare_copy_to),
+      .copy_done_i (copy_done),
+      .lane_idle_i (lane_idle),
+      .lane_map_o  (lane_map)
+  );
 
   nk_lane_array u_dut (
       .clk_i             (clk),
@@ -154,10 +184,10 @@ module tb_lane;
       .ls_wr_data_i      (ls_wr_data),
       .ls_wr_be_i        (ls_wr_be),
       .ls_wr_done_o      (ls_wr_done),
-      .copy_valid_i      (copy_valid),
+      .copy_valid_i      (copy_valid || spare_copy_valid),
       .copy_ready_o      (copy_ready),
-      .copy_from_i       (copy_from),
-      .copy_to_i         (copy_to),
+      .copy_from_i       (spare_copy_valid ? spare_copy_from : copy_from),
+      .copy_to_i         (spare_copy_valid ? spare_copy_to : copy_to),
       .copy_done_o       (copy_done),
       .tst_valid_i       (tst_valid),
       .tst_slot_i        (tst_slot),
@@ -283,6 +313,8 @@ module tb_lane;
   int longest_busy = 0;
   int longest_wait = 0;
   int longest_copy = 0;
+  int longest_fence = 0;
+  int fences = 0;
   int wait_run = 0;
   int busy_run[5] = '{0, 0, 0, 0, 0};
   logic [4:0] lane_busy;
@@ -298,6 +330,14 @@ module tb_lane;
   // ---------------------------------------------------------------- read data backpressure
   // nk_vlsu refuses read data in every third cycle.
   always @(negedge clk) ls_rd_data_ready <= (cycle % 3) != 2;
+
+  // ---------------------------------------------------------------- nk_vseq at a fence
+  // Dispatch stops while fence_req is high. The sequencer answers with a
+  // one-cycle pulse once nothing it issued is outstanding and every lane is
+  // idle, as nk_vseq does.
+  always @(negedge clk) begin
+    fence_ack <= rst_n && fence_req && all_done() && (lane_idle == 5'b11111) && !fence_ack;
+  end
 
   // ---------------------------------------------------------------- completion monitor
   always @(posedge clk) begin
@@ -445,11 +485,43 @@ module tb_lane;
     ls_wr_valid = 1'b0;
     tst_valid   = 1'b0;
     copy_valid  = 1'b0;
+    map_req     = 1'b0;
     repeat (3) @(negedge clk);
     flush_scoreboard();
     rst_n = 1'b1;
     // Let the readies settle after the release before the driver reads them.
     #1;
+  endtask
+
+  // ---------------------------------------------------------------- lane map requests
+  // Four-phase, as nk_lhm drives them. With reset_after set, the array and
+  // the sequencer are reset that many cycles after the request instead.
+  task automatic map_request(int copy, int from, int to, int map, int reset_after, int index);
+    int start;
+    map_copy = copy[0];
+    map_from = from[2:0];
+    map_to   = to[2:0];
+    map_new  = map[11:0];
+    map_req  = 1'b1;
+    start    = cycle;
+    if (copy != 0) begin
+      copy_running = 1'b1;
+      copy_seen    = 1'b0;
+    end
+    if (reset_after != 0) begin
+      repeat (reset_after) @(negedge clk);
+      lt_flush(index);
+      do_reset();
+      copy_running = 1'b0;
+      return;
+    end
+    while (!map_ack) @(negedge clk);
+    map_req = 1'b0;
+    if (copy != 0 && !copy_seen) lt_fail("lane map request acknowledged before its copy was done");
+    copy_running = 1'b0;
+    fences++;
+    if (cycle - start > longest_fence) longest_fence = cycle - start;
+    while (map_ack) @(negedge clk);
   endtask
 
   task automatic run(string name);
@@ -460,7 +532,6 @@ module tb_lane;
     longint rmask, wmask;
 
     do_reset();
-    lane_map = 12'b011_010_001_000;
     if (lt_start(name) == 0) return;
     forever begin
       index = lt_next(kind, uop, data, be, addr, rmask, wmask, map);
@@ -521,9 +592,7 @@ module tb_lane;
         end
         IT_MAP: begin
           drain();
-          while (lane_idle != 5'b11111) @(negedge clk);
-          lane_map = map[11:0];
-          @(negedge clk);
+          map_request(0, 0, 0, map, 0, index);
         end
         IT_RESET: begin
           lt_flush(index);
@@ -576,6 +645,9 @@ module tb_lane;
         IT_TEST_CLOCK: begin
           test_half = addr;
         end
+        IT_FENCE: begin
+          map_request((addr >> 6) & 1, addr & 7, (addr >> 3) & 7, map, addr >> 8, index);
+        end
         default: lt_fail($sformatf("unknown item kind %0d", kind));
       endcase
     end
@@ -603,7 +675,8 @@ module tb_lane;
         "lane_lhm_sew64",
         "lane_lhm_sat",
         "lane_lhm_reset",
-        "lane_copy"
+        "lane_copy",
+        "lane_fence"
     };
     string only;
     trace = $test$plusargs("trace");
@@ -627,6 +700,8 @@ module tb_lane;
         "lane tests: %0d answers, longest test %0d cycles, longest wait of an operation on a test %0d cycles",
         tests_answered, longest_busy, longest_wait);
     $display("slice copy: longest %0d cycles from accept to done", longest_copy);
+    $display("lane map requests: %0d, longest %0d cycles from request to acknowledge", fences,
+             longest_fence);
     $display("all lane tests: %0d cycles", cycle);
     if (lt_report() != 0) begin
       $fatal(1, "lane tests failed");

@@ -5,7 +5,7 @@
 LANE_BUILD := $(BUILD)/lane
 LANE_RTL   := $(sort $(wildcard rtl/vec/nk_lane*.v rtl/vec/nk_xlane*.v))
 LANE_SVA   := dv/sva/lane/nk_lane_queue_chk.sv dv/sva/lane/nk_lane_bank_chk.sv \
-              dv/sva/lane/nk_lane_test_chk.sv \
+              dv/sva/lane/nk_lane_test_chk.sv dv/sva/lane/nk_xlane_spare_chk.sv \
               dv/sva/lane/nk_xlane_chk.sv dv/sva/lane/nk_lane_bind.sv
 LANE_TB    := dv/unit/lane/tb_lane.sv dv/unit/lane/lane_gen.c dv/unit/lane/lane_ref.c
 
