@@ -1549,9 +1549,10 @@ lane, and sends it with the micro-operation, so the lanes do not derive it
 themselves. Each lane then forms its element enables once, at accept, from
 that range and its copy of v0.
 
-The lane map is registered where it enters nk_xlane. nk_vseq may change it
-only while every bit of lane_idle_o is high, and lane_idle_o stays low until
-the registered copy equals lane_map_i, which takes one cycle.
+The lane map is registered where it enters nk_xlane. In the tile it comes
+from nk_xlane_spare (Section 13.9), which changes it only while every bit of
+lane_idle_o is high, and lane_idle_o stays low until the registered copy
+equals lane_map_i, which takes one cycle.
 
 The copy port moves the 64 words of the VRF slice of slot copy_from_i into
 slot copy_to_i, by physical slot and whatever the lane map, for the fence of
@@ -1560,22 +1561,26 @@ xl_ready_o stays low until copy_done_o. nk_xlane first finishes the
 cross-lane micro-operations it took before, whose dones still appear on
 xl_done_o, and then copies one word per micro-operation through its own
 engine. The copied words raise no xl_done_o, and lane_idle_o is low while
-the copy runs. nk_vseq presents a copy only while every bit of lane_idle_o
-is high, with two different slots of 0 to 4, and offers nothing on the ALU,
-MAC and VRF ports until copy_done_o.
+the copy runs. A copy must be presented only while every bit of lane_idle_o
+is high, with two different slots of 0 to 4, and nothing may be offered on
+the ALU, MAC and VRF ports until copy_done_o. In the tile nk_xlane_spare
+presents it while nk_vseq is fenced.
 
-The test bus reaches the array already matched to its tile. tst_valid_i is
-high for a command whose tst_tile_o names this tile, and tst_slot_i picks the
-lane. The lanes' answers are ORed onto tst_done_o and tst_result_o, because
-nk_lhm addresses one lane between an ARM and its answer. A command may name
-any slot, the spare included. The test itself is described in Section 13.8.
+The test bus reaches the array already matched to its tile. nk_tile registers
+every command whose tst_tile_o names the tile, so tst_valid_i is high one
+cycle after nk_lhm sent it, and registers tst_done_o and tst_result_o once
+more on the way back. tst_slot_i picks the lane. The lanes' answers are ORed
+onto tst_done_o and tst_result_o, because nk_lhm addresses one lane between
+an ARM and its answer. A command may name any slot, the spare included. The
+test itself is described in Section 13.8.
 
 The sizes and latencies in the following table were measured by make
 test-lane. The shortest latency is from the cycle a transfer is taken to the
 cycle of its done. The copy and test figures are the longest seen, with test
-clocks from the nominal period to 1.7 times its frequency. A chained vwmacc.vx at SEW 16, eight micro-operations per
-tap over sixteen taps, runs at one micro-operation per cycle as long as the
-MAC latency is at most eight cycles.
+clocks from the nominal period to 1.7 times its frequency. A chained
+vwmacc.vx at SEW 16, eight micro-operations per tap over sixteen taps, runs
+at one micro-operation per cycle as long as the MAC latency is at most eight
+cycles.
 
 =========================================  ===========================================
 Figure                                     Value
@@ -1757,6 +1762,7 @@ fetch_en_o             out    16       FETCH_EN
 hold_o                 out    16       Partition hold per tile
 icache_inv_o           out    16       One-cycle instruction cache invalidate per tile
 held_i                 in     16       Tile is held and has nothing outstanding
+mtime_o                out    64       mtime, from flip-flops, for the time stamps of nk_lhm
 lhm_hold_o             out    1        Partition hold to nk_lhm
 lhm_held_i             in     1        nk_lhm is held and its tracker is empty
 lhm_irq_set_i          in     4        One-cycle pulses setting IRQ_STATUS bits 4:1
@@ -2067,8 +2073,10 @@ safety partition's memory with 16-byte WRITE requests through its own mesh
 port at (5, 1).
 
 The lane's test register, input multiplexer, idle counter and compare are
-built in the lane, and the copy and map switch of a fence in nk_vseq and
-nk_xlane, against the interfaces of Sections 13.7 to 13.9.
+built in the lane. The fence of a tile is sequenced by nk_xlane_spare, which
+stops nk_vseq, has nk_xlane copy the slice and switches the lane map
+(Section 13.9). nk_tile registers the test bus and the answers once each
+way, and nk_lhm is placed in nk_cluster on the east port of row 1.
 
 13.1 Ports
 ----------
@@ -2497,18 +2505,50 @@ map_from_o, map_to_o and map_o, raises map_req_o[t], and keeps them stable
 until map_ack_i[t] is high. The tile performs the change and then raises
 map_ack_i[t]. nk_lhm drops map_req_o[t], and the tile drops map_ack_i[t].
 nk_lhm starts a new request only after the acknowledge has dropped, and has
-one request outstanding at a time. In the tile the change runs these steps:
+one request outstanding at a time.
 
-1. nk_vseq stops accepting vector instructions and waits until every
-   accepted vector instruction has completed and nk_xlane and the lanes are
-   idle.
-2. With map_copy_o set, nk_xlane copies the 64 words of the VRF slice of
-   slot map_from_o into slot map_to_o, through the copy port of
-   nk_lane_array (Section 10.6).
-3. The lane map of nk_vseq and nk_xlane becomes map_o.
-4. nk_vseq accepts vector instructions again and raises map_ack_i[t].
+In the tile the request is served by nk_xlane_spare, which holds the lane
+map of nk_lane_array and runs these steps:
 
-Software therefore sees the same results and no trap across a fence. A write
+1. The request and its fields are registered. nk_xlane_spare raises
+   fence_req to nk_vseq and waits for fence_ack.
+2. With map_copy_o set, it waits until every bit of lane_idle_o is high and
+   presents the copy of slot map_from_o into slot map_to_o on the copy port
+   of nk_lane_array (Section 10.6), then waits for copy_done_o.
+3. It waits until every bit of lane_idle_o is high and loads map_o into the
+   lane map.
+4. Once every bit of lane_idle_o is high again, it drops fence_req and
+   raises map_ack_i[t] in the same cycle. It drops map_ack_i[t] in the
+   cycle after it sees map_req_o[t] low.
+
+The stop and drain handshake with nk_vseq is listed in the following table.
+
+===========  ====  =======================================================================
+Signal       Dir   Meaning
+===========  ====  =======================================================================
+fence_req    in    While high, nk_vseq accepts no vector instruction from the core
+                   (vd_ready_o and ck_valid_o stay low). Instructions it has accepted
+                   run to completion
+fence_ack    out   One-cycle pulse, repeated every second cycle, while fence_req is high,
+                   the instruction queue is empty, nothing is in issue, no scalar result
+                   waits for the core and every bit of lane_idle_o is high
+===========  ====  =======================================================================
+
+From the first fence_ack until fence_req drops, nk_vseq and nk_vlsu offer
+nothing on the ALU, MAC, cross-lane and VRF ports of nk_lane_array, because
+every instruction that could use them has completed. A bound checker
+(nk_tile_fence_chk) asserts this in every tile. A lane test may start and
+end while the tile is fenced, since it uses only the lane's own ALU and MAC,
+and the steps above wait for it through lane_idle_o. A fence therefore takes
+the drain of the vector instructions in flight, the copy (64 words), and a
+few cycles for each handshake. make test-lane measures the whole request,
+from map_req_o[t] to map_ack_i[t], with micro-operations in flight when the
+request arrives.
+
+Software sees the same results and no trap across a fence, because every
+instruction completes on the old map and every later one runs on the new
+map with the same VRF contents. A reset during a fence returns the lane map
+to the identity, as every reset does. A write
 of LANE_CFG[t] is refused when MAP does not name four different slots of 0
 to 4, or names a slot of FENCED or UNUSABLE. An accepted write replaces the
 three sets at once. If MAP changes, nk_lhm sends a map request without a
@@ -2747,7 +2787,8 @@ testbench watches for the store.
 
 nk_cluster instantiates the tiles in one generate loop, g_tile[t].u_tile, and
 each tile holds u_core (nk_core), u_smem (nk_smem), u_ni, u_rtr, u_vseq,
-u_vlsu and u_lanes. A bound monitor identifies its hart by the hart_id_i port
+u_vlsu, u_lanes and u_spare (nk_xlane_spare). nk_lhm is u_lhm and nk_part
+is u_part. A bound monitor identifies its hart by the hart_id_i port
 of nk_core and its tile by the tile_id_i port of nk_smem or nk_vlsu. Every unit has the
 ports clk_i and rst_ni. The testbench reads and writes tile memory only
 through the tasks nk_tb_backdoor_smem_read and nk_tb_backdoor_smem_write of

@@ -11,8 +11,8 @@ lint_off -rule DECLFILENAME -file "*/rtl/sim/*"
 lint_off -rule UNUSEDPARAM
 
 // Trace outputs of nk_core and nk_smem are left open in the tile; only the
-// testbench observes them. The lane test and slice copy outputs are open
-// until the monitor's test bus reaches the tile.
+// testbench observes them. The lane map of nk_vseq is left open too, because
+// the tile takes its lane map from nk_xlane_spare.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/nk_tile.v"
 
 // The synchronized reset is both the data of the second stage and the

@@ -7,5 +7,6 @@
 -f rtl/units/rtr.f
 -f rtl/units/axi.f
 -f rtl/units/part.f
+-f rtl/units/lhm.f
 rtl/top/nk_tile.v
 rtl/top/nk_cluster.v

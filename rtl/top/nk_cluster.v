@@ -3,214 +3,244 @@
 // ============================================================================
 
 module nk_cluster (
-  clk_i,
-  clk_test_i,
-  rst_ni,
-  m_axi_awid_o,
-  m_axi_awaddr_o,
-  m_axi_awlen_o,
-  m_axi_awsize_o,
-  m_axi_awburst_o,
-  m_axi_awlock_o,
-  m_axi_awcache_o,
-  m_axi_awprot_o,
-  m_axi_awqos_o,
-  m_axi_awvalid_o,
-  m_axi_awready_i,
-  m_axi_wdata_o,
-  m_axi_wstrb_o,
-  m_axi_wlast_o,
-  m_axi_wvalid_o,
-  m_axi_wready_i,
-  m_axi_bid_i,
-  m_axi_bresp_i,
-  m_axi_bvalid_i,
-  m_axi_bready_o,
-  m_axi_arid_o,
-  m_axi_araddr_o,
-  m_axi_arlen_o,
-  m_axi_arsize_o,
-  m_axi_arburst_o,
-  m_axi_arlock_o,
-  m_axi_arcache_o,
-  m_axi_arprot_o,
-  m_axi_arqos_o,
-  m_axi_arvalid_o,
-  m_axi_arready_i,
-  m_axi_rid_i,
-  m_axi_rdata_i,
-  m_axi_rresp_i,
-  m_axi_rlast_i,
-  m_axi_rvalid_i,
-  m_axi_rready_o,
-  s_axil_awaddr_i,
-  s_axil_awprot_i,
-  s_axil_awvalid_i,
-  s_axil_awready_o,
-  s_axil_wdata_i,
-  s_axil_wstrb_i,
-  s_axil_wvalid_i,
-  s_axil_wready_o,
-  s_axil_bresp_o,
-  s_axil_bvalid_o,
-  s_axil_bready_i,
-  s_axil_araddr_i,
-  s_axil_arprot_i,
-  s_axil_arvalid_i,
-  s_axil_arready_o,
-  s_axil_rdata_o,
-  s_axil_rresp_o,
-  s_axil_rvalid_o,
-  s_axil_rready_i,
-  clk_step_req_o,
-  clk_step_o,
-  clk_step_ack_i,
-  temp_req_o,
-  temp_valid_i,
-  temp_code_i,
-  irq_o
+    clk_i,
+    clk_test_i,
+    rst_ni,
+    m_axi_awid_o,
+    m_axi_awaddr_o,
+    m_axi_awlen_o,
+    m_axi_awsize_o,
+    m_axi_awburst_o,
+    m_axi_awlock_o,
+    m_axi_awcache_o,
+    m_axi_awprot_o,
+    m_axi_awqos_o,
+    m_axi_awvalid_o,
+    m_axi_awready_i,
+    m_axi_wdata_o,
+    m_axi_wstrb_o,
+    m_axi_wlast_o,
+    m_axi_wvalid_o,
+    m_axi_wready_i,
+    m_axi_bid_i,
+    m_axi_bresp_i,
+    m_axi_bvalid_i,
+    m_axi_bready_o,
+    m_axi_arid_o,
+    m_axi_araddr_o,
+    m_axi_arlen_o,
+    m_axi_arsize_o,
+    m_axi_arburst_o,
+    m_axi_arlock_o,
+    m_axi_arcache_o,
+    m_axi_arprot_o,
+    m_axi_arqos_o,
+    m_axi_arvalid_o,
+    m_axi_arready_i,
+    m_axi_rid_i,
+    m_axi_rdata_i,
+    m_axi_rresp_i,
+    m_axi_rlast_i,
+    m_axi_rvalid_i,
+    m_axi_rready_o,
+    s_axil_awaddr_i,
+    s_axil_awprot_i,
+    s_axil_awvalid_i,
+    s_axil_awready_o,
+    s_axil_wdata_i,
+    s_axil_wstrb_i,
+    s_axil_wvalid_i,
+    s_axil_wready_o,
+    s_axil_bresp_o,
+    s_axil_bvalid_o,
+    s_axil_bready_i,
+    s_axil_araddr_i,
+    s_axil_arprot_i,
+    s_axil_arvalid_i,
+    s_axil_arready_o,
+    s_axil_rdata_o,
+    s_axil_rresp_o,
+    s_axil_rvalid_o,
+    s_axil_rready_i,
+    clk_step_req_o,
+    clk_step_o,
+    clk_step_ack_i,
+    temp_req_o,
+    temp_valid_i,
+    temp_code_i,
+    irq_o
 );
 
   `include "nk_addr.vh"
   `include "nk_noc.vh"
   `include "nk_cfg.vh"
+  `include "nk_vec.vh"
+  `include "nk_lane.vh"
+  `include "nk_lhm.vh"
 
-  localparam DIRS       = 4;
-  localparam DIR_NORTH  = 0;
-  localparam DIR_EAST   = 1;
-  localparam DIR_SOUTH  = 2;
-  localparam DIR_WEST   = 3;
-  localparam REPORTERS  = NK_TILES + 1;
-  localparam AXI_ID_W   = 6;
+  localparam DIRS = 4;
+  localparam DIR_NORTH = 0;
+  localparam DIR_EAST = 1;
+  localparam DIR_SOUTH = 2;
+  localparam DIR_WEST = 3;
+  localparam REPORTERS = NK_TILES + 1;
+  localparam AXI_ID_W = 6;
   localparam AXI_DATA_W = 256;
   localparam integer PART_ROW = {30'd0, NK_Y_PART};
+  localparam integer LHM_ROW = {30'd0, NK_Y_LHM};
 
-  input  wire                    clk_i;
-  input  wire                    clk_test_i;
-  input  wire                    rst_ni;
-  output wire [AXI_ID_W-1:0]     m_axi_awid_o;
-  output wire [NK_PADDR_W-1:0]   m_axi_awaddr_o;
-  output wire [7:0]              m_axi_awlen_o;
-  output wire [2:0]              m_axi_awsize_o;
-  output wire [1:0]              m_axi_awburst_o;
-  output wire                    m_axi_awlock_o;
-  output wire [3:0]              m_axi_awcache_o;
-  output wire [2:0]              m_axi_awprot_o;
-  output wire [3:0]              m_axi_awqos_o;
-  output wire                    m_axi_awvalid_o;
-  input  wire                    m_axi_awready_i;
-  output wire [AXI_DATA_W-1:0]   m_axi_wdata_o;
+  input wire clk_i;
+  input wire clk_test_i;
+  input wire rst_ni;
+  output wire [AXI_ID_W-1:0] m_axi_awid_o;
+  output wire [NK_PADDR_W-1:0] m_axi_awaddr_o;
+  output wire [7:0] m_axi_awlen_o;
+  output wire [2:0] m_axi_awsize_o;
+  output wire [1:0] m_axi_awburst_o;
+  output wire m_axi_awlock_o;
+  output wire [3:0] m_axi_awcache_o;
+  output wire [2:0] m_axi_awprot_o;
+  output wire [3:0] m_axi_awqos_o;
+  output wire m_axi_awvalid_o;
+  input wire m_axi_awready_i;
+  output wire [AXI_DATA_W-1:0] m_axi_wdata_o;
   output wire [AXI_DATA_W/8-1:0] m_axi_wstrb_o;
-  output wire                    m_axi_wlast_o;
-  output wire                    m_axi_wvalid_o;
-  input  wire                    m_axi_wready_i;
-  input  wire [AXI_ID_W-1:0]     m_axi_bid_i;
-  input  wire [1:0]              m_axi_bresp_i;
-  input  wire                    m_axi_bvalid_i;
-  output wire                    m_axi_bready_o;
-  output wire [AXI_ID_W-1:0]     m_axi_arid_o;
-  output wire [NK_PADDR_W-1:0]   m_axi_araddr_o;
-  output wire [7:0]              m_axi_arlen_o;
-  output wire [2:0]              m_axi_arsize_o;
-  output wire [1:0]              m_axi_arburst_o;
-  output wire                    m_axi_arlock_o;
-  output wire [3:0]              m_axi_arcache_o;
-  output wire [2:0]              m_axi_arprot_o;
-  output wire [3:0]              m_axi_arqos_o;
-  output wire                    m_axi_arvalid_o;
-  input  wire                    m_axi_arready_i;
-  input  wire [AXI_ID_W-1:0]     m_axi_rid_i;
-  input  wire [AXI_DATA_W-1:0]   m_axi_rdata_i;
-  input  wire [1:0]              m_axi_rresp_i;
-  input  wire                    m_axi_rlast_i;
-  input  wire                    m_axi_rvalid_i;
-  output wire                    m_axi_rready_o;
-  input  wire [15:0]             s_axil_awaddr_i;
-  input  wire [2:0]              s_axil_awprot_i;
-  input  wire                    s_axil_awvalid_i;
-  output wire                    s_axil_awready_o;
-  input  wire [31:0]             s_axil_wdata_i;
-  input  wire [3:0]              s_axil_wstrb_i;
-  input  wire                    s_axil_wvalid_i;
-  output wire                    s_axil_wready_o;
-  output wire [1:0]              s_axil_bresp_o;
-  output wire                    s_axil_bvalid_o;
-  input  wire                    s_axil_bready_i;
-  input  wire [15:0]             s_axil_araddr_i;
-  input  wire [2:0]              s_axil_arprot_i;
-  input  wire                    s_axil_arvalid_i;
-  output wire                    s_axil_arready_o;
-  output wire [31:0]             s_axil_rdata_o;
-  output wire [1:0]              s_axil_rresp_o;
-  output wire                    s_axil_rvalid_o;
-  input  wire                    s_axil_rready_i;
-  output wire                    clk_step_req_o;
-  output wire [3:0]              clk_step_o;
-  input  wire                    clk_step_ack_i;
-  output wire                    temp_req_o;
-  input  wire                    temp_valid_i;
-  input  wire [7:0]              temp_code_i;
-  output wire                    irq_o;
+  output wire m_axi_wlast_o;
+  output wire m_axi_wvalid_o;
+  input wire m_axi_wready_i;
+  input wire [AXI_ID_W-1:0] m_axi_bid_i;
+  input wire [1:0] m_axi_bresp_i;
+  input wire m_axi_bvalid_i;
+  output wire m_axi_bready_o;
+  output wire [AXI_ID_W-1:0] m_axi_arid_o;
+  output wire [NK_PADDR_W-1:0] m_axi_araddr_o;
+  output wire [7:0] m_axi_arlen_o;
+  output wire [2:0] m_axi_arsize_o;
+  output wire [1:0] m_axi_arburst_o;
+  output wire m_axi_arlock_o;
+  output wire [3:0] m_axi_arcache_o;
+  output wire [2:0] m_axi_arprot_o;
+  output wire [3:0] m_axi_arqos_o;
+  output wire m_axi_arvalid_o;
+  input wire m_axi_arready_i;
+  input wire [AXI_ID_W-1:0] m_axi_rid_i;
+  input wire [AXI_DATA_W-1:0] m_axi_rdata_i;
+  input wire [1:0] m_axi_rresp_i;
+  input wire m_axi_rlast_i;
+  input wire m_axi_rvalid_i;
+  output wire m_axi_rready_o;
+  input wire [15:0] s_axil_awaddr_i;
+  input wire [2:0] s_axil_awprot_i;
+  input wire s_axil_awvalid_i;
+  output wire s_axil_awready_o;
+  input wire [31:0] s_axil_wdata_i;
+  input wire [3:0] s_axil_wstrb_i;
+  input wire s_axil_wvalid_i;
+  output wire s_axil_wready_o;
+  output wire [1:0] s_axil_bresp_o;
+  output wire s_axil_bvalid_o;
+  input wire s_axil_bready_i;
+  input wire [15:0] s_axil_araddr_i;
+  input wire [2:0] s_axil_arprot_i;
+  input wire s_axil_arvalid_i;
+  output wire s_axil_arready_o;
+  output wire [31:0] s_axil_rdata_o;
+  output wire [1:0] s_axil_rresp_o;
+  output wire s_axil_rvalid_o;
+  input wire s_axil_rready_i;
+  output wire clk_step_req_o;
+  output wire [3:0] clk_step_o;
+  input wire clk_step_ack_i;
+  output wire temp_req_o;
+  input wire temp_valid_i;
+  input wire [7:0] temp_code_i;
+  output wire irq_o;
 
   // ---------------------------------------------------------------- reset
   wire rst_sync_n;
 
   nk_rst_sync u_rst_sync (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .rst_no(rst_sync_n)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_sync_n)
   );
 
   // ---------------------------------------------------------------- tile links
   // Direction d of tile t is bit 4t + d of every link vector.
-  wire [NK_TILES*DIRS-1:0]           tile_in_valid;
+  wire [          NK_TILES*DIRS-1:0] tile_in_valid;
   wire [NK_TILES*DIRS*NK_FLIT_W-1:0] tile_in_flit;
-  wire [NK_TILES*DIRS-1:0]           tile_in_credit_valid;
+  wire [          NK_TILES*DIRS-1:0] tile_in_credit_valid;
   wire [NK_TILES*DIRS*NK_VCID_W-1:0] tile_in_credit_vc;
-  wire [NK_TILES*DIRS-1:0]           tile_out_valid;
+  wire [          NK_TILES*DIRS-1:0] tile_out_valid;
   wire [NK_TILES*DIRS*NK_FLIT_W-1:0] tile_out_flit;
-  wire [NK_TILES*DIRS-1:0]           tile_out_credit_valid;
+  wire [          NK_TILES*DIRS-1:0] tile_out_credit_valid;
   wire [NK_TILES*DIRS*NK_VCID_W-1:0] tile_out_credit_vc;
 
   // ---------------------------------------------------------------- edge links
-  wire [NK_MESH_DIM-1:0]             axi_in_valid;
-  wire [NK_MESH_DIM*NK_FLIT_W-1:0]   axi_in_flit;
-  wire [NK_MESH_DIM-1:0]             axi_in_credit_valid;
-  wire [NK_MESH_DIM*NK_VCID_W-1:0]   axi_in_credit_vc;
-  wire [NK_MESH_DIM-1:0]             axi_out_valid;
-  wire [NK_MESH_DIM*NK_FLIT_W-1:0]   axi_out_flit;
-  wire [NK_MESH_DIM-1:0]             axi_out_credit_valid;
-  wire [NK_MESH_DIM*NK_VCID_W-1:0]   axi_out_credit_vc;
+  wire [            NK_MESH_DIM-1:0] axi_in_valid;
+  wire [  NK_MESH_DIM*NK_FLIT_W-1:0] axi_in_flit;
+  wire [            NK_MESH_DIM-1:0] axi_in_credit_valid;
+  wire [  NK_MESH_DIM*NK_VCID_W-1:0] axi_in_credit_vc;
+  wire [            NK_MESH_DIM-1:0] axi_out_valid;
+  wire [  NK_MESH_DIM*NK_FLIT_W-1:0] axi_out_flit;
+  wire [            NK_MESH_DIM-1:0] axi_out_credit_valid;
+  wire [  NK_MESH_DIM*NK_VCID_W-1:0] axi_out_credit_vc;
 
   wire                               part_in_valid;
-  wire [NK_FLIT_W-1:0]               part_in_flit;
+  wire [              NK_FLIT_W-1:0] part_in_flit;
   wire                               part_in_credit_valid;
-  wire [NK_VCID_W-1:0]               part_in_credit_vc;
+  wire [              NK_VCID_W-1:0] part_in_credit_vc;
   wire                               part_out_valid;
-  wire [NK_FLIT_W-1:0]               part_out_flit;
+  wire [              NK_FLIT_W-1:0] part_out_flit;
   wire                               part_out_credit_valid;
-  wire [NK_VCID_W-1:0]               part_out_credit_vc;
+  wire [              NK_VCID_W-1:0] part_out_credit_vc;
+
+  wire                               lhm_in_valid;
+  wire [              NK_FLIT_W-1:0] lhm_in_flit;
+  wire                               lhm_in_credit_valid;
+  wire [              NK_VCID_W-1:0] lhm_in_credit_vc;
+  wire                               lhm_out_valid;
+  wire [              NK_FLIT_W-1:0] lhm_out_flit;
+  wire                               lhm_out_credit_valid;
+  wire [              NK_VCID_W-1:0] lhm_out_credit_vc;
+
+  // ---------------------------------------------------------------- lane test bus and lane maps
+  wire                               tst_valid;
+  wire [           NK_TST_CMD_W-1:0] tst_cmd;
+  wire [           NK_TILE_ID_W-1:0] tst_tile;
+  wire [          NK_LHM_SLOT_W-1:0] tst_slot;
+  wire [         NK_TST_WCODE_W-1:0] tst_word;
+  wire [              NK_LANE_W-1:0] tst_data;
+  wire [           NK_LN_IDLE_W-1:0] tst_idle;
+  wire [               NK_TILES-1:0] tst_done;
+  wire [  NK_TILES*NK_TST_RES_W-1:0] tst_result;
+  wire [               NK_TILES-1:0] map_req;
+  wire                               map_copy;
+  wire [          NK_LHM_SLOT_W-1:0] map_from;
+  wire [          NK_LHM_SLOT_W-1:0] map_to;
+  wire [           NK_LHM_MAP_W-1:0] map;
+  wire [               NK_TILES-1:0] map_ack;
 
   // ---------------------------------------------------------------- cluster services
-  wire [NK_CFG_W-1:0]                cfg;
-  wire [NK_HARTS-1:0]                mtip;
-  wire [NK_HARTS-1:0]                msip;
-  wire [NK_HARTS-1:0]                meip;
-  wire [NK_HARTS-1:0]                barrier_evt;
-  wire [NK_HARTS*NK_PADDR_W-1:0]     boot_addr;
-  wire [NK_HARTS-1:0]                fetch_en;
-  wire [NK_TILES-1:0]                hold;
-  wire [NK_TILES-1:0]                icache_inv;
-  wire [NK_TILES-1:0]                held;
-  wire [3:0]                         axi_busy;
+  wire [               NK_CFG_W-1:0] cfg;
+  wire [               NK_HARTS-1:0] mtip;
+  wire [               NK_HARTS-1:0] msip;
+  wire [               NK_HARTS-1:0] meip;
+  wire [               NK_HARTS-1:0] barrier_evt;
+  wire [    NK_HARTS*NK_PADDR_W-1:0] boot_addr;
+  wire [               NK_HARTS-1:0] fetch_en;
+  wire [               NK_TILES-1:0] hold;
+  wire [               NK_TILES-1:0] icache_inv;
+  wire [               NK_TILES-1:0] held;
+  wire [                        3:0] axi_busy;
 
-  wire [REPORTERS-1:0]               err_valid;
-  wire [REPORTERS-1:0]               err_ready;
+  wire [              REPORTERS-1:0] err_valid;
+  wire [              REPORTERS-1:0] err_ready;
   wire [REPORTERS*NK_ERR_KIND_W-1:0] err_kind;
-  wire [REPORTERS*4-1:0]             err_op;
-  wire [REPORTERS*NK_NODE_W-1:0]     err_node;
-  wire [REPORTERS*NK_PART_W-1:0]     err_part;
-  wire [REPORTERS*NK_PADDR_W-1:0]    err_addr;
+  wire [            REPORTERS*4-1:0] err_op;
+  wire [    REPORTERS*NK_NODE_W-1:0] err_node;
+  wire [    REPORTERS*NK_PART_W-1:0] err_part;
+  wire [   REPORTERS*NK_PADDR_W-1:0] err_addr;
 
   // ---------------------------------------------------------------- tiles
   genvar tile;
@@ -221,83 +251,108 @@ module nk_cluster (
       localparam ROW = tile / NK_MESH_DIM;
 
       nk_tile u_tile (
-        .clk_i                 (clk_i),
-        .clk_test_i            (clk_test_i),
-        .rst_ni                (rst_sync_n),
-        .tile_id_i             (tile[NK_TILE_ID_W-1:0]),
-        .cfg_i                 (cfg),
-        .mtip_i                (mtip[tile]),
-        .msip_i                (msip[tile]),
-        .meip_i                (meip[tile]),
-        .barrier_evt_i         (barrier_evt[tile]),
-        .boot_addr_i           (boot_addr[tile*NK_PADDR_W+:NK_PADDR_W]),
-        .fetch_en_i            (fetch_en[tile]),
-        .hold_i                (hold[tile]),
-        .icache_inv_i          (icache_inv[tile]),
-        .held_o                (held[tile]),
-        .tile_in_valid_i       (tile_in_valid[tile*DIRS+:DIRS]),
-        .tile_in_flit_i        (tile_in_flit[tile*DIRS*NK_FLIT_W+:DIRS*NK_FLIT_W]),
-        .tile_in_credit_valid_o(tile_in_credit_valid[tile*DIRS+:DIRS]),
-        .tile_in_credit_vc_o   (tile_in_credit_vc[tile*DIRS*NK_VCID_W+:DIRS*NK_VCID_W]),
-        .tile_out_valid_o      (tile_out_valid[tile*DIRS+:DIRS]),
-        .tile_out_flit_o       (tile_out_flit[tile*DIRS*NK_FLIT_W+:DIRS*NK_FLIT_W]),
-        .tile_out_credit_valid_i(tile_out_credit_valid[tile*DIRS+:DIRS]),
-        .tile_out_credit_vc_i  (tile_out_credit_vc[tile*DIRS*NK_VCID_W+:DIRS*NK_VCID_W]),
-        .err_valid_o           (err_valid[tile]),
-        .err_ready_i           (err_ready[tile]),
-        .err_kind_o            (err_kind[tile*NK_ERR_KIND_W+:NK_ERR_KIND_W]),
-        .err_op_o              (err_op[tile*4+:4]),
-        .err_node_o            (err_node[tile*NK_NODE_W+:NK_NODE_W]),
-        .err_part_o            (err_part[tile*NK_PART_W+:NK_PART_W]),
-        .err_addr_o            (err_addr[tile*NK_PADDR_W+:NK_PADDR_W])
+          .clk_i                  (clk_i),
+          .clk_test_i             (clk_test_i),
+          .rst_ni                 (rst_sync_n),
+          .tile_id_i              (tile[NK_TILE_ID_W-1:0]),
+          .cfg_i                  (cfg),
+          .mtip_i                 (mtip[tile]),
+          .msip_i                 (msip[tile]),
+          .meip_i                 (meip[tile]),
+          .barrier_evt_i          (barrier_evt[tile]),
+          .boot_addr_i            (boot_addr[tile*NK_PADDR_W+:NK_PADDR_W]),
+          .fetch_en_i             (fetch_en[tile]),
+          .hold_i                 (hold[tile]),
+          .icache_inv_i           (icache_inv[tile]),
+          .held_o                 (held[tile]),
+          .tile_in_valid_i        (tile_in_valid[tile*DIRS+:DIRS]),
+          .tile_in_flit_i         (tile_in_flit[tile*DIRS*NK_FLIT_W+:DIRS*NK_FLIT_W]),
+          .tile_in_credit_valid_o (tile_in_credit_valid[tile*DIRS+:DIRS]),
+          .tile_in_credit_vc_o    (tile_in_credit_vc[tile*DIRS*NK_VCID_W+:DIRS*NK_VCID_W]),
+          .tile_out_valid_o       (tile_out_valid[tile*DIRS+:DIRS]),
+          .tile_out_flit_o        (tile_out_flit[tile*DIRS*NK_FLIT_W+:DIRS*NK_FLIT_W]),
+          .tile_out_credit_valid_i(tile_out_credit_valid[tile*DIRS+:DIRS]),
+          .tile_out_credit_vc_i   (tile_out_credit_vc[tile*DIRS*NK_VCID_W+:DIRS*NK_VCID_W]),
+          .err_valid_o            (err_valid[tile]),
+          .err_ready_i            (err_ready[tile]),
+          .err_kind_o             (err_kind[tile*NK_ERR_KIND_W+:NK_ERR_KIND_W]),
+          .err_op_o               (err_op[tile*4+:4]),
+          .err_node_o             (err_node[tile*NK_NODE_W+:NK_NODE_W]),
+          .err_part_o             (err_part[tile*NK_PART_W+:NK_PART_W]),
+          .err_addr_o             (err_addr[tile*NK_PADDR_W+:NK_PADDR_W]),
+          .tst_valid_i            (tst_valid),
+          .tst_cmd_i              (tst_cmd),
+          .tst_tile_i             (tst_tile),
+          .tst_slot_i             (tst_slot),
+          .tst_word_i             (tst_word),
+          .tst_data_i             (tst_data),
+          .tst_idle_i             (tst_idle),
+          .tst_done_o             (tst_done[tile]),
+          .tst_result_o           (tst_result[tile*NK_TST_RES_W+:NK_TST_RES_W]),
+          .map_req_i              (map_req[tile]),
+          .map_copy_i             (map_copy),
+          .map_from_i             (map_from),
+          .map_to_i               (map_to),
+          .map_i                  (map),
+          .map_ack_o              (map_ack[tile])
       );
 
       // ---------------------------------------------------------------- mesh wiring
       // Each input takes the opposite output of its neighbour, the edge
       // node's output, or is tied off where no node lies beyond the edge.
       for (dir = 0; dir < DIRS; dir = dir + 1) begin : g_dir
-        localparam IN   = tile * DIRS + dir;
-        localparam OPP  = (dir + 2) % DIRS;
+        localparam IN = tile * DIRS + dir;
+        localparam OPP = (dir + 2) % DIRS;
         localparam NEXT = (dir == DIR_NORTH) ? tile - NK_MESH_DIM :
                           (dir == DIR_SOUTH) ? tile + NK_MESH_DIM :
                           (dir == DIR_EAST)  ? tile + 1 : tile - 1;
         localparam HAS_TILE = (dir == DIR_NORTH) ? (ROW > 0) :
                               (dir == DIR_SOUTH) ? (ROW < NK_MESH_DIM - 1) :
                               (dir == DIR_EAST)  ? (COL < NK_MESH_DIM - 1) : (COL > 0);
-        localparam TO_AXI  = (dir == DIR_WEST) && (COL == 0);
+        localparam TO_AXI = (dir == DIR_WEST) && (COL == 0);
         localparam TO_PART = (dir == DIR_EAST) && (COL == NK_MESH_DIM - 1) && (ROW == PART_ROW);
+        localparam TO_LHM = (dir == DIR_EAST) && (COL == NK_MESH_DIM - 1) && (ROW == LHM_ROW);
 
         if (HAS_TILE) begin : g_tile_link
           localparam OUT = NEXT * DIRS + OPP;
-          assign tile_in_valid[IN]                              = tile_out_valid[OUT];
-          assign tile_in_flit[IN*NK_FLIT_W+:NK_FLIT_W]          = tile_out_flit[OUT*NK_FLIT_W+:NK_FLIT_W];
-          assign tile_out_credit_valid[IN]                      = tile_in_credit_valid[OUT];
+          assign tile_in_valid[IN] = tile_out_valid[OUT];
+          assign tile_in_flit[IN*NK_FLIT_W+:NK_FLIT_W] = tile_out_flit[OUT*NK_FLIT_W+:NK_FLIT_W];
+          assign tile_out_credit_valid[IN] = tile_in_credit_valid[OUT];
           assign tile_out_credit_vc[IN*NK_VCID_W+:NK_VCID_W]    = tile_in_credit_vc[OUT*NK_VCID_W+:NK_VCID_W];
         end else if (TO_AXI) begin : g_axi_link
-          assign tile_in_valid[IN]                              = axi_out_valid[ROW];
-          assign tile_in_flit[IN*NK_FLIT_W+:NK_FLIT_W]          = axi_out_flit[ROW*NK_FLIT_W+:NK_FLIT_W];
-          assign tile_out_credit_valid[IN]                      = axi_in_credit_valid[ROW];
+          assign tile_in_valid[IN] = axi_out_valid[ROW];
+          assign tile_in_flit[IN*NK_FLIT_W+:NK_FLIT_W] = axi_out_flit[ROW*NK_FLIT_W+:NK_FLIT_W];
+          assign tile_out_credit_valid[IN] = axi_in_credit_valid[ROW];
           assign tile_out_credit_vc[IN*NK_VCID_W+:NK_VCID_W]    = axi_in_credit_vc[ROW*NK_VCID_W+:NK_VCID_W];
-          assign axi_in_valid[ROW]                              = tile_out_valid[IN];
-          assign axi_in_flit[ROW*NK_FLIT_W+:NK_FLIT_W]          = tile_out_flit[IN*NK_FLIT_W+:NK_FLIT_W];
-          assign axi_out_credit_valid[ROW]                      = tile_in_credit_valid[IN];
+          assign axi_in_valid[ROW] = tile_out_valid[IN];
+          assign axi_in_flit[ROW*NK_FLIT_W+:NK_FLIT_W] = tile_out_flit[IN*NK_FLIT_W+:NK_FLIT_W];
+          assign axi_out_credit_valid[ROW] = tile_in_credit_valid[IN];
           assign axi_out_credit_vc[ROW*NK_VCID_W+:NK_VCID_W]    = tile_in_credit_vc[IN*NK_VCID_W+:NK_VCID_W];
         end else if (TO_PART) begin : g_part_link
-          assign tile_in_valid[IN]                              = part_out_valid;
-          assign tile_in_flit[IN*NK_FLIT_W+:NK_FLIT_W]          = part_out_flit;
-          assign tile_out_credit_valid[IN]                      = part_in_credit_valid;
-          assign tile_out_credit_vc[IN*NK_VCID_W+:NK_VCID_W]    = part_in_credit_vc;
-          assign part_in_valid                                  = tile_out_valid[IN];
-          assign part_in_flit                                   = tile_out_flit[IN*NK_FLIT_W+:NK_FLIT_W];
-          assign part_out_credit_valid                          = tile_in_credit_valid[IN];
-          assign part_out_credit_vc                             = tile_in_credit_vc[IN*NK_VCID_W+:NK_VCID_W];
+          assign tile_in_valid[IN] = part_out_valid;
+          assign tile_in_flit[IN*NK_FLIT_W+:NK_FLIT_W] = part_out_flit;
+          assign tile_out_credit_valid[IN] = part_in_credit_valid;
+          assign tile_out_credit_vc[IN*NK_VCID_W+:NK_VCID_W] = part_in_credit_vc;
+          assign part_in_valid = tile_out_valid[IN];
+          assign part_in_flit = tile_out_flit[IN*NK_FLIT_W+:NK_FLIT_W];
+          assign part_out_credit_valid = tile_in_credit_valid[IN];
+          assign part_out_credit_vc = tile_in_credit_vc[IN*NK_VCID_W+:NK_VCID_W];
+        end else if (TO_LHM) begin : g_lhm_link
+          assign tile_in_valid[IN] = lhm_out_valid;
+          assign tile_in_flit[IN*NK_FLIT_W+:NK_FLIT_W] = lhm_out_flit;
+          assign tile_out_credit_valid[IN] = lhm_in_credit_valid;
+          assign tile_out_credit_vc[IN*NK_VCID_W+:NK_VCID_W] = lhm_in_credit_vc;
+          assign lhm_in_valid = tile_out_valid[IN];
+          assign lhm_in_flit = tile_out_flit[IN*NK_FLIT_W+:NK_FLIT_W];
+          assign lhm_out_credit_valid = tile_in_credit_valid[IN];
+          assign lhm_out_credit_vc = tile_in_credit_vc[IN*NK_VCID_W+:NK_VCID_W];
         end else begin : g_edge
           wire unused_edge = ^{tile_out_valid[IN], tile_out_flit[IN*NK_FLIT_W+:NK_FLIT_W],
                                tile_in_credit_valid[IN], tile_in_credit_vc[IN*NK_VCID_W+:NK_VCID_W]};
-          assign tile_in_valid[IN]                              = 1'b0;
-          assign tile_in_flit[IN*NK_FLIT_W+:NK_FLIT_W]          = {NK_FLIT_W{1'b0}};
-          assign tile_out_credit_valid[IN]                      = 1'b0;
-          assign tile_out_credit_vc[IN*NK_VCID_W+:NK_VCID_W]    = {NK_VCID_W{1'b0}};
+          assign tile_in_valid[IN]                           = 1'b0;
+          assign tile_in_flit[IN*NK_FLIT_W+:NK_FLIT_W]       = {NK_FLIT_W{1'b0}};
+          assign tile_out_credit_valid[IN]                   = 1'b0;
+          assign tile_out_credit_vc[IN*NK_VCID_W+:NK_VCID_W] = {NK_VCID_W{1'b0}};
         end
       end
     end
@@ -305,145 +360,193 @@ module nk_cluster (
 
   // ---------------------------------------------------------------- DRAM port
   nk_axi u_axi (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_sync_n),
-    .cfg_i             (cfg),
-    .in_flit_valid_i   (axi_in_valid),
-    .in_flit_i         (axi_in_flit),
-    .in_credit_valid_o (axi_in_credit_valid),
-    .in_credit_vc_o    (axi_in_credit_vc),
-    .out_flit_valid_o  (axi_out_valid),
-    .out_flit_o        (axi_out_flit),
-    .out_credit_valid_i(axi_out_credit_valid),
-    .out_credit_vc_i   (axi_out_credit_vc),
-    .m_axi_awid_o      (m_axi_awid_o),
-    .m_axi_awaddr_o    (m_axi_awaddr_o),
-    .m_axi_awlen_o     (m_axi_awlen_o),
-    .m_axi_awsize_o    (m_axi_awsize_o),
-    .m_axi_awburst_o   (m_axi_awburst_o),
-    .m_axi_awlock_o    (m_axi_awlock_o),
-    .m_axi_awcache_o   (m_axi_awcache_o),
-    .m_axi_awprot_o    (m_axi_awprot_o),
-    .m_axi_awqos_o     (m_axi_awqos_o),
-    .m_axi_awvalid_o   (m_axi_awvalid_o),
-    .m_axi_awready_i   (m_axi_awready_i),
-    .m_axi_wdata_o     (m_axi_wdata_o),
-    .m_axi_wstrb_o     (m_axi_wstrb_o),
-    .m_axi_wlast_o     (m_axi_wlast_o),
-    .m_axi_wvalid_o    (m_axi_wvalid_o),
-    .m_axi_wready_i    (m_axi_wready_i),
-    .m_axi_bid_i       (m_axi_bid_i),
-    .m_axi_bresp_i     (m_axi_bresp_i),
-    .m_axi_bvalid_i    (m_axi_bvalid_i),
-    .m_axi_bready_o    (m_axi_bready_o),
-    .m_axi_arid_o      (m_axi_arid_o),
-    .m_axi_araddr_o    (m_axi_araddr_o),
-    .m_axi_arlen_o     (m_axi_arlen_o),
-    .m_axi_arsize_o    (m_axi_arsize_o),
-    .m_axi_arburst_o   (m_axi_arburst_o),
-    .m_axi_arlock_o    (m_axi_arlock_o),
-    .m_axi_arcache_o   (m_axi_arcache_o),
-    .m_axi_arprot_o    (m_axi_arprot_o),
-    .m_axi_arqos_o     (m_axi_arqos_o),
-    .m_axi_arvalid_o   (m_axi_arvalid_o),
-    .m_axi_arready_i   (m_axi_arready_i),
-    .m_axi_rid_i       (m_axi_rid_i),
-    .m_axi_rdata_i     (m_axi_rdata_i),
-    .m_axi_rresp_i     (m_axi_rresp_i),
-    .m_axi_rlast_i     (m_axi_rlast_i),
-    .m_axi_rvalid_i    (m_axi_rvalid_i),
-    .m_axi_rready_o    (m_axi_rready_o),
-    .err_valid_o       (err_valid[NK_TILES]),
-    .err_ready_i       (err_ready[NK_TILES]),
-    .err_kind_o        (err_kind[NK_TILES*NK_ERR_KIND_W+:NK_ERR_KIND_W]),
-    .err_op_o          (err_op[NK_TILES*4+:4]),
-    .err_node_o        (err_node[NK_TILES*NK_NODE_W+:NK_NODE_W]),
-    .err_part_o        (err_part[NK_TILES*NK_PART_W+:NK_PART_W]),
-    .err_addr_o        (err_addr[NK_TILES*NK_PADDR_W+:NK_PADDR_W]),
-    .busy_o            (axi_busy)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_sync_n),
+      .cfg_i             (cfg),
+      .in_flit_valid_i   (axi_in_valid),
+      .in_flit_i         (axi_in_flit),
+      .in_credit_valid_o (axi_in_credit_valid),
+      .in_credit_vc_o    (axi_in_credit_vc),
+      .out_flit_valid_o  (axi_out_valid),
+      .out_flit_o        (axi_out_flit),
+      .out_credit_valid_i(axi_out_credit_valid),
+      .out_credit_vc_i   (axi_out_credit_vc),
+      .m_axi_awid_o      (m_axi_awid_o),
+      .m_axi_awaddr_o    (m_axi_awaddr_o),
+      .m_axi_awlen_o     (m_axi_awlen_o),
+      .m_axi_awsize_o    (m_axi_awsize_o),
+      .m_axi_awburst_o   (m_axi_awburst_o),
+      .m_axi_awlock_o    (m_axi_awlock_o),
+      .m_axi_awcache_o   (m_axi_awcache_o),
+      .m_axi_awprot_o    (m_axi_awprot_o),
+      .m_axi_awqos_o     (m_axi_awqos_o),
+      .m_axi_awvalid_o   (m_axi_awvalid_o),
+      .m_axi_awready_i   (m_axi_awready_i),
+      .m_axi_wdata_o     (m_axi_wdata_o),
+      .m_axi_wstrb_o     (m_axi_wstrb_o),
+      .m_axi_wlast_o     (m_axi_wlast_o),
+      .m_axi_wvalid_o    (m_axi_wvalid_o),
+      .m_axi_wready_i    (m_axi_wready_i),
+      .m_axi_bid_i       (m_axi_bid_i),
+      .m_axi_bresp_i     (m_axi_bresp_i),
+      .m_axi_bvalid_i    (m_axi_bvalid_i),
+      .m_axi_bready_o    (m_axi_bready_o),
+      .m_axi_arid_o      (m_axi_arid_o),
+      .m_axi_araddr_o    (m_axi_araddr_o),
+      .m_axi_arlen_o     (m_axi_arlen_o),
+      .m_axi_arsize_o    (m_axi_arsize_o),
+      .m_axi_arburst_o   (m_axi_arburst_o),
+      .m_axi_arlock_o    (m_axi_arlock_o),
+      .m_axi_arcache_o   (m_axi_arcache_o),
+      .m_axi_arprot_o    (m_axi_arprot_o),
+      .m_axi_arqos_o     (m_axi_arqos_o),
+      .m_axi_arvalid_o   (m_axi_arvalid_o),
+      .m_axi_arready_i   (m_axi_arready_i),
+      .m_axi_rid_i       (m_axi_rid_i),
+      .m_axi_rdata_i     (m_axi_rdata_i),
+      .m_axi_rresp_i     (m_axi_rresp_i),
+      .m_axi_rlast_i     (m_axi_rlast_i),
+      .m_axi_rvalid_i    (m_axi_rvalid_i),
+      .m_axi_rready_o    (m_axi_rready_o),
+      .err_valid_o       (err_valid[NK_TILES]),
+      .err_ready_i       (err_ready[NK_TILES]),
+      .err_kind_o        (err_kind[NK_TILES*NK_ERR_KIND_W+:NK_ERR_KIND_W]),
+      .err_op_o          (err_op[NK_TILES*4+:4]),
+      .err_node_o        (err_node[NK_TILES*NK_NODE_W+:NK_NODE_W]),
+      .err_part_o        (err_part[NK_TILES*NK_PART_W+:NK_PART_W]),
+      .err_addr_o        (err_addr[NK_TILES*NK_PADDR_W+:NK_PADDR_W]),
+      .busy_o            (axi_busy)
   );
 
   // ---------------------------------------------------------------- cluster services
-  // The lane health monitor is not built: its hold is answered at once, its
-  // register range answers SLVERR, and it sets no interrupt.
-  wire        lhm_hold;
-  wire        lhm_reg_valid;
-  wire        lhm_reg_write;
-  wire [15:0] lhm_reg_addr;
-  wire [31:0] lhm_reg_wdata;
-  wire [3:0]  lhm_reg_wstrb;
-  wire [31:0] hist_rdptr;
+  wire [           63:0] mtime;
+  wire                   lhm_hold;
+  wire                   lhm_held;
+  wire [NK_LHM_IRQS-1:0] lhm_irq_set;
+  wire [           31:0] hist_rdptr;
+  wire [           31:0] hist_wrptr;
+  wire                   lhm_reg_valid;
+  wire                   lhm_reg_write;
+  wire [           15:0] lhm_reg_addr;
+  wire [           31:0] lhm_reg_wdata;
+  wire [            3:0] lhm_reg_wstrb;
+  wire                   lhm_reg_ready;
+  wire [           31:0] lhm_reg_rdata;
+  wire                   lhm_reg_err;
 
   nk_part u_part (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_sync_n),
-    .s_axil_awaddr_i   (s_axil_awaddr_i),
-    .s_axil_awprot_i   (s_axil_awprot_i),
-    .s_axil_awvalid_i  (s_axil_awvalid_i),
-    .s_axil_awready_o  (s_axil_awready_o),
-    .s_axil_wdata_i    (s_axil_wdata_i),
-    .s_axil_wstrb_i    (s_axil_wstrb_i),
-    .s_axil_wvalid_i   (s_axil_wvalid_i),
-    .s_axil_wready_o   (s_axil_wready_o),
-    .s_axil_bresp_o    (s_axil_bresp_o),
-    .s_axil_bvalid_o   (s_axil_bvalid_o),
-    .s_axil_bready_i   (s_axil_bready_i),
-    .s_axil_araddr_i   (s_axil_araddr_i),
-    .s_axil_arprot_i   (s_axil_arprot_i),
-    .s_axil_arvalid_i  (s_axil_arvalid_i),
-    .s_axil_arready_o  (s_axil_arready_o),
-    .s_axil_rdata_o    (s_axil_rdata_o),
-    .s_axil_rresp_o    (s_axil_rresp_o),
-    .s_axil_rvalid_o   (s_axil_rvalid_o),
-    .s_axil_rready_i   (s_axil_rready_i),
-    .in_flit_valid_i   (part_in_valid),
-    .in_flit_i         (part_in_flit),
-    .in_credit_valid_o (part_in_credit_valid),
-    .in_credit_vc_o    (part_in_credit_vc),
-    .out_flit_valid_o  (part_out_valid),
-    .out_flit_o        (part_out_flit),
-    .out_credit_valid_i(part_out_credit_valid),
-    .out_credit_vc_i   (part_out_credit_vc),
-    .cfg_o             (cfg),
-    .mtip_o            (mtip),
-    .msip_o            (msip),
-    .meip_o            (meip),
-    .barrier_evt_o     (barrier_evt),
-    .boot_addr_o       (boot_addr),
-    .fetch_en_o        (fetch_en),
-    .hold_o            (hold),
-    .icache_inv_o      (icache_inv),
-    .held_i            (held),
-    .lhm_hold_o        (lhm_hold),
-    .lhm_held_i        (1'b1),
-    .lhm_irq_set_i     (4'b0000),
-    .hist_rdptr_o      (hist_rdptr),
-    .hist_wrptr_i      (32'd0),
-    .lhm_reg_valid_o   (lhm_reg_valid),
-    .lhm_reg_write_o   (lhm_reg_write),
-    .lhm_reg_addr_o    (lhm_reg_addr),
-    .lhm_reg_wdata_o   (lhm_reg_wdata),
-    .lhm_reg_wstrb_o   (lhm_reg_wstrb),
-    .lhm_reg_ready_i   (1'b1),
-    .lhm_reg_rdata_i   (32'd0),
-    .lhm_reg_err_i     (1'b1),
-    .err_valid_i       (err_valid),
-    .err_ready_o       (err_ready),
-    .err_kind_i        (err_kind),
-    .err_op_i          (err_op),
-    .err_node_i        (err_node),
-    .err_part_i        (err_part),
-    .err_addr_i        (err_addr),
-    .axi_busy_i        (axi_busy),
-    .irq_o             (irq_o)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_sync_n),
+      .s_axil_awaddr_i   (s_axil_awaddr_i),
+      .s_axil_awprot_i   (s_axil_awprot_i),
+      .s_axil_awvalid_i  (s_axil_awvalid_i),
+      .s_axil_awready_o  (s_axil_awready_o),
+      .s_axil_wdata_i    (s_axil_wdata_i),
+      .s_axil_wstrb_i    (s_axil_wstrb_i),
+      .s_axil_wvalid_i   (s_axil_wvalid_i),
+      .s_axil_wready_o   (s_axil_wready_o),
+      .s_axil_bresp_o    (s_axil_bresp_o),
+      .s_axil_bvalid_o   (s_axil_bvalid_o),
+      .s_axil_bready_i   (s_axil_bready_i),
+      .s_axil_araddr_i   (s_axil_araddr_i),
+      .s_axil_arprot_i   (s_axil_arprot_i),
+      .s_axil_arvalid_i  (s_axil_arvalid_i),
+      .s_axil_arready_o  (s_axil_arready_o),
+      .s_axil_rdata_o    (s_axil_rdata_o),
+      .s_axil_rresp_o    (s_axil_rresp_o),
+      .s_axil_rvalid_o   (s_axil_rvalid_o),
+      .s_axil_rready_i   (s_axil_rready_i),
+      .in_flit_valid_i   (part_in_valid),
+      .in_flit_i         (part_in_flit),
+      .in_credit_valid_o (part_in_credit_valid),
+      .in_credit_vc_o    (part_in_credit_vc),
+      .out_flit_valid_o  (part_out_valid),
+      .out_flit_o        (part_out_flit),
+      .out_credit_valid_i(part_out_credit_valid),
+      .out_credit_vc_i   (part_out_credit_vc),
+      .cfg_o             (cfg),
+      .mtip_o            (mtip),
+      .msip_o            (msip),
+      .meip_o            (meip),
+      .barrier_evt_o     (barrier_evt),
+      .boot_addr_o       (boot_addr),
+      .fetch_en_o        (fetch_en),
+      .hold_o            (hold),
+      .icache_inv_o      (icache_inv),
+      .held_i            (held),
+      .mtime_o           (mtime),
+      .lhm_hold_o        (lhm_hold),
+      .lhm_held_i        (lhm_held),
+      .lhm_irq_set_i     (lhm_irq_set),
+      .hist_rdptr_o      (hist_rdptr),
+      .hist_wrptr_i      (hist_wrptr),
+      .lhm_reg_valid_o   (lhm_reg_valid),
+      .lhm_reg_write_o   (lhm_reg_write),
+      .lhm_reg_addr_o    (lhm_reg_addr),
+      .lhm_reg_wdata_o   (lhm_reg_wdata),
+      .lhm_reg_wstrb_o   (lhm_reg_wstrb),
+      .lhm_reg_ready_i   (lhm_reg_ready),
+      .lhm_reg_rdata_i   (lhm_reg_rdata),
+      .lhm_reg_err_i     (lhm_reg_err),
+      .err_valid_i       (err_valid),
+      .err_ready_o       (err_ready),
+      .err_kind_i        (err_kind),
+      .err_op_i          (err_op),
+      .err_node_i        (err_node),
+      .err_part_i        (err_part),
+      .err_addr_i        (err_addr),
+      .axi_busy_i        (axi_busy),
+      .irq_o             (irq_o)
   );
 
-  // ---------------------------------------------------------------- monitor ports
-  wire unused_lhm = ^{lhm_hold, lhm_reg_valid, lhm_reg_write, lhm_reg_addr, lhm_reg_wdata,
-                      lhm_reg_wstrb, hist_rdptr, clk_step_ack_i, temp_valid_i, temp_code_i};
-
-  assign clk_step_req_o = 1'b0;
-  assign clk_step_o     = 4'd0;
-  assign temp_req_o     = 1'b0;
+  // ---------------------------------------------------------------- lane health monitor
+  nk_lhm u_lhm (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_sync_n),
+      .reg_valid_i       (lhm_reg_valid),
+      .reg_write_i       (lhm_reg_write),
+      .reg_addr_i        (lhm_reg_addr),
+      .reg_wdata_i       (lhm_reg_wdata),
+      .reg_wstrb_i       (lhm_reg_wstrb),
+      .reg_ready_o       (lhm_reg_ready),
+      .reg_rdata_o       (lhm_reg_rdata),
+      .reg_err_o         (lhm_reg_err),
+      .cfg_i             (cfg),
+      .mtime_i           (mtime),
+      .hold_i            (lhm_hold),
+      .held_o            (lhm_held),
+      .irq_set_o         (lhm_irq_set),
+      .hist_rdptr_i      (hist_rdptr),
+      .hist_wrptr_o      (hist_wrptr),
+      .in_flit_valid_i   (lhm_in_valid),
+      .in_flit_i         (lhm_in_flit),
+      .in_credit_valid_o (lhm_in_credit_valid),
+      .in_credit_vc_o    (lhm_in_credit_vc),
+      .out_flit_valid_o  (lhm_out_valid),
+      .out_flit_o        (lhm_out_flit),
+      .out_credit_valid_i(lhm_out_credit_valid),
+      .out_credit_vc_i   (lhm_out_credit_vc),
+      .clk_step_req_o    (clk_step_req_o),
+      .clk_step_o        (clk_step_o),
+      .clk_step_ack_i    (clk_step_ack_i),
+      .temp_req_o        (temp_req_o),
+      .temp_valid_i      (temp_valid_i),
+      .temp_code_i       (temp_code_i),
+      .tst_valid_o       (tst_valid),
+      .tst_cmd_o         (tst_cmd),
+      .tst_tile_o        (tst_tile),
+      .tst_slot_o        (tst_slot),
+      .tst_word_o        (tst_word),
+      .tst_data_o        (tst_data),
+      .tst_idle_o        (tst_idle),
+      .tst_done_i        (tst_done),
+      .tst_result_i      (tst_result),
+      .map_req_o         (map_req),
+      .map_copy_o        (map_copy),
+      .map_from_o        (map_from),
+      .map_to_o          (map_to),
+      .map_o             (map),
+      .map_ack_i         (map_ack)
+  );
 
 endmodule

@@ -31,7 +31,22 @@ module nk_tile (
     err_op_o,
     err_node_o,
     err_part_o,
-    err_addr_o
+    err_addr_o,
+    tst_valid_i,
+    tst_cmd_i,
+    tst_tile_i,
+    tst_slot_i,
+    tst_word_i,
+    tst_data_i,
+    tst_idle_i,
+    tst_done_o,
+    tst_result_o,
+    map_req_i,
+    map_copy_i,
+    map_from_i,
+    map_to_i,
+    map_i,
+    map_ack_o
 );
 
   `include "nk_addr.vh"
@@ -75,6 +90,21 @@ module nk_tile (
   output wire [NK_NODE_W-1:0] err_node_o;
   output wire [NK_PART_W-1:0] err_part_o;
   output wire [NK_PADDR_W-1:0] err_addr_o;
+  input wire tst_valid_i;
+  input wire [NK_TST_CMD_W-1:0] tst_cmd_i;
+  input wire [NK_TILE_ID_W-1:0] tst_tile_i;
+  input wire [NK_LANE_IDX_W-1:0] tst_slot_i;
+  input wire [NK_TST_WCODE_W-1:0] tst_word_i;
+  input wire [NK_LANE_W-1:0] tst_data_i;
+  input wire [NK_LN_IDLE_W-1:0] tst_idle_i;
+  output reg tst_done_o;
+  output reg [NK_TST_RES_W-1:0] tst_result_o;
+  input wire map_req_i;
+  input wire map_copy_i;
+  input wire [NK_LANE_IDX_W-1:0] map_from_i;
+  input wire [NK_LANE_IDX_W-1:0] map_to_i;
+  input wire [NK_LN_MAP_W-1:0] map_i;
+  output wire map_ack_o;
 
   // ---------------------------------------------------------------- core data port
   wire                               dreq_valid;
@@ -181,7 +211,13 @@ module nk_tile (
   wire [            NK_LN_TAG_W-1:0] xl_done_tag;
   wire [                       63:0] xl_done_data;
   wire                               vxsat;
+  wire                               fence_req;
   wire                               fence_ack;
+  wire                               copy_valid;
+  wire                               copy_ready;
+  wire [          NK_LANE_IDX_W-1:0] copy_from;
+  wire [          NK_LANE_IDX_W-1:0] copy_to;
+  wire                               copy_done;
   wire                               ls_rd_valid;
   wire                               ls_rd_ready;
   wire [          NK_VRF_ADDR_W-1:0] ls_rd_addr;
@@ -372,9 +408,9 @@ module nk_tile (
       .vr_ready_i    (vr_ready),
       .vr_rd_o       (vr_rd),
       .vr_data_o     (vr_data),
-      .fence_req_i   (1'b0),
+      .fence_req_i   (fence_req),
       .fence_ack_o   (fence_ack),
-      .lane_map_o    (lane_map),
+      .lane_map_o    (),
       .ck_valid_o    (ck_valid),
       .ck_ready_i    (ck_ready),
       .ck_store_o    (ck_store),
@@ -412,6 +448,69 @@ module nk_tile (
       .xl_done_data_i(xl_done_data),
       .vxsat_i       (vxsat),
       .lane_idle_i   (lane_idle)
+  );
+
+  // ---------------------------------------------------------------- lane test bus
+  // One register stage each way, because the bus and the answers run
+  // between nk_lhm at the edge of the mesh and every tile.
+  reg                       tst_valid_q;
+  reg  [  NK_TST_CMD_W-1:0] tst_cmd_q;
+  reg  [ NK_LANE_IDX_W-1:0] tst_slot_q;
+  reg  [NK_TST_WCODE_W-1:0] tst_word_q;
+  reg  [     NK_LANE_W-1:0] tst_data_q;
+  reg  [  NK_LN_IDLE_W-1:0] tst_idle_q;
+  wire                      lane_tst_done;
+  wire [  NK_TST_RES_W-1:0] lane_tst_result;
+  wire                      tst_here = tst_valid_i && (tst_tile_i == tile_id_i);
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tst_valid_q  <= 1'b0;
+      tst_cmd_q    <= NK_TST_WORD;
+      tst_slot_q   <= {NK_LANE_IDX_W{1'b0}};
+      tst_word_q   <= NK_TW_CTRL;
+      tst_idle_q   <= {NK_LN_IDLE_W{1'b0}};
+      tst_done_o   <= 1'b0;
+      tst_result_o <= NK_TST_PASS;
+    end else begin
+      tst_valid_q  <= tst_here;
+      tst_idle_q   <= tst_idle_i;
+      tst_done_o   <= lane_tst_done;
+      tst_result_o <= lane_tst_result;
+      if (tst_here) begin
+        tst_cmd_q  <= tst_cmd_i;
+        tst_slot_q <= tst_slot_i;
+        tst_word_q <= tst_word_i;
+      end
+    end
+  end
+
+  // Pattern data is read only with tst_valid_q, so it needs no reset.
+  always @(posedge clk_i) begin
+    if (tst_here) begin
+      tst_data_q <= tst_data_i;
+    end
+  end
+
+  // ---------------------------------------------------------------- lane map and spare
+  nk_xlane_spare u_spare (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .map_req_i   (map_req_i),
+      .map_copy_i  (map_copy_i),
+      .map_from_i  (map_from_i),
+      .map_to_i    (map_to_i),
+      .map_i       (map_i),
+      .map_ack_o   (map_ack_o),
+      .fence_req_o (fence_req),
+      .fence_ack_i (fence_ack),
+      .copy_valid_o(copy_valid),
+      .copy_ready_i(copy_ready),
+      .copy_from_o (copy_from),
+      .copy_to_o   (copy_to),
+      .copy_done_i (copy_done),
+      .lane_idle_i (lane_idle),
+      .lane_map_o  (lane_map)
   );
 
   // ---------------------------------------------------------------- lanes
@@ -452,20 +551,19 @@ module nk_tile (
       .ls_wr_data_i      (ls_wr_data),
       .ls_wr_be_i        (ls_wr_be),
       .ls_wr_done_o      (ls_wr_done),
-      // test bus and slice copy idle until the monitor is placed
-      .copy_valid_i      (1'b0),
-      .copy_ready_o      (),
-      .copy_from_i       ({NK_LANE_IDX_W{1'b0}}),
-      .copy_to_i         ({NK_LANE_IDX_W{1'b0}}),
-      .copy_done_o       (),
-      .tst_valid_i       (1'b0),
-      .tst_slot_i        ({NK_LANE_IDX_W{1'b0}}),
-      .tst_cmd_i         ({NK_TST_CMD_W{1'b0}}),
-      .tst_word_i        ({NK_TST_WCODE_W{1'b0}}),
-      .tst_data_i        ({NK_LANE_W{1'b0}}),
-      .tst_idle_i        ({NK_LN_IDLE_W{1'b0}}),
-      .tst_done_o        (),
-      .tst_result_o      ()
+      .copy_valid_i      (copy_valid),
+      .copy_ready_o      (copy_ready),
+      .copy_from_i       (copy_from),
+      .copy_to_i         (copy_to),
+      .copy_done_o       (copy_done),
+      .tst_valid_i       (tst_valid_q),
+      .tst_slot_i        (tst_slot_q),
+      .tst_cmd_i         (tst_cmd_q),
+      .tst_word_i        (tst_word_q),
+      .tst_data_i        (tst_data_q),
+      .tst_idle_i        (tst_idle_q),
+      .tst_done_o        (lane_tst_done),
+      .tst_result_o      (lane_tst_result)
   );
 
   // ---------------------------------------------------------------- vector load/store
@@ -717,7 +815,7 @@ module nk_tile (
   );
 
   // Done tags and per-port saturation flags duplicate what nk_vseq tracks itself.
-  wire unused_done = ^{alu_done_tag, alu_done_sat, mac_done_tag, mac_done_sat, xl_done_tag, fence_ack};
+  wire unused_done = ^{alu_done_tag, alu_done_sat, mac_done_tag, mac_done_sat, xl_done_tag};
 
   // ---------------------------------------------------------------- partition hold
   always @(posedge clk_i or negedge rst_ni) begin
