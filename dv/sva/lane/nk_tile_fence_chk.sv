@@ -14,10 +14,14 @@ module nk_tile_fence_chk (
     input logic ls_wr_valid
 );
 
+  // The cluster testbench runs a few cycles before its first reset, with
+  // every register at a random value, so the check starts with that reset.
+  logic armed_q = 1'b0;
   logic drained_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      armed_q   <= 1'b1;
       drained_q <= 1'b0;
     end else if (!fence_req) begin
       drained_q <= 1'b0;
@@ -28,7 +32,7 @@ module nk_tile_fence_chk (
 
   // The copy and the map switch rely on nk_vseq and nk_vlsu staying quiet
   a_quiet_when_drained :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_q)
       drained_q |-> !(alu_valid || mac_valid || xl_valid || ls_rd_valid || ls_wr_valid))
   else $error("lane array traffic after nk_vseq answered drained");
 

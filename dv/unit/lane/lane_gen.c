@@ -1078,21 +1078,42 @@ static void test_lhm_reset(void) {
 }
 
 /* A lane map request through nk_xlane_spare while earlier micro-operations
- * are still in flight: the sequencer waits for them, copies slot from to
- * slot to if asked, and switches the map. The request is withdrawn by a
- * reset reset_after cycles after it is raised, if that is not zero. */
-static void emit_fence(int copy, int from, int to, const int map[4], int reset_after) {
+ * are still in flight. The items emitted between fence_begin and fence_end
+ * are issued after the request is raised, as instructions that nk_vseq had
+ * already accepted, and the copy and the new map follow all of them. */
+static int fence_index, fence_first, fence_copy, fence_from, fence_to;
+static int fence_map[4];
+
+static void fence_begin(int copy, int from, int to, const int map[4]) {
   item_t *it = new_item(IT_FENCE);
-  it->addr = from | (to << 3) | (copy << 6) | (reset_after << 8);
+  it->addr = from | (to << 3) | (copy << 6);
   memcpy(it->map, map, sizeof(it->map));
+  fence_index = n_items - 1;
+  fence_first = n_items;
+  fence_copy = copy;
+  fence_from = from;
+  fence_to = to;
+  memcpy(fence_map, map, sizeof(fence_map));
+}
+
+static void fence_end(void) {
+  items[fence_index].addr |= (n_items - fence_first) << 16;
+  if (fence_copy) {
+    ref_copy(fence_from, fence_to);
+  }
+  ref_set_map(fence_map);
+}
+
+/* With reset_after set, a reset withdraws the request that many cycles
+ * after it is raised. */
+static void emit_fence(int copy, int from, int to, const int map[4], int reset_after) {
+  fence_begin(copy, from, to, map);
   if (reset_after) {
+    items[fence_index].addr |= reset_after << 8;
     ref_reset();
     return;
   }
-  if (copy) {
-    ref_copy(from, to);
-  }
-  ref_set_map(map);
+  fence_end();
 }
 
 /* MAC micro-operations each reading the word the one before wrote. */
@@ -1131,7 +1152,10 @@ static void test_lane_fence(void) {
       emit_test(&p);
     }
     map[from] = 4;
-    emit_fence(1, from, 4, map, 0);
+    fence_begin(1, from, 4, map);
+    random_traffic(6);
+    mac_chain(6);
+    fence_end();
     random_traffic(16);
     emit_check();
     mac_chain(8);
@@ -1139,7 +1163,9 @@ static void test_lane_fence(void) {
     p.slot = from;
     p.idle = rand_below(3);
     emit_test(&p);
-    emit_fence(1, 4, from, identity, 0);
+    fence_begin(1, 4, from, identity);
+    mac_chain(4);
+    fence_end();
     emit_check();
   }
 

@@ -124,6 +124,10 @@ module tb_lane;
   logic [2:0] map_from = '0, map_to = '0;
   logic [11:0] map_new = 12'b011_010_001_000;
   logic fence_req, fence_ack = 1'b0;
+  int   fence_start;
+  int   fence_queued = 0;
+  bit   fence_open = 1'b0;
+  bit   fence_copy = 1'b0;
   logic spare_copy_valid;
   logic [2:0] spare_copy_from, spare_copy_to;
 
@@ -336,7 +340,8 @@ module tb_lane;
   // one-cycle pulse once nothing it issued is outstanding and every lane is
   // idle, as nk_vseq does.
   always @(negedge clk) begin
-    fence_ack <= rst_n && fence_req && all_done() && (lane_idle == 5'b11111) && !fence_ack;
+    fence_ack <= rst_n && fence_req && (fence_queued == 0) && all_done() && (lane_idle == 5'b11111) &&
+        !fence_ack;
   end
 
   // ---------------------------------------------------------------- completion monitor
@@ -494,34 +499,54 @@ module tb_lane;
   endtask
 
   // ---------------------------------------------------------------- lane map requests
-  // Four-phase, as nk_lhm drives them. With reset_after set, the array and
-  // the sequencer are reset that many cycles after the request instead.
-  task automatic map_request(int copy, int from, int to, int map, int reset_after, int index);
-    int start;
-    map_copy = copy[0];
-    map_from = from[2:0];
-    map_to   = to[2:0];
-    map_new  = map[11:0];
-    map_req  = 1'b1;
-    start    = cycle;
+  // Four-phase, as nk_lhm drives them. The items that follow a request up to
+  // its queued count stand for instructions nk_vseq had accepted before the
+  // fence: they are still issued, and the drained answer waits for them.
+  // With reset_after set, the array and the sequencer are reset that many
+  // cycles after the request instead.
+
+  task automatic map_start(int copy, int from, int to, int map, int queued);
+    map_copy     = copy[0];
+    map_from     = from[2:0];
+    map_to       = to[2:0];
+    map_new      = map[11:0];
+    map_req      = 1'b1;
+    fence_start  = cycle;
+    fence_queued = queued;
+    fence_open   = 1'b1;
+    fence_copy   = copy != 0;
     if (copy != 0) begin
       copy_running = 1'b1;
       copy_seen    = 1'b0;
     end
-    if (reset_after != 0) begin
-      repeat (reset_after) @(negedge clk);
-      lt_flush(index);
-      do_reset();
-      copy_running = 1'b0;
-      return;
-    end
+  endtask
+
+  task automatic map_finish();
     while (!map_ack) @(negedge clk);
     map_req = 1'b0;
-    if (copy != 0 && !copy_seen) lt_fail("lane map request acknowledged before its copy was done");
+    if (fence_copy && !copy_seen) lt_fail("lane map request acknowledged before its copy was done");
     copy_running = 1'b0;
+    fence_open   = 1'b0;
     fences++;
-    if (cycle - start > longest_fence) longest_fence = cycle - start;
+    if (cycle - fence_start > longest_fence) longest_fence = cycle - fence_start;
     while (map_ack) @(negedge clk);
+  endtask
+
+  // Counts an issued item against the open request and finishes the
+  // request after the last one it covers.
+  task automatic fence_issued();
+    if (fence_open && fence_queued != 0) begin
+      fence_queued--;
+      if (fence_queued == 0) map_finish();
+    end
+  endtask
+
+  task automatic map_reset(int reset_after, int index);
+    repeat (reset_after) @(negedge clk);
+    lt_flush(index);
+    do_reset();
+    copy_running = 1'b0;
+    fence_open   = 1'b0;
   endtask
 
   task automatic run(string name);
@@ -550,6 +575,7 @@ module tb_lane;
           hold(3, rmask, wmask);
           @(negedge clk);
           ls_wr_valid = 1'b0;
+          fence_issued();
         end
         IT_ALU, IT_MAC: begin
           wait_clear(rmask, wmask);
@@ -568,6 +594,7 @@ module tb_lane;
           @(negedge clk);
           alu_valid = 1'b0;
           mac_valid = 1'b0;
+          fence_issued();
         end
         IT_XL: begin
           wait_clear(rmask, wmask);
@@ -577,6 +604,7 @@ module tb_lane;
           hold(2, rmask, wmask);
           @(negedge clk);
           xl_valid = 1'b0;
+          fence_issued();
         end
         IT_CHECK: begin
           drain();
@@ -592,7 +620,8 @@ module tb_lane;
         end
         IT_MAP: begin
           drain();
-          map_request(0, 0, 0, map, 0, index);
+          map_start(0, 0, 0, map, 0);
+          map_finish();
         end
         IT_RESET: begin
           lt_flush(index);
@@ -646,7 +675,12 @@ module tb_lane;
           test_half = addr;
         end
         IT_FENCE: begin
-          map_request((addr >> 6) & 1, addr & 7, (addr >> 3) & 7, map, addr >> 8, index);
+          map_start((addr >> 6) & 1, addr & 7, (addr >> 3) & 7, map, addr >> 16);
+          if ((addr >> 8) & 8'hff) begin
+            map_reset((addr >> 8) & 8'hff, index);
+          end else if ((addr >> 16) == 0) begin
+            map_finish();
+          end
         end
         default: lt_fail($sformatf("unknown item kind %0d", kind));
       endcase
