@@ -4,15 +4,17 @@ Nootka-MC is a 16-tile RISC-V many-core perception cluster for an automotive
 central-compute SoC, written in Verilog-2005 for ASAP7 at 400 MHz. Tiles sit
 on a 4x4 mesh; each holds an RV64IMA core, a vector unit with four 64-bit
 lanes and a spare, 128 KiB of tile memory, a network interface and a router.
-nk_axi connects the mesh to DRAM over AXI4, and nk_part holds the partition
-tables, timers, barriers and the AXI4-Lite configuration port.
+nk_axi connects the mesh to DRAM over AXI4, nk_part holds the partition
+tables, timers, barriers and the AXI4-Lite configuration port, and nk_lhm
+tests the lanes while they are idle and replaces a worn lane with its tile's
+spare.
 
 ```
             x=0        x=1         x=2         x=3         x=4        x=5
           +-------+  +--------+  +--------+  +--------+  +--------+
    y=0    |       |--| tile 0 |--| tile 1 |--| tile 2 |--| tile 3 |--  nk_part
           |       |  +--------+  +--------+  +--------+  +--------+
-   y=1    |       |--| tile 4 |--| tile 5 |--| tile 6 |--| tile 7 |--  (nk_lhm)
+   y=1    |       |--| tile 4 |--| tile 5 |--| tile 6 |--| tile 7 |--  nk_lhm
           |nk_axi |  +--------+  +--------+  +--------+  +--------+
    y=2    |       |--| tile 8 |--| tile 9 |--|tile 10 |--|tile 11 |
           |       |  +--------+  +--------+  +--------+  +--------+
@@ -40,7 +42,7 @@ tables, timers, barriers and the AXI4-Lite configuration port.
 ## Features
 
 Every unit below is built in its final microarchitecture and passes `make
-lint` and `make elab`. All but nk_lhm are wired into `nk_tile` and
+lint` and `make elab`, and every unit is wired into `nk_tile` and
 `nk_cluster`. The test that exercises each one is named beside it. The
 cluster runs part of the test programs on the RTL (`make test-cluster`, see
 the known issues).
@@ -53,9 +55,9 @@ the known issues).
 | nk_axi | Four mesh ports, per-partition queues, 64-ID pool with quotas, weighted issue, same-block hold, interleaved read reassembly, SLVERR/DECERR | `make test-axi` (random AXI slave) |
 | nk_part | AXI4-Lite port, partition tables with shadow commit and quiesce, timers, IPIs, barriers, boot control, interrupt routing, error log, mesh endpoint | `make test-part` |
 | nk_core | RV64IMA_Zicsr, M and U modes, PMP, 16 KiB instruction cache, branch history table, four outstanding loads, precise traps, vector dispatch | `make test-core` (harness with a tile-port model) |
-| nk_lane, nk_xlane | VRF slice, SIMD ALU with fixed point, three-stage MAC, divider, reduction tree, slide network, lane map | `make test-lane` (independent C model over DPI) |
+| nk_lane, nk_xlane | VRF slice, SIMD ALU with fixed point, three-stage MAC, divider, reduction tree, slide network, lane map; per lane a test register, input multiplexer, idle counter, test clock selector and compare; whole-slice copy; fence, copy and map switch of a spare takeover (nk_xlane_spare) | `make test-lane` (independent C model over DPI) |
 | nk_vseq, nk_vlsu | Decode and legality, vtype/vl, queue, chaining in elements, EEW record and reshuffle, unit-stride/mask/whole-register accesses, element check and vstart restart | `make test-cluster` (vector programs on the RTL) |
-| nk_lhm | Pattern repository, per-lane schedule with adaptive interval and depth, clock step and temperature handshakes, visit sequencer with nominal retest, lane maps and fence requests, 256-entry history drained to a ring over its own mesh endpoint | `make test-lhm` (unit testbench with an independent model); not yet placed in `nk_cluster` |
+| nk_lhm | Pattern repository, per-lane schedule with adaptive interval and depth, clock step and temperature handshakes, visit sequencer with nominal retest, lane maps and fence requests, 256-entry history drained to a ring over its own mesh endpoint; placed on the east port of row 1 with the clock step and temperature ports at the top level | `make test-lhm` (unit testbench with an independent model) |
 
 The C reference model (`dv/model`), 55 written test programs and 20 random
 streams on fixed seeds (`dv/tests/cases`) and the cluster testbench (`dv/tb`)
@@ -118,10 +120,10 @@ The following are not built, not measured, or built and failing.
   memory, interrupts and most vector programs do not yet, and a random
   power-up state of the reset synchronizer can stop a run at its first clock
   edge in a bound reset check.
-- nk_lhm is built and passes its unit test, but it is not yet placed in
-  `nk_cluster`: the east port of row 1 has no node, the clock step and
-  temperature ports stay low, and the lanes have no test register, input
-  multiplexer or idle counter yet, so no lane is tested or spared.
+- nk_lhm is placed in `nk_cluster`, but no top-level test runs it yet: the
+  clock controller, temperature sensor and wear-out models of the cluster
+  testbench and the monitor's top-level tests are not written. The lane
+  test, the fence and the slice copy are tested in `make test-lane` only.
 - nk_lhm does not fence a lane whose nominal retest is aborted in the same
   visit (it is logged as an unconfirmed fail), skips a lane that is never
   idle with only a count, and does not check that the repository's patterns
@@ -131,7 +133,7 @@ The following are not built, not measured, or built and failing.
   element check), and the co-simulation check drops bank events when sixteen
   harts issue vector loads at once (fir, svc_share_bank, svc_latency).
 - Strided and indexed vector accesses are not built and raise an
-  illegal-instruction exception. Lane sparing is not built.
+  illegal-instruction exception.
 - An instruction whose destination overlaps a source recorded at another EEW
   (for example `vnsrl.wi v12, v12, 1` with v12 at EEW 32 and vl below VLMAX)
   leaves its undisturbed elements in the old layout.
