@@ -151,7 +151,7 @@ with -O1; -O2 doubles the build time and leaves the simulation speed
 unchanged within 3%. After the program end the testbench now waits only
 until the cluster is quiet, at most 3,000 cycles, so a short program such as
 isa_alu takes 1,625 cycles instead of 4,370.
-=======
+
 1.3 Lane health monitor
 -----------------------
 
@@ -223,9 +223,12 @@ stray_flit             A request flit sent to nk_lhm is dropped and credited
 
 The run prints one PASS or FAIL line per phase, a line of activity counts,
 and "nk_lhm: N passed, M failed". A cycle watchdog ends it at 400,000 cycles.
-The tiles, the clock controller and the mesh are testbench models here; the
-lane side of Section 13.8 and the map change of Section 13.9 are not built
-yet, so no test runs them.
+The tiles, the clock controller and the mesh are testbench models here. The
+lane side of Section 13.8 and the fence of Section 13.9 are tested against
+the lane model in make test-lane (the lane_lhm tests, lane_copy and
+lane_fence). No test runs nk_lhm and the lanes together: the monitor's
+top-level tests and the cluster testbench's clock controller, temperature
+sensor and wear-out models are not written yet.
 
 2 Cluster
 =========

@@ -10,7 +10,7 @@
 
 /* ---------------------------------------------------------------- item kinds */
 enum { IT_END = 0, IT_LSW, IT_ALU, IT_MAC, IT_XL, IT_CHECK, IT_MAP, IT_RESET, IT_PERF_BEGIN,
-       IT_PERF_END, IT_TEST, IT_COPY, IT_TEST_CLOCK, IT_FENCE };
+       IT_PERF_END, IT_TEST, IT_COPY, IT_TEST_CLOCK, IT_FENCE, IT_WAIT };
 enum { TST_PASS = 0, TST_FAIL = 1, TST_ABORTED = 2 };
 enum { PORT_ALU = 0, PORT_MAC = 1, PORT_XL = 2, PORT_LS = 3 };
 
@@ -1116,6 +1116,12 @@ static void emit_fence(int copy, int from, int to, const int map[4], int reset_a
   fence_end();
 }
 
+/* A stall of the issuing side, during which the lanes may fall idle. */
+static void emit_wait(int cycles) {
+  item_t *it = new_item(IT_WAIT);
+  it->addr = cycles;
+}
+
 /* MAC micro-operations each reading the word the one before wrote. */
 static void mac_chain(int count) {
   int rep, prev = dest_word();
@@ -1154,6 +1160,7 @@ static void test_lane_fence(void) {
     map[from] = 4;
     fence_begin(1, from, 4, map);
     random_traffic(6);
+    emit_wait(24);
     mac_chain(6);
     fence_end();
     random_traffic(16);
@@ -1164,6 +1171,7 @@ static void test_lane_fence(void) {
     p.idle = rand_below(3);
     emit_test(&p);
     fence_begin(1, 4, from, identity);
+    emit_wait(16);
     mac_chain(4);
     fence_end();
     emit_check();

@@ -61,6 +61,7 @@ module tb_lane;
   localparam int IT_COPY = 11;
   localparam int IT_TEST_CLOCK = 12;
   localparam int IT_FENCE = 13;
+  localparam int IT_WAIT = 14;
 
   localparam int TST_WORD = 0;
   localparam int TST_ARM = 1;
@@ -673,6 +674,9 @@ module tb_lane;
         end
         IT_TEST_CLOCK: begin
           test_half = addr;
+        end
+        IT_WAIT: begin
+          repeat (addr) @(negedge clk);
         end
         IT_FENCE: begin
           map_start((addr >> 6) & 1, addr & 7, (addr >> 3) & 7, map, addr >> 16);
