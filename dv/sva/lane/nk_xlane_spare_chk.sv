@@ -17,19 +17,33 @@ module nk_xlane_spare_chk (
 );
 
   // Set from the drained answer of nk_vseq until the fence is released. A
-  // testbench may run a few cycles before its first reset with random
-  // register values, so the checks start with that reset.
-  logic armed_q = 1'b0;
-  logic drained_q;
+  // testbench can leave the registers at random values around its first
+  // reset, so the checks start two cycles after a reset has ended, and the
+  // drained state with the first map request after that.
+  logic [1:0] settled_q = 2'd0;
+  logic       armed_q;
+  logic       requested_q;
+  logic       drained_q;
+
+  assign armed_q = settled_q == 2'd3;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      armed_q   <= 1'b1;
-      drained_q <= 1'b0;
-    end else if (!fence_req_o) begin
-      drained_q <= 1'b0;
-    end else if (fence_ack_i) begin
-      drained_q <= 1'b1;
+      settled_q   <= 2'd1;
+      requested_q <= 1'b0;
+      drained_q   <= 1'b0;
+    end else begin
+      if (settled_q != 2'd0 && !armed_q) begin
+        settled_q <= settled_q + 2'd1;
+      end
+      if (map_req_i && armed_q) begin
+        requested_q <= 1'b1;
+      end
+      if (!fence_req_o || !requested_q) begin
+        drained_q <= 1'b0;
+      end else if (fence_ack_i) begin
+        drained_q <= 1'b1;
+      end
     end
   end
 
