@@ -17,3 +17,24 @@ $(LHM_TB_DIR)/nk_lhm_tb: $(LHM_TB_FILES) rtl/nk_lhm.f $(wildcard rtl/lhm/*.v rtl
 
 test-lhm: build-lhm
 	$(LHM_TB_DIR)/nk_lhm_tb
+
+# ---------------------------------------------------------------- pattern repository image
+# lhm-patterns synthesizes one lane's ALU and MAC, fault-simulates random
+# candidates with kyupy and rewrites the committed image. lhm-coverage
+# fault-simulates the committed image on a sample of stuck-at faults and
+# fails below the specification's 95%. Neither runs in make test, because
+# each runs for tens of minutes.
+LHM_PAT_TOOL  := dv/unit/lhm/lhm_patterns.py
+LHM_PAT_IMAGE := sw/include/nk_lhm_patterns.h
+
+.PHONY: lhm-patterns lhm-coverage lhm-tools
+lhm-tools:
+	@python3 -c "import kyupy, numba" 2>/dev/null || python3 -m pip install kyupy==0.0.5 numba
+
+lhm-patterns: lhm-tools
+	python3 $(LHM_PAT_TOOL) generate --build $(BUILD)/lhm/patterns --image $(LHM_PAT_IMAGE)
+
+lhm-coverage: lhm-tools
+	@mkdir -p $(BUILD)/lhm/patterns
+	python3 $(LHM_PAT_TOOL) coverage --build $(BUILD)/lhm/patterns --image $(LHM_PAT_IMAGE) \
+	  | tee $(BUILD)/lhm/patterns/coverage.txt; exit $${PIPESTATUS[0]}

@@ -1,0 +1,685 @@
+#!/usr/bin/env python3
+# ============================================================================
+# lhm_patterns.py : lane test patterns chosen by stuck-at fault simulation
+# ============================================================================
+
+import argparse
+import ctypes
+import json
+import os
+import random
+import re
+import subprocess
+import sys
+import time
+
+import numpy as np
+from kyupy import bench
+from kyupy.logic_sim import LogicSim
+
+REPO_WORDS = 512
+BATCH = 256
+MAC_OPS = 16
+
+# ALU codes a pattern may carry: no divide, remainder or reduction
+ALU_OPS = [op for op in range(56)] + [op for op in range(64, 72)]
+
+# Cycles simulated until the fault-free push is known: the ALU takes three
+# stages, the MAC up to four passes and three stages
+ALU_CYCLES = 8
+MAC_CYCLES = 12
+PUSH_MARGIN = 3
+
+UNITS = {
+    "alu": {
+        "top": "nk_lane_alu",
+        "sources": ["nk_lane_alu", "nk_lane_alu_prep", "nk_lane_alu_result", "nk_lane_add",
+                    "nk_lane_shift", "nk_lane_div"],
+        "outputs": ["wq_push_o", "wq_data_o", "wq_sat_o"],
+    },
+    "mac": {
+        "top": "nk_lane_mac",
+        "sources": ["nk_lane_mac", "nk_lane_mul", "nk_lane_add", "nk_lane_div"],
+        "outputs": ["wq_push_o", "wq_data_o", "wq_sat_o"],
+    },
+}
+
+
+# ==========================================================================
+# Include file fields
+# ==========================================================================
+
+def read_localparams(path):
+    values = {}
+    for line in open(path):
+        match = re.match(r"\s*localparam\s+(?:\[[^\]]*\]\s*)?(\w+)\s*=\s*([^;]+);", line)
+        if not match:
+            continue
+        text = match.group(2).strip()
+        number = re.fullmatch(r"(?:\d+)?'([bdh])([0-9a-fA-F_]+)", text)
+        if number:
+            base = {"b": 2, "d": 10, "h": 16}[number.group(1)]
+            values[match.group(1)] = int(number.group(2).replace("_", ""), base)
+        elif re.fullmatch(r"\d+", text):
+            values[match.group(1)] = int(text)
+    return values
+
+
+# ==========================================================================
+# Netlist
+# ==========================================================================
+
+# The divider is never run by a test (a divide pattern is answered FAIL
+# without running), so it stays a black box and its logic is not counted.
+# Clock gates stay black boxes too, and each flip-flop behind one becomes
+# a flip-flop with the gate's enable.
+YOSYS_SCRIPT = """
+read_slang -I {inc} {files} --top {top} --blackboxed-module nk_lane_div --blackboxed-module nk_clk_gate
+hierarchy -top {top}
+proc
+flatten
+opt
+synth -top {top} -run coarse
+memory_map
+opt -full
+techmap
+opt -fast
+async2sync
+dffunmap
+abc -g AND,NAND,OR,NOR,XOR,XNOR,MUX
+opt_clean
+write_json {out}
+"""
+
+GATES = {"$_AND_": "AND", "$_NAND_": "NAND", "$_OR_": "OR", "$_NOR_": "NOR",
+         "$_XOR_": "XOR", "$_XNOR_": "XNOR", "$_NOT_": "NOT", "$_BUF_": "BUF"}
+
+
+def synthesize(unit, build):
+    spec = UNITS[unit]
+    files = " ".join(["rtl/common/nk_clk_gate.v"] + [f"rtl/vec/{name}.v" for name in spec["sources"]])
+    out = os.path.join(build, f"{unit}.json")
+    script = os.path.join(build, f"{unit}.ys")
+    with open(script, "w") as handle:
+        handle.write(YOSYS_SCRIPT.format(inc="rtl/include", files=files, top=spec["top"], out=out))
+    subprocess.run(["yosys", "-q", "-l", os.path.join(build, f"{unit}.yosys.log"), "-s", script],
+                   check=True, env=dict(os.environ, TMPDIR="/tmp"))
+    return out
+
+
+def to_bench(json_path, unit, start_feedback):
+    """Bench text of the synthesized unit, with the names of its ports."""
+    design = json.load(open(json_path))
+    module = design["modules"][UNITS[unit]["top"]]
+    lines = []
+    inputs = []
+    outputs = []
+    net = {}
+
+    def name(bit):
+        if bit in ("0", "1"):
+            return f"tie{bit}"
+        return net.get(bit, f"n{bit}")
+
+    # Ports keep their names, bit by bit
+    for port, info in module["ports"].items():
+        for index, bit in enumerate(info["bits"]):
+            pin = f"{port}_{index}" if len(info["bits"]) > 1 else port
+            if info["direction"] == "input":
+                net[bit] = pin
+                inputs.append(pin)
+            else:
+                outputs.append((pin, bit))
+
+    # Clock gates: enable of each gated clock net
+    gate_enable = {}
+    for cell in module["cells"].values():
+        if cell["type"] == "nk_clk_gate":
+            gate_enable[cell["connections"]["clk_o"][0]] = cell["connections"]["en_i"][0]
+        elif cell["type"] == "nk_lane_div":
+            # Divider outputs read as zero
+            for port, bits in cell["connections"].items():
+                if cell["port_directions"][port] == "output":
+                    for bit in bits:
+                        net[bit] = "tie0"
+
+    clock = module["ports"]["clk_i"]["bits"][0]
+    for index, cell in enumerate(module["cells"].values()):
+        kind = cell["type"]
+        pins = cell["connections"]
+        if kind in GATES:
+            ins = [name(pins[p][0]) for p in ("A", "B") if p in pins]
+            lines.append(f"{name(pins['Y'][0])} = {GATES[kind]}({', '.join(ins)})")
+        elif kind == "$_MUX_":
+            lines.append(f"{name(pins['Y'][0])} = MUX21({name(pins['A'][0])}, "
+                         f"{name(pins['B'][0])}, {name(pins['S'][0])})")
+        elif kind == "$_DFF_P_":
+            q = name(pins["Q"][0])
+            d = name(pins["D"][0])
+            c = pins["C"][0]
+            if c == clock:
+                lines.append(f"{q} = DFF({d})")
+            elif c in gate_enable:
+                hold = f"hold{index}"
+                lines.append(f"{hold} = MUX21({q}, {d}, {name(gate_enable[c])})")
+                lines.append(f"{q} = DFF({hold})")
+            else:
+                raise SystemExit(f"lhm_patterns: flip-flop clocked by net {c} of no clock gate")
+        elif kind in ("nk_clk_gate", "nk_lane_div"):
+            continue
+        else:
+            raise SystemExit(f"lhm_patterns: cell {kind} has no bench form")
+
+    # The test drives the MAC's go from its own start and the unit's busy
+    if start_feedback:
+        busy = name(module["ports"]["busy_o"]["bits"][0])
+        inputs[inputs.index("go_i")] = "start_i"
+        lines.append(f"go_i = OR(start_i, {busy})")
+
+    # The datapath is what the lane test observes: the result word, the
+    # saturation flag and the push that captures them. Logic that reaches
+    # none of them (write addresses, status, the divider's operands) is left
+    # out, and kyupy also needs that, since it schedules a net only once all
+    # its readers are.
+    observed = [(pin, bit) for pin, bit in outputs
+                if re.sub(r"_\d+$", "", pin) in UNITS[unit]["outputs"]]
+    header = [f"INPUT({pin})" for pin in inputs if pin != "clk_i"]
+    header += ["INPUT(tie0)", "INPUT(tie1)"]
+    for pin, bit in observed:
+        if name(bit) != pin:
+            lines.append(f"{pin} = BUF({name(bit)})")
+        header.append(f"OUTPUT({pin})")
+
+    driver = {}
+    for line in lines:
+        target, rest = line.split(" = ", 1)
+        driver[target] = re.findall(r"[\w-]+", rest.split("(", 1)[1])
+    live = set()
+    work = [pin for pin, _ in observed]
+    while work:
+        net_name = work.pop()
+        if net_name in live:
+            continue
+        live.add(net_name)
+        work.extend(driver.get(net_name, []))
+    kept = [line for line in lines if line.split(" = ", 1)[0] in live]
+    dropped = sum(1 for line in lines if line.split(" = ", 1)[0] not in live and
+                  not line.split(" = ", 1)[0].startswith("hold"))
+    return "\n".join(header + kept) + "\n", dropped
+
+
+# ==========================================================================
+# Reference model
+# ==========================================================================
+
+class Model:
+    """Expected results of a pattern from the lane model of dv/unit/lane."""
+
+    def __init__(self, build):
+        library = os.path.join(build, "lane_ref.so")
+        subprocess.run(["cc", "-O2", "-shared", "-fPIC", "-Idv/unit/lane", "-o", library,
+                        "dv/unit/lane/lane_ref.c"], check=True)
+        self.lib = ctypes.CDLL(library)
+        self.lib.ref_test.restype = ctypes.c_int
+        self.lib.ref_test.argtypes = [ctypes.c_uint64, ctypes.POINTER(ctypes.c_uint64),
+                                      ctypes.POINTER(ctypes.c_uint64)]
+
+    def expect(self, ctrl, operands):
+        ops = (ctypes.c_uint64 * 4)(*operands)
+        result = (ctypes.c_uint64 * 2)()
+        sat = self.lib.ref_test(ctrl, ops, result)
+        return result[0], result[1], sat
+
+
+# ==========================================================================
+# Candidates
+# ==========================================================================
+
+def corner(rng, width):
+    top = 1 << (width - 1)
+    mask = (1 << width) - 1
+    return rng.choice([0, 1, mask, top, top - 1, top + 1, (top - 2) & mask,
+                       0x5555555555555555 & mask, 0xAAAAAAAAAAAAAAAA & mask, 2])
+
+
+def operand(rng):
+    word = rng.getrandbits(64)
+    if rng.random() < 0.5:
+        width = 8 << rng.randrange(4)
+        for k in range(64 // width):
+            if rng.random() < 0.5:
+                field = ((1 << width) - 1) << (k * width)
+                word = (word & ~field) | ((corner(rng, width) << (k * width)) & field)
+    return word
+
+
+def candidate(rng, mac):
+    sew = rng.randrange(4)
+    part = 0
+    if mac:
+        op = rng.randrange(MAC_OPS)
+        if 8 <= op <= 14 and sew == 3:
+            sew = rng.randrange(3)
+    else:
+        op = rng.choice(ALU_OPS)
+        if 28 <= op <= 35 or 42 <= op <= 43 or 54 <= op <= 55:
+            sew = rng.randrange(3)
+            part = rng.randrange(2)
+        elif 36 <= op <= 41:
+            factor = 1 + (op - 36) % 3
+            sew = factor + rng.randrange(4 - factor)
+            part = rng.randrange(1 << factor)
+    ctrl = op | (mac << 7) | (sew << 8) | (rng.randrange(4) << 10) | (part << 18)
+    ctrl |= rng.getrandbits(8) << 24
+    return ctrl, [operand(rng) for _ in range(4)]
+
+
+def pattern_words(ctrl, operands, expected):
+    """The repository words of one pattern, in the format of the specification."""
+    e0, e1, sat = expected
+    is_wide = wide(ctrl)
+    words = []
+    for k, value in enumerate(operands):
+        if value != 0:
+            ctrl |= 1 << (12 + k)
+            words.append(value)
+    if is_wide:
+        ctrl |= 1 << 16
+    ctrl |= sat << 17
+    return [ctrl] + words + [e0] + ([e1] if is_wide else [])
+
+
+# ==========================================================================
+# Fault simulation
+# ==========================================================================
+
+class Unit:
+    """One unit's netlist under kyupy, driven as the lane test drives it."""
+
+    def __init__(self, name, bench_text, fields):
+        self.name = name
+        self.mac = name == "mac"
+        self.circuit = bench.parse(bench_text, name)
+        self.fields = fields
+        self.cycles = MAC_CYCLES if self.mac else ALU_CYCLES
+        self.index = {node.name: i for i, node in enumerate(self.circuit.s_nodes)}
+        self.outputs = UNITS[name]["outputs"]
+
+        # Fault sites: every line, except those of the tie inputs and of the
+        # unit's reset, which the test never drives
+        skip = {"tie0", "tie1", "rst_ni"}
+        self.sites = [line.index for line in self.circuit.lines
+                      if line.driver.name not in skip and not line.driver.name.startswith("tie")]
+
+    def bus(self, port):
+        if port in self.index:
+            return [self.index[port]]
+        bits = []
+        k = 0
+        while f"{port}_{k}" in self.index:
+            bits.append(self.index[f"{port}_{k}"])
+            k += 1
+        if not bits:
+            raise SystemExit(f"lhm_patterns: no port {port} in {self.name}")
+        return bits
+
+    def inputs(self, sims, patterns, rst, start):
+        """Packed input values of one cycle, one row per input bit."""
+        count = len(patterns)
+        values = {}
+
+        def put(port, per_pattern):
+            for k, slot in enumerate(self.bus(port)):
+                values[slot] = [(v >> k) & 1 for v in per_pattern]
+
+        f = self.fields
+        put("tie0", [0] * count)
+        put("tie1", [1] * count)
+        put("rst_ni", [rst] * count)
+        ctrls = [p[0] for p in patterns]
+        ops = [p[1] for p in patterns]
+        op = [(c >> f["NK_PAT_OP"]) & 0x7F for c in ctrls]
+        sew = [(c >> f["NK_PAT_SEW"]) & 3 for c in ctrls]
+        vxrm = [(c >> f["NK_PAT_VXRM"]) & 3 for c in ctrls]
+
+        # Operands as nk_lane_test presents them: A to the unit's b_i, B to a_i
+        if self.mac:
+            put("start_i", [start] * count)
+            put("op_i", op)
+            put("sew_i", sew)
+            put("vxrm_i", vxrm)
+            put("vd_i", [0] * count)
+            put("en_i", [0xFF] * count)
+            put("a_i", [o[1] for o in ops])
+            put("b_i", [o[0] for o in ops])
+            put("c_i", [o[2] for o in ops])
+            put("d_i", [o[3] for o in ops])
+        else:
+            entry = []
+            for c in ctrls:
+                e = ((c >> f["NK_PAT_OP"]) & 0x7F) << f["NK_LN_A_OP"]
+                e |= ((c >> f["NK_PAT_SEW"]) & 3) << f["NK_LN_A_SEW"]
+                e |= ((c >> f["NK_PAT_VXRM"]) & 3) << f["NK_LN_A_VXRM"]
+                e |= ((c >> f["NK_PAT_PART"]) & 7) << f["NK_LN_A_PART"]
+                e |= 1 << f["NK_LN_A_FIRST"]
+                e |= 1 << f["NK_LN_A_LAST"]
+                e |= 0xFF << f["NK_LN_A_EN"]
+                e |= ((c >> f["NK_PAT_MASK"]) & 0xFF) << f["NK_LN_A_V0"]
+                e |= 64 << (f["NK_LN_A_RANGE"] + f["NK_LN_R_HI"])
+                entry.append(e)
+            put("test_i", [1] * count)
+            put("fire_i", [start] * count)
+            put("entry_i", entry)
+            put("a_i", [o[1] for o in ops])
+            put("b_i", [o[0] for o in ops])
+            put("c_i", [o[2] for o in ops])
+            put("lane_idx_i", [0] * count)
+            put("red_ready_i", [1] * count)
+
+        slots = sorted(values)
+        rows = np.zeros((len(slots), sims), dtype=np.uint8)
+        for i, slot in enumerate(slots):
+            rows[i, :count] = values[slot]
+        return np.array(slots), np.packbits(rows, axis=1, bitorder="little")
+
+    def prepare(self, sim, patterns):
+        """Inputs of the reset cycle, the start cycle and the cycles after it."""
+        self.count = len(patterns)
+        self.cycles = MAC_CYCLES if self.mac else ALU_CYCLES
+        self.stimulus = [self.inputs(sim.sims, patterns, 0, 0),
+                         self.inputs(sim.sims, patterns, 1, 1),
+                         self.inputs(sim.sims, patterns, 1, 0)]
+        self.out_slots = np.array([slot for port in self.outputs for slot in self.bus(port)])
+
+        # The lane compares the upper result word only for a widening
+        # multiply, which names E1
+        width = len(self.out_slots) - 2
+        self.compared = np.ones((self.count, width + 1), dtype=bool)
+        for k, p in enumerate(patterns):
+            if self.mac and not wide(p[0]):
+                self.compared[k, 64:width] = False
+    def run(self, sim, fault_line=-1, fault_model=2):
+        """Output bits of every cycle after a reset cycle, under one fault or none."""
+        trace = []
+        sim.s[0, :, 0, :] = 0
+        for cycle in range(-1, self.cycles):
+            slots, packed = self.stimulus[min(cycle + 1, 2)]
+            sim.s[0, slots, 0, :] = packed
+            sim.s_to_c()
+            sim.c_prop(fault_line=fault_line, fault_model=fault_model)
+            sim.c_to_s()
+            if cycle >= 0:
+                trace.append(np.unpackbits(sim.s[1, self.out_slots, 0, :], axis=1,
+                                           bitorder="little")[:, :self.count])
+            sim.s_ppo_to_ppi()
+        return np.array(trace)
+
+    def fit_cycles(self, trace):
+        """Stops later runs a few cycles after the last good push, so that a
+        fault that only delays the push is still seen as the lane sees it."""
+        pushes = trace[:, 0, :]
+        if pushes.any(axis=0).all():
+            self.cycles = min(int(pushes.argmax(axis=0).max()) + 1 + PUSH_MARGIN, len(trace))
+        return trace
+
+    def answers(self, trace):
+        """Per pattern: whether it pushed a result, and the bits at its first push."""
+        pushes = trace[:, 0, :]
+        pushed = pushes.any(axis=0)
+        first = pushes.argmax(axis=0)
+        captured = trace[first, 1:, np.arange(trace.shape[2])] & self.compared
+        return pushed, captured
+
+    def detected(self, good, faulty):
+        """Per pattern: the faulty answer differs from the good one."""
+        pushed, captured = good
+        f_pushed, f_captured = faulty
+        return (pushed != f_pushed) | (pushed & (captured != f_captured).any(axis=1))
+
+    def values(self, good):
+        """The good answers as (result, flag) pairs, None where no push came."""
+        pushed, captured = good
+        result = []
+        for k in range(len(pushed)):
+            if not pushed[k]:
+                result.append(None)
+                continue
+            bits = captured[k]
+            value = int.from_bytes(np.packbits(bits[:-1], bitorder="little").tobytes(), "little")
+            result.append((value, int(bits[-1])))
+        return result
+
+
+def wide(ctrl):
+    return ((ctrl >> 7) & 1) == 1 and 8 <= (ctrl & 0x7F) <= 14
+
+
+def expected_answer(ctrl, expected):
+    e0, e1, sat = expected
+    return ((e1 << 64) | e0 if wide(ctrl) else e0, sat)
+
+
+def fault_simulate(unit, sim, good, sites):
+    """Detection matrix: one row per fault site and model, one column per pattern."""
+    rows = []
+    for site in sites:
+        for model in (0, 1):
+            rows.append(unit.detected(good, unit.answers(unit.run(sim, site, model))))
+    return np.array(rows, dtype=bool)
+
+
+# ==========================================================================
+# Image
+# ==========================================================================
+
+def write_header(path, words, count, coverage_note):
+    with open(path, "w") as out:
+        out.write("/* ==========================================================================\n")
+        out.write(" * nk_lhm_patterns.h : lane test pattern repository image\n")
+        out.write(" * ========================================================================== */\n\n")
+        out.write("/* Generated by dv/unit/lhm/lhm_patterns.py (make lhm-patterns), do not edit.\n")
+        out.write(f" * {coverage_note}. */\n\n")
+        out.write("#ifndef NK_LHM_PATTERNS_H\n#define NK_LHM_PATTERNS_H\n\n#include <stdint.h>\n\n")
+        out.write(f"#define NK_LHM_PAT_COUNT {count}\n")
+        out.write(f"#define NK_LHM_PAT_WORDS {len(words)}\n\n")
+        out.write("static const uint64_t nk_lhm_patterns[NK_LHM_PAT_WORDS] = {\n")
+        for k in range(0, len(words), 3):
+            out.write("    " + ", ".join(f"0x{w:016x}ull" for w in words[k:k + 3]) + ",\n")
+        out.write("};\n\n#endif\n")
+
+
+def read_header(path):
+    text = open(path).read()
+    words = [int(w, 16) for w in re.findall(r"0x([0-9a-f]{16})ull", text)]
+    count = int(re.search(r"NK_LHM_PAT_COUNT (\d+)", text).group(1))
+    patterns = []
+    at = 0
+    for _ in range(count):
+        ctrl = words[at]
+        operands = []
+        at += 1
+        for k in range(4):
+            if (ctrl >> (12 + k)) & 1:
+                operands.append(words[at])
+                at += 1
+            else:
+                operands.append(0)
+        e0 = words[at]
+        at += 1
+        e1 = 0
+        if (ctrl >> 16) & 1:
+            e1 = words[at]
+            at += 1
+        patterns.append((ctrl, operands, (e0, e1, (ctrl >> 17) & 1)))
+    if at != len(words):
+        raise SystemExit(f"lhm_patterns: {path} holds {len(words)} words, its patterns {at}")
+    return patterns
+
+
+# ==========================================================================
+# Main
+# ==========================================================================
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("mode", choices=["generate", "coverage"])
+    parser.add_argument("--build", default="build/lhm/patterns")
+    parser.add_argument("--image", default="sw/include/nk_lhm_patterns.h")
+    parser.add_argument("--seed", default="lane-patterns-one")
+    parser.add_argument("--batches", type=int, default=3)
+    parser.add_argument("--sample", type=int, default=None,
+                        help="fault sites per unit (0 for all); 400 to generate, 1000 for coverage")
+    args = parser.parse_args()
+
+    os.makedirs(args.build, exist_ok=True)
+    fields = read_localparams("rtl/include/nk_lane.vh")
+    model = Model(args.build)
+    units = {}
+    for name in UNITS:
+        text, dropped = to_bench(synthesize(name, args.build), name, name == "mac")
+        with open(os.path.join(args.build, f"{name}.bench"), "w") as handle:
+            handle.write(text)
+        units[name] = Unit(name, text, fields)
+        print(f"{name}: {len(units[name].circuit.lines)} lines and {2 * len(units[name].sites)} "
+              f"faults in the datapath, {dropped} gates outside it", flush=True)
+
+    if args.mode == "coverage":
+        sample = 1000 if args.sample is None else args.sample
+        return report(units, model, read_header(args.image), sample, "lane-coverage-sample")
+    if args.sample is None:
+        args.sample = 400
+    return generate(units, model, args)
+
+
+def check_good(unit, patterns, good):
+    """The fault-free netlist must answer as the model expects."""
+    wrong = 0
+    for k, answer in enumerate(unit.values(good)):
+        if answer != expected_answer(patterns[k][0], patterns[k][2]):
+            wrong += 1
+            if wrong <= 5:
+                print(f"{unit.name}: pattern ctrl {patterns[k][0]:#x} answers {answer}, model "
+                      f"{expected_answer(patterns[k][0], patterns[k][2])}", file=sys.stderr)
+    return wrong
+
+
+def report(units, model, patterns, sample, seed):
+    """Stuck-at coverage of the image, on every fault or on a random sample
+    of fault sites per unit with its 95% confidence interval."""
+    status = 0
+    total_faults = 0
+    estimate = 0.0
+    variance = 0.0
+    for name, unit in units.items():
+        mine = [p for p in patterns if ((p[0] >> 7) & 1) == unit.mac]
+        if not mine:
+            print(f"{name}: no patterns in the image")
+            status = 1
+            continue
+        sim = LogicSim(unit.circuit, sims=len(mine), m=2)
+        unit.prepare(sim, mine)
+        good = unit.answers(unit.fit_cycles(unit.run(sim)))
+        if check_good(unit, mine, good):
+            print(f"{name}: the fault-free netlist disagrees with the image")
+            status = 1
+        sites = list(unit.sites)
+        if sample:
+            sites = random.Random(seed + name).sample(sites, min(sample, len(sites)))
+        started = time.time()
+        found = 0
+        for site in sites:
+            for fault in (0, 1):
+                faulty = unit.answers(unit.run(sim, site, fault))
+                if unit.detected(good, faulty).any():
+                    found += 1
+        faults = 2 * len(unit.sites)
+        tried = 2 * len(sites)
+        share = found / tried
+        total_faults += faults
+        estimate += faults * share
+        if tried < faults:
+            variance += faults * faults * share * (1.0 - share) / tried * (faults - tried) / (faults - 1)
+        print(f"{name}: {len(mine)} patterns, {found} of {tried} simulated stuck-at faults detected "
+              f"({100.0 * share:.2f}%), {faults} faults in the datapath ({time.time() - started:.0f} s)",
+              flush=True)
+    if total_faults:
+        coverage = 100.0 * estimate / total_faults
+        margin = 100.0 * 1.96 * variance ** 0.5 / total_faults
+        print(f"lane datapath stuck-at coverage: {coverage:.2f}% +/- {margin:.2f}% "
+              f"(95% confidence), target 95%")
+        if coverage < 95.0:
+            status = 1
+    return status
+
+
+def generate(units, model, args):
+    """Fault-simulates batches of random candidates on a sample of fault
+    sites per unit, then fills the repository greedily with the candidate
+    that detects the most not yet detected faults per word, each sampled
+    fault weighted by the share of its unit's faults it stands for."""
+    rng = random.Random(args.seed)
+    pool = []
+    columns = []
+    for name, unit in units.items():
+        sites = list(unit.sites)
+        if args.sample:
+            sites = random.Random(args.seed + name).sample(sites, min(args.sample, len(sites)))
+        weight = len(unit.sites) / len(sites)
+        for batch in range(args.batches):
+            candidates = []
+            for _ in range(BATCH):
+                ctrl, operands = candidate(rng, unit.mac)
+                candidates.append((ctrl, operands, model.expect(ctrl, operands)))
+            sim = LogicSim(unit.circuit, sims=BATCH, m=2)
+            unit.prepare(sim, candidates)
+            good = unit.answers(unit.fit_cycles(unit.run(sim)))
+            if check_good(unit, candidates, good):
+                raise SystemExit(f"lhm_patterns: {name} netlist disagrees with the model")
+            started = time.time()
+            matrix = fault_simulate(unit, sim, good, sites)
+            for k, cand in enumerate(candidates):
+                pool.append(cand)
+                columns.append((name, weight, matrix[:, k]))
+            union = np.zeros(matrix.shape[0], dtype=bool)
+            for owner, _, column in columns:
+                if owner == name:
+                    union |= column
+            print(f"{name} batch {batch}: {int(union.sum())} of {len(union)} sampled faults detected "
+                  f"by some candidate ({time.time() - started:.0f} s)", flush=True)
+
+    covered = {name: np.zeros(2 * min(args.sample or len(u.sites), len(u.sites)), dtype=bool)
+               for name, u in units.items()}
+    sizes = [len(pattern_words(c[0], c[1], c[2])) for c in pool]
+    chosen = []
+    spent = 0
+    taken = set()
+    while True:
+        best, best_score = -1, 0.0
+        for k, (name, weight, column) in enumerate(columns):
+            if k in taken or spent + sizes[k] > REPO_WORDS:
+                continue
+            score = weight * float((column & ~covered[name]).sum()) / sizes[k]
+            if score > best_score:
+                best, best_score = k, score
+        if best < 0:
+            break
+        name, _, column = columns[best]
+        covered[name] |= column
+        taken.add(best)
+        chosen.append(pool[best])
+        spent += sizes[best]
+    for name, hit in covered.items():
+        print(f"{name}: {int(hit.sum())} of {len(hit)} sampled faults detected by the image")
+
+    words = []
+    for ctrl, operands, expected in chosen:
+        words += pattern_words(ctrl, operands, expected)
+    note = (f"{len(chosen)} patterns in {len(words)} of {REPO_WORDS} words, from seed "
+            f"{args.seed}")
+    write_header(args.image, words, len(chosen), note)
+    print(f"{args.image}: {len(chosen)} patterns, {len(words)} words")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
