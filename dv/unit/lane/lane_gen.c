@@ -7,6 +7,7 @@
 #include <string.h>
 #include "svdpi.h"
 #include "lane_ref.h"
+#include "nk_lhm_patterns.h"
 
 /* ---------------------------------------------------------------- item kinds */
 enum { IT_END = 0, IT_LSW, IT_ALU, IT_MAC, IT_XL, IT_CHECK, IT_MAP, IT_RESET, IT_PERF_BEGIN,
@@ -1205,6 +1206,45 @@ static void test_lane_fence(void) {
   }
 }
 
+/* Every pattern of the committed repository image on every slot: each
+ * passes as stored, and a copy with one expected bit flipped fails. */
+static void test_lhm_image(void) {
+  int index, at = 0, k;
+  pattern_t p;
+  fill_all();
+  for (index = 0; index < NK_LHM_PAT_COUNT; index++) {
+    uint64_t ctrl = nk_lhm_patterns[at++];
+    memset(&p, 0, sizeof(p));
+    p.word[0] = ctrl;
+    p.sent = 1;
+    for (k = 0; k < 4; k++) {
+      if ((ctrl >> (12 + k)) & 1) {
+        p.word[1 + k] = nk_lhm_patterns[at++];
+        p.sent |= 1 << (1 + k);
+      }
+    }
+    p.word[5] = nk_lhm_patterns[at++];
+    p.sent |= 1 << 5;
+    if ((ctrl >> 16) & 1) {
+      p.word[6] = nk_lhm_patterns[at++];
+      p.sent |= 1 << 6;
+    }
+    p.slot = index % 5;
+    p.idle = rand_below(3);
+    p.expect = TST_PASS;
+    emit_test(&p);
+    if (index % 4 == 0) {
+      corrupt(&p);
+      emit_test(&p);
+    }
+  }
+  if (at != NK_LHM_PAT_WORDS) {
+    fprintf(stderr, "lane_gen: the image holds %d words, its patterns %d\n", NK_LHM_PAT_WORDS, at);
+    failed++;
+  }
+  emit_check();
+}
+
 /* Whole-slice copy from each active slot to the spare and back, with the
  * map moved each time. Every word of the copied slice is checked. */
 static void test_lane_copy(void) {
@@ -1249,7 +1289,7 @@ static const test_t tests[] = {
     {"lane_lhm_idle", test_lhm_idle}, {"lane_lhm_traffic", test_lhm_traffic},
     {"lane_lhm_sew64", test_lhm_sew64}, {"lane_lhm_sat", test_lhm_sat},
     {"lane_lhm_reset", test_lhm_reset}, {"lane_copy", test_lane_copy},
-    {"lane_fence", test_lane_fence},
+    {"lane_fence", test_lane_fence},     {"lane_lhm_image", test_lhm_image},
 };
 
 /* A test passes when every one of its checks passed. */

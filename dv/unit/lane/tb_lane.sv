@@ -714,7 +714,8 @@ module tb_lane;
         "lane_lhm_sat",
         "lane_lhm_reset",
         "lane_copy",
-        "lane_fence"
+        "lane_fence",
+        "lane_lhm_image"
     };
     string only;
     trace = $test$plusargs("trace");

@@ -16,8 +16,8 @@ build-lane: $(LANE_BUILD)/Vtb_lane
 test-lane: $(LANE_BUILD)/Vtb_lane
 	$(LANE_BUILD)/Vtb_lane +verilator+rand+reset+2 +verilator+seed+1
 
-$(LANE_BUILD)/Vtb_lane: rtl/nk_lane_array.f $(LANE_RTL) $(LANE_SVA) $(LANE_TB) dv/unit/lane/lane_ref.h rtl/include/nk_lane.vh rtl/include/nk_lane_fn.vh
+$(LANE_BUILD)/Vtb_lane: rtl/nk_lane_array.f $(LANE_RTL) $(LANE_SVA) $(LANE_TB) dv/unit/lane/lane_ref.h sw/include/nk_lhm_patterns.h rtl/include/nk_lane.vh rtl/include/nk_lane_fn.vh
 	@mkdir -p $(LANE_BUILD)
 	$(VERILATOR) --binary --timing --assert --x-initial unique -j $(JOBS) -Wno-fatal --top-module tb_lane \
-	  -CFLAGS "-O1 -I$(CURDIR)/dv/unit/lane" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --Mdir $(LANE_BUILD)/obj \
+	  -CFLAGS "-O1 -I$(CURDIR)/dv/unit/lane -I$(CURDIR)/sw/include" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --Mdir $(LANE_BUILD)/obj \
 	  -o ../Vtb_lane -f rtl/sim.f -f rtl/nk_lane_array.f $(LANE_SVA) $(LANE_TB)
