@@ -1574,13 +1574,13 @@ onto tst_done_o and tst_result_o, because nk_lhm addresses one lane between
 an ARM and its answer. A command may name any slot, the spare included. The
 test itself is described in Section 13.8.
 
-The sizes and latencies in the following table were measured by make
-test-lane. The shortest latency is from the cycle a transfer is taken to the
-cycle of its done. The copy and test figures are the longest seen, with test
-clocks from the nominal period to 1.7 times its frequency. A chained
-vwmacc.vx at SEW 16, eight micro-operations per tap over sixteen taps, runs
-at one micro-operation per cycle as long as the MAC latency is at most eight
-cycles.
+The sizes and latencies in the following table were measured by make test-
+lane. The shortest latency is from the cycle a transfer is taken to the cycle
+of its done. The copy, test and map request figures are the longest seen,
+with test clocks from the nominal period to 1.7 times its frequency. A
+chained vwmacc.vx at SEW 16, eight micro-operations per tap over sixteen
+taps, runs at one micro-operation per cycle as long as the MAC latency is at
+most eight cycles.
 
 =========================================  ===========================================
 Figure                                     Value
@@ -1592,6 +1592,8 @@ Shortest latency, VRF write                2 cycles
 Chained vwmacc.vx, 128 micro-operations    130 cycles
 Slice copy, accept to copy_done_o          73 cycles
 Lane test, start to answer                 19 cycles
+Lane map request, map_req_o to map_ack_i   221 cycles, with the drain of up to 13 queued
+                                           micro-operations and a 24-cycle stall
 Operand and micro-operation queues         2 entries per unit and stream
 ALU and MAC write-back queues              8 and 4 entries
 =========================================  ===========================================
@@ -2636,6 +2638,60 @@ reset with nk_lhm. A test in flight when rst_ni falls is lost, and the
 lane's clock selector returns to clk_i with the lane's reset. An ACK whose
 tag has no write outstanding is dropped.
 
+13.12 Pattern image
+-------------------
+
+The repository image for this design is sw/include/nk_lhm_patterns.h, a
+generated constant table of NK_LHM_PAT_WORDS words holding NK_LHM_PAT_COUNT
+patterns in the format of Section 13.3. Boot software loads it as Section
+13.3 describes. make lhm-patterns regenerates it with
+dv/unit/lhm/lhm_patterns.py, and make lhm-coverage measures its stuck-at
+coverage with kyupy.
+
+The circuit under test is the datapath of one lane's nk_lane_alu and
+nk_lane_mac: the logic that reaches the result word, the saturation flag or
+the push that captures them, synthesized by Yosys into two-input gates and
+multiplexers. The divider is left out, because a divide pattern is never
+run (Section 13.8). A flip-flop behind a clock gate is simulated as a
+flip-flop with the gate's enable. A pattern is applied as the lane applies
+it: the unit starts from its reset state, the test fields of Section 13.8
+are driven and held, and the MAC takes its passes from its own busy output.
+A fault counts as detected when the lane's compare would fail, that is when
+no result is pushed within three cycles of the fault-free push, or when the
+first pushed result or flag differs (the upper word only for a widening
+multiply). Expected values come from the lane reference model of
+dv/unit/lane, and the fault-free netlist must agree with it on every
+candidate.
+
+The generator draws random candidates of every operation, element width,
+rounding mode, part and mask, with corner elements in the operands, in
+three batches of 256 per unit. It fault-simulates them on a random sample of
+400 fault sites (800 faults) per unit and fills the 512 words greedily with
+the candidate that detects the most faults not yet detected per word, each
+sampled fault weighted by the number of its unit's faults it stands for.
+make lhm-coverage simulates the image on another random sample of 1,000
+fault sites per unit and combines the units by their fault counts, with a
+95% confidence interval. The results are listed in the following table.
+
+=================================  ============  ============  =========================
+Figure                             ALU           MAC           Lane datapath
+=================================  ============  ============  =========================
+Patterns in the image              69            17            86 (512 words)
+Stuck-at faults                    107,240       84,472        191,712
+Sampled faults detected            1,240/2,000   1,767/2,000
+Stuck-at coverage                  62.0%         88.4%         73.6% (+/- 1.3%)
+Target                                                         95%
+=================================  ============  ============  =========================
+
+The target is missed. The undetected faults of a sample of 150 ALU fault
+sites lie in logic that the lane drives with fixed values during a test
+(element enables, body range, first and last word, mask index, logical
+lane, and the state that narrowing and compare instructions keep between
+words) and in the clock enables of stage registers, whose faults change
+nothing while the operands are held still. This was read from that sample
+only, not shown fault by fault. A pattern format that also sets those
+fields would be needed to reach the target.
+
 14 Where requests meet
 ======================
 
@@ -2676,6 +2732,12 @@ Two harts writing hart-visible      Performed in the order they reach nk_part; a
 registers                           same cycle are all counted.
 Configuration write during a        Shadow writes are allowed; they take effect at the next commit. A COMMIT
 commit                              write is ignored.
+Lane map request against vector     Instructions accepted before fence_req rises complete on the old map; the core
+instructions of the tile            waits at dispatch for the rest, which run on the new map (Section 13.9).
+Lane test against a fence in one    The test runs; the copy and the map switch wait until every lane is idle.
+tile                                A test armed on a slot that a map switch moves runs on that physical slot.
+Fence and LANE_CFG write for one    One map request at a time, the fence first when both wait (Section 13.9).
+tile
 ==================================  ==============================================================================
 
 15 Errors

@@ -92,9 +92,10 @@ the nearest instruction-set simulator that is served.
 
 ## Measured results
 
-The figures below were measured by the make targets named. None of the
-requirements' targets (FIR throughput, partition fairness, victim latency,
-pattern coverage) has been measured on the cluster yet.
+The figures below were measured by the make targets named. The pattern
+coverage target is measured by `make lhm-coverage` and missed (see the known
+issues). The FIR throughput, partition fairness and victim latency targets
+have not been measured on the cluster yet.
 
 | Figure | Result | Target |
 |---|---|---|
@@ -108,6 +109,10 @@ pattern coverage) has been measured on the cluster yet.
 | Mesh protocol model | 2,155,674 states, no error | `make model` |
 | Bank pipeline model | 4,184,870 states, no error | `make model` |
 | nk_lhm, ASAP7 cells and slow-corner setup slack before placement (area mapping) | 14,935 cells, +1,025 ps | `make synth-lhm` |
+| Lane test, start to answer, longest | 19 cycles (limit 64) | `make test-lane` |
+| Whole-slice copy to the spare, accept to done, longest | 73 cycles | `make test-lane` |
+| Lane map request with copy, request to acknowledge, longest (queued micro-operations drained first) | 221 cycles | `make test-lane` |
+| Stuck-at coverage of one lane's ALU and MAC datapath by the committed pattern image (86 patterns, 512 words) | 73.6% +/- 1.3% (ALU 62.0%, MAC 88.4%), target 95% | `make lhm-coverage` |
 
 ## Known issues
 
@@ -124,6 +129,20 @@ The following are not built, not measured, or built and failing.
   clock controller, temperature sensor and wear-out models of the cluster
   testbench and the monitor's top-level tests are not written. The lane
   test, the fence and the slice copy are tested in `make test-lane` only.
+- The committed pattern image misses the 95% stuck-at coverage target
+  (73.6% +/- 1.3%, ALU 62.0%, MAC 88.4%, from `make lhm-coverage`). In a
+  sample of 150 ALU fault sites the undetected faults lie in logic that the
+  lane drives with fixed values during a test (element enables, body range,
+  first and last word, mask index, logical lane, and state kept between the
+  words of narrowing and compare instructions) and in stage-register clock
+  enables, whose faults change nothing while the operands are held still;
+  this was not shown fault by fault. Reaching the target needs a pattern
+  format that also sets those fields. The coverage is estimated on a random
+  sample of 1,000 fault sites per unit, because kyupy took about a quarter
+  of a second per fault on a loaded machine, and all 191,712 faults would
+  take more than ten hours.
+- kyupy 0.0.6, named in the package lists, is not served by the registry;
+  0.0.5 is used.
 - nk_lhm does not fence a lane whose nominal retest is aborted in the same
   visit (it is logged as an unconfirmed fail), skips a lane that is never
   idle with only a count, and does not check that the repository's patterns
