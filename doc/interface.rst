@@ -2548,16 +2548,17 @@ from map_req_o[t] to map_ack_i[t], with micro-operations in flight when the
 request arrives.
 
 Software sees the same results and no trap across a fence, because every
-instruction completes on the old map and every later one runs on the new
-map with the same VRF contents. A reset during a fence returns the lane map
-to the identity, as every reset does. A write
-of LANE_CFG[t] is refused when MAP does not name four different slots of 0
-to 4, or names a slot of FENCED or UNUSABLE. An accepted write replaces the
-three sets at once. If MAP changes, nk_lhm sends a map request without a
-copy and answers the write after the acknowledge, so software can restore a
-known worn lane's map and sets after reset. A map change without a copy
-changes the contents that software sees in the logical lanes it moves, so
-software writes a new map only while no vector state is live, for example
+instruction completes on the old map and every later one runs on the new map
+with the same VRF contents. A reset during a fence returns the lane map to
+the identity, as every reset does.
+
+A write of LANE_CFG[t] is refused when MAP does not name four different
+slots of 0 to 4, or names a slot of FENCED or UNUSABLE. An accepted write
+replaces the three sets at once. If MAP changes, nk_lhm sends a map request
+without a copy and answers the write after the acknowledge, so software can
+restore a known worn lane's map and sets after reset. A map change without a
+copy changes the contents that software sees in the logical lanes it moves,
+so software writes a new map only while no vector state is live, for example
 at boot. Map requests from fences and from writes are served one at a time
 in the order they arrive, a fence first when both wait. Reads of LANE_CFG
 are answered at once, also while a request is with a tile.
