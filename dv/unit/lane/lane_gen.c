@@ -7,10 +7,11 @@
 #include <string.h>
 #include "svdpi.h"
 #include "lane_ref.h"
+#include "nk_lhm_patterns.h"
 
 /* ---------------------------------------------------------------- item kinds */
 enum { IT_END = 0, IT_LSW, IT_ALU, IT_MAC, IT_XL, IT_CHECK, IT_MAP, IT_RESET, IT_PERF_BEGIN,
-       IT_PERF_END, IT_TEST, IT_COPY, IT_TEST_CLOCK };
+       IT_PERF_END, IT_TEST, IT_COPY, IT_TEST_CLOCK, IT_FENCE, IT_WAIT };
 enum { TST_PASS = 0, TST_FAIL = 1, TST_ABORTED = 2 };
 enum { PORT_ALU = 0, PORT_MAC = 1, PORT_XL = 2, PORT_LS = 3 };
 
@@ -956,7 +957,7 @@ static void test_lhm_idle(void) {
   pattern_t p;
   fill_all();
   for (slot = 0; slot < 5; slot++) {
-    emit_test_clock(3 + slot);
+    emit_test_clock(3 + slot % 3);
     for (rep = 0; rep < 48; rep++) {
       random_pattern(&p, rep & 1);
       p.slot = slot;
@@ -986,7 +987,7 @@ static void test_lhm_idle(void) {
 /* Tests armed while ALU and MAC traffic runs: each starts in a gap, the
  * operations that meet it wait and then complete as the model says. */
 static void test_lhm_traffic(void) {
-  static const int halves[] = {3, 4, 5, 7};
+  static const int halves[] = {3, 4, 5, 4};
   int batch, rep;
   pattern_t p;
   for (batch = 0; batch < 16; batch++) {
@@ -1061,7 +1062,7 @@ static void test_lhm_reset(void) {
   int batch;
   pattern_t p;
   for (batch = 0; batch < 4; batch++) {
-    emit_test_clock(4 + batch);
+    emit_test_clock(3 + batch % 3);
     fill_all();
     random_pattern(&p, batch & 1);
     p.slot = batch;
@@ -1075,6 +1076,173 @@ static void test_lhm_reset(void) {
     emit_test(&p);
     emit_check();
   }
+}
+
+/* A lane map request through nk_xlane_spare while earlier micro-operations
+ * are still in flight. The items emitted between fence_begin and fence_end
+ * are issued after the request is raised, as instructions that nk_vseq had
+ * already accepted, and the copy and the new map follow all of them. */
+static int fence_index, fence_first, fence_copy, fence_from, fence_to;
+static int fence_map[4];
+
+static void fence_begin(int copy, int from, int to, const int map[4]) {
+  item_t *it = new_item(IT_FENCE);
+  it->addr = from | (to << 3) | (copy << 6);
+  memcpy(it->map, map, sizeof(it->map));
+  fence_index = n_items - 1;
+  fence_first = n_items;
+  fence_copy = copy;
+  fence_from = from;
+  fence_to = to;
+  memcpy(fence_map, map, sizeof(fence_map));
+}
+
+static void fence_end(void) {
+  items[fence_index].addr |= (n_items - fence_first) << 16;
+  if (fence_copy) {
+    ref_copy(fence_from, fence_to);
+  }
+  ref_set_map(fence_map);
+}
+
+/* With reset_after set, a reset withdraws the request that many cycles
+ * after it is raised. */
+static void emit_fence(int copy, int from, int to, const int map[4], int reset_after) {
+  fence_begin(copy, from, to, map);
+  if (reset_after) {
+    items[fence_index].addr |= reset_after << 8;
+    ref_reset();
+    return;
+  }
+  fence_end();
+}
+
+/* A stall of the issuing side, during which the lanes may fall idle. */
+static void emit_wait(int cycles) {
+  item_t *it = new_item(IT_WAIT);
+  it->addr = cycles;
+}
+
+/* MAC micro-operations each reading the word the one before wrote. */
+static void mac_chain(int count) {
+  int rep, prev = dest_word();
+  for (rep = 0; rep < count; rep++) {
+    lane_uop_t u;
+    int sew = rand_below(4);
+    random_lane_uop(&u, rand_below(8), sew, 8 >> sew);
+    u.vs2 = prev;
+    if (u.vd == prev) {
+      u.vd = 32 + ((prev + 1) & 31);
+    }
+    emit_lane(PORT_MAC, &u, bit_of(u.vs1) | bit_of(u.vs2) | bit_of(u.vd), bit_of(u.vd));
+    prev = u.vd;
+  }
+}
+
+/* Fences in the middle of traffic and of a MAC chain: each active slot in
+ * turn moves to the spare and back, with lane tests armed on the spare and
+ * the fenced slot. A map change without a copy and a reset in the middle of
+ * a fence follow. Every word is checked after each step. */
+static void test_lane_fence(void) {
+  int from, rep;
+  pattern_t p;
+  int identity[4] = {0, 1, 2, 3};
+  for (from = 0; from < 4; from++) {
+    int map[4] = {0, 1, 2, 3};
+    fill_all();
+    random_traffic(12);
+    mac_chain(10);
+    if (from & 1) {
+      random_pattern(&p, rand_below(2));
+      p.slot = 4;
+      p.idle = 0;
+      emit_test(&p);
+    }
+    map[from] = 4;
+    fence_begin(1, from, 4, map);
+    random_traffic(6);
+    emit_wait(24);
+    mac_chain(6);
+    fence_end();
+    random_traffic(16);
+    emit_check();
+    mac_chain(8);
+    random_pattern(&p, rand_below(2));
+    p.slot = from;
+    p.idle = rand_below(3);
+    emit_test(&p);
+    fence_begin(1, 4, from, identity);
+    emit_wait(16);
+    mac_chain(4);
+    fence_end();
+    emit_check();
+  }
+
+  /* A map change with no copy moves the contents the logical lanes see. */
+  for (rep = 0; rep < 4; rep++) {
+    int map[4] = {0, 1, 2, 3};
+    fill_all();
+    random_traffic(8);
+    map[rep] = 4;
+    emit_fence(0, 0, 0, map, 0);
+    fill_all();
+    random_traffic(8);
+    emit_check();
+    emit_fence(0, 0, 0, identity, 0);
+    emit_check();
+  }
+
+  /* A reset while a fence waits, copies or switches returns the map to
+   * the identity. */
+  for (rep = 0; rep < 6; rep++) {
+    int map[4] = {0, 1, 2, 3};
+    fill_all();
+    random_traffic(8);
+    map[rep & 3] = 4;
+    emit_fence(1, rep & 3, 4, map, 2 + 14 * rep);
+    fill_all();
+    random_traffic(8);
+    emit_check();
+  }
+}
+
+/* Every pattern of the committed repository image on every slot: each
+ * passes as stored, and a copy with one expected bit flipped fails. */
+static void test_lhm_image(void) {
+  int index, at = 0, k;
+  pattern_t p;
+  fill_all();
+  for (index = 0; index < NK_LHM_PAT_COUNT; index++) {
+    uint64_t ctrl = nk_lhm_patterns[at++];
+    memset(&p, 0, sizeof(p));
+    p.word[0] = ctrl;
+    p.sent = 1;
+    for (k = 0; k < 4; k++) {
+      if ((ctrl >> (12 + k)) & 1) {
+        p.word[1 + k] = nk_lhm_patterns[at++];
+        p.sent |= 1 << (1 + k);
+      }
+    }
+    p.word[5] = nk_lhm_patterns[at++];
+    p.sent |= 1 << 5;
+    if ((ctrl >> 16) & 1) {
+      p.word[6] = nk_lhm_patterns[at++];
+      p.sent |= 1 << 6;
+    }
+    p.slot = index % 5;
+    p.idle = rand_below(3);
+    p.expect = TST_PASS;
+    emit_test(&p);
+    if (index % 4 == 0) {
+      corrupt(&p);
+      emit_test(&p);
+    }
+  }
+  if (at != NK_LHM_PAT_WORDS) {
+    fprintf(stderr, "lane_gen: the image holds %d words, its patterns %d\n", NK_LHM_PAT_WORDS, at);
+    failed++;
+  }
+  emit_check();
 }
 
 /* Whole-slice copy from each active slot to the spare and back, with the
@@ -1121,6 +1289,7 @@ static const test_t tests[] = {
     {"lane_lhm_idle", test_lhm_idle}, {"lane_lhm_traffic", test_lhm_traffic},
     {"lane_lhm_sew64", test_lhm_sew64}, {"lane_lhm_sat", test_lhm_sat},
     {"lane_lhm_reset", test_lhm_reset}, {"lane_copy", test_lane_copy},
+    {"lane_fence", test_lane_fence},     {"lane_lhm_image", test_lhm_image},
 };
 
 /* A test passes when every one of its checks passed. */

@@ -60,6 +60,8 @@ module tb_lane;
   localparam int IT_TEST = 10;
   localparam int IT_COPY = 11;
   localparam int IT_TEST_CLOCK = 12;
+  localparam int IT_FENCE = 13;
+  localparam int IT_WAIT = 14;
 
   localparam int TST_WORD = 0;
   localparam int TST_ARM = 1;
@@ -87,7 +89,7 @@ module tb_lane;
   always #(test_half) clk_test = ~clk_test;
   /* verilator lint_on ZERODLY */
 
-  logic [11:0] lane_map = 12'b011_010_001_000;
+  logic [11:0] lane_map;
   logic [ 4:0] lane_idle;
   logic alu_valid = 1'b0, alu_ready;
   logic [127:0] alu_uop = '0;
@@ -116,6 +118,39 @@ module tb_lane;
   logic [7:0] tst_idle = '0;
   logic tst_done;
   logic [1:0] tst_result;
+
+  // The lane map reaches the array through the spare sequencer, which
+  // shares the copy port with the testbench's own copies.
+  logic map_req = 1'b0, map_copy = 1'b0, map_ack;
+  logic [2:0] map_from = '0, map_to = '0;
+  logic [11:0] map_new = 12'b011_010_001_000;
+  logic fence_req, fence_ack = 1'b0;
+  int   fence_start;
+  int   fence_queued = 0;
+  bit   fence_open = 1'b0;
+  bit   fence_copy = 1'b0;
+  logic spare_copy_valid;
+  logic [2:0] spare_copy_from, spare_copy_to;
+
+  nk_xlane_spare u_spare (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .map_req_i   (map_req),
+      .map_copy_i  (map_copy),
+      .map_from_i  (map_from),
+      .map_to_i    (map_to),
+      .map_i       (map_new),
+      .map_ack_o   (map_ack),
+      .fence_req_o (fence_req),
+      .fence_ack_i (fence_ack),
+      .copy_valid_o(spare_copy_valid),
+      .copy_ready_i(copy_ready),
+      .copy_from_o (spare_copy_from),
+      .copy_to_o   (spare_copy_to),
+      .copy_done_i (copy_done),
+      .lane_idle_i (lane_idle),
+      .lane_map_o  (lane_map)
+  );
 
   nk_lane_array u_dut (
       .clk_i             (clk),
@@ -154,10 +189,10 @@ module tb_lane;
       .ls_wr_data_i      (ls_wr_data),
       .ls_wr_be_i        (ls_wr_be),
       .ls_wr_done_o      (ls_wr_done),
-      .copy_valid_i      (copy_valid),
+      .copy_valid_i      (copy_valid || spare_copy_valid),
       .copy_ready_o      (copy_ready),
-      .copy_from_i       (copy_from),
-      .copy_to_i         (copy_to),
+      .copy_from_i       (spare_copy_valid ? spare_copy_from : copy_from),
+      .copy_to_i         (spare_copy_valid ? spare_copy_to : copy_to),
       .copy_done_o       (copy_done),
       .tst_valid_i       (tst_valid),
       .tst_slot_i        (tst_slot),
@@ -282,6 +317,9 @@ module tb_lane;
   int tests_answered = 0;
   int longest_busy = 0;
   int longest_wait = 0;
+  int longest_copy = 0;
+  int longest_fence = 0;
+  int fences = 0;
   int wait_run = 0;
   int busy_run[5] = '{0, 0, 0, 0, 0};
   logic [4:0] lane_busy;
@@ -297,6 +335,15 @@ module tb_lane;
   // ---------------------------------------------------------------- read data backpressure
   // nk_vlsu refuses read data in every third cycle.
   always @(negedge clk) ls_rd_data_ready <= (cycle % 3) != 2;
+
+  // ---------------------------------------------------------------- nk_vseq at a fence
+  // Dispatch stops while fence_req is high. The sequencer answers with a
+  // one-cycle pulse once nothing it issued is outstanding and every lane is
+  // idle, as nk_vseq does.
+  always @(negedge clk) begin
+    fence_ack <= rst_n && fence_req && (fence_queued == 0) && all_done() && (lane_idle == 5'b11111) &&
+        !fence_ack;
+  end
 
   // ---------------------------------------------------------------- completion monitor
   always @(posedge clk) begin
@@ -444,6 +491,7 @@ module tb_lane;
     ls_wr_valid = 1'b0;
     tst_valid   = 1'b0;
     copy_valid  = 1'b0;
+    map_req     = 1'b0;
     repeat (3) @(negedge clk);
     flush_scoreboard();
     rst_n = 1'b1;
@@ -451,15 +499,65 @@ module tb_lane;
     #1;
   endtask
 
+  // ---------------------------------------------------------------- lane map requests
+  // Four-phase, as nk_lhm drives them. The items that follow a request up to
+  // its queued count stand for instructions nk_vseq had accepted before the
+  // fence: they are still issued, and the drained answer waits for them.
+  // With reset_after set, the array and the sequencer are reset that many
+  // cycles after the request instead.
+
+  task automatic map_start(int copy, int from, int to, int map, int queued);
+    map_copy     = copy[0];
+    map_from     = from[2:0];
+    map_to       = to[2:0];
+    map_new      = map[11:0];
+    map_req      = 1'b1;
+    fence_start  = cycle;
+    fence_queued = queued;
+    fence_open   = 1'b1;
+    fence_copy   = copy != 0;
+    if (copy != 0) begin
+      copy_running = 1'b1;
+      copy_seen    = 1'b0;
+    end
+  endtask
+
+  task automatic map_finish();
+    while (!map_ack) @(negedge clk);
+    map_req = 1'b0;
+    if (fence_copy && !copy_seen) lt_fail("lane map request acknowledged before its copy was done");
+    copy_running = 1'b0;
+    fence_open   = 1'b0;
+    fences++;
+    if (cycle - fence_start > longest_fence) longest_fence = cycle - fence_start;
+    while (map_ack) @(negedge clk);
+  endtask
+
+  // Counts an issued item against the open request and finishes the
+  // request after the last one it covers.
+  task automatic fence_issued();
+    if (fence_open && fence_queued != 0) begin
+      fence_queued--;
+      if (fence_queued == 0) map_finish();
+    end
+  endtask
+
+  task automatic map_reset(int reset_after, int index);
+    repeat (reset_after) @(negedge clk);
+    lt_flush(index);
+    do_reset();
+    copy_running = 1'b0;
+    fence_open   = 1'b0;
+  endtask
+
   task automatic run(string name);
-    int kind, addr, map, index;
+    int kind, addr, map, index, copy_start;
     bit [159:0] uop;
     bit [255:0] data;
     bit [ 31:0] be;
     longint rmask, wmask;
 
     do_reset();
-    lane_map = 12'b011_010_001_000;
     if (lt_start(name) == 0) return;
     forever begin
       index = lt_next(kind, uop, data, be, addr, rmask, wmask, map);
@@ -478,6 +576,7 @@ module tb_lane;
           hold(3, rmask, wmask);
           @(negedge clk);
           ls_wr_valid = 1'b0;
+          fence_issued();
         end
         IT_ALU, IT_MAC: begin
           wait_clear(rmask, wmask);
@@ -496,6 +595,7 @@ module tb_lane;
           @(negedge clk);
           alu_valid = 1'b0;
           mac_valid = 1'b0;
+          fence_issued();
         end
         IT_XL: begin
           wait_clear(rmask, wmask);
@@ -505,6 +605,7 @@ module tb_lane;
           hold(2, rmask, wmask);
           @(negedge clk);
           xl_valid = 1'b0;
+          fence_issued();
         end
         IT_CHECK: begin
           drain();
@@ -520,9 +621,8 @@ module tb_lane;
         end
         IT_MAP: begin
           drain();
-          while (lane_idle != 5'b11111) @(negedge clk);
-          lane_map = map[11:0];
-          @(negedge clk);
+          map_start(0, 0, 0, map, 0);
+          map_finish();
         end
         IT_RESET: begin
           lt_flush(index);
@@ -565,13 +665,26 @@ module tb_lane;
           copy_running = 1'b1;
           copy_seen    = 1'b0;
           while (!copy_ready) @(negedge clk);
+          copy_start = cycle;
           @(negedge clk);
           copy_valid = 1'b0;
           while (!copy_seen) @(negedge clk);
           copy_running = 1'b0;
+          if (cycle - copy_start > longest_copy) longest_copy = cycle - copy_start;
         end
         IT_TEST_CLOCK: begin
           test_half = addr;
+        end
+        IT_WAIT: begin
+          repeat (addr) @(negedge clk);
+        end
+        IT_FENCE: begin
+          map_start((addr >> 6) & 1, addr & 7, (addr >> 3) & 7, map, addr >> 16);
+          if ((addr >> 8) & 8'hff) begin
+            map_reset((addr >> 8) & 8'hff, index);
+          end else if ((addr >> 16) == 0) begin
+            map_finish();
+          end
         end
         default: lt_fail($sformatf("unknown item kind %0d", kind));
       endcase
@@ -600,7 +713,9 @@ module tb_lane;
         "lane_lhm_sew64",
         "lane_lhm_sat",
         "lane_lhm_reset",
-        "lane_copy"
+        "lane_copy",
+        "lane_fence",
+        "lane_lhm_image"
     };
     string only;
     trace = $test$plusargs("trace");
@@ -623,6 +738,9 @@ module tb_lane;
     $display(
         "lane tests: %0d answers, longest test %0d cycles, longest wait of an operation on a test %0d cycles",
         tests_answered, longest_busy, longest_wait);
+    $display("slice copy: longest %0d cycles from accept to done", longest_copy);
+    $display("lane map requests: %0d, longest %0d cycles from request to acknowledge", fences,
+             longest_fence);
     $display("all lane tests: %0d cycles", cycle);
     if (lt_report() != 0) begin
       $fatal(1, "lane tests failed");

@@ -4,15 +4,17 @@ Nootka-MC is a 16-tile RISC-V many-core perception cluster for an automotive
 central-compute SoC, written in Verilog-2005 for ASAP7 at 400 MHz. Tiles sit
 on a 4x4 mesh; each holds an RV64IMA core, a vector unit with four 64-bit
 lanes and a spare, 128 KiB of tile memory, a network interface and a router.
-nk_axi connects the mesh to DRAM over AXI4, and nk_part holds the partition
-tables, timers, barriers and the AXI4-Lite configuration port.
+nk_axi connects the mesh to DRAM over AXI4, nk_part holds the partition
+tables, timers, barriers and the AXI4-Lite configuration port, and nk_lhm
+tests the lanes while they are idle and replaces a worn lane with its tile's
+spare.
 
 ```
             x=0        x=1         x=2         x=3         x=4        x=5
           +-------+  +--------+  +--------+  +--------+  +--------+
    y=0    |       |--| tile 0 |--| tile 1 |--| tile 2 |--| tile 3 |--  nk_part
           |       |  +--------+  +--------+  +--------+  +--------+
-   y=1    |       |--| tile 4 |--| tile 5 |--| tile 6 |--| tile 7 |--  (nk_lhm)
+   y=1    |       |--| tile 4 |--| tile 5 |--| tile 6 |--| tile 7 |--  nk_lhm
           |nk_axi |  +--------+  +--------+  +--------+  +--------+
    y=2    |       |--| tile 8 |--| tile 9 |--|tile 10 |--|tile 11 |
           |       |  +--------+  +--------+  +--------+  +--------+
