@@ -8,7 +8,7 @@
 
 /* Only plain C types cross the DPI boundary, so svdpi.h is not needed. */
 
-#define CONFIG_MAX 256
+#define CONFIG_MAX 4096
 
 static nk_model_t *model;
 static nk_model_t *dram;          /* the design's DRAM, kept by the AXI slave */

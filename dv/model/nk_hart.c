@@ -221,6 +221,9 @@ static int perform_or_queue(nk_model_t *m, int hart, int op, uint64_t addr, int 
     } else {
       *value = nk_extend(nk_ctrl_read(m, hart, offset, size), size, sign);
     }
+    /* nk_lhm sets SAFE_CAUSE bits and moves HIST_WRPTR on its own timing */
+    if (offset == NK_HR_SAFE_CAUSE || offset == NK_HR_HIST_WRPTR)
+      return 2;
     return offset >= NK_HR_MTIME && offset < NK_HR_MTIME + 8 ? 2 : 1;
   }
 

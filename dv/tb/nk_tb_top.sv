@@ -236,28 +236,29 @@ module nk_tb_top;
       .out_valid_i ({m_axi_awvalid, m_axi_wvalid, m_axi_arvalid, clk_step_req, temp_req, irq})
   );
 
-  // ---------------------------------------------------------------- clock controller
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      clk_step_ack <= 1'b0;
-    end else if (clk_step_req && !clk_step_ack && $urandom_range(7, 0) == 0) begin
-      test_half = CLK_HALF * (1.0 + real'(clk_step) / 16.0);
-      clk_step_ack <= 1'b1;
-    end else if (!clk_step_req && clk_step_ack && $urandom_range(3, 0) == 0) begin
-      clk_step_ack <= 1'b0;
-    end
-  end
+  // ---------------------------------------------------------------- clock controller, sensor, nk_lhm
+  real clkctl_half;
 
-  // ---------------------------------------------------------------- temperature sensor
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      temp_valid <= 1'b0;
-      temp_code  <= '0;
-    end else begin
-      temp_valid <= temp_req && !temp_valid && $urandom_range(9, 0) == 0;
-      temp_code  <= 8'd60 + 8'($urandom_range(20, 0));
-    end
-  end
+  nk_tb_clkctl u_clkctl (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .step_req_i (clk_step_req),
+      .step_i     (clk_step),
+      .step_ack_o (clk_step_ack),
+      .test_half_o(clkctl_half)
+  );
+
+  always @(clkctl_half) test_half = clkctl_half;
+
+  nk_tb_temp u_temp (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (temp_req),
+      .valid_o(temp_valid),
+      .code_o (temp_code)
+  );
+
+`include "nk_tb_lhm.svh"
 
   // ---------------------------------------------------------------- model events and time
   int model_errors = 0;
@@ -361,6 +362,7 @@ module nk_tb_top;
     longint entry = nk_dpi_entry();
     int pairs = nk_dpi_config_load(elf);
     bit fetch_written = 0;
+    lhm_setup();
     for (int h = 0; h < 16; h++) begin
       configure_write(CR_BOOT_ADDR + 16'(8 * h), entry[31:0]);
       configure_write(CR_BOOT_ADDR + 16'(8 * h + 4), {24'h0, entry[39:32]});
@@ -572,6 +574,7 @@ module nk_tb_top;
     smem_compare(smem_diffs);
     expect_configuration(cfg_diffs);
     if (cfg_diffs != 0) failures++;
+    lhm_check(failures);
     $display("nk_tb_top: at most %0d AXI bursts were outstanding", u_dram.max_outstanding);
     if (nk_dpi_unperformed() != 0) begin
       $display("nk_tb_top: %0d tile memory accesses never reported by a bank",

@@ -1,0 +1,11 @@
+// ============================================================================
+// nk_tb_wear_bind.sv : wear-out model bound into every lane
+// ============================================================================
+bind nk_lane nk_tb_wear u_wear (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .clk_test_i(clk_test_i),
+    .tile_i    (tile_id_i),
+    .slot_i    (slot_i),
+    .window_i  (tst_cap_seen_q)
+);

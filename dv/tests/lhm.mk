@@ -1,0 +1,41 @@
+# ============================================================================
+# lhm.mk : lane health monitor runs on the cluster
+# ============================================================================
+
+LHM_CASES   := dv/tests/cases/lhm
+LHM_GEN     := $(TOP_BUILD)/lhm_patterns
+LHM_SW      := $(TOP_SW)/lhm
+LHM_PROGS   := $(patsubst $(LHM_CASES)/%.S,%,$(wildcard $(LHM_CASES)/*.S))
+LHM_ELFS    := $(addprefix $(LHM_SW)/,$(addsuffix .elf,$(LHM_PROGS)))
+LHM_REPO    := $(LHM_GEN)/main.hex
+LHM_RUN     := NK_JOBS=$(SIM_JOBS) NK_MAX_CYCLES=$(TOP_MAX_CYCLES) dv/tests/lhm_run.sh
+
+# ---------------------------------------------------------------- patterns
+# The pattern sets are generated at build time with their expected results.
+$(LHM_GEN)/%.hex $(LHM_GEN)/%.inc: dv/tests/lhm_patterns.py
+	python3 dv/tests/lhm_patterns.py $* $(LHM_GEN)
+
+# ---------------------------------------------------------------- programs
+$(LHM_ELFS): $(LHM_SW)/%.elf: $(LHM_CASES)/%.S $(RV_DEPS) dv/sw/nk_lhm_test.h $(LHM_GEN)/main.inc \
+                 $(LHM_GEN)/reload.inc
+	@mkdir -p $(@D)
+	$(RV_CC) $(RV_FLAGS) -I$(LHM_GEN) -o $@ dv/sw/nk_crt0.S $<
+
+.PHONY: lhm-programs lhm-top lhm-equiv lhm-fir
+lhm-programs: $(LHM_ELFS) $(LHM_REPO) $(TOP_ELFS)
+
+# ---------------------------------------------------------------- runs
+# lhm-top runs the scenarios of dv/tests/cases/lhm/scenarios.txt and is part
+# of make test. lhm-equiv runs every program with the monitor at its most
+# aggressive setting, and lhm-fir measures the FIR rate lost to the monitor
+# at its shortest interval; both take hours of simulation and run outside CI.
+lhm-top: lhm-programs $(TOP_SIM)
+	$(LHM_RUN) scenarios $(TOP_BUILD) "$(TOP_SIM)" $(CURDIR)/$(LHM_REPO)
+
+lhm-equiv: lhm-programs $(TOP_SIM)
+	$(LHM_RUN) equiv $(TOP_BUILD) "$(TOP_SIM)" $(CURDIR)/$(LHM_REPO) $(TOP_PROGS)
+
+lhm-fir: lhm-programs $(TOP_SIM)
+	$(LHM_RUN) fir $(TOP_BUILD) "$(TOP_SIM)" $(CURDIR)/$(LHM_REPO)
+
+TEST_SUITES += lhm-top

@@ -1,0 +1,121 @@
+#!/usr/bin/env bash
+# ============================================================================
+# lhm_run.sh : monitor runs of the cluster testbench
+# ============================================================================
+# Usage: lhm_run.sh scenarios|equiv|fir BUILD_DIR CLUSTER_SIM REPO_HEX [PROGRAM...]
+#   scenarios  the runs of dv/tests/cases/lhm/scenarios.txt
+#   equiv      every PROGRAM with nk_lhm at its most aggressive setting
+#   fir        the FIR program with the monitor off and at its shortest
+#              interval, and the MAC rate lost to the monitor
+set -u
+mode=$1
+build=$2
+sim=$3
+repo=$4
+shift 4
+cases=dv/tests/cases
+known_list=$cases/known_issues.txt
+logs=$build/lhm
+jobs=${NK_JOBS:-3}
+max_cycles=${NK_MAX_CYCLES:-150000}
+mkdir -p "$logs"
+
+if [ -z "$sim" ] || [ ! -x "$sim" ]; then
+  echo "lhm_run: no cluster build (rtl/nk_cluster.f and make build-cluster)"
+  echo "lhm-$mode: 0 passed, 1 failed"
+  exit 1
+fi
+
+# ---------------------------------------------------------------- one run
+# The seed follows the program name, as in the monitor-off cluster check,
+# so that both runs start from the same random state.
+run_one() {
+  local kind=$1 name=$2 elf=$3
+  shift 3
+  local seed status=0
+  seed=$(basename "$elf" .elf | cksum | awk '{print $1 % 1000000}')
+  timeout 3600 "$sim" +elf="$elf" +seed_name="$(basename "$elf" .elf)" +max_cycles="$max_cycles" \
+    "$@" +verilator+rand+reset+2 +verilator+seed+"$seed" > "$logs/$name.$kind.out" 2>&1 || status=1
+  echo "$kind $name $status" > "$logs/$kind.$name.result"
+}
+export -f run_one
+export sim logs max_cycles
+
+listed() {
+  awk '!/^#/ {print $1}' "$1" 2> /dev/null | grep -qx "$2"
+}
+
+rm -f "$logs"/*.result
+: > "$logs/runs.list"
+case $mode in
+  scenarios)
+    while read -r name program args; do
+      [[ -z "$name" || "$name" == \#* ]] && continue
+      echo "lhm $name $build/sw/$program.elf ${args//REPO/$repo}" >> "$logs/runs.list"
+    done < "$cases/lhm/scenarios.txt"
+    ;;
+  equiv)
+    for prog in "$@"; do
+      extra=""
+      listed "$cases/lhm/equiv_no_drain.txt" "$prog" && extra="+lhm_drain=0"
+      echo "lhm-equiv $prog $build/sw/$prog.elf +lhm=aggressive +lhm_repo=$repo $extra" >> "$logs/runs.list"
+    done
+    ;;
+  fir)
+    echo "lhm-fir off $build/sw/fir.elf +trace" >> "$logs/runs.list"
+    echo "lhm-fir shortest $build/sw/fir.elf +trace +lhm=shortest +lhm_repo=$repo" >> "$logs/runs.list"
+    ;;
+  *)
+    echo "lhm_run: unknown mode $mode"
+    exit 1
+    ;;
+esac
+xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$logs/runs.list"
+
+# ---------------------------------------------------------------- FIR figure
+# The loss is measured even when a run fails its model comparison, as long
+# as both runs printed the figures; the status of each run is reported
+# beside it.
+if [ "$mode" = fir ]; then
+  status=0
+  for run in off shortest; do
+    read -r _ _ code < "$logs/lhm-fir.$run.result"
+    python3 dv/tests/fir_report.py cluster "$build/sw/fir.elf" "$logs/$run.lhm-fir.out" \
+      > "$logs/fir_$run.report" 2>&1
+    echo "lhm-fir: monitor $run: $(grep 'fir: cluster' "$logs/fir_$run.report" || echo 'no figure')" \
+      "(run status $code)"
+    [ "$code" -eq 0 ] || status=1
+  done
+  python3 dv/tests/lhm_fir_loss.py "$logs/fir_off.report" "$logs/fir_shortest.report" || status=1
+  if [ $status -ne 0 ] && listed "$known_list" "lhm-fir:fir"; then
+    echo "KNOWN lhm-fir fir (dv/tests/cases/known_issues.txt)"
+    echo "lhm-fir: 0 passed, 0 failed"
+    exit 0
+  fi
+  [ $status -eq 0 ] && echo "lhm-fir: 1 passed, 0 failed" || echo "lhm-fir: 0 passed, 1 failed"
+  exit $status
+fi
+
+# ---------------------------------------------------------------- summary
+passed=0
+failed=0
+known=0
+for result in "$logs"/*.result; do
+  read -r kind name status < "$result"
+  if [ "$status" -eq 0 ]; then
+    echo "PASS $kind $name"
+    passed=$((passed + 1))
+  elif listed "$known_list" "$kind:$name"; then
+    echo "KNOWN $kind $name (dv/tests/cases/known_issues.txt)"
+    known=$((known + 1))
+  elif [ "$kind" = lhm-equiv ] && listed "$known_list" "cluster:$name"; then
+    echo "KNOWN $kind $name (fails with the monitor off: cluster:$name in dv/tests/cases/known_issues.txt)"
+    known=$((known + 1))
+  else
+    echo "FAIL $kind $name (see $logs/$name.$kind.out)"
+    failed=$((failed + 1))
+  fi
+done
+echo "known issues failing: $known"
+echo "lhm-$mode: $passed passed, $failed failed"
+[ "$failed" -eq 0 ]
