@@ -19,10 +19,12 @@ logs=$build/lhm
 jobs=${NK_JOBS:-3}
 max_cycles=${NK_MAX_CYCLES:-150000}
 mkdir -p "$logs"
+label=lhm-$mode
+[ "$mode" = scenarios ] && label=lhm-top
 
 if [ -z "$sim" ] || [ ! -x "$sim" ]; then
   echo "lhm_run: no cluster build (rtl/nk_cluster.f and make build-cluster)"
-  echo "lhm-$mode: 0 passed, 1 failed"
+  echo "$label: 0 passed, 1 failed"
   exit 1
 fi
 
@@ -117,5 +119,5 @@ for result in "$logs"/*.result; do
   fi
 done
 echo "known issues failing: $known"
-echo "lhm-$mode: $passed passed, $failed failed"
+echo "$label: $passed passed, $failed failed"
 [ "$failed" -eq 0 ]
