@@ -80,22 +80,30 @@
 /* ==========================================================================
  * Safety partition software: interrupt handler and history ring reader
  * ========================================================================== */
+/* The reader's state lies in the 64 bytes below the ring, in the safety
+   hart's own tile memory: read pointer, base, size, entries read and the
+   last HIST_WRPTR seen. */
+#define RING_STATE(base)        ((base) - 64)
+
 /* Starts the ring reader at entry 0 of the ring at \base with \size
    entries, and takes the external interrupt. */
         .macro  LHM_SAFETY_START base, size
-        la      t0, lhm_ring
+        li      t0, RING_STATE(\base)
         sd      zero, 0(t0)
         li      t1, \base
         sd      t1, 8(t0)
         li      t1, \size
         sd      t1, 16(t0)
         sd      zero, 24(t0)
+        sd      zero, 32(t0)
+        la      t0, lhm_causes
+        sd      zero, 0(t0)
         li      t0, MIP_MEIP
         csrs    mie, t0
         csrsi   mstatus, MSTATUS_MIE
         .endm
 
-        .macro  LHM_SAFETY_SUPPORT
+        .macro  LHM_SAFETY_SUPPORT base
 /* An external interrupt logs the monitor's sources of SAFE_CAUSE and the
    word at lhm_progress (when set), then clears those sources. Any other
    trap ends the program with code 0x100 + mcause. */
@@ -135,15 +143,19 @@ nk_handle_trap:
         j       nk_exit
 
 /* Waits for the next entry of the ring and returns its two words in a0 and
-   a1; moves HIST_RDPTR past it. Clobbers t0 to t2 and a2 to a5. */
+   a1; moves HIST_RDPTR past it. HIST_WRPTR is read only when the entries
+   seen last time are used up. Clobbers t0 to t2 and a2 to a5. */
 ring_next:
-        la      a5, lhm_ring
+        li      a5, RING_STATE(\base)
         ld      a2, 0(a5)
+        ld      t0, 32(a5)
         li      a3, NK_CTRL_BASE
-        li      t0, NK_HR_SAFE_CAUSE_OFFSET
-        add     a3, a3, t0
+        li      t1, NK_HR_SAFE_CAUSE_OFFSET
+        add     a3, a3, t1
+        bne     t0, a2, 2f
         csrr    a4, mcycle
 1:      lw      t0, 12(a3)
+        sd      t0, 32(a5)
         bne     t0, a2, 2f
         csrr    t1, mcycle
         sub     t1, t1, a4
@@ -160,8 +172,9 @@ ring_next:
         ld      t2, 16(a5)
         bltu    a2, t2, 3f
         li      a2, 0
-        /* the entry is read before its slot is handed back */
-3:      fence
+        /* the use of both words holds the pointer store until the entry
+           has been read, so its slot is handed back only then */
+3:      or      t0, a0, a1
         sd      a2, 0(a5)
         sw      a2, 8(a3)
         ld      t2, 24(a5)
@@ -171,9 +184,6 @@ ring_next:
 
         .data
         .balign 64
-/* read pointer, base, size, entries read */
-lhm_ring:
-        .zero   32
 /* count, then up to 15 causes; the progress words follow at 128 */
         .globl  lhm_causes
 lhm_causes:

@@ -183,4 +183,4 @@ bad_interval_long:  NK_FAIL 10
 bad_retest:         NK_FAIL 11
 bad_retest_order:   NK_FAIL 12
 
-        LHM_SAFETY_SUPPORT
+        LHM_SAFETY_SUPPORT RING

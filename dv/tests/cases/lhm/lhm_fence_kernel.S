@@ -271,4 +271,4 @@ taps:
 checksums:
         .zero   8 * HARTS
 
-        LHM_SAFETY_SUPPORT
+        LHM_SAFETY_SUPPORT RING

@@ -129,4 +129,4 @@ bad_step_order:     NK_FAIL 8
 bad_lane_order:     NK_FAIL 9
 bad_no_drop:        NK_FAIL 10
 
-        LHM_SAFETY_SUPPORT
+        LHM_SAFETY_SUPPORT RING

@@ -100,4 +100,4 @@ bad_pattern:        NK_FAIL 5
 bad_no_main:        NK_FAIL 6
 bad_no_reload:      NK_FAIL 7
 
-        LHM_SAFETY_SUPPORT
+        LHM_SAFETY_SUPPORT RING

@@ -210,4 +210,4 @@ worker:
         li      a0, 0
         ret
 
-        LHM_SAFETY_SUPPORT
+        LHM_SAFETY_SUPPORT RING
