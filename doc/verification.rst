@@ -266,3 +266,62 @@ with the C++ at -O1 and at 480 at -O2, so -O1 is kept. After the program end
 the testbench waits until the cluster is quiet, at most 3,000 cycles, where
 it used to wait 3,000 cycles every time, so a short program such as isa_alu
 now takes 1,625 cycles instead of 4,370.
+
+3 Lane health monitor on the cluster
+====================================
+
+The monitor is tested at the top level through its ports only: the clock
+controller, the temperature sensor and lane wear-out are testbench models
+(dv/tb/nk_tb_clkctl.sv, nk_tb_temp.sv, nk_tb_wear.sv), and the safety
+partition's software in each program reads the history ring and takes the
+monitor's interrupts. The models, plusargs and scenarios are described in
+Section 7 of the document Nootka-MC Top-Level Verification (dv/tb). Every
+run is also a cluster check, so the retire streams and the final memory are
+compared with the model, which has no nk_lhm, and must agree.
+
+The scenario runs made so far are listed in the following table. They were
+run on a build that leaves out the bound checker nk_tile_fence_chk, because
+that checker stops every cluster run right after reset on the present
+build (see the known issues); with it, every cluster run fails at its
+second cycle.
+
+=============  ===========  =================================================================
+Scenario       Result       Run
+=============  ===========  =================================================================
+hist_ring      Pass         50,025 cycles, 275 visits, overflow and 400 entries read
+reload         Pass         47,799 cycles, 410 visits, 44 register expectations and the
+                            refused writes
+reset_visit    Pass         21,755 cycles, reset at cycle 6,000 at a fast step, 15 visits
+                            after it
+fast_fail      Not run      Needs the wear-out hook of Section 17.4
+fence_kernel   Not run      Needs the wear-out hook of Section 17.4
+spare_bad      Not run      Needs the wear-out hook of Section 17.4
+=============  ===========  =================================================================
+
+4 Partition service targets
+===========================
+
+The fairness and victim latency targets are measured by make svc with the
+programming of Section 11.8 of the specification. Each run also passed its
+comparison with the model (no mismatch, tohost 1), on the cluster RTL
+before nk_lhm was placed, with the DRAM slave at its default timing (ready
+in 70% of cycles, 4 to 60 cycles of latency, 15% of response cycles idle).
+The figures are listed in the following table. Shares are per 4,096-cycle
+window, windows 3 to 10.
+
+===============================  =====================================================  ==========
+Figure                           Result                                                 Target
+===============================  =====================================================  ==========
+Shares, bank scenario            p0 0.392 to 0.407, p1 0.298 to 0.305, p2 0.194 to       5%
+                                 0.205, p3 0.095 to 0.107; worst deviation 6.7%
+Shares, AXI scenario             p0 0.369 to 0.374, p1 0.301 to 0.308, p2 0.214 to       5%
+                                 0.218, p3 0.109 to 0.110; worst deviation 10.3%
+Victim worst latency, bank       91 cycles unloaded, 99 loaded, ratio 1.09              2
+Victim worst latency, DRAM       138 cycles unloaded, 138 loaded, ratio 1.00            2
+===============================  =====================================================  ==========
+
+Both share targets are missed. In the AXI scenario every partition is
+served below its programmed rate (p0 83%, p1 91%, p2 97%, p3 99% of it), the
+same in every window, so the partition with the highest rate loses most of
+its share. In the bank scenario the shares scatter from window to window,
+most for p3, which completes about 85 reads a window.

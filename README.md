@@ -63,7 +63,10 @@ are in place. `make test-top` runs every program on the model, with bank
 reordering and co-simulation checks, and compares single-hart programs with
 QEMU. `make fir-model` and `make svc-model` check the FIR kernel and the
 partition service programs on the model; their figures are measured only on
-the RTL (`make fir`, `make svc`), which has not run them yet.
+the RTL. `make svc` has measured the partition figures there (below), and
+`make fir` has not run yet. `make lhm-top` runs the monitor scenarios on the
+cluster, with testbench models of the clock controller, the temperature
+sensor and lane wear-out (dv/tb/README.rst, Section 7).
 
 ## Build and test
 
@@ -90,9 +93,10 @@ the nearest instruction-set simulator that is served.
 
 ## Measured results
 
-The figures below were measured by the make targets named. None of the
-requirements' targets (FIR throughput, partition fairness, victim latency,
-pattern coverage) has been measured on the cluster yet.
+The figures below were measured by the make targets named. Of the
+requirements' targets, partition fairness and victim latency have been
+measured on the cluster; FIR throughput, the FIR rate lost to the monitor
+and pattern coverage have not.
 
 | Figure | Result | Target |
 |---|---|---|
@@ -106,6 +110,9 @@ pattern coverage) has been measured on the cluster yet.
 | Mesh protocol model | 2,155,674 states, no error | `make model` |
 | Bank pipeline model | 4,184,870 states, no error | `make model` |
 | nk_lhm, ASAP7 cells and slow-corner setup slack before placement (area mapping) | 14,935 cells, +1,025 ps | `make synth-lhm` |
+| Partition shares per 4,096-cycle window, bank scenario (target within 5%) | Worst deviation 6.7% (p3 0.095 to 0.107) | `make svc` |
+| Partition shares per 4,096-cycle window, AXI scenario (target within 5%) | Worst deviation 10.3% (p0 0.369 to 0.374, p3 0.109 to 0.110) | `make svc` |
+| Victim worst 64-byte read latency, loaded against unloaded (target at most 2) | Bank 99/91 cycles (1.09), DRAM 138/138 (1.00) | `make svc` |
 
 ## Known issues
 
@@ -163,6 +170,14 @@ The following are not built, not measured, or built and failing.
   no DRC, positive setup and hold at both corners); no unit has been laid
   out. `make synth` (the full cluster) has not been run.
 - The FIR throughput target has not been measured.
+- The partition share target is missed in both scenarios of `make svc`
+  (worst deviation 6.7% in the bank scenario, 10.3% in the AXI scenario,
+  where every partition is served below its programmed rate, the fastest
+  most). The victim latency target is met.
+- The monitor scenarios that need a worn lane (fast_fail, fence_kernel,
+  spare_bad) cannot run: the specification names no point in nk_lane for
+  the testbench wear-out model to force. The FIR rate lost to the monitor
+  has not been measured.
 - The arbiter proof (`make formal-rtr`) covers the router arbiter alone; no
   starvation bound is proved for the router or the bank arbiter as a whole.
 - Partitions that share a VC level can stall each other at nk_axi's ejection
