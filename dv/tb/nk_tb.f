@@ -3,6 +3,8 @@ dv/tb/nk_tb_pkg.sv
 dv/tb/nk_tb_axi_dram.sv
 dv/tb/nk_tb_clkctl.sv
 dv/tb/nk_tb_temp.sv
+dv/tb/nk_tb_wear.sv
+dv/tb/nk_tb_wear_bind.sv
 dv/tb/nk_tb_port_chk.sv
 dv/tb/nk_tb_retire_mon.sv
 dv/tb/nk_tb_bank_mon.sv

@@ -72,6 +72,8 @@ case $mode in
     exit 1
     ;;
 esac
+# xargs would join a line that ends in a blank to the next one
+sed -i 's/[[:space:]]*$//' "$logs/runs.list"
 xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$logs/runs.list"
 
 # ---------------------------------------------------------------- FIR figure
