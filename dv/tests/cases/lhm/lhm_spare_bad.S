@@ -63,25 +63,38 @@ main:
         fence
         sd      t2, 0(s10)
 
-        /* two interrupts, SPARE_BAD and then EXHAUSTED */
+        /* SPARE_BAD and then EXHAUSTED; a handler that runs after both
+           pulses sees them in one interrupt, so the first logged cause must
+           hold SPARE_BAD and all of them together both bits */
         la      s0, lhm_causes
         csrr    s1, mcycle
-1:      ld      t0, 0(s0)
-        li      t1, 2
-        bgeu    t0, t1, 2f
-        csrr    t0, mcycle
+1:      ld      t3, 0(s0)
+        li      t4, 0
+        mv      t5, s0
+        beqz    t3, 3f
+2:      addi    t5, t5, 8
+        ld      t0, 0(t5)
+        or      t4, t4, t0
+        addi    t3, t3, -1
+        bnez    t3, 2b
+3:      andi    t4, t4, 0x16
+        li      t1, NK_IRQ_SPARE_BAD | NK_IRQ_EXHAUSTED
+        beq     t4, t1, 4f
+        bne     t4, zero, 5f
+6:      csrr    t0, mcycle
         sub     t0, t0, s1
         li      t1, CAUSE_WAIT
         bltu    t0, t1, 1b
-        NK_FAIL 1
-2:      ld      t0, 8(s0)
-        andi    t0, t0, 0x16
-        li      t1, NK_IRQ_SPARE_BAD
-        bne     t0, t1, bad_first_cause
-        ld      t0, 16(s0)
-        andi    t0, t0, 0x16
-        li      t1, NK_IRQ_EXHAUSTED
-        bne     t0, t1, bad_second_cause
+        /* code 20 with no interrupt, 21 with one, and so on */
+        ld      a0, 0(s0)
+        addi    a0, a0, 20
+        j       nk_exit
+5:      li      t1, NK_IRQ_SPARE_BAD
+        beq     t4, t1, 6b
+        j       bad_causes
+4:      ld      t0, 8(s0)
+        andi    t0, t0, NK_IRQ_SPARE_BAD
+        beqz    t0, bad_first_cause
 
         /* ------------------------------------------------------------ history */
         /* s2: 0 before the spare's fail, 1 after it, 2 after slot 0's;
@@ -170,7 +183,7 @@ confirmed_pair:
         ret
 
 bad_first_cause:    NK_FAIL 2
-bad_second_cause:   NK_FAIL 3
+bad_causes:         NK_FAIL 3
 bad_tile:           NK_FAIL 4
 bad_temperature:    NK_FAIL 5
 bad_healthy:        NK_FAIL 6
