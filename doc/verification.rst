@@ -282,24 +282,49 @@ Section 7 of the document Nootka-MC Top-Level Verification (dv/tb). Every
 run is also a cluster check, so the retire streams and the final memory are
 compared with the model, which has no nk_lhm, and must agree.
 
-The scenario runs made so far are listed in the following table. They were
-run on a build that leaves out the bound checker nk_tile_fence_chk, because
-that checker stops every cluster run right after reset on the present
-build (see the known issues); with it, every cluster run fails at its
-second cycle.
+Every cluster run of the present build stops at its second cycle after
+reset in the bound checker nk_tile_fence_chk (see the known issues). The
+runs below were therefore made on builds that leave that checker out and
+are otherwise the same. The scenarios of make lhm-top are listed in the
+following table.
 
-=============  ===========  =================================================================
-Scenario       Result       Run
-=============  ===========  =================================================================
-hist_ring      Pass         50,025 cycles, 275 visits, overflow and 400 entries read
-reload         Pass         47,799 cycles, 410 visits, 44 register expectations and the
-                            refused writes
-reset_visit    Pass         21,755 cycles, reset at cycle 6,000 at a fast step, 15 visits
-                            after it
-fast_fail      Not run      Needs the wear-out hook of Section 17.4
-fence_kernel   Not run      Needs the wear-out hook of Section 17.4
-spare_bad      Not run      Needs the wear-out hook of Section 17.4
-=============  ===========  =================================================================
+=============  ======  =================================================================
+Scenario       Result  Run
+=============  ======  =================================================================
+fast_fail      Pass    11,294 cycles, five visits of the worn lane with a passing retest
+fence_kernel   Pass    78,991 cycles, one fence during the kernels, one interrupt
+spare_bad      Pass    8,151 cycles, UNUSABLE then WORN, SPARE_BAD and EXHAUSTED
+hist_ring      Pass    50,025 cycles, 275 visits, overflow and 400 entries read
+reload         Pass    47,799 cycles, 410 visits, 44 register expectations and the
+                       refused writes
+reset_visit    Pass    21,755 cycles, reset at cycle 6,000 at a fast step, 15 visits
+                       after it
+=============  ======  =================================================================
+
+The FIR kernel was run by make lhm-fir with the monitor off and with the
+shortest setup (TICK 0, interval bounds 0, the other registers at their
+reset values, step 8). Both runs passed against the model. The figures are
+listed in the following table.
+
+================================  ==========================  ==================
+Figure                            Result                      Target
+================================  ==========================  ==================
+MAC rate, monitor off             170.0 MAC/cycle (66.4%)     80% of 256
+MAC rate, shortest interval       162.3 MAC/cycle (63.4%)     None
+Rate lost to the monitor          4.53%                       At most 1%
+================================  ==========================  ==================
+
+Both targets are missed. The measured span is eight blocks of each hart,
+about 3,100 cycles, so each test that delays a block's chain costs a
+noticeable share of it.
+
+make lhm-equiv has run 33 of the 82 programs with the aggressive setup so
+far. 30 passed. amo_local and part_sc_local failed with the same failure
+code and number of model mismatches as with the monitor off on the same
+build, and part_block stopped on model mismatches both ways (its strided
+and indexed accesses are not built), at cycle 13,880 with the monitor and
+11,500 without. The other 49 programs have not been run with the monitor
+yet.
 
 4 Partition service targets
 ===========================

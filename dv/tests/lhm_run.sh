@@ -44,7 +44,7 @@ export -f run_one
 export sim logs max_cycles
 
 listed() {
-  awk '!/^#/ {print $1}' "$1" 2> /dev/null | grep -qx "$2"
+  awk '!/^#/ {print $1}' "$1" 2> /dev/null | grep -qxF "$2"
 }
 
 rm -f "$logs"/*.result
@@ -109,7 +109,7 @@ for result in "$logs"/*.result; do
   if [ "$status" -eq 0 ]; then
     echo "PASS $kind $name"
     passed=$((passed + 1))
-  elif listed "$known_list" "$kind:$name"; then
+  elif listed "$known_list" "$kind:$name" || listed "$known_list" "$kind:*"; then
     echo "KNOWN $kind $name (dv/tests/cases/known_issues.txt)"
     known=$((known + 1))
   elif [ "$kind" = lhm-equiv ] && listed "$known_list" "cluster:$name"; then

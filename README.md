@@ -97,8 +97,9 @@ the nearest instruction-set simulator that is served.
 
 The figures below were measured by the make targets named. Of the
 requirements' targets, partition fairness and victim latency have been
-measured on the cluster; FIR throughput, the FIR rate lost to the monitor
-and pattern coverage have not.
+measured on the cluster, and FIR throughput and the FIR rate lost to the
+monitor on a build without the bound checker nk_tile_fence_chk (see the
+known issues).
 
 | Figure | Result | Target |
 |---|---|---|
@@ -115,6 +116,8 @@ and pattern coverage have not.
 | Partition shares per 4,096-cycle window, bank scenario (target within 5%) | Worst deviation 6.7% (p3 0.095 to 0.107) | `make svc` |
 | Partition shares per 4,096-cycle window, AXI scenario (target within 5%) | Worst deviation 10.3% (p0 0.369 to 0.374, p3 0.109 to 0.110) | `make svc` |
 | Victim worst 64-byte read latency, loaded against unloaded (target at most 2) | Bank 99/91 cycles (1.09), DRAM 138/138 (1.00) | `make svc` |
+| FIR kernel MAC rate, monitor off (target 80% of 256) | 170.0 MAC/cycle, 66.4% | `make lhm-fir` |
+| FIR MAC rate lost to nk_lhm at its shortest interval (target at most 1%) | 4.53% (162.3 MAC/cycle) | `make lhm-fir` |
 
 ## Known issues
 
@@ -127,10 +130,11 @@ The following are not built, not measured, or built and failing.
   memory, interrupts and most vector programs do not yet, and a random
   power-up state of the reset synchronizer can stop a run at its first clock
   edge in a bound reset check.
-- nk_lhm is placed in `nk_cluster`, but no top-level test runs it yet: the
-  clock controller, temperature sensor and wear-out models of the cluster
-  testbench and the monitor's top-level tests are not written. The lane
-  test, the fence and the slice copy are tested in `make test-lane` only.
+- Every cluster run of the present build stops at its second cycle after
+  reset in the bound checker nk_tile_fence_chk, so `make test-top`,
+  `make lhm-top`, `make lhm-equiv`, `make lhm-fir` and `make svc` fail on
+  it. The monitor scenarios of `make lhm-top` pass on a build without that
+  checker.
 - nk_lhm does not fence a lane whose nominal retest is aborted in the same
   visit (it is logged as an unconfirmed fail), skips a lane that is never
   idle with only a count, and does not check that the repository's patterns
@@ -176,10 +180,12 @@ The following are not built, not measured, or built and failing.
   (worst deviation 6.7% in the bank scenario, 10.3% in the AXI scenario,
   where every partition is served below its programmed rate, the fastest
   most). The victim latency target is met.
-- The monitor scenarios that need a worn lane (fast_fail, fence_kernel,
-  spare_bad) cannot run: the specification names no point in nk_lane for
-  the testbench wear-out model to force. The FIR rate lost to the monitor
-  has not been measured.
+- The FIR kernel reaches 66.4% of the 256 MAC per cycle peak (target 80%)
+  and loses 4.53% of it with nk_lhm at its shortest interval (target 1%).
+- The testbench's wear-out model forces the answer of a worn lane, not its
+  result, so the lane's own compare is not exercised at the top level; the
+  specification names no point inside nk_lane for it. `make lhm-equiv` has
+  run 33 of the 82 programs.
 - The arbiter proof (`make formal-rtr`) covers the router arbiter alone; no
   starvation bound is proved for the router or the bank arbiter as a whole.
 - Partitions that share a VC level can stall each other at nk_axi's ejection
