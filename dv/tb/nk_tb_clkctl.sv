@@ -57,8 +57,8 @@ module nk_tb_clkctl (
   // The controller is reset with the cluster and starts at the nominal step.
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      step_ack_o  <= 1'b0;
-      step_q      <= '0;
+      step_ack_o <= 1'b0;
+      step_q     <= '0;
       test_half_o = NOMINAL_HALF;
       wait_cycles <= 0;
       since_ack   <= 0;
@@ -74,7 +74,7 @@ module nk_tb_clkctl (
           step_q <= step_i;
           test_half_o = half_period(step_i);
           step_ack_o <= 1'b1;
-          since_ack <= 0;
+          since_ack  <= 0;
           acks[step_i]++;
           if (step_i != 0) fast_acks++;
         end

@@ -235,10 +235,11 @@ task automatic lhm_setup();
   lhm_expect(LR_HIST_STATUS, 32'h0001_71ff, 32'h0, "HIST_STATUS after reset");
   lhm_expect(LR_HIST_WRPTR, 32'hffff_ffff, 32'h0, "HIST_WRPTR after reset");
   for (int t = 0; t < 16; t++)
-  lhm_expect(LR_LANE_CFG + 16'(4 * t), 32'hffff_ffff, LHM_MAP_IDENTITY, "LANE_CFG after reset");
+    lhm_expect(LR_LANE_CFG + 16'(4 * t), 32'hffff_ffff, LHM_MAP_IDENTITY, "LANE_CFG after reset");
   if (lhm_loaded) begin
     for (int w = 0; w < lhm_repo_words; w++) begin
-      lhm_expect(LR_REPO + 16'(8 * w), 32'hffff_ffff, lhm_repo[w][31:0], "repository kept over reset");
+      lhm_expect(LR_REPO + 16'(8 * w), 32'hffff_ffff, lhm_repo[w][31:0],
+                 "repository kept over reset");
       lhm_expect(LR_REPO + 16'(8 * w + 4), 32'hffff_ffff, lhm_repo[w][63:32],
                  "repository kept over reset");
     end
@@ -311,8 +312,9 @@ task automatic lhm_expect_section();
     logic [31:0] data;
     lhm_read(16'(offsets[i]), data);
     if ((data & masks[i]) < lows[i] || (data & masks[i]) > highs[i]) begin
-      $display("nk_tb_lhm: register 0x%04h reads 0x%08h, program expects 0x%08h to 0x%08h in mask 0x%08h",
-               offsets[i], data, lows[i], highs[i], masks[i]);
+      $display(
+          "nk_tb_lhm: register 0x%04h reads 0x%08h, program expects 0x%08h to 0x%08h in mask 0x%08h",
+          offsets[i], data, lows[i], highs[i], masks[i]);
       lhm_errors++;
     end
   end

@@ -124,8 +124,14 @@ module nk_tb_wear (
 
   final begin
     for (int s = 0; s < SLOTS; s++) begin
-      if (worn[s]) $display("nk_tb_wear: tile %0d slot %0d: %0d tests answered, %0d forced", tile, s,
-                            tests[s], forced[s]);
+      if (worn[s])
+        $display(
+            "nk_tb_wear: tile %0d slot %0d: %0d tests answered, %0d forced",
+            tile,
+            s,
+            tests[s],
+            forced[s]
+        );
     end
   end
 
