@@ -57,6 +57,9 @@ case $mode in
     done < "$cases/lhm/scenarios.txt"
     ;;
   equiv)
+    # Tests hold vector instructions back for up to a test length each, so
+    # the watchdog is three times the normal one, as in the AXI stress runs.
+    max_cycles=$((3 * max_cycles))
     for prog in "$@"; do
       extra=""
       listed "$cases/lhm/equiv_no_drain.txt" "$prog" && extra="+lhm_drain=0"
