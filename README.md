@@ -192,4 +192,6 @@ The following are not built, not measured, or built and failing.
 - The reference models of the nk_smem and nk_ni tests were written by the
   designers of those units, not independently of them.
 - The planted faults of nk_vseq and nk_vlsu name `make test-top`, whose
-  vector programs do not all pass yet, so they are not run in CI.
+  vector programs do not all pass yet, so they are not run in CI. Rows M07,
+  M11, M18, M19 and M24 still name the lines they had before nk_vseq was
+  split, so they would not apply.
