@@ -42,7 +42,7 @@ spare.
 ## Features
 
 Every unit below is built in its final microarchitecture and passes `make
-lint` and `make elab`. All but nk_lhm are wired into `nk_tile` and
+lint` and `make elab`, and every unit is wired into `nk_tile` and
 `nk_cluster`. The test that exercises each one is named beside it. `make
 test` runs every test program on the cluster RTL against the model (`make
 test-top`): 55 of the 82 programs pass there, and the other 27 are listed
@@ -56,9 +56,9 @@ with their causes in the known issues.
 | nk_axi | Four mesh ports, per-partition queues, 64-ID pool with quotas, weighted issue, same-block hold, interleaved read reassembly, SLVERR/DECERR | `make test-axi` (random AXI slave) |
 | nk_part | AXI4-Lite port, partition tables with shadow commit and quiesce, timers, IPIs, barriers, boot control, interrupt routing, error log, mesh endpoint | `make test-part` |
 | nk_core | RV64IMA_Zicsr, M and U modes, PMP, 16 KiB instruction cache, branch history table, four outstanding loads, precise traps, vector dispatch | `make test-core` (harness with a tile-port model) |
-| nk_lane, nk_xlane | VRF slice, SIMD ALU with fixed point, three-stage MAC, divider, reduction tree, slide network, lane map | `make test-lane` (independent C model over DPI) |
+| nk_lane, nk_xlane | VRF slice, SIMD ALU with fixed point, three-stage MAC, divider, reduction tree, slide network, lane map; per lane a test register, input multiplexer, idle counter, test clock selector and compare; whole-slice copy; fence, copy and map switch of a spare takeover (nk_xlane_spare) | `make test-lane` (independent C model over DPI) |
 | nk_vseq, nk_vlsu | Decode and legality, vtype/vl, queue, chaining in elements, EEW record and reshuffle, unit-stride/mask/whole-register accesses, element check and vstart restart | `make test-top` (vector programs on the cluster) |
-| nk_lhm | Pattern repository, per-lane schedule with adaptive interval and depth, clock step and temperature handshakes, visit sequencer with nominal retest, lane maps and fence requests, 256-entry history drained to a ring over its own mesh endpoint | `make test-lhm` (unit testbench with an independent model); not yet placed in `nk_cluster` |
+| nk_lhm | Pattern repository, per-lane schedule with adaptive interval and depth, clock step and temperature handshakes, visit sequencer with nominal retest, lane maps and fence requests, 256-entry history drained to a ring over its own mesh endpoint; placed on the east port of row 1 with the clock step and temperature ports at the top level | `make test-lhm` (unit testbench with an independent model) |
 
 The C reference model (`dv/model`), 60 written test programs and 22 random
 streams on fixed seeds (`dv/tests/cases`) and the cluster testbench (`dv/tb`,
@@ -69,7 +69,11 @@ the cluster RTL, some of them again with a reset in mid-traffic, a reset
 while AXI bursts are outstanding, or heavy AXI backpressure. `make fir-model`
 and `make svc-model` check the FIR kernel and the partition service programs
 on the model, and `make fir` and `make svc` measure their figures on the
-cluster.
+cluster. `make lhm-top` (part of `make test`) runs the monitor scenarios on
+the cluster with testbench models of the clock controller, the temperature
+sensor and lane wear-out (dv/tb/README.rst, Section 7); `make lhm-equiv`
+runs every program with the monitor at its most aggressive setting, and
+`make lhm-fir` measures the FIR rate lost to the monitor.
 
 ## Build and test
 
@@ -96,8 +100,7 @@ the nearest instruction-set simulator that is served.
 
 ## Measured results
 
-The figures below were measured by the make targets named. The FIR
-throughput and pattern coverage targets have not been measured yet.
+The figures below were measured by the make targets named.
 
 | Figure | Result | Target |
 |---|---|---|
@@ -105,6 +108,13 @@ throughput and pattern coverage targets have not been measured yet.
 | One VC stream on a link | 1 flit per cycle | `make test-rtr` |
 | Widening int16 multiply-accumulate chain in the lanes | 128 micro-operations in 130 cycles | `make test-lane` |
 | nk_axi issue shares, weights 1:2:3:4, 4,096-cycle window | 0.100, 0.200, 0.300, 0.400 | `make test-axi` |
+| Bank arbiter, longest wait of a source that stays one, weights 1, 2, 0, 3 | 98 cycles, against the bound of 1,344 of interface Section 8.9 | `make test-smem` |
+| Lane test, start to answer, longest | 19 cycles (limit 64) | `make test-lane` |
+| Whole-slice copy to the spare, accept to done, longest | 73 cycles | `make test-lane` |
+| Lane map request with copy, request to acknowledge, longest (queued micro-operations drained first) | 221 cycles | `make test-lane` |
+| Stuck-at coverage of one lane's ALU and MAC datapath by the committed pattern image (86 patterns, 512 words) | 73.6% +/- 1.3% (ALU 62.0%, MAC 88.4%), target 95% | `make lhm-coverage` |
+| FIR kernel, 16 tiles, monitor off | 170.0 MACs per cycle, 66.4% of the 256 peak (target 80%) | `make lhm-fir` |
+| FIR MAC rate lost with the monitor at its shortest interval | 4.53% (target at most 1%) | `make lhm-fir` |
 | NI bucket at 0.5 flit per cycle | 0.49 to 0.50 flits per cycle charged | `make test-ni` |
 | NI response shares, weights 2:4 | 0.667 to the heavier partition | `make test-ni` |
 | Core: CPI of ALU code, local load to the third instruction, branch costs | As in interface Section 10.7 (1, no stall, taken 1 and mispredicted 3 bubbles) | `make test-core` |
@@ -143,12 +153,24 @@ The following are not built, not measured, or built and failing.
   `vmv.s.x` with a nonzero vstart does not write element 0 (1); the DR-18
   overlap below (1); and eight long vector programs, which store every result
   to DRAM and read it back, do not end within their 150,000-cycle watchdog.
-- nk_lhm is built and passes its unit test, but it is not yet placed in
-  `nk_cluster`: the east port of row 1 has no node, the clock step and
-  temperature ports stay low, and the lanes' test register, input
-  multiplexer, idle counter and slice copy are held idle in nk_tile, so no
-  lane is tested or spared on the cluster. The pattern image and its
-  coverage report are not built.
+- The six monitor scenarios of `make lhm-top` pass on the cluster. The
+  wear-out model forces a lane's test answer, not its result, so the lane's
+  own compare is exercised only by `make test-lane`. `make lhm-equiv` was run
+  only on a build without the bound fence checker: 52 of the 82 programs
+  passed with the monitor at its most aggressive setting, and the other 30
+  fail as they do with the monitor off.
+- The committed pattern image misses the 95% stuck-at coverage target
+  (73.6% +/- 1.3%, `make lhm-coverage`). The undetected faults found in a
+  sample of ALU fault sites lie in fields that the lane holds fixed during a
+  test (element enables, body range, first and last word, mask index,
+  logical lane) and in stage-register clock enables; a pattern format that
+  sets those fields is needed. The figure is estimated on 1,000 random fault
+  sites per unit, since all 191,712 faults would take more than ten hours.
+  kyupy 0.0.5 is used, because 0.0.6 is not served by the registry.
+- The FIR kernel reaches 66.4% of the 256-MAC peak (`make lhm-fir`, target
+  80%), and the monitor at its shortest interval costs 4.53% of it (target
+  at most 1%). Both were measured on a build without the bound fence
+  checker.
 - nk_lhm does not fence a lane whose nominal retest is aborted in the same
   visit (it is logged as an unconfirmed fail), skips a lane that is never
   idle with only a count, and does not check that the repository's patterns
@@ -165,9 +187,11 @@ The following are not built, not measured, or built and failing.
   hold (DR-19) is not built: a vector memory instruction whose check passed
   can start under the new table. Neither case has a test yet.
 - The partition shares miss the 5% target (`make svc`, table above): worst
-  6.7% in tile memory and 10.3% at the AXI port. The bank arbiter of nk_smem
-  can leave a waiting request ungranted without bound when other requests
-  withdraw or cost nothing (found by a formal harness, not by a program).
+  6.7% in tile memory and 10.3% at the AXI port. In tile memory the service
+  was within 1% of the programmed ratio from window 4 on, and the spread
+  comes from the program crediting the eight reads of a load at once. At the
+  AXI port the harts of partition 0 do not offer reads at its programmed
+  rate, with four remote reads in flight per hart.
 - Timing at 2.5 ns is not met in nk_smem (-948 ps from vlreq_addr_i to the
   ready outputs, `make synth-smem`). The other units meet setup at the slow
   corner before placement, as the table above shows.
@@ -184,7 +208,6 @@ The following are not built, not measured, or built and failing.
   has laid out only the clock selector wrapper. The clock gates of the RAM
   wrappers use the ASAP7 ICG cell, which the flow may list as do-not-use;
   this is not checked yet.
-- The FIR throughput target has not been measured.
 - `make lint test elab` takes well over ten minutes on eight cores: the
   cluster part of `make test-top` alone is estimated at about 15 minutes at
   eight runs at once on an idle machine (doc/verification.rst), after a
