@@ -158,7 +158,9 @@ The following are not built, not measured, or built and failing.
   own compare is exercised only by `make test-lane`. `make lhm-equiv` was run
   only on a build without the bound fence checker: 52 of the 82 programs
   passed with the monitor at its most aggressive setting, and the other 30
-  fail as they do with the monitor off.
+  fail as they do with the monitor off. The scenarios load repository images
+  made by their own generator (dv/tests/lhm_patterns.py), not the committed
+  image of sw/include/nk_lhm_patterns.h.
 - The committed pattern image misses the 95% stuck-at coverage target
   (73.6% +/- 1.3%, `make lhm-coverage`). The undetected faults found in a
   sample of ALU fault sites lie in fields that the lane holds fixed during a
