@@ -1663,6 +1663,17 @@ these steps:
 4. nk_part waits four cycles, pulses icache_inv to every involved tile, waits
    one more cycle, drops hold and clears STATUS bit 0.
 
+In the core, hold stops a memory instruction before its request is shown and
+keeps a cache miss from starting a refill. A data request or refill that was
+already shown when hold rose stays valid until it is taken and counts as
+outstanding. icache_inv clears every line of the instruction cache, and a
+refill still in flight is not installed. The instructions in the pipeline
+were fetched before the pulse, so the core fetches them again: the oldest
+one that has shown no request, dispatch or vector CSR access is dropped at
+WB without retiring, as an interrupted one would be, and fetching restarts
+at its PC. Only the instruction at WB and one whose request was taken in the
+cycle of the pulse can retire without being fetched again.
+
 Every request of an involved partition was therefore checked and completed
 under the old table, and every later request, instruction fetches from the
 instruction cache included, is checked under the new one. Partitions that are

@@ -192,8 +192,8 @@ module nk_core (
   wire                        dpriv_m;
   wire                        vs_on;
   wire                        tw;
-  wire                        irq_pending;
-  wire                        irq_take;
+  wire                        mem_defer;
+  wire                        pend_kill;
   wire [PMP_ENTRIES*PA_W-1:0] pmp_mask;
 
   wire [                31:0] lt_busy;
@@ -654,6 +654,7 @@ module nk_core (
       .msip_i          (msip_i),
       .meip_i          (meip_i),
       .barrier_evt_i   (barrier_evt_i),
+      .icache_inv_i    (icache_inv_i),
       .id_csr_addr_i   (id_insn_q[31:20]),
       .id_csr_write_i  (dc_csr_write),
       .id_csr_illegal_o(dc_csr_illegal),
@@ -694,7 +695,7 @@ module nk_core (
       .dpriv_m_o       (dpriv_m),
       .vs_on_o         (vs_on),
       .tw_o            (tw),
-      .irq_pending_o   (irq_pending),
+      .mem_defer_o     (mem_defer),
       .pmp_cfg_o       (pmp_cfg_o),
       .pmp_addr_o      (pmp_addr_o),
       .pmp_mask_o      (pmp_mask),
@@ -709,7 +710,7 @@ module nk_core (
       .req_rd_o        (req_rd),
       .req_unsigned_o  (req_unsigned),
       .req_check_o     (req_check),
-      .irq_take_o      (irq_take),
+      .pend_kill_o     (pend_kill),
       .resv_clear_o    (resv_clear),
       .vec_result_set_o(vec_result_set),
       .lsu_m_hs_i      (lsu_m_hs),
@@ -767,12 +768,12 @@ module nk_core (
       .m_rd_i         (req_rd),
       .m_unsigned_i   (req_unsigned),
       .m_check_i      (req_check),
-      .m_defer_i      (irq_pending),
+      .m_defer_i      (mem_defer),
       .m_hs_o         (lsu_m_hs),
       .pend_o         (lsu_pend),
       .pend_shown_o   (lsu_pend_shown),
       .pend_hs_o      (lsu_pend_hs),
-      .pend_kill_i    (irq_take),
+      .pend_kill_i    (pend_kill),
       .hold_i         (hold_i),
       .vm_ld_pending_i(vm_ld_pending_i),
       .vm_st_pending_i(vm_st_pending_i),

@@ -10,6 +10,7 @@ module nk_core_commit (
     msip_i,
     meip_i,
     barrier_evt_i,
+    icache_inv_i,
     id_csr_addr_i,
     id_csr_write_i,
     id_csr_illegal_o,
@@ -50,7 +51,7 @@ module nk_core_commit (
     dpriv_m_o,
     vs_on_o,
     tw_o,
-    irq_pending_o,
+    mem_defer_o,
     pmp_cfg_o,
     pmp_addr_o,
     pmp_mask_o,
@@ -65,7 +66,7 @@ module nk_core_commit (
     req_rd_o,
     req_unsigned_o,
     req_check_o,
-    irq_take_o,
+    pend_kill_o,
     resv_clear_o,
     vec_result_set_o,
     lsu_m_hs_i,
@@ -122,6 +123,7 @@ module nk_core_commit (
   input wire msip_i;
   input wire meip_i;
   input wire barrier_evt_i;
+  input wire icache_inv_i;
   input wire [11:0] id_csr_addr_i;
   input wire id_csr_write_i;
   output wire id_csr_illegal_o;
@@ -162,7 +164,7 @@ module nk_core_commit (
   output wire dpriv_m_o;
   output wire vs_on_o;
   output wire tw_o;
-  output wire irq_pending_o;
+  output wire mem_defer_o;
   output wire [PMP_ENTRIES*8-1:0] pmp_cfg_o;
   output wire [PMP_ENTRIES*PA_W-1:0] pmp_addr_o;
   output wire [PMP_ENTRIES*PA_W-1:0] pmp_mask_o;
@@ -177,7 +179,7 @@ module nk_core_commit (
   output wire [4:0] req_rd_o;
   output wire req_unsigned_o;
   output wire req_check_o;
-  output wire irq_take_o;
+  output wire pend_kill_o;
   output wire resv_clear_o;
   output wire vec_result_set_o;
   input wire lsu_m_hs_i;
@@ -414,11 +416,28 @@ module nk_core_commit (
                     wb_vcsr_shown_q || wb_vcsr_done_q;
   wire irq_take = wb_valid_q && irq_pending && !wb_started && !wb_wfi;
 
+  // After a partition commit invalidates the cache, the instruction at WB
+  // and every younger one were fetched from lines checked under the old
+  // table. The first one that has not started is dropped like an interrupted
+  // one and fetched again from its own PC.
+  reg inv_replay_q;
+  wire replay = wb_valid_q && inv_replay_q && !wb_started && !irq_take;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inv_replay_q <= 1'b0;
+    end else if (icache_inv_i) begin
+      inv_replay_q <= 1'b1;
+    end else if (flush) begin
+      inv_replay_q <= 1'b0;
+    end
+  end
+
   wire dispatch_trap = wb_dispatch_done_q && wb_dispatch_illegal_q;
   wire check_trap = wb_check_done_q && wb_check_fault_q;
   wire exc_now = wb_exc_q || dispatch_trap || check_trap;
 
-  assign trap = wb_valid_q && (irq_take || exc_now);
+  assign trap = wb_valid_q && (irq_take || (exc_now && !replay));
   assign trap_intr = irq_take;
   assign trap_code = irq_take ? irq_code :
                      wb_exc_q ? wb_cause_q :
@@ -445,30 +464,32 @@ module nk_core_commit (
                     !(lt_empty_i && st_zero_i && !vm_ld_pending_i && !vm_st_pending_i);
   wire vec_wait = wb_vec && (!wb_dispatch_done_q || (wb_vec_mem && !wb_check_done_q));
   wire vcsr_wait = wb_csr && csr_vec && !wb_vcsr_done_q;
-  wire wb_hold = wb_valid_q && !trap &&
+  wire wb_hold = wb_valid_q && !trap && !replay &&
                  (lsu_pend_i || fence_wait || (wb_wfi && !wake) || vec_wait || vcsr_wait);
   wire wb_leave = wb_valid_q && !wb_hold;
 
-  assign wb_commit = wb_leave && !trap;
+  assign wb_commit = wb_leave && !trap && !replay;
   assign wb_ready  = !wb_valid_q || !wb_hold;
 
   // ---------------------------------------------------------------- WB redirect
   wire refetch = wb_commit && (wb_fence_i || (wb_csr && wb_csr_write));
 
-  assign flush           = wb_leave && (trap || wb_mret || refetch);
-  assign flush_pc_o      = trap ? trap_target : wb_mret ? mepc : (wb_pc_q + 64'd4);
+  assign flush = wb_leave && (trap || replay || wb_mret || refetch);
+  assign flush_pc_o = trap ? trap_target : replay ? wb_pc_q : wb_mret ? mepc : (wb_pc_q + 64'd4);
   assign fence_i_inval_o = wb_commit && wb_fence_i;
 
   // ---------------------------------------------------------------- vector dispatch
-  assign vd_valid_o      = wb_valid_q && wb_vec && !wb_exc_q && !wb_dispatch_done_q && !irq_take;
-  assign vd_insn_o       = wb_insn_q;
-  assign vd_rs1_o        = wb_result_q;
-  assign vd_rs2_o        = wb_data_q;
+  assign vd_valid_o      = wb_valid_q && wb_vec && !wb_exc_q && !wb_dispatch_done_q && !irq_take &&
+                           !replay;
+  assign vd_insn_o = wb_insn_q;
+  assign vd_rs1_o = wb_result_q;
+  assign vd_rs2_o = wb_data_q;
 
   wire dispatch_hs = vd_valid_o && vd_ready_i;
   assign vec_accept = dispatch_hs && !vd_illegal_i;
 
-  assign vc_valid_o = wb_valid_q && wb_csr && csr_vec && !wb_exc_q && !wb_vcsr_done_q && !irq_take;
+  assign vc_valid_o = wb_valid_q && wb_csr && csr_vec && !wb_exc_q && !wb_vcsr_done_q && !irq_take &&
+                      !replay;
   assign vc_addr_o = wb_insn_q[31:20];
   assign vc_op_o = wb_csr_write ? wb_csr_fn : 2'd0;
   assign vc_operand_o = wb_result_q;
@@ -651,12 +672,12 @@ module nk_core_commit (
   assign wb_result_o      = wb_result_q;
   assign flush_o          = flush;
   assign dpriv_m_o        = dpriv_m;
-  assign irq_pending_o    = irq_pending;
-  assign irq_take_o       = irq_take;
-  assign resv_clear_o     = wb_leave && (trap || wb_mret || wb_sc_q);
+  assign mem_defer_o      = irq_pending || inv_replay_q;
+  assign pend_kill_o      = irq_take || replay;
+  assign resv_clear_o     = (wb_commit && (wb_mret || wb_sc_q)) || trap;
   assign vec_result_set_o = vec_accept && wb_vec_scalar && wb_wr_q;
 
-  assign trc_valid_o      = wb_leave;
+  assign trc_valid_o      = wb_leave && !replay;
   assign trc_pc_o         = wb_pc_q;
   assign trc_insn_o       = wb_insn_q;
   assign trc_trap_o       = trap;

@@ -7,6 +7,7 @@ bind nk_core nk_core_chk u_nk_core_chk (
     .rst_ni       (rst_ni),
     .hold_i       (hold_i),
     .held_o       (held_o),
+    .icache_inv_i (icache_inv_i),
     .dreq_valid_o (dreq_valid_o),
     .dreq_ready_i (dreq_ready_i),
     .dreq_op_o    (dreq_op_o),

@@ -7,6 +7,7 @@ module nk_core_chk (
     input logic        rst_ni,
     input logic        hold_i,
     input logic        held_o,
+    input logic        icache_inv_i,
     input logic        dreq_valid_o,
     input logic        dreq_ready_i,
     input logic [ 3:0] dreq_op_o,
@@ -133,6 +134,33 @@ module nk_core_chk (
   a_held_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     held_o |-> !dreq_valid_o && !ireq_valid_o);
+
+  // ---------------------------------------------------------------- refetch after invalidate
+  // Every line is invalid after icache_inv_i, and instructions fetched before
+  // it are fetched again unless they have sent a request. Only two of those
+  // can retire without a refill: the one at WB and one in MEM whose request
+  // was taken in the cycle of the invalidate.
+  int unsigned inv_retired;
+  bit          inv_watch;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inv_watch   <= 1'b0;
+      inv_retired <= 0;
+    end else if (icache_inv_i) begin
+      inv_watch   <= 1'b1;
+      inv_retired <= 0;
+    end else if (inv_watch) begin
+      if (ireq_valid_o && ireq_ready_i) begin
+        inv_watch <= 1'b0;
+      end else if (trc_valid_o && !trc_trap_o) begin
+        inv_retired <= inv_retired + 1;
+        a_inv_refetch :
+        assert (inv_retired < 2)
+        else $error("nk_core retired a third instruction after an invalidate without a refill");
+      end
+    end
+  end
 
   // ---------------------------------------------------------------- trace
   a_trace_write :
