@@ -488,8 +488,8 @@ module nk_core_commit (
   wire dispatch_hs = vd_valid_o && vd_ready_i;
   assign vec_accept = dispatch_hs && !vd_illegal_i;
 
-  assign vc_valid_o = wb_valid_q && wb_csr && csr_vec && !wb_exc_q && !wb_vcsr_done_q && !irq_take &&
-                      !replay;
+  assign vc_valid_o = wb_valid_q && wb_csr && csr_vec && !wb_exc_q && !wb_vcsr_done_q &&
+                      !irq_take && !replay;
   assign vc_addr_o = wb_insn_q[31:20];
   assign vc_op_o = wb_csr_write ? wb_csr_fn : 2'd0;
   assign vc_operand_o = wb_result_q;
