@@ -30,22 +30,36 @@ module nk_core_regfile (
   input wire [4:0] late_rd_i;
   input wire [63:0] late_data_i;
 
-  reg [63:0] regs_q[1:REGS-1];
+  wire [64*REGS-1:0] file;
 
-  integer r;
+  assign file[63:0] = 64'd0;
 
   // ---------------------------------------------------------------- write ports
-  // The scoreboard keeps the two ports on different registers. The registers
-  // hold data only and are not reset; start-up code writes every one.
-  always @(posedge clk_i) begin
-    for (r = 1; r < REGS; r = r + 1) begin
-      if (wb_we_i && (wb_rd_i == r[4:0])) begin
-        regs_q[r] <= wb_data_i;
-      end else if (late_we_i && (late_rd_i == r[4:0])) begin
-        regs_q[r] <= late_data_i;
+  // Each register has its own clock gate, so a flip-flop needs no hold
+  // path. The scoreboard keeps the two ports on different registers. The
+  // registers hold data only and are not reset; start-up code writes every
+  // one.
+  genvar g;
+  generate
+    for (g = 1; g < REGS; g = g + 1) begin : g_reg
+      wire wb_hit = wb_we_i && (wb_rd_i == g);
+      wire late_hit = late_we_i && (late_rd_i == g);
+      wire reg_clk;
+      reg [63:0] value_q;
+
+      nk_clk_gate u_gate (
+          .clk_i(clk_i),
+          .en_i (wb_hit || late_hit),
+          .clk_o(reg_clk)
+      );
+
+      always @(posedge reg_clk) begin
+        value_q <= wb_hit ? wb_data_i : late_data_i;
       end
+
+      assign file[64*g+:64] = value_q;
     end
-  end
+  endgenerate
 
   // ---------------------------------------------------------------- read ports with write-through
   always @(*) begin
@@ -56,7 +70,7 @@ module nk_core_regfile (
     end else if (late_we_i && (late_rd_i == rs1_i)) begin
       rs1_data_o = late_data_i;
     end else begin
-      rs1_data_o = regs_q[rs1_i];
+      rs1_data_o = file[64*rs1_i+:64];
     end
 
     if (rs2_i == 5'd0) begin
@@ -66,7 +80,7 @@ module nk_core_regfile (
     end else if (late_we_i && (late_rd_i == rs2_i)) begin
       rs2_data_o = late_data_i;
     end else begin
-      rs2_data_o = regs_q[rs2_i];
+      rs2_data_o = file[64*rs2_i+:64];
     end
   end
 
