@@ -1,5 +1,5 @@
 // ============================================================================
-// nk_core_mul.v : three-stage 64x64 Booth radix-4 multiplier
+// nk_core_mul.v : three-stage 64x64 Booth radix-4 Dadda multiplier
 // ============================================================================
 
 module nk_core_mul (
@@ -25,7 +25,6 @@ module nk_core_mul (
   localparam PP_W = 67;
   localparam PROD_W = 128;
   localparam HALF = PROD_W / 2;
-  localparam ROWS = DIGITS + 1;
 
   input wire clk_i;
   input wire s1_en_i;
@@ -36,122 +35,241 @@ module nk_core_mul (
   input wire [63:0] b_i;
   output reg [63:0] result_o;
 
-  // ---------------------------------------------------------------- carry-save helpers
-  function [PROD_W-1:0] csa_sum;
-    input [PROD_W-1:0] x;
-    input [PROD_W-1:0] y;
-    input [PROD_W-1:0] z;
-    begin
-      csa_sum = x ^ y ^ z;
-    end
-  endfunction
-
-  function [PROD_W-1:0] csa_carry;
-    input [PROD_W-1:0] x;
-    input [PROD_W-1:0] y;
-    input [PROD_W-1:0] z;
-    begin
-      csa_carry = ((x & y) | (x & z) | (y & z)) << 1;
-    end
-  endfunction
-
-  // ---------------------------------------------------------------- stage 1: partial products
-  // A partial product P = d x a is written as its low 66 bits plus the
-  // inverted sign at bit 66, which adds 2^66 too many; one constant row takes
-  // those surpluses back. A negative digit complements the row, and its +1
-  // enters the next row in a bit below that row's first product bit.
+  // ---------------------------------------------------------------- partial products
+  // A partial product P = d x a is written as its low 66 bits with the sign
+  // bit inverted, and the sign extension of every row becomes one constant.
+  // Its ones are folded into the rows: a 1 just above each inverted sign,
+  // and {~s, s, s} on top of row 0. A negative digit complements the row,
+  // and its +1 enters the next row in a bit below that row's first product
+  // bit. The last digit is never negative, because b is extended with copies
+  // of its own sign.
   wire a_signed = (fn_i == FN_MULH) || (fn_i == FN_MULHSU);
   wire b_signed = (fn_i == FN_MULH);
   wire [64:0] a_ext = {a_signed && a_i[63], a_i};
   wire [66:0] b_code = {{2{b_signed && b_i[63]}}, b_i, 1'b0};
 
-  reg [PROD_W-1:0] rows[0:ROWS-1];
+  reg [PROD_W*DIGITS-1:0] partial;
   reg [PP_W-1:0] magnitude;
   reg [PP_W-1:0] product;
   reg [2:0] triplet;
+  reg one;
+  reg two;
   reg negative;
   reg carry_in;
-  reg [PROD_W-1:0] surplus;
   integer digit;
 
   always @(*) begin
     carry_in = 1'b0;
-    surplus  = {PROD_W{1'b0}};
     for (digit = 0; digit < DIGITS; digit = digit + 1) begin
       triplet = b_code[2*digit+:3];
-      case (triplet)
-        3'b001, 3'b010: magnitude = {{2{a_ext[64]}}, a_ext};
-        3'b101, 3'b110: magnitude = {{2{a_ext[64]}}, a_ext};
-        3'b011, 3'b100: magnitude = {a_ext[64], a_ext, 1'b0};
-        default:        magnitude = {PP_W{1'b0}};
-      endcase
+      one = triplet[1] ^ triplet[0];
+      two = (triplet == 3'b011) || (triplet == 3'b100);
+      magnitude = ({{2{a_ext[64]}}, a_ext} & {PP_W{one}}) |
+                  ({a_ext[64], a_ext, 1'b0} & {PP_W{two}});
       negative = triplet[2] && (triplet != 3'b111);
-      product = negative ? ~magnitude : magnitude;
-      rows[digit] = {{(PROD_W - PP_W) {1'b0}}, !product[PP_W-1], product[PP_W-2:0]} << (2 * digit);
-      if (digit > 0) begin
-        rows[digit][2*digit-2] = carry_in;
+      product = magnitude ^ {PP_W{negative}};
+      if (digit == 0) begin
+        partial[PROD_W*digit+:PROD_W] = {
+          {(PROD_W - PP_W - 2) {1'b0}}, !product[PP_W-1], product[PP_W-1], product
+        };
+      end else begin
+        partial[PROD_W*digit+:PROD_W] = {
+          {(PROD_W - PP_W - 1) {1'b0}}, 1'b1, !product[PP_W-1], product[PP_W-2:0]
+        } << (2 * digit);
+        partial[PROD_W*digit+2*digit-2] = carry_in;
       end
       carry_in = negative;
-      surplus  = surplus + ({{(PROD_W - 1) {1'b0}}, 1'b1} << (PP_W - 1 + 2 * digit));
     end
-    // The last digit's +1 sits in bit 64 of the constant row, which is free
-    // because the constant has no bit below 66.
-    rows[ROWS-1] = (~surplus + {{(PROD_W - 1) {1'b0}}, 1'b1}) | ({{(PROD_W - 1) {1'b0}}, carry_in}
-                                                               << (2 * DIGITS - 2));
   end
 
-  // Thirty-four rows to two in eight levels
-  wire [PROD_W-1:0] level1[0:22];
-  wire [PROD_W-1:0] level2[0:15];
-  wire [PROD_W-1:0] level3[0:10];
-  wire [PROD_W-1:0] level4[ 0:7];
-  wire [PROD_W-1:0] level5[ 0:5];
-  wire [PROD_W-1:0] level6[ 0:3];
-  wire [PROD_W-1:0] level7[ 0:2];
+  // ---------------------------------------------------------------- Dadda tree plan
+  // Column heights, full and half adders and bit offsets of every stage of
+  // the tree, worked out at elaboration. Stage s reduces every column to
+  // stage_target(s) bits. The bits of one stage sit in one vector, column
+  // after column.
+  localparam STAGES = 8;
+  localparam FIELD_W = 32;
+  localparam PLAN_W = FIELD_W * PROD_W * (STAGES + 1);
 
-  genvar g;
+  localparam PLAN_HEIGHT = 0;
+  localparam PLAN_FULL = 1;
+  localparam PLAN_HALF = 2;
+  localparam PLAN_OFFSET = 3;
+
+  function integer stage_target;
+    input integer step;
+    begin
+      case (step)
+        0:       stage_target = 28;
+        1:       stage_target = 19;
+        2:       stage_target = 13;
+        3:       stage_target = 9;
+        4:       stage_target = 6;
+        5:       stage_target = 4;
+        6:       stage_target = 3;
+        default: stage_target = 2;
+      endcase
+    end
+  endfunction
+
+  // Bits of a row that are not constant zero
+  function integer row_bit;
+    input integer row;
+    input integer place;
+    begin
+      if (row == 0) begin
+        row_bit = (place <= PP_W + 1) ? 1 : 0;
+      end else begin
+        row_bit = ((place == 2 * row - 2) || ((place >= 2 * row) && (place <= 2 * row + PP_W)))
+                  ? 1 : 0;
+      end
+    end
+  endfunction
+
+  // Slot of a row's bit among the bits of its column
+  function integer row_slot;
+    input integer row;
+    input integer place;
+    integer other;
+    begin
+      row_slot = 0;
+      for (other = 0; other < row; other = other + 1) begin
+        row_slot = row_slot + row_bit(other, place);
+      end
+    end
+  endfunction
+
+  function [PLAN_W-1:0] tree_plan;
+    input integer kind;
+    reg [FIELD_W*PROD_W-1:0] height;
+    integer step;
+    integer place;
+    integer row;
+    integer count;
+    integer carry;
+    integer excess;
+    integer full;
+    integer half;
+    integer offset;
+    begin
+      tree_plan = 0;
+      for (place = 0; place < PROD_W; place = place + 1) begin
+        count = 0;
+        for (row = 0; row < DIGITS; row = row + 1) begin
+          count = count + row_bit(row, place);
+        end
+        height[FIELD_W*place+:FIELD_W] = count;
+      end
+
+      for (step = 0; step <= STAGES; step = step + 1) begin
+        carry  = 0;
+        offset = 0;
+        for (place = 0; place < PROD_W; place = place + 1) begin
+          count  = height[FIELD_W*place+:FIELD_W];
+          excess = count + carry - stage_target(step);
+          full   = (step < STAGES && excess > 0) ? excess >> 1 : 0;
+          half   = (step < STAGES && excess > 0) ? excess & 1 : 0;
+          case (kind)
+            PLAN_HEIGHT: tree_plan[FIELD_W*(step*PROD_W+place)+:FIELD_W] = count;
+            PLAN_FULL:   tree_plan[FIELD_W*(step*PROD_W+place)+:FIELD_W] = full;
+            PLAN_HALF:   tree_plan[FIELD_W*(step*PROD_W+place)+:FIELD_W] = half;
+            default:     tree_plan[FIELD_W*(step*PROD_W+place)+:FIELD_W] = offset;
+          endcase
+          offset = offset + count;
+          count = count - 2 * full - half + carry;
+          height[FIELD_W*place+:FIELD_W] = count;
+          carry = full + half;
+        end
+      end
+    end
+  endfunction
+
+  localparam [PLAN_W-1:0] HEIGHTS = tree_plan(PLAN_HEIGHT);
+  localparam [PLAN_W-1:0] FULLS = tree_plan(PLAN_FULL);
+  localparam [PLAN_W-1:0] HALVES = tree_plan(PLAN_HALF);
+  localparam [PLAN_W-1:0] OFFSETS = tree_plan(PLAN_OFFSET);
+
+  // ---------------------------------------------------------------- Dadda tree
+  wire [PROD_W-1:0] tree_sum;
+  wire [PROD_W-1:0] tree_carry;
+
+  genvar stage;
+  genvar column;
+  genvar index;
   generate
-    for (g = 0; g < 11; g = g + 1) begin : g_level1
-      assign level1[2*g]   = csa_sum(rows[3*g], rows[3*g+1], rows[3*g+2]);
-      assign level1[2*g+1] = csa_carry(rows[3*g], rows[3*g+1], rows[3*g+2]);
-    end
-    for (g = 0; g < 7; g = g + 1) begin : g_level2
-      assign level2[2*g]   = csa_sum(level1[3*g], level1[3*g+1], level1[3*g+2]);
-      assign level2[2*g+1] = csa_carry(level1[3*g], level1[3*g+1], level1[3*g+2]);
-    end
-    for (g = 0; g < 5; g = g + 1) begin : g_level3
-      assign level3[2*g]   = csa_sum(level2[3*g], level2[3*g+1], level2[3*g+2]);
-      assign level3[2*g+1] = csa_carry(level2[3*g], level2[3*g+1], level2[3*g+2]);
-    end
-    for (g = 0; g < 3; g = g + 1) begin : g_level4
-      assign level4[2*g]   = csa_sum(level3[3*g], level3[3*g+1], level3[3*g+2]);
-      assign level4[2*g+1] = csa_carry(level3[3*g], level3[3*g+1], level3[3*g+2]);
-    end
-    for (g = 0; g < 2; g = g + 1) begin : g_level5
-      assign level5[2*g]   = csa_sum(level4[3*g], level4[3*g+1], level4[3*g+2]);
-      assign level5[2*g+1] = csa_carry(level4[3*g], level4[3*g+1], level4[3*g+2]);
-    end
-    for (g = 0; g < 2; g = g + 1) begin : g_level6
-      assign level6[2*g]   = csa_sum(level5[3*g], level5[3*g+1], level5[3*g+2]);
-      assign level6[2*g+1] = csa_carry(level5[3*g], level5[3*g+1], level5[3*g+2]);
+    for (stage = 0; stage <= STAGES; stage = stage + 1) begin : g_stage
+      localparam integer LAST = FIELD_W * (stage * PROD_W + PROD_W - 1);
+      localparam integer TOTAL = OFFSETS[LAST+:FIELD_W] + HEIGHTS[LAST+:FIELD_W];
+      wire [TOTAL-1:0] bits;
+
+      for (column = 0; column < PROD_W; column = column + 1) begin : g_column
+        localparam integer FIELD = FIELD_W * (stage * PROD_W + column);
+        localparam integer HEIGHT = HEIGHTS[FIELD+:FIELD_W];
+        localparam integer OFFSET = OFFSETS[FIELD+:FIELD_W];
+
+        if (stage == 0) begin : g_rows
+          // The rows that reach this column, in row order
+          for (index = 0; index < DIGITS; index = index + 1) begin : g_row
+            if (row_bit(index, column) != 0) begin : g_bit
+              localparam integer SLOT = row_slot(index, column);
+              assign bits[OFFSET+SLOT] = partial[PROD_W*index+column];
+            end
+          end
+        end else begin : g_reduce
+          localparam integer PREV = FIELD_W * ((stage - 1) * PROD_W + column);
+          localparam integer LOW_COLUMN = (column == 0) ? 0 : column - 1;
+          localparam integer PREV_LOW = FIELD_W * ((stage - 1) * PROD_W + LOW_COLUMN);
+          localparam integer IN_HEIGHT = HEIGHTS[PREV+:FIELD_W];
+          localparam integer IN_OFFSET = OFFSETS[PREV+:FIELD_W];
+          localparam integer FULL_ADDERS = FULLS[PREV+:FIELD_W];
+          localparam integer HALF_ADDERS = HALVES[PREV+:FIELD_W];
+          localparam integer KEEP = IN_HEIGHT - 3 * FULL_ADDERS - 2 * HALF_ADDERS;
+          localparam integer OWN = FULL_ADDERS + HALF_ADDERS + KEEP;
+          localparam integer LOW_FULL_ADDERS = (column == 0) ? 0 : FULLS[PREV_LOW+:FIELD_W];
+          localparam integer LOW_HALF_ADDERS = (column == 0) ? 0 : HALVES[PREV_LOW+:FIELD_W];
+          localparam integer LOW_OFFSET = (column == 0) ? 0 : OFFSETS[PREV_LOW+:FIELD_W];
+
+          // Sums of this column, bits passed on, then carries from below.
+          // A full adder's carry shares the first XOR of its sum, which
+          // maps to fewer cells than the three-term majority.
+          for (index = 0; index < FULL_ADDERS; index = index + 1) begin : g_full
+            wire [2:0] inputs = g_stage[stage-1].bits[IN_OFFSET+3*index+:3];
+            assign bits[OFFSET+index] = ^inputs;
+          end
+          for (index = 0; index < HALF_ADDERS; index = index + 1) begin : g_half
+            wire [1:0] inputs = g_stage[stage-1].bits[IN_OFFSET+3*FULL_ADDERS+2*index+:2];
+            assign bits[OFFSET+FULL_ADDERS+index] = ^inputs;
+          end
+          for (index = 0; index < KEEP; index = index + 1) begin : g_keep
+            assign bits[OFFSET+FULL_ADDERS+HALF_ADDERS+index] =
+                g_stage[stage-1].bits[IN_OFFSET+3*FULL_ADDERS+2*HALF_ADDERS+index];
+          end
+          for (index = 0; index < LOW_FULL_ADDERS; index = index + 1) begin : g_full_carry
+            wire [2:0] inputs = g_stage[stage-1].bits[LOW_OFFSET+3*index+:3];
+            wire partial_sum = inputs[0] ^ inputs[1];
+            assign bits[OFFSET+OWN+index] = (inputs[0] & inputs[1]) | (inputs[2] & partial_sum);
+          end
+          for (index = 0; index < LOW_HALF_ADDERS; index = index + 1) begin : g_half_carry
+            wire [1:0] inputs = g_stage[stage-1].bits[LOW_OFFSET+3*LOW_FULL_ADDERS+2*index+:2];
+            assign bits[OFFSET+OWN+LOW_FULL_ADDERS+index] = &inputs;
+          end
+        end
+
+        if (stage == STAGES) begin : g_out
+          if (HEIGHT > 0) begin : g_sum
+            assign tree_sum[column] = bits[OFFSET];
+          end else begin : g_no_sum
+            assign tree_sum[column] = 1'b0;
+          end
+          if (HEIGHT > 1) begin : g_carry
+            assign tree_carry[column] = bits[OFFSET+1];
+          end else begin : g_no_carry
+            assign tree_carry[column] = 1'b0;
+          end
+        end
+      end
     end
   endgenerate
-
-  // Rows left over at each level pass straight on
-  assign level1[22] = rows[33];
-  assign level2[14] = level1[21];
-  assign level2[15] = level1[22];
-  assign level3[10] = level2[15];
-  assign level4[6]  = level3[9];
-  assign level4[7]  = level3[10];
-  assign level5[4]  = level4[6];
-  assign level5[5]  = level4[7];
-  assign level7[0]  = csa_sum(level6[0], level6[1], level6[2]);
-  assign level7[1]  = csa_carry(level6[0], level6[1], level6[2]);
-  assign level7[2]  = level6[3];
-
-  wire [PROD_W-1:0] tree_sum = csa_sum(level7[0], level7[1], level7[2]);
-  wire [PROD_W-1:0] tree_carry = csa_carry(level7[0], level7[1], level7[2]);
 
   // The stage registers hold data that travels with the instruction in MEM
   // and WB, so they are not reset.
