@@ -47,18 +47,14 @@ module nk_core_div (
 
   reg [2:0] state_q;
   reg [COUNT_W-1:0] count_q;
-  reg [63:0] dividend_q;
+  reg [63:0] work_q;
   reg [63:0] divisor_q;
   reg [REM_W-1:0] divisor3_q;
-  reg [63:0] quot_q;
   reg [63:0] rem_q;
-  reg [63:0] orig_a_q;
   reg neg_q_q;
   reg neg_r_q;
-  reg zero_q;
   reg rem_sel_q;
   reg word_q;
-  reg [63:0] result_q;
 
   // ---------------------------------------------------------------- operand setup
   wire is_signed = (fn_i == FN_DIV) || (fn_i == FN_REM);
@@ -66,11 +62,14 @@ module nk_core_div (
   wire [63:0] b_ext = word_i ? (is_signed ? {{32{b_i[31]}}, b_i[31:0]} : {32'd0, b_i[31:0]}) : b_i;
   wire a_neg = is_signed && a_ext[63];
   wire b_neg = is_signed && b_ext[63];
+  wire b_zero = (b_ext == 64'd0);
   wire [63:0] a_mag = a_neg ? (~a_ext + 64'd1) : a_ext;
   wire [63:0] b_mag = b_neg ? (~b_ext + 64'd1) : b_ext;
 
   // ---------------------------------------------------------------- radix-4 step
-  wire [REM_W-1:0] rem_shift = {rem_q, dividend_q[63:62]};
+  // work_q starts as the dividend and shifts left two bits a step; the
+  // quotient digits fill it from the right, so it ends as the quotient.
+  wire [REM_W-1:0] rem_shift = {rem_q, work_q[63:62]};
   wire [REM_W-1:0] d1 = {2'b00, divisor_q};
   wire [REM_W-1:0] d2 = {1'b0, divisor_q, 1'b0};
   wire [REM_W:0] diff3 = {1'b0, rem_shift} - {1'b0, divisor3_q};
@@ -97,65 +96,42 @@ module nk_core_div (
   end
 
   // ---------------------------------------------------------------- sign fix
-  wire [63:0] quot_fix = neg_q_q ? (~quot_q + 64'd1) : quot_q;
+  // A zero divisor needs no case of its own: every digit is 3, so the
+  // quotient is all ones and the remainder is the dividend, which takes the
+  // dividend's sign back. Only the quotient's sign change is suppressed.
+  wire [63:0] quot_fix = neg_q_q ? (~work_q + 64'd1) : work_q;
   wire [63:0] rem_fix = neg_r_q ? (~rem_q + 64'd1) : rem_q;
-  wire [63:0] raw = zero_q ? (rem_sel_q ? orig_a_q : {64{1'b1}}) : (rem_sel_q ? rem_fix : quot_fix);
+  wire [63:0] raw = rem_sel_q ? rem_fix : quot_fix;
 
+  // The operand and result registers hold data only and are not reset.
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q    <= ST_IDLE;
-      count_q    <= {COUNT_W{1'b0}};
-      dividend_q <= 64'd0;
-      divisor_q  <= 64'd0;
-      divisor3_q <= {REM_W{1'b0}};
-      quot_q     <= 64'd0;
-      rem_q      <= 64'd0;
-      orig_a_q   <= 64'd0;
-      neg_q_q    <= 1'b0;
-      neg_r_q    <= 1'b0;
-      zero_q     <= 1'b0;
-      rem_sel_q  <= 1'b0;
-      word_q     <= 1'b0;
-      result_q   <= 64'd0;
+      state_q <= ST_IDLE;
+      count_q <= {COUNT_W{1'b0}};
     end else if (kill_i) begin
       state_q <= ST_IDLE;
     end else begin
       case (state_q)
         ST_IDLE: begin
           if (start_i) begin
-            state_q    <= ST_PREP;
-            dividend_q <= word_i ? {a_mag[31:0], 32'd0} : a_mag;
-            divisor_q  <= b_mag;
-            orig_a_q   <= a_ext;
-            zero_q     <= (b_ext == 64'd0);
-            neg_q_q    <= a_neg ^ b_neg;
-            neg_r_q    <= a_neg;
-            rem_sel_q  <= fn_i[1];
-            word_q     <= word_i;
-            quot_q     <= 64'd0;
-            rem_q      <= 64'd0;
+            state_q <= ST_PREP;
           end
         end
 
         ST_PREP: begin
-          divisor3_q <= d1 + d2;
-          count_q    <= word_q ? LAST_W : LAST_D;
-          state_q    <= ST_ITER;
+          count_q <= word_q ? LAST_W : LAST_D;
+          state_q <= ST_ITER;
         end
 
         ST_ITER: begin
-          rem_q      <= rem_next;
-          quot_q     <= {quot_q[61:0], digit};
-          dividend_q <= {dividend_q[61:0], 2'b00};
-          count_q    <= count_q - 1'b1;
+          count_q <= count_q - 1'b1;
           if (count_q == {COUNT_W{1'b0}}) begin
             state_q <= ST_FIX;
           end
         end
 
         ST_FIX: begin
-          result_q <= word_q ? {{32{raw[31]}}, raw[31:0]} : raw;
-          state_q  <= ST_DONE;
+          state_q <= ST_DONE;
         end
 
         default: begin
@@ -167,8 +143,37 @@ module nk_core_div (
     end
   end
 
+  always @(posedge clk_i) begin
+    case (state_q)
+      ST_IDLE: begin
+        work_q    <= word_i ? {a_mag[31:0], 32'd0} : a_mag;
+        divisor_q <= b_mag;
+        neg_q_q   <= (a_neg ^ b_neg) && !b_zero;
+        neg_r_q   <= a_neg;
+        rem_sel_q <= fn_i[1];
+        word_q    <= word_i;
+        rem_q     <= 64'd0;
+      end
+
+      ST_PREP: begin
+        divisor3_q <= d1 + d2;
+      end
+
+      ST_ITER: begin
+        rem_q  <= rem_next;
+        work_q <= {work_q[61:0], digit};
+      end
+
+      ST_FIX: begin
+        work_q <= word_q ? {{32{raw[31]}}, raw[31:0]} : raw;
+      end
+
+      default: ;
+    endcase
+  end
+
   assign busy_o   = (state_q != ST_IDLE);
   assign done_o   = (state_q == ST_DONE);
-  assign result_o = result_q;
+  assign result_o = work_q;
 
 endmodule
