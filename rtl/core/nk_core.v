@@ -263,12 +263,15 @@ module nk_core (
     if (!rst_ni) begin
       flush_q       <= 1'b0;
       ex_redirect_q <= 1'b0;
-      redirect_pc_q <= 64'd0;
     end else begin
       flush_q       <= flush;
       ex_redirect_q <= ex_redirect && !flush;
-      redirect_pc_q <= flush ? flush_pc : ex_redirect_pc;
     end
+  end
+
+  // Read only with flush_q or ex_redirect_q, so not reset
+  always @(posedge clk_i) begin
+    redirect_pc_q <= flush ? flush_pc : ex_redirect_pc;
   end
 
   wire        fe_redirect = flush_q || ex_redirect_q || id_redirect;
@@ -327,7 +330,6 @@ module nk_core (
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       id_valid_q      <= 1'b0;
-      id_pc_q         <= 64'd0;
       id_insn_q       <= 32'd0;
       id_fault_q      <= 1'b0;
       id_count_q      <= 2'd0;
@@ -337,13 +339,19 @@ module nk_core (
       id_redir_done_q <= 1'b0;
     end else if (id_ready) begin
       id_valid_q      <= if_valid && !id_redirect;
-      id_pc_q         <= if_pc;
       id_insn_q       <= if_fault ? 32'd0 : if_insn;
       id_fault_q      <= if_fault;
       id_count_q      <= if_count;
       id_redir_done_q <= 1'b0;
     end else if (id_redirect) begin
       id_redir_done_q <= 1'b1;
+    end
+  end
+
+  // Read only with id_valid_q, so not reset
+  always @(posedge clk_i) begin
+    if (id_ready) begin
+      id_pc_q <= if_pc;
     end
   end
 

@@ -141,24 +141,29 @@ module nk_core_fetch (
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       started_q    <= 1'b0;
-      if_pc_q      <= 64'd0;
       ram_valid_q  <= 1'b0;
-      ram_row_q    <= {ROW_W{1'b0}};
       hold_valid_q <= 1'b0;
-      hold_insn_q  <= 32'd0;
       hold_fault_q <= 1'b0;
     end else begin
       started_q   <= fe_start;
-      if_pc_q     <= next_pc;
       ram_valid_q <= fe_rd;
-      ram_row_q   <= fe_row;
       if (redirect_i || consumed) begin
         hold_valid_q <= 1'b0;
       end else if (lk_valid) begin
         hold_valid_q <= 1'b1;
-        hold_insn_q  <= lk_insn;
         hold_fault_q <= lk_fault || pc_fault;
       end
+    end
+  end
+
+  // The PC takes the boot address in every cycle before the start, and the
+  // row and held instruction are read only with their valid bits, so none
+  // of them is reset.
+  always @(posedge clk_i) begin
+    if_pc_q   <= next_pc;
+    ram_row_q <= fe_row;
+    if (lk_valid) begin
+      hold_insn_q <= lk_insn;
     end
   end
 

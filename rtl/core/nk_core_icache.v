@@ -81,7 +81,6 @@ module nk_core_icache (
   reg [SETS-1:0] valid_q[0:WAYS-1];
   reg next_way_q;
   reg fault_valid_q;
-  reg [NK_PADDR_W-1:NK_BLOCK_LSB] fault_line_q;
 
   wire [SET_W-1:0] lk_set = lk_line_i[NK_BLOCK_LSB+:SET_W];
   wire [SET_W-1:0] rf_set = rf_line_q[NK_BLOCK_LSB+:SET_W];
@@ -150,7 +149,7 @@ module nk_core_icache (
   end
 
   assign lk_hit_o   = lk_valid_i && (way_hit != {WAYS{1'b0}});
-  assign lk_fault_o = lk_valid_i && fault_valid_q && (fault_line_q == lk_line_i);
+  assign lk_fault_o = lk_valid_i && fault_valid_q && (rf_line_q == lk_line_i);
 
   // ---------------------------------------------------------------- refill
   wire miss_start = (rf_state_q == RF_IDLE) && lk_valid_i && !lk_hit_o && !lk_fault_o &&
@@ -161,21 +160,16 @@ module nk_core_icache (
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rf_state_q    <= RF_IDLE;
-      rf_line_q     <= {(NK_PADDR_W - NK_BLOCK_LSB) {1'b0}};
       rf_way_q      <= 1'b0;
-      rf_keep_q     <= {TAG_W{1'b0}};
       rf_err_q      <= 1'b0;
       rf_stale_q    <= 1'b0;
       fault_valid_q <= 1'b0;
-      fault_line_q  <= {(NK_PADDR_W - NK_BLOCK_LSB) {1'b0}};
     end else begin
       case (rf_state_q)
         RF_IDLE: begin
           if (miss_start) begin
             rf_state_q    <= RF_REQ;
-            rf_line_q     <= lk_line_i;
             rf_way_q      <= victim;
-            rf_keep_q     <= victim ? tag_rd[0] : tag_rd[1];
             rf_err_q      <= 1'b0;
             rf_stale_q    <= 1'b0;
             fault_valid_q <= 1'b0;
@@ -187,7 +181,6 @@ module nk_core_icache (
             if (ireq_fault_i) begin
               rf_state_q    <= RF_IDLE;
               fault_valid_q <= !rf_stale_q && !inval_i;
-              fault_line_q  <= rf_line_q;
             end else begin
               rf_state_q <= RF_FILL;
             end
@@ -201,7 +194,6 @@ module nk_core_icache (
           if (fill_last) begin
             rf_state_q    <= RF_IDLE;
             fault_valid_q <= (rf_err_q || irsp_err_i) && !rf_stale_q && !inval_i;
-            fault_line_q  <= rf_line_q;
           end
         end
       endcase
@@ -212,6 +204,16 @@ module nk_core_icache (
           rf_stale_q <= 1'b1;
         end
       end
+    end
+  end
+
+  // The line of the last miss also names the line of a fault, because a new
+  // miss clears the fault. Both registers are read only while a refill or a
+  // fault is valid, so they are not reset.
+  always @(posedge clk_i) begin
+    if (miss_start) begin
+      rf_line_q <= lk_line_i;
+      rf_keep_q <= victim ? tag_rd[0] : tag_rd[1];
     end
   end
 

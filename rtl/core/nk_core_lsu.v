@@ -375,12 +375,17 @@ module nk_core_lsu (
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       resv_valid_o <= 1'b0;
-      resv_addr_o  <= {NK_PADDR_W{1'b0}};
     end else if (hs_entry && (dreq_op_o == NK_OP_LR)) begin
       resv_valid_o <= 1'b1;
-      resv_addr_o  <= dreq_addr_o;
     end else if (resv_clear_i) begin
       resv_valid_o <= 1'b0;
+    end
+  end
+
+  // Read only with resv_valid_o, so not reset
+  always @(posedge clk_i) begin
+    if (hs_entry && (dreq_op_o == NK_OP_LR)) begin
+      resv_addr_o <= dreq_addr_o;
     end
   end
 
@@ -398,7 +403,6 @@ module nk_core_lsu (
     if (!rst_ni) begin
       vb_valid_q <= 1'b0;
       vb_rd_q    <= 5'd0;
-      vb_data_q  <= 64'd0;
       vr_busy_q  <= {REGS{1'b0}};
     end else begin
       if (vb_write) begin
@@ -407,11 +411,17 @@ module nk_core_lsu (
       end else if (vr_valid_i && !vb_valid_q) begin
         vb_valid_q <= 1'b1;
         vb_rd_q    <= vr_rd_i;
-        vb_data_q  <= vr_data_i;
       end
       if (vr_set_i && (vr_set_rd_i != 5'd0)) begin
         vr_busy_q[vr_set_rd_i] <= 1'b1;
       end
+    end
+  end
+
+  // Read only with vb_valid_q, so not reset
+  always @(posedge clk_i) begin
+    if (vr_valid_i && !vb_valid_q) begin
+      vb_data_q <= vr_data_i;
     end
   end
 
