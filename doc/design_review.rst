@@ -235,8 +235,13 @@ following table. Each held for the plan as written.
      - Refills are held and counted in the quiesce condition, and the
        instruction caches of involved tiles are invalidated before release
        (interface Section 11.4).
-     - Not yet written: commit that removes execute permission from running
-       code.
+     - The program commit_window runs on the model and on the cluster and
+       passes (make test-top): a commit takes execute permission away from
+       code that two harts ran and still hold in their instruction caches,
+       and a later call of it takes an instruction access fault. The bound
+       check a_inv_refetch (make test-core, hold and backpressure runs)
+       fails when more instructions retire between an invalidate and the
+       next refill than interface Section 11.4 allows.
    * - DR-21
      - High
      - The safety partition's harts take the lane health interrupt but cannot
