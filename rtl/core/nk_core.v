@@ -192,8 +192,8 @@ module nk_core (
   wire                        dpriv_m;
   wire                        vs_on;
   wire                        tw;
-  wire                        irq_pending;
-  wire                        irq_take;
+  wire                        mem_defer;
+  wire                        pend_kill;
   wire [PMP_ENTRIES*PA_W-1:0] pmp_mask;
 
   wire [                31:0] lt_busy;
@@ -263,12 +263,15 @@ module nk_core (
     if (!rst_ni) begin
       flush_q       <= 1'b0;
       ex_redirect_q <= 1'b0;
-      redirect_pc_q <= 64'd0;
     end else begin
       flush_q       <= flush;
       ex_redirect_q <= ex_redirect && !flush;
-      redirect_pc_q <= flush ? flush_pc : ex_redirect_pc;
     end
+  end
+
+  // Read only with flush_q or ex_redirect_q, so not reset
+  always @(posedge clk_i) begin
+    redirect_pc_q <= flush ? flush_pc : ex_redirect_pc;
   end
 
   wire        fe_redirect = flush_q || ex_redirect_q || id_redirect;
@@ -327,7 +330,6 @@ module nk_core (
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       id_valid_q      <= 1'b0;
-      id_pc_q         <= 64'd0;
       id_insn_q       <= 32'd0;
       id_fault_q      <= 1'b0;
       id_count_q      <= 2'd0;
@@ -337,13 +339,19 @@ module nk_core (
       id_redir_done_q <= 1'b0;
     end else if (id_ready) begin
       id_valid_q      <= if_valid && !id_redirect;
-      id_pc_q         <= if_pc;
       id_insn_q       <= if_fault ? 32'd0 : if_insn;
       id_fault_q      <= if_fault;
       id_count_q      <= if_count;
       id_redir_done_q <= 1'b0;
     end else if (id_redirect) begin
       id_redir_done_q <= 1'b1;
+    end
+  end
+
+  // Read only with id_valid_q, so not reset
+  always @(posedge clk_i) begin
+    if (id_ready) begin
+      id_pc_q <= if_pc;
     end
   end
 
@@ -654,6 +662,7 @@ module nk_core (
       .msip_i          (msip_i),
       .meip_i          (meip_i),
       .barrier_evt_i   (barrier_evt_i),
+      .icache_inv_i    (icache_inv_i),
       .id_csr_addr_i   (id_insn_q[31:20]),
       .id_csr_write_i  (dc_csr_write),
       .id_csr_illegal_o(dc_csr_illegal),
@@ -694,7 +703,7 @@ module nk_core (
       .dpriv_m_o       (dpriv_m),
       .vs_on_o         (vs_on),
       .tw_o            (tw),
-      .irq_pending_o   (irq_pending),
+      .mem_defer_o     (mem_defer),
       .pmp_cfg_o       (pmp_cfg_o),
       .pmp_addr_o      (pmp_addr_o),
       .pmp_mask_o      (pmp_mask),
@@ -709,7 +718,7 @@ module nk_core (
       .req_rd_o        (req_rd),
       .req_unsigned_o  (req_unsigned),
       .req_check_o     (req_check),
-      .irq_take_o      (irq_take),
+      .pend_kill_o     (pend_kill),
       .resv_clear_o    (resv_clear),
       .vec_result_set_o(vec_result_set),
       .lsu_m_hs_i      (lsu_m_hs),
@@ -767,12 +776,12 @@ module nk_core (
       .m_rd_i         (req_rd),
       .m_unsigned_i   (req_unsigned),
       .m_check_i      (req_check),
-      .m_defer_i      (irq_pending),
+      .m_defer_i      (mem_defer),
       .m_hs_o         (lsu_m_hs),
       .pend_o         (lsu_pend),
       .pend_shown_o   (lsu_pend_shown),
       .pend_hs_o      (lsu_pend_hs),
-      .pend_kill_i    (irq_take),
+      .pend_kill_i    (pend_kill),
       .hold_i         (hold_i),
       .vm_ld_pending_i(vm_ld_pending_i),
       .vm_st_pending_i(vm_st_pending_i),
