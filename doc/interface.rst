@@ -1390,8 +1390,8 @@ vm_ld_lo_i          40     in    Lowest byte address of every pending vector loa
 vm_ld_hi_i          40     in    Highest byte address of every pending vector load
 ==================  =====  ====  =============================================================
 
-While an indexed vector load is pending, vm_ld_lo_i is zero and vm_ld_hi_i is
-all ones. The rules are these:
+While an indexed or strided vector load is pending, vm_ld_lo_i is zero and
+vm_ld_hi_i is all ones. The rules are these:
 
 * A scalar store, LR, SC or AMO is not sent to the tile port while
   vm_ld_pending_i or vm_st_pending_i is high.
@@ -1399,6 +1399,88 @@ all ones. The rules are these:
 * A scalar load is not sent while vm_st_pending_i is high, nor while
   vm_ld_pending_i is high and its bytes overlap the range vm_ld_lo_i to
   vm_ld_hi_i.
+
+10.5 Vector sequencer
+---------------------
+
+nk_vseq holds every accepted instruction in its queue until a slot of the
+instruction's functional unit is free. Each of the four units (ALU, MAC,
+cross-lane network, load/store unit) has two slots, so a unit takes its next
+instruction while the previous one still waits for its last results. The
+ALU, MAC and cross-lane ports each send at most one micro-operation per
+cycle, and a micro-operation covers one element group, which is one 64-bit
+word in each lane. The load/store slots hand whole instructions to nk_vlsu,
+which moves one element group per cycle.
+
+A micro-operation issues once no older instruction still has to write a word
+that it reads, or to read or write a word that it writes. A word is released
+when the lanes report done for the micro-operation that covers it, or when
+nk_vlsu reports the group that holds it. The verdict is taken in the cycle
+before issue, so a chained consumer issues its group two cycles after the
+done of the producer's group at the earliest. A reduction runs its
+accumulation steps on the ALU port and its final step on the cross-lane port,
+and a masked instruction keeps v0 from being written by younger instructions
+until its last micro-operation is done.
+
+Element i of a register group at element width EEW sits in logical lane
+i mod 4, at index i / 4 within the lane, and mask bit i sits in lane i mod 4
+at bit i / 4, so the byte layout of a register depends on the width it was
+written at. nk_vseq records for every register the element width of its
+last write, or the mask layout. A register
+that an instruction reads at another layout, or writes only in part while it
+is recorded at another layout, is first rewritten by a reshuffle
+micro-operation on the cross-lane port, one register at a time. The cases are
+listed in the following table.
+
+===================================  ==========================================================
+Register                             Converted to
+===================================  ==========================================================
+Source read at another width         The width the instruction reads it at
+Data register read as a mask, or     The mask layout, or the data width
+mask register read as data
+v0 as the mask of a masked           The mask layout, unless the instruction also reads v0
+instruction                          as data
+Destination written in part          The destination width (masked, tail or prestart
+                                     elements, a slide up with a non-zero offset, a scalar
+                                     move, a reduction, a mask result)
+Accumulator of vmacc, vnmsac,        The destination width
+vmadd, vnmsub and vwmacc forms
+Source group of a whole-register     The layout of the group's first register, which the
+move                                 destination then records
+===================================  ==========================================================
+
+A whole-register store unpacks each register in its own recorded layout. A
+slide up whose offset reaches vl writes no element.
+
+10.6 Vector load/store unit
+---------------------------
+
+nk_vlsu checks each vector memory instruction when it is dispatched
+(Section 10.3) and executes the checked instructions in order. Two
+instructions can be in execution at once, the older draining its last groups
+while the younger starts. The access paths are listed in the following table.
+
+=======================  ==================================================================
+Access                   Path
+=======================  ==================================================================
+Unit-stride, local       The local port, up to four words per group in one handshake; a
+                         misaligned group carries its fifth word into the next group
+Unit-stride, remote      Loads read aligned 64-byte blocks into a four-block buffer ahead of
+                         the groups; each store group is written as the one or two aligned
+                         64-byte blocks it touches, each with its own byte mask
+Strided                  One single-element request per active element on the remote port,
+                         whatever the address (the tile's own memory included), with up to
+                         four element loads outstanding
+Mask and whole-register  As unit-stride at EEW 8
+=======================  ==================================================================
+
+A strided instruction runs alone: it starts when no other vector memory
+instruction is executing, and no other starts until it completes. Its check
+visits the elements from element 0, steps over those below vstart, and faults
+at the first element that is misaligned to its EEW (address-misaligned
+exception) or not permitted (access fault). With a stride outside the
+signed 41-bit range, every element after the first lies outside the address
+space.
 
 11 Partition control
 ====================

@@ -18,9 +18,7 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/top/nk_tile.v"
 // asynchronous reset of everything it feeds, as in every reset synchronizer.
 lint_off -rule SYNCASYNCNET -file "*rtl/common/nk_rst_sync.v"
 
-// Strided accesses are not built yet, so the stride is not read. A blocked
-// local or remote vector request cannot occur while the element check is
-// correct; a bound assertion checks that it never does.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/vec/nk_vlsu.v" -match "*ck_stride_i*"
+// A blocked local or remote vector request cannot occur while the element
+// check is correct; a bound assertion checks that it never does.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vec/nk_vlsu.v" -match "*vlreq_fault_i*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vec/nk_vlsu.v" -match "*vrreq_fault_i*"

@@ -1,7 +1,12 @@
 rtl/vec/nk_vlsu.v
 rtl/vec/nk_vlsu_check.v
+rtl/vec/nk_vlsu_elem.v
+rtl/vec/nk_vlsu_load.v
 rtl/vec/nk_vlsu_pack.v
+rtl/vec/nk_vlsu_queue.v
 rtl/vec/nk_vlsu_remote.v
+rtl/vec/nk_vlsu_store.v
+rtl/vec/nk_vlsu_unpack.v
 rtl/vec/nk_vseq.v
 rtl/vec/nk_vseq_decode.v
 rtl/vec/nk_vseq_head.v

@@ -16,6 +16,8 @@ module nk_vlsu_check (
     req_store_i,
     req_eew_i,
     req_base_i,
+    req_strided_i,
+    req_stride_i,
     req_vstart_i,
     req_evl_i,
     busy_o,
@@ -71,6 +73,8 @@ module nk_vlsu_check (
   input wire req_store_i;
   input wire [1:0] req_eew_i;
   input wire [63:0] req_base_i;
+  input wire req_strided_i;
+  input wire [63:0] req_stride_i;
   input wire [NK_VSTART_W-1:0] req_vstart_i;
   input wire [NK_VL_W-1:0] req_evl_i;
   output wire busy_o;
@@ -83,12 +87,12 @@ module nk_vlsu_check (
 
 
   // ==========================================================================
-  // Registered permission regions
+  // Permission regions
   // ==========================================================================
 
-  // The regions are one cycle behind the core's CSRs and the configuration
-  // bus. A check starts no earlier than the cycle after its dispatch, so it
-  // always sees every CSR write of the instructions before it.
+  // The windows are one cycle behind the configuration bus, and the PMP
+  // bounds follow the core's CSRs, which cannot change while the core holds
+  // the instruction under check at WB.
   reg [NK_PART_W-1:0] tile_part;
   reg [NK_CFG_PART_W-1:0] part_cfg;
   reg [NK_PAGE_W-1:0] win_base_q[0:NK_WINDOWS-1];
@@ -98,12 +102,10 @@ module nk_vlsu_check (
 
   reg [PMP_ADDR_W:0] pmp_lo_d[0:PMP_ENTRIES-1];
   reg [PMP_ADDR_W:0] pmp_top_d[0:PMP_ENTRIES-1];
-  reg [PMP_ADDR_W:0] pmp_lo_q[0:PMP_ENTRIES-1];
-  reg [PMP_ADDR_W:0] pmp_top_q[0:PMP_ENTRIES-1];
-  reg [PMP_ENTRIES-1:0] pmp_on_q;
-  reg [PMP_ENTRIES-1:0] pmp_rd_q;
-  reg [PMP_ENTRIES-1:0] pmp_wr_q;
-  reg [PMP_ENTRIES-1:0] pmp_lock_q;
+  reg [PMP_ENTRIES-1:0] pmp_on;
+  reg [PMP_ENTRIES-1:0] pmp_rd;
+  reg [PMP_ENTRIES-1:0] pmp_wr;
+  reg [PMP_ENTRIES-1:0] pmp_lock;
   reg priv_u_q;
 
   reg [PMP_ADDR_W-1:0] pmp_entry;
@@ -121,10 +123,14 @@ module nk_vlsu_check (
     integer k;
 
     for (k = 0; k < PMP_ENTRIES; k = k + 1) begin
-      pmp_entry  = pmp_addr_i[k*PMP_ADDR_W+:PMP_ADDR_W];
-      pmp_prev   = (k == 0) ? {PMP_ADDR_W{1'b0}} : pmp_addr_i[(k-1)*PMP_ADDR_W+:PMP_ADDR_W];
-      pmp_mode   = pmp_cfg_i[k*PMP_CFG_W+PMP_A_LSB+:2];
+      pmp_entry = pmp_addr_i[k*PMP_ADDR_W+:PMP_ADDR_W];
+      pmp_prev = (k == 0) ? {PMP_ADDR_W{1'b0}} : pmp_addr_i[(k-1)*PMP_ADDR_W+:PMP_ADDR_W];
+      pmp_mode = pmp_cfg_i[k*PMP_CFG_W+PMP_A_LSB+:2];
       napot_mask = pmp_entry ^ (pmp_entry + 1'b1);
+      pmp_on[k] = pmp_mode != PMP_OFF;
+      pmp_rd[k] = pmp_cfg_i[k*PMP_CFG_W+PMP_R];
+      pmp_wr[k] = pmp_cfg_i[k*PMP_CFG_W+PMP_W];
+      pmp_lock[k] = pmp_cfg_i[k*PMP_CFG_W+PMP_L];
       case (pmp_mode)
         PMP_TOR: begin
           pmp_lo_d[k]  = {1'b0, pmp_prev};
@@ -150,31 +156,15 @@ module nk_vlsu_check (
         win_base_q[k]  <= {NK_PAGE_W{1'b0}};
         win_limit_q[k] <= {NK_PAGE_W{1'b0}};
       end
-      for (k = 0; k < PMP_ENTRIES; k = k + 1) begin
-        pmp_lo_q[k]  <= {(PMP_ADDR_W + 1) {1'b0}};
-        pmp_top_q[k] <= {(PMP_ADDR_W + 1) {1'b0}};
-      end
-      win_rd_q   <= {NK_WINDOWS{1'b0}};
-      win_wr_q   <= {NK_WINDOWS{1'b0}};
-      pmp_on_q   <= {PMP_ENTRIES{1'b0}};
-      pmp_rd_q   <= {PMP_ENTRIES{1'b0}};
-      pmp_wr_q   <= {PMP_ENTRIES{1'b0}};
-      pmp_lock_q <= {PMP_ENTRIES{1'b0}};
-      priv_u_q   <= 1'b0;
+      win_rd_q <= {NK_WINDOWS{1'b0}};
+      win_wr_q <= {NK_WINDOWS{1'b0}};
+      priv_u_q <= 1'b0;
     end else begin
       for (k = 0; k < NK_WINDOWS; k = k + 1) begin
         win_base_q[k]  <= part_cfg[NK_CFG_P_WIN_LSB+NK_CFG_WIN_W*k+NK_WIN_BASE_LSB+:NK_PAGE_W];
         win_limit_q[k] <= part_cfg[NK_CFG_P_WIN_LSB+NK_CFG_WIN_W*k+NK_WIN_LIMIT_LSB+:NK_PAGE_W];
         win_rd_q[k]    <= part_cfg[NK_CFG_P_WIN_LSB+NK_CFG_WIN_W*k+NK_WIN_PERM_LSB+NK_PERM_R];
         win_wr_q[k]    <= part_cfg[NK_CFG_P_WIN_LSB+NK_CFG_WIN_W*k+NK_WIN_PERM_LSB+NK_PERM_W_BIT];
-      end
-      for (k = 0; k < PMP_ENTRIES; k = k + 1) begin
-        pmp_lo_q[k]   <= pmp_lo_d[k];
-        pmp_top_q[k]  <= pmp_top_d[k];
-        pmp_on_q[k]   <= pmp_cfg_i[k*PMP_CFG_W+PMP_A_LSB+:2] != PMP_OFF;
-        pmp_rd_q[k]   <= pmp_cfg_i[k*PMP_CFG_W+PMP_R];
-        pmp_wr_q[k]   <= pmp_cfg_i[k*PMP_CFG_W+PMP_W];
-        pmp_lock_q[k] <= pmp_cfg_i[k*PMP_CFG_W+PMP_L];
       end
       priv_u_q <= priv_u_i;
     end
@@ -191,7 +181,10 @@ module nk_vlsu_check (
   reg [NK_VL_W-1:0] ck_evl_q;
   reg [NK_VL_W-1:0] ck_elem_q;
   reg [ADDR_X_W-1:0] ck_addr_q;
+  reg [ADDR_X_W-1:0] ck_step_q;
   reg [3:0] ck_eb_q;
+  reg ck_wild_q;
+  reg [NK_VSTART_W-1:0] ck_vstart_q;
 
   // direct result of a misaligned or empty access
   reg dr_valid_q;
@@ -203,6 +196,7 @@ module nk_vlsu_check (
   reg s1_valid_q;
   reg s1_fast_q;
   reg s1_last_q;
+  reg s1_misalign_q;
   reg [NK_VSTART_W-1:0] s1_elem_q;
   reg [ADDR_X_W-1:0] s1_lo_q;
   reg [ADDR_X_W-1:0] s1_hi_q;
@@ -213,7 +207,15 @@ module nk_vlsu_check (
   wire [ADDR_X_W-1:0] req_lo = {1'b0, req_base_i[NK_PADDR_W-1:0]} + {28'd0, req_lo_off};
   wire [ADDR_X_W-1:0] req_hi = {1'b0, req_base_i[NK_PADDR_W-1:0]} + {28'd0, req_end_off} - 1'b1;
   wire req_empty = {1'b0, req_vstart_i} >= req_evl_i;
-  wire req_misalign = |(req_base_i[2:0] & (req_eb[2:0] - 3'd1));
+  wire req_misalign = !req_strided_i && |(req_base_i[2:0] & (req_eb[2:0] - 3'd1));
+
+  // A strided access is checked element by element from element 0, whose
+  // address is the base; elements below vstart are stepped over. A stride
+  // outside the 41-bit range puts every element after the first out of the
+  // address space.
+  wire [ADDR_X_W-1:0] req_stride = req_stride_i[ADDR_X_W-1:0];
+  wire req_wild = (req_stride_i[63:ADDR_X_W-1] != {(64 - ADDR_X_W + 1) {1'b0}})
+               && (req_stride_i[63:ADDR_X_W-1] != {(64 - ADDR_X_W + 1) {1'b1}});
 
   assign req_ready_o = (ck_state_q == CK_IDLE) && !hold_i;
   assign busy_o      = (ck_state_q != CK_IDLE);
@@ -267,11 +269,11 @@ module nk_vlsu_check (
     pmp_hit_perm    = 1'b0;
     pmp_hit_lock    = 1'b0;
     for (k = PMP_ENTRIES - 1; k >= 0; k = k - 1) begin
-      if (pmp_on_q[k] && (pmp_lo_q[k] <= hi4) && (lo4 < pmp_top_q[k])) begin
+      if (pmp_on[k] && (pmp_lo_d[k] <= hi4) && (lo4 < pmp_top_d[k])) begin
         pmp_found       = 1'b1;
-        pmp_hit_contain = (pmp_lo_q[k] <= lo4) && (hi4 < pmp_top_q[k]);
-        pmp_hit_perm    = ck_store_q ? pmp_wr_q[k] : pmp_rd_q[k];
-        pmp_hit_lock    = pmp_lock_q[k];
+        pmp_hit_contain = (pmp_lo_d[k] <= lo4) && (hi4 < pmp_top_d[k]);
+        pmp_hit_perm    = ck_store_q ? pmp_wr[k] : pmp_rd[k];
+        pmp_hit_lock    = pmp_lock[k];
       end
     end
     if (!pmp_found) begin
@@ -290,6 +292,7 @@ module nk_vlsu_check (
   reg s2_fast_q;
   reg s2_last_q;
   reg s2_ok_q;
+  reg s2_misalign_q;
   reg s2_tile_q;
   reg [NK_VSTART_W-1:0] s2_elem_q;
   reg [NK_PADDR_W-1:0] s2_lo_q;
@@ -302,14 +305,17 @@ module nk_vlsu_check (
   wire fast_fail = s2_valid_q && s2_fast_q && !s2_ok_q;
   wire slow_fail = s2_valid_q && !s2_fast_q && !s2_ok_q;
   wire slow_done = s2_valid_q && !s2_fast_q && s2_ok_q && s2_last_q;
-  wire slow_issue = (ck_state_q == CK_SLOW) && !slow_fail && !slow_done && (ck_elem_q < ck_evl_q);
+  wire slow_step = (ck_state_q == CK_SLOW) && !slow_fail && !slow_done && (ck_elem_q < ck_evl_q);
+  wire slow_skip = ck_elem_q < {1'b0, ck_vstart_q};
+  wire slow_issue = slow_step && !slow_skip;
+  wire [ADDR_X_W-1:0] ck_last = ck_addr_q + {{(ADDR_X_W - 4) {1'b0}}, ck_eb_q} - 1'b1;
   wire slow_is_last = (ck_elem_q + 1'b1) >= ck_evl_q;
 
   always @(*) begin
     res_valid_o = dr_valid_q || fast_pass || slow_fail || slow_done;
     res_fault_o = dr_valid_q ? dr_fault_q : slow_fail;
-    res_cause_o = dr_valid_q ? (ck_store_q ? CAUSE_ST_MISALIGN : CAUSE_LD_MISALIGN)
-                             : (ck_store_q ? CAUSE_ST_ACCESS : CAUSE_LD_ACCESS);
+    res_cause_o = (dr_valid_q || s2_misalign_q) ? (ck_store_q ? CAUSE_ST_MISALIGN : CAUSE_LD_MISALIGN)
+                                                : (ck_store_q ? CAUSE_ST_ACCESS : CAUSE_LD_ACCESS);
     res_tval_o = dr_valid_q ? dr_tval_q : s2_lo_q;
     res_elem_o = dr_valid_q ? dr_elem_q : s2_elem_q;
     res_local_o = dr_valid_q ? !dr_fault_q : (s2_fast_q ? s2_tile_q : ck_tile_q);
@@ -324,7 +330,10 @@ module nk_vlsu_check (
       ck_evl_q   <= {NK_VL_W{1'b0}};
       ck_elem_q  <= {NK_VL_W{1'b0}};
       ck_addr_q  <= {ADDR_X_W{1'b0}};
+      ck_step_q  <= {ADDR_X_W{1'b0}};
       ck_eb_q    <= 4'd0;
+      ck_wild_q  <= 1'b0;
+      ck_vstart_q <= {NK_VSTART_W{1'b0}};
       dr_valid_q <= 1'b0;
       dr_fault_q <= 1'b0;
       dr_tval_q  <= {NK_PADDR_W{1'b0}};
@@ -332,6 +341,7 @@ module nk_vlsu_check (
       s1_valid_q <= 1'b0;
       s1_fast_q  <= 1'b0;
       s1_last_q  <= 1'b0;
+      s1_misalign_q <= 1'b0;
       s1_elem_q  <= {NK_VSTART_W{1'b0}};
       s1_lo_q    <= {ADDR_X_W{1'b0}};
       s1_hi_q    <= {ADDR_X_W{1'b0}};
@@ -339,6 +349,7 @@ module nk_vlsu_check (
       s2_fast_q  <= 1'b0;
       s2_last_q  <= 1'b0;
       s2_ok_q    <= 1'b0;
+      s2_misalign_q <= 1'b0;
       s2_tile_q  <= 1'b0;
       s2_elem_q  <= {NK_VSTART_W{1'b0}};
       s2_lo_q    <= {NK_PADDR_W{1'b0}};
@@ -350,7 +361,8 @@ module nk_vlsu_check (
       s2_valid_q <= s1_valid_q && !slow_fail && !slow_done && !fast_pass;
       s2_fast_q  <= s1_fast_q;
       s2_last_q  <= s1_last_q;
-      s2_ok_q    <= range_ok;
+      s2_ok_q    <= range_ok && !s1_misalign_q;
+      s2_misalign_q <= s1_misalign_q;
       s2_tile_q  <= in_tile;
       s2_elem_q  <= s1_elem_q;
       s2_lo_q    <= s1_lo_q[NK_PADDR_W-1:0];
@@ -359,22 +371,27 @@ module nk_vlsu_check (
         CK_IDLE: begin
           if (req_take) begin
             ck_store_q <= req_store_i;
-            ck_evl_q   <= req_evl_i;
-            ck_high_q  <= |req_base_i[63:NK_PADDR_W];
-            ck_eb_q    <= req_eb;
-            ck_elem_q  <= {1'b0, req_vstart_i};
-            ck_addr_q  <= req_lo;
+            ck_evl_q <= req_evl_i;
+            ck_high_q <= |req_base_i[63:NK_PADDR_W];
+            ck_eb_q <= req_eb;
+            ck_tile_q <= 1'b0;
+            ck_wild_q <= req_strided_i && req_wild;
+            ck_vstart_q <= req_vstart_i;
+            ck_elem_q <= req_strided_i ? {NK_VL_W{1'b0}} : {1'b0, req_vstart_i};
+            ck_addr_q <= req_strided_i ? {1'b0, req_base_i[NK_PADDR_W-1:0]} : req_lo;
+            ck_step_q <= req_strided_i ? req_stride : {{(ADDR_X_W - 4) {1'b0}}, req_eb};
             dr_valid_q <= req_empty || req_misalign;
             dr_fault_q <= !req_empty;
-            dr_tval_q  <= req_lo[NK_PADDR_W-1:0];
-            dr_elem_q  <= req_vstart_i;
-            s1_valid_q <= !req_empty && !req_misalign;
-            s1_fast_q  <= 1'b1;
-            s1_last_q  <= 1'b1;
-            s1_elem_q  <= req_vstart_i;
-            s1_lo_q    <= req_lo;
-            s1_hi_q    <= req_hi;
-            ck_state_q <= (req_empty || req_misalign) ? CK_DRAIN : CK_FAST;
+            dr_tval_q <= req_lo[NK_PADDR_W-1:0];
+            dr_elem_q <= req_vstart_i;
+            s1_valid_q <= !req_empty && !req_misalign && !req_strided_i;
+            s1_fast_q <= 1'b1;
+            s1_last_q <= 1'b1;
+            s1_misalign_q <= 1'b0;
+            s1_elem_q <= req_vstart_i;
+            s1_lo_q <= req_lo;
+            s1_hi_q <= req_hi;
+            ck_state_q <= (req_empty || req_misalign) ? CK_DRAIN : req_strided_i ? CK_SLOW : CK_FAST;
           end
         end
 
@@ -391,13 +408,17 @@ module nk_vlsu_check (
         CK_SLOW: begin
           if (slow_issue) begin
             s1_valid_q <= 1'b1;
-            s1_fast_q  <= 1'b0;
-            s1_last_q  <= slow_is_last;
-            s1_elem_q  <= ck_elem_q[NK_VSTART_W-1:0];
-            s1_lo_q    <= ck_addr_q;
-            s1_hi_q    <= ck_addr_q + {{(ADDR_X_W - 4) {1'b0}}, ck_eb_q} - 1'b1;
-            ck_elem_q  <= ck_elem_q + 1'b1;
-            ck_addr_q  <= ck_addr_q + {{(ADDR_X_W - 4) {1'b0}}, ck_eb_q};
+            s1_fast_q <= 1'b0;
+            s1_last_q <= slow_is_last;
+            s1_misalign_q <= |(ck_addr_q[2:0] & (ck_eb_q[2:0] - 3'd1));
+            s1_elem_q <= ck_elem_q[NK_VSTART_W-1:0];
+            s1_lo_q <= ck_addr_q;
+            // an element past the first of a wild stride lies outside the space
+            s1_hi_q <= (ck_wild_q && (ck_elem_q != {NK_VL_W{1'b0}})) ? {ADDR_X_W{1'b1}} : ck_last;
+          end
+          if (slow_step) begin
+            ck_elem_q <= ck_elem_q + 1'b1;
+            ck_addr_q <= ck_addr_q + ck_step_q;
           end
           if (slow_fail || slow_done) begin
             ck_state_q <= CK_IDLE;

@@ -1,16 +1,13 @@
 // ============================================================================
-// nk_vlsu_pack.v : memory byte order to lane layout and back
+// nk_vlsu_pack.v : memory byte order to lane layout
 // ============================================================================
 
 module nk_vlsu_pack (
-    ld_layout_i,
-    ld_mem_i,
-    ld_be_i,
-    ld_lane_o,
-    ld_be_o,
-    st_layout_i,
-    st_lane_i,
-    st_mem_o
+    layout_i,
+    mem_i,
+    be_i,
+    lane_o,
+    be_o
 );
 
   `include "nk_vec.vh"
@@ -24,14 +21,11 @@ module nk_vlsu_pack (
   localparam [2:0] LAY_E32 = 3'd2;
   localparam [2:0] LAY_E64 = 3'd3;
 
-  input wire [2:0] ld_layout_i;
-  input wire [NK_GROUP_W-1:0] ld_mem_i;
-  input wire [GROUP_BYTES-1:0] ld_be_i;
-  output reg [NK_GROUP_W-1:0] ld_lane_o;
-  output reg [GROUP_BYTES-1:0] ld_be_o;
-  input wire [2:0] st_layout_i;
-  input wire [NK_GROUP_W-1:0] st_lane_i;
-  output reg [NK_GROUP_W-1:0] st_mem_o;
+  input wire [2:0] layout_i;
+  input wire [NK_GROUP_W-1:0] mem_i;
+  input wire [GROUP_BYTES-1:0] be_i;
+  output reg [NK_GROUP_W-1:0] lane_o;
+  output reg [GROUP_BYTES-1:0] be_o;
 
   // ==========================================================================
   // Byte permutations for EEW 8 to 64
@@ -39,12 +33,10 @@ module nk_vlsu_pack (
 
   // Memory byte b of the group is byte q of element k = b / eb, which sits in
   // logical lane k mod 4 at lane byte (k / 4) * eb + q.
-  wire [ NK_GROUP_W-1:0] ld_eew  [0:3];
+  wire [ NK_GROUP_W-1:0] by_eew  [0:3];
   wire [GROUP_BYTES-1:0] be_eew  [0:3];
-  wire [ NK_GROUP_W-1:0] st_eew  [0:3];
-  wire [ NK_GROUP_W-1:0] ld_bits;
+  wire [ NK_GROUP_W-1:0] by_bits;
   wire [GROUP_BYTES-1:0] be_bits;
-  wire [ NK_GROUP_W-1:0] st_bits;
 
   genvar eew;
   genvar b;
@@ -56,9 +48,8 @@ module nk_vlsu_pack (
         localparam LANE = ELEM % NK_LANES;
         localparam LBYTE = (ELEM / NK_LANES) * EB + (b % EB);
         localparam DST = LANE * LANE_BYTES + LBYTE;
-        assign ld_eew[eew][DST*8+:8] = ld_mem_i[b*8+:8];
-        assign be_eew[eew][DST]      = ld_be_i[b];
-        assign st_eew[eew][b*8+:8]   = st_lane_i[DST*8+:8];
+        assign by_eew[eew][DST*8+:8] = mem_i[b*8+:8];
+        assign be_eew[eew][DST]      = be_i[b];
       end
     end
 
@@ -71,12 +62,11 @@ module nk_vlsu_pack (
     for (b = 0; b < NK_GROUP_W; b = b + 1) begin : g_bit
       localparam LANE_B = b % NK_LANES;
       localparam DST_B = LANE_B * NK_LANE_W + b / NK_LANES;
-      assign ld_bits[DST_B] = ld_mem_i[b];
-      assign st_bits[b]     = st_lane_i[DST_B];
+      assign by_bits[DST_B] = mem_i[b];
     end
     for (b = 0; b < GROUP_BYTES; b = b + 1) begin : g_bit_be
       localparam MBYTE = b % LANE_BYTES;
-      assign be_bits[b] = |ld_be_i[MBYTE*4+:4];
+      assign be_bits[b] = |be_i[MBYTE*4+:4];
     end
   endgenerate
 
@@ -85,35 +75,27 @@ module nk_vlsu_pack (
   // ==========================================================================
 
   always @(*) begin
-    case (ld_layout_i)
+    case (layout_i)
       LAY_E8: begin
-        ld_lane_o = ld_eew[0];
-        ld_be_o   = be_eew[0];
+        lane_o = by_eew[0];
+        be_o   = be_eew[0];
       end
       LAY_E16: begin
-        ld_lane_o = ld_eew[1];
-        ld_be_o   = be_eew[1];
+        lane_o = by_eew[1];
+        be_o   = be_eew[1];
       end
       LAY_E32: begin
-        ld_lane_o = ld_eew[2];
-        ld_be_o   = be_eew[2];
+        lane_o = by_eew[2];
+        be_o   = be_eew[2];
       end
       LAY_E64: begin
-        ld_lane_o = ld_eew[3];
-        ld_be_o   = be_eew[3];
+        lane_o = by_eew[3];
+        be_o   = be_eew[3];
       end
       default: begin
-        ld_lane_o = ld_bits;
-        ld_be_o   = be_bits;
+        lane_o = by_bits;
+        be_o   = be_bits;
       end
-    endcase
-
-    case (st_layout_i)
-      LAY_E8:  st_mem_o = st_eew[0];
-      LAY_E16: st_mem_o = st_eew[1];
-      LAY_E32: st_mem_o = st_eew[2];
-      LAY_E64: st_mem_o = st_eew[3];
-      default: st_mem_o = st_bits;
     endcase
   end
 

@@ -13,7 +13,16 @@ module nk_vlsu_remote (
     gat_ready_o,
     gat_data_o,
     gat_take_i,
+    el_valid_i,
+    el_ready_o,
+    el_store_i,
+    el_size_i,
+    el_addr_i,
+    el_mask_i,
+    el_wdata_i,
+    el_id_i,
     st_valid_i,
+    st_last_i,
     st_ready_o,
     st_word_i,
     st_data_i,
@@ -60,7 +69,16 @@ module nk_vlsu_remote (
   output reg gat_ready_o;
   output reg [WIN_WORDS*NK_WORD_W-1:0] gat_data_o;
   input wire gat_take_i;
+  input wire el_valid_i;
+  output wire el_ready_o;
+  input wire el_store_i;
+  input wire [NK_SIZE_W-1:0] el_size_i;
+  input wire [NK_PADDR_W-1:0] el_addr_i;
+  input wire [NK_BLOCK_BYTES-1:0] el_mask_i;
+  input wire [NK_BLOCK_W-1:0] el_wdata_i;
+  input wire [NK_VLSU_ID_W-1:0] el_id_i;
   input wire st_valid_i;
+  input wire st_last_i;
   output wire st_ready_o;
   input wire [WORD_ADDR_W-1:0] st_word_i;
   input wire [WIN_WORDS*NK_WORD_W-1:0] st_data_i;
@@ -69,7 +87,7 @@ module nk_vlsu_remote (
   output reg vrreq_valid_o;
   input wire vrreq_ready_i;
   output reg [NK_OP_W-1:0] vrreq_op_o;
-  output wire [NK_SIZE_W-1:0] vrreq_size_o;
+  output reg [NK_SIZE_W-1:0] vrreq_size_o;
   output reg [NK_PADDR_W-1:0] vrreq_addr_o;
   output reg [NK_BLOCK_BYTES-1:0] vrreq_mask_o;
   output reg [NK_BLOCK_W-1:0] vrreq_wdata_o;
@@ -82,8 +100,6 @@ module nk_vlsu_remote (
   input wire [BEAT_W-1:0] vrrsp_data_i;
   input wire vrrsp_err_i;
 
-
-  assign vrreq_size_o = NK_SZ_64;
 
   wire req_free = !vrreq_valid_o || vrreq_ready_i;
 
@@ -136,45 +152,61 @@ module nk_vlsu_remote (
   // ==========================================================================
 
   // A group window touches one block, or two when it starts in the upper
-  // half of a block. Each touched block is written once with its own mask.
-  reg st_full_q;
-  reg st_second_q;
-  reg [BLK_ADDR_W-1:0] st_blk_q;
-  reg [2*NK_BLOCK_W-1:0] st_img_q;
-  reg [2*NK_BLOCK_BYTES-1:0] st_msk_q;
+  // half of a block. Windows are gathered into one pending block, which is
+  // written when a window reaches past it or the access ends, so an aligned
+  // access sends each block once with all its bytes. The window stays at the
+  // input until it has been taken in, in one to three cycles.
+  localparam [1:0] PH_LOW = 2'd0;
+  localparam [1:0] PH_HIGH = 2'd1;
+  localparam [1:0] PH_FLUSH = 2'd2;
+
+  reg [1:0] st_phase_q;
+  reg pend_valid_q;
+  reg [BLK_ADDR_W-1:0] pend_blk_q;
+  reg [NK_BLOCK_W-1:0] pend_data_q;
+  reg [NK_BLOCK_BYTES-1:0] pend_mask_q;
   reg [ST_CNT_W-1:0] st_out_q;
   reg [2:0] st_id_q;
 
-  reg [2*NK_BLOCK_W-1:0] st_img_d;
-  reg [2*NK_BLOCK_BYTES-1:0] st_msk_d;
-
-  always @(*) begin : store_image
-    integer k;
-
-    st_img_d = {(2 * NK_BLOCK_W) {1'b0}};
-    st_msk_d = {(2 * NK_BLOCK_BYTES) {1'b0}};
-    for (k = 0; k < WIN_WORDS; k = k + 1) begin
-      st_img_d[({29'd0, st_word_i[NK_BANK_W-1:0]}+k)*NK_WORD_W+:NK_WORD_W] =
-          st_data_i[k*NK_WORD_W+:NK_WORD_W];
-      st_msk_d[({29'd0, st_word_i[NK_BANK_W-1:0]}+k)*NK_WORD_BYTES+:NK_WORD_BYTES] =
-          st_mask_i[k*NK_WORD_BYTES+:NK_WORD_BYTES];
-    end
-  end
-
-  wire st_lo_any = |st_msk_q[NK_BLOCK_BYTES-1:0];
-  wire st_hi_any = |st_msk_q[2*NK_BLOCK_BYTES-1:NK_BLOCK_BYTES];
+  wire [BLK_ADDR_W-1:0] st_blk = st_word_i[WORD_ADDR_W-1:NK_BANK_W];
+  wire [BLK_ADDR_W-1:0] st_blk_next = st_blk + 1'b1;
+  wire [2*NK_BLOCK_W-1:0] st_image = {{(2 * NK_BLOCK_W - WIN_WORDS * NK_WORD_W) {1'b0}}, st_data_i}
+                                   << {st_word_i[NK_BANK_W-1:0], 6'd0};
+  wire [2*NK_BLOCK_BYTES-1:0] st_block_mask = {
+    {(2 * NK_BLOCK_BYTES - WIN_WORDS * NK_WORD_BYTES) {1'b0}}, st_mask_i
+  } << {st_word_i[NK_BANK_W-1:0], 3'd0};
+  wire [NK_BLOCK_BYTES-1:0] st_lo_mask = st_block_mask[NK_BLOCK_BYTES-1:0];
+  wire [NK_BLOCK_BYTES-1:0] st_hi_mask = st_block_mask[2*NK_BLOCK_BYTES-1:NK_BLOCK_BYTES];
+  wire st_lo_any = |st_lo_mask;
+  wire st_hi_any = |st_hi_mask;
   wire st_room = st_out_q < (ST_MAX - 1);
-  wire st_send_lo = st_full_q && !st_second_q && st_lo_any;
-  wire st_send_hi = st_full_q && (st_second_q || !st_lo_any) && st_hi_any;
-  wire st_send = (st_send_lo || st_send_hi) && st_room && req_free;
-  wire st_finish = st_full_q && ((st_send && (st_send_hi || !st_hi_any))
-                              || (!st_lo_any && !st_hi_any));
   wire st_ack = vrrsp_valid_i && vrrsp_store_i;
 
-  assign st_ready_o = !st_full_q;
-  assign st_idle_o  = !st_full_q && (st_out_q == {ST_CNT_W{1'b0}});
+  // What the window still needs this cycle: the pending block sent first
+  // when the window's lower part belongs to another block, its lower part
+  // merged, the completed lower block sent and the upper part taken, and at
+  // the end of the access the pending block sent.
+  wire st_other = pend_valid_q && (pend_blk_q != st_blk);
+  wire st_want = st_valid_i && pend_valid_q
+              && (((st_phase_q == PH_LOW) && st_lo_any && st_other)
+                  || (st_phase_q == PH_HIGH) || (st_phase_q == PH_FLUSH));
+  wire st_send = st_want && st_room && req_free;
+  wire st_merge = st_valid_i && (st_phase_q == PH_LOW) && st_lo_any && !st_other;
+  wire st_low_done = st_valid_i && (st_phase_q == PH_LOW) && !(st_lo_any && st_other);
+  wire st_take_high = st_valid_i && (st_phase_q == PH_HIGH) && (!pend_valid_q || st_send);
+  wire st_done = (st_low_done && !st_hi_any && !st_last_i)
+              || (st_take_high && !st_last_i)
+              || (st_valid_i && (st_phase_q == PH_FLUSH) && (!pend_valid_q || st_send));
 
-  wire blk_send = blk_want && !st_full_q && req_free;
+  assign st_ready_o = st_done;
+  assign st_idle_o  = !pend_valid_q && (st_out_q == {ST_CNT_W{1'b0}});
+
+  // Element requests of strided accesses go ahead of block reads and behind
+  // block writes; an element store takes a store identifier like a block.
+  wire el_send = el_valid_i && req_free && !st_want && (!el_store_i || st_room);
+  wire blk_send = blk_want && !st_want && req_free && !el_valid_i;
+
+  assign el_ready_o = el_send;
 
   // ==========================================================================
   // Request register and state
@@ -184,6 +216,7 @@ module nk_vlsu_remote (
     if (!rst_ni) begin
       vrreq_valid_o <= 1'b0;
       vrreq_op_o    <= NK_OP_READ;
+      vrreq_size_o  <= NK_SZ_64;
       vrreq_addr_o  <= {NK_PADDR_W{1'b0}};
       vrreq_mask_o  <= {NK_BLOCK_BYTES{1'b0}};
       vrreq_id_o    <= {NK_VLSU_ID_W{1'b0}};
@@ -192,10 +225,10 @@ module nk_vlsu_remote (
       iss_rel_q     <= {REL_W{1'b0}};
       free_rel_q    <= {REL_W{1'b0}};
       ring_rdy_q    <= {RING{1'b0}};
-      st_full_q     <= 1'b0;
-      st_second_q   <= 1'b0;
-      st_blk_q      <= {BLK_ADDR_W{1'b0}};
-      st_msk_q      <= {(2 * NK_BLOCK_BYTES) {1'b0}};
+      st_phase_q    <= PH_LOW;
+      pend_valid_q  <= 1'b0;
+      pend_blk_q    <= {BLK_ADDR_W{1'b0}};
+      pend_mask_q   <= {NK_BLOCK_BYTES{1'b0}};
       st_out_q      <= {ST_CNT_W{1'b0}};
       st_id_q       <= 3'd0;
     end else begin
@@ -214,6 +247,7 @@ module nk_vlsu_remote (
         if (blk_send && !st_send) begin
           vrreq_valid_o <= 1'b1;
           vrreq_op_o <= NK_OP_READ;
+          vrreq_size_o <= NK_SZ_64;
           vrreq_addr_o <= {
             blk_lo_q + {{(BLK_ADDR_W - REL_W) {1'b0}}, iss_rel_q}, {NK_BLOCK_LSB{1'b0}}
           };
@@ -231,26 +265,46 @@ module nk_vlsu_remote (
       end
 
       // store blocks
-      if (st_valid_i && st_ready_o) begin
-        st_full_q   <= 1'b1;
-        st_second_q <= 1'b0;
-        st_blk_q    <= st_word_i[WORD_ADDR_W-1:NK_BANK_W];
-        st_msk_q    <= st_msk_d;
+      if (el_send) begin
+        vrreq_valid_o <= 1'b1;
+        vrreq_op_o    <= el_store_i ? NK_OP_WRITE : NK_OP_READ;
+        vrreq_size_o  <= el_size_i;
+        vrreq_addr_o  <= el_addr_i;
+        vrreq_mask_o  <= el_mask_i;
+        vrreq_id_o    <= el_store_i ? (ST_ID_BASE | {1'b0, st_id_q}) : el_id_i;
+        if (el_store_i) begin
+          st_id_q <= st_id_q + 1'b1;
+        end
       end
       if (st_send) begin
         vrreq_valid_o <= 1'b1;
-        vrreq_op_o <= NK_OP_WRITE;
-        vrreq_addr_o <= {st_blk_q + {{(BLK_ADDR_W - 1) {1'b0}}, st_send_hi}, {NK_BLOCK_LSB{1'b0}}};
-        vrreq_mask_o  <= st_send_hi ? st_msk_q[2*NK_BLOCK_BYTES-1:NK_BLOCK_BYTES]
-                                    : st_msk_q[NK_BLOCK_BYTES-1:0];
-        vrreq_id_o <= ST_ID_BASE | {1'b0, st_id_q};
-        st_id_q <= st_id_q + 1'b1;
-        st_second_q <= 1'b1;
+        vrreq_op_o    <= NK_OP_WRITE;
+        vrreq_size_o  <= NK_SZ_64;
+        vrreq_addr_o  <= {pend_blk_q, {NK_BLOCK_LSB{1'b0}}};
+        vrreq_mask_o  <= pend_mask_q;
+        vrreq_id_o    <= ST_ID_BASE | {1'b0, st_id_q};
+        st_id_q       <= st_id_q + 1'b1;
+        pend_valid_q  <= 1'b0;
       end
-      if (st_finish) begin
-        st_full_q <= 1'b0;
+      if (st_merge) begin
+        pend_valid_q <= 1'b1;
+        pend_blk_q   <= st_blk;
+        pend_mask_q  <= (pend_valid_q ? pend_mask_q : {NK_BLOCK_BYTES{1'b0}}) | st_lo_mask;
       end
-      st_out_q <= st_out_q + {{(ST_CNT_W - 1) {1'b0}}, st_send} - {{(ST_CNT_W - 1) {1'b0}}, st_ack};
+      if (st_take_high && st_hi_any) begin
+        pend_valid_q <= 1'b1;
+        pend_blk_q   <= st_blk_next;
+        pend_mask_q  <= st_hi_mask;
+      end
+      if (st_done) begin
+        st_phase_q <= PH_LOW;
+      end else if (st_low_done) begin
+        st_phase_q <= st_hi_any ? PH_HIGH : PH_FLUSH;
+      end else if (st_take_high) begin
+        st_phase_q <= PH_FLUSH;
+      end
+      st_out_q <= st_out_q + {{(ST_CNT_W - 1) {1'b0}}, st_send || (el_send && el_store_i)}
+                           - {{(ST_CNT_W - 1) {1'b0}}, st_ack};
     end
   end
 
@@ -259,11 +313,18 @@ module nk_vlsu_remote (
   // ==========================================================================
 
   always @(posedge clk_i) begin
-    if (st_valid_i && st_ready_o) begin
-      st_img_q <= st_img_d;
+    // Bytes of different groups in one block do not overlap, and a window
+    // is zero outside its group, so a merge is an OR.
+    if (st_merge) begin
+      pend_data_q <= (pend_valid_q ? pend_data_q : {NK_BLOCK_W{1'b0}}) | st_image[NK_BLOCK_W-1:0];
     end
-    if (st_send) begin
-      vrreq_wdata_o <= st_send_hi ? st_img_q[2*NK_BLOCK_W-1:NK_BLOCK_W] : st_img_q[NK_BLOCK_W-1:0];
+    if (st_take_high && st_hi_any) begin
+      pend_data_q <= st_image[2*NK_BLOCK_W-1:NK_BLOCK_W];
+    end
+    if (el_send) begin
+      vrreq_wdata_o <= el_wdata_i;
+    end else if (st_send) begin
+      vrreq_wdata_o <= pend_data_q;
     end else if (blk_send) begin
       vrreq_wdata_o <= {NK_BLOCK_W{1'b0}};
     end

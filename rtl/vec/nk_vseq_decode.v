@@ -221,6 +221,9 @@ module nk_vseq_decode (
             end
             default: ok = 1'b0;
           endcase
+        end else if (!f_mew && (f_mop == 2'b10)) begin
+          mem_mode_o = NK_VMODE_STRIDE;
+          ok = (f_nf == 3'd0) && !vill_i && (emul_log >= -4'sd3) && (emul_log <= 4'sd3);
         end
       end
 

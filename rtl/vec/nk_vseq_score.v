@@ -209,9 +209,12 @@ module nk_vseq_score (
       if (alloc_i) begin
         older_q[alloc_slot_i]      <= valid_i;
         write_pend_q[alloc_slot_i] <= word_range(alloc_dst_lo_i, alloc_dst_hi_i);
-        src1_pend_q[alloc_slot_i]  <= word_range(alloc_src1_lo_i, alloc_src1_hi_i);
-        src2_pend_q[alloc_slot_i]  <= word_range(alloc_src2_lo_i, alloc_src2_hi_i);
-        v0_pend_q[alloc_slot_i]    <= alloc_v0_i;
+        // memory slots read no vs1
+        if (alloc_slot_i < MEM_SLOT) begin
+          src1_pend_q[alloc_slot_i] <= word_range(alloc_src1_lo_i, alloc_src1_hi_i);
+        end
+        src2_pend_q[alloc_slot_i] <= word_range(alloc_src2_lo_i, alloc_src2_hi_i);
+        v0_pend_q[alloc_slot_i]   <= alloc_v0_i;
       end
     end
   end
@@ -276,7 +279,7 @@ module nk_vseq_score (
 
   reg [WORDS-1:0] mem_writes;
   reg [WORDS-1:0] mem_reads;
-  reg [WORDS+WINDOW-1:0] mem_line;
+  reg [WORDS-1:0] mem_blocked;
   reg [WINDOW-1:0] mem_window;
   reg [GROUPS_W-1:0] mem_first;
 
@@ -292,9 +295,21 @@ module nk_vseq_score (
         mem_reads  = mem_reads | read_pend[i];
       end
     end
-    mem_line   = {{WINDOW{1'b0}}, mem_store ? mem_writes : (mem_writes | mem_reads)};
-    mem_window = mem_line[{1'b0, mem_vreg, 1'b0}+:WINDOW];
-    mem_first  = mem_words;
+    mem_blocked = mem_store ? mem_writes : (mem_writes | mem_reads);
+    // The group of 2^n registers starts on a multiple of 2^n, so window word
+    // w takes its upper index bits from vd and its lower ones from w.
+    for (w = 0; w < WINDOW; w = w + 1) begin
+      if (w >= 8) begin
+        mem_window[w] = mem_blocked[{mem_vreg[4:3], w[3:0]}];
+      end else if (w >= 4) begin
+        mem_window[w] = mem_blocked[{mem_vreg[4:2], w[2:0]}];
+      end else if (w >= 2) begin
+        mem_window[w] = mem_blocked[{mem_vreg[4:1], w[1:0]}];
+      end else begin
+        mem_window[w] = mem_blocked[{mem_vreg, w[0]}];
+      end
+    end
+    mem_first = mem_words;
     for (w = WINDOW - 1; w >= 0; w = w - 1) begin
       if (mem_window[w] && (w < mem_words)) begin
         mem_first = w[GROUPS_W-1:0];

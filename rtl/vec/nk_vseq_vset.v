@@ -44,7 +44,8 @@ module nk_vseq_vset (
   reg new_vill;
   reg signed [3:0] new_lmul_log;
   reg [3:0] vlmax_log;
-  reg [NK_VL_W:0] vlmax;
+  reg [NK_VL_W-1:0] vlmax;
+  reg avl_over;
   reg signed [4:0] old_ratio;
   reg signed [4:0] new_ratio;
 
@@ -66,7 +67,12 @@ module nk_vseq_vset (
                 || ((insn_i[31:30] == 2'b10) && (rs2_i[63:11] != 53'd0))
 ;
     vlmax_log = 4'd6 - {2'b00, new_vtype_raw[4:3]} + new_lmul_log;
-    vlmax = {{NK_VL_W{1'b0}}, 1'b1} << vlmax_log;
+    vlmax = {{(NK_VL_W - 1) {1'b0}}, 1'b1} << vlmax_log;
+
+    // AVL reaches VLMAX = 2^k when any of its bits from k up is set, which
+    // is shallower than a 64-bit comparison on the dispatch path.
+    avl_over = (avl[63:NK_VL_W] != {(64 - NK_VL_W) {1'b0}})
+            || ((avl[NK_VL_W-1:0] & ({NK_VL_W{1'b1}} << vlmax_log)) != {NK_VL_W{1'b0}});
     old_ratio = $signed({3'b000, vtype_sew_i}) - {lmul_log[3], lmul_log};
     new_ratio = $signed({3'b000, new_vtype_raw[4:3]}) - {new_lmul_log[3], new_lmul_log};
 
@@ -81,8 +87,8 @@ module nk_vseq_vset (
       vset_vl_o = {NK_VL_W{1'b0}};
     end else if (avl_keep) begin
       vset_vl_o = vl_i;
-    end else if (avl_max || (avl >= {53'd0, vlmax})) begin
-      vset_vl_o = vlmax[NK_VL_W-1:0];
+    end else if (avl_max || avl_over) begin
+      vset_vl_o = vlmax;
     end else begin
       vset_vl_o = avl[NK_VL_W-1:0];
     end

@@ -29,6 +29,7 @@ module nk_vlsu_chk (
     input logic         vrreq_ready_i,
     input logic [  3:0] vrreq_op_o,
     input logic [ 39:0] vrreq_addr_o,
+    input logic [  2:0] vrreq_size_o,
     input logic [ 63:0] vrreq_mask_o,
     input logic [  3:0] vrreq_id_o,
     input logic         vrreq_fault_i,
@@ -51,7 +52,7 @@ module nk_vlsu_chk (
     input logic         lr_store_q
 );
 
-  localparam int WF_DEPTH = 8;
+  localparam int WF_DEPTH = 6;
   localparam int TF_DEPTH = 4;
   localparam int QD = 8;
 
@@ -113,7 +114,10 @@ module nk_vlsu_chk (
     vlreq_valid_o && !vlreq_we_o |-> vlreq_count_o <= 4'd5);
   a_vrreq_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    vrreq_valid_o |-> vrreq_addr_o[5:0] == 6'd0);
+    vrreq_valid_o |-> (vrreq_addr_o[5:0] & ~(6'h3f << vrreq_size_o)) == 6'd0);
+  a_vrreq_size :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    vrreq_valid_o |-> vrreq_size_o == 3'd6 || vrreq_size_o <= 3'd3);
 
   // A blocked request cannot occur while the element check is correct.
   a_local_not_blocked :

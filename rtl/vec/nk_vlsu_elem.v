@@ -1,0 +1,321 @@
+// ============================================================================
+// nk_vlsu_elem.v : strided accesses, one request per element
+// ============================================================================
+
+module nk_vlsu_elem (
+    clk_i,
+    rst_ni,
+    start_i,
+    store_i,
+    eew_i,
+    base_i,
+    stride_i,
+    slot_i,
+    g0_i,
+    gend_i,
+    mask_ready_i,
+    avail_i,
+    busy_o,
+    group_o,
+    group_en_i,
+    st_valid_i,
+    st_data_i,
+    st_en_i,
+    st_ready_o,
+    st_done_o,
+    ld_valid_o,
+    ld_slot_o,
+    ld_group_o,
+    ld_data_o,
+    ld_en_o,
+    ld_ready_i,
+    ld_done_o,
+    req_valid_o,
+    req_ready_i,
+    req_store_o,
+    req_size_o,
+    req_addr_o,
+    req_mask_o,
+    req_wdata_o,
+    req_id_o,
+    rsp_valid_i,
+    rsp_id_i,
+    rsp_data_i
+);
+
+  `include "nk_addr.vh"
+  `include "nk_mem.vh"
+  `include "nk_vec.vh"
+
+  localparam GROUP_BYTES = NK_GROUP_W / 8;
+  localparam GROUPS_W = 5;
+  localparam ADDR_X_W = NK_PADDR_W + 1;
+  localparam IDS = 4;
+  localparam [NK_VLSU_ID_W-1:0] ID_BASE = 4'd4;
+  localparam BEAT_W = 128;
+
+  input wire clk_i;
+  input wire rst_ni;
+  input wire start_i;
+  input wire store_i;
+  input wire [1:0] eew_i;
+  input wire [NK_PADDR_W-1:0] base_i;
+  input wire [ADDR_X_W-1:0] stride_i;
+  input wire slot_i;
+  input wire [GROUPS_W-1:0] g0_i;
+  input wire [GROUPS_W-1:0] gend_i;
+  input wire mask_ready_i;
+  input wire [GROUPS_W-1:0] avail_i;
+  output wire busy_o;
+  output wire [3:0] group_o;
+  input wire [GROUP_BYTES-1:0] group_en_i;
+  input wire st_valid_i;
+  input wire [NK_GROUP_W-1:0] st_data_i;
+  input wire [GROUP_BYTES-1:0] st_en_i;
+  output wire st_ready_o;
+  output wire st_done_o;
+  output wire ld_valid_o;
+  output wire ld_slot_o;
+  output wire [GROUPS_W-1:0] ld_group_o;
+  output wire [NK_GROUP_W-1:0] ld_data_o;
+  output wire [GROUP_BYTES-1:0] ld_en_o;
+  input wire ld_ready_i;
+  output wire ld_done_o;
+  output wire req_valid_o;
+  input wire req_ready_i;
+  output wire req_store_o;
+  output wire [NK_SIZE_W-1:0] req_size_o;
+  output wire [NK_PADDR_W-1:0] req_addr_o;
+  output wire [NK_BLOCK_BYTES-1:0] req_mask_o;
+  output wire [NK_BLOCK_W-1:0] req_wdata_o;
+  output wire [NK_VLSU_ID_W-1:0] req_id_o;
+  input wire rsp_valid_i;
+  input wire [NK_VLSU_ID_W-1:0] rsp_id_i;
+  input wire [BEAT_W-1:0] rsp_data_i;
+
+  // ==========================================================================
+  // Element walk
+  // ==========================================================================
+
+  // Elements are visited in order from element 0, whose address is the base,
+  // one a cycle; the walk steps over the elements of the groups before the
+  // first group to move. Within a group, an enabled element sends one
+  // request and every other element is stepped over.
+  reg active_q;
+  reg store_q;
+  reg slot_q;
+  reg [1:0] eew_q;
+  reg [ADDR_X_W-1:0] addr_q;
+  reg [ADDR_X_W-1:0] stride_q;
+  reg [NK_VL_W-1:0] elem_q;
+  reg [GROUPS_W-1:0] group_q;
+  reg [GROUPS_W-1:0] gend_q;
+  reg held_q;
+  reg [NK_GROUP_W-1:0] data_q;
+  reg [GROUP_BYTES-1:0] en_q;
+  reg [GROUP_BYTES-1:0] got_q;  // bytes that arrived or are not wanted
+
+  // load responses outstanding, by identifier
+  reg [IDS-1:0] id_busy_q;
+  reg [4:0] id_offset_q[0:IDS-1];
+  reg [3:0] id_lane_q[0:IDS-1];
+
+  wire [4:0] elems_log = 5'd5 - {3'd0, eew_q};
+  wire [NK_VL_W-1:0] group_first = {{(NK_VL_W - GROUPS_W) {1'b0}}, group_q} << elems_log;
+  wire [NK_VL_W-1:0] group_next = {{(NK_VL_W - GROUPS_W) {1'b0}}, group_q + 1'b1} << elems_log;
+  wire walking = elem_q < group_first;
+  wire in_reach = !walking && (elem_q < group_next);
+  wire [4:0] offset = elem_q[4:0] << eew_q;
+  wire wanted = en_q[offset];
+  wire last_group = (group_q + 1'b1) == gend_q;
+
+  reg [1:0] free_id;
+  reg any_free;
+
+  always @(*) begin : pick_id
+    integer k;
+
+    free_id  = 2'd0;
+    any_free = 1'b0;
+    for (k = IDS - 1; k >= 0; k = k - 1) begin
+      if (!id_busy_q[k]) begin
+        free_id  = k[1:0];
+        any_free = 1'b1;
+      end
+    end
+  end
+
+  wire send_ok = store_q || any_free;
+  wire sending = active_q && held_q && in_reach && wanted;
+  wire sent = sending && send_ok && req_ready_i;
+  wire stepping = active_q && mask_ready_i && (walking || (held_q && in_reach && (!wanted || sent)));
+  wire group_end = active_q && held_q && !walking && !in_reach;
+  wire ld_complete = !store_q && group_end && (id_busy_q == {IDS{1'b0}}) && (&got_q);
+  wire finish_group = store_q ? group_end : (ld_complete && ld_ready_i);
+
+  assign busy_o     = active_q;
+  assign group_o    = group_q[3:0];
+  assign st_ready_o = active_q && store_q && !held_q && !walking;
+  assign st_done_o  = store_q && finish_group && last_group;
+  assign ld_valid_o = ld_complete;
+  assign ld_slot_o  = slot_q;
+  assign ld_group_o = group_q;
+  assign ld_data_o  = data_q;
+  assign ld_en_o    = en_q;
+  assign ld_done_o  = !store_q && finish_group && last_group;
+
+  // ==========================================================================
+  // Requests
+  // ==========================================================================
+
+  // An element of 8 bytes or fewer travels in the word of its address, so
+  // the element is repeated over every lane that its size allows.
+  reg [63:0] element;
+  reg [ 7:0] size_mask;
+
+  always @(*) begin
+    case (eew_q)
+      2'd0: begin
+        element   = {8{data_q[{offset, 3'd0}+:8]}};
+        size_mask = 8'h01;
+      end
+      2'd1: begin
+        element   = {4{data_q[{offset[4:1], 4'd0}+:16]}};
+        size_mask = 8'h03;
+      end
+      2'd2: begin
+        element   = {2{data_q[{offset[4:2], 5'd0}+:32]}};
+        size_mask = 8'h0f;
+      end
+      default: begin
+        element   = data_q[{offset[4:3], 6'd0}+:64];
+        size_mask = 8'hff;
+      end
+    endcase
+  end
+
+  assign req_valid_o = sending && send_ok;
+  assign req_store_o = store_q;
+  assign req_size_o  = {1'b0, eew_q};
+  assign req_addr_o  = addr_q[NK_PADDR_W-1:0];
+  assign req_mask_o  = {{(NK_BLOCK_BYTES - 8) {1'b0}}, size_mask} << addr_q[5:0];
+  assign req_wdata_o = {(NK_BLOCK_W / 64) {element}};
+  assign req_id_o    = ID_BASE | {{(NK_VLSU_ID_W - 2) {1'b0}}, free_id};
+
+  // ==========================================================================
+  // Load responses
+  // ==========================================================================
+
+  // The element sits in the beat at the lanes of its address; it is placed
+  // repeated over the group and written at its own bytes.
+  wire rsp_take = rsp_valid_i && (rsp_id_i[NK_VLSU_ID_W-1:2] == ID_BASE[NK_VLSU_ID_W-1:2]);
+  wire [1:0] rsp_slot = rsp_id_i[1:0];
+  wire [4:0] rsp_offset = id_offset_q[rsp_slot];
+  wire [BEAT_W-1:0] rsp_shifted = rsp_data_i >> {id_lane_q[rsp_slot], 3'd0};
+  reg [NK_GROUP_W-1:0] rsp_group;
+  reg [GROUP_BYTES-1:0] rsp_bytes;
+
+  always @(*) begin
+    case (eew_q)
+      2'd0: rsp_group = {32{rsp_shifted[7:0]}};
+      2'd1: rsp_group = {16{rsp_shifted[15:0]}};
+      2'd2: rsp_group = {8{rsp_shifted[31:0]}};
+      default: rsp_group = {4{rsp_shifted[63:0]}};
+    endcase
+    rsp_bytes = {{(GROUP_BYTES - 8) {1'b0}}, size_mask} << rsp_offset;
+  end
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+
+  always @(posedge clk_i or negedge rst_ni) begin : walk_state
+    integer k;
+
+    if (!rst_ni) begin
+      active_q  <= 1'b0;
+      store_q   <= 1'b0;
+      slot_q    <= 1'b0;
+      eew_q     <= 2'd0;
+      addr_q    <= {ADDR_X_W{1'b0}};
+      stride_q  <= {ADDR_X_W{1'b0}};
+      elem_q    <= {NK_VL_W{1'b0}};
+      group_q   <= {GROUPS_W{1'b0}};
+      gend_q    <= {GROUPS_W{1'b0}};
+      held_q    <= 1'b0;
+      en_q      <= {GROUP_BYTES{1'b0}};
+      got_q     <= {GROUP_BYTES{1'b0}};
+      id_busy_q <= {IDS{1'b0}};
+      for (k = 0; k < IDS; k = k + 1) begin
+        id_offset_q[k] <= 5'd0;
+        id_lane_q[k]   <= 4'd0;
+      end
+    end else begin
+      if (start_i) begin
+        active_q <= g0_i != gend_i;
+        store_q  <= store_i;
+        slot_q   <= slot_i;
+        eew_q    <= eew_i;
+        addr_q   <= {1'b0, base_i};
+        stride_q <= stride_i;
+        elem_q   <= {NK_VL_W{1'b0}};
+        group_q  <= g0_i;
+        gend_q   <= gend_i;
+        held_q   <= 1'b0;
+      end else begin
+        if (stepping) begin
+          elem_q <= elem_q + 1'b1;
+          addr_q <= addr_q + stride_q;
+        end
+
+        // a load group opens once the walk reaches it and the sequencer
+        // frees its registers, a store group when its data arrives
+        if (active_q && !held_q && !walking && !store_q && mask_ready_i && (group_q < avail_i)) begin
+          held_q <= 1'b1;
+          en_q   <= group_en_i;
+          got_q  <= ~group_en_i;
+        end
+        if (st_valid_i && st_ready_o) begin
+          held_q <= 1'b1;
+          en_q   <= st_en_i;
+        end
+        if (finish_group) begin
+          held_q  <= 1'b0;
+          group_q <= group_q + 1'b1;
+          if (last_group) begin
+            active_q <= 1'b0;
+          end
+        end
+      end
+
+      // identifiers of element loads
+      if (sent && !store_q) begin
+        id_busy_q[free_id]   <= 1'b1;
+        id_offset_q[free_id] <= offset;
+        id_lane_q[free_id]   <= addr_q[3:0];
+      end
+      if (rsp_take) begin
+        id_busy_q[rsp_slot] <= 1'b0;
+        got_q               <= got_q | rsp_bytes;
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin : group_data
+    integer b;
+
+    if (st_valid_i && st_ready_o) begin
+      data_q <= st_data_i;
+    end
+    if (rsp_take) begin
+      for (b = 0; b < GROUP_BYTES; b = b + 1) begin
+        if (rsp_bytes[b]) begin
+          data_q[b*8+:8] <= rsp_group[b*8+:8];
+        end
+      end
+    end
+  end
+
+  wire unused_rsp = ^rsp_shifted[BEAT_W-1:64];
+
+endmodule

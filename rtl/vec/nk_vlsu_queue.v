@@ -1,0 +1,352 @@
+// ============================================================================
+// nk_vlsu_queue.v : checked vector memory instructions and their ranges
+// ============================================================================
+
+module nk_vlsu_queue (
+    clk_i,
+    rst_ni,
+    tile_id_i,
+    cfg_i,
+    pmp_cfg_i,
+    pmp_addr_i,
+    priv_u_i,
+    hold_i,
+    store_wait_i,
+    ck_valid_i,
+    ck_ready_o,
+    ck_store_i,
+    ck_mode_i,
+    ck_eew_i,
+    ck_base_i,
+    ck_stride_i,
+    ck_vstart_i,
+    ck_evl_i,
+    vm_chk_valid_o,
+    vm_chk_fault_o,
+    vm_chk_cause_o,
+    vm_chk_tval_o,
+    vm_chk_elem_o,
+    vm_chk_trim_o,
+    vm_ld_pending_o,
+    vm_st_pending_o,
+    vm_ld_lo_o,
+    vm_ld_hi_o,
+    busy_o,
+    prep_valid_o,
+    prep_take_i,
+    prep_store_o,
+    prep_local_o,
+    prep_stride_o,
+    prep_eew_o,
+    prep_base_o,
+    prep_step_o,
+    prep_lob_o,
+    prep_hib_o,
+    prep_g0_o,
+    prep_gend_o,
+    prep_addr_o,
+    prep_lo_word_o,
+    prep_hi_word_o,
+    pop_i,
+    pop_store_i
+);
+
+  `include "nk_addr.vh"
+  `include "nk_mem.vh"
+  `include "nk_cfg.vh"
+  `include "nk_vec.vh"
+
+  localparam WORD_ADDR_W = NK_PADDR_W - NK_BANK_LSB;
+  localparam ADDR_X_W = NK_PADDR_W + 1;
+  localparam GROUP_LSB = 5;
+  localparam GROUPS_W = 5;
+  localparam BOFF_W = 10;
+  localparam PMP_W = 304;
+  localparam QD = NK_VQ_DEPTH;
+  localparam QP_W = 3;
+
+  input wire clk_i;
+  input wire rst_ni;
+  input wire [NK_TILE_ID_W-1:0] tile_id_i;
+  input wire [NK_CFG_W-1:0] cfg_i;
+  input wire [63:0] pmp_cfg_i;
+  input wire [PMP_W-1:0] pmp_addr_i;
+  input wire priv_u_i;
+  input wire hold_i;
+  input wire store_wait_i;
+  input wire ck_valid_i;
+  output wire ck_ready_o;
+  input wire ck_store_i;
+  input wire [2:0] ck_mode_i;
+  input wire [1:0] ck_eew_i;
+  input wire [63:0] ck_base_i;
+  input wire [63:0] ck_stride_i;
+  input wire [NK_VSTART_W-1:0] ck_vstart_i;
+  input wire [NK_VL_W-1:0] ck_evl_i;
+  output wire vm_chk_valid_o;
+  output wire vm_chk_fault_o;
+  output wire [3:0] vm_chk_cause_o;
+  output wire [NK_PADDR_W-1:0] vm_chk_tval_o;
+  output wire [NK_VSTART_W-1:0] vm_chk_elem_o;
+  output wire vm_chk_trim_o;
+  output wire vm_ld_pending_o;
+  output wire vm_st_pending_o;
+  output wire [NK_PADDR_W-1:0] vm_ld_lo_o;
+  output wire [NK_PADDR_W-1:0] vm_ld_hi_o;
+  output wire busy_o;
+  output reg prep_valid_o;
+  input wire prep_take_i;
+  output wire prep_store_o;
+  output wire prep_local_o;
+  output wire prep_stride_o;
+  output wire [1:0] prep_eew_o;
+  output wire [NK_PADDR_W-1:0] prep_base_o;
+  output wire [ADDR_X_W-1:0] prep_step_o;
+  output reg [BOFF_W-1:0] prep_lob_o;
+  output reg [BOFF_W-1:0] prep_hib_o;
+  output reg [GROUPS_W-1:0] prep_g0_o;
+  output reg [GROUPS_W-1:0] prep_gend_o;
+  output reg [NK_PADDR_W-1:0] prep_addr_o;
+  output reg [WORD_ADDR_W-1:0] prep_lo_word_o;
+  output reg [WORD_ADDR_W-1:0] prep_hi_word_o;
+  input wire pop_i;
+  input wire pop_store_i;
+
+  // ==========================================================================
+  // Instruction queue
+  // ==========================================================================
+
+  reg [QD-1:0] q_store;
+  reg [1:0] q_eew[0:QD-1];
+  reg [NK_PADDR_W-1:0] q_base[0:QD-1];
+  reg [NK_VSTART_W-1:0] q_vstart[0:QD-1];
+  reg [NK_VL_W-1:0] q_evl[0:QD-1];
+  reg [QD-1:0] q_checked;
+  reg [QD-1:0] q_fault;
+  reg [NK_VSTART_W-1:0] q_elem[0:QD-1];
+  reg [QD-1:0] q_local;
+  reg [QD-1:0] q_stride;
+  reg [ADDR_X_W-1:0] q_step[0:QD-1];
+
+  reg [QP_W-1:0] q_tail_q;
+  reg [QP_W:0] q_count_q;
+  reg [QP_W-1:0] q_exec_q;
+  reg [QP_W-1:0] q_chk_q;
+  reg [QP_W:0] q_pend_q;
+  reg [QP_W-1:0] prep_idx_q;
+  reg [QP_W:0] ld_count_q;
+  reg [QP_W:0] st_count_q;
+
+  wire chk_ready;
+  wire chk_busy;
+  wire res_valid;
+  wire res_fault;
+  wire [3:0] res_cause;
+  wire [NK_PADDR_W-1:0] res_tval;
+  wire [NK_VSTART_W-1:0] res_elem;
+  wire res_local;
+  wire strided = ck_mode_i == NK_VMODE_STRIDE;
+
+  // A check starts only once every scalar store of the core is acknowledged,
+  // so the instruction retires after the stores older than it are done.
+  wire ck_room = (q_count_q < QD) && !store_wait_i;
+
+  assign ck_ready_o = chk_ready && ck_room;
+  wire ck_take = ck_valid_i && ck_ready_o;
+
+  nk_vlsu_check u_check (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .tile_id_i    (tile_id_i),
+      .cfg_i        (cfg_i),
+      .pmp_cfg_i    (pmp_cfg_i),
+      .pmp_addr_i   (pmp_addr_i),
+      .priv_u_i     (priv_u_i),
+      .hold_i       (hold_i),
+      .req_valid_i  (ck_valid_i && ck_room),
+      .req_ready_o  (chk_ready),
+      .req_store_i  (ck_store_i),
+      .req_eew_i    (ck_eew_i),
+      .req_base_i   (ck_base_i),
+      .req_strided_i(strided),
+      .req_stride_i (ck_stride_i),
+      .req_vstart_i (ck_vstart_i),
+      .req_evl_i    (ck_evl_i),
+      .busy_o       (chk_busy),
+      .res_valid_o  (res_valid),
+      .res_fault_o  (res_fault),
+      .res_cause_o  (res_cause),
+      .res_tval_o   (res_tval),
+      .res_elem_o   (res_elem),
+      .res_local_o  (res_local)
+  );
+
+  // A fault-only-first load traps only at element 0. A later fault trims vl
+  // to the faulting element instead, and the load stops there.
+  reg  chk_ff_q;
+  wire chk_trim = res_fault && chk_ff_q && (res_elem != {NK_VSTART_W{1'b0}});
+
+  assign vm_chk_valid_o = res_valid;
+  assign vm_chk_fault_o = res_fault && !chk_trim;
+  assign vm_chk_trim_o  = chk_trim;
+  assign vm_chk_cause_o = res_cause;
+  assign vm_chk_tval_o  = res_tval;
+  assign vm_chk_elem_o  = res_elem;
+  assign busy_o         = (q_count_q != 0) || chk_busy;
+
+  // ==========================================================================
+  // Load range for the ordering rules
+  // ==========================================================================
+
+  // The range covers every load accepted since vm_ld_pending_o last fell,
+  // which is a superset of the pending loads. A strided load is waited for
+  // at every address, like an indexed one.
+  reg ld_new_q;
+  reg [NK_PADDR_W-1:0] ld_new_lo_q;
+  reg [NK_PADDR_W-1:0] ld_new_hi_q;
+  reg [NK_PADDR_W-1:0] ld_lo_q;
+  reg [NK_PADDR_W-1:0] ld_hi_q;
+  reg ld_range_q;
+
+  wire [12:0] ck_lob = {4'd0, ck_vstart_i} << ck_eew_i;
+  wire [12:0] ck_hib = {3'd0, ck_evl_i} << ck_eew_i;
+  wire [NK_PADDR_W-1:0] ck_lo = strided ? {NK_PADDR_W{1'b0}} : ck_base_i[NK_PADDR_W-1:0] + {27'd0, ck_lob};
+  wire [NK_PADDR_W-1:0] ck_hi = strided ? {NK_PADDR_W{1'b1}}
+                                        : ck_base_i[NK_PADDR_W-1:0] + {27'd0, ck_hib} - 1'b1;
+
+  assign vm_ld_pending_o = ld_count_q != 0;
+  assign vm_st_pending_o = st_count_q != 0;
+  assign vm_ld_lo_o      = ld_range_q ? ld_lo_q : {NK_PADDR_W{1'b0}};
+  assign vm_ld_hi_o      = ld_range_q ? ld_hi_q : {NK_PADDR_W{1'b1}};
+
+  // ==========================================================================
+  // Preparation of the next instruction
+  // ==========================================================================
+
+  // The groups and bank words of the next instruction are worked out while
+  // the current one runs.
+  wire [NK_VL_W-1:0] pe_evl = q_fault[q_exec_q] ? {1'b0, q_elem[q_exec_q]} : q_evl[q_exec_q];
+  // Byte offsets stay below 512 for every legal access, so they are taken
+  // modulo 1024 once an access with vstart past its end is set aside.
+  wire pe_empty = {1'b0, q_vstart[q_exec_q]} >= pe_evl;
+  wire [BOFF_W-1:0] pe_lob = {1'b0, q_vstart[q_exec_q]} << q_eew[q_exec_q];
+  wire [BOFF_W-1:0] pe_hib = pe_empty ? pe_lob : pe_evl << q_eew[q_exec_q];
+  wire [GROUPS_W-1:0] pe_g0 = pe_lob[BOFF_W-1:GROUP_LSB];
+  wire [GROUPS_W-1:0] pe_gend = pe_empty ? pe_g0
+                              : pe_hib[BOFF_W-1:GROUP_LSB] + {4'd0, pe_hib[GROUP_LSB-1:0] != 5'd0};
+  wire [NK_PADDR_W-1:0] pe_base = q_base[q_exec_q];
+  wire [NK_PADDR_W-1:0] pe_last = pe_base - 1'b1;
+  wire pe_lo_carry = ({1'b0, pe_base[2:0]} + {1'b0, pe_lob[2:0]}) > 4'd7;
+  wire pe_hi_carry = ({1'b0, pe_last[2:0]} + {1'b0, pe_hib[2:0]}) > 4'd7;
+  wire [WORD_ADDR_W-1:0] pe_lo_w = pe_base[NK_PADDR_W-1:NK_BANK_LSB]
+                                 + {{(WORD_ADDR_W - 7) {1'b0}}, pe_lob[BOFF_W-1:NK_BANK_LSB]}
+                                 + {{(WORD_ADDR_W - 1) {1'b0}}, pe_lo_carry};
+  wire [WORD_ADDR_W-1:0] pe_hi_w = pe_last[NK_PADDR_W-1:NK_BANK_LSB]
+                                 + {{(WORD_ADDR_W - 7) {1'b0}}, pe_hib[BOFF_W-1:NK_BANK_LSB]}
+                                 + {{(WORD_ADDR_W - 1) {1'b0}}, pe_hi_carry};
+  wire prep_want = !prep_valid_o && (q_pend_q != 0) && q_checked[q_exec_q];
+
+  assign prep_store_o  = q_store[prep_idx_q];
+  assign prep_local_o  = q_local[prep_idx_q];
+  assign prep_stride_o = q_stride[prep_idx_q];
+  assign prep_eew_o    = q_eew[prep_idx_q];
+  assign prep_base_o   = q_base[prep_idx_q];
+  assign prep_step_o   = q_step[prep_idx_q];
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      q_tail_q     <= {QP_W{1'b0}};
+      q_count_q    <= {(QP_W + 1) {1'b0}};
+      q_exec_q     <= {QP_W{1'b0}};
+      q_chk_q      <= {QP_W{1'b0}};
+      q_pend_q     <= {(QP_W + 1) {1'b0}};
+      q_checked    <= {QD{1'b0}};
+      q_stride     <= {QD{1'b0}};
+      q_store      <= {QD{1'b0}};
+      q_fault      <= {QD{1'b0}};
+      q_local      <= {QD{1'b0}};
+      ld_count_q   <= {(QP_W + 1) {1'b0}};
+      st_count_q   <= {(QP_W + 1) {1'b0}};
+      ld_new_q     <= 1'b0;
+      chk_ff_q     <= 1'b0;
+      ld_range_q   <= 1'b0;
+      prep_valid_o <= 1'b0;
+      prep_idx_q   <= {QP_W{1'b0}};
+    end else begin
+
+      // ---------------------------------------------------------------- queue
+      if (ck_take) begin
+        q_store[q_tail_q]   <= ck_store_i;
+        q_checked[q_tail_q] <= 1'b0;
+        q_stride[q_tail_q]  <= strided;
+        q_chk_q             <= q_tail_q;
+        chk_ff_q            <= ck_mode_i == NK_VMODE_FF;
+        q_tail_q            <= q_tail_q + 1'b1;
+      end
+      if (res_valid) begin
+        q_checked[q_chk_q] <= 1'b1;
+        q_fault[q_chk_q]   <= res_fault;
+        q_local[q_chk_q]   <= res_local;
+      end
+      q_count_q <= q_count_q + {{QP_W{1'b0}}, ck_take} - {{QP_W{1'b0}}, pop_i};
+      q_pend_q <= q_pend_q + {{QP_W{1'b0}}, ck_take} - {{QP_W{1'b0}}, prep_take_i};
+      ld_count_q <= ld_count_q + {{QP_W{1'b0}}, ck_take && !ck_store_i}
+                               - {{QP_W{1'b0}}, pop_i && !pop_store_i};
+      st_count_q <= st_count_q + {{QP_W{1'b0}}, ck_take && ck_store_i}
+                               - {{QP_W{1'b0}}, pop_i && pop_store_i};
+
+      // ---------------------------------------------------------------- load range
+      ld_new_q <= ck_take && !ck_store_i;
+      if (ld_new_q) begin
+        if (!ld_range_q || (ld_new_lo_q < ld_lo_q)) begin
+          ld_lo_q <= ld_new_lo_q;
+        end
+        if (!ld_range_q || (ld_new_hi_q > ld_hi_q)) begin
+          ld_hi_q <= ld_new_hi_q;
+        end
+        ld_range_q <= 1'b1;
+      end else if (ld_count_q == 0) begin
+        ld_range_q <= 1'b0;
+      end
+
+      // ---------------------------------------------------------------- preparation
+      if (prep_want) begin
+        prep_valid_o <= 1'b1;
+        prep_idx_q   <= q_exec_q;
+      end
+      if (prep_take_i) begin
+        prep_valid_o <= 1'b0;
+        q_exec_q     <= q_exec_q + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (ck_take) begin
+      q_eew[q_tail_q]    <= ck_eew_i;
+      q_base[q_tail_q]   <= ck_base_i[NK_PADDR_W-1:0];
+      q_step[q_tail_q]   <= ck_stride_i[ADDR_X_W-1:0];
+      q_vstart[q_tail_q] <= ck_vstart_i;
+      q_evl[q_tail_q]    <= ck_evl_i;
+      ld_new_lo_q        <= ck_lo;
+      ld_new_hi_q        <= ck_hi;
+    end
+    if (res_valid) begin
+      q_elem[q_chk_q] <= res_elem;
+    end
+    if (prep_want) begin
+      prep_lob_o <= pe_lob;
+      prep_hib_o <= pe_hib;
+      prep_g0_o <= pe_g0;
+      prep_gend_o <= pe_gend;
+      prep_addr_o <= q_base[q_exec_q] + {{(NK_PADDR_W - GROUPS_W - GROUP_LSB) {1'b0}}, pe_g0, 5'd0};
+      prep_lo_word_o <= pe_lo_w;
+      prep_hi_word_o <= pe_hi_w;
+    end
+  end
+
+endmodule

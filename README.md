@@ -52,7 +52,7 @@ a program on the RTL (see the known issues).
 | nk_part | AXI4-Lite port, partition tables with shadow commit and quiesce, timers, IPIs, barriers, boot control, interrupt routing, error log, mesh endpoint | `make test-part` |
 | nk_core | RV64IMA_Zicsr, M and U modes, PMP, 16 KiB instruction cache, branch history table, four outstanding loads, precise traps, vector dispatch | `make test-core` (harness with a tile-port model) |
 | nk_lane, nk_xlane | VRF slice, SIMD ALU with fixed point, three-stage MAC, divider, reduction tree, slide network, lane map | `make test-lane` (independent C model over DPI) |
-| nk_vseq, nk_vlsu | Decode and legality, vtype/vl, queue, chaining in elements, EEW record and reshuffle, unit-stride/mask/whole-register accesses, element check and vstart restart | lint and elab only; no committed test yet |
+| nk_vseq, nk_vlsu | Decode and legality, vtype/vl, queue, two slots per unit with hazard verdicts taken a cycle ahead, chaining in element groups, element width and mask layout record with reshuffles, unit-stride, strided, mask and whole-register accesses, element check and vstart restart | `make test-cluster` (the vector programs; see the known issues) |
 
 The C reference model (`dv/model`), 47 test programs (`dv/tests/cases`) and
 the cluster testbench (`dv/tb`) are in place. `make test-top` runs every
@@ -110,13 +110,18 @@ The following are not built, not measured, or built and failing.
 - nk_lhm, the lane health monitor, is specified (doc/interface.rst Section 13)
   and not built. The east port of row 1 has no node, and the lanes have no
   test register or input multiplexer yet.
-- Strided and indexed vector accesses are not built and raise an
-  illegal-instruction exception. Lane sparing is not built.
+- Indexed vector accesses are not built and raise an illegal-instruction
+  exception, so vec_strided_indexed fails at its first indexed access. Lane
+  sparing is not built.
+- Strided vector accesses go element by element through the remote port,
+  one strided instruction at a time, and a pending strided load holds every
+  scalar load of its hart, as an indexed one would.
 - An instruction whose destination overlaps a source recorded at another EEW
   (for example `vnsrl.wi v12, v12, 1` with v12 at EEW 32 and vl below VLMAX)
   leaves its undisturbed elements in the old layout.
-- A register written as a mask and then read as data, or the reverse, is not
-  converted between the two layouts.
+- A masked instruction that also reads v0 as data (for example
+  `vadd.vv v4, v0, v8, v0.t` after v0 was written at an element width) keeps
+  v0 in its data layout, so its mask bits are read in that layout.
 - The vector element check treats masked-off elements like active ones, so a
   masked-off element at a forbidden address faults.
 - nk_vlsu ignores the tile port's fault answer and relies on its own element
