@@ -36,8 +36,9 @@ The findings of the first reading are listed in the following table.
      - Bank pipeline model with the hold rule and four weakened copies that
        each give a counterexample (make model, Section 19.3 of the
        specification); phases "read-modify-write hazards" and "model
-       counterexamples" of make test-smem. The top-level program smem_rmw runs
-       on the model only (make test-top); it has not run on the cluster.
+       counterexamples" of make test-smem. The top-level program smem_rmw
+       (stack stores and loads to one word) runs on the model and on the
+       cluster and passes (make test-top).
    * - DR-02
      - High
      - A slow DRAM load of a5 followed by a fast write of a5 is overwritten by
@@ -45,8 +46,8 @@ The findings of the first reading are listed in the following table.
        have the same hazard.
      - An instruction whose destination is pending stalls in ID.
      - Test 5 of t_mem in make test-core (a DRAM load of a5 followed by li and
-       a local load of a5). The program load_waw runs on the model and against
-       QEMU (make test-top); it has not run on the cluster.
+       a local load of a5). The program load_waw runs on the model, against
+       QEMU and on the cluster and passes (make test-top).
    * - DR-03
      - High
      - Harts could not read mtime and could not write another hart's msip, so
@@ -55,8 +56,8 @@ The findings of the first reading are listed in the following table.
        partition (interface Section 5.2).
      - make test-part: a timer set from mtime by its own hart, and software
        interrupts inside and across partitions. The programs timer_irq, ipi
-       and ipi_partition run on the model (make test-top); they have not run on
-       the cluster.
+       and ipi_partition run on the model and on the cluster and pass (make
+       test-top).
    * - DR-04
      - High
      - A masked or tail-undisturbed write at SEW 16 into a register last
@@ -64,8 +65,11 @@ The findings of the first reading are listed in the following table.
        which are then read as EEW 16.
      - A partial write of a register recorded at another EEW is preceded by a
        reshuffle.
-     - The program vec_mask_sew runs on the model (make test-top); it has not
-       run on the cluster.
+     - The programs vec_mask_sew and vec_mask_sew_cmp run on the model and on
+       the cluster (make test-top). vec_mask_sew_cmp, with its mask written by
+       a compare, passes. vec_mask_sew, with its mask written by vmv.s.x,
+       fails on the cluster because a register written as data is not
+       converted when it is read as a mask; it is a known issue.
    * - DR-05
      - High
      - Chaining by group index lets vslidedown.vi after a two-group vle16 read
@@ -73,8 +77,13 @@ The findings of the first reading are listed in the following table.
        reductions mismatch the same way.
      - Chaining progress is tracked in elements, and a consumer waits for every
        source element it reads.
-     - The program vec_chain_remote runs on the model (make test-top); it has
-       not run on the cluster.
+     - The programs vec_chain_remote (slide-down and reduction behind a remote
+       load) and vec_chain_widen (widening multiply-accumulate, reductions
+       and slide-down, each chained behind a remote load) run on the model and
+       on the cluster (make test-top). On the cluster the chained results
+       match the model, and both programs then fail on their final local
+       vector store, whose first word is wrong after a random power-up state;
+       both are known issues.
    * - DR-06
      - High
      - A scalar load passes an older vector load of the same bytes and sees an
@@ -82,8 +91,8 @@ The findings of the first reading are listed in the following table.
      - A scalar load waits for an older vector load unless its bytes lie
        outside the load's range; indexed loads are always waited for
        (interface Section 10.4).
-     - The program vec_load_order runs on the model (make test-top); it has
-       not run on the cluster. The core side of the rule is checked in
+     - The program vec_load_order runs on the model and on the cluster and
+       passes (make test-top). The core side of the rule is checked in
        make test-core (t_vec).
    * - DR-07
      - High
@@ -103,8 +112,10 @@ The findings of the first reading are listed in the following table.
        AXI port beyond timing sign-off.
      - A separate clk_test_i for the lane under test through a glitch-free
        selector; clk_i never changes.
-     - Not yet written: monitor at its most aggressive setting during the FIR
-       and other programs; clock-step handshake with slow acknowledges.
+     - make test-lhm, phase fast_step_fail: the clock-step handshake with
+       acknowledges of up to 26 cycles, tests armed only after the
+       acknowledge (checker tst_arm_settled). Not yet written: the monitor at
+       its most aggressive setting during the FIR and other programs.
    * - DR-09
      - High
      - A pattern injected in a cycle with no new operation lands on the second
@@ -112,20 +123,24 @@ The findings of the first reading are listed in the following table.
      - A test starts only when the lane holds no operation or pass and has been
        idle for a set time; test results never reach vxsat.
      - Not yet written: SEW 64 vmul and saturating kernels with the monitor at
-       its shortest interval, compared with the monitor off.
+       its shortest interval, compared with the monitor off. The lane side
+       (interface Section 13.8) is not built.
    * - DR-10
      - Medium
      - A test could take a busy issue cycle after a bound.
      - Removed; a test never takes a cycle from a waiting operation.
      - Not yet written: FIR loss measurement with the monitor at its shortest
-       interval.
+       interval. The lane side (interface Section 13.8) is not built.
    * - DR-11
      - Medium
      - Reset returned a known worn lane to service, and a fenced lane stayed in
        the schedule and raised a false spare-exhausted interrupt.
      - Lane map and fenced set writable through the configuration port; fenced
-       lanes leave the schedule (interface Section 13.3).
-     - Not yet written: fence, reset, restore the map, run a vector program.
+       lanes leave the schedule (interface Section 13.9).
+     - make test-lhm, phases confirmed_fail, reset_mid_test and
+       restore_after_reset: a lane is fenced, the monitor is reset, LANE_CFG
+       is written back, and the lane is never tested again. Not yet written:
+       a vector program after the restore, on the cluster.
    * - DR-12
      - High
      - With equal weights at one home tile, the home partition reached the
@@ -184,8 +199,11 @@ following table. Each held for the plan as written.
        reports a successful repair.
      - A confirmed fail of an unused spare marks it unusable and sets
        SPARE_BAD without a copy; later fails in the tile set EXHAUSTED; map
-       writes cannot select a fenced or unusable slot (interface Section 13.3).
-     - Not built yet: nk_lhm.
+       writes cannot select a fenced or unusable slot (interface Section 13.9).
+     - make test-lhm, phases spare_bad_exhausted and lane_map_writes: a worn
+       unused spare becomes UNUSABLE with SPARE_BAD and no copy, a later
+       confirmed fail in its tile sets WORN and EXHAUSTED with no map
+       request, and writes naming a fenced or unusable slot are refused.
    * - DR-18
      - High
      - vnsrl.wi v4, v4, 0 with v4 recorded at EEW 32, SEW 16 and tail
@@ -193,7 +211,10 @@ following table. Each held for the plan as written.
        layout at once.
      - To be settled in the vector sequencer and written into the
        specification.
-     - Not yet written.
+     - The program vec_narrow_overlap (this case, a masked vnsrl at SEW 32
+       and a vnclip onto its own source) runs on the model and on the cluster
+       (make test-top). It fails on the cluster, where bytes 32 to 63 of v4
+       keep the EEW 16 lane layout; it is a known issue.
    * - DR-19
      - High
      - A vector store whose check passed under the old table waits in the queue
@@ -202,7 +223,10 @@ following table. Each held for the plan as written.
      - The hold stops new checks only; the tile reports held only when every
        vector memory instruction whose check has begun has completed
        (interface Section 11.4).
-     - Not yet written: commit under vector store traffic.
+     - Not yet written: commit under vector store traffic that changes a
+       window in use. commit_traffic commits with long remote vector stores in
+       flight and passes on the cluster, but its commits leave every access
+       permitted.
    * - DR-20
      - High
      - After a commit moves a tile to another partition, the hart keeps
@@ -219,4 +243,11 @@ following table. Each held for the plan as written.
        read its cause or clear it, and cannot move the history read pointer.
      - SAFE_CAUSE, SAFE_CLEAR, HIST_RDPTR and HIST_WRPTR in the cluster control
        region, open to the safety partition's harts only (interface Section 5).
-     - Not yet written: handler program clearing FENCED.
+     - The program safe_regs runs on the model and on the cluster and passes
+       (make test-top): a hart of the safety partition (moved to partition 1)
+       reads SAFE_CAUSE and HIST_WRPTR, writes SAFE_CLEAR and HIST_RDPTR and
+       takes the error log's external interrupt; a hart of another partition
+       reads zero, changes nothing and gets no external interrupt; wrong
+       sizes and read-only or write-only directions are refused; the error
+       log count and its oldest entry are read back at the end. A handler
+       that clears FENCED after a fence is not yet written.

@@ -32,6 +32,7 @@ nk_addr.vh              Address map, tile and bank geometry, pages and blocks
 nk_noc.vh               Node coordinates, router ports, virtual channels, flit and header fields
 nk_mem.vh               Memory operations, sizes, response status, requester codes
 nk_cfg.vh               Configuration bus layout, register offsets, interrupt sources
+nk_core.vh              Core control word, operand sources, trap causes, AMO codes
 nk_vec.vh               Vector unit geometry
 nk_lane.vh              Lane operation codes and issue fields
 ======================  ==========================================================
@@ -130,7 +131,7 @@ maximum and the minimum corner.
 
 The AXI4 and AXI4-Lite ports follow the AMBA rules: a valid signal, once
 asserted, stays asserted with its payload stable until the handshake. The
-clock step and temperature handshakes are described in Section 13.
+clock step and temperature handshakes are described in Section 13.6.
 
 3 Address map
 =============
@@ -198,6 +199,11 @@ Offset     Name               Type  Reset       Description
 0x0080+4g  BARRIER_MASK[g]    RW    0           Member harts of barrier group g (0 to 7), bit per hart
 0x0100+8h  BOOT_ADDR_LO[h]    RW    0x80000000  Boot address of hart h, bits 31:0 (bits 1:0 read zero)
 0x0104+8h  BOOT_ADDR_HI[h]    RW    0           Boot address of hart h, bits 39:32
+0x8000     LHM control        -     -           nk_lhm control, status, lane map and history registers to 0x80FC
+                                                (Section 13.2)
+0x9000     REPO               RW    -           nk_lhm pattern repository, 512 words of 64 bits to 0x9FFC
+                                                (Section 13.3)
+0xA000     LANE_INFO          RO    -           nk_lhm lane records to 0xA1FC (Section 13.4)
 =========  =================  ====  ==========  ============================================================
 
 A write of MTIME_LO or MTIME_HI replaces that half of mtime in the cycle it is
@@ -291,7 +297,7 @@ Offset          Name             Width   Description
 0xC000+4g       ARRIVE[g]        32      A write of any value is an arrival at barrier group g; reads zero
 0xD000          SAFE_CAUSE       32      IRQ_STATUS, read-only here
 0xD004          SAFE_CLEAR       32      Write one to clear a sticky bit of IRQ_STATUS
-0xD008          HIST_RDPTR       32      History ring read pointer in entries (Section 13.4)
+0xD008          HIST_RDPTR       32      History ring read pointer in entries (Section 13.10)
 0xD00C          HIST_WRPTR       32      History ring write pointer in entries, read-only
 ==============  ===============  ======  ====================================================
 
@@ -491,9 +497,11 @@ the number of routers on its path.
 
 The output route is computed when a flit is written into the buffer and is
 stored with it, so stage 1 holds only the allocators. The payload of each
-input is kept in a 16 x 128 nk_ram_1r1w (flip-flops), which is read in stage 1
-for the VC that the input stage of switch allocation picked. The type,
-destination and age are kept in flip-flops beside it.
+input is kept in sixteen 128-bit slots of flip-flops, four per VC, and each
+slot is written through its own clock gate (nk_clk_gate) instead of an enable
+on every bit. In stage 1 the slot at the front of the VC that the input stage
+of switch allocation picked is read into a register for stage 2. The type,
+destination and age are kept in flip-flops beside the slots.
 
 The loop of one credit is listed in the following table, for a stream on one
 VC with a receiver that moves every flit out of its buffer at once.
@@ -537,7 +545,9 @@ VC requests without speculation from the next cycle on.
 
 Every arbiter picks the largest age and breaks equal ages with a rotating
 pointer. The requester at the pointer wins a tie, and the pointer moves to
-the requester after the winner whenever a grant is used. The input stage
+the requester after the winner whenever a grant is used. Arbiters that see
+the same requesters share one set of age comparisons: the five output VCs of
+one {vnet, vc}, and the five outputs of switch allocation. The input stage
 uses the age of the flit at the front of each VC. For a head or single flit
 this is its age field, which grows by one, saturating at 63, in every cycle
 it spends at the front without winning the switch, and which it carries out
@@ -682,6 +692,7 @@ dreq_size_o      3      out   0 to 3
 dreq_addr_o      40     out   Byte address, naturally aligned to the size
 dreq_wdata_o     64     out   Store or AMO data in byte lanes
 dreq_id_o        2      out   Load table entry, used for every operation except WRITE
+dreq_check_o     1      out   Check only: the request is checked and neither performed nor answered
 dreq_fault_i     1      in    With the handshake: the request is blocked
 drsp_valid_i     1      in    Response valid
 drsp_store_i     1      in    The response is the acknowledgment of a WRITE
@@ -697,6 +708,12 @@ it. A remote request is answered at any later time, and responses to
 different requests may come in any order. A blocked request gets no response.
 At most one response is given per cycle. A local response always goes out in
 its cycle, and a remote response waits for a cycle without one.
+
+An SC that fails in the core, because the core holds no reservation for its
+address, is still presented with dreq_check_o high, because its access faults
+come before its result. The tile port takes such a request at once, with
+dreq_fault_i giving the outcome of the checks, and it reaches no bank and no
+NI, costs no token and gets no response.
 
 8.3 Instruction refill port
 ---------------------------
@@ -889,18 +906,20 @@ round the partitions. The tile's own partition brings its four sources (core,
 refill, nk_vlsu and its own home queue) in a rotation that moves past the
 first of them each time that one is granted. A grant is charged to the
 current partition only, in bank cycles: one per word, two per
-read-modify-write word. A partition that becomes current is credited
-16 x WEIGHT bank cycles, minus any overdraw carried from its last turn
-(kept up to 255). The turn passes on when the credit is spent or the
+read-modify-write word. The charge is made in the cycle after the grant, so
+the turn passes on one cycle after the credit is spent, and the grants of
+that cycle are carried as overdraw. A partition that becomes current is
+credited 16 x WEIGHT bank cycles, minus any overdraw carried from its last
+turn (kept up to 255). The turn passes on when the credit is spent or the
 partition has nothing waiting, but not while its first source waits for a
 hazard, so every turn grants its first request. A home request is a source
 only while hrsp_space_i of its partition is high, and a local request only
 while the tile-port bucket can pay for it.
 
 A request that is a source and stays one is granted within
-4 x sum over p of (48 x W(p) + 2) cycles, where W(p) is WEIGHT of partition
-p with 0 read as 1. With every weight 1 this is 800 cycles. The bound follows
-from a turn of partition p lasting at most 48 x W(p) + 2 cycles and from the
+4 x sum over p of (48 x W(p) + 3) cycles, where W(p) is WEIGHT of partition
+p with 0 read as 1. With every weight 1 this is 816 cycles. The bound follows
+from a turn of partition p lasting at most 48 x W(p) + 3 cycles and from the
 own partition's rotation reaching any of its four sources within four turns.
 It is checked in simulation (test-smem) and is not yet proved formally.
 
@@ -1031,13 +1050,16 @@ hrsp_status_i[p]    2      in    OK or ACCESS
 hrsp_data_i[p]      512    in    Read data in block lanes
 ==================  =====  ====  ===========================================================
 
-nk_smem grants the request of partition p only while hrsp_space_o[p] is
-high, repeats the window check for partition p (Section 4.3), and for a
-blocked request changes no memory and answers status ACCESS. The NI builds
-the response packet and queues it in the response queue of partition p. It
-injects responses from the four queues with a deficit round robin over flits,
-weighted by WEIGHT. An ACCESS response is also reported to nk_part as a
-WINDOW error (Section 11.5).
+nk_smem grants the request of partition p only while hrsp_space_o[p] is high,
+repeats the window check for partition p (Section 4.3), and for a blocked
+request changes no memory and answers status ACCESS. Each bank serves one
+access per cycle and the bank of a word is its word lane, so responses with
+status OK that arrive in the same cycle never share a word lane. The NI relies
+on this when it stores them (Section 9.9), and a bound checker of the NI
+reports a violation. The NI builds the response packet and queues it in the
+response queue of partition p. It injects responses from the four queues with
+a deficit round robin over flits, weighted by WEIGHT. An ACCESS response is
+also reported to nk_part as a WINDOW error (Section 11.5).
 
 9.4 NI regulator
 ----------------
@@ -1053,10 +1075,12 @@ refills by its rate every cycle, up to its burst.
 ------------
 
 nk_ni is one module per tile, split into nk_ni_req (issue queue, regulator,
-packetizer), nk_ni_rsp (tracker, response buffer, delivery) and nk_ni_home
-(home queues and response injection). Its ports are listed in the following
-table. The home signals are flat vectors with partition p in slice p, as in
-Section 9.3. cfg_i is registered once inside the NI.
+packetizer), nk_ni_rsp (tracker, response buffer, delivery), nk_ni_home
+(ejection buffers and partition request queues) and nk_ni_hrsp (response
+queues, response RAM, weighted injection and error reports). Its ports are
+listed in the following table. The home signals are flat vectors with
+partition p in slice p, as in Section 9.3. cfg_i is registered once inside the
+NI.
 
 ======================  =========  ====  ===============================================
 Port                    Width      Dir   Description
@@ -1206,6 +1230,16 @@ still in the bank pipeline included. A request with a reserved operation code
 (14 or 15) is not offered to nk_smem. The NI answers it itself with status
 ACCESS and zero data, through the same response queue.
 
+Response data is held in a 32 x 512 nk_ram_1r1w, which maps to twelve
+32 x 46 register file macros. The responses with data that arrive in one
+cycle are written together into the lowest free row, each in its own word
+lanes (Section 9.3), and every entry records its row. A row is freed when the
+last flit of every response in it has been sent, so at most 17 rows are in
+use: one per queue entry and one for the packet being sent. Because the macro
+output is valid only in the cycle after a read, the row of a packet is read
+in the cycle before each of its flits. An ACK and a response with status
+ACCESS take no row and carry zero data.
+
 Responses are injected one packet at a time by a deficit round robin over the
 four response queues, counted in flits. A queue is eligible when its head
 response has its data, the router has a credit for the head's VC, and, for an
@@ -1302,7 +1336,7 @@ instruction, which waits for its check (Section 10.3). vsetvl, vsetvli and
 vsetivli are executed in the handshake, and the core writes vd_vl_i to rd.
 With illegal, the core raises an illegal-instruction exception with mtval
 holding the instruction. nk_vseq keeps ready low while its queue is full,
-while its tile is held for a fence of a lane (Section 13.3), and while a vector
+while its tile is changing its lane map (Section 13.9), and while a vector
 CSR access is pending.
 
 10.2 Vector CSRs and scalar results
@@ -1400,7 +1434,168 @@ vm_ld_hi_i is all ones. The rules are these:
   vm_ld_pending_i is high and its bytes overlap the range vm_ld_lo_i to
   vm_ld_hi_i.
 
-10.5 Vector sequencer
+10.5 FIR kernel
+---------------
+
+The FIR throughput target (at least 80% of the 256 MAC per cycle peak) is
+measured on the kernel described here. Every hart filters int16 samples in
+its own tile memory with 32 int16 taps and writes int16 outputs to its own
+tile memory, so no request leaves a tile while it runs. The kernel is
+listed in the following table.
+
+=====================  ===================================================================
+Item                   Value
+=====================  ===================================================================
+Taps                   32, held in tile memory and loaded with lh, one per tap
+Block                  128 outputs: vtype e16, m4, vl 128
+Per tap k              vle16.v of the input at byte offset 2k (eight element groups,
+                       misaligned for odd k mod 16), then vwmacc.vx into the accumulator
+                       (vwmul.vx for tap 0)
+Accumulator            SEW 32, LMUL 8, two groups (v16 and v24) used by alternate blocks
+Per block              vnclip.wi by 10 with vxrm 0 (round to nearest up), then vse16.v
+MACs per block         4,096
+Run                    Two warm-up blocks, a barrier of all 16 harts, then eight measured
+                       blocks between two mcycle reads
+MAC rate               Sum of the MACs of all harts divided by the cycles from the earliest
+                       start to the latest end; the end is read after a scalar load that
+                       waits for the last vector store
+=====================  ===================================================================
+
+At eight cycles per tap the MAC unit is the limit, and a block takes 256
+cycles of multiply-accumulate, so the narrowing and store of one block
+overlap the taps of the next. The expected outputs and the final vxsat of
+every hart are computed by dv/tests/fir_golden.py, independently of the
+model. make fir runs the kernel (dv/tests/cases/fir.S) on the cluster and
+prints the MAC rate, and make fir-model checks its results on the model.
+
+10.6 Lane array
+---------------
+
+nk_lane_array holds the five lane slices and nk_xlane. nk_vseq issues
+micro-operations to it on three ports (ALU, MAC and cross-lane), and nk_vlsu
+reads and writes the VRF through it one element group at a time. The
+micro-operation fields are defined in nk_lane.vh (NK_LN_U_* for the ALU and
+MAC, NK_XL_U_* for the cross-lane port). Word addresses name one 64-bit word
+of a lane slice: register r, word w is address 2r + w. The ports are listed
+in the following table, from the array's side.
+
+====================  =====  ====  ==========================================================
+Signal                Width  Dir   Description
+====================  =====  ====  ==========================================================
+lane_map_i            12     in    Slot of each logical lane, three bits per lane
+lane_idle_o           5      out   Per slot: no work in flight and the lane map settled
+alu_valid_i           1      in    ALU micro-operation offered
+alu_ready_o           1      out   ALU micro-operation taken in this cycle if valid
+alu_uop_i             128    in    ALU micro-operation
+mac_valid_i           1      in    MAC micro-operation offered
+mac_ready_o           1      out   MAC micro-operation taken if valid
+mac_uop_i             128    in    MAC micro-operation
+xl_valid_i            1      in    Cross-lane micro-operation offered
+xl_ready_o            1      out   Cross-lane micro-operation taken if valid
+xl_uop_i              136    in    Cross-lane micro-operation
+alu_done_o            1      out   One ALU micro-operation completed in every lane
+alu_done_tag_o        2      out   Its tag, with alu_done_o
+alu_done_sat_o        1      out   Some lane saturated, with alu_done_o
+mac_done_o            1      out   One MAC micro-operation completed in every lane
+mac_done_tag_o        2      out   Its tag
+mac_done_sat_o        1      out   Some lane saturated
+xl_done_o             1      out   One cross-lane micro-operation completed
+xl_done_tag_o         2      out   Its tag
+xl_done_data_o        64     out   Scalar result of vmv.x.s, vcpop.m and vfirst.m
+vxsat_o               1      out   alu_done_o and alu_done_sat_o, or the same for the MAC
+ls_rd_valid_i         1      in    VRF read of one element group
+ls_rd_ready_o         1      out   Read taken if valid
+ls_rd_addr_i          6      in    Word address
+ls_rd_data_valid_o    1      out   Read data of the oldest read
+ls_rd_data_ready_i    1      in    Read data taken
+ls_rd_data_o          256    out   One word per logical lane, lane 0 lowest
+ls_wr_valid_i         1      in    VRF write of one element group
+ls_wr_ready_o         1      out   Write taken if valid
+ls_wr_addr_i          6      in    Word address
+ls_wr_data_i          256    in    One word per logical lane
+ls_wr_be_i            32     in    Byte enables, eight per logical lane
+ls_wr_done_o          1      out   The oldest write is in the VRF of every lane
+====================  =====  ====  ==========================================================
+
+Every ready depends only on state inside the array, never on the valid of
+its own port, and every ready is low while rst_ni is low. Each port takes at
+most one transfer per cycle and completes its transfers in the order it took
+them. A micro-operation or VRF access goes to every mapped slot in the same
+cycle. Words in a slot that no logical lane maps to are not written.
+
+The array does not check hazards between transfers. A transfer that reads a
+word must be taken no earlier than the cycle of the done of every older
+transfer that writes it, and a transfer that writes a word no earlier than
+the done of every older transfer that reads or writes it. nk_vseq and nk_vlsu
+keep this rule with their scoreboard, and the lane testbench applies it to
+every item. A micro-operation that reads v0 counts v0 as a read word.
+
+nk_xlane computes the element range of every ALU and MAC micro-operation
+once for each slot, from vstart, vl, the element index and the slot's logical
+lane, and sends it with the micro-operation, so the lanes do not derive it
+themselves. Each lane then forms its element enables once, at accept, from
+that range and its copy of v0.
+
+The lane map is registered where it enters nk_xlane. nk_vseq may change it
+only while every bit of lane_idle_o is high, and lane_idle_o stays low until
+the registered copy equals lane_map_i, which takes one cycle.
+
+The sizes and latencies in the following table were measured by make
+test-lane. The shortest latency is from the cycle a transfer is taken to the
+cycle of its done. A chained vwmacc.vx at SEW 16, eight micro-operations per
+tap over sixteen taps, runs at one micro-operation per cycle as long as the
+MAC latency is at most eight cycles.
+
+=========================================  ===========================================
+Figure                                     Value
+=========================================  ===========================================
+Shortest latency, ALU                      6 cycles
+Shortest latency, MAC                      5 cycles
+Shortest latency, cross-lane               4 cycles
+Shortest latency, VRF write                2 cycles
+Chained vwmacc.vx, 128 micro-operations    130 cycles
+Operand and micro-operation queues         2 entries per unit and stream
+ALU and MAC write-back queues              8 and 4 entries
+=========================================  ===========================================
+
+An operand queue asks for its bank in the cycle an entry is pushed when no
+older entry is waiting, so its data reaches the head one cycle later. Two
+entries cover that cycle and one cycle lost to a bank conflict, which the
+random tests see on about 5% of lane 0's read requests. Deeper queues shorten
+no test: make test-lane, rebuilt with NK_LN_UQ_DEPTH and NK_LN_XQ_DEPTH at
+four, runs the same number of cycles as with two.
+
+10.7 Pipeline costs
+-------------------
+
+The core issues one instruction per cycle when nothing stalls it. The costs
+of the other cases are listed in the following table, for a warm instruction
+cache and a trained branch history table. A bubble is a cycle in which no
+instruction leaves EX.
+
+===============================================  ================================
+Case                                             Cost
+===============================================  ================================
+ALU result used by the next instruction          No stall (bypass from MEM or WB)
+Local load used by the next instruction          Two bubbles
+Local load used by the third instruction         No stall
+Branch predicted taken, and JAL                  One bubble
+Branch mispredicted, in either direction         Three bubbles
+JALR (predicted not taken)                       Three bubbles
+Independent multiplies                           One per cycle
+Multiply result used by the next instruction     Two bubbles
+DIV, DIVU, REM, REMU                             36 cycles in EX
+DIVW, DIVUW, REMW, REMUW                         20 cycles in EX
+===============================================  ================================
+
+A branch is resolved in EX and its redirect reaches the fetch address one
+cycle later, from a register, which gives the third bubble of a misprediction
+or a JALR. The multiplier is pipelined over EX, MEM and WB: Booth radix-4
+partial products and their carry-save sum in EX, the lower half of the final
+add in MEM and the upper half in WB. The divider is iterative, radix 4, and
+holds EX while it runs.
+
+10.8 Vector sequencer
 ---------------------
 
 nk_vseq holds every accepted instruction in its queue until a slot of the
@@ -1452,7 +1647,7 @@ move                                 destination then records
 A whole-register store unpacks each register in its own recorded layout. A
 slide up whose offset reaches vl writes no element.
 
-10.6 Vector load/store unit
+10.9 Vector load/store unit
 ---------------------------
 
 nk_vlsu checks each vector memory instruction when it is dispatched
@@ -1574,9 +1769,11 @@ err_part_o        2      out   Partition of the request
 err_addr_o        40     out   Address of the request
 ================  =====  ====  ===============================================================
 
-nk_part logs reports in an eight-entry log in arrival order, reports arriving
-together in the order tile 0 to 15 then nk_axi, and its own HART_REG cases
-last. When the log is full, a report is counted in ERR_STATUS and dropped.
+nk_part logs reports in an eight-entry log in the order it takes them. It
+takes one report per cycle, in rotating order over its eighteen reporters
+(tile 0 to 15, nk_axi, then its own HART_REG cases), so a waiting reporter is
+passed over at most seventeen times. When the log is full, a report is
+counted in ERR_STATUS and dropped.
 
 11.6 nk_part ports
 ------------------
@@ -1646,10 +1843,10 @@ one cycle, which also carries the read data and the error flag. The answer
 of nk_lhm becomes the AXI4-Lite response.
 
 Error reports are taken one per cycle. The grant is registered, so
-err_ready_o does not depend on err_valid_i in the same cycle. Among the
-reporters that are valid, the lowest slot is granted first and nk_part's own
-HART_REG reports come last. A reporter that has just been served is passed
-over for one cycle.
+err_ready_o does not depend on err_valid_i in the same cycle. The search for
+the next grant starts at the slot after the one last granted and leaves out
+the reporter being served, whose valid is still high in the cycle of its
+ready.
 
 The commit waits at step 3 also until axi_busy_i is low for every partition
 in M. The copy, the icache_inv pulse five cycles later and the drop of hold
@@ -1681,6 +1878,73 @@ Section 7.3 gives, after all its flits have been taken, and it is logged as
 HART_REG. A request whose source x code is not 1 to 4 is disallowed in the
 same way. HIST_RDPTR is a 32-bit register in nk_part, reset to zero, and
 hist_rdptr_o drives it to nk_lhm.
+
+11.8 Programming for the service targets
+----------------------------------------
+
+The fairness and victim latency targets hold under the programming in this
+section, and the programs that measure them program the cluster this way.
+The regulators carry the shares: the rates of the partitions that reach a
+link or port add up to less than its capacity, so each partition is served
+at its programmed rate while it offers more, and the weights, set in the
+same ratio, divide whatever remains contended. Partition p holds tiles 4p to
+4p + 3 (TILE_PART = 0xFFAA5500), partition 0 is the safety partition and is
+alone on VC level 1, and every partition has an open window. The settings
+common to both scenarios are listed in the following table.
+
+=========  ========  ======  ========  ==========  ================
+Partition  Tiles     WEIGHT  VC_LEVEL  MESH_BURST  Programmed share
+=========  ========  ======  ========  ==========  ================
+0          0 to 3    4       1         8           40%
+1          4 to 7    3       0         8           30%
+2          8 to 11   2       0         8           20%
+3          12 to 15  1       0         8           10%
+=========  ========  ======  ========  ==========  ================
+
+In the bank scenario, tile 5's memory is read in 64-byte blocks by its own
+hart through the tile port and by the harts of partitions 0, 2 and 3
+through tile 5's router port. Tiles 4, 6 and 7 are idle. In the AXI
+scenario every hart reads 64-byte blocks of its own DRAM area. The rates of
+the two scenarios are listed in the following table, with the bucket enable
+bit (bit 31) set in each.
+
+===========================  ==========  ==========  ==========  ==========
+Setting                      P0          P1          P2          P3
+===========================  ==========  ==========  ==========  ==========
+Bank: MESH_RATE              0x0020      0x0020      0x0010      0x0008
+Bank: PORT_RATE, PORT_BURST  not used    0x0080, 16  not used    not used
+Bank: words served a cycle   0.667       0.5         0.333       0.167
+AXI: MESH_RATE               0x0030      0x0024      0x0018      0x000C
+AXI: AXI_QUOTA               26          19          13          6
+AXI: reads served a cycle    0.125       0.094       0.0625      0.031
+===========================  ==========  ==========  ==========  ==========
+
+The bank scenario loads tile 5's router port with 0.73 response flits per
+cycle. The AXI scenario uses 62.5% of the R channel, and row 0's response
+link carries 0.625 flits per cycle.
+
+Each hart taking part keeps two 512-byte vector loads (sixteen 64-byte
+reads) in flight and counts the reads it completes in each 4,096-cycle
+window of a common time base, which it derives from mtime and its own
+mcycle. The eight reads of a load are credited when a reduction over it
+completes, and a credit that spans a window boundary is split in proportion
+to the time on each side. The share of partition p in a window is its
+completed reads divided by those of all partitions, and it must differ from
+the programmed share by at most 5% of the programmed share in every window
+from the third to the tenth.
+
+For the latency target, hart 0 alone in partition 0 is the victim. It reads
+one 64-byte block at a time, 256 cycles apart so that its bucket never holds
+a read, and measures each read from the mcycle before it to the mcycle after
+a reduction over the block has completed. It takes 64 reads with the other partitions idle, then
+starts the aggressors of the scenario, waits 8,192 cycles and takes 64 more.
+The worst latency under load must be at most twice the worst unloaded
+latency. In the bank scenario the victim reads tile 5's memory, and in the
+AXI scenario it reads DRAM.
+
+make svc runs the programs on the cluster and prints the shares of every
+window and both worst latencies. make svc-model runs them on the model,
+whose mcycle counts instructions, so its figures are not measurements.
 
 12 AXI master
 =============
@@ -1746,25 +2010,41 @@ busy_o                 out    4        Bit p: a request of partition p is held a
 12.2 nk_axi operation
 ---------------------
 
-Every request flit enters the four-flit ejection buffer of its VC, and a
-credit is returned in the cycle after the flit leaves it. Each row has one
-assembly stage per request VC, which collects a packet and checks it against
-the windows of the partition in its header. A finished request moves to the
-queue of its partition, which holds two requests. The request entering a
-queue is compared with every burst in flight at that moment, so a request
-reaches the head already knowing which bursts it must wait for.
+Every request flit enters the four-flit ejection buffer of its VC. The
+flits of a request are taken from there without an assembly stage: each row
+offers at most one head or single flit per cycle, alternating between its
+VCs when both have one, and offers it only to a partition whose queue has
+room. Each partition queue holds two requests and takes at most one offer
+per cycle, in rotating order among the rows, so all four queues can fill in
+the same cycle. When the head of a write of several flits is taken, its
+queue entry becomes the destination of the body flits, which follow from
+the ejection buffer one per cycle per row as they arrive. Such a write can
+issue once its tail flit is in the entry.
+
+A row returns at most one credit per cycle, in rotating order among the
+VCs that are owed one, in the cycle after a flit leaves the ejection buffer
+at the earliest. Flits of the response vnet are never addressed to nk_axi.
+One that arrives is dropped, and its credit is returned in the same way.
+
+A request entering its queue is checked against the windows of its
+partition and compared with every burst in flight. The comparison uses a
+12-bit fold of the block address (address bits 17:6 XOR 29:18 XOR 39:30),
+so a request waits for every burst in flight to its own block and also for
+any burst to another block with the same fold. The wait set then only
+shrinks as bursts complete, or grows when a burst to the same block issues.
 
 The issue arbiter grants at most one request per cycle, read or write. A
-partition can issue when its head holds no block in flight, it holds fewer
-IDs than AXI_QUOTA, an ID is free and the AXI channel it needs has space.
-Each partition has a deficit counter in beats. A partition may issue while
-its counter is above zero, and the issue subtracts the burst length, so the
-counter may end at -1. When no partition that can issue has a counter above
-zero, every partition with a request queued adds its WEIGHT, up to a limit
-of twice its WEIGHT, in the same cycle as the next grant. A partition with
-an empty queue has its counter cleared. The arbiter stays with the partition
-it granted while that partition's counter is above zero, and otherwise moves
-on in rotating order.
+partition can issue when its head waits for no burst, it holds fewer IDs
+than AXI_QUOTA, an ID is free, the AXI channel it needs has space, and, for
+a write of several flits, its tail has arrived. Each partition has a
+deficit counter in beats. A partition may issue while its counter is above
+zero, and the issue subtracts the burst length, so the counter may end at
+-1. When no partition that can issue has a counter above zero, every
+partition adds its WEIGHT, up to a limit of twice its WEIGHT, in the same
+cycle as the next grant. A partition with no request in its queue and no
+head flit waiting in an ejection buffer has its counter cleared. The
+arbiter stays with the partition it granted while that partition's counter
+is above zero, and otherwise moves on in rotating order.
 
 A burst issues as described in Section 12. WSTRB holds exactly the enabled
 bytes of the request, and a write of 32 bytes or fewer is one beat with the
@@ -1780,82 +2060,546 @@ sends one flit per cycle when the row's credit allows.
 
 A request is answered with status ACCESS, without an AXI transaction, when
 its operation is not READ, FETCH or WRITE, its size code is above 6, its
-address is below the DRAM base, or no window of its partition permits it.
-Such a request takes an ID from the pool and from its partition's quota like
-any other, and returns it when its response has been sent, but it never
-holds another request. A partition whose AXI_QUOTA is 0 never issues, and
-its requests wait.
+address is below the DRAM base, no window of its partition permits it, or
+it has several flits and is not a WRITE of 16 to 64 bytes. Such a request
+takes an ID from the pool and from its partition's quota like any other,
+and returns it when its response has been sent, but it never holds another
+request. Its body flits, if any, are taken from the ejection buffer and
+discarded. A partition whose AXI_QUOTA is 0 never issues, and its requests
+wait.
 
 Every ACCESS response is reported as a WINDOW error and every BUS response
 as a BUS error, once. The four rows share one report register, and the last
 flit of an error response waits until its report has been taken, so reports
 are never dropped inside nk_axi.
 
-Flits of the response vnet are never addressed to nk_axi. One that arrives
-is dropped, and its credit is returned in a cycle in which no request flit
-leaves an ejection buffer.
-
-busy_o[p] is high while a request of partition p is in an assembly stage,
-in its queue, or holds an ID.
+busy_o[p] is high while a head flit of partition p waits in an ejection
+buffer, a request of p is in its queue, or p holds an ID.
 
 12.3 nk_axi limits
 ------------------
 
-The two partitions of one VC level share the ejection buffer and the
-assembly stage of each row. A partition that cannot issue (at its quota,
-behind a held block, or below the other partitions' share) fills its queue,
-and its next request then waits in the assembly stage, where it also stops
-the other partition of its level in that row. The safety partition should
-therefore be alone on its VC level, and the NI regulators are expected to
-keep each partition's arrival rate within its share.
+The two partitions of one VC level share the ejection buffer of each row. A
+partition that cannot issue (at its quota, behind a held block, or below the
+other partitions' share) fills its queue, and its next head then waits at
+the front of the ejection buffer, where it also stops the other partition of
+its level in that row. The safety partition should therefore be alone on its
+VC level, and the NI regulators are expected to keep each partition's
+arrival rate within its share.
 
 13 Lane health monitor
 ======================
 
-nk_lhm is specified in this section and is not yet part of the RTL. Until it
-is, the east port of row 1 has no node, the configuration offsets from 0x8000
-answer SLVERR, the clock step and temperature requests stay low, and the
-lane maps are the identity.
+nk_lhm tests the 80 lanes of the cluster (five slots in each of the 16
+tiles, spares included) while they are idle, with stored patterns whose
+results are known, and replaces a lane that has worn out with the spare of
+its tile. It
+follows the monitoring unit of Continuous Reliability Monitoring Using
+Adaptive Critical Path Testing (the sections on the monitoring architecture
+and on adaptive test scheduling): a pattern repository, a test control that
+injects patterns through an input multiplexer in front of the unit under
+test, a selectable test clock, a compare against the expected result, and a
+history table of every test with its time stamp, pattern, clock step, result
+and temperature. The interval between tests and the number of patterns per
+test adapt to past results, as the abstract of that document describes.
 
-13.1 Clock step handshake
--------------------------
+A test of one lane is called a visit. nk_lhm scans the lanes in a fixed
+circular order and starts a visit on the first lane whose interval has run
+out. For the visit it requests a clock step for clk_test_i and a temperature
+sample, streams each pattern over the test bus to the lane's test register,
+and arms the test. The lane starts the test in an idle cycle, runs its ALU or
+MAC on clk_test_i, compares the result in the tile and answers pass or fail.
+A fail is retested at the nominal step, and a fail confirmed there moves the
+lane's logical index to the spare slot of its tile. Every answer is written
+to a 256-entry history table, which nk_lhm drains into a ring buffer in the
+safety partition's memory with 16-byte WRITE requests through its own mesh
+port at (5, 1).
+
+The lane's test register, input multiplexer, idle counter and compare are
+built in the lane, and the copy and map switch of a fence in nk_vseq and
+nk_xlane, against the interfaces of Sections 13.7 to 13.9.
+
+13.1 Ports
+----------
+
+nk_lhm is placed east of row 1 at x code 5. Its ports are listed in the
+following table. Per-tile vectors hold tile t in slice t.
+
+=====================  =====  =====  ==============================================================
+Port                   Dir    Width  Description
+=====================  =====  =====  ==============================================================
+clk_i                  in     1      Functional clock
+rst_ni                 in     1      Synchronized reset, active low
+reg_valid_i            in     1      Register access from nk_part (lhm_reg_valid_o), held until reg_ready_o
+reg_write_i            in     1      The access is a write
+reg_addr_i             in     16     Byte offset in the configuration space (0x8000 to 0xFFFC)
+reg_wdata_i            in     32     Write data
+reg_wstrb_i            in     4      Byte strobes of a write
+reg_ready_o            out    1      Access done this cycle
+reg_rdata_o            out    32     Read data, with reg_ready_o
+reg_err_o              out    1      With reg_ready_o: the access is refused or the offset is not mapped
+cfg_i                  in     2250   Configuration bus (Section 11.1), registered once inside
+mtime_i                in     64     mtime of nk_part
+hold_i                 in     1      Partition hold (lhm_hold_o of nk_part)
+held_o                 out    1      Held, with no history write outstanding
+irq_set_o              out    4      One-cycle pulses setting IRQ_STATUS bits 4:1 (bit 0 FENCED, 1 EXHAUSTED,
+                                     2 HIST, 3 SPARE_BAD)
+hist_rdptr_i           in     32     HIST_RDPTR of nk_part
+hist_wrptr_o           out    32     HIST_WRPTR, to nk_part
+in_flit_valid_i        in     1      Flit from the router east port of row 1
+in_flit_i              in     143    The flit
+in_credit_valid_o      out    1      Credit returned to the router
+in_credit_vc_o         out    2      VC {vnet, vc} of the credit
+out_flit_valid_o       out    1      Flit to the router
+out_flit_o             out    143    The flit
+out_credit_valid_i     in     1      Credit from the router
+out_credit_vc_i        in     2      VC {vnet, vc} of the credit
+clk_step_req_o         out    1      Clock step request (Section 13.6)
+clk_step_o             out    4      Requested step, 0 is nominal
+clk_step_ack_i         in     1      Step acknowledge
+temp_req_o             out    1      Temperature sample request (Section 13.6)
+temp_valid_i           in     1      Sample valid, one cycle
+temp_code_i            in     8      Temperature code
+tst_valid_o            out    1      Test bus command (Section 13.7)
+tst_cmd_o              out    2      0 WORD, 1 ARM, 2 ABORT
+tst_tile_o             out    4      Tile of the command
+tst_slot_o             out    3      Lane slot of the command, 0 to 4
+tst_word_o             out    3      Word code of a WORD command
+tst_data_o             out    64     Pattern word of a WORD command
+tst_idle_o             out    8      IDLE_CYCLES, static between register writes
+tst_done_i             in     16     Answer of tile t, one cycle
+tst_result_i           in     16x2   With tst_done_i: 0 PASS, 1 FAIL, 2 ABORTED
+map_req_o              out    16     Lane map request to tile t (Section 13.9)
+map_copy_o             out    1      Copy the VRF slice of map_from_o to map_to_o before the switch
+map_from_o             out    3      Slot whose contents move
+map_to_o               out    3      Slot that receives them
+map_o                  out    12     New lane map, logical lane l in bits 3l+2:3l
+map_ack_i              in     16     Acknowledge of tile t
+=====================  =====  =====  ==============================================================
+
+Every output is driven from a flip-flop. clk_step_ack_i, temp_valid_i,
+temp_code_i, tst_done_i, tst_result_i and map_ack_i are registered before
+use, so each adds one cycle to its handshake. The register bus and the mesh
+link follow Sections 11.7 and 6.3. While rst_ni is low, reg_ready_o, held_o,
+irq_set_o, in_credit_valid_o, out_flit_valid_o, clk_step_req_o, temp_req_o,
+tst_valid_o and map_req_o are low and map_o holds the identity map.
+
+13.2 Registers
+--------------
+
+The registers of nk_lhm are reached through nk_part's configuration port at
+the offsets in the following table. The rules of Section 4.1 apply. A write
+that the table marks as refused has no effect and is answered SLVERR, and so
+is an access to an offset of the range that is not listed.
+
+===================  ==================  ====  ==========  ================================================================
+Offset               Name                Type  Reset       Description
+===================  ==================  ====  ==========  ================================================================
+0x8000               CTRL                RW    0           Bit 0 TEST_EN: visits start and the tick counter runs
+0x8004               STATUS              RO    0           Bit 0 a visit is running; bit 1 a lane map request is with a tile;
+                                                           bit 2 lane records are being written (Section 13.4); bits 11:8
+                                                           the step clk_test_i was last acknowledged at
+0x8008               PAT_COUNT           RW    0           Bits 7:0 patterns in the repository (Section 13.3)
+0x800C               TICK                RW    0x3FF       Bits 15:0 cycles per scheduler tick minus one
+0x8010               INTERVAL            RW    0x1004      Bits 4:0 IVL_MIN, bits 12:8 IVL_MAX, exponents of the interval in ticks
+0x8014               DEPTH               RW    0x300       Bits 2:0 DEPTH_MIN, bits 10:8 DEPTH_MAX, exponents of the patterns per visit
+0x8018               CLEAN               RW    4           Bits 3:0 clean visits before the interval doubles (0 acts as 1)
+0x801C               IDLE                RW    16          Bits 7:0 IDLE_CYCLES, idle cycles a lane needs before a test starts
+0x8020               TIMEOUT             RW    0x400       Bits 15:0 cycles from ARM until nk_lhm sends ABORT
+0x8024               STEPS               RW    0           Bits 4s+3:4s step s of the step list (s = 0 to 3); bits 17:16 list
+                                                           length minus one
+0x8028               TILE_EN             RW    0xFFFF      Bit t: the lanes of tile t are scheduled
+0x802C               VISITS              RO    0           Visits started, wrapping at 2^32
+0x8030               SKIPS               RW    0           Visits ended by an ABORTED answer, saturating; a write clears it
+0x8040+4t            LANE_CFG[t]         RW    0x688       Lane map and slot sets of tile t (Section 13.9)
+0x8080               HIST_CTRL           RW    0           Bit 0 DRAIN_EN: the history table drains into the ring
+0x8084               HIST_STATUS         RO    0           Bits 8:0 entries in the table; bits 14:12 writes outstanding; bit 16
+                                                           ERR, cleared by writing one to it
+0x8088               HIST_BASE_LO        RW    0           Ring base address bits 31:4 in bits 31:4; bits 3:0 read zero
+0x808C               HIST_BASE_HI        RW    0           Ring base address bits 39:32 in bits 7:0
+0x8090               HIST_SIZE           RW    0           Bits 23:0 ring size in entries
+0x8094               HIST_WRPTR          RW    0           Bits 23:0 next ring entry nk_lhm writes; see Section 13.10
+0x8098               HIST_RDPTR          RO    0           HIST_RDPTR of nk_part (Section 5.1)
+0x809C               HIST_DROP           RW    0           Passes dropped from the table, saturating; a write clears it
+0x9000+8w            REPO_LO[w]          RW    -           Repository word w (0 to 511), bits 31:0
+0x9004+8w            REPO_HI[w]          RW    -           Repository word w, bits 63:32
+0xA000+0x20t+4s      LANE_INFO[t][s]     RO    -           Record of slot s (0 to 4) of tile t: bits 4:0 interval exponent,
+                                                           bits 10:8 depth exponent, bits 15:12 clean visits, bits 23:16
+                                                           next pattern index
+===================  ==================  ====  ==========  ================================================================
+
+The register details that the table leaves open are listed in the following
+table.
+
+===================================  ==============================================================
+Case                                 Outcome
+===================================  ==============================================================
+Write of PAT_COUNT                   Waits until no visit runs and the records written after reset
+                                     are done, then resets the next pattern of every lane to
+                                     pattern 0 and takes the new count. It is answered at most 90
+                                     cycles after the visit ends
+Write of REPO_LO[w]                  Held in a staging register; nothing is written to the RAM
+Write of REPO_HI[w]                  Writes word w as REPO_HI data over the staged REPO_LO data
+Repository write while PAT_COUNT     Refused
+is not zero, or with a byte strobe
+clear
+Read of REPO_LO[w] or REPO_HI[w]     The RAM word, read when no visit is reading the repository
+Write of LANE_CFG[t]                 Checked as in Section 13.9; answered after tile t has
+                                     acknowledged the new map, or at once if the map is unchanged
+Read of LANE_INFO                    Waits for a cycle in which the scan does not read the records
+Write of HIST_WRPTR while DRAIN_EN   Ignored, answered OKAY
+is set or a write is outstanding
+Write of INTERVAL, DEPTH, CLEAN      Takes effect at the next record that is read; stored records
+                                     are clamped to the new bounds when used
+===================================  ==============================================================
+
+Reads of RO registers and writes to them follow Section 4.1. HIST_RDPTR and
+STATUS bits 11:8 are sampled when the read is answered.
+
+13.3 Pattern repository
+-----------------------
+
+The repository is 512 words of 64 bits (4 KiB) in a single-port RAM. It is
+loaded through REPO_LO and REPO_HI after manufacturing test and again
+whenever software replaces the patterns. Its contents survive reset, but
+PAT_COUNT is zero after reset, so no visit starts until software writes the
+count again. To load it, software writes PAT_COUNT zero, writes every word as
+REPO_LO then REPO_HI, and writes PAT_COUNT last.
+
+Patterns lie back to back from word 0, each two to seven words long. The
+first word of a pattern is its control word. It is followed by the operands
+that its control word names, in the order A, B, C, D, then by the expected
+result E0 and, if named, a second expected result E1. The control word is
+listed in the following table.
+
+=====  ========  ======================================================================
+Bits   Field     Description
+=====  ========  ======================================================================
+6:0    OP        Operation, an NK_ALU or NK_MAC code of nk_lane.vh
+7      UNIT      0 ALU, 1 MAC
+9:8    SEW       Element width (0 8-bit, 1 16-bit, 2 32-bit, 3 64-bit)
+11:10  VXRM      Rounding mode
+12     HAS_A     Word A follows (vs2 operand)
+13     HAS_B     Word B follows (vs1 or scalar operand)
+14     HAS_C     Word C follows (old vd, or the accumulator)
+15     HAS_D     Word D follows (second accumulator word of a widening operation)
+16     HAS_E1    A second expected result word follows E0
+17     SAT       Expected saturation flag
+31:24  MASK      Mask bits of the word's elements, element i in bit i
+63:32  -         Zero
+=====  ========  ======================================================================
+
+A pattern is therefore 2 + HAS_A + HAS_B + HAS_C + HAS_D + HAS_E1 words
+long. Pattern i starts at the word after the end of pattern i - 1, and
+PAT_COUNT patterns are in use, so the repository holds up to 255 patterns.
+An operand that is not named is zero. nk_lhm only reads the HAS fields, and
+every other field is for the lane.
+
+13.4 Scheduling
+---------------
+
+Every lane (t, s) has a record in a 128 x 64 register file, at address
+8t + s. It holds the tick of the lane's last visit, its interval exponent k,
+its depth exponent d, its count of clean visits and its next pattern (index
+and word address). A lane's interval is 2^k ticks and its depth is 2^d
+patterns per visit, both clamped to their bounds when used: k to IVL_MIN to
+IVL_MAX and d to DEPTH_MIN to DEPTH_MAX, with the maximum applying if a
+maximum is set below its minimum. A visit tests min(2^d, PAT_COUNT) patterns.
+
+The tick counter is 32 bits wide. It advances once every TICK + 1 cycles
+while TEST_EN is set and holds otherwise. A lane is due when the tick count
+minus its last tick, modulo 2^32, is at least 2^k. A lane is eligible when
+TILE_EN has its tile and its slot is in none of the FENCED, UNUSABLE and
+WORN sets of LANE_CFG.
+
+While TEST_EN is set, PAT_COUNT is not zero, no visit runs and the history
+table has at least two free entries, the scan evaluates one record every
+three cycles in the order tile 0 slot 0 to slot 4, tile 1 slot 0 and so on,
+wrapping after tile 15 slot 4. The first lane read that is due and eligible starts a visit,
+and when the visit ends the scan continues with the lane after it. The due
+lanes are therefore tested in round-robin order. A record read for a lane
+that is not eligible has its last tick set to the current tick, so a lane
+that returns to the schedule waits one interval.
+
+When a visit ends its record is written with the current tick as the last
+tick and with the following changes, where k and d are the clamped values.
+
+=================================  ==================================================================
+Outcome                            Record change
+=================================  ==================================================================
+Clean: every pattern passed        Clean count plus one. When it reaches CLEAN: k + 1 up to IVL_MAX,
+                                   d - 1 down to DEPTH_MIN, clean count zero
+Fail: any FAIL answer, whether or  k - 1 down to IVL_MIN, d + 1 up to DEPTH_MAX, clean count zero
+not the retest confirms it
+Skip: an ABORTED answer and no     k, d and clean count kept
+FAIL
+=================================  ==================================================================
+
+The interval thus halves after a fail and doubles after CLEAN clean visits,
+and the depth moves the other way, so a lane whose margin shrinks is tested
+more often and with more patterns. The next pattern is the one after the
+last pattern that was answered PASS or FAIL, wrapping to pattern 0 after
+pattern PAT_COUNT - 1, so an aborted pattern is tried again at the next
+visit.
+
+After reset nk_lhm writes every record with last tick 0, k = 16, d = 0, clean
+count 0 and next pattern 0, which takes 80 cycles. A write of PAT_COUNT
+resets the next pattern of every record in the same way and keeps the other
+fields. STATUS bit 2 is set while either runs, and the scan waits for it.
+
+13.5 Visits
+-----------
+
+A visit runs the following steps.
+
+1. nk_lhm takes the next entry of the step list as the test step, starting
+   with entry 0 after reset, and increments VISITS. It
+   requests a temperature sample and, if clk_test_i is not already at the
+   test step, the step. Both handshakes run together and both must end before
+   the first pattern is armed.
+2. For each pattern it reads the repository and sends one WORD command per
+   pattern word, then ARM, and waits for the answer. If no answer has come
+   TIMEOUT cycles after the ARM, it sends ABORT and waits for the answer.
+3. A PASS answer is logged and the next pattern follows. After the last
+   pattern the visit ends.
+4. A FAIL answer is logged. The same pattern is retested once at step 0: the
+   step is requested if needed, the pattern is sent again and armed. The
+   retest answer is logged with the retest flag. If it is FAIL the fail is
+   confirmed and the lane is fenced (Section 13.9). In both cases the visit
+   ends.
+5. An ABORTED answer ends the visit without a log entry and adds one to
+   SKIPS.
+6. When the visit ends and clk_test_i is not at step 0, nk_lhm requests
+   step 0. The record is written once the step is back.
+
+Every entry of a visit carries the temperature sample of that visit. A
+retest is not retested again, and an ABORTED retest ends the visit as a fail
+that was not confirmed.
+
+13.6 Clock step and temperature handshakes
+------------------------------------------
 
 nk_lhm sets clk_step_o and then raises clk_step_req_o, and keeps both stable
 until clk_step_ack_i is high. The clock controller switches clk_test_i to the
-step and then raises clk_step_ack_i. nk_lhm then drops clk_step_req_o, and the
-controller drops clk_step_ack_i. A new request starts only after the
-acknowledge has dropped. Step 0 is the nominal frequency.
-
-13.2 Temperature handshake
---------------------------
+step and then raises clk_step_ack_i. nk_lhm then drops clk_step_req_o, two
+cycles after the acknowledge rises, and the controller drops clk_step_ack_i.
+A new request starts only after the acknowledge has dropped. Step 0 is the nominal frequency, and steps 1 to 15
+are faster test frequencies that the clock controller defines. nk_lhm arms a
+test only while no step request is pending and the acknowledge is low, so a
+lane moves to clk_test_i only after the acknowledge. clk_i never changes.
 
 nk_lhm raises temp_req_o and holds it until temp_valid_i is high for one
-cycle with temp_code_i. It then drops temp_req_o for at least one cycle.
+cycle with temp_code_i. It then drops temp_req_o, two cycles after the
+pulse, for at least one cycle. The sensor answers each rising edge of
+temp_req_o with exactly one pulse. temp_valid_i outside a request is
+ignored.
 
-13.3 Fence and spare
---------------------
+13.7 Test bus
+-------------
 
-When a fail is confirmed by a retest at the nominal step, nk_lhm asks the
-lane's tile to fence it. If the spare of the tile is unused and has not been
-marked unusable, nk_vseq stops accepting vector instructions, waits until
-every vector instruction in flight has completed, copies the lane's VRF
-slice to the spare through nk_xlane, switches the lane map so that the spare
-answers as the fenced lane's logical index, resumes, and acknowledges. nk_lhm
-then sets FENCED. If the spare is in use or unusable, the lane stays in
-service and nk_lhm sets EXHAUSTED. A confirmed fail of the unused spare itself
-marks it unusable without a copy or map change and sets SPARE_BAD. A fenced
-lane leaves the test schedule. The lane map and the fenced set are writable
-through nk_lhm's registers while the tile's vector unit is idle, and a write
-that would map a logical lane to a fenced or unusable slot is ignored.
+The test bus carries commands from nk_lhm to every tile. Each tile compares
+tst_tile_o with its own number and passes a command for it to the lane in
+slot tst_slot_o. The commands are listed in the following table.
 
-13.4 History
-------------
+=======  ================================================================================
+Command  Meaning
+=======  ================================================================================
+WORD     Load tst_data_o into the test register word named by tst_word_o. A CTRL word
+         also clears every other word of the test register
+ARM      Start the test held in the test register as soon as the lane allows it
+ABORT    Withdraw an ARM whose test has not started
+=======  ================================================================================
 
-Every test is logged in a 256-entry table and drained into a ring buffer in
-the safety partition's memory through nk_lhm's mesh port. HIST_WRPTR gives
-the next entry nk_lhm will write and HIST_RDPTR the next entry software will
-read. A fail entry is never dropped. When the table is full, passes are
-counted and dropped.
+The word codes are listed in the following table.
+
+====  ====  ===============================
+Code  Word  Content
+====  ====  ===============================
+0     CTRL  Control word (Section 13.3)
+1     A     Operand A
+2     B     Operand B
+3     C     Operand C
+4     D     Operand D
+5     E0    Expected result
+6     E1    Second expected result
+====  ====  ===============================
+
+A command is valid for one cycle. nk_lhm sends the words of a pattern
+before its ARM, addresses one lane between an ARM and its answer, and sends
+at most one ABORT per ARM. Every ARM gets exactly one answer from the tile, a
+one-cycle pulse on tst_done_i[t] with tst_result_i: PASS or FAIL for a test
+that ran, ABORTED for one withdrawn before it started. An ABORT that finds
+the test started, or no ARM at all, has no effect. A tile may add register
+stages to the bus and to the answer, because nk_lhm waits for the answer and
+not for a fixed latency.
+
+13.8 Test in the lane
+---------------------
+
+The lane owns the idle counter, the test start, the clock switch and the
+compare. The idle counter counts consecutive cycles in which the ALU and
+the MAC hold no micro-operation and no pass of a multi-pass multiply and no
+micro-operation is presented at either unit. Any such activity clears it. It
+saturates at 255.
+
+An armed lane starts the test in a cycle in which the idle counter is at
+least tst_idle_o and no micro-operation is presented to the ALU or the MAC.
+A test therefore never takes a cycle from an operation waiting to start.
+From the next cycle it keeps alu_ready_o and mac_ready_o low until it has
+answered, so an operation that arrives meanwhile waits at most the test
+length. The test then runs these steps:
+
+1. The test register drives the input multiplexer of the unit named by UNIT.
+   The operands are held still for the whole test.
+2. The clock selector of the unit moves it to clk_test_i, and the unit runs
+   for its pipeline length on clk_test_i. Its result and saturation flag are
+   captured in a capture register clocked with the unit.
+3. The clock selector moves the unit back to clk_i.
+4. On clk_i the lane compares the captured result with E0 (and E1 when
+   HAS_E1 is set) and the captured saturation flag with SAT, and answers
+   PASS if all are equal and FAIL otherwise.
+
+The answer must leave the lane at most 64 cycles of clk_i after the start.
+The unit's micro-operation is formed from the control word as nk_vseq would
+issue it for an element group with vs2 = A, vs1 or the scalar = B, old
+vd = C, the second accumulator word = D and the v0 bits = MASK, with every
+element active. A test never writes the VRF, never raises a done signal,
+never sets vxsat and never changes any other state that software can see.
+
+13.9 Fence, spare and lane maps
+-------------------------------
+
+Every tile has a lane map, which gives the physical slot (0 to 4) of each of
+the four logical lanes, and three slot sets, which nk_lhm keeps and drives
+to the tile through map requests. The slot that no logical lane uses is the
+tile's spare. LANE_CFG[t] holds them, as listed in the following table.
+
+=======  ==========  ===================================================================
+Bits     Field       Description
+=======  ==========  ===================================================================
+11:0     MAP         Logical lane l in bits 3l+2:3l; the identity (0x688) after reset
+20:16    FENCED      Slots fenced after a confirmed fail; never mapped
+25:21    UNUSABLE    Spares whose own test failed; never mapped
+30:26    WORN        Mapped slots with a confirmed fail and no usable spare
+=======  ==========  ===================================================================
+
+A slot in any of the three sets leaves the schedule. The decision on a
+confirmed fail of slot s in tile t depends on the slot's state, as listed in
+the following table.
+
+==================================  ================================================================
+State of slot s                     Outcome
+==================================  ================================================================
+Mapped, spare f not in a set        Map request with copy from s to f and the map with s replaced
+                                    by f. s joins FENCED when the request is sent. FENCED pulses on
+                                    irq_set_o when the tile acknowledges
+Mapped, spare f in a set            s joins WORN and stays in service. EXHAUSTED pulses at once
+Not mapped (the spare)              s joins UNUSABLE without a map request. SPARE_BAD pulses at once
+Already in a set                    No change
+==================================  ================================================================
+
+The handshake with the tile is four-phase. nk_lhm sets map_copy_o,
+map_from_o, map_to_o and map_o, raises map_req_o[t], and keeps them stable
+until map_ack_i[t] is high. The tile performs the change and then raises
+map_ack_i[t]. nk_lhm drops map_req_o[t], and the tile drops map_ack_i[t].
+nk_lhm starts a new request only after the acknowledge has dropped, and has
+one request outstanding at a time. In the tile the change runs these steps:
+
+1. nk_vseq stops accepting vector instructions and waits until every
+   accepted vector instruction has completed and nk_xlane and the lanes are
+   idle.
+2. With map_copy_o set, nk_xlane copies the 64 words of the VRF slice of
+   slot map_from_o into slot map_to_o.
+3. The lane map of nk_vseq and nk_xlane becomes map_o.
+4. nk_vseq accepts vector instructions again and raises map_ack_i[t].
+
+Software therefore sees the same results and no trap across a fence. A write
+of LANE_CFG[t] is refused when MAP does not name four different slots of 0
+to 4, or names a slot of FENCED or UNUSABLE. An accepted write replaces the
+three sets at once. If MAP changes, nk_lhm sends a map request without a
+copy and answers the write after the acknowledge, so software can restore a
+known worn lane's map and sets after reset. A map change without a copy
+changes the contents that software sees in the logical lanes it moves, so
+software writes a new map only while no vector state is live, for example
+at boot. Map requests from fences and from writes are served one at a time
+in the order they arrive, a fence first when both wait. Reads of LANE_CFG
+are answered at once, also while a request is with a tile.
+
+13.10 History
+-------------
+
+Every PASS and FAIL answer of a visit is logged in the history table, a
+256 x 128 single-port RAM used as a FIFO. An entry is 16 bytes, laid out in
+memory as listed in the following table (word 0 at the lower address).
+
+=====  =======  =========================================================================
+Word   Bits     Field
+=====  =======  =========================================================================
+0      63:0     Time stamp: mtime_i in the cycle in which the answer was on tst_done_i
+1      3:0      Tile
+1      6:4      Slot
+1      7        1 FAIL, 0 PASS
+1      15:8     Pattern index
+1      19:16    Clock step of the test
+1      20       Retest at step 0
+1      31:24    Temperature code of the visit
+1      47:32    Passes dropped since the previous entry, saturating at 0xFFFF
+1      63:48    Zero
+=====  =======  =========================================================================
+
+A fail entry is never dropped. A pass is logged only while more than two
+entries are free, and is otherwise counted in HIST_DROP and in the next
+entry's dropped count. A visit starts only while two entries are free, and
+a visit logs at most two fails, so a fail always finds room.
+
+While DRAIN_EN is set, HIST_SIZE is at least 2 and hold_i is low, nk_lhm
+writes the oldest unsent entry to ring entry P at HIST_BASE + 16 P, where P
+starts at HIST_WRPTR, as long as the ring is not full, that is the entry
+after P is not HIST_RDPTR. The entry after P is P + 1, or 0 when P + 1
+equals HIST_SIZE. Up to four writes are outstanding, with tags 0 to 3. Each
+is a two-flit WRITE request of 16 bytes (Section 7.3) with the safety
+partition in its header, on the safety partition's VC level, sent to the
+home of its address: the tile of a tile memory address, or the nk_axi port
+of row 1 for a DRAM address. The home checks it against the safety
+partition's windows like any other request. An entry leaves the table, and
+HIST_WRPTR advances past it, when its ACK with status OK has arrived and so
+have the ACKs of every older entry. HIST fires on irq_set_o for every entry
+that leaves. Software reads entries from HIST_RDPTR up to HIST_WRPTR and then
+moves HIST_RDPTR. To place or move the ring, software clears DRAIN_EN, waits
+until HIST_STATUS shows no write outstanding, sets HIST_BASE and HIST_SIZE,
+writes HIST_WRPTR and HIST_RDPTR to the same entry (usually zero) and sets
+DRAIN_EN again.
+
+Each request is charged three flits against the safety partition's mesh
+bucket (MESH_RATE and MESH_BURST of Section 4.3), with the rules of Section
+9.10, before its head flit is sent. An ACK with status ACCESS or BUS sets
+ERR in HIST_STATUS and stops the drain. The same happens, without a request,
+for an entry address outside tile memory and DRAM. Once the outstanding
+writes have answered, the unsent position returns to the oldest entry, so
+nothing is lost. The drain resumes when software clears ERR. Request flits
+are never addressed to nk_lhm. One that arrives is dropped and its credit is
+returned.
+
+While hold_i is high nk_lhm starts no request, finishes the one it is
+sending, and raises held_o once no write is outstanding.
+
+13.11 Reset
+-----------
+
+While rst_ni is low nk_lhm accepts no register access, flit, answer or
+acknowledge, and its outputs follow Section 13.1. After the release every
+register has its reset value, the history table is empty, every lane map is
+the identity with empty slot sets, no test is armed, clk_test_i is taken to
+be at step 0, and the records are rewritten as Section 13.4 describes.
+Register accesses other than LANE_INFO are answered during that rewrite,
+from the first cycle after the release. The repository and the history RAM
+keep their contents, which are not used until PAT_COUNT is written and new
+entries are logged.
+
+The clock controller, the temperature sensor, the mesh and every tile are
+reset with nk_lhm. A test in flight when rst_ni falls is lost, and the
+lane's clock selector returns to clk_i with the lane's reset. An ACK whose
+tag has no write outstanding is dropped.
 
 14 Where requests meet
 ======================
@@ -1970,8 +2714,8 @@ trc_late_data_o      64     Its value
 ===================  =====  ===========================================================
 
 An interrupt is reported on the first instruction that it pre-empts, with
-trc_trap_o and trc_intr_o high. An SC that fails in the core without a
-request writes 1 to rd at WB.
+trc_trap_o and trc_intr_o high. An SC that fails in the core
+(Section 8.2) writes 1 to rd at WB.
 
 17.2 Bank trace
 ---------------

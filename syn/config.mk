@@ -31,13 +31,44 @@ export VERILOG_INCLUDE_DIRS = $(addprefix $(NK_ROOT)/,$(patsubst +incdir+%,%,$(f
 export VERILOG_DEFINES      = -DNK_ASAP7
 
 # ---------------------------------------------------------------- synthesis
-export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS         = -noabc
-export ADDER_MAP_FILE     =
+export SYNTH_HDL_FRONTEND     = slang
+export SYNTH_ARGS             = -noabc
+export ADDER_MAP_FILE         =
+export SYNTH_CANONICALIZE_TCL = $(NK_ROOT)/syn/canonicalize.tcl
 
-# Map with the ABC area script, because the speed script ran past 40 minutes on
-# nk_axi alone. Setup slack after synthesis is pessimistic as a result.
-export ABC_AREA           = 1
+# ABC mapping script, area or speed, chosen per run on the make command line
+# (make synth-axi NK_MAP=speed). The default is area because the speed script
+# ran past 40 minutes on nk_axi alone. Setup slack after synthesis is
+# pessimistic with it. Each script keeps its own results folder.
+NK_MAP ?= area
+
+ifeq ($(filter area speed,$(NK_MAP)),)
+$(error config.mk: NK_MAP is area or speed, not $(NK_MAP))
+endif
+
+export ABC_AREA     = $(if $(filter area,$(NK_MAP)),1,0)
+export FLOW_VARIANT = $(NK_MAP)
+
+# ---------------------------------------------------------------- hierarchy
+# A unit netlist is flat. Its module table comes from a second, hierarchical
+# mapping of the same sources (NK_MODULES=1) in which a module under 2,000
+# NAND2 equivalents is counted in its parent. ABC maps each kept module on its
+# own there, so the table adds up to more cells than the flat netlist.
+NK_KEEP_SIZE = 2000
+
+ifeq ($(NK_MODULES),1)
+export SYNTH_HIERARCHICAL      = 1
+export SYNTH_MINIMUM_KEEP_SIZE = $(NK_KEEP_SIZE)
+export FLOW_VARIANT            = $(NK_MAP)_modules
+endif
+
+# The tile is mapped hierarchically, so that ABC maps one kept module at a
+# time instead of the 1.3 million cells of a flat tile at once. Its table
+# comes from the same netlist.
+ifeq ($(NK_UNIT),tile)
+export SYNTH_HIERARCHICAL      = 1
+export SYNTH_MINIMUM_KEEP_SIZE = $(NK_KEEP_SIZE)
+endif
 
 # ---------------------------------------------------------------- corners
 export CORNER       = WC
@@ -75,9 +106,8 @@ ifeq ($(NK_UNIT),smem)
 export CORE_UTILIZATION = 30
 endif
 
-# Synthesize the cluster hierarchically with nk_tile kept whole, so the tile
-# is mapped once for its sixteen instances.
+# The cluster netlist is flat and holds nk_tile as a black box. Its sixteen
+# instances are timed with the timing model extracted from the tile netlist.
 ifeq ($(NK_UNIT),cluster)
-export SYNTH_HIERARCHICAL = 1
-export SYNTH_KEEP_MODULES = nk_tile
+export SYNTH_BLACKBOXES = nk_tile
 endif

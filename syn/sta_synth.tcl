@@ -1,32 +1,225 @@
 # ============================================================================
-# sta_synth.tcl : slow-corner setup report of a synthesized netlist
+# sta_synth.tcl : timing and cell summary of a synthesized netlist
 # ============================================================================
 
 set unit    $::env(NK_UNIT)
-set netlist $::env(NK_NETLIST)
-set stat    $::env(NK_STAT)
 set out     $::env(NK_OUT)
 set root    [file normalize [file join [file dirname [info script]] ..]]
 set libdir  $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 
-# ---------------------------------------------------------------- libraries
-set slow_libs [list \
-  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
-  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
-  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
-  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
-  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz]
-
-foreach lib $slow_libs {
-  read_liberty $libdir/$lib
+# ---------------------------------------------------------------- flow settings
+# One "NAME: value" line per setting, as the flow printed them.
+proc read_flow {path} {
+  set flow {}
+  set fh [open $path r]
+  foreach line [split [read $fh] "\n"] {
+    if {[regexp {^([A-Z_]+): (.*)$} $line -> name value]} {
+      dict set flow $name [string trim $value]
+    }
+  }
+  close $fh
+  foreach name {DESIGN_NAME RESULTS_DIR REPORTS_DIR LOG_DIR ABC_AREA SYNTH_HIERARCHICAL} {
+    if {![dict exists $flow $name]} {
+      puts "sta_synth: $name missing from $path"
+      exit 1
+    }
+  }
+  return $flow
 }
-foreach lib [glob -nocomplain $libdir/fakeram*.lib $libdir/fakeregfile*.lib] {
-  read_liberty $lib
+
+proc need_file {path} {
+  if {![file exists $path]} {
+    puts "sta_synth: missing $path"
+    exit 1
+  }
+  return $path
+}
+
+set flow    [read_flow $::env(NK_FLOW)]
+set design  [dict get $flow DESIGN_NAME]
+set netlist [need_file [dict get $flow RESULTS_DIR]/1_2_yosys.v]
+set stat    [need_file [dict get $flow REPORTS_DIR]/synth_stat.txt]
+
+# ---------------------------------------------------------------- cell statistics
+# Reads a Yosys stat report into module -> {cells flops children}, where the
+# counts are the module's own and children lists each submodule instance.
+proc read_stat {path} {
+  global boxes
+  set modules {}
+  set module ""
+  set fh [open $path r]
+  set text [read $fh]
+  close $fh
+  foreach line [split $text "\n"] {
+    if {[regexp {^=== (.+) ===$} $line -> name]} {
+      if {$name eq "design hierarchy"} {
+        break
+      }
+      set module $name
+      set in_submodules 0
+      dict set modules $module [dict create cells 0 flops 0 children {}]
+      continue
+    }
+    if {$module eq ""} {
+      continue
+    }
+    if {[regexp {^\s+(\d+)\s+\S+\s+cells$} $line -> count]} {
+      dict set modules $module cells $count
+    } elseif {[regexp {^\s+\d+\s+\S+\s+submodules$} $line]} {
+      set in_submodules 1
+    } elseif {$in_submodules && [regexp {^\s+(\d+)\s+-\s+(\S+)$} $line -> count child]} {
+      for {set index 0} {$index < $count} {incr index} {
+        dict with modules $module {
+          lappend children $child
+        }
+      }
+    } elseif {[regexp {^\s+(\d+)\s+\S+\s+(\S*DFF\S*)$} $line -> count cell]} {
+      dict with modules $module {
+        incr flops $count
+      }
+    } elseif {[regexp {^\s+(\d+)\s+\S+\s+(\S+)$} $line -> count cell] && [dict exists $boxes $cell]} {
+      dict with modules $module {
+        incr cells -$count
+        for {set index 0} {$index < $count} {incr index} {
+          lappend children $cell
+        }
+      }
+    }
+  }
+  return $modules
+}
+
+# Appends one row per kept instance below module $name and returns the cells
+# and flip-flops under it.
+proc table_rows {modules name parent depth rows_var} {
+  upvar $rows_var rows
+  global boxes
+  if {![dict exists $modules $name]} {
+    puts "sta_synth: module $name has no statistics"
+    exit 1
+  }
+
+  # Slang names a module after its type and its instance path.
+  set type $name
+  set path $name
+  regexp {^([^$]+)\$(.+)$} $name -> type path
+  set label $path
+  if {$parent ne "" && [string first "$parent." $path] == 0} {
+    set label [string range $path [expr {[string length $parent] + 1}] end]
+  }
+
+  set row [llength $rows]
+  lappend rows {}
+  set cells [dict get $modules $name cells]
+  set flops [dict get $modules $name flops]
+  set box_rows {}
+  foreach child [lsort -dictionary [dict get $modules $name children]] {
+    if {[dict exists $boxes $child]} {
+      dict incr box_rows $child
+      continue
+    }
+    lassign [table_rows $modules $child $path [expr {$depth + 1}] rows] child_cells child_flops
+    incr cells $child_cells
+    incr flops $child_flops
+  }
+
+  # A black box stands for the netlist its timing model was taken from.
+  dict for {box count} $box_rows {
+    lassign [dict get $boxes $box] box_cells box_flops
+    incr cells [expr {$count * $box_cells}]
+    incr flops [expr {$count * $box_flops}]
+    lappend rows [list "[string repeat {  } [expr {$depth + 1}]]$box model x$count" $box \
+      [expr {$count * $box_cells}] [expr {$count * $box_flops}]]
+  }
+  # A wrapper around one macro is counted in its parent without a row.
+  if {$cells > 1 || $depth == 0} {
+    lset rows $row [list "[string repeat {  } $depth]$label" $type $cells $flops]
+  } else {
+    set rows [lreplace $rows $row end]
+  }
+  return [list $cells $flops]
+}
+
+proc stat_area {path} {
+  set area "?"
+  set fh [open $path r]
+  foreach line [split [read $fh] "\n"] {
+    if {[regexp {Chip area for (module|top module) .*:\s+([\d.]+)} $line -> kind value]} {
+      set area $value
+    }
+  }
+  close $fh
+  return $area
+}
+
+# Each tile model stands for the cells of the tile netlist.
+set boxes {}
+if {[info exists ::env(NK_TILE_FLOW)]} {
+  set tile_flow [read_flow $::env(NK_TILE_FLOW)]
+  set tile_stat [need_file [dict get $tile_flow REPORTS_DIR]/synth_stat.txt]
+  set tile_rows {}
+  dict set boxes nk_tile [table_rows [read_stat $tile_stat] [dict get $tile_flow DESIGN_NAME] \
+    "" 0 tile_rows]
+}
+
+set rows {}
+lassign [table_rows [read_stat $stat] $design "" 0 rows] cells flops
+set area [stat_area $stat]
+
+# A flat unit takes its table from the hierarchical run beside it.
+set table_flow $flow
+set table_note "from this netlist"
+if {![dict get $flow SYNTH_HIERARCHICAL] && [info exists ::env(NK_MODULES)]} {
+  set table_flow [read_flow [need_file $::env(NK_MODULES)]]
+  set rows {}
+  set table_stat [need_file [dict get $table_flow REPORTS_DIR]/synth_stat.txt]
+  lassign [table_rows [read_stat $table_stat] $design "" 0 rows] table_cells table_flops
+  set table_note "from a hierarchical run of the same sources ($table_cells cells)"
+}
+if {[dict get $table_flow SYNTH_HIERARCHICAL]} {
+  set table_note [format "%s, modules under %s NAND2 equivalents counted in their parent" \
+    $table_note [dict get $table_flow SYNTH_MINIMUM_KEEP_SIZE]]
+} else {
+  set table_note "from this flat netlist, which lists only its black boxes"
+}
+
+# ---------------------------------------------------------------- libraries
+# A unit is timed for setup at the slow corner. The cluster adds the fast
+# corner and hold, and reads each tile as its extracted model.
+set corners "WC"
+if {[info exists ::env(NK_CORNERS)]} {
+  set corners $::env(NK_CORNERS)
+}
+set models ""
+if {[info exists ::env(NK_MODELS)]} {
+  set models $::env(NK_MODELS)
+}
+
+set corner_libs {
+  WC {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz
+      OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib
+      SIMPLE_RVT_SS_nldm_211120.lib.gz}
+  BC {AO_RVT_FF_nldm_211120.lib.gz INVBUF_RVT_FF_nldm_220122.lib.gz
+      OA_RVT_FF_nldm_211120.lib.gz SEQ_RVT_FF_nldm_220123.lib
+      SIMPLE_RVT_FF_nldm_211120.lib.gz}
+}
+
+define_corners {*}$corners
+foreach corner $corners {
+  foreach lib [dict get $corner_libs $corner] {
+    read_liberty -corner $corner $libdir/asap7sc7p5t_$lib
+  }
+  foreach lib [glob -nocomplain $libdir/fakeram*.lib $libdir/fakeregfile*.lib] {
+    read_liberty -corner $corner $lib
+  }
+  foreach model $models {
+    read_liberty -corner $corner [need_file ${model}_$corner.lib]
+  }
 }
 
 # ---------------------------------------------------------------- design
 read_verilog $netlist
-link_design nk_$unit
+link_design $design
 read_sdc $root/syn/nk.sdc
 
 # Resets are unbuffered until placement, so only data pins are timed here.
@@ -36,32 +229,22 @@ set sta_recovery_removal_checks_enabled 0
 set full [open $out/timing.rpt w]
 puts $full "Setup at the slow corner (SS, 0.63 V, 100 C), before placement"
 close $full
-report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \
+report_checks -path_delay max -scenes WC -group_path_count 5 -endpoint_path_count 1 \
   -fields {fanout cap slew} -digits 1 >> $out/timing.rpt
+if {"BC" in $corners} {
+  set full [open $out/timing.rpt a]
+  puts $full "Hold at the fast corner (FF, 0.77 V, 0 C), before placement"
+  close $full
+  report_checks -path_delay min -scenes BC -group_path_count 5 -endpoint_path_count 1 \
+    -fields {fanout cap slew} -digits 1 >> $out/timing.rpt
+}
 report_checks -unconstrained -path_delay max -group_path_count 1 \
   -format end >> $out/timing.rpt
 check_setup -verbose >> $out/timing.rpt
 
 # ---------------------------------------------------------------- summary
-set cells "?"
-set area  "?"
-set fh [open $stat r]
-foreach line [split [read $fh] "\n"] {
-  if {[regexp {^\s*(\d+)\s+([\d.Ee+-]+)\s+cells\s*$} $line -> count cell_area]} {
-    set cells $count
-    set area  $cell_area
-  } elseif {[regexp {Number of cells:\s+(\d+)} $line -> count]} {
-    set cells $count
-  } elseif {[regexp {Chip area for (module|top module) .*:\s+([\d.]+)} $line -> kind chip_area]} {
-    set area $chip_area
-  }
-}
-close $fh
-
-# Slack from the Tcl interface is in seconds.
-set ps    1e12
-set worst [expr {[sta::worst_slack_cmd max] * $ps}]
-set tns   [expr {[sta::total_negative_slack_cmd max] * $ps}]
+set worst [sta::worst_slack -corner WC -max]
+set tns   [sta::total_negative_slack -corner WC -max]
 
 # Unconstrained endpoints are logic that this report does not time.
 set fh [open $out/timing.rpt r]
@@ -70,13 +253,45 @@ close $fh
 set unconstrained 0
 regexp {There are (\d+) unconstrained endpoints} $text -> unconstrained
 
+set tile_note ""
+if {[dict exists $boxes nk_tile]} {
+  lassign [dict get $boxes nk_tile] tile_cells tile_flops
+  set tiles [llength [get_cells -hierarchical -quiet -filter "ref_name == nk_tile"]]
+  set tile_note [format "tiles %d timing models of %d cells and %d flip-flops each, area without them" \
+    $tiles $tile_cells $tile_flops]
+}
+
 set sum [open $out/summary.txt w]
 puts $sum [format "summary %s cells %s area_um2 %s wns_ps %.1f tns_ps %.1f unconstrained %d" \
   $unit $cells $area $worst $tns $unconstrained]
+puts $sum [format "netlist %s mapping %s flip_flops %d" \
+  [expr {[dict get $flow SYNTH_HIERARCHICAL] ? "hierarchical" : "flat"}] \
+  [expr {[dict get $flow ABC_AREA] ? "area" : "speed"}] $flops]
+if {$tile_note ne ""} {
+  puts $sum $tile_note
+}
 
-# Five worst paths over every path group, read back from the full report.
+# Setup and hold per corner, with hold only where it is part of the verdict.
+set failed [expr {$worst < 0 || $unconstrained > 0 || $cells == 0}]
+foreach corner $corners {
+  set setup [sta::worst_slack -corner $corner -max]
+  if {"BC" in $corners} {
+    set hold [sta::worst_slack -corner $corner -min]
+    puts $sum [format "corner %s setup_ps %.1f hold_ps %.1f" $corner $setup $hold]
+    if {$setup < 0 || $hold < 0} {
+      set failed 1
+    }
+  } else {
+    puts $sum [format "corner %s setup_ps %.1f" $corner $setup]
+  }
+}
+
+# Five worst setup paths over every path group, read back from the report.
 set found {}
 foreach line [split $text "\n"] {
+  if {[string match "Hold at the fast corner*" $line]} {
+    break
+  }
   if {[regexp {^Startpoint: (\S+)} $line -> from]} {
     continue
   }
@@ -93,8 +308,14 @@ foreach item [lrange [lsort -real -index 0 $found] 0 4] {
   puts $sum [format "path %d slack_ps %s from %s to %s" $rank {*}$item]
 }
 
-set verdict [expr {$worst < 0 || $unconstrained > 0 || $cells eq "?" ? "FAIL" : "PASS"}]
-puts $sum "result $unit $verdict"
+# Cells and flip-flops under each kept instance.
+puts $sum "modules $table_note"
+puts $sum [format "%-48s %-20s %9s %11s" instance module cells flip-flops]
+foreach row $rows {
+  puts $sum [format "%-48s %-20s %9d %11d" {*}$row]
+}
+
+puts $sum "result $unit [expr {$failed ? "FAIL" : "PASS"}]"
 close $sum
 
 set fh [open $out/summary.txt r]

@@ -126,6 +126,8 @@ typedef struct {
   uint8_t  mask;          /* bytes written (events) */
   uint64_t seq;
   int      handed;        /* given to the bank emulator of the standalone run */
+  int      applied;       /* store applied before its bank event (vector order) */
+  uint8_t  known;         /* bytes of before that the model knew when applied */
 } nk_mop_t;
 
 /* A word that a vector instruction of the hart touches at its home. */
@@ -185,6 +187,7 @@ typedef struct {
   int      vsnap_next;
   uint64_t vector_races;  /* vector loads whose bank saw other data */
   uint32_t vscalar_rd;    /* late writes from vmv.x.s, vcpop.m, vfirst.m */
+  uint64_t rd_pc[32];     /* last instruction that wrote each register */
   uint64_t adopted;
   uint64_t seq;
 } nk_hart_t;
@@ -216,6 +219,7 @@ typedef struct {
   int      fractional_lmul; /* 0: fractional LMUL sets vill */
   int      illegal_tval;    /* mtval holds the instruction on illegal */
   int      vreq_observed;   /* nk_vlsu requests arrive from the testbench */
+  int      commit_at_copy;  /* a commit takes effect when the testbench sees the copy */
 } nk_options_t;
 
 #define NK_BUS_ERRORS 16
@@ -303,6 +307,7 @@ void     nk_ctrl_write(nk_model_t *m, int hart, uint64_t offset, int size, uint6
 void     nk_cfg_write(nk_model_t *m, uint32_t offset, uint32_t value);
 uint32_t nk_cfg_read(nk_model_t *m, uint32_t offset);
 void     nk_model_tick(nk_model_t *m, uint64_t cycles);
+int      nk_commit_apply(nk_model_t *m);
 uint64_t nk_irq_pending(nk_model_t *m, int hart);
 
 /* ------------------------------------------------------------- home operations */
@@ -334,6 +339,7 @@ int nk_hart_data_access(nk_model_t *m, int hart, uint64_t addr, int size, int ac
 #define NK_BANK_SRC_VLSU   2
 #define NK_BANK_SRC_REMOTE 3
 
+void nk_order_apply_stores(nk_model_t *m, int hart);
 int  nk_model_bank_event(nk_model_t *m, int hart, int is_hart, int src, int op, uint64_t word,
                          uint64_t before, unsigned mask, uint64_t after);
 int  nk_model_late_write(nk_model_t *m, int hart, int rd, uint64_t value);

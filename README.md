@@ -34,14 +34,16 @@ tables, timers, barriers and the AXI4-Lite configuration port.
 |---|---|
 | doc/interface.rst | Ports, address and register maps, packet formats, unit interfaces, ordering, errors, reset |
 | doc/design_review.rst | Findings of the plan review, their fixes and the tests that cover them |
+| doc/implementation.rst | Synthesis, timing and layout targets, constraints and their reports |
 | sw/include/nk_regs.h | Register header for software |
 
 ## Features
 
-Every unit below is built in its final microarchitecture, passes `make lint`
-and `make elab`, and is wired into `nk_tile` and `nk_cluster`. The test that
-exercises each one is named beside it. The cluster as a whole has not yet run
-a program on the RTL (see the known issues).
+Every unit below is built in its final microarchitecture and passes `make
+lint` and `make elab`. All but nk_lhm are wired into `nk_tile` and
+`nk_cluster`. The test that exercises each one is named beside it. The
+cluster runs part of the test programs on the RTL (`make test-cluster`, see
+the known issues).
 
 | Unit | What is built | Test |
 |---|---|---|
@@ -53,11 +55,15 @@ a program on the RTL (see the known issues).
 | nk_core | RV64IMA_Zicsr, M and U modes, PMP, 16 KiB instruction cache, branch history table, four outstanding loads, precise traps, vector dispatch | `make test-core` (harness with a tile-port model) |
 | nk_lane, nk_xlane | VRF slice, SIMD ALU with fixed point, three-stage MAC, divider, reduction tree, slide network, lane map | `make test-lane` (independent C model over DPI) |
 | nk_vseq, nk_vlsu | Decode and legality, vtype/vl, queue, two slots per unit with hazard verdicts taken a cycle ahead, chaining in element groups, element width and mask layout record with reshuffles, unit-stride, strided, mask and whole-register accesses, element check and vstart restart | `make test-cluster` (the vector programs; see the known issues) |
+| nk_lhm | Pattern repository, per-lane schedule with adaptive interval and depth, clock step and temperature handshakes, visit sequencer with nominal retest, lane maps and fence requests, 256-entry history drained to a ring over its own mesh endpoint | `make test-lhm` (unit testbench with an independent model); not yet placed in `nk_cluster` |
 
-The C reference model (`dv/model`), 47 test programs (`dv/tests/cases`) and
-the cluster testbench (`dv/tb`) are in place. `make test-top` runs every
-program on the model, with bank reordering and co-simulation checks, and
-compares single-hart programs with QEMU.
+The C reference model (`dv/model`), 55 written test programs and 20 random
+streams on fixed seeds (`dv/tests/cases`) and the cluster testbench (`dv/tb`)
+are in place. `make test-top` runs every program on the model, with bank
+reordering and co-simulation checks, and compares single-hart programs with
+QEMU. `make fir-model` and `make svc-model` check the FIR kernel and the
+partition service programs on the model; their figures are measured only on
+the RTL (`make fir`, `make svc`), which has not run them yet.
 
 ## Build and test
 
@@ -99,17 +105,31 @@ pattern coverage) has been measured on the cluster yet.
 | Core: CPI of ALU code, local load to the third instruction, branch costs | As specified (1, no stall, 1 and 2 bubbles) | `make test-core` |
 | Mesh protocol model | 2,155,674 states, no error | `make model` |
 | Bank pipeline model | 4,184,870 states, no error | `make model` |
+| nk_lhm, ASAP7 cells and slow-corner setup slack before placement (area mapping) | 14,935 cells, +1,025 ps | `make synth-lhm` |
 
 ## Known issues
 
 The following are not built, not measured, or built and failing.
 
-- The cluster has not run a program on the RTL. `make test-cluster` builds the
-  cluster testbench and runs every program against the model; it is not part
-  of `make test` until it passes.
-- nk_lhm, the lane health monitor, is specified (doc/interface.rst Section 13)
-  and not built. The east port of row 1 has no node, and the lanes have no
-  test register or input multiplexer yet.
+- `make test-cluster` builds the cluster testbench and runs every program
+  on the RTL against the model; it is not part of `make test` yet. The
+  scalar ALU, branch, load/store, multiply/divide, CSR, PMP, DRAM and
+  two-partition IPI programs pass there; atomics, barriers, remote tile
+  memory, interrupts and most vector programs do not yet, and a random
+  power-up state of the reset synchronizer can stop a run at its first clock
+  edge in a bound reset check.
+- nk_lhm is built and passes its unit test, but it is not yet placed in
+  `nk_cluster`: the east port of row 1 has no node, the clock step and
+  temperature ports stay low, and the lanes have no test register, input
+  multiplexer or idle counter yet, so no lane is tested or spared.
+- nk_lhm does not fence a lane whose nominal retest is aborted in the same
+  visit (it is logged as an unconfirmed fail), skips a lane that is never
+  idle with only a count, and does not check that the repository's patterns
+  match PAT_COUNT.
+- The cluster checks of the programs in dv/tests/cases/known_issues.txt fail
+  for the reasons given there (strided and indexed accesses, the masked-off
+  element check), and the co-simulation check drops bank events when sixteen
+  harts issue vector loads at once (fir, svc_share_bank, svc_latency).
 - Indexed vector accesses are not built and raise an illegal-instruction
   exception, so vec_strided_indexed fails at its first indexed access. Lane
   sparing is not built.
@@ -129,11 +149,10 @@ The following are not built, not measured, or built and failing.
 - Timing at 2.5 ns is not met. Slow-corner setup slack before placement,
   from `make synth-<unit>` with the area mapping script (pessimistic): nk_smem
   -1,371 ps (vlreq_addr_i into the tile-port regulator), nk_vseq -4,304 ps
-  (issue scoreboard), nk_xlane -91 ps (lane_map_i to lane_xr_valid_o without a
-  flip-flop). nk_axi +816, nk_rtr +481, nk_ni +653 (run with a raised memory
-  limit, see below), nk_core +188, nk_vlsu +478 ps. One lane (+695 ps) has
-  2,207 untimed endpoints because its clock selector is tied to the
-  functional clock and synthesis removes the clock path. nk_part does not
+  (issue scoreboard). nk_axi +816, nk_rtr +481, nk_ni +653 (run with a raised
+  memory limit, see below), nk_core +188, nk_vlsu +478, nk_xlane +193 ps. One
+  lane (+457 ps) has 2,903 untimed endpoints, its ALU and MAC, because its
+  clock selector is tied to the functional clock in the unit build. nk_part does not
   map (ABC failed): its commit copy uses variable part-selects over the
   2,216-bit table.
 - nk_ni holds an 8,192-bit array outside the RAM wrappers, which the flow
@@ -141,7 +160,10 @@ The following are not built, not measured, or built and failing.
 - Area is over the layout figure of 40,000 cells per unit and 250,000 per
   tile (`make synth-<unit>`): nk_axi 198,741, nk_rtr 78,558, nk_ni 92,682,
   nk_smem 87,303, nk_core 109,735, nk_vseq 47,066, nk_vlsu 88,493, nk_xlane
-  75,371 and one lane 141,969 cells, about 1.29 million per tile.
+  56,700 and one lane 97,317 cells, about 1.05 million per tile. One lane is
+  over its budget of 70,000: its VRF banks keep a load multiplexer on every
+  stored bit because the flop RAM wrapper has no clock gates, and its four
+  17x17 multipliers are a large share of the rest.
 - `make pnr` has laid out only the clock selector wrapper (no unrouted net,
   no DRC, positive setup and hold at both corners); no unit has been laid
   out. `make synth` (the full cluster) has not been run.
