@@ -252,6 +252,10 @@ module nk_vseq_issue (
   reg [PTR_W-1:0] new_src2_lo;
   reg [PTR_W-1:0] new_src2_hi;
 
+  // A whole-register move copies vs2 through the A operand of vmv.v.v,
+  // because its vs1 field holds the register count and not a source.
+  wire head_whole = head_cls_i == NK_VC_WHOLE;
+
   always @(*) begin
     if (conv_need) begin
       new_cls         = NK_VC_RESHUF;
@@ -285,10 +289,10 @@ module nk_vseq_issue (
       new_sew = (head_cls_i == NK_VC_WHOLE) ? head_layout_sew : head_sew_i;
       new_sew_to = head_dst_sew;
       new_vd = head_vd_i;
-      new_vs1 = head_vs1_i;
+      new_vs1 = head_whole ? head_vs2_i : head_vs1_i;
       new_vs2 = head_vs2_i;
-      new_vs1_vec = head_vs1_vec_i || head_reduces;
-      new_ascalar = head_ascalar_i;
+      new_vs1_vec = head_vs1_vec_i || head_reduces || head_whole;
+      new_ascalar = head_ascalar_i && !head_whole;
       new_vm = head_vm_i;
       new_scalar = head_scalar_i;
       new_vl        = (head_cls_i == NK_VC_MVSX) ? {{(NK_VL_W - 1) {1'b0}}, head_vl_i != 0} :
@@ -302,8 +306,8 @@ module nk_vseq_issue (
       new_src_words = {head_src2_regs, 1'b0};
       new_dst_lo = head_dst_lo;
       new_dst_hi = head_dst_hi;
-      new_src1_lo = head_src1_lo;
-      new_src1_hi = head_reduces ? head_src1_lo + 7'd1 : head_src1_hi;
+      new_src1_lo = head_whole ? head_src2_lo : head_src1_lo;
+      new_src1_hi = head_whole ? head_src2_hi : head_reduces ? head_src1_lo + 7'd1 : head_src1_hi;
       new_src2_lo = head_src2_lo;
       new_src2_hi = head_src2_hi;
     end
