@@ -1677,6 +1677,29 @@ exception) or not permitted (access fault). With a stride outside the
 signed 41-bit range, every element after the first lies outside the address
 space.
 
+While the partition hold of the tile is high (Section 11.4), nk_vseq keeps
+its check request low and accepts no vector memory instruction, so the core
+keeps the instruction at WB and its check begins under the table in force
+after the commit. Other vector instructions are still accepted. The signals
+of the hold inside the tile are listed in the following table.
+
+=====================  =====  ====  ===========================================================
+Signal                 Width  Dir   Description
+=====================  =====  ====  ===========================================================
+hold_i (nk_vseq)       1      in    Partition hold of the tile
+vm_busy_o (nk_vlsu)    1      out   A check is running, or a checked instruction has not
+                                    completed
+=====================  =====  ====  ===========================================================
+
+vm_busy_o rises in the cycle after a check request is taken and stays high
+until the last instruction whose check has begun has completed: a load once
+its last group is written to the VRF, a store once every local write is
+granted and every remote write is acknowledged. Instructions that wait in the
+queue of nk_vseq after their check count, and so does one whose check found
+a fault, because it still completes the elements before the faulting one.
+The tile raises held in the cycle after hold is high, the core is held,
+vm_busy_o is low and the NI has no tracker entry in use.
+
 11 Partition control
 ====================
 

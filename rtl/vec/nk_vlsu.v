@@ -10,7 +10,6 @@ module nk_vlsu (
     pmp_cfg_i,
     pmp_addr_i,
     priv_u_i,
-    hold_i,
     core_st_pending_i,
     ck_valid_i,
     ck_ready_o,
@@ -121,7 +120,6 @@ module nk_vlsu (
   input wire [63:0] pmp_cfg_i;
   input wire [PMP_W-1:0] pmp_addr_i;
   input wire priv_u_i;
-  input wire hold_i;
   input wire core_st_pending_i;
   input wire ck_valid_i;
   output wire ck_ready_o;
@@ -291,7 +289,6 @@ module nk_vlsu (
       .pmp_cfg_i      (pmp_cfg_i),
       .pmp_addr_i     (pmp_addr_i),
       .priv_u_i       (priv_u_i),
-      .hold_i         (hold_i),
       .store_wait_i   (core_st_pending_i),
       .ck_valid_i     (ck_valid_i),
       .ck_ready_o     (ck_ready_o),

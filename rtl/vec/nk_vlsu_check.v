@@ -10,7 +10,6 @@ module nk_vlsu_check (
     pmp_cfg_i,
     pmp_addr_i,
     priv_u_i,
-    hold_i,
     req_valid_i,
     req_ready_o,
     req_store_i,
@@ -67,7 +66,6 @@ module nk_vlsu_check (
   input wire [PMP_ENTRIES*PMP_CFG_W-1:0] pmp_cfg_i;
   input wire [PMP_ENTRIES*PMP_ADDR_W-1:0] pmp_addr_i;
   input wire priv_u_i;
-  input wire hold_i;
   input wire req_valid_i;
   output wire req_ready_o;
   input wire req_store_i;
@@ -217,7 +215,7 @@ module nk_vlsu_check (
   wire req_wild = (req_stride_i[63:ADDR_X_W-1] != {(64 - ADDR_X_W + 1) {1'b0}})
                && (req_stride_i[63:ADDR_X_W-1] != {(64 - ADDR_X_W + 1) {1'b1}});
 
-  assign req_ready_o = (ck_state_q == CK_IDLE) && !hold_i;
+  assign req_ready_o = ck_state_q == CK_IDLE;
   assign busy_o      = (ck_state_q != CK_IDLE);
 
   wire req_take = req_valid_i && req_ready_o;

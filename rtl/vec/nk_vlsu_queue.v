@@ -10,7 +10,6 @@ module nk_vlsu_queue (
     pmp_cfg_i,
     pmp_addr_i,
     priv_u_i,
-    hold_i,
     store_wait_i,
     ck_valid_i,
     ck_ready_o,
@@ -72,7 +71,6 @@ module nk_vlsu_queue (
   input wire [63:0] pmp_cfg_i;
   input wire [PMP_W-1:0] pmp_addr_i;
   input wire priv_u_i;
-  input wire hold_i;
   input wire store_wait_i;
   input wire ck_valid_i;
   output wire ck_ready_o;
@@ -162,7 +160,6 @@ module nk_vlsu_queue (
       .pmp_cfg_i    (pmp_cfg_i),
       .pmp_addr_i   (pmp_addr_i),
       .priv_u_i     (priv_u_i),
-      .hold_i       (hold_i),
       .req_valid_i  (ck_valid_i && ck_room),
       .req_ready_o  (chk_ready),
       .req_store_i  (ck_store_i),

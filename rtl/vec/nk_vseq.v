@@ -24,6 +24,7 @@ module nk_vseq (
     vr_data_o,
     fence_req_i,
     fence_ack_o,
+    hold_i,
     lane_map_o,
     ck_valid_o,
     ck_ready_i,
@@ -108,6 +109,7 @@ module nk_vseq (
   output wire [63:0] vr_data_o;
   input wire fence_req_i;
   output reg fence_ack_o;
+  input wire hold_i;
   output reg [NK_LN_MAP_W-1:0] lane_map_o;
   output wire ck_valid_o;
   input wire ck_ready_i;
@@ -232,7 +234,10 @@ module nk_vseq (
   wire csr_busy = vc_valid_i;
   wire fenced = fence_req_i;
 
-  wire accept_ok = dec_vset ? 1'b1 : (queue_space && (!is_mem || ck_ready_i));
+  // A partition hold keeps vector memory instructions from their check, so
+  // one that has not begun its check is checked under the new table.
+  wire mem_ok = !hold_i && ck_ready_i;
+  wire accept_ok = dec_vset ? 1'b1 : (queue_space && (!is_mem || mem_ok));
   assign vd_ready_o   = vd_valid_i && !fenced && !csr_busy && (illegal || accept_ok);
   assign vd_illegal_o = illegal;
   assign vd_vl_o      = {{(64 - NK_VL_W) {1'b0}}, dec_vl};
@@ -240,14 +245,14 @@ module nk_vseq (
   wire dispatch_take = vd_ready_o && !illegal;
   wire queue_push = dispatch_take && !dec_vset;
 
-  assign ck_valid_o  = vd_valid_i && !fenced && !csr_busy && !illegal && is_mem && queue_space;
-  assign ck_store_o  = dec_store;
-  assign ck_mode_o   = dec_mode;
-  assign ck_eew_o    = dec_sew;
-  assign ck_base_o   = vd_rs1_i;
+  assign ck_valid_o  = vd_valid_i && !fenced && !csr_busy && !illegal && is_mem && queue_space && !hold_i;
+  assign ck_store_o = dec_store;
+  assign ck_mode_o = dec_mode;
+  assign ck_eew_o = dec_sew;
+  assign ck_base_o = vd_rs1_i;
   assign ck_stride_o = vd_rs2_i;
   assign ck_vstart_o = vstart_q;
-  assign ck_evl_o    = dec_evl;
+  assign ck_evl_o = dec_evl;
 
   // ==========================================================================
   // Instruction queue

@@ -14,6 +14,7 @@ bind nk_vseq nk_vseq_chk u_nk_vseq_chk (
     .vr_ready_i    (vr_ready_i),
     .vr_rd_o       (vr_rd_o),
     .vr_data_o     (vr_data_o),
+    .hold_i        (hold_i),
     .ck_valid_o    (ck_valid_o),
     .ck_ready_i    (ck_ready_i),
     .ck_store_o    (ck_store_o),
@@ -78,7 +79,6 @@ bind nk_vseq_port nk_vseq_port_chk u_nk_vseq_port_chk (
 bind nk_vlsu nk_vlsu_chk u_nk_vlsu_chk (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
-    .hold_i            (hold_i),
     .core_st_pending_i (core_st_pending_i),
     .ck_valid_i        (ck_valid_i),
     .ck_ready_o        (ck_ready_o),

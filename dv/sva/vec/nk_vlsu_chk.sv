@@ -5,7 +5,6 @@
 module nk_vlsu_chk (
     input logic         clk_i,
     input logic         rst_ni,
-    input logic         hold_i,
     input logic         core_st_pending_i,
     input logic         ck_valid_i,
     input logic         ck_ready_o,
@@ -161,13 +160,13 @@ module nk_vlsu_chk (
 
   a_check_answered_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) vm_chk_valid_o |-> checks_open > 0);
-  a_no_check_under_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |-> !ck_ready_o);
   a_fault_cause :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     vm_chk_valid_o && vm_chk_fault_o |-> vm_chk_cause_o inside {4'd4, 4'd5, 4'd6, 4'd7});
   a_busy_while_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni) checks_open > 0 |-> vm_busy_o);
+  a_busy_while_queued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) q_count_q != 0 |-> vm_busy_o);
   a_no_start_over_scalar_store :
   assert property (@(posedge clk_i) disable iff (!rst_ni) core_st_pending_i |-> !lx_ready_o);
   a_no_check_over_scalar_store :

@@ -14,6 +14,7 @@ module nk_vseq_chk (
     input logic         vr_ready_i,
     input logic [  4:0] vr_rd_o,
     input logic [ 63:0] vr_data_o,
+    input logic         hold_i,
     input logic         ck_valid_o,
     input logic         ck_ready_i,
     input logic         ck_store_o,
@@ -84,16 +85,19 @@ module nk_vseq_chk (
   ));
 
   // The check request is combinational from the dispatch port, so it holds
-  // for as long as the core holds its instruction.
+  // for as long as the core holds its instruction, unless a partition hold
+  // withdraws it before the check has begun.
   a_ck_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ck_valid_o && !ck_ready_i && vd_valid_i ##1 vd_valid_i |-> ck_valid_o && $stable(
+    ck_valid_o && !ck_ready_i && vd_valid_i ##1 vd_valid_i && !hold_i |-> ck_valid_o && $stable(
       ck_store_o
   ) && $stable(
       ck_base_o
   ) && $stable(
       ck_evl_o
   ));
+  a_no_check_under_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |-> !ck_valid_o);
   a_ck_with_dispatch :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ck_valid_o && ck_ready_i |-> vd_valid_i && vd_ready_o && !vd_illegal_o);
