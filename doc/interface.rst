@@ -1651,9 +1651,11 @@ slide up whose offset reaches vl writes no element.
 ---------------------------
 
 nk_vlsu checks each vector memory instruction when it is dispatched
-(Section 10.3) and executes the checked instructions in order. Two
-instructions can be in execution at once, the older draining its last groups
-while the younger starts. The access paths are listed in the following table.
+(Section 10.3) and executes the checked instructions in order. An indexed
+instruction is the exception: its check runs when it reaches execution,
+because the element addresses need the index register. Two instructions can
+be in execution at once, the older draining its last groups while the
+younger starts. The access paths are listed in the following table.
 
 =======================  ==================================================================
 Access                   Path
@@ -1663,19 +1665,30 @@ Unit-stride, local       The local port, up to four words per group in one hands
 Unit-stride, remote      Loads read aligned 64-byte blocks into a four-block buffer ahead of
                          the groups; each store group is written as the one or two aligned
                          64-byte blocks it touches, each with its own byte mask
-Strided                  One single-element request per active element on the remote port,
+Strided and indexed       One single-element request per active element on the remote port,
                          whatever the address (the tile's own memory included), with up to
                          four element loads outstanding
 Mask and whole-register  As unit-stride at EEW 8
 =======================  ==================================================================
 
-A strided instruction runs alone: it starts when no other vector memory
-instruction is executing, and no other starts until it completes. Its check
-visits the elements from element 0, steps over those below vstart, and faults
-at the first element that is misaligned to its EEW (address-misaligned
-exception) or not permitted (access fault). With a stride outside the
-signed 41-bit range, every element after the first lies outside the address
-space.
+No vector memory instruction starts while a strided or indexed instruction
+is executing, and the element loads of such an instruction enter the VRF
+write path only when no load group of an older instruction is in flight.
+The check of a strided instruction visits the elements from element 0, steps
+over those below vstart, and faults at the first element that is misaligned
+to its EEW (address-misaligned exception) or not permitted (access fault).
+With a stride outside the signed 41-bit range, every element after the first
+lies outside the address space.
+
+An indexed instruction starts like any other, and nk_vseq lets it move only
+once no older instruction still has to write its index register. nk_vlsu
+then reads v0 if the access is masked, reads the index register one group at
+a time and checks the active elements in order, each at the base plus its
+zero-extended index (modulo 2^64). Masked-off elements and those below
+vstart are not checked. The core keeps the instruction at WB until the check
+result arrives. nk_vlsu then reads the index groups again and accesses the
+elements before the first faulting one, or all of them. The index register
+is treated as read until the instruction completes.
 
 While the partition hold of the tile is high (Section 11.4), nk_vseq keeps
 its check request low and accepts no vector memory instruction, so the core

@@ -64,6 +64,7 @@ localparam [2:0] NK_VMODE_UNIT   = 3'd0;
 localparam [2:0] NK_VMODE_MASK   = 3'd1;
 localparam [2:0] NK_VMODE_WHOLE  = 3'd2;
 localparam [2:0] NK_VMODE_STRIDE = 3'd3;
+localparam [2:0] NK_VMODE_INDEX  = 3'd4;
 localparam [2:0] NK_VMODE_FF     = 3'd5;
 
 // ---------------------------------------------------------------- scoreboard

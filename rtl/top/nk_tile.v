@@ -146,6 +146,7 @@ module nk_tile (
   wire [                        1:0] ck_eew;
   wire [                       63:0] ck_base;
   wire [                       63:0] ck_stride;
+  wire [                        6:0] ck_index;
   wire [            NK_VSTART_W-1:0] ck_vstart;
   wire [                NK_VL_W-1:0] ck_evl;
   wire                               vm_chk_trim;
@@ -383,6 +384,7 @@ module nk_tile (
       .ck_eew_o      (ck_eew),
       .ck_base_o     (ck_base),
       .ck_stride_o   (ck_stride),
+      .ck_index_o    (ck_index),
       .ck_vstart_o   (ck_vstart),
       .ck_evl_o      (ck_evl),
       .vm_chk_valid_i(vm_chk_valid),
@@ -486,6 +488,7 @@ module nk_tile (
       .ck_eew_i          (ck_eew),
       .ck_base_i         (ck_base),
       .ck_stride_i       (ck_stride),
+      .ck_index_i        (ck_index),
       .ck_vstart_i       (ck_vstart),
       .ck_evl_i          (ck_evl),
       .vm_chk_valid_o    (vm_chk_valid),

@@ -18,6 +18,7 @@ module nk_vlsu (
     ck_eew_i,
     ck_base_i,
     ck_stride_i,
+    ck_index_i,
     ck_vstart_i,
     ck_evl_i,
     vm_chk_valid_o,
@@ -112,6 +113,7 @@ module nk_vlsu (
   localparam [1:0] TK_GROUP = 2'd0;
   localparam [1:0] TK_MASK0 = 2'd1;
   localparam [1:0] TK_MASK1 = 2'd2;
+  localparam [1:0] TK_INDEX = 2'd3;
 
   input wire clk_i;
   input wire rst_ni;
@@ -128,6 +130,7 @@ module nk_vlsu (
   input wire [1:0] ck_eew_i;
   input wire [63:0] ck_base_i;
   input wire [63:0] ck_stride_i;
+  input wire [6:0] ck_index_i;
   input wire [NK_VSTART_W-1:0] ck_vstart_i;
   input wire [NK_VL_W-1:0] ck_evl_i;
   output wire vm_chk_valid_o;
@@ -268,6 +271,18 @@ module nk_vlsu (
   wire prep_store;
   wire prep_local;
   wire prep_stride;
+  wire prep_index;
+  wire [1:0] prep_index_eew;
+  wire [4:0] prep_index_vreg;
+  wire [63-NK_PADDR_W:0] prep_base_high;
+  wire check_idle;
+  wire el_ck_start;
+  wire el_ck_store;
+  wire [1:0] el_ck_eew;
+  wire el_ck_valid;
+  wire el_ck_end;
+  wire [ADDR_X_W-1:0] el_ck_addr;
+  wire [NK_VSTART_W-1:0] el_ck_elem;
   wire [1:0] prep_eew;
   wire [NK_PADDR_W-1:0] prep_base;
   wire [ADDR_X_W-1:0] prep_step;
@@ -282,51 +297,64 @@ module nk_vlsu (
   wire q_pop;
 
   nk_vlsu_queue u_queue (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .tile_id_i      (tile_id_i),
-      .cfg_i          (cfg_i),
-      .pmp_cfg_i      (pmp_cfg_i),
-      .pmp_addr_i     (pmp_addr_i),
-      .priv_u_i       (priv_u_i),
-      .store_wait_i   (core_st_pending_i),
-      .ck_valid_i     (ck_valid_i),
-      .ck_ready_o     (ck_ready_o),
-      .ck_store_i     (ck_store_i),
-      .ck_mode_i      (ck_mode_i),
-      .ck_eew_i       (ck_eew_i),
-      .ck_base_i      (ck_base_i),
-      .ck_stride_i    (ck_stride_i),
-      .ck_vstart_i    (ck_vstart_i),
-      .ck_evl_i       (ck_evl_i),
-      .vm_chk_valid_o (vm_chk_valid_o),
-      .vm_chk_fault_o (vm_chk_fault_o),
-      .vm_chk_cause_o (vm_chk_cause_o),
-      .vm_chk_tval_o  (vm_chk_tval_o),
-      .vm_chk_elem_o  (vm_chk_elem_o),
-      .vm_chk_trim_o  (vm_chk_trim_o),
-      .vm_ld_pending_o(vm_ld_pending_o),
-      .vm_st_pending_o(vm_st_pending_o),
-      .vm_ld_lo_o     (vm_ld_lo_o),
-      .vm_ld_hi_o     (vm_ld_hi_o),
-      .busy_o         (vm_busy_o),
-      .prep_valid_o   (prep_valid),
-      .prep_take_i    (lx_take),
-      .prep_store_o   (prep_store),
-      .prep_local_o   (prep_local),
-      .prep_stride_o  (prep_stride),
-      .prep_eew_o     (prep_eew),
-      .prep_base_o    (prep_base),
-      .prep_step_o    (prep_step),
-      .prep_lob_o     (prep_lob),
-      .prep_hib_o     (prep_hib),
-      .prep_g0_o      (prep_g0),
-      .prep_gend_o    (prep_gend),
-      .prep_addr_o    (prep_addr),
-      .prep_lo_word_o (prep_lo_w),
-      .prep_hi_word_o (prep_hi_w),
-      .pop_i          (q_pop),
-      .pop_store_i    (xs_store_q[xs_old_q])
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .tile_id_i        (tile_id_i),
+      .cfg_i            (cfg_i),
+      .pmp_cfg_i        (pmp_cfg_i),
+      .pmp_addr_i       (pmp_addr_i),
+      .priv_u_i         (priv_u_i),
+      .store_wait_i     (core_st_pending_i),
+      .ck_valid_i       (ck_valid_i),
+      .ck_ready_o       (ck_ready_o),
+      .ck_store_i       (ck_store_i),
+      .ck_mode_i        (ck_mode_i),
+      .ck_eew_i         (ck_eew_i),
+      .ck_base_i        (ck_base_i),
+      .ck_stride_i      (ck_stride_i),
+      .ck_index_i       (ck_index_i),
+      .ck_vstart_i      (ck_vstart_i),
+      .ck_evl_i         (ck_evl_i),
+      .vm_chk_valid_o   (vm_chk_valid_o),
+      .vm_chk_fault_o   (vm_chk_fault_o),
+      .vm_chk_cause_o   (vm_chk_cause_o),
+      .vm_chk_tval_o    (vm_chk_tval_o),
+      .vm_chk_elem_o    (vm_chk_elem_o),
+      .vm_chk_trim_o    (vm_chk_trim_o),
+      .vm_ld_pending_o  (vm_ld_pending_o),
+      .vm_st_pending_o  (vm_st_pending_o),
+      .vm_ld_lo_o       (vm_ld_lo_o),
+      .vm_ld_hi_o       (vm_ld_hi_o),
+      .busy_o           (vm_busy_o),
+      .ext_start_i      (el_ck_start),
+      .ext_store_i      (el_ck_store),
+      .ext_eew_i        (el_ck_eew),
+      .ext_valid_i      (el_ck_valid),
+      .ext_end_i        (el_ck_end),
+      .ext_addr_i       (el_ck_addr),
+      .ext_elem_i       (el_ck_elem),
+      .check_idle_o     (check_idle),
+      .prep_valid_o     (prep_valid),
+      .prep_take_i      (lx_take),
+      .prep_store_o     (prep_store),
+      .prep_local_o     (prep_local),
+      .prep_stride_o    (prep_stride),
+      .prep_index_o     (prep_index),
+      .prep_index_eew_o (prep_index_eew),
+      .prep_index_vreg_o(prep_index_vreg),
+      .prep_eew_o       (prep_eew),
+      .prep_base_o      (prep_base),
+      .prep_base_high_o (prep_base_high),
+      .prep_step_o      (prep_step),
+      .prep_lob_o       (prep_lob),
+      .prep_hib_o       (prep_hib),
+      .prep_g0_o        (prep_g0),
+      .prep_gend_o      (prep_gend),
+      .prep_addr_o      (prep_addr),
+      .prep_lo_word_o   (prep_lo_w),
+      .prep_hi_word_o   (prep_hi_w),
+      .pop_i            (q_pop),
+      .pop_store_i      (xs_store_q[xs_old_q])
   );
 
 
@@ -336,6 +364,7 @@ module nk_vlsu (
 
   reg gen_active_q;
   reg gen_stride_q;
+  reg gen_index_q;
   reg gen_slot_q;
   reg gen_store_q;
   reg gen_local_q;
@@ -348,11 +377,14 @@ module nk_vlsu (
   reg mask_ready_q;
 
   wire gen_more = gen_active_q && (gen_g_q < gen_gend_q);
+  assign el_ck_store = gen_store_q;
+  assign el_ck_eew   = xs_eew_q[gen_slot_q];
   wire gen_avail = gen_g_q < lx_avail_i[gen_slot_q*GROUPS_W+:GROUPS_W];
   wire [WORD_ADDR_W-1:0] gen_wg = gen_ag_q[NK_PADDR_W-1:NK_BANK_LSB];
   wire el_busy;
   reg [MASK_W-1:0] mask_q;
   wire [3:0] el_group;
+  wire [1:0] el_index_eew;
   wire el_st_ready;
   wire el_st_done;
   wire el_ld_valid;
@@ -370,7 +402,7 @@ module nk_vlsu (
   wire [NK_BLOCK_W-1:0] el_req_wdata;
   wire [NK_VLSU_ID_W-1:0] el_req_id;
   wire el_push;
-  wire [3:0] en_group = (gen_stride_q && !gen_store_q) ? el_group : gen_g_q[3:0];
+  wire [3:0] en_group = (gen_stride_q && (!gen_store_q || gen_index_q)) ? el_group : gen_g_q[3:0];
   wire [GROUP_BYTES-1:0] gen_en = group_enables(
       en_group[3:0],
       xs_eew_q[gen_slot_q],
@@ -468,23 +500,37 @@ module nk_vlsu (
   reg [TF_W:0] tf_count_q;
 
   wire tf_room = tf_count_q < TF_DEPTH;
-  assign st_go_rd = gen_more && gen_store_q && mask_ready_q && gen_avail && tf_room && ls_rd_ready_i
-                 && !gen_mask_rd;
+  // The element engine reads the index and data groups of an indexed
+  // access itself, one at a time, after the mask.
+  wire el_rd_valid;
+  wire el_rd_index;
+  wire [NK_VRF_ADDR_W-1:0] el_rd_addr;
+  wire gen_st_rd = gen_more && gen_store_q && !gen_index_q && mask_ready_q && gen_avail && tf_room;
+  wire el_rd_go = el_rd_valid && !gen_mask_rd && tf_room;
+  assign st_go_rd = gen_st_rd && ls_rd_ready_i && !gen_mask_rd;
   wire mask_go = gen_mask_rd && tf_room && ls_rd_ready_i;
 
-  assign ls_rd_valid_o = (gen_mask_rd && tf_room)
-                      || (gen_more && gen_store_q && mask_ready_q && gen_avail && tf_room);
+  assign ls_rd_valid_o = (gen_mask_rd && tf_room) || gen_st_rd || el_rd_go;
   assign ls_rd_addr_o = gen_mask_rd ? {{(NK_VRF_ADDR_W - 1) {1'b0}}, gen_mask_q[1]}
-                                    : {gen_vreg_q, 1'b0} + {1'b0, gen_g_q};
+                      : el_rd_go ? el_rd_addr : {gen_vreg_q, 1'b0} + {1'b0, gen_g_q};
 
   wire ls_rd_take = ls_rd_valid_o && ls_rd_ready_i;
   wire [1:0] tf_kind = tf_kind_q[tf_rd_q];
   wire tf_slot = tf_slot_q[tf_rd_q];
 
   // store groups go to the store stages, mask words to the mask register
+  // and index groups to the element engine
   wire st_group_ready;
   assign ls_rd_data_ready_o = (tf_kind != TK_GROUP) || st_group_ready;
   wire ls_rd_data_take = ls_rd_data_valid_i && ls_rd_data_ready_o;
+  wire is_mask_word = (tf_kind == TK_MASK0) || (tf_kind == TK_MASK1);
+  wire [NK_GROUP_W-1:0] index_group;
+
+  nk_vlsu_unpack u_index_unpack (
+      .layout_i({1'b0, el_index_eew}),
+      .lane_i  (ls_rd_data_i),
+      .mem_o   (index_group)
+  );
 
   // ==========================================================================
   // Mask register
@@ -496,7 +542,7 @@ module nk_vlsu (
   always @(posedge clk_i) begin : mask_capture
     integer k;
 
-    if (ls_rd_data_take && (tf_kind != TK_GROUP)) begin
+    if (ls_rd_data_take && is_mask_word) begin
       for (k = 0; k < NK_GROUP_W; k = k + 1) begin
         mask_q[(tf_kind == TK_MASK1 ? NK_GROUP_W : 0) + (k % NK_LANE_W) * NK_LANES + k / NK_LANE_W] <=
             ls_rd_data_i[k];
@@ -696,44 +742,65 @@ module nk_vlsu (
   assign el_push = el_ld_valid && el_push_ok;
 
   nk_vlsu_elem u_elem (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .start_i     (lx_take && prep_stride),
-      .store_i     (prep_store),
-      .eew_i       (prep_eew),
-      .base_i      (prep_base),
-      .stride_i    (prep_step),
-      .slot_i      (new_slot),
-      .g0_i        (prep_g0),
-      .gend_i      (prep_gend),
-      .mask_ready_i(mask_ready_q),
-      .avail_i     (lx_avail_i[gen_slot_q*GROUPS_W+:GROUPS_W]),
-      .busy_o      (el_busy),
-      .group_o     (el_group),
-      .group_en_i  (gen_en),
-      .st_valid_i  (st_elem_valid),
-      .st_data_i   (st_elem_data),
-      .st_en_i     (st_elem_en),
-      .st_ready_o  (el_st_ready),
-      .st_done_o   (el_st_done),
-      .ld_valid_o  (el_ld_valid),
-      .ld_slot_o   (el_ld_slot),
-      .ld_group_o  (el_ld_group),
-      .ld_data_o   (el_ld_data),
-      .ld_en_o     (el_ld_en),
-      .ld_ready_i  (el_push_ok),
-      .ld_done_o   (el_ld_done),
-      .req_valid_o (el_req_valid),
-      .req_ready_i (el_req_ready),
-      .req_store_o (el_req_store),
-      .req_size_o  (el_req_size),
-      .req_addr_o  (el_req_addr),
-      .req_mask_o  (el_req_mask),
-      .req_wdata_o (el_req_wdata),
-      .req_id_o    (el_req_id),
-      .rsp_valid_i (vrrsp_valid_i && !vrrsp_store_i),
-      .rsp_id_i    (vrrsp_id_i),
-      .rsp_data_i  (vrrsp_data_i)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (lx_take && prep_stride),
+      .store_i       (prep_store),
+      .eew_i         (prep_eew),
+      .base_i        (prep_base),
+      .stride_i      (prep_step),
+      .index_i       (prep_index),
+      .index_eew_i   (prep_index_eew),
+      .index_vreg_i  (prep_index_vreg),
+      .base_high_i   (prep_base_high),
+      .vreg_i        (lx_vreg_i),
+      .slot_i        (new_slot),
+      .g0_i          (prep_g0),
+      .gend_i        (prep_gend),
+      .mask_ready_i  (mask_ready_q),
+      .avail_i       (lx_avail_i[gen_slot_q*GROUPS_W+:GROUPS_W]),
+      .busy_o        (el_busy),
+      .rd_valid_o    (el_rd_valid),
+      .rd_ready_i    (ls_rd_ready_i && !gen_mask_rd && tf_room),
+      .rd_index_o    (el_rd_index),
+      .rd_addr_o     (el_rd_addr),
+      .idx_valid_i   (ls_rd_data_take && (tf_kind == TK_INDEX)),
+      .idx_data_i    (index_group),
+      .ck_idle_i     (check_idle),
+      .ck_start_o    (el_ck_start),
+      .ck_valid_o    (el_ck_valid),
+      .ck_end_o      (el_ck_end),
+      .ck_addr_o     (el_ck_addr),
+      .ck_elem_o     (el_ck_elem),
+      .ck_res_valid_i(vm_chk_valid_o),
+      .ck_res_fault_i(vm_chk_fault_o),
+      .ck_res_elem_i (vm_chk_elem_o),
+      .index_eew_o   (el_index_eew),
+      .group_o       (el_group),
+      .group_en_i    (gen_en),
+      .st_valid_i    (st_elem_valid),
+      .st_data_i     (st_elem_data),
+      .st_en_i       (st_elem_en),
+      .st_ready_o    (el_st_ready),
+      .st_done_o     (el_st_done),
+      .ld_valid_o    (el_ld_valid),
+      .ld_slot_o     (el_ld_slot),
+      .ld_group_o    (el_ld_group),
+      .ld_data_o     (el_ld_data),
+      .ld_en_o       (el_ld_en),
+      .ld_ready_i    (el_push_ok),
+      .ld_done_o     (el_ld_done),
+      .req_valid_o   (el_req_valid),
+      .req_ready_i   (el_req_ready),
+      .req_store_o   (el_req_store),
+      .req_size_o    (el_req_size),
+      .req_addr_o    (el_req_addr),
+      .req_mask_o    (el_req_mask),
+      .req_wdata_o   (el_req_wdata),
+      .req_id_o      (el_req_id),
+      .rsp_valid_i   (vrrsp_valid_i && !vrrsp_store_i),
+      .rsp_id_i      (vrrsp_id_i),
+      .rsp_data_i    (vrrsp_data_i)
   );
 
   // ==========================================================================
@@ -757,6 +824,7 @@ module nk_vlsu (
       gen_slot_q    <= 1'b0;
       gen_store_q   <= 1'b0;
       gen_stride_q  <= 1'b0;
+      gen_index_q   <= 1'b0;
       gen_local_q   <= 1'b0;
       gen_mask_q    <= 2'd0;
       gen_g_q       <= {GROUPS_W{1'b0}};
@@ -801,6 +869,7 @@ module nk_vlsu (
         end
         gen_active_q <= !prep_empty;
         gen_stride_q <= prep_stride;
+        gen_index_q  <= prep_index;
         gen_slot_q   <= new_slot;
         gen_store_q  <= prep_store;
         gen_local_q  <= prep_local;
@@ -810,7 +879,7 @@ module nk_vlsu (
         gen_gend_q   <= prep_gend;
         gen_vreg_q   <= lx_vreg_i;
         gen_next_w_q <= prep_lo_w;
-      end else if ((gen_active_q && gen_free) || el_ld_done) begin
+      end else if ((gen_active_q && gen_free) || el_ld_done || el_st_done) begin
         gen_active_q <= 1'b0;
       end
       if (ls_wr_done_i) begin
@@ -854,9 +923,10 @@ module nk_vlsu (
 
       // ---------------------------------------------------------------- read token FIFO
       if (ls_rd_take) begin
-        tf_kind_q[tf_wr_q] <= gen_mask_rd ? ((gen_mask_q == 2'd1) ? TK_MASK0 : TK_MASK1) : TK_GROUP;
+        tf_kind_q[tf_wr_q] <= gen_mask_rd ? ((gen_mask_q == 2'd1) ? TK_MASK0 : TK_MASK1)
+                            : (el_rd_go && el_rd_index) ? TK_INDEX : TK_GROUP;
         tf_slot_q[tf_wr_q] <= gen_slot_q;
-        tf_g_q[tf_wr_q] <= gen_g_q;
+        tf_g_q[tf_wr_q] <= el_rd_go ? {1'b0, el_group} : gen_g_q;
         tf_en_q[tf_wr_q] <= gen_en;
         tf_ag_q[tf_wr_q] <= gen_ag_q;
         tf_wr_q <= tf_wr_q + 1'b1;

@@ -19,6 +19,13 @@ module nk_vlsu_check (
     req_stride_i,
     req_vstart_i,
     req_evl_i,
+    ext_start_i,
+    ext_store_i,
+    ext_eew_i,
+    ext_valid_i,
+    ext_end_i,
+    ext_addr_i,
+    ext_elem_i,
     busy_o,
     res_valid_o,
     res_fault_o,
@@ -75,6 +82,13 @@ module nk_vlsu_check (
   input wire [63:0] req_stride_i;
   input wire [NK_VSTART_W-1:0] req_vstart_i;
   input wire [NK_VL_W-1:0] req_evl_i;
+  input wire ext_start_i;
+  input wire ext_store_i;
+  input wire [1:0] ext_eew_i;
+  input wire ext_valid_i;
+  input wire ext_end_i;
+  input wire [ADDR_X_W-1:0] ext_addr_i;
+  input wire [NK_VSTART_W-1:0] ext_elem_i;
   output wire busy_o;
   output reg res_valid_o;
   output reg res_fault_o;
@@ -182,6 +196,7 @@ module nk_vlsu_check (
   reg [ADDR_X_W-1:0] ck_step_q;
   reg [3:0] ck_eb_q;
   reg ck_wild_q;
+  reg ck_ext_q;
   reg [NK_VSTART_W-1:0] ck_vstart_q;
 
   // direct result of a misaligned or empty access
@@ -195,6 +210,7 @@ module nk_vlsu_check (
   reg s1_fast_q;
   reg s1_last_q;
   reg s1_misalign_q;
+  reg s1_end_q;
   reg [NK_VSTART_W-1:0] s1_elem_q;
   reg [ADDR_X_W-1:0] s1_lo_q;
   reg [ADDR_X_W-1:0] s1_hi_q;
@@ -303,11 +319,17 @@ module nk_vlsu_check (
   wire fast_fail = s2_valid_q && s2_fast_q && !s2_ok_q;
   wire slow_fail = s2_valid_q && !s2_fast_q && !s2_ok_q;
   wire slow_done = s2_valid_q && !s2_fast_q && s2_ok_q && s2_last_q;
-  wire slow_step = (ck_state_q == CK_SLOW) && !slow_fail && !slow_done && (ck_elem_q < ck_evl_q);
+  wire slow_step = (ck_state_q == CK_SLOW) && !ck_ext_q && !slow_fail && !slow_done
+                && (ck_elem_q < ck_evl_q);
   wire slow_skip = ck_elem_q < {1'b0, ck_vstart_q};
   wire slow_issue = slow_step && !slow_skip;
   wire [ADDR_X_W-1:0] ck_last = ck_addr_q + {{(ADDR_X_W - 4) {1'b0}}, ck_eb_q} - 1'b1;
   wire slow_is_last = (ck_elem_q + 1'b1) >= ck_evl_q;
+
+  // An indexed access feeds its element addresses from the element engine,
+  // which ends the list with a marker that passes the check.
+  wire ext_issue = (ck_state_q == CK_SLOW) && ck_ext_q && ext_valid_i && !slow_fail && !slow_done;
+  wire [ADDR_X_W-1:0] ext_last = ext_addr_i + {{(ADDR_X_W - 4) {1'b0}}, ck_eb_q} - 1'b1;
 
   always @(*) begin
     res_valid_o = dr_valid_q || fast_pass || slow_fail || slow_done;
@@ -331,6 +353,7 @@ module nk_vlsu_check (
       ck_step_q  <= {ADDR_X_W{1'b0}};
       ck_eb_q    <= 4'd0;
       ck_wild_q  <= 1'b0;
+      ck_ext_q   <= 1'b0;
       ck_vstart_q <= {NK_VSTART_W{1'b0}};
       dr_valid_q <= 1'b0;
       dr_fault_q <= 1'b0;
@@ -340,6 +363,7 @@ module nk_vlsu_check (
       s1_fast_q  <= 1'b0;
       s1_last_q  <= 1'b0;
       s1_misalign_q <= 1'b0;
+      s1_end_q   <= 1'b0;
       s1_elem_q  <= {NK_VSTART_W{1'b0}};
       s1_lo_q    <= {ADDR_X_W{1'b0}};
       s1_hi_q    <= {ADDR_X_W{1'b0}};
@@ -359,7 +383,7 @@ module nk_vlsu_check (
       s2_valid_q <= s1_valid_q && !slow_fail && !slow_done && !fast_pass;
       s2_fast_q  <= s1_fast_q;
       s2_last_q  <= s1_last_q;
-      s2_ok_q    <= range_ok && !s1_misalign_q;
+      s2_ok_q    <= (range_ok && !s1_misalign_q) || s1_end_q;
       s2_misalign_q <= s1_misalign_q;
       s2_tile_q  <= in_tile;
       s2_elem_q  <= s1_elem_q;
@@ -386,10 +410,20 @@ module nk_vlsu_check (
             s1_fast_q <= 1'b1;
             s1_last_q <= 1'b1;
             s1_misalign_q <= 1'b0;
+            s1_end_q <= 1'b0;
             s1_elem_q <= req_vstart_i;
             s1_lo_q <= req_lo;
             s1_hi_q <= req_hi;
+            ck_ext_q <= 1'b0;
             ck_state_q <= (req_empty || req_misalign) ? CK_DRAIN : req_strided_i ? CK_SLOW : CK_FAST;
+          end else if (ext_start_i) begin
+            ck_store_q <= ext_store_i;
+            ck_high_q  <= 1'b0;
+            ck_eb_q    <= 4'd1 << ext_eew_i;
+            ck_tile_q  <= 1'b0;
+            ck_wild_q  <= 1'b0;
+            ck_ext_q   <= 1'b1;
+            ck_state_q <= CK_SLOW;
           end
         end
 
@@ -409,6 +443,7 @@ module nk_vlsu_check (
             s1_fast_q <= 1'b0;
             s1_last_q <= slow_is_last;
             s1_misalign_q <= |(ck_addr_q[2:0] & (ck_eb_q[2:0] - 3'd1));
+            s1_end_q <= 1'b0;
             s1_elem_q <= ck_elem_q[NK_VSTART_W-1:0];
             s1_lo_q <= ck_addr_q;
             // an element past the first of a wild stride lies outside the space
@@ -417,6 +452,16 @@ module nk_vlsu_check (
           if (slow_step) begin
             ck_elem_q <= ck_elem_q + 1'b1;
             ck_addr_q <= ck_addr_q + ck_step_q;
+          end
+          if (ext_issue) begin
+            s1_valid_q <= 1'b1;
+            s1_fast_q <= 1'b0;
+            s1_last_q <= ext_end_i;
+            s1_end_q <= ext_end_i;
+            s1_misalign_q <= !ext_end_i && |(ext_addr_i[2:0] & (ck_eb_q[2:0] - 3'd1));
+            s1_elem_q <= ext_elem_i;
+            s1_lo_q <= ext_addr_i;
+            s1_hi_q <= ext_addr_i[ADDR_X_W-1] ? {ADDR_X_W{1'b1}} : ext_last;
           end
           if (slow_fail || slow_done) begin
             ck_state_q <= CK_IDLE;

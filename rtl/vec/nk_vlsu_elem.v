@@ -1,5 +1,5 @@
 // ============================================================================
-// nk_vlsu_elem.v : strided accesses, one request per element
+// nk_vlsu_elem.v : strided and indexed accesses, one request per element
 // ============================================================================
 
 module nk_vlsu_elem (
@@ -10,12 +10,33 @@ module nk_vlsu_elem (
     eew_i,
     base_i,
     stride_i,
+    index_i,
+    index_eew_i,
+    index_vreg_i,
+    base_high_i,
+    vreg_i,
     slot_i,
     g0_i,
     gend_i,
     mask_ready_i,
     avail_i,
     busy_o,
+    rd_valid_o,
+    rd_ready_i,
+    rd_index_o,
+    rd_addr_o,
+    idx_valid_i,
+    idx_data_i,
+    ck_idle_i,
+    ck_start_o,
+    ck_valid_o,
+    ck_end_o,
+    ck_addr_o,
+    ck_elem_o,
+    ck_res_valid_i,
+    ck_res_fault_i,
+    ck_res_elem_i,
+    index_eew_o,
     group_o,
     group_en_i,
     st_valid_i,
@@ -61,12 +82,33 @@ module nk_vlsu_elem (
   input wire [1:0] eew_i;
   input wire [NK_PADDR_W-1:0] base_i;
   input wire [ADDR_X_W-1:0] stride_i;
+  input wire index_i;
+  input wire [1:0] index_eew_i;
+  input wire [4:0] index_vreg_i;
+  input wire [63-NK_PADDR_W:0] base_high_i;
+  input wire [4:0] vreg_i;
   input wire slot_i;
   input wire [GROUPS_W-1:0] g0_i;
   input wire [GROUPS_W-1:0] gend_i;
   input wire mask_ready_i;
   input wire [GROUPS_W-1:0] avail_i;
   output wire busy_o;
+  output wire rd_valid_o;
+  input wire rd_ready_i;
+  output wire rd_index_o;
+  output wire [NK_VRF_ADDR_W-1:0] rd_addr_o;
+  input wire idx_valid_i;
+  input wire [NK_GROUP_W-1:0] idx_data_i;
+  input wire ck_idle_i;
+  output wire ck_start_o;
+  output wire ck_valid_o;
+  output wire ck_end_o;
+  output wire [ADDR_X_W-1:0] ck_addr_o;
+  output wire [NK_VSTART_W-1:0] ck_elem_o;
+  input wire ck_res_valid_i;
+  input wire ck_res_fault_i;
+  input wire [NK_VSTART_W-1:0] ck_res_elem_i;
+  output wire [1:0] index_eew_o;
   output wire [3:0] group_o;
   input wire [GROUP_BYTES-1:0] group_en_i;
   input wire st_valid_i;
@@ -97,10 +139,15 @@ module nk_vlsu_elem (
   // Element walk
   // ==========================================================================
 
-  // Elements are visited in order from element 0, whose address is the base,
-  // one a cycle; the walk steps over the elements of the groups before the
-  // first group to move. Within a group, an enabled element sends one
-  // request and every other element is stepped over.
+  // Elements are visited in order, one a cycle. A strided walk starts at
+  // element 0, whose address is the base, and steps over the elements of the
+  // groups before the first group to move. Within a group, an enabled element
+  // sends one request and every other element is stepped over.
+  localparam [1:0] PH_START = 2'd0;
+  localparam [1:0] PH_CHECK = 2'd1;
+  localparam [1:0] PH_END = 2'd2;
+  localparam [1:0] PH_RUN = 2'd3;
+
   reg active_q;
   reg store_q;
   reg slot_q;
@@ -109,11 +156,26 @@ module nk_vlsu_elem (
   reg [ADDR_X_W-1:0] stride_q;
   reg [NK_VL_W-1:0] elem_q;
   reg [GROUPS_W-1:0] group_q;
+  reg [GROUPS_W-1:0] g0_q;
   reg [GROUPS_W-1:0] gend_q;
   reg held_q;
   reg [NK_GROUP_W-1:0] data_q;
   reg [GROUP_BYTES-1:0] en_q;
   reg [GROUP_BYTES-1:0] got_q;  // bytes that arrived or are not wanted
+
+  // indexed accesses
+  reg [1:0] phase_q;
+  reg index_q;
+  reg [1:0] ieew_q;
+  reg [4:0] ivreg_q;
+  reg [4:0] vreg_q;
+  reg [63:0] base_q;
+  reg [NK_VL_W-1:0] limit_q;
+  reg idx_have_q;
+  reg idx_pend_q;
+  reg [3:0] idx_group_q;
+  reg [NK_GROUP_W-1:0] idx_buf_q;
+  reg data_asked_q;
 
   // load responses outstanding, by identifier
   reg [IDS-1:0] id_busy_q;
@@ -128,6 +190,57 @@ module nk_vlsu_elem (
   wire [4:0] offset = elem_q[4:0] << eew_q;
   wire wanted = en_q[offset];
   wire last_group = (group_q + 1'b1) == gend_q;
+  wire running = active_q && (phase_q == PH_RUN);
+
+  // ---------------------------------------------------------------- index of the element
+  // Index bytes of element e start at e << index EEW; the index register
+  // holds at most 512 of them.
+  wire [8:0] idx_byte = elem_q[8:0] << ieew_q;
+  wire [3:0] idx_group = idx_byte[8:5];
+  wire idx_ok = !index_q || (idx_have_q && (idx_group_q == idx_group));
+  wire [NK_GROUP_W-1:0] idx_shifted = idx_buf_q >> {idx_byte[4:0], 3'd0};
+  reg [63:0] idx_value;
+
+  always @(*) begin
+    case (ieew_q)
+      2'd0: idx_value = {56'd0, idx_shifted[7:0]};
+      2'd1: idx_value = {48'd0, idx_shifted[15:0]};
+      2'd2: idx_value = {32'd0, idx_shifted[31:0]};
+      default: idx_value = idx_shifted[63:0];
+    endcase
+  end
+
+  // An address at or above 2^40 is marked in bit 40 so that the check
+  // refuses it.
+  wire [63:0] idx_sum = base_q + idx_value;
+  wire [ADDR_X_W-1:0] idx_addr = {|idx_sum[63:NK_PADDR_W], idx_sum[NK_PADDR_W-1:0]};
+  wire [NK_PADDR_W-1:0] elem_addr = index_q ? idx_sum[NK_PADDR_W-1:0] : addr_q[NK_PADDR_W-1:0];
+
+  // ---------------------------------------------------------------- check walk
+  // The check phase of an indexed access visits every element of its groups
+  // and sends the enabled ones to the element check, then an end marker.
+  wire [NK_VL_W-1:0] check_group = elem_q >> elems_log;
+  wire check_walk = active_q && (phase_q == PH_CHECK);
+  wire check_past = check_group >= {{(NK_VL_W - GROUPS_W) {1'b0}}, gend_q};
+  wire check_enabled = group_en_i[offset];
+  assign ck_start_o = active_q && (phase_q == PH_START) && mask_ready_i && ck_idle_i
+                   && ((avail_i != {GROUPS_W{1'b0}}) || (g0_q == gend_q));
+  assign ck_valid_o = check_walk && !ck_res_valid_i && (check_past || (check_enabled && idx_ok));
+  assign ck_end_o = check_past;
+  assign ck_addr_o = idx_addr;
+  assign ck_elem_o = elem_q[NK_VSTART_W-1:0];
+  wire check_step = check_walk && !ck_res_valid_i && !check_past && (!check_enabled || idx_ok);
+
+  // Elements from the faulting one on are left out of the run.
+  reg [GROUP_BYTES-1:0] keep;
+
+  always @(*) begin : keep_bytes
+    integer b;
+
+    for (b = 0; b < GROUP_BYTES; b = b + 1) begin
+      keep[b] = (group_first + ({{(NK_VL_W - 5) {1'b0}}, b[4:0]} >> eew_q)) < limit_q;
+    end
+  end
 
   reg [1:0] free_id;
   reg any_free;
@@ -146,23 +259,37 @@ module nk_vlsu_elem (
   end
 
   wire send_ok = store_q || any_free;
-  wire sending = active_q && held_q && in_reach && wanted;
+  wire sending = running && held_q && in_reach && wanted && idx_ok;
   wire sent = sending && send_ok && req_ready_i;
-  wire stepping = active_q && mask_ready_i && (walking || (held_q && in_reach && (!wanted || sent)));
-  wire group_end = active_q && held_q && !walking && !in_reach;
+  wire stepping = running && mask_ready_i && (walking || (held_q && in_reach && (!wanted || sent)));
+  wire group_end = running && held_q && !walking && !in_reach;
   wire ld_complete = !store_q && group_end && (id_busy_q == {IDS{1'b0}}) && (&got_q);
   wire finish_group = store_q ? group_end : (ld_complete && ld_ready_i);
 
-  assign busy_o     = active_q;
-  assign group_o    = group_q[3:0];
-  assign st_ready_o = active_q && store_q && !held_q && !walking;
-  assign st_done_o  = store_q && finish_group && last_group;
-  assign ld_valid_o = ld_complete;
-  assign ld_slot_o  = slot_q;
-  assign ld_group_o = group_q;
-  assign ld_data_o  = data_q;
-  assign ld_en_o    = en_q;
-  assign ld_done_o  = !store_q && finish_group && last_group;
+  assign busy_o      = active_q;
+  assign index_eew_o = ieew_q;
+  assign group_o     = (phase_q == PH_RUN) ? group_q[3:0] : check_group[3:0];
+  assign st_ready_o  = running && store_q && !held_q && !walking;
+  assign st_done_o   = store_q && finish_group && last_group;
+  assign ld_valid_o  = ld_complete;
+  assign ld_slot_o   = slot_q;
+  assign ld_group_o  = group_q;
+  assign ld_data_o   = data_q;
+  assign ld_en_o     = en_q;
+  assign ld_done_o   = !store_q && finish_group && last_group;
+
+  // ---------------------------------------------------------------- register reads
+  // An indexed access reads its index groups, and the data groups of a
+  // store, one at a time.
+  wire need_index = index_q && !idx_ok && !idx_pend_q
+                 && ((check_walk && !check_past && check_enabled) || (running && held_q && in_reach && wanted));
+  wire need_data = index_q && store_q && running && !held_q && !walking && !data_asked_q;
+
+  assign rd_valid_o = need_index || need_data;
+  assign rd_index_o = need_index;
+  assign rd_addr_o  = need_index ? {ivreg_q, 1'b0} + {2'd0, idx_group}
+                                 : {vreg_q, 1'b0} + {1'b0, group_q};
+  wire rd_take = rd_valid_o && rd_ready_i;
 
   // ==========================================================================
   // Requests
@@ -171,7 +298,7 @@ module nk_vlsu_elem (
   // An element of 8 bytes or fewer travels in the word of its address, so
   // the element is repeated over every lane that its size allows.
   reg [63:0] element;
-  reg [ 7:0] size_mask;
+  reg [7:0] size_mask;
 
   always @(*) begin
     case (eew_q)
@@ -197,8 +324,8 @@ module nk_vlsu_elem (
   assign req_valid_o = sending && send_ok;
   assign req_store_o = store_q;
   assign req_size_o  = {1'b0, eew_q};
-  assign req_addr_o  = addr_q[NK_PADDR_W-1:0];
-  assign req_mask_o  = {{(NK_BLOCK_BYTES - 8) {1'b0}}, size_mask} << addr_q[5:0];
+  assign req_addr_o  = elem_addr;
+  assign req_mask_o  = {{(NK_BLOCK_BYTES - 8) {1'b0}}, size_mask} << elem_addr[5:0];
   assign req_wdata_o = {(NK_BLOCK_W / 64) {element}};
   assign req_id_o    = ID_BASE | {{(NK_VLSU_ID_W - 2) {1'b0}}, free_id};
 
@@ -229,40 +356,87 @@ module nk_vlsu_elem (
   // State
   // ==========================================================================
 
+  wire [NK_VL_W-1:0] run_first = {{(NK_VL_W - GROUPS_W) {1'b0}}, g0_q} << elems_log;
+
   always @(posedge clk_i or negedge rst_ni) begin : walk_state
     integer k;
 
     if (!rst_ni) begin
-      active_q  <= 1'b0;
-      store_q   <= 1'b0;
-      slot_q    <= 1'b0;
-      eew_q     <= 2'd0;
-      addr_q    <= {ADDR_X_W{1'b0}};
-      stride_q  <= {ADDR_X_W{1'b0}};
-      elem_q    <= {NK_VL_W{1'b0}};
-      group_q   <= {GROUPS_W{1'b0}};
-      gend_q    <= {GROUPS_W{1'b0}};
-      held_q    <= 1'b0;
-      en_q      <= {GROUP_BYTES{1'b0}};
-      got_q     <= {GROUP_BYTES{1'b0}};
-      id_busy_q <= {IDS{1'b0}};
+      active_q     <= 1'b0;
+      store_q      <= 1'b0;
+      slot_q       <= 1'b0;
+      eew_q        <= 2'd0;
+      addr_q       <= {ADDR_X_W{1'b0}};
+      stride_q     <= {ADDR_X_W{1'b0}};
+      elem_q       <= {NK_VL_W{1'b0}};
+      group_q      <= {GROUPS_W{1'b0}};
+      g0_q         <= {GROUPS_W{1'b0}};
+      gend_q       <= {GROUPS_W{1'b0}};
+      held_q       <= 1'b0;
+      en_q         <= {GROUP_BYTES{1'b0}};
+      got_q        <= {GROUP_BYTES{1'b0}};
+      phase_q      <= PH_RUN;
+      index_q      <= 1'b0;
+      ieew_q       <= 2'd0;
+      ivreg_q      <= 5'd0;
+      vreg_q       <= 5'd0;
+      base_q       <= 64'd0;
+      limit_q      <= {NK_VL_W{1'b1}};
+      idx_have_q   <= 1'b0;
+      idx_pend_q   <= 1'b0;
+      idx_group_q  <= 4'd0;
+      data_asked_q <= 1'b0;
+      id_busy_q    <= {IDS{1'b0}};
       for (k = 0; k < IDS; k = k + 1) begin
         id_offset_q[k] <= 5'd0;
         id_lane_q[k]   <= 4'd0;
       end
     end else begin
       if (start_i) begin
-        active_q <= g0_i != gend_i;
-        store_q  <= store_i;
-        slot_q   <= slot_i;
-        eew_q    <= eew_i;
-        addr_q   <= {1'b0, base_i};
-        stride_q <= stride_i;
-        elem_q   <= {NK_VL_W{1'b0}};
-        group_q  <= g0_i;
-        gend_q   <= gend_i;
-        held_q   <= 1'b0;
+        // an indexed access runs its check even when it moves no group
+        active_q     <= index_i || (g0_i != gend_i);
+        store_q      <= store_i;
+        slot_q       <= slot_i;
+        eew_q        <= eew_i;
+        addr_q       <= {1'b0, base_i};
+        stride_q     <= stride_i;
+        elem_q       <= {NK_VL_W{1'b0}};
+        group_q      <= g0_i;
+        g0_q         <= g0_i;
+        gend_q       <= gend_i;
+        held_q       <= 1'b0;
+        phase_q      <= index_i ? PH_START : PH_RUN;
+        index_q      <= index_i;
+        ieew_q       <= index_eew_i;
+        ivreg_q      <= index_vreg_i;
+        vreg_q       <= vreg_i;
+        base_q       <= {base_high_i, base_i};
+        limit_q      <= {NK_VL_W{1'b1}};
+        idx_have_q   <= 1'b0;
+        data_asked_q <= 1'b0;
       end else begin
+
+        // ---------------------------------------------------------------- check phase
+        if (ck_start_o) begin
+          phase_q <= PH_CHECK;
+          elem_q  <= run_first;
+        end
+        if (check_step) begin
+          elem_q <= elem_q + 1'b1;
+        end
+        if (ck_valid_o && ck_end_o) begin
+          phase_q <= PH_END;
+        end
+        if (ck_res_valid_i && ((phase_q == PH_CHECK) || (phase_q == PH_END))) begin
+          phase_q <= PH_RUN;
+          elem_q  <= run_first;
+          limit_q <= ck_res_fault_i ? {1'b0, ck_res_elem_i} : {NK_VL_W{1'b1}};
+          if (g0_q == gend_q) begin
+            active_q <= 1'b0;
+          end
+        end
+
+        // ---------------------------------------------------------------- run phase
         if (stepping) begin
           elem_q <= elem_q + 1'b1;
           addr_q <= addr_q + stride_q;
@@ -270,14 +444,15 @@ module nk_vlsu_elem (
 
         // a load group opens once the walk reaches it and the sequencer
         // frees its registers, a store group when its data arrives
-        if (active_q && !held_q && !walking && !store_q && mask_ready_i && (group_q < avail_i)) begin
+        if (running && !held_q && !walking && !store_q && mask_ready_i && (group_q < avail_i)) begin
           held_q <= 1'b1;
-          en_q   <= group_en_i;
-          got_q  <= ~group_en_i;
+          en_q   <= group_en_i & keep;
+          got_q  <= ~(group_en_i & keep);
         end
         if (st_valid_i && st_ready_o) begin
-          held_q <= 1'b1;
-          en_q   <= st_en_i;
+          held_q       <= 1'b1;
+          en_q         <= st_en_i & keep;
+          data_asked_q <= 1'b0;
         end
         if (finish_group) begin
           held_q  <= 1'b0;
@@ -288,11 +463,25 @@ module nk_vlsu_elem (
         end
       end
 
+      // ---------------------------------------------------------------- register reads
+      if (rd_take && rd_index_o) begin
+        idx_pend_q  <= 1'b1;
+        idx_group_q <= idx_group;
+        idx_have_q  <= 1'b0;
+      end
+      if (rd_take && !rd_index_o) begin
+        data_asked_q <= 1'b1;
+      end
+      if (idx_valid_i) begin
+        idx_pend_q <= 1'b0;
+        idx_have_q <= 1'b1;
+      end
+
       // identifiers of element loads
       if (sent && !store_q) begin
         id_busy_q[free_id]   <= 1'b1;
         id_offset_q[free_id] <= offset;
-        id_lane_q[free_id]   <= addr_q[3:0];
+        id_lane_q[free_id]   <= elem_addr[3:0];
       end
       if (rsp_take) begin
         id_busy_q[rsp_slot] <= 1'b0;
@@ -314,8 +503,11 @@ module nk_vlsu_elem (
         end
       end
     end
+    if (idx_valid_i) begin
+      idx_buf_q <= idx_data_i;
+    end
   end
 
-  wire unused_rsp = ^rsp_shifted[BEAT_W-1:64];
+  wire unused_rsp = ^{rsp_shifted[BEAT_W-1:64], idx_shifted[NK_GROUP_W-1:64]};
 
 endmodule

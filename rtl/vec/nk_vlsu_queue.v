@@ -18,6 +18,7 @@ module nk_vlsu_queue (
     ck_eew_i,
     ck_base_i,
     ck_stride_i,
+    ck_index_i,
     ck_vstart_i,
     ck_evl_i,
     vm_chk_valid_o,
@@ -31,13 +32,25 @@ module nk_vlsu_queue (
     vm_ld_lo_o,
     vm_ld_hi_o,
     busy_o,
+    ext_start_i,
+    ext_store_i,
+    ext_eew_i,
+    ext_valid_i,
+    ext_end_i,
+    ext_addr_i,
+    ext_elem_i,
+    check_idle_o,
     prep_valid_o,
     prep_take_i,
     prep_store_o,
     prep_local_o,
     prep_stride_o,
+    prep_index_o,
+    prep_index_eew_o,
+    prep_index_vreg_o,
     prep_eew_o,
     prep_base_o,
+    prep_base_high_o,
     prep_step_o,
     prep_lob_o,
     prep_hib_o,
@@ -79,6 +92,7 @@ module nk_vlsu_queue (
   input wire [1:0] ck_eew_i;
   input wire [63:0] ck_base_i;
   input wire [63:0] ck_stride_i;
+  input wire [6:0] ck_index_i;
   input wire [NK_VSTART_W-1:0] ck_vstart_i;
   input wire [NK_VL_W-1:0] ck_evl_i;
   output wire vm_chk_valid_o;
@@ -92,13 +106,25 @@ module nk_vlsu_queue (
   output wire [NK_PADDR_W-1:0] vm_ld_lo_o;
   output wire [NK_PADDR_W-1:0] vm_ld_hi_o;
   output wire busy_o;
+  input wire ext_start_i;
+  input wire ext_store_i;
+  input wire [1:0] ext_eew_i;
+  input wire ext_valid_i;
+  input wire ext_end_i;
+  input wire [ADDR_X_W-1:0] ext_addr_i;
+  input wire [NK_VSTART_W-1:0] ext_elem_i;
+  output wire check_idle_o;
   output reg prep_valid_o;
   input wire prep_take_i;
   output wire prep_store_o;
   output wire prep_local_o;
   output wire prep_stride_o;
+  output wire prep_index_o;
+  output wire [1:0] prep_index_eew_o;
+  output wire [4:0] prep_index_vreg_o;
   output wire [1:0] prep_eew_o;
   output wire [NK_PADDR_W-1:0] prep_base_o;
+  output wire [63-NK_PADDR_W:0] prep_base_high_o;
   output wire [ADDR_X_W-1:0] prep_step_o;
   output reg [BOFF_W-1:0] prep_lob_o;
   output reg [BOFF_W-1:0] prep_hib_o;
@@ -125,6 +151,9 @@ module nk_vlsu_queue (
   reg [QD-1:0] q_local;
   reg [QD-1:0] q_stride;
   reg [ADDR_X_W-1:0] q_step[0:QD-1];
+  reg [QD-1:0] q_index;
+  reg [6:0] q_index_reg[0:QD-1];
+  reg [63-NK_PADDR_W:0] q_base_high[0:QD-1];
 
   reg [QP_W-1:0] q_tail_q;
   reg [QP_W:0] q_count_q;
@@ -144,9 +173,13 @@ module nk_vlsu_queue (
   wire [NK_VSTART_W-1:0] res_elem;
   wire res_local;
   wire strided = ck_mode_i == NK_VMODE_STRIDE;
+  wire indexed = ck_mode_i == NK_VMODE_INDEX;
 
   // A check starts only once every scalar store of the core is acknowledged,
-  // so the instruction retires after the stores older than it are done.
+  // so the instruction retires after the stores older than it are done. An
+  // indexed access is queued as checked; the element engine runs its check
+  // once the index register can be read, and the core waits for the result
+  // at WB as for any other check.
   wire ck_room = (q_count_q < QD) && !store_wait_i;
 
   assign ck_ready_o = chk_ready && ck_room;
@@ -160,7 +193,7 @@ module nk_vlsu_queue (
       .pmp_cfg_i    (pmp_cfg_i),
       .pmp_addr_i   (pmp_addr_i),
       .priv_u_i     (priv_u_i),
-      .req_valid_i  (ck_valid_i && ck_room),
+      .req_valid_i  (ck_valid_i && ck_room && !indexed),
       .req_ready_o  (chk_ready),
       .req_store_i  (ck_store_i),
       .req_eew_i    (ck_eew_i),
@@ -169,6 +202,13 @@ module nk_vlsu_queue (
       .req_stride_i (ck_stride_i),
       .req_vstart_i (ck_vstart_i),
       .req_evl_i    (ck_evl_i),
+      .ext_start_i  (ext_start_i),
+      .ext_store_i  (ext_store_i),
+      .ext_eew_i    (ext_eew_i),
+      .ext_valid_i  (ext_valid_i),
+      .ext_end_i    (ext_end_i),
+      .ext_addr_i   (ext_addr_i),
+      .ext_elem_i   (ext_elem_i),
       .busy_o       (chk_busy),
       .res_valid_o  (res_valid),
       .res_fault_o  (res_fault),
@@ -190,6 +230,7 @@ module nk_vlsu_queue (
   assign vm_chk_tval_o  = res_tval;
   assign vm_chk_elem_o  = res_elem;
   assign busy_o         = (q_count_q != 0) || chk_busy;
+  assign check_idle_o   = !chk_busy;
 
   // ==========================================================================
   // Load range for the ordering rules
@@ -207,9 +248,10 @@ module nk_vlsu_queue (
 
   wire [12:0] ck_lob = {4'd0, ck_vstart_i} << ck_eew_i;
   wire [12:0] ck_hib = {3'd0, ck_evl_i} << ck_eew_i;
-  wire [NK_PADDR_W-1:0] ck_lo = strided ? {NK_PADDR_W{1'b0}} : ck_base_i[NK_PADDR_W-1:0] + {27'd0, ck_lob};
-  wire [NK_PADDR_W-1:0] ck_hi = strided ? {NK_PADDR_W{1'b1}}
-                                        : ck_base_i[NK_PADDR_W-1:0] + {27'd0, ck_hib} - 1'b1;
+  wire [NK_PADDR_W-1:0] ck_lo = (strided || indexed) ? {NK_PADDR_W{1'b0}}
+                                                    : ck_base_i[NK_PADDR_W-1:0] + {27'd0, ck_lob};
+  wire [NK_PADDR_W-1:0] ck_hi = (strided || indexed) ? {NK_PADDR_W{1'b1}}
+                                                    : ck_base_i[NK_PADDR_W-1:0] + {27'd0, ck_hib} - 1'b1;
 
   assign vm_ld_pending_o = ld_count_q != 0;
   assign vm_st_pending_o = st_count_q != 0;
@@ -245,7 +287,11 @@ module nk_vlsu_queue (
 
   assign prep_store_o  = q_store[prep_idx_q];
   assign prep_local_o  = q_local[prep_idx_q];
-  assign prep_stride_o = q_stride[prep_idx_q];
+  assign prep_stride_o = q_stride[prep_idx_q] || q_index[prep_idx_q];
+  assign prep_index_o = q_index[prep_idx_q];
+  assign prep_index_eew_o = q_index_reg[prep_idx_q][6:5];
+  assign prep_index_vreg_o = q_index_reg[prep_idx_q][4:0];
+  assign prep_base_high_o = q_base_high[prep_idx_q];
   assign prep_eew_o    = q_eew[prep_idx_q];
   assign prep_base_o   = q_base[prep_idx_q];
   assign prep_step_o   = q_step[prep_idx_q];
@@ -263,6 +309,7 @@ module nk_vlsu_queue (
       q_pend_q     <= {(QP_W + 1) {1'b0}};
       q_checked    <= {QD{1'b0}};
       q_stride     <= {QD{1'b0}};
+      q_index      <= {QD{1'b0}};
       q_store      <= {QD{1'b0}};
       q_fault      <= {QD{1'b0}};
       q_local      <= {QD{1'b0}};
@@ -278,13 +325,16 @@ module nk_vlsu_queue (
       // ---------------------------------------------------------------- queue
       if (ck_take) begin
         q_store[q_tail_q]   <= ck_store_i;
-        q_checked[q_tail_q] <= 1'b0;
+        q_checked[q_tail_q] <= indexed;
+        q_fault[q_tail_q]   <= 1'b0;
+        q_local[q_tail_q]   <= 1'b0;
         q_stride[q_tail_q]  <= strided;
+        q_index[q_tail_q]   <= indexed;
         q_chk_q             <= q_tail_q;
         chk_ff_q            <= ck_mode_i == NK_VMODE_FF;
         q_tail_q            <= q_tail_q + 1'b1;
       end
-      if (res_valid) begin
+      if (res_valid && !q_index[q_chk_q]) begin
         q_checked[q_chk_q] <= 1'b1;
         q_fault[q_chk_q]   <= res_fault;
         q_local[q_chk_q]   <= res_local;
@@ -324,15 +374,17 @@ module nk_vlsu_queue (
 
   always @(posedge clk_i) begin
     if (ck_take) begin
-      q_eew[q_tail_q]    <= ck_eew_i;
-      q_base[q_tail_q]   <= ck_base_i[NK_PADDR_W-1:0];
-      q_step[q_tail_q]   <= ck_stride_i[ADDR_X_W-1:0];
-      q_vstart[q_tail_q] <= ck_vstart_i;
-      q_evl[q_tail_q]    <= ck_evl_i;
-      ld_new_lo_q        <= ck_lo;
-      ld_new_hi_q        <= ck_hi;
+      q_eew[q_tail_q]       <= ck_eew_i;
+      q_base[q_tail_q]      <= ck_base_i[NK_PADDR_W-1:0];
+      q_step[q_tail_q]      <= ck_stride_i[ADDR_X_W-1:0];
+      q_index_reg[q_tail_q] <= ck_index_i;
+      q_base_high[q_tail_q] <= ck_base_i[63:NK_PADDR_W];
+      q_vstart[q_tail_q]    <= ck_vstart_i;
+      q_evl[q_tail_q]       <= ck_evl_i;
+      ld_new_lo_q           <= ck_lo;
+      ld_new_hi_q           <= ck_hi;
     end
-    if (res_valid) begin
+    if (res_valid && !q_index[q_chk_q]) begin
       q_elem[q_chk_q] <= res_elem;
     end
     if (prep_want) begin

@@ -33,6 +33,7 @@ module nk_vseq (
     ck_eew_o,
     ck_base_o,
     ck_stride_o,
+    ck_index_o,
     ck_vstart_o,
     ck_evl_o,
     vm_chk_valid_i,
@@ -118,6 +119,7 @@ module nk_vseq (
   output wire [1:0] ck_eew_o;
   output wire [63:0] ck_base_o;
   output wire [63:0] ck_stride_o;
+  output wire [6:0] ck_index_o;
   output wire [NK_VSTART_W-1:0] ck_vstart_o;
   output wire [NK_VL_W-1:0] ck_evl_o;
   input wire vm_chk_valid_i;
@@ -251,6 +253,7 @@ module nk_vseq (
   assign ck_eew_o = dec_sew;
   assign ck_base_o = vd_rs1_i;
   assign ck_stride_o = vd_rs2_i;
+  assign ck_index_o = {dec_ext, dec_vs2};
   assign ck_vstart_o = vstart_q;
   assign ck_evl_o = dec_evl;
 

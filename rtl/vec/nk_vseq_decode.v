@@ -224,6 +224,15 @@ module nk_vseq_decode (
         end else if (!f_mew && (f_mop == 2'b10)) begin
           mem_mode_o = NK_VMODE_STRIDE;
           ok = (f_nf == 3'd0) && !vill_i && (emul_log >= -4'sd3) && (emul_log <= 4'sd3);
+        end else if (!f_mew && f_mop[0]) begin
+          // Indexed: the data is at SEW and LMUL, and the width field gives
+          // the index EEW, which travels in ext_o.
+          mem_mode_o = NK_VMODE_INDEX;
+          sew_o = vtype_sew_i;
+          ext_o = eew_log[1:0];
+          emul_log = lmul_log;
+          ok = (f_nf == 3'd0) && !vill_i && ((eew_log - sew_log + lmul_log) >= -4'sd3)
+            && ((eew_log - sew_log + lmul_log) <= 4'sd3);
         end
       end
 
@@ -619,6 +628,7 @@ module nk_vseq_decode (
       .needs_vstart0_i   (needs_vstart0),
       .slide_up_i        (slide_up),
       .mask_src_i        (mask_src),
+      .index_i           (mem_mode_o == NK_VMODE_INDEX),
       .ext_i             (ext_o),
       .legal_o           (legal)
   );

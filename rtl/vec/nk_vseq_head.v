@@ -132,6 +132,9 @@ module nk_vseq_head (
   reg [NK_VL_W-1:0] last_groups;
   reg in_mask;
   reg reads_dst;
+  reg indexed;
+  reg signed [3:0] index_emul;
+  reg [3:0] index_regs;
 
   function automatic [3:0] group_regs;
     input [2:0] emul;
@@ -253,6 +256,7 @@ module nk_vseq_head (
         writes = !head_store_i;
         dst_layout = (head_mode_i == NK_VMODE_MASK) ? NK_VLAY_MASK : {1'b0, head_sew_i};
         src2_layout = dst_layout;
+        src1_layout = {1'b0, head_ext_i};
       end
       default: begin
       end
@@ -317,11 +321,17 @@ module nk_vseq_head (
     src2_hi_o = {1'b0, head_vs2_i, 1'b0} + {2'd0, src2_regs_o, 1'b0};
     src1_lo_o = {1'b0, head_vs1_i, 1'b0};
     src1_hi_o = head_vs1_vec_i ? {1'b0, head_vs1_i, 1'b0} + {2'd0, src1_regs, 1'b0} : {1'b0, head_vs1_i, 1'b0};
+    // The index register of an indexed access is read as source 1, at
+    // the index EEW that ext carries.
+    indexed = (head_cls_i == NK_VC_MEM) && (head_mode_i == NK_VMODE_INDEX);
+    index_emul = $signed({2'b00, head_ext_i}) - $signed({2'b00, head_sew_i}) +
+        $signed({head_emul_i[2], head_emul_i});
+    index_regs = (index_emul <= 0) ? 4'd1 : (4'd1 << index_emul[1:0]);
     if (head_cls_i == NK_VC_MEM) begin
       src2_lo_o = head_store_i ? {1'b0, head_vd_i, 1'b0} : 7'd0;
       src2_hi_o = head_store_i ? dst_hi_o : 7'd0;
-      src1_lo_o = 7'd0;
-      src1_hi_o = 7'd0;
+      src1_lo_o = indexed ? {1'b0, head_vs2_i, 1'b0} : 7'd0;
+      src1_hi_o = indexed ? {1'b0, head_vs2_i, 1'b0} + {2'd0, index_regs, 1'b0} : 7'd0;
     end
     // vid.v and the unmasked vmv.v.* carry vs2 = 0 without reading it
     if ((head_cls_i == NK_VC_MVSX) || ((head_cls_i == NK_VC_SINGLE) && (head_unit_i == NK_VU_ALU)
@@ -362,7 +372,8 @@ module nk_vseq_head (
         in_src2 = head_store_i && (head_mode_i != NK_VMODE_WHOLE) &&
             in_group(k[4:0], head_vd_i, dst_regs_o);
       end
-      in_src1 = head_vs1_vec_i && in_group(k[4:0], head_vs1_i, src1_regs);
+      in_src1 = (head_vs1_vec_i && in_group(k[4:0], head_vs1_i, src1_regs)) ||
+          (indexed && in_group(k[4:0], head_vs2_i, index_regs));
       in_dst = writes && (partial || reads_dst) && in_group(k[4:0], head_vd_i, dst_regs_o) &&
           (head_cls_i != NK_VC_WHOLE);
       in_mask = !head_vm_i && (k == 0);

@@ -25,6 +25,7 @@ module nk_vseq_legal (
     needs_vstart0_i,
     slide_up_i,
     mask_src_i,
+    index_i,
     ext_i,
     legal_o
 );
@@ -54,6 +55,7 @@ module nk_vseq_legal (
   input wire needs_vstart0_i;
   input wire slide_up_i;
   input wire mask_src_i;
+  input wire index_i;
   input wire [1:0] ext_i;
   output reg legal_o;
 
@@ -133,6 +135,10 @@ module nk_vseq_legal (
     end
     if (is_mem_i) begin
       legal_o = legal_o && aligned(vd_i[2:0], emul_log);
+    end
+    if (is_mem_i && index_i) begin
+      legal_o = legal_o &&
+          aligned(vs2_i[2:0], $signed({2'b00, ext_i}) - $signed({2'b00, vtype_sew_i}) + lmul_log);
     end
 
     // masked writes may not overlap v0, except mask results

@@ -209,12 +209,9 @@ module nk_vseq_score (
       if (alloc_i) begin
         older_q[alloc_slot_i]      <= valid_i;
         write_pend_q[alloc_slot_i] <= word_range(alloc_dst_lo_i, alloc_dst_hi_i);
-        // memory slots read no vs1
-        if (alloc_slot_i < MEM_SLOT) begin
-          src1_pend_q[alloc_slot_i] <= word_range(alloc_src1_lo_i, alloc_src1_hi_i);
-        end
-        src2_pend_q[alloc_slot_i] <= word_range(alloc_src2_lo_i, alloc_src2_hi_i);
-        v0_pend_q[alloc_slot_i]   <= alloc_v0_i;
+        src1_pend_q[alloc_slot_i]  <= word_range(alloc_src1_lo_i, alloc_src1_hi_i);
+        src2_pend_q[alloc_slot_i]  <= word_range(alloc_src2_lo_i, alloc_src2_hi_i);
+        v0_pend_q[alloc_slot_i]    <= alloc_v0_i;
       end
     end
   end
@@ -270,7 +267,9 @@ module nk_vseq_score (
   // nk_vlsu generates one memory instruction at a time, so only the slot it
   // generates next is asked for; the other slot is given nothing. The window
   // starts at the slot's register group, and the first blocked word in it,
-  // or its length, is how far nk_vlsu may go.
+  // or its length, is how far nk_vlsu may go. The index register of an
+  // indexed access, held as its source 1 words until it completes, must be
+  // written in full before any group moves.
   wire [SL_W-1:0] mem_slot = MEM_SLOT[SL_W-1:0] + {2'b00, mem_query_i};
   wire mem_store = mem_store_i[mem_query_i];
   wire [4:0] mem_vreg = mem_vreg_i[mem_query_i*5+:5];
@@ -316,6 +315,9 @@ module nk_vseq_score (
       end
     end
     if (!mem_vm_i[mem_query_i] && (mem_writes[1:0] != 2'b00)) begin
+      mem_first = {GROUPS_W{1'b0}};
+    end
+    if ((mem_writes & src1_pend_q[mem_slot]) != {WORDS{1'b0}}) begin
       mem_first = {GROUPS_W{1'b0}};
     end
     mem_avail_o = {(2 * GROUPS_W) {1'b0}};
