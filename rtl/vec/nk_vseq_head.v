@@ -360,7 +360,10 @@ module nk_vseq_head (
 
     // First register that needs a conversion. A register that is read as
     // well is only ever converted to its read layout, and v0 read as data
-    // by a masked instruction keeps its data layout. A whole-register move
+    // by a masked instruction keeps its data layout. A register that one
+    // instruction reads at two widths (the vs1 of vwredsum inside its vs2
+    // group) is kept at the vs2 width, because converting it back and forth
+    // would never let the instruction issue. A whole-register move
     // first brings its source group to the layout of the group's first
     // register, which the destination then records.
     conv_need_o = 1'b0;
@@ -387,7 +390,7 @@ module nk_vseq_head (
         conv_reg_o = k[4:0];
         conv_to = NK_VLAY_MASK;
       end
-      if (in_src1 && needs_conv(layout_q[k], src1_layout)) begin
+      if (in_src1 && !in_src2 && needs_conv(layout_q[k], src1_layout)) begin
         conv_need_o = 1'b1;
         conv_reg_o = k[4:0];
         conv_to = src1_layout;
