@@ -275,9 +275,14 @@ module nk_vseq_head (
         group_first_o = 5'd0;
         group_end_o   = (head_vl_i > 10'd256) ? 5'd2 : 5'd1;
       end
-      NK_VC_MVSX, NK_VC_XSCALAR: begin
+      NK_VC_XSCALAR: begin
         group_first_o = 5'd0;
         group_end_o   = 5'd1;
+      end
+      // vmv.s.x writes element 0 whenever vstart is below vl
+      NK_VC_MVSX: begin
+        group_first_o = 5'd0;
+        group_end_o   = ({1'b0, head_vstart_i} < head_vl_i) ? 5'd1 : 5'd0;
       end
       NK_VC_XLOP: begin
         group_first_o = 5'd0;

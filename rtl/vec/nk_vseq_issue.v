@@ -297,7 +297,7 @@ module nk_vseq_issue (
       new_scalar = head_scalar_i;
       new_vl        = (head_cls_i == NK_VC_MVSX) ? {{(NK_VL_W - 1) {1'b0}}, head_vl_i != 0} :
                      (head_cls_i == NK_VC_WHOLE) ? {head_dst_regs, 6'd0} >> head_layout_sew : head_vl_i;
-      new_vstart = head_vstart_i;
+      new_vstart = (head_cls_i == NK_VC_MVSX) ? {NK_VSTART_W{1'b0}} : head_vstart_i;
       new_mask_from = 1'b0;
       new_mask_to = 1'b0;
       new_end_write = head_end_write;
