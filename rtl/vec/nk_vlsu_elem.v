@@ -335,7 +335,7 @@ module nk_vlsu_elem (
 
   // The element sits in the beat at the lanes of its address; it is placed
   // repeated over the group and written at its own bytes.
-  wire rsp_take = rsp_valid_i && (rsp_id_i[NK_VLSU_ID_W-1:2] == ID_BASE[NK_VLSU_ID_W-1:2]);
+  wire rsp_take = rsp_valid_i && active_q && (rsp_id_i[NK_VLSU_ID_W-1:2] == ID_BASE[NK_VLSU_ID_W-1:2]);
   wire [1:0] rsp_slot = rsp_id_i[1:0];
   wire [4:0] rsp_offset = id_offset_q[rsp_slot];
   wire [BEAT_W-1:0] rsp_shifted = rsp_data_i >> {id_lane_q[rsp_slot], 3'd0};
