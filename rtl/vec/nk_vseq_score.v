@@ -90,6 +90,28 @@ module nk_vseq_score (
     end
   endfunction
 
+  // registers of a word set whose words come in aligned pairs, and back
+  function automatic [NK_VREGS-1:0] even_words;
+    input [WORDS-1:0] words;
+    integer r;
+    begin
+      for (r = 0; r < NK_VREGS; r = r + 1) begin
+        even_words[r] = words[2*r];
+      end
+    end
+  endfunction
+
+  function automatic [WORDS-1:0] index_words;
+    input [NK_VREGS-1:0] regs;
+    integer r;
+    begin
+      for (r = 0; r < NK_VREGS; r = r + 1) begin
+        index_words[2*r]   = regs[r];
+        index_words[2*r+1] = regs[r];
+      end
+    end
+  endfunction
+
   function automatic [WORDS-1:0] words_below;
     input [PTR_W-1:0] limit;
     integer w;
@@ -127,6 +149,7 @@ module nk_vseq_score (
   // the cross-lane port, whose final step completes them.
   reg [WORDS-1:0] write_pend_q[0:SLOTS-1];
   reg [WORDS-1:0] src1_pend_q[0:SLOTS-1];
+  reg [NK_VREGS-1:0] index_pend_q[0:1];
   reg [WORDS-1:0] src2_pend_q[0:SLOTS-1];
   reg [SLOTS-1:0] v0_pend_q;
 
@@ -137,6 +160,7 @@ module nk_vseq_score (
   reg [WORDS-1:0] keep_src1[0:SLOTS-1];
   reg [WORDS-1:0] keep_src2[0:SLOTS-1];
   reg [SLOTS-1:0] v0_clear;
+  wire [WORDS-1:0] alloc_src1 = word_range(alloc_src1_lo_i, alloc_src1_hi_i);
   reg own_done;
   reg tail_done;
 
@@ -187,6 +211,8 @@ module nk_vseq_score (
     integer s;
 
     if (!rst_ni) begin
+      index_pend_q[0] <= {NK_VREGS{1'b0}};
+      index_pend_q[1] <= {NK_VREGS{1'b0}};
       for (s = 0; s < SLOTS; s = s + 1) begin
         older_q[s]      <= {SLOTS{1'b0}};
         write_pend_q[s] <= {WORDS{1'b0}};
@@ -209,9 +235,16 @@ module nk_vseq_score (
       if (alloc_i) begin
         older_q[alloc_slot_i]      <= valid_i;
         write_pend_q[alloc_slot_i] <= word_range(alloc_dst_lo_i, alloc_dst_hi_i);
-        src1_pend_q[alloc_slot_i]  <= word_range(alloc_src1_lo_i, alloc_src1_hi_i);
-        src2_pend_q[alloc_slot_i]  <= word_range(alloc_src2_lo_i, alloc_src2_hi_i);
-        v0_pend_q[alloc_slot_i]    <= alloc_v0_i;
+        // A memory slot reads no vs1. Its source 1 is the index register
+        // group of an indexed access, held whole in registers until the
+        // slot completes.
+        if (alloc_slot_i < MEM_SLOT) begin
+          src1_pend_q[alloc_slot_i] <= alloc_src1;
+        end else begin
+          index_pend_q[alloc_slot_i[0]] <= even_words(alloc_src1);
+        end
+        src2_pend_q[alloc_slot_i] <= word_range(alloc_src2_lo_i, alloc_src2_hi_i);
+        v0_pend_q[alloc_slot_i]   <= alloc_v0_i;
       end
     end
   end
@@ -230,7 +263,8 @@ module nk_vseq_score (
     integer i;
 
     for (i = 0; i < SLOTS; i = i + 1) begin
-      read_pend[i] = src1_pend_q[i] | src2_pend_q[i];
+      read_pend[i] = (i < MEM_SLOT) ? src1_pend_q[i] | src2_pend_q[i] :
+          index_words(index_pend_q[i-MEM_SLOT]) | src2_pend_q[i];
       if (v0_pend_q[i]) begin
         read_pend[i][1:0] = 2'b11;
       end
@@ -317,7 +351,7 @@ module nk_vseq_score (
     if (!mem_vm_i[mem_query_i] && (mem_writes[1:0] != 2'b00)) begin
       mem_first = {GROUPS_W{1'b0}};
     end
-    if ((mem_writes & src1_pend_q[mem_slot]) != {WORDS{1'b0}}) begin
+    if ((mem_writes & index_words(index_pend_q[mem_query_i])) != {WORDS{1'b0}}) begin
       mem_first = {GROUPS_W{1'b0}};
     end
     mem_avail_o = {(2 * GROUPS_W) {1'b0}};
