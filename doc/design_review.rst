@@ -209,8 +209,14 @@ following table. Each held for the plan as written.
      - vnsrl.wi v4, v4, 0 with v4 recorded at EEW 32, SEW 16 and tail
        undisturbed needs v4 read in the EEW 32 layout and written in the EEW 16
        layout at once.
-     - To be settled in the vector sequencer and written into the
-       specification.
+     - Not fixed, and the undisturbed elements keep the old layout
+       (interface Section 10.8). A reshuffle moves bytes only within one
+       element group (32 bytes), so a group that the instruction leaves alone,
+       or writes only after an earlier micro-operation has read it, could be
+       converted in between; that is not built. The group that one
+       micro-operation both reads and writes in part (a masked or short
+       narrowing onto its own source) would need a scratch register, which the
+       VRF does not have.
      - The program vec_narrow_overlap (this case, a masked vnsrl at SEW 32
        and a vnclip onto its own source) runs on the model and on the cluster
        (make test-top). It fails on the cluster, where bytes 32 to 63 of v4
@@ -220,9 +226,11 @@ following table. Each held for the plan as written.
      - A vector store whose check passed under the old table waits in the queue
        while a commit drains, then starts under the new table after it has
        retired, so its stores are blocked with no way to trap.
-     - The hold stops new checks only; the tile reports held only when every
-       vector memory instruction whose check has begun has completed
-       (interface Section 11.4).
+     - The hold stops new checks only: nk_vseq withholds a vector memory
+       instruction from its check while the hold is high, and the tile
+       reports held only when every vector memory instruction whose check has
+       begun has completed, queued ones included (interface Sections 10.9 and
+       11.4).
      - Not yet written: commit under vector store traffic that changes a
        window in use. commit_traffic commits with long remote vector stores in
        flight and passes on the cluster, but its commits leave every access

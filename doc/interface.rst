@@ -1649,8 +1649,18 @@ Source group of a whole-register     The layout of the group's first register, w
 move                                 destination then records
 ===================================  ==========================================================
 
-A whole-register store unpacks each register in its own recorded layout. A
-slide up whose offset reaches vl writes no element.
+A whole-register store unpacks each register in its own recorded layout, and
+vlm.v writes its bytes in the EEW 8 layout, because in the mask layout one
+VRF byte holds bits of four memory bytes. A slide up whose offset reaches vl
+writes no element.
+
+A register that one instruction reads at one layout and writes in part at
+another (a narrowing onto the low part of its own source, for example
+vnsrl.wi v4, v4, 0 with v4 at EEW 32 and vl below VLMAX) is not converted,
+so its undisturbed elements keep the old layout. A register that one
+instruction reads at two widths (the vs1 of vwredsum inside its vs2 group) is
+kept at the width of vs2, so the scalar source of the reduction is read in
+that layout.
 
 10.9 Vector load/store unit
 ---------------------------

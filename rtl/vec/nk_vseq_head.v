@@ -252,9 +252,13 @@ module nk_vseq_head (
         src2_layout = layout_q[head_vs2_i];
         dst_layout  = layout_q[head_vs2_i];
       end
+      // vlm.v writes its bytes in the EEW 8 layout. In the mask layout one
+      // VRF byte holds bits of four memory bytes, so a byte enable could not
+      // leave the mask bits past evl undisturbed.
       NK_VC_MEM: begin
         writes = !head_store_i;
-        dst_layout = (head_mode_i == NK_VMODE_MASK) ? NK_VLAY_MASK : {1'b0, head_sew_i};
+        dst_layout = ((head_mode_i == NK_VMODE_MASK) && head_store_i) ? NK_VLAY_MASK
+                                                                       : {1'b0, head_sew_i};
         src2_layout = dst_layout;
         src1_layout = {1'b0, head_ext_i};
       end
