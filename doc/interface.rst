@@ -802,10 +802,11 @@ of the request (one beat for 16 bytes or fewer). Responses to different
 identifiers come in any order. For a request of 8 bytes or fewer, the data is
 in the beat that holds its bytes, in block lanes.
 
-nk_vlsu keeps at most eight block reads (identifiers 0 to 7), four element
-reads of a strided or indexed access (identifiers 4 to 7, never outstanding
-together with block reads) and seven writes (identifiers 8 to 15)
-outstanding on the remote port.
+nk_vlsu keeps at most four block reads of one instruction (identifiers 0 to
+3), four element reads of a strided or indexed access (identifiers 4 to 7)
+and seven writes (identifiers 8 to 15) outstanding on the remote port. The
+block reads of the next load start once the current load has gathered every
+block it reads.
 
 8.5 Fault outcome
 -----------------
@@ -1677,7 +1678,7 @@ Access                   Path
 =======================  ==================================================================
 Unit-stride, local       The local port, up to four words per group in one handshake; a
                          misaligned group carries its fifth word into the next group
-Unit-stride, remote      Loads read aligned 64-byte blocks into an eight-block buffer ahead of
+Unit-stride, remote      Loads read aligned 64-byte blocks into a four-block buffer ahead of
                          the groups; each store group is written as the one or two aligned
                          64-byte blocks it touches, each with its own byte mask
 Strided and indexed       One single-element request per active element on the remote port,

@@ -697,7 +697,6 @@ module nk_vlsu (
       .gat_ready_o  (gat_ready),
       .gat_data_o   (gat_data),
       .gat_take_i   (ld_remote_go),
-      .el_active_i  (el_busy),
       .el_valid_i   (el_req_valid),
       .el_ready_o   (el_req_ready),
       .el_store_i   (el_req_store),

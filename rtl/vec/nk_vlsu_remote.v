@@ -13,7 +13,6 @@ module nk_vlsu_remote (
     gat_ready_o,
     gat_data_o,
     gat_take_i,
-    el_active_i,
     el_valid_i,
     el_ready_o,
     el_store_i,
@@ -51,8 +50,8 @@ module nk_vlsu_remote (
 
   localparam WORD_ADDR_W = NK_PADDR_W - NK_BANK_LSB;
   localparam BLK_ADDR_W = NK_PADDR_W - NK_BLOCK_LSB;
-  localparam RING = 8;
-  localparam RING_W = 3;
+  localparam RING = 4;
+  localparam RING_W = 2;
   localparam REL_W = 5;
   localparam WIN_WORDS = 5;
   localparam BEAT_W = 128;
@@ -70,7 +69,6 @@ module nk_vlsu_remote (
   output reg gat_ready_o;
   output reg [WIN_WORDS*NK_WORD_W-1:0] gat_data_o;
   input wire gat_take_i;
-  input wire el_active_i;
   input wire el_valid_i;
   output wire el_ready_o;
   input wire el_store_i;
@@ -118,12 +116,9 @@ module nk_vlsu_remote (
 
   wire [REL_W-1:0] in_ring = iss_rel_q - free_rel_q;
   wire blk_want = (iss_rel_q < blocks_q) && (in_ring < RING);
-  // Block reads use identifiers 0 to 7 and the element loads of a strided or
-  // indexed access 4 to 7. No block read is outstanding while the element
-  // engine runs, because an access starts only after the older one has
-  // gathered every block it reads.
-  wire ring_rsp = vrrsp_valid_i && !vrrsp_store_i && !el_active_i
-               && (vrrsp_id_i[NK_VLSU_ID_W-1:RING_W] == 1'b0);
+  // Block reads use identifiers 0 to 3 and the element loads of a strided or
+  // indexed access 4 to 7.
+  wire ring_rsp = vrrsp_valid_i && !vrrsp_store_i && (vrrsp_id_i[NK_VLSU_ID_W-1:RING_W] == 2'd0);
 
   // gather window for one group
   wire [BLK_ADDR_W-1:0] gat_blk = gat_word_i[WORD_ADDR_W-1:NK_BANK_W];
