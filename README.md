@@ -54,7 +54,7 @@ the known issues).
 | nk_part | AXI4-Lite port, partition tables with shadow commit and quiesce, timers, IPIs, barriers, boot control, interrupt routing, error log, mesh endpoint | `make test-part` |
 | nk_core | RV64IMA_Zicsr, M and U modes, PMP, 16 KiB instruction cache, branch history table, four outstanding loads, precise traps, vector dispatch | `make test-core` (harness with a tile-port model) |
 | nk_lane, nk_xlane | VRF slice, SIMD ALU with fixed point, three-stage MAC, divider, reduction tree, slide network, lane map | `make test-lane` (independent C model over DPI) |
-| nk_vseq, nk_vlsu | Decode and legality, vtype/vl, queue, two slots per unit with hazard verdicts taken a cycle ahead, chaining in element groups, element width and mask layout record with reshuffles, unit-stride, strided, mask and whole-register accesses, element check and vstart restart | `make test-cluster` (the vector programs; see the known issues) |
+| nk_vseq, nk_vlsu | Decode and legality, vtype/vl, queue, two slots per unit with hazard verdicts taken a cycle ahead, chaining in element groups, element width and mask layout record with reshuffles, unit-stride, strided, indexed, mask and whole-register accesses, element check and vstart restart | `make test-cluster` (the vector programs; see the known issues) |
 | nk_lhm | Pattern repository, per-lane schedule with adaptive interval and depth, clock step and temperature handshakes, visit sequencer with nominal retest, lane maps and fence requests, 256-entry history drained to a ring over its own mesh endpoint | `make test-lhm` (unit testbench with an independent model); not yet placed in `nk_cluster` |
 
 The C reference model (`dv/model`), 55 written test programs and 20 random
@@ -130,26 +130,52 @@ The following are not built, not measured, or built and failing.
   for the reasons given there (strided and indexed accesses, the masked-off
   element check), and the co-simulation check drops bank events when sixteen
   harts issue vector loads at once (fir, svc_share_bank, svc_latency).
-- Indexed vector accesses are not built and raise an illegal-instruction
-  exception, so vec_strided_indexed fails at its first indexed access. Lane
-  sparing is not built.
-- Strided vector accesses go element by element through the remote port,
-  one strided instruction at a time, and a pending strided load holds every
-  scalar load of its hart, as an indexed one would.
+- Vector programs on the cluster, run one at a time with
+  `dv/tb/run_programs.sh` and `NK_MAX_CYCLES=400000` on builds of commits
+  0d8934b to 2f056c2 of this branch: vec_unit_stride, vec_arith,
+  vec_mask_sew, vec_mask_sew_cmp, vec_fixed, vec_load_order,
+  vec_scalar_order, vec_chain_widen, vec_chain_remote, vec_chain_tile,
+  vec_chain_dram, vec_strided_indexed, vec_fault_vstart, vec_misaligned,
+  random_vcmp_chiton, random_vext_narwhal and random_vext_manatee pass.
+  random_vcmp_chiton, random_vext_narwhal, random_vext_manatee and the
+  vec_lmul programs need more than the 150,000-cycle watchdog of
+  `make test-top`, mostly in DRAM dump loops. vec_lmul_int, vec_lmul_mask,
+  vec_lmul_wide and random_vec_sculpin reached 400,000 cycles with no
+  mismatch. vec_vstart, random_vtile_sturgeon and random_vtile_grouper failed
+  on vlm.v with an evl that is not a multiple of four bytes, which commit
+  7978993 changes and which has not been rerun. vec_fault_resume and
+  vec_masked_fault fail on the masked-off element check, and vec_reduce and
+  vec_narrow_overlap on the two layout cases listed below.
+  vec_slide, fir, random_vec_anemone, random_vec_bullkelp,
+  random_vcmp_limpet, random_vext_wrasse, random_vmem_lamprey and
+  random_vmem_halibut were not run on this branch's final RTL.
+- Lane sparing is not built in nk_vseq: a fence request stops dispatch and is
+  acknowledged once the unit is idle, without a copy or a lane map change.
+- Strided and indexed vector accesses go element by element through the
+  remote port, one such instruction at a time, and a pending one holds every
+  scalar load of its hart.
+- A widening reduction whose vs1 lies inside its vs2 group (vwredsumu.vs v1,
+  v8, v14 at e8, m8) reads its scalar source in the layout of vs2, so the
+  result is wrong (vec_reduce).
 - An instruction whose destination overlaps a source recorded at another EEW
   (for example `vnsrl.wi v12, v12, 1` with v12 at EEW 32 and vl below VLMAX)
   leaves its undisturbed elements in the old layout.
 - A masked instruction that also reads v0 as data (for example
   `vadd.vv v4, v0, v8, v0.t` after v0 was written at an element width) keeps
   v0 in its data layout, so its mask bits are read in that layout.
-- The vector element check treats masked-off elements like active ones, so a
-  masked-off element at a forbidden address faults.
+- The vector element check of unit-stride and strided accesses treats
+  masked-off elements like active ones, so a masked-off element at a
+  forbidden address faults. Indexed accesses check active elements only.
 - nk_vlsu ignores the tile port's fault answer and relies on its own element
   check, which a bound assertion watches.
 - Timing at 2.5 ns is not met. Slow-corner setup slack before placement,
   from `make synth-<unit>` with the area mapping script (pessimistic): nk_smem
-  -1,371 ps (vlreq_addr_i into the tile-port regulator), nk_vseq -4,304 ps
-  (issue scoreboard). nk_axi +816, nk_rtr +481, nk_ni +653 (run with a raised
+  -1,371 ps (vlreq_addr_i into the tile-port regulator). With the speed
+  mapping script, `make synth-vseq NK_MAP=speed` gives nk_vseq +14.7 ps
+  (PASS, at commit 22c45b9), and the Yosys netlist of
+  `make synth-vlsu NK_MAP=speed`, timed with OpenSTA and nk.sdc because the
+  target was stopped before its summary, gives nk_vlsu +231.8 ps (at commit
+  2f056c2, with the eight-block buffer that a960b23 takes back). nk_axi +816, nk_rtr +481, nk_ni +653 (run with a raised
   memory limit, see below), nk_core +188, nk_vlsu +478, nk_xlane +193 ps. One
   lane (+457 ps) has 2,903 untimed endpoints, its ALU and MAC, because its
   clock selector is tied to the functional clock in the unit build. nk_part does not
@@ -176,5 +202,15 @@ The following are not built, not measured, or built and failing.
   can wait while lower ones report without pause.
 - The reference models of the nk_smem and nk_ni tests were written by the
   designers of those units, not independently of them.
-- The planted faults of nk_vseq and nk_vlsu name `make test-top`, which does
-  not run the RTL yet, so they are not run in CI.
+- nk_vlsu is over its budget of 60,000 cells: 102,026 cells in the speed
+  netlist of `make synth-vlsu NK_MAP=speed` at commit 2f056c2 (eight-block
+  buffer), against 88,493 with the area script before the strided and
+  indexed engine. The block and window registers of the remote and store
+  paths, the load write FIFO and the instruction queue are most of it; it has
+  not been measured at the final commit. nk_vseq is 39,661 cells with the
+  speed script (`make synth-vseq NK_MAP=speed`, commit 22c45b9), within its
+  budget of 40,000.
+- The planted faults of nk_vseq and nk_vlsu name `make test-top`, for which
+  `dv/mutants/run.py` has no build target (it runs `make build-top`), and
+  which runs every program for longer than its 900-second limit, so they are
+  not run by `make mutants` and were not run.
