@@ -802,6 +802,12 @@ of the request (one beat for 16 bytes or fewer). Responses to different
 identifiers come in any order. For a request of 8 bytes or fewer, the data is
 in the beat that holds its bytes, in block lanes.
 
+nk_vlsu keeps at most four block reads of one instruction (identifiers 0 to
+3), four element reads of a strided or indexed access (identifiers 4 to 7)
+and seven writes (identifiers 8 to 15) outstanding on the remote port. The
+block reads of the next load start once the current load has gathered every
+block it reads.
+
 8.5 Fault outcome
 -----------------
 
@@ -1434,8 +1440,8 @@ vm_ld_lo_i          40     in    Lowest byte address of every pending vector loa
 vm_ld_hi_i          40     in    Highest byte address of every pending vector load
 ==================  =====  ====  =============================================================
 
-While an indexed vector load is pending, vm_ld_lo_i is zero and vm_ld_hi_i is
-all ones. The rules are these:
+While an indexed or strided vector load is pending, vm_ld_lo_i is zero and
+vm_ld_hi_i is all ones. The rules are these:
 
 * A scalar store, LR, SC or AMO is not sent to the tile port while
   vm_ld_pending_i or vm_st_pending_i is high.
@@ -1644,6 +1650,134 @@ or a JALR. The multiplier is pipelined over EX, MEM and WB: Booth radix-4
 partial products and their carry-save sum in EX, the lower half of the final
 add in MEM and the upper half in WB. The divider is iterative, radix 4, and
 holds EX while it runs.
+
+10.8 Vector sequencer
+---------------------
+
+nk_vseq holds every accepted instruction in its queue until a slot of the
+instruction's functional unit is free. Each of the four units (ALU, MAC,
+cross-lane network, load/store unit) has two slots, so a unit takes its next
+instruction while the previous one still waits for its last results. The
+ALU, MAC and cross-lane ports each send at most one micro-operation per
+cycle, and a micro-operation covers one element group, which is one 64-bit
+word in each lane. The load/store slots hand whole instructions to nk_vlsu,
+which moves one element group per cycle.
+
+A micro-operation issues once no older instruction still has to write a word
+that it reads, or to read or write a word that it writes. A word is released
+when the lanes report done for the micro-operation that covers it, or when
+nk_vlsu reports the group that holds it. The verdict is taken in the cycle
+before issue, so a chained consumer issues its group two cycles after the
+done of the producer's group at the earliest. A reduction runs its
+accumulation steps on the ALU port and its final step on the cross-lane port,
+and a masked instruction keeps v0 from being written by younger instructions
+until its last micro-operation is done.
+
+Element i of a register group at element width EEW sits in logical lane
+i mod 4, at index i / 4 within the lane, and mask bit i sits in lane i mod 4
+at bit i / 4, so the byte layout of a register depends on the width it was
+written at. nk_vseq records for every register the element width of its
+last write, or the mask layout. A register
+that an instruction reads at another layout, or writes only in part while it
+is recorded at another layout, is first rewritten by a reshuffle
+micro-operation on the cross-lane port, one register at a time. The cases are
+listed in the following table.
+
+===================================  ==========================================================
+Register                             Converted to
+===================================  ==========================================================
+Source read at another width         The width the instruction reads it at
+Data register read as a mask, or     The mask layout, or the data width
+mask register read as data
+v0 as the mask of a masked           The mask layout, unless the instruction also reads v0
+instruction                          as data
+Destination written in part          The destination width (masked, tail or prestart
+                                     elements, a slide up with a non-zero offset, a scalar
+                                     move, a reduction, a mask result)
+Accumulator of vmacc, vnmsac,        The destination width
+vmadd, vnmsub and vwmacc forms
+Source group of a whole-register     The layout of the group's first register, which the
+move                                 destination then records
+===================================  ==========================================================
+
+A whole-register store unpacks each register in its own recorded layout, and
+vlm.v writes its bytes in the EEW 8 layout, because in the mask layout one
+VRF byte holds bits of four memory bytes. A slide up whose offset reaches vl
+writes no element.
+
+A register that one instruction reads at one layout and writes in part at
+another (a narrowing onto the low part of its own source, for example
+vnsrl.wi v4, v4, 0 with v4 at EEW 32 and vl below VLMAX) is not converted,
+so its undisturbed elements keep the old layout. A register that one
+instruction reads at two widths (the vs1 of vwredsum inside its vs2 group) is
+kept at the width of vs2, so the scalar source of the reduction is read in
+that layout.
+
+10.9 Vector load/store unit
+---------------------------
+
+nk_vlsu checks each vector memory instruction when it is dispatched
+(Section 10.3) and executes the checked instructions in order. An indexed
+instruction is the exception: its check runs when it reaches execution,
+because the element addresses need the index register. Two instructions can
+be in execution at once, the older draining its last groups while the
+younger starts. The access paths are listed in the following table.
+
+=======================  ==================================================================
+Access                   Path
+=======================  ==================================================================
+Unit-stride, local       The local port, up to four words per group in one handshake; a
+                         misaligned group carries its fifth word into the next group
+Unit-stride, remote      Loads read aligned 64-byte blocks into a four-block buffer ahead of
+                         the groups; each store group is written as the one or two aligned
+                         64-byte blocks it touches, each with its own byte mask
+Strided and indexed       One single-element request per active element on the remote port,
+                         whatever the address (the tile's own memory included), with up to
+                         four element loads outstanding
+Mask and whole-register  As unit-stride at EEW 8
+=======================  ==================================================================
+
+No vector memory instruction starts while a strided or indexed instruction
+is executing, and the element loads of such an instruction enter the VRF
+write path only when no load group of an older instruction is in flight.
+The check of a strided instruction visits the elements from element 0, steps
+over those below vstart, and faults at the first element that is misaligned
+to its EEW (address-misaligned exception) or not permitted (access fault).
+With a stride outside the signed 41-bit range, every element after the first
+lies outside the address space.
+
+An indexed instruction starts like any other, and nk_vseq lets it move only
+once no older instruction still has to write its index register. nk_vlsu
+then reads v0 if the access is masked, reads the index register one group at
+a time and checks the active elements in order, each at the base plus its
+zero-extended index (modulo 2^64). Masked-off elements and those below
+vstart are not checked. The core keeps the instruction at WB until the check
+result arrives. nk_vlsu then reads the index groups again and accesses the
+elements before the first faulting one, or all of them. The index register
+is treated as read until the instruction completes.
+
+While the partition hold of the tile is high (Section 11.4), nk_vseq keeps
+its check request low and accepts no vector memory instruction, so the core
+keeps the instruction at WB and its check begins under the table in force
+after the commit. Other vector instructions are still accepted. The signals
+of the hold inside the tile are listed in the following table.
+
+=====================  =====  ====  ===========================================================
+Signal                 Width  Dir   Description
+=====================  =====  ====  ===========================================================
+hold_i (nk_vseq)       1      in    Partition hold of the tile
+vm_busy_o (nk_vlsu)    1      out   A check is running, or a checked instruction has not
+                                    completed
+=====================  =====  ====  ===========================================================
+
+vm_busy_o rises in the cycle after a check request is taken and stays high
+until the last instruction whose check has begun has completed: a load once
+its last group is written to the VRF, a store once every local write is
+granted and every remote write is acknowledged. Instructions that wait in the
+queue of nk_vseq after their check count, and so does one whose check found
+a fault, because it still completes the elements before the faulting one.
+The tile raises held in the cycle after hold is high, the core is held,
+vm_busy_o is low and the NI has no tracker entry in use.
 
 11 Partition control
 ====================

@@ -176,6 +176,7 @@ module nk_tile (
   wire [                        1:0] ck_eew;
   wire [                       63:0] ck_base;
   wire [                       63:0] ck_stride;
+  wire [                        6:0] ck_index;
   wire [            NK_VSTART_W-1:0] ck_vstart;
   wire [                NK_VL_W-1:0] ck_evl;
   wire                               vm_chk_trim;
@@ -410,6 +411,7 @@ module nk_tile (
       .vr_data_o     (vr_data),
       .fence_req_i   (fence_req),
       .fence_ack_o   (fence_ack),
+      .hold_i        (hold_i),
       .lane_map_o    (),
       .ck_valid_o    (ck_valid),
       .ck_ready_i    (ck_ready),
@@ -418,6 +420,7 @@ module nk_tile (
       .ck_eew_o      (ck_eew),
       .ck_base_o     (ck_base),
       .ck_stride_o   (ck_stride),
+      .ck_index_o    (ck_index),
       .ck_vstart_o   (ck_vstart),
       .ck_evl_o      (ck_evl),
       .vm_chk_valid_i(vm_chk_valid),
@@ -575,7 +578,6 @@ module nk_tile (
       .pmp_cfg_i         (pmp_cfg),
       .pmp_addr_i        (pmp_addr),
       .priv_u_i          (priv_u),
-      .hold_i            (hold_i),
       .core_st_pending_i (core_st_pending),
       .ck_valid_i        (ck_valid),
       .ck_ready_o        (ck_ready),
@@ -584,6 +586,7 @@ module nk_tile (
       .ck_eew_i          (ck_eew),
       .ck_base_i         (ck_base),
       .ck_stride_i       (ck_stride),
+      .ck_index_i        (ck_index),
       .ck_vstart_i       (ck_vstart),
       .ck_evl_i          (ck_evl),
       .vm_chk_valid_o    (vm_chk_valid),

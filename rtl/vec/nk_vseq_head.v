@@ -132,6 +132,9 @@ module nk_vseq_head (
   reg [NK_VL_W-1:0] last_groups;
   reg in_mask;
   reg reads_dst;
+  reg indexed;
+  reg signed [3:0] index_emul;
+  reg [3:0] index_regs;
 
   function automatic [3:0] group_regs;
     input [2:0] emul;
@@ -249,10 +252,15 @@ module nk_vseq_head (
         src2_layout = layout_q[head_vs2_i];
         dst_layout  = layout_q[head_vs2_i];
       end
+      // vlm.v writes its bytes in the EEW 8 layout. In the mask layout one
+      // VRF byte holds bits of four memory bytes, so a byte enable could not
+      // leave the mask bits past evl undisturbed.
       NK_VC_MEM: begin
         writes = !head_store_i;
-        dst_layout = (head_mode_i == NK_VMODE_MASK) ? NK_VLAY_MASK : {1'b0, head_sew_i};
+        dst_layout = ((head_mode_i == NK_VMODE_MASK) && head_store_i) ? NK_VLAY_MASK
+                                                                       : {1'b0, head_sew_i};
         src2_layout = dst_layout;
+        src1_layout = {1'b0, head_ext_i};
       end
       default: begin
       end
@@ -271,9 +279,14 @@ module nk_vseq_head (
         group_first_o = 5'd0;
         group_end_o   = (head_vl_i > 10'd256) ? 5'd2 : 5'd1;
       end
-      NK_VC_MVSX, NK_VC_XSCALAR: begin
+      NK_VC_XSCALAR: begin
         group_first_o = 5'd0;
         group_end_o   = 5'd1;
+      end
+      // vmv.s.x writes element 0 whenever vstart is below vl
+      NK_VC_MVSX: begin
+        group_first_o = 5'd0;
+        group_end_o   = ({1'b0, head_vstart_i} < head_vl_i) ? 5'd1 : 5'd0;
       end
       NK_VC_XLOP: begin
         group_first_o = 5'd0;
@@ -317,11 +330,17 @@ module nk_vseq_head (
     src2_hi_o = {1'b0, head_vs2_i, 1'b0} + {2'd0, src2_regs_o, 1'b0};
     src1_lo_o = {1'b0, head_vs1_i, 1'b0};
     src1_hi_o = head_vs1_vec_i ? {1'b0, head_vs1_i, 1'b0} + {2'd0, src1_regs, 1'b0} : {1'b0, head_vs1_i, 1'b0};
+    // The index register of an indexed access is read as source 1, at
+    // the index EEW that ext carries.
+    indexed = (head_cls_i == NK_VC_MEM) && (head_mode_i == NK_VMODE_INDEX);
+    index_emul = $signed({2'b00, head_ext_i}) - $signed({2'b00, head_sew_i}) +
+        $signed({head_emul_i[2], head_emul_i});
+    index_regs = (index_emul <= 0) ? 4'd1 : (4'd1 << index_emul[1:0]);
     if (head_cls_i == NK_VC_MEM) begin
       src2_lo_o = head_store_i ? {1'b0, head_vd_i, 1'b0} : 7'd0;
       src2_hi_o = head_store_i ? dst_hi_o : 7'd0;
-      src1_lo_o = 7'd0;
-      src1_hi_o = 7'd0;
+      src1_lo_o = indexed ? {1'b0, head_vs2_i, 1'b0} : 7'd0;
+      src1_hi_o = indexed ? {1'b0, head_vs2_i, 1'b0} + {2'd0, index_regs, 1'b0} : 7'd0;
     end
     // vid.v and the unmasked vmv.v.* carry vs2 = 0 without reading it
     if ((head_cls_i == NK_VC_MVSX) || ((head_cls_i == NK_VC_SINGLE) && (head_unit_i == NK_VU_ALU)
@@ -350,7 +369,10 @@ module nk_vseq_head (
 
     // First register that needs a conversion. A register that is read as
     // well is only ever converted to its read layout, and v0 read as data
-    // by a masked instruction keeps its data layout. A whole-register move
+    // by a masked instruction keeps its data layout. A register that one
+    // instruction reads at two widths (the vs1 of vwredsum inside its vs2
+    // group) is kept at the vs2 width, because converting it back and forth
+    // would never let the instruction issue. A whole-register move
     // first brings its source group to the layout of the group's first
     // register, which the destination then records.
     conv_need_o = 1'b0;
@@ -362,7 +384,8 @@ module nk_vseq_head (
         in_src2 = head_store_i && (head_mode_i != NK_VMODE_WHOLE) &&
             in_group(k[4:0], head_vd_i, dst_regs_o);
       end
-      in_src1 = head_vs1_vec_i && in_group(k[4:0], head_vs1_i, src1_regs);
+      in_src1 = (head_vs1_vec_i && in_group(k[4:0], head_vs1_i, src1_regs)) ||
+          (indexed && in_group(k[4:0], head_vs2_i, index_regs));
       in_dst = writes && (partial || reads_dst) && in_group(k[4:0], head_vd_i, dst_regs_o) &&
           (head_cls_i != NK_VC_WHOLE);
       in_mask = !head_vm_i && (k == 0);
@@ -376,7 +399,7 @@ module nk_vseq_head (
         conv_reg_o = k[4:0];
         conv_to = NK_VLAY_MASK;
       end
-      if (in_src1 && needs_conv(layout_q[k], src1_layout)) begin
+      if (in_src1 && !in_src2 && needs_conv(layout_q[k], src1_layout)) begin
         conv_need_o = 1'b1;
         conv_reg_o = k[4:0];
         conv_to = src1_layout;

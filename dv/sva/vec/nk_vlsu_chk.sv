@@ -5,7 +5,6 @@
 module nk_vlsu_chk (
     input logic         clk_i,
     input logic         rst_ni,
-    input logic         hold_i,
     input logic         core_st_pending_i,
     input logic         ck_valid_i,
     input logic         ck_ready_o,
@@ -29,6 +28,7 @@ module nk_vlsu_chk (
     input logic         vrreq_ready_i,
     input logic [  3:0] vrreq_op_o,
     input logic [ 39:0] vrreq_addr_o,
+    input logic [  2:0] vrreq_size_o,
     input logic [ 63:0] vrreq_mask_o,
     input logic [  3:0] vrreq_id_o,
     input logic         vrreq_fault_i,
@@ -51,7 +51,7 @@ module nk_vlsu_chk (
     input logic         lr_store_q
 );
 
-  localparam int WF_DEPTH = 8;
+  localparam int WF_DEPTH = 6;
   localparam int TF_DEPTH = 4;
   localparam int QD = 8;
 
@@ -113,7 +113,10 @@ module nk_vlsu_chk (
     vlreq_valid_o && !vlreq_we_o |-> vlreq_count_o <= 4'd5);
   a_vrreq_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    vrreq_valid_o |-> vrreq_addr_o[5:0] == 6'd0);
+    vrreq_valid_o |-> (vrreq_addr_o[5:0] & ~(6'h3f << vrreq_size_o)) == 6'd0);
+  a_vrreq_size :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    vrreq_valid_o |-> vrreq_size_o == 3'd6 || vrreq_size_o <= 3'd3);
 
   // A blocked request cannot occur while the element check is correct.
   a_local_not_blocked :
@@ -157,13 +160,13 @@ module nk_vlsu_chk (
 
   a_check_answered_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) vm_chk_valid_o |-> checks_open > 0);
-  a_no_check_under_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i |-> !ck_ready_o);
   a_fault_cause :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     vm_chk_valid_o && vm_chk_fault_o |-> vm_chk_cause_o inside {4'd4, 4'd5, 4'd6, 4'd7});
   a_busy_while_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni) checks_open > 0 |-> vm_busy_o);
+  a_busy_while_queued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) q_count_q != 0 |-> vm_busy_o);
   a_no_start_over_scalar_store :
   assert property (@(posedge clk_i) disable iff (!rst_ni) core_st_pending_i |-> !lx_ready_o);
   a_no_check_over_scalar_store :
