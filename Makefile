@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, test, elab, model and mutants of Nootka-MC
+# Makefile : lint, test, elab, formal, model and mutants of Nootka-MC
 # ============================================================================
 
 SHELL       := /bin/bash
@@ -23,6 +23,7 @@ UNIT_MK     := $(sort $(wildcard dv/unit/*/test.mk))
 TEST_SUITES := $(patsubst dv/unit/%/test.mk,test-%,$(UNIT_MK))
 include $(UNIT_MK)
 include syn/syn.mk
+include dv/formal/formal.mk
 ifneq ($(wildcard dv/tb/top.mk),)
 include dv/tb/top.mk
 include $(wildcard dv/tests/*.mk)

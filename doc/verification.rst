@@ -71,14 +71,11 @@ In the random tests every node draws its own injection rate between 50% and
 150% of the listed rate, and packets have 1, 2, 3 or 5 flits on both vnets and
 both VC levels.
 
-The proof dv/unit/rtr/formal/nk_rtr_arb.sby (make formal-rtr) checks the
-allocator arbiter alone, for four and five requesters, with abc pdr
-(unbounded). It shows that a grant goes only to a requester, that at most
-one is granted, that some requester is granted whenever one requests, that
-the granted requester has the largest age, and that a requester at the
-saturated age 63 loses at most N - 1 times in a row when the pointer moves on
-every grant. In the router an arbiter's pointer moves only when its grant is
-used, so the proof gives no bound for the router as a whole.
+The bound checker nk_rtr_alloc_chk adds the wait bounds of Section 2.2 for
+every input VC, and the input and output checkers add the two facts that the
+allocator proofs take from the ports around them: the flit at the front of a
+VC ages by one in every cycle it waits, saturating at 63, and an output VC
+that is held by a packet keeps its credit until that packet sends.
 
 1.2 Tile memory
 ---------------
@@ -197,3 +194,152 @@ and "nk_lhm: N passed, M failed". A cycle watchdog ends it at 400,000 cycles.
 The tiles, the clock controller and the mesh are testbench models here; the
 lane side of Section 13.8 and the map change of Section 13.9 are not built
 yet, so no test runs them.
+
+2 Formal proofs
+===============
+
+SymbiYosys reads the RTL as it is, through read_slang, and wraps it in a
+harness in dv/unit/<unit>/formal that drives every input the module can see,
+constrained only by the rules of the specification that the harness states.
+Each harness picks one requester freely at the start of the run (the victim)
+and counts how long it waits. make formal runs every proof listed in
+dv/formal/proofs.txt, three at a time under a one-hour limit each, and prints
+one line per proof with its engine, depth and run time. It fails when a proof
+fails, times out or ends without a result, and when a starvation trace that
+the list names as a known issue is no longer reached, so that the list is
+kept up to date. make formal-rtr and make formal-smem run the proofs of one
+unit.
+
+2.1 Router arbiter
+------------------
+
+nk_rtr_arb.sby checks one nk_rtr_arb with its nk_rtr_age for four requesters
+(the input stage of switch allocation) and five (VC allocation and the output
+stage), with the pointer moved on every grant. The properties are listed in
+the following table.
+
+======================  ===================================================================
+Property                Statement
+======================  ===================================================================
+Grant shape             A grant goes only to a requester, at most one is granted, and one
+                        is granted whenever any requester requests
+Oldest first            The granted requester has the largest age among the requesters
+Tie break               Among requesters of equal age, the winner is the nearest to the
+                        pointer
+Pointer                 After a used grant the pointer names the requester after the winner
+Wait in a row           A requester at age 63 loses at most N - 1 times in a row
+Shared eligibility      A requester that asks in every cycle in which any requester asks,
+                        and whose age never falls, loses at most N - 1 times at age 63
+                        before its grant (task shared5)
+======================  ===================================================================
+
+2.2 Router allocation
+---------------------
+
+nk_rtr_alloc.sby checks nk_rtr_alloc in a harness that stands in for the five
+input ports and the output VC state. Every input VC shows the flit at its
+front until it is popped. That flit ages by one in every cycle it waits,
+saturating at 63, a packet keeps its route from head to tail, and the next
+flit of an open packet takes over the age of the flit that left, as in
+nk_rtr_input. Arrivals, flit types, routes and arrival ages are otherwise
+free. An output VC is busy from its VC grant until its tail moves, as in
+nk_rtr_out. Credits are free, except that the credit of the output VC that the
+victim's packet holds stays once it has come, because no other packet sends
+on that VC. The two port facts are asserted in the mesh testbench (Section
+1.1), not proved. The lemmas are proved by k-induction to depth 3 (smtbmc
+with yices), which makes them unbounded. They are listed in the following
+table.
+
+=====================  =====================================================================
+Lemma                  Statement
+=====================  =====================================================================
+Age phase              A head that finds its output VC free with a credit and is not granted
+                       it, or an allocated flit that has a credit and does not move, waits
+                       no more such cycles than its age, plus the cycles it spends at age 63
+VC eligibility         A head asks for its output VC exactly when that VC is free and has a
+                       credit, the same condition for every head that wants it
+Input stage            A saturated allocated flit with a credit is its input's pick, or the
+                       pick is a saturated VC nearer the input's pointer. While it waits its
+                       distance from that pointer never grows and shrinks whenever another
+                       VC of its input moves
+Output stage           When picked and not moved, it loses its output only to a saturated
+                       pick nearer the output's pointer, and each move of another input
+                       through that output shrinks its distance from the pointer. The
+                       output grants someone whenever it is picked
+Speculative grant      An output grant that moves nothing went to an unallocated head that
+                       lost its VC in the same cycle, and that output VC is busy in the next
+                       cycle
+=====================  =====================================================================
+
+The wait bounds follow from the lemmas and from the Shared eligibility
+property of Section 2.1.
+
+* VC allocation. A head whose output VC is free with a credit loses it at
+  most 67 times: at most one loss per cycle in the 63 cycles its age needs to
+  saturate, then at most four, because the arbiter of that VC sees every
+  waiting head in every cycle in which it grants and moves its pointer on
+  every grant.
+* Switch allocation. An allocated flit waits at most 655 cycles in which its
+  output VC has a credit: at most 63 before its age saturates, then T(3) =
+  592, where T(k) bounds the wait of a saturated flit with k VCs of its input
+  nearer the pointer. While it is picked, its output grants at most four
+  other inputs that move and at most seven speculative heads that lose their
+  VC (three free VCs, and one more for every tail that leaves), so a run of
+  picked cycles lasts at most 11. A VC nearer the pointer takes the pick at
+  most five times as an unallocated head (four VC losses and its win) and
+  once as an allocated flit, which lasts its own wait plus the cycle it
+  moves. Hence T(0) = 11 and T(k) = 11 (1 + 6k) + sum over the nearer VCs of
+  (6 + T(j)), with j = 0 to k - 1, which gives 94, 260 and 592.
+
+nk_rtr_alloc_chk asserts both bounds for every input VC of every router in
+the mesh testbench (wait counters below 656 and 68). The derivation is by
+hand from the proved lemmas. A direct proof of a saturated wait bound on the
+whole allocator did not finish: abc pdr ran for more than ten minutes without
+a result, and abc bmc3 found a saturated wait of 12 cycles at depth 15 and
+did not get past depth 18 in four minutes.
+
+2.3 Bank arbitration
+--------------------
+
+nk_smem_arb.sby checks nk_smem_arb as it is. The harness models each bank's
+pipeline: a granted word may hold its row in the next cycle and take the port
+for its write back in the cycle after. Rows are cut to their low bit, which
+keeps every same-row and different-row case of the hazard check. Weights are
+0 or 1, the own partition and the victim are picked by the solver, a request
+costs one bank cycle per word and two per read-modify-write word, the core
+names one bank and a refill all eight. A request keeps its fields from its
+first cycle as a source until it is granted, and, as Section 8.9 allows, any
+source other than the victim may stop being a source and come back.
+
+The proof turns shows that a waiting request sees at most four turns of each
+partition (the one in progress included) when no source withdraws during its
+wait and every request costs at least one bank cycle. With the turn length of
+48 x W + 2 cycles it would give the bound of Section 8.9, but that turn length
+does not hold, and the bound is not proved. Two cover tasks each reach a
+lasso, a state that comes back with the victim still waiting, which the same
+inputs repeat forever.
+
+* lasso_withdraw. The current partition's first source waits for a hazard,
+  withdraws (hrsp_space_i falls) and comes back, and another of its sources
+  becomes first and waits for a hazard in between. The hazards come from
+  greedy grants to other partitions, which are not charged, so the turn never
+  ends and a home request of another partition is never granted. Only home
+  queues withdraw; the tile port's sources stay.
+* lasso_zero_cost. The vector local port sends a write with a zero mask in
+  every cycle. It names no bank and costs nothing, so the current partition's
+  credit never falls and its turn never ends, while greedy grants of other
+  partitions keep a bank of the victim busy. No source withdraws.
+
+nk_smem_arb_bound_chk asserts, for every source, the wait bound of Section
+8.9 for a request that stays a source with the same fields (restarted when
+the weights or the own partition change), and the four-turn limit for waits
+during which no other source withdraws. The bind is
+dv/sva/smem/nk_smem_arb_bound_bind.sv. The cluster testbench compiles every
+file in dv/sva and so runs both; the test-smem file list does not name them.
+
+2.4 Results
+-----------
+
+The proofs are listed in the following table with the results and run times
+of one make formal run on a shared machine.
+

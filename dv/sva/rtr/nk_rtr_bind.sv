@@ -29,7 +29,9 @@ bind nk_rtr_input nk_rtr_input_chk u_nk_rtr_input_chk (
     .rd_vc_i      (rd_vc_i),
     .pop_i        (pop_i),
     .va_gnt_i     (va_gnt_i),
-    .head_active_o(head_active_o)
+    .head_active_o(head_active_o),
+    .head_last_o  (head_last_o),
+    .head_age_o   (head_age_o)
 );
 
 bind nk_rtr_out nk_rtr_out_chk u_nk_rtr_out_chk (
@@ -42,4 +44,18 @@ bind nk_rtr_out nk_rtr_out_chk u_nk_rtr_out_chk (
     .va_set_i      (va_set_i),
     .move_i        (move_i),
     .move_vc_i     (move_vc_i)
+);
+
+bind nk_rtr_alloc nk_rtr_alloc_chk u_nk_rtr_alloc_chk (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .head_valid_i (head_valid_i),
+    .head_first_i (head_first_i),
+    .head_route_i (head_route_i),
+    .head_active_i(head_active_i),
+    .credit_ok_i  (credit_ok_i),
+    .vc_free_i    (vc_free_i),
+    .rd_vc_o      (rd_vc_o),
+    .pop_o        (pop_o),
+    .va_gnt_o     (va_gnt_o)
 );

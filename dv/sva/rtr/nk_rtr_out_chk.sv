@@ -41,6 +41,17 @@ module nk_rtr_out_chk (
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       va_set_i[v] |-> vc_free_o[v] && credit_ok_o[v]);
 
+    // Only the packet that holds the VC sends on it, so its credit stays.
+    logic held_credit_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) held_credit_q <= 1'b0;
+      else held_credit_q <= !vc_free_o[v] && credit_ok_o[v] && !credit_out;
+    end
+
+    a_held_credit_stays :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) held_credit_q |-> credit_ok_o[v]);
+
     c_credit_bypass :
     cover property (@(posedge clk_i) disable iff (!rst_ni) credit_out && credits == 0 && credit_in);
   end

@@ -1,10 +1,11 @@
 # ============================================================================
-# nk_rtr_arb.sby : router arbiter proof for four and five requesters
+# nk_rtr_arb.sby : router arbiter proofs for four and five requesters
 # ============================================================================
 
 [tasks]
 inputs4
 ports5
+shared5
 
 [options]
 mode prove
@@ -15,6 +16,7 @@ abc pdr
 [script]
 inputs4: read_slang -DFORMAL -I include nk_rtr_age.v nk_rtr_arb.v nk_rtr_arb_prove.sv --top nk_rtr_arb_prove -G N=4
 ports5: read_slang -DFORMAL -I include nk_rtr_age.v nk_rtr_arb.v nk_rtr_arb_prove.sv --top nk_rtr_arb_prove -G N=5
+shared5: read_slang -DFORMAL -I include nk_rtr_age.v nk_rtr_arb.v nk_rtr_arb_prove.sv --top nk_rtr_arb_prove -G N=5 -G SHARED=1
 prep -top nk_rtr_arb_prove
 
 [files]

@@ -1,0 +1,42 @@
+# ============================================================================
+# nk_smem_arb.sby : bank arbiter turn proofs and starvation traces
+# ============================================================================
+
+[tasks]
+turns
+turn_stable
+lasso_withdraw
+lasso_zero_cost
+
+[options]
+turns: mode prove
+turn_stable: mode bmc
+turn_stable: depth 70
+lasso_withdraw: mode cover
+lasso_withdraw: depth 12
+lasso_zero_cost: mode cover
+lasso_zero_cost: depth 12
+
+[engines]
+turns: abc pdr
+turn_stable: abc bmc3
+lasso_withdraw: smtbmc yices
+lasso_zero_cost: smtbmc yices
+
+[script]
+turns: read_slang -DFORMAL -I include nk_smem_arb.v nk_smem_arb_prove.sv --top nk_smem_arb_prove -G CHECK=0 -G STABLE=1
+turn_stable: read_slang -DFORMAL -I include nk_smem_arb.v nk_smem_arb_prove.sv --top nk_smem_arb_prove -G CHECK=1 -G STABLE=1
+lasso_withdraw: read_slang -DFORMAL -I include nk_smem_arb.v nk_smem_arb_prove.sv --top nk_smem_arb_prove -G CHECK=2 -G LOCAL_HOLD=1
+lasso_zero_cost: read_slang -DFORMAL -I include nk_smem_arb.v nk_smem_arb_prove.sv --top nk_smem_arb_prove -G CHECK=2 -G STABLE=1 -G ZERO_COST=1 -G LOCAL_HOLD=1
+prep -top nk_smem_arb_prove
+flatten
+techmap t:$shiftx
+opt_clean
+setundef -anyseq
+
+[files]
+rtl/smem/nk_smem_arb.v
+dv/unit/smem/formal/nk_smem_arb_prove.sv
+include/nk_addr.vh rtl/include/nk_addr.vh
+include/nk_mem.vh rtl/include/nk_mem.vh
+include/nk_cfg.vh rtl/include/nk_cfg.vh
