@@ -32,6 +32,7 @@ nk_addr.vh              Address map, tile and bank geometry, pages and blocks
 nk_noc.vh               Node coordinates, router ports, virtual channels, flit and header fields
 nk_mem.vh               Memory operations, sizes, response status, requester codes
 nk_cfg.vh               Configuration bus layout, register offsets, interrupt sources
+nk_core.vh              Core control word, operand sources, trap causes, AMO codes
 nk_vec.vh               Vector unit geometry
 nk_lane.vh              Lane operation codes and issue fields
 ======================  ==========================================================
@@ -691,6 +692,7 @@ dreq_size_o      3      out   0 to 3
 dreq_addr_o      40     out   Byte address, naturally aligned to the size
 dreq_wdata_o     64     out   Store or AMO data in byte lanes
 dreq_id_o        2      out   Load table entry, used for every operation except WRITE
+dreq_check_o     1      out   Check only: the request is checked and neither performed nor answered
 dreq_fault_i     1      in    With the handshake: the request is blocked
 drsp_valid_i     1      in    Response valid
 drsp_store_i     1      in    The response is the acknowledgment of a WRITE
@@ -706,6 +708,12 @@ it. A remote request is answered at any later time, and responses to
 different requests may come in any order. A blocked request gets no response.
 At most one response is given per cycle. A local response always goes out in
 its cycle, and a remote response waits for a cycle without one.
+
+An SC that fails in the core, because the core holds no reservation for its
+address, is still presented with dreq_check_o high, because its access faults
+come before its result. The tile port takes such a request at once, with
+dreq_fault_i giving the outcome of the checks, and it reaches no bank and no
+NI, costs no token and gets no response.
 
 8.3 Instruction refill port
 ---------------------------
@@ -898,18 +906,20 @@ round the partitions. The tile's own partition brings its four sources (core,
 refill, nk_vlsu and its own home queue) in a rotation that moves past the
 first of them each time that one is granted. A grant is charged to the
 current partition only, in bank cycles: one per word, two per
-read-modify-write word. A partition that becomes current is credited
-16 x WEIGHT bank cycles, minus any overdraw carried from its last turn
-(kept up to 255). The turn passes on when the credit is spent or the
+read-modify-write word. The charge is made in the cycle after the grant, so
+the turn passes on one cycle after the credit is spent, and the grants of
+that cycle are carried as overdraw. A partition that becomes current is
+credited 16 x WEIGHT bank cycles, minus any overdraw carried from its last
+turn (kept up to 255). The turn passes on when the credit is spent or the
 partition has nothing waiting, but not while its first source waits for a
 hazard, so every turn grants its first request. A home request is a source
 only while hrsp_space_i of its partition is high, and a local request only
 while the tile-port bucket can pay for it.
 
 A request that is a source and stays one is granted within
-4 x sum over p of (48 x W(p) + 2) cycles, where W(p) is WEIGHT of partition
-p with 0 read as 1. With every weight 1 this is 800 cycles. The bound follows
-from a turn of partition p lasting at most 48 x W(p) + 2 cycles and from the
+4 x sum over p of (48 x W(p) + 3) cycles, where W(p) is WEIGHT of partition
+p with 0 read as 1. With every weight 1 this is 816 cycles. The bound follows
+from a turn of partition p lasting at most 48 x W(p) + 3 cycles and from the
 own partition's rotation reaching any of its four sources within four turns.
 It is checked in simulation (test-smem) and is not yet proved formally.
 
@@ -1458,6 +1468,133 @@ every hart are computed by dv/tests/fir_golden.py, independently of the
 model. make fir runs the kernel (dv/tests/cases/fir.S) on the cluster and
 prints the MAC rate, and make fir-model checks its results on the model.
 
+10.6 Lane array
+---------------
+
+nk_lane_array holds the five lane slices and nk_xlane. nk_vseq issues
+micro-operations to it on three ports (ALU, MAC and cross-lane), and nk_vlsu
+reads and writes the VRF through it one element group at a time. The
+micro-operation fields are defined in nk_lane.vh (NK_LN_U_* for the ALU and
+MAC, NK_XL_U_* for the cross-lane port). Word addresses name one 64-bit word
+of a lane slice: register r, word w is address 2r + w. The ports are listed
+in the following table, from the array's side.
+
+====================  =====  ====  ==========================================================
+Signal                Width  Dir   Description
+====================  =====  ====  ==========================================================
+lane_map_i            12     in    Slot of each logical lane, three bits per lane
+lane_idle_o           5      out   Per slot: no work in flight and the lane map settled
+alu_valid_i           1      in    ALU micro-operation offered
+alu_ready_o           1      out   ALU micro-operation taken in this cycle if valid
+alu_uop_i             128    in    ALU micro-operation
+mac_valid_i           1      in    MAC micro-operation offered
+mac_ready_o           1      out   MAC micro-operation taken if valid
+mac_uop_i             128    in    MAC micro-operation
+xl_valid_i            1      in    Cross-lane micro-operation offered
+xl_ready_o            1      out   Cross-lane micro-operation taken if valid
+xl_uop_i              136    in    Cross-lane micro-operation
+alu_done_o            1      out   One ALU micro-operation completed in every lane
+alu_done_tag_o        2      out   Its tag, with alu_done_o
+alu_done_sat_o        1      out   Some lane saturated, with alu_done_o
+mac_done_o            1      out   One MAC micro-operation completed in every lane
+mac_done_tag_o        2      out   Its tag
+mac_done_sat_o        1      out   Some lane saturated
+xl_done_o             1      out   One cross-lane micro-operation completed
+xl_done_tag_o         2      out   Its tag
+xl_done_data_o        64     out   Scalar result of vmv.x.s, vcpop.m and vfirst.m
+vxsat_o               1      out   alu_done_o and alu_done_sat_o, or the same for the MAC
+ls_rd_valid_i         1      in    VRF read of one element group
+ls_rd_ready_o         1      out   Read taken if valid
+ls_rd_addr_i          6      in    Word address
+ls_rd_data_valid_o    1      out   Read data of the oldest read
+ls_rd_data_ready_i    1      in    Read data taken
+ls_rd_data_o          256    out   One word per logical lane, lane 0 lowest
+ls_wr_valid_i         1      in    VRF write of one element group
+ls_wr_ready_o         1      out   Write taken if valid
+ls_wr_addr_i          6      in    Word address
+ls_wr_data_i          256    in    One word per logical lane
+ls_wr_be_i            32     in    Byte enables, eight per logical lane
+ls_wr_done_o          1      out   The oldest write is in the VRF of every lane
+====================  =====  ====  ==========================================================
+
+Every ready depends only on state inside the array, never on the valid of
+its own port, and every ready is low while rst_ni is low. Each port takes at
+most one transfer per cycle and completes its transfers in the order it took
+them. A micro-operation or VRF access goes to every mapped slot in the same
+cycle. Words in a slot that no logical lane maps to are not written.
+
+The array does not check hazards between transfers. A transfer that reads a
+word must be taken no earlier than the cycle of the done of every older
+transfer that writes it, and a transfer that writes a word no earlier than
+the done of every older transfer that reads or writes it. nk_vseq and nk_vlsu
+keep this rule with their scoreboard, and the lane testbench applies it to
+every item. A micro-operation that reads v0 counts v0 as a read word.
+
+nk_xlane computes the element range of every ALU and MAC micro-operation
+once for each slot, from vstart, vl, the element index and the slot's logical
+lane, and sends it with the micro-operation, so the lanes do not derive it
+themselves. Each lane then forms its element enables once, at accept, from
+that range and its copy of v0.
+
+The lane map is registered where it enters nk_xlane. nk_vseq may change it
+only while every bit of lane_idle_o is high, and lane_idle_o stays low until
+the registered copy equals lane_map_i, which takes one cycle.
+
+The sizes and latencies in the following table were measured by make
+test-lane. The shortest latency is from the cycle a transfer is taken to the
+cycle of its done. A chained vwmacc.vx at SEW 16, eight micro-operations per
+tap over sixteen taps, runs at one micro-operation per cycle as long as the
+MAC latency is at most eight cycles.
+
+=========================================  ===========================================
+Figure                                     Value
+=========================================  ===========================================
+Shortest latency, ALU                      6 cycles
+Shortest latency, MAC                      5 cycles
+Shortest latency, cross-lane               4 cycles
+Shortest latency, VRF write                2 cycles
+Chained vwmacc.vx, 128 micro-operations    130 cycles
+Operand and micro-operation queues         2 entries per unit and stream
+ALU and MAC write-back queues              8 and 4 entries
+=========================================  ===========================================
+
+An operand queue asks for its bank in the cycle an entry is pushed when no
+older entry is waiting, so its data reaches the head one cycle later. Two
+entries cover that cycle and one cycle lost to a bank conflict, which the
+random tests see on about 5% of lane 0's read requests. Deeper queues shorten
+no test: make test-lane, rebuilt with NK_LN_UQ_DEPTH and NK_LN_XQ_DEPTH at
+four, runs the same number of cycles as with two.
+
+10.7 Pipeline costs
+-------------------
+
+The core issues one instruction per cycle when nothing stalls it. The costs
+of the other cases are listed in the following table, for a warm instruction
+cache and a trained branch history table. A bubble is a cycle in which no
+instruction leaves EX.
+
+===============================================  ================================
+Case                                             Cost
+===============================================  ================================
+ALU result used by the next instruction          No stall (bypass from MEM or WB)
+Local load used by the next instruction          Two bubbles
+Local load used by the third instruction         No stall
+Branch predicted taken, and JAL                  One bubble
+Branch mispredicted, in either direction         Three bubbles
+JALR (predicted not taken)                       Three bubbles
+Independent multiplies                           One per cycle
+Multiply result used by the next instruction     Two bubbles
+DIV, DIVU, REM, REMU                             36 cycles in EX
+DIVW, DIVUW, REMW, REMUW                         20 cycles in EX
+===============================================  ================================
+
+A branch is resolved in EX and its redirect reaches the fetch address one
+cycle later, from a register, which gives the third bubble of a misprediction
+or a JALR. The multiplier is pipelined over EX, MEM and WB: Booth radix-4
+partial products and their carry-save sum in EX, the lower half of the final
+add in MEM and the upper half in WB. The divider is iterative, radix 4, and
+holds EX while it runs.
+
 11 Partition control
 ====================
 
@@ -1550,9 +1687,11 @@ err_part_o        2      out   Partition of the request
 err_addr_o        40     out   Address of the request
 ================  =====  ====  ===============================================================
 
-nk_part logs reports in an eight-entry log in arrival order, reports arriving
-together in the order tile 0 to 15 then nk_axi, and its own HART_REG cases
-last. When the log is full, a report is counted in ERR_STATUS and dropped.
+nk_part logs reports in an eight-entry log in the order it takes them. It
+takes one report per cycle, in rotating order over its eighteen reporters
+(tile 0 to 15, nk_axi, then its own HART_REG cases), so a waiting reporter is
+passed over at most seventeen times. When the log is full, a report is
+counted in ERR_STATUS and dropped.
 
 11.6 nk_part ports
 ------------------
@@ -1622,10 +1761,10 @@ one cycle, which also carries the read data and the error flag. The answer
 of nk_lhm becomes the AXI4-Lite response.
 
 Error reports are taken one per cycle. The grant is registered, so
-err_ready_o does not depend on err_valid_i in the same cycle. Among the
-reporters that are valid, the lowest slot is granted first and nk_part's own
-HART_REG reports come last. A reporter that has just been served is passed
-over for one cycle.
+err_ready_o does not depend on err_valid_i in the same cycle. The search for
+the next grant starts at the slot after the one last granted and leaves out
+the reporter being served, whose valid is still high in the cycle of its
+ready.
 
 The commit waits at step 3 also until axi_busy_i is low for every partition
 in M. The copy, the icache_inv pulse five cycles later and the drop of hold
@@ -1789,25 +1928,41 @@ busy_o                 out    4        Bit p: a request of partition p is held a
 12.2 nk_axi operation
 ---------------------
 
-Every request flit enters the four-flit ejection buffer of its VC, and a
-credit is returned in the cycle after the flit leaves it. Each row has one
-assembly stage per request VC, which collects a packet and checks it against
-the windows of the partition in its header. A finished request moves to the
-queue of its partition, which holds two requests. The request entering a
-queue is compared with every burst in flight at that moment, so a request
-reaches the head already knowing which bursts it must wait for.
+Every request flit enters the four-flit ejection buffer of its VC. The
+flits of a request are taken from there without an assembly stage: each row
+offers at most one head or single flit per cycle, alternating between its
+VCs when both have one, and offers it only to a partition whose queue has
+room. Each partition queue holds two requests and takes at most one offer
+per cycle, in rotating order among the rows, so all four queues can fill in
+the same cycle. When the head of a write of several flits is taken, its
+queue entry becomes the destination of the body flits, which follow from
+the ejection buffer one per cycle per row as they arrive. Such a write can
+issue once its tail flit is in the entry.
+
+A row returns at most one credit per cycle, in rotating order among the
+VCs that are owed one, in the cycle after a flit leaves the ejection buffer
+at the earliest. Flits of the response vnet are never addressed to nk_axi.
+One that arrives is dropped, and its credit is returned in the same way.
+
+A request entering its queue is checked against the windows of its
+partition and compared with every burst in flight. The comparison uses a
+12-bit fold of the block address (address bits 17:6 XOR 29:18 XOR 39:30),
+so a request waits for every burst in flight to its own block and also for
+any burst to another block with the same fold. The wait set then only
+shrinks as bursts complete, or grows when a burst to the same block issues.
 
 The issue arbiter grants at most one request per cycle, read or write. A
-partition can issue when its head holds no block in flight, it holds fewer
-IDs than AXI_QUOTA, an ID is free and the AXI channel it needs has space.
-Each partition has a deficit counter in beats. A partition may issue while
-its counter is above zero, and the issue subtracts the burst length, so the
-counter may end at -1. When no partition that can issue has a counter above
-zero, every partition with a request queued adds its WEIGHT, up to a limit
-of twice its WEIGHT, in the same cycle as the next grant. A partition with
-an empty queue has its counter cleared. The arbiter stays with the partition
-it granted while that partition's counter is above zero, and otherwise moves
-on in rotating order.
+partition can issue when its head waits for no burst, it holds fewer IDs
+than AXI_QUOTA, an ID is free, the AXI channel it needs has space, and, for
+a write of several flits, its tail has arrived. Each partition has a
+deficit counter in beats. A partition may issue while its counter is above
+zero, and the issue subtracts the burst length, so the counter may end at
+-1. When no partition that can issue has a counter above zero, every
+partition adds its WEIGHT, up to a limit of twice its WEIGHT, in the same
+cycle as the next grant. A partition with no request in its queue and no
+head flit waiting in an ejection buffer has its counter cleared. The
+arbiter stays with the partition it granted while that partition's counter
+is above zero, and otherwise moves on in rotating order.
 
 A burst issues as described in Section 12. WSTRB holds exactly the enabled
 bytes of the request, and a write of 32 bytes or fewer is one beat with the
@@ -1823,34 +1978,32 @@ sends one flit per cycle when the row's credit allows.
 
 A request is answered with status ACCESS, without an AXI transaction, when
 its operation is not READ, FETCH or WRITE, its size code is above 6, its
-address is below the DRAM base, or no window of its partition permits it.
-Such a request takes an ID from the pool and from its partition's quota like
-any other, and returns it when its response has been sent, but it never
-holds another request. A partition whose AXI_QUOTA is 0 never issues, and
-its requests wait.
+address is below the DRAM base, no window of its partition permits it, or
+it has several flits and is not a WRITE of 16 to 64 bytes. Such a request
+takes an ID from the pool and from its partition's quota like any other,
+and returns it when its response has been sent, but it never holds another
+request. Its body flits, if any, are taken from the ejection buffer and
+discarded. A partition whose AXI_QUOTA is 0 never issues, and its requests
+wait.
 
 Every ACCESS response is reported as a WINDOW error and every BUS response
 as a BUS error, once. The four rows share one report register, and the last
 flit of an error response waits until its report has been taken, so reports
 are never dropped inside nk_axi.
 
-Flits of the response vnet are never addressed to nk_axi. One that arrives
-is dropped, and its credit is returned in a cycle in which no request flit
-leaves an ejection buffer.
-
-busy_o[p] is high while a request of partition p is in an assembly stage,
-in its queue, or holds an ID.
+busy_o[p] is high while a head flit of partition p waits in an ejection
+buffer, a request of p is in its queue, or p holds an ID.
 
 12.3 nk_axi limits
 ------------------
 
-The two partitions of one VC level share the ejection buffer and the
-assembly stage of each row. A partition that cannot issue (at its quota,
-behind a held block, or below the other partitions' share) fills its queue,
-and its next request then waits in the assembly stage, where it also stops
-the other partition of its level in that row. The safety partition should
-therefore be alone on its VC level, and the NI regulators are expected to
-keep each partition's arrival rate within its share.
+The two partitions of one VC level share the ejection buffer of each row. A
+partition that cannot issue (at its quota, behind a held block, or below the
+other partitions' share) fills its queue, and its next head then waits at
+the front of the ejection buffer, where it also stops the other partition of
+its level in that row. The safety partition should therefore be alone on its
+VC level, and the NI regulators are expected to keep each partition's
+arrival rate within its share.
 
 13 Lane health monitor
 ======================
@@ -2479,8 +2632,8 @@ trc_late_data_o      64     Its value
 ===================  =====  ===========================================================
 
 An interrupt is reported on the first instruction that it pre-empts, with
-trc_trap_o and trc_intr_o high. An SC that fails in the core without a
-request writes 1 to rd at WB.
+trc_trap_o and trc_intr_o high. An SC that fails in the core
+(Section 8.2) writes 1 to rd at WB.
 
 17.2 Bank trace
 ---------------

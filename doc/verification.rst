@@ -120,6 +120,35 @@ handshake, the two rules of Section 8.8 in each bank, the fixed response
 latencies, hrsp_space before a home grant, and that no port is ready before
 the first cycle of operation.
 
+
+The cluster testbench, its checks and its program conventions are described
+in the document Nootka-MC Top-Level Verification (dv/tb). One Verilator
+build serves every program. nk_tile is a hierarchical block, compiled once
+for its 16 instances, and the monitors and the tile memory backdoor are bound
+inside it. The build and simulation figures in the following table were
+measured on the eight-core machine while other builds and simulations kept
+it loaded (load average 20 to 30), so wall-clock times are longer than on an
+idle machine and CPU seconds are the better measure. Every build ran with
+JOBS=3.
+
+====================================  ==================  ==================  ==================
+Figure                                Lane array as block nk_tile as block    nk_tile, -O2
+====================================  ==================  ==================  ==================
+Build CPU time (make build-cluster)   1,606 s             426 s               923 s
+Build wall time, loaded machine       46.5 min            11.0 min            23.2 min
+Build peak memory                     2.1 GB              0.38 GB             0.54 GB
+Simulation, dram_share                361 cycles/s        478 cycles/s        not measured
+Simulation, random_alu_kelp           355 cycles/s        499 cycles/s        480 cycles/s
+Simulation, vec_unit_stride           357 cycles/s        596 cycles/s        not measured
+====================================  ==================  ==================  ==================
+
+Simulation speed is in clock cycles per CPU second of the cluster run of
+make test-top, with the seed of that run. The C++ of the model is compiled
+with -O1; -O2 doubles the build time and leaves the simulation speed
+unchanged within 3%. After the program end the testbench now waits only
+until the cluster is quiet, at most 3,000 cycles, so a short program such as
+isa_alu takes 1,625 cycles instead of 4,370.
+=======
 1.3 Lane health monitor
 -----------------------
 
@@ -195,7 +224,47 @@ The tiles, the clock controller and the mesh are testbench models here; the
 lane side of Section 13.8 and the map change of Section 13.9 are not built
 yet, so no test runs them.
 
-2 Formal proofs
+2 Cluster
+=========
+
+The cluster testbench, its checks and its program conventions are described
+in the document Nootka-MC Top-Level Verification (dv/tb). One Verilator
+build serves every program. nk_tile is a hierarchical block, compiled once
+for its 16 instances, and the monitors and the tile memory backdoor are bound
+inside it. The figures below were measured on the eight-core machine while
+other builds and simulations kept it loaded (load average 20 to 30), so
+wall-clock times are longer than on an idle machine and CPU seconds are the
+better measure. The builds are listed in the following table. Each ran with
+JOBS=3 from an empty object folder.
+
+====================================  ===================  ===================  ===================
+Build (make build-cluster)            Lane array as block  nk_tile as block     nk_tile, C++ at -O2
+====================================  ===================  ===================  ===================
+CPU time                              1,606 s              426 s                923 s
+Wall time on the loaded machine       46.5 min             11.0 min             23.2 min
+Peak memory                           2.1 GB               0.38 GB              0.54 GB
+Simulator size                        17.2 MB              3.4 MB               not recorded
+====================================  ===================  ===================  ===================
+
+Simulation speed is given in clock cycles per CPU second for the cluster
+run of a program with its make test-top seed, the two builds of each
+comparison run one after the other. The comparisons are listed in the
+following table.
+
+=====================  ===========================  ===========================
+Program                Lane array as block          nk_tile as block
+=====================  ===========================  ===========================
+random_alu_kelp        268 cycles/s                 503 cycles/s
+dram_share             275 cycles/s                 538 cycles/s
+=====================  ===========================  ===========================
+
+With nk_tile as block, random_alu_kelp ran at 478 cycles per CPU second
+with the C++ at -O1 and at 480 at -O2, so -O1 is kept. After the program end
+the testbench waits until the cluster is quiet, at most 3,000 cycles, where
+it used to wait 3,000 cycles every time, so a short program such as isa_alu
+now takes 1,625 cycles instead of 4,370.
+
+3 Formal proofs
 ===============
 
 SymbiYosys reads the RTL as it is, through read_slang, and wraps it in a
@@ -210,7 +279,7 @@ the list names as a known issue is no longer reached, so that the list is
 kept up to date. make formal-rtr and make formal-smem run the proofs of one
 unit.
 
-2.1 Router arbiter
+3.1 Router arbiter
 ------------------
 
 nk_rtr_arb.sby checks one nk_rtr_arb with its nk_rtr_age for four requesters
@@ -233,7 +302,7 @@ Shared eligibility      A requester that asks in every cycle in which any reques
                         before its grant (task shared5)
 ======================  ===================================================================
 
-2.2 Router allocation
+3.2 Router allocation
 ---------------------
 
 nk_rtr_alloc.sby checks nk_rtr_alloc in a harness that stands in for the five
@@ -298,7 +367,7 @@ whole allocator did not finish: abc pdr ran for more than ten minutes without
 a result, and abc bmc3 found a saturated wait of 12 cycles at depth 15 and
 did not get past depth 18 in four minutes.
 
-2.3 Bank arbitration
+3.3 Bank arbitration
 --------------------
 
 nk_smem_arb.sby checks nk_smem_arb as it is. The harness models each bank's
@@ -337,7 +406,7 @@ during which no other source withdraws. The bind is
 dv/sva/smem/nk_smem_arb_bound_bind.sv. The cluster testbench compiles every
 file in dv/sva and so runs both; the test-smem file list does not name them.
 
-2.4 Results
+3.4 Results
 -----------
 
 The proofs are listed in the following table with the results and run times

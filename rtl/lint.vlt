@@ -11,7 +11,8 @@ lint_off -rule DECLFILENAME -file "*/rtl/sim/*"
 lint_off -rule UNUSEDPARAM
 
 // Trace outputs of nk_core and nk_smem are left open in the tile; only the
-// testbench observes them.
+// testbench observes them. The lane test and slice copy outputs are open
+// until the monitor's test bus reaches the tile.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/nk_tile.v"
 
 // The synchronized reset is both the data of the second stage and the
@@ -24,3 +25,7 @@ lint_off -rule SYNCASYNCNET -file "*rtl/common/nk_rst_sync.v"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vec/nk_vlsu.v" -match "*ck_stride_i*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vec/nk_vlsu.v" -match "*vlreq_fault_i*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/vec/nk_vlsu.v" -match "*vrreq_fault_i*"
+
+// Local vector port addresses are 8-byte aligned, so the tile port reads no
+// byte offset of them.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/smem/nk_smem_tport.v" -match "*vlreq_addr_i*"

@@ -21,9 +21,43 @@ localparam NK_LN_TAG_W       = 2;
 localparam NK_LN_MIDX_W      = 7;
 localparam NK_LN_PART_W      = 3;
 localparam NK_LN_MASK_BITS   = 128;
-localparam NK_LN_UQ_DEPTH    = 4;
+localparam NK_LN_UQ_DEPTH    = 2;
+localparam NK_LN_XQ_DEPTH    = 2;
+localparam NK_LN_AWQ_DEPTH   = 8;
+localparam NK_LN_MWQ_DEPTH   = 4;
 localparam NK_LN_LSQ_DEPTH   = 4;
 localparam NK_LN_MAP_W       = 12;
+localparam [11:0] NK_LN_MAP_IDENTITY = 12'b011_010_001_000;
+
+// ---------------------------------------------------------------- element range of one word
+// Element k of the word is in the body when LO <= k < HI, both clamped to 0..64.
+localparam NK_LN_BOUND_W     = 7;
+localparam NK_LN_R_LO        = 0;
+localparam NK_LN_R_HI        = 7;
+localparam NK_LN_RANGE_W     = 14;
+
+// ---------------------------------------------------------------- ALU queue entry in the lane
+localparam NK_LN_A_OP        = 0;
+localparam NK_LN_A_SEW       = 7;
+localparam NK_LN_A_VXRM      = 9;
+localparam NK_LN_A_VD        = 11;
+localparam NK_LN_A_VM        = 17;
+localparam NK_LN_A_PART      = 18;
+localparam NK_LN_A_FIRST     = 21;
+localparam NK_LN_A_LAST      = 22;
+localparam NK_LN_A_MIDX      = 23;
+localparam NK_LN_A_EN        = 30;
+localparam NK_LN_A_V0        = 38;
+localparam NK_LN_A_RANGE     = 46;
+localparam NK_LN_AQ_W        = 60;
+
+// ---------------------------------------------------------------- MAC queue entry in the lane
+localparam NK_LN_M_OP        = 0;
+localparam NK_LN_M_SEW       = 7;
+localparam NK_LN_M_VXRM      = 9;
+localparam NK_LN_M_VD        = 11;
+localparam NK_LN_M_EN        = 17;
+localparam NK_LN_MQ_W        = 25;
 
 // ---------------------------------------------------------------- ALU and MAC micro-operation
 localparam NK_LN_OP_W        = 7;
@@ -69,6 +103,21 @@ localparam NK_XL_U_VL        = 124;
 localparam NK_XL_U_MASK      = 134;
 localparam NK_XL_U_MASK_TO   = 135;
 localparam NK_XL_UOP_W       = 136;
+
+// ---------------------------------------------------------------- test pattern, lane fields of the control word
+localparam NK_PAT_OP         = 0;
+localparam NK_PAT_UNIT       = 7;
+localparam NK_PAT_SEW        = 8;
+localparam NK_PAT_VXRM       = 10;
+localparam NK_PAT_SAT        = 17;
+localparam NK_PAT_PART       = 18;
+localparam NK_PAT_MASK       = 24;
+localparam NK_PAT_CTRL_W     = 32;
+
+// ---------------------------------------------------------------- lane test
+localparam NK_LN_IDLE_W      = 8;
+localparam NK_LN_CLOCK_WAIT  = 32;
+localparam NK_LN_SETTLE      = 2;
 
 // ---------------------------------------------------------------- ALU operations
 localparam [6:0] NK_ALU_ADD      = 7'd0;
