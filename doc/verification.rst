@@ -71,11 +71,14 @@ In the random tests every node draws its own injection rate between 50% and
 150% of the listed rate, and packets have 1, 2, 3 or 5 flits on both vnets and
 both VC levels.
 
-The bound checker nk_rtr_alloc_chk adds the wait bounds of Section 2.2 for
-every input VC, and the input and output checkers add the two facts that the
-allocator proofs take from the ports around them: the flit at the front of a
-VC ages by one in every cycle it waits, saturating at 63, and an output VC
-that is held by a packet keeps its credit until that packet sends.
+The bound checker nk_rtr_alloc_chk adds the wait bounds of Subsection 3.3
+for every input VC, and nk_rtr_order_chk compares every flit on an output
+link with the front of the input VC that the switch granted two cycles
+earlier, with the XY route of its packet. The input and output checkers add
+the two facts that the allocator proofs take from the ports around them: the
+flit at the front of a VC ages by one in every cycle it waits, saturating at
+63, and an output VC that is held by a packet keeps its credit until that
+packet sends.
 
 1.2 Tile memory
 ---------------
@@ -268,16 +271,39 @@ now takes 1,625 cycles instead of 4,370.
 ===============
 
 SymbiYosys reads the RTL as it is, through read_slang, and wraps it in a
-harness in dv/unit/<unit>/formal that drives every input the module can see,
-constrained only by the rules of the specification that the harness states.
-Each harness picks one requester freely at the start of the run (the victim)
-and counts how long it waits. make formal runs every proof listed in
-dv/formal/proofs.txt, three at a time under a one-hour limit each, and prints
-one line per proof with its engine, depth and run time. It fails when a proof
-fails, times out or ends without a result, and when a starvation trace that
-the list names as a known issue is no longer reached, so that the list is
-kept up to date. make formal-rtr and make formal-smem run the proofs of one
-unit.
+harness in dv/unit/<unit>/formal. The harness drives every input of the
+module freely, constrained only by the rules of the specification that it
+states, and picks the requester, flit or bit that it follows once at the
+start of the run. Proofs by abc pdr are unbounded. Proofs by k-induction
+(smtbmc with yices) are unbounded as well, and the harness then asserts the
+state invariants that the induction needs. Cover tasks show that the traces
+a property talks about are reachable. Units whose payload registers sit
+behind clock gates run with multiclock on, so one clock cycle there takes two
+solver steps.
+
+make formal runs every line of dv/formal/proofs.txt, three at a time, each
+under a limit of FORMAL_TIMEOUT seconds (1,800 by default), and prints one
+line per proof. The outcomes are listed in the following table.
+
+==========  ====================================================================
+Line        Meaning
+==========  ====================================================================
+PROVED      Every assertion holds, every cover is reached, or a starvation
+            search found no lasso within its depth
+FAILED      A counterexample or a lasso was found (the line names the trace
+            folder), or the proof did not finish
+UNDECIDED   No result within the time limit, or the engine gave up
+KNOWN       A failure that the list names as known, with its reason
+==========  ====================================================================
+
+The target fails on any FAILED or UNDECIDED line, and also when a known
+failure no longer fails, so that the list is kept up to date. KNOWN lines are
+counted apart and never as passes. make formal-rtr, make formal-smem and make
+formal-part run the proofs of one unit.
+
+Every property below is also written as concurrent SVA in dv/sva and runs in
+the unit testbench and the cluster testbench, except where the table of
+Subsection 3.7 says otherwise.
 
 3.1 Router arbiter
 ------------------
@@ -302,22 +328,50 @@ Shared eligibility      A requester that asks in every cycle in which any reques
                         before its grant (task shared5)
 ======================  ===================================================================
 
-3.2 Router allocation
+3.2 Router input port
+---------------------
+
+nk_rtr_input.sby checks one nk_rtr_input at every router position. The
+upstream sender keeps four credits per VC and sends whole packets to valid
+nodes. The allocators are free, except that a VC is granted only to an
+unallocated head or single flit at its front and a flit is popped only from a
+VC that holds its output VC. A reference queue per VC, written from Section
+6 of the interface specification, holds the type, destination and tags of
+every flit taken. The properties are listed in the following table.
+
+=================  ==========================================================================
+Property           Statement
+=================  ==========================================================================
+FIFO per VC        Two tagged flits of one VC leave in the order they came, and neither
+                   leaves twice or without having entered
+Front              A VC shows a flit exactly when its reference queue is not empty, with the
+                   first and last flags of the flit at the front of the queue
+Switch flit        A popped flit is on the switch register in the next cycle with its VC,
+                   type, destination and tags, and its credit is returned in that cycle
+Route              A waiting head or single flit names the XY port of Section 6.1, computed
+                   by the harness, and an allocated VC names the port of its packet's head
+Age                The flit at the front ages by one in every cycle it waits, saturating at
+                   63, and the next flit of an open packet takes over the age of the flit
+                   that left
+=================  ==========================================================================
+
+The properties are proved by k-induction to depth 6 (three clock cycles).
+The task reach shows a VC filled to four flits while the second tagged flit
+leaves.
+
+3.3 Router allocation
 ---------------------
 
 nk_rtr_alloc.sby checks nk_rtr_alloc in a harness that stands in for the five
 input ports and the output VC state. Every input VC shows the flit at its
-front until it is popped. That flit ages by one in every cycle it waits,
-saturating at 63, a packet keeps its route from head to tail, and the next
-flit of an open packet takes over the age of the flit that left, as in
-nk_rtr_input. Arrivals, flit types, routes and arrival ages are otherwise
-free. An output VC is busy from its VC grant until its tail moves, as in
-nk_rtr_out. Credits are free, except that the credit of the output VC that the
-victim's packet holds stays once it has come, because no other packet sends
-on that VC. The two port facts are asserted in the mesh testbench (Section
-1.1), not proved. The lemmas are proved by k-induction to depth 3 (smtbmc
-with yices), which makes them unbounded. They are listed in the following
-table.
+front until it is popped, with the age rule of Subsection 3.2. A packet keeps
+its route from head to tail. Arrivals, flit types, routes and arrival ages
+are otherwise free. An output VC is busy from its VC grant until its tail
+moves, as in nk_rtr_out. Credits are free, except that the credit of the
+output VC that the followed packet holds stays once it has come, because no
+other packet sends on that VC. That credit rule is asserted in the mesh
+testbench, not proved. The lemmas are proved by k-induction to depth 3 and
+are listed in the following table.
 
 =====================  =====================================================================
 Lemma                  Statement
@@ -338,10 +392,16 @@ Output stage           When picked and not moved, it loses its output only to a 
 Speculative grant      An output grant that moves nothing went to an unallocated head that
                        lost its VC in the same cycle, and that output VC is busy in the next
                        cycle
+Moves                  A move takes the flit popped from one input VC to the output that its
+                       route names, on the output VC of the same {vnet, vc}. Every pop is
+                       taken by exactly one output
+Ownership              A VC grant marks exactly the output VC of the granted head's route,
+                       and only the input VC that holds an output VC moves on it, so packets
+                       never interleave on an output VC
 =====================  =====================================================================
 
 The wait bounds follow from the lemmas and from the Shared eligibility
-property of Section 2.1.
+property of Subsection 3.1.
 
 * VC allocation. A head whose output VC is free with a credit loses it at
   most 67 times: at most one loss per cycle in the 63 cycles its age needs to
@@ -367,48 +427,119 @@ whole allocator did not finish: abc pdr ran for more than ten minutes without
 a result, and abc bmc3 found a saturated wait of 12 cycles at depth 15 and
 did not get past depth 18 in four minutes.
 
-3.3 Bank arbitration
+3.4 Router order and deadlock freedom
+-------------------------------------
+
+Per-VC ordering through one router follows from Subsections 3.2 and 3.3. An
+input VC is a FIFO, every pop is moved to the output that the XY route of its
+packet names on the same {vnet, vc}, and an output VC carries one packet from
+its head to its tail. nk_rtr_out then registers the moved flit twice without
+reordering. That last step, and the whole chain from input link to output
+link, are checked in simulation by nk_rtr_order_chk, which keeps a queue per
+input VC and compares every flit on an output link with the front of the
+input VC that the switch granted two cycles earlier. A proof of the whole
+router with tagged flits (nk_rtr_order.sby) was tried and did not finish. abc
+pdr was still at frame 10 after 30 minutes, and abc bmc3 reached 9 clock
+cycles (18 steps) in 30 minutes, with no counterexample. It is not part of
+make formal.
+
+Deadlock freedom of the mesh is argued, not proved by a tool, from four
+facts. Routing is XY (Subsection 3.2) and a flit keeps its {vnet, vc} from
+link to link (Subsection 3.3), so the channels of one VC depend on each other
+only along XY paths, which form no cycle. The turns from a column into the
+east edge ports lead only to nk_part and nk_lhm, which consume what they
+receive. Requests and responses use separate virtual networks, and a
+response always drains because nk_ni reserves its buffer space before the
+request is sent (not checked here). A flit whose output VC has a credit
+leaves within the wait bounds of Subsection 3.3.
+
+3.5 Bank arbitration
 --------------------
 
 nk_smem_arb.sby checks nk_smem_arb as it is. The harness models each bank's
 pipeline: a granted word may hold its row in the next cycle and take the port
 for its write back in the cycle after. Rows are cut to their low bit, which
 keeps every same-row and different-row case of the hazard check. Weights are
-0 or 1, the own partition and the victim are picked by the solver, a request
-costs one bank cycle per word and two per read-modify-write word, the core
-names one bank and a refill all eight. A request keeps its fields from its
+0 or 1, and the own partition and the followed request (the victim) are
+picked by the solver. A request costs one bank cycle per word and two per
+read-modify-write word, the core names one bank and a refill all eight. The
+vector port and the home queues may send writes with a zero mask, which name
+no bank and cost nothing (Section 8.8). A request keeps its fields from its
 first cycle as a source until it is granted, and, as Section 8.9 allows, any
 source other than the victim may stop being a source and come back.
 
-The proof turns shows that a waiting request sees at most four turns of each
-partition (the one in progress included) when no source withdraws during its
-wait and every request costs at least one bank cycle. With the turn length of
-48 x W + 2 cycles it would give the bound of Section 8.9, but that turn length
-does not hold, and the bound is not proved. Two cover tasks each reach a
-lasso, a state that comes back with the victim still waiting, which the same
-inputs repeat forever.
+The task turns proves that a waiting request sees at most four turns of each
+partition, the one in progress included. With the turn length of
+48 x W + 3 cycles of Section 8.9 this would give the bound of that section,
+but the turn length does not hold, so the bound is not proved. The task
+turn_length, which asserts it directly, gave no result in 40 minutes of abc
+pdr and is not run by make formal. The starvation is shown instead by two
+lasso searches, each of which reaches a state that comes back with the
+victim still waiting, so the same inputs repeat it forever.
 
 * lasso_withdraw. The current partition's first source waits for a hazard,
   withdraws (hrsp_space_i falls) and comes back, and another of its sources
   becomes first and waits for a hazard in between. The hazards come from
   greedy grants to other partitions, which are not charged, so the turn never
   ends and a home request of another partition is never granted. Only home
-  queues withdraw; the tile port's sources stay.
-* lasso_zero_cost. The vector local port sends a write with a zero mask in
-  every cycle. It names no bank and costs nothing, so the current partition's
-  credit never falls and its turn never ends, while greedy grants of other
-  partitions keep a bank of the victim busy. No source withdraws.
+  queues withdraw. The tile port's sources stay.
+* lasso_zero_cost. The vector port sends a write with a zero mask in every
+  cycle. It costs nothing, so the current partition's credit never falls and
+  its turn never ends, while greedy grants of other partitions keep a bank of
+  the victim busy. No source withdraws.
+
+The task charge_gap checks the step behind the turn length of Section 8.9,
+that a turn charges at least one bank cycle in every three cycles. It fails
+even with no source withdrawing and no zero-cost request: a source that
+becomes first while another waits for a hazard can wait two more cycles
+itself, so three cycles pass with no charge.
 
 nk_smem_arb_bound_chk asserts, for every source, the wait bound of Section
 8.9 for a request that stays a source with the same fields (restarted when
 the weights or the own partition change), and the four-turn limit for waits
-during which no other source withdraws. The bind is
-dv/sva/smem/nk_smem_arb_bound_bind.sv. The cluster testbench compiles every
-file in dv/sva and so runs both; the test-smem file list does not name them.
+during which no other source withdraws. Its bind is
+dv/sva/smem/nk_smem_arb_bound_bind.sv. Both run in test-smem and in the
+cluster testbench.
 
-3.4 Results
+3.6 Partition table commit
+--------------------------
+
+nk_part_commit.sby checks nk_part_commit as it is, with the table writes of
+the configuration port free. Sixteen tiles and nk_lhm are modelled as
+requesters that issue accesses and complete them in any order. A requester
+raises held only while hold is high and it has nothing outstanding, and once
+it has raised held it issues nothing until hold falls. It may see hold late,
+so it can still issue after hold rises. Every consumer registers the
+configuration bus once (Section 11.1). The harness follows one access of one
+requester from its issue to its completion, and one bit of the bus. The
+properties are listed in the following table.
+
+==================  =========================================================================
+Property            Statement
+==================  =========================================================================
+Old table           An access completes under the table it was checked under: the
+                    requester's partition and every bit of that partition's block, as the
+                    consumers see them, do not change between its issue and its completion
+Bus changes         A bit of the bus changes only while a commit is in progress
+Release             A hold falls only after the bus has been still for two cycles, so every
+                    consumer holds the new table, and a tile's hold only after an
+                    instruction cache invalidate for that tile in the same commit
+==================  =========================================================================
+
+The properties are proved by k-induction to depth 12. The task reach shows a
+commit that changes the followed bit and releases its holds while the
+followed access of a requester that is not involved stays outstanding, and
+an access issued after hold rose that completes before the copy. With the
+wait for held removed from a copy of nk_part_commit, the Old table property
+fails in step 5. nk_part_commit_chk asserts the Release property in test-part
+and in the cluster testbench, and nk_part_chk (partition designer) asserts
+that the bus changes only during a commit and that the copy waits for held.
+
+3.7 Results
 -----------
 
-The proofs are listed in the following table with the results and run times
-of one make formal run on a shared machine.
+The results and run times of one make formal run are listed in the following
+table. The machine was shared with other builds (load average about 20 to 40
+on eight cores), so the wall times are longer than on an idle machine.
 
+RESULTS_TABLE

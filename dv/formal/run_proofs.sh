@@ -1,21 +1,18 @@
 #!/usr/bin/env bash
 # ============================================================================
-# run_proofs.sh : run the SymbiYosys proofs and summarize them
+# run_proofs.sh : run the SymbiYosys proofs and report each one
 # ============================================================================
 # Usage: run_proofs.sh OUT_DIR UNIT...
-# Runs every line of dv/formal/proofs.txt whose unit is named, three at a
-# time, each under a one-hour limit, then prints one line per proof. A proof
-# that fails, times out, ends without a status or does not run fails the
-# target, and so does a known starvation trace that is no longer reached.
 set -u
 out=$1
 shift
 list=dv/formal/proofs.txt
-limit=${FORMAL_TIMEOUT:-3600}
+limit=${FORMAL_TIMEOUT:-1800}
+jobs=${FORMAL_JOBS:-3}
 export TMPDIR=${TMPDIR:-/tmp}
 
 if ! command -v sby > /dev/null; then
-  echo "formal: sby not found"
+  echo "formal: sby not found, no proof run"
   exit 1
 fi
 mkdir -p "$out"
@@ -23,8 +20,8 @@ mkdir -p "$out"
 # ---------------------------------------------------------------- selection
 selected=()
 for unit in "$@"; do
-  while read -r u file task expect; do
-    [ "$u" = "$unit" ] && selected+=("$file $task $expect")
+  while read -r u file task kind expect note; do
+    [ "$u" = "$unit" ] && selected+=("$file|$task|$kind|$expect|$note")
   done < <(grep -v '^#' "$list" | grep -v '^[[:space:]]*$')
 done
 if [ ${#selected[@]} -eq 0 ]; then
@@ -39,63 +36,104 @@ name_of() {
 }
 
 # ---------------------------------------------------------------- runs
+# timeout signals the whole process group, so the solvers stop with sby.
 run_one() {
   local file=$1 task=$2 dir
   dir=$OUT/$(name_of "$file" "$task")
-  rm -rf "$dir"
+  rm -rf "$dir" "$dir.log" "$dir.rc"
   if [ "$task" = "-" ]; then
-    timeout "$LIMIT" sby -f -d "$dir" "$file" > "$dir.log" 2>&1
+    timeout -k 30 "$LIMIT" sby -f -d "$dir" "$file" > "$dir.log" 2>&1
   else
-    timeout "$LIMIT" sby -f -d "$dir" "$file" "$task" > "$dir.log" 2>&1
+    timeout -k 30 "$LIMIT" sby -f -d "$dir" "$file" "$task" > "$dir.log" 2>&1
   fi
   echo $? > "$dir.rc"
 }
 export -f run_one name_of
 export OUT=$out LIMIT=$limit
 
-printf '%s\n' "${selected[@]}" | xargs -P 3 -L 1 bash -c 'run_one "$0" "$1"'
-
-# ---------------------------------------------------------------- summary
-passed=0
-failed=0
-known=0
 for line in "${selected[@]}"; do
-  read -r file task expect <<< "$line"
+  IFS='|' read -r file task _ _ _ <<< "$line"
+  echo "$file $task"
+done | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1"'
+
+# ---------------------------------------------------------------- report
+option() {
+  awk -v key="$2" '/^\[/ {sec=$0; next} sec=="[options]" && $1==key {print $2; exit}' "$1" 2> /dev/null
+}
+
+proved=0
+known=0
+failed=0
+undecided=0
+for line in "${selected[@]}"; do
+  IFS='|' read -r file task kind expect note <<< "$line"
   name=$(name_of "$file" "$task")
   dir=$out/$name
   rc=$(cat "$dir.rc" 2> /dev/null || echo none)
-  status=$(awk '{print $1}' "$dir/status" 2> /dev/null)
-  mode=$(awk '/^\[/ {sec=$0} sec=="[options]" && $1=="mode" {print $2}' "$dir/config.sby" 2> /dev/null)
-  depth=$(awk '/^\[/ {sec=$0} sec=="[options]" && $1=="depth" {print $2}' "$dir/config.sby" 2> /dev/null)
+  status=$(awk '{print $1; exit}' "$dir/status" 2> /dev/null)
+  mode=$(option "$dir/config.sby" mode)
+  depth=$(option "$dir/config.sby" depth)
   engine=$(awk '/^\[/ {sec=$0; next} sec=="[engines]" && NF {print; exit}' "$dir/config.sby" 2> /dev/null)
   secs=$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' "$dir/logfile.txt" 2> /dev/null | tail -n 1)
-  step=$(sed -n 's/.*Reached cover statement in step \([0-9]*\).*/\1/p' "$dir/logfile.txt" 2> /dev/null | head -n 1)
+  [ "$rc" = "124" ] || [ "$rc" = "137" ] && secs=$limit
+  steps=$(sed -n 's/.* step \([0-9]*\)$/\1/p' "$dir/logfile.txt" 2> /dev/null)
+  step=$(head -n 1 <<< "$steps")
+  last=$(sort -n <<< "$steps" | tail -n 1)
 
   case "$mode" in
-    prove) reach="unbounded" ;;
-    bmc) reach="bounded, depth $depth" ;;
-    cover) reach="cover, depth $depth" ;;
-    *) reach="mode unknown" ;;
+    prove)
+      if [[ "$engine" == smtbmc* ]]; then method="k-induction, depth ${depth:-20}"; else method="unbounded"; fi ;;
+    bmc) method="bounded, depth $depth" ;;
+    cover) method="cover, depth $depth" ;;
+    *) method="mode unknown" ;;
   esac
-  detail="$name: $engine, $reach, ${secs:-?} s"
+  detail="$name ($engine, $method, ${secs:-?} s)"
 
-  if [ "$rc" = "124" ]; then
-    echo "FAIL  $detail, timed out after $limit s"
-    failed=$((failed + 1))
-  elif [ "$expect" = "known" ] && [ "$status" = "PASS" ]; then
-    echo "KNOWN $detail, starvation trace reached in step ${step:-?} (known issue)"
-    known=$((known + 1))
-  elif [ "$expect" = "known" ]; then
-    echo "FAIL  $detail, listed starvation trace not reached (status ${status:-none}), update the known issues"
-    failed=$((failed + 1))
+  if [ "$rc" = "124" ] || [ "$rc" = "137" ]; then
+    result=undecided
+    why="no result within $limit s"
+  elif [ "$status" = "UNKNOWN" ] || [ "$status" = "TIMEOUT" ]; then
+    result=undecided
+    why="the engine returned $status"
+  elif [ "$kind" = "lasso" ] && [ "$status" = "PASS" ]; then
+    result=failed
+    why="starvation lasso reached in step ${step:-?}, trace in $dir/engine_0"
+  elif [ "$kind" = "lasso" ] && [ "$status" = "FAIL" ]; then
+    result=proved
+    why="no lasso within depth $depth"
+  elif [ "$kind" = "reach" ] && [ "$status" = "PASS" ]; then
+    result=proved
+    why="every cover reached, the last in step ${last:-?}"
+  elif [ "$kind" = "reach" ] && [ "$status" = "FAIL" ]; then
+    result=failed
+    why="a cover was not reached within depth $depth, see $dir.log"
   elif [ "$status" = "PASS" ] && [ "$rc" = "0" ]; then
-    echo "PASS  $detail"
-    passed=$((passed + 1))
+    result=proved
+    why=""
+  elif [ "$status" = "FAIL" ]; then
+    result=failed
+    why="counterexample in step ${step:-?}, trace in $dir/engine_0"
   else
-    echo "FAIL  $detail, status ${status:-none}, see $dir.log"
+    result=error
+    why="did not finish (status ${status:-none}, exit $rc), see $dir.log"
+  fi
+
+  if [ "$expect" = "known" ] && [ "$result" = "failed" ]; then
+    echo "KNOWN      $detail: $why. Known issue: $note"
+    known=$((known + 1))
+  elif [ "$expect" = "known" ] && [ "$result" = "proved" ]; then
+    echo "FAILED     $detail: listed as a known failure but now holds${why:+ ($why)}, update the list"
+    failed=$((failed + 1))
+  elif [ "$result" = "proved" ]; then
+    echo "PROVED     $detail${why:+: $why}"
+    proved=$((proved + 1))
+  elif [ "$result" = "undecided" ]; then
+    echo "UNDECIDED  $detail: $why"
+    undecided=$((undecided + 1))
+  else
+    echo "FAILED     $detail: $why"
     failed=$((failed + 1))
   fi
 done
-echo "known starvation traces: $known"
-echo "formal: $passed passed, $failed failed"
-[ "$failed" -eq 0 ]
+echo "formal: $proved proved, $known known failures, $failed failed, $undecided undecided"
+[ "$failed" -eq 0 ] && [ "$undecided" -eq 0 ]

@@ -59,3 +59,17 @@ bind nk_rtr_alloc nk_rtr_alloc_chk u_nk_rtr_alloc_chk (
     .pop_o        (pop_o),
     .va_gnt_o     (va_gnt_o)
 );
+
+bind nk_rtr nk_rtr_order_chk u_nk_rtr_order_chk (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .rtr_x_i        (rtr_x_i),
+    .rtr_y_i        (rtr_y_i),
+    .rtr_in_valid_i (rtr_in_valid_i),
+    .rtr_in_flit_i  (rtr_in_flit_i),
+    .rtr_out_valid_o(rtr_out_valid_o),
+    .rtr_out_flit_o (rtr_out_flit_o),
+    .move_i         (rt_move),
+    .move_src_i     (rt_move_src),
+    .move_vc_i      (rt_move_vc)
+);

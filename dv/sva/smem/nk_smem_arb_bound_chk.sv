@@ -25,13 +25,13 @@ module nk_smem_arb_bound_chk (
   localparam int REQ_W = BANKS + BANKS * ROW_W + COST_W;
 
   // ---------------------------------------------------------------- bound
-  // 4 x sum over p of (48 x W(p) + 2), a weight of 0 read as 1
+  // 4 x sum over p of (48 x W(p) + 3), a weight of 0 read as 1
   int wait_bound;
 
   always_comb begin
     wait_bound = 0;
     for (int p = 0; p < PARTS; p++) begin
-      wait_bound += 4 * (48 * ((weight_i[p*8+:8] == 8'd0) ? 1 : int'(weight_i[p*8+:8])) + 2);
+      wait_bound += 4 * (48 * ((weight_i[p*8+:8] == 8'd0) ? 1 : int'(weight_i[p*8+:8])) + 3);
     end
   end
 
@@ -46,13 +46,15 @@ module nk_smem_arb_bound_chk (
   // ---------------------------------------------------------------- withdrawals
   // A source that stops being one before its grant, or changes its request,
   // has withdrawn. The turn count holds only while no source has.
-  logic [   SRCS-1:0] pend_q;
-  logic [REQ_W-1:0] req_q     [SRCS];
-  logic [   SRCS-1:0] withdraw;
+  logic [ SRCS-1:0] pend_q;
+  logic [REQ_W-1:0] req_q    [SRCS];
+  logic [ SRCS-1:0] withdraw;
 
   for (genvar s = 0; s < SRCS; s++) begin : g_withdraw
     wire [REQ_W-1:0] req = {
-      src_want_i[s*BANKS+:BANKS], src_row_i[s*BANKS*ROW_W+:BANKS*ROW_W], src_cost_i[s*COST_W+:COST_W]
+      src_want_i[s*BANKS+:BANKS],
+      src_row_i[s*BANKS*ROW_W+:BANKS*ROW_W],
+      src_cost_i[s*COST_W+:COST_W]
     };
 
     assign withdraw[s] = pend_q[s] && (!src_valid_i[s] || req != req_q[s]);
@@ -71,10 +73,10 @@ module nk_smem_arb_bound_chk (
   // ---------------------------------------------------------------- wait per source
   for (genvar s = 0; s < SRCS; s++) begin : g_src
     logic [31:0] weight_q;
-    logic [ 1:0] own_part_q;
-    int          wait_count;
-    logic        clean_q;
-    int          turns     [PARTS];
+    logic [1:0] own_part_q;
+    int wait_count;
+    logic clean_q;
+    int turns[PARTS];
 
     wire waits = src_valid_i[s] && !grant_o[s];
     wire fresh = !pend_q[s] || withdraw[s] || weight_i != weight_q || own_part_i != own_part_q;

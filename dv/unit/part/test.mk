@@ -4,6 +4,7 @@
 
 PART_TB_DIR   := $(BUILD)/part/tb
 PART_TB_FILES := dv/sva/part/nk_axil_chk.sv dv/sva/part/nk_part_chk.sv dv/sva/part/nk_part_bind.sv \
+                 dv/sva/part/nk_part_commit_chk.sv dv/sva/part/nk_part_commit_bind.sv \
                  dv/sva/axi/nk_ep_buf_chk.sv dv/sva/axi/nk_ep_buf_bind.sv \
                  dv/unit/part/nk_part_tb.sv
 

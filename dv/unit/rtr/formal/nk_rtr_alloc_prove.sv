@@ -28,21 +28,21 @@ module nk_rtr_alloc_prove (
   end
 
   // ---------------------------------------------------------------- allocators
-  logic [       IN_VCS-1:0] head_valid;
-  logic [       IN_VCS-1:0] head_first;
-  logic [       IN_VCS-1:0] head_last;
-  logic [ IN_VCS*PORTS-1:0] head_route;
-  logic [       IN_VCS-1:0] head_active;
-  logic [ IN_VCS*AGE_W-1:0] head_age;
-  logic [       IN_VCS-1:0] vc_free;
-  logic [      PORTS*2-1:0] rd_vc;
-  logic [        PORTS-1:0] pop;
-  logic [       IN_VCS-1:0] va_gnt;
-  logic [       IN_VCS-1:0] va_set;
-  logic [        PORTS-1:0] move;
-  logic [  PORTS*PORTS-1:0] move_src;
-  logic [      PORTS*2-1:0] move_vc;
-  logic [        PORTS-1:0] move_last;
+  logic [      IN_VCS-1:0] head_valid;
+  logic [      IN_VCS-1:0] head_first;
+  logic [      IN_VCS-1:0] head_last;
+  logic [IN_VCS*PORTS-1:0] head_route;
+  logic [      IN_VCS-1:0] head_active;
+  logic [IN_VCS*AGE_W-1:0] head_age;
+  logic [      IN_VCS-1:0] vc_free;
+  logic [     PORTS*2-1:0] rd_vc;
+  logic [       PORTS-1:0] pop;
+  logic [      IN_VCS-1:0] va_gnt;
+  logic [      IN_VCS-1:0] va_set;
+  logic [       PORTS-1:0] move;
+  logic [ PORTS*PORTS-1:0] move_src;
+  logic [     PORTS*2-1:0] move_vc;
+  logic [       PORTS-1:0] move_last;
 
   nk_rtr_alloc u_alloc (
       .clk_i        (clk_i),
@@ -121,13 +121,14 @@ module nk_rtr_alloc_prove (
     end
 
     assign head_route[iv*PORTS+:PORTS] = route_q[iv];
-    assign head_age[iv*AGE_W+:AGE_W] = age_q[iv];
+    assign head_age[iv*AGE_W+:AGE_W]   = age_q[iv];
 
     // state invariants for induction
     always @(*) begin
       if (rst_ni) begin
         assert (route_q[iv] != '0 && (route_q[iv] & (route_q[iv] - 1'b1)) == '0);
         assert (!open_q[iv] || head_active[iv]);
+        assert (!head_active[iv] || open_q[iv] || (head_valid[iv] && head_first[iv]));
         assert (!head_valid[iv] || head_first[iv] == !open_q[iv]);
       end
     end
@@ -152,11 +153,97 @@ module nk_rtr_alloc_prove (
     assign vc_free[ov] = !busy_q[ov];
   end
 
+  // ---------------------------------------------------------------- moves
+  // A move takes the flit popped from one input VC to the output that its
+  // route names, on the output VC of the same {vnet, vc}, and only the input
+  // VC that holds that output VC moves on it, so packets never interleave.
+  logic [       2:0] owner_q     [IN_VCS];
+  logic [       2:0] granted     [IN_VCS];
+  logic [IN_VCS-1:0] granted_any;
+
+  always @(*) begin
+    for (int ov = 0; ov < IN_VCS; ov++) begin
+      granted[ov]     = '0;
+      granted_any[ov] = 1'b0;
+    end
+    for (int iv = 0; iv < IN_VCS; iv++) begin
+      for (int o = 0; o < PORTS; o++) begin
+        if (va_gnt[iv] && route_q[iv][o]) begin
+          granted[o*VCS+iv%VCS]     = 3'(iv / VCS);
+          granted_any[o*VCS+iv%VCS] = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar ov = 0; ov < IN_VCS; ov++) begin : g_owner
+    localparam int OUT = ov / VCS;
+    localparam int VC = ov % VCS;
+
+    always @(posedge clk_i) begin
+      if (va_set[ov]) owner_q[ov] <= granted[ov];
+    end
+
+    always @(*) begin
+      if (rst_ni) begin
+        assert (va_set[ov] == granted_any[ov]);
+        if (busy_q[ov]) begin
+          assert (owner_q[ov] < PORTS);
+          assert (head_active[int'(owner_q[ov])*VCS+VC]);
+          assert (route_q[int'(owner_q[ov])*VCS+VC] == 5'(1 << OUT));
+        end
+      end
+    end
+  end
+
+  for (genvar iv = 0; iv < IN_VCS; iv++) begin : g_active
+    localparam int IN = iv / VCS;
+    localparam int VC = iv % VCS;
+
+    always @(*) begin
+      if (rst_ni && head_active[iv]) begin
+        for (int o = 0; o < PORTS; o++) begin
+          if (route_q[iv][o]) assert (busy_q[o*VCS+VC] && owner_q[o*VCS+VC] == 3'(IN));
+        end
+      end
+    end
+  end
+
+  for (genvar o = 0; o < PORTS; o++) begin : g_move
+    logic [2:0] src;
+    logic [1:0] vc;
+
+    always @(*) begin
+      src = '0;
+      for (int i = 0; i < PORTS; i++) if (move_src[o*PORTS+i]) src = 3'(i);
+      vc = move_vc[o*2+:2];
+    end
+
+    always @(*) begin
+      if (rst_ni && move[o]) begin
+        assert ((move_src[o*PORTS+:PORTS] & (move_src[o*PORTS+:PORTS] - 1'b1)) == '0);
+        assert (pop[src] && rd_vc[src*2+:2] == vc);
+        assert (route_q[int'(src)*VCS+int'(vc)] == 5'(1 << o));
+        assert ((busy_q[o*VCS+int'(vc)] && owner_q[o*VCS+int'(vc)] == src)
+                || (va_set[o*VCS+int'(vc)] && granted[o*VCS+int'(vc)] == src));
+      end
+    end
+  end
+
+  for (genvar i = 0; i < PORTS; i++) begin : g_pop
+    logic [PORTS-1:0] takers;
+
+    always @(*) begin
+      for (int o = 0; o < PORTS; o++) takers[o] = move[o] && move_src[o*PORTS+i];
+      if (rst_ni) assert (pop[i] == (takers != '0) && (takers & (takers - 1'b1)) == '0);
+    end
+  end
+
   // ---------------------------------------------------------------- arbiter state
-  logic [ 1:0] in_ptr  [PORTS];
-  logic [ 3:0] in_gnt  [PORTS];
-  logic [ 2:0] out_ptr [PORTS];
-  logic [ 4:0] out_gnt [PORTS];
+  logic [1:0] in_ptr [PORTS];
+  logic [3:0] in_gnt [PORTS];
+  logic [2:0] out_ptr[PORTS];
+  logic [4:0] out_gnt[PORTS];
 
   for (genvar p = 0; p < PORTS; p++) begin : g_arb
     assign in_ptr[p]  = u_alloc.g_sa_in[p].u_arb.arb_ptr_q;
@@ -215,7 +302,7 @@ module nk_rtr_alloc_prove (
   logic [2:0] vout_ptr;
   logic [4:0] vout_gnt;
   logic       vmove;
-  logic [5:0] vin_age [VCS];
+  logic [5:0] vin_age  [VCS];
 
   always @(*) begin
     vin     = '0;
@@ -269,9 +356,9 @@ module nk_rtr_alloc_prove (
     end
   end
 
-  wire valloc = vvalid && vactive;
-  wire vhead = vvalid && !vactive && vfirst;
-  wire vsat = vage == AGE_MAX;
+  wire  valloc = vvalid && vactive;
+  wire  vhead = vvalid && !vactive && vfirst;
+  wire  vsat = vage == AGE_MAX;
 
   // Only the victim's packet sends on the output VC it holds, so a credit
   // that has come stays until the victim moves.
@@ -348,7 +435,7 @@ module nk_rtr_alloc_prove (
   // A saturated allocated flit with a credit is picked by its input, or the
   // pick is a saturated VC nearer the pointer. The victim's rank never
   // grows while it waits and shrinks whenever another VC of its input moves.
-  wire vsa_req = valloc && vcredit && vsat;
+  wire        vsa_req = valloc && vcredit && vsat;
   logic [1:0] in_rank_q;
   logic       in_wait_q;
   logic       in_other_q;
@@ -378,8 +465,9 @@ module nk_rtr_alloc_prove (
 
   always @(*) begin
     if (rst_ni && in_wait_q) begin
-      if (in_other_q) assert (rank4(vvc, vin_ptr) < in_rank_q);
-      else assert (rank4(vvc, vin_ptr) == in_rank_q);
+      if (in_other_q)
+        assert (rank4(vvc, vin_ptr) < in_rank_q);
+        else assert (rank4(vvc, vin_ptr) == in_rank_q);
     end
   end
 
@@ -387,7 +475,7 @@ module nk_rtr_alloc_prove (
   // Once picked, the victim loses its output only to a saturated pick nearer
   // the pointer, and every move of another input through that output
   // shrinks the victim's rank there.
-  wire vpicked = vsa_req && vin_gnt[vvc];
+  wire        vpicked = vsa_req && vin_gnt[vvc];
   logic [2:0] out_rank_q;
   logic       out_wait_q;
   logic       out_moved_q;

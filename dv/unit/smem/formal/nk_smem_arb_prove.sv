@@ -23,6 +23,7 @@ module nk_smem_arb_prove #(
   localparam int CHECK_TURNS = 0;
   localparam int CHECK_TURN = 1;
   localparam int CHECK_LASSO = 2;
+  localparam int CHECK_GAP = 3;
 
   localparam int SRCS = 7;
   localparam int BANKS = 8;
@@ -64,11 +65,11 @@ module nk_smem_arb_prove #(
   // Rows are cut to their low bit, which keeps every same-row and
   // different-row case of the hazard check.
   logic [SRCS*BANKS*ROW_W-1:0] row_full;
-  logic [   BANKS*ROW_W-1:0] hold_row_full;
-  logic [         BANKS-1:0] hold_row_q;
-  logic [          SRCS-1:0] grant;
-  logic [         BANKS-1:0] g_valid;
-  logic [   BANKS*ROW_W-1:0] g_row;
+  logic [     BANKS*ROW_W-1:0] hold_row_full;
+  logic [           BANKS-1:0] hold_row_q;
+  logic [            SRCS-1:0] grant;
+  logic [           BANKS-1:0] g_valid;
+  logic [     BANKS*ROW_W-1:0] g_row;
 
   for (genvar k = 0; k < SRCS * BANKS; k++) begin : g_row_cut
     assign row_full[k*ROW_W+:ROW_W] = {{(ROW_W - 1) {1'b0}}, src_row_i[k]};
@@ -133,19 +134,20 @@ module nk_smem_arb_prove #(
   // ---------------------------------------------------------------- request shapes
   // One bank cycle per word and two per read-modify-write word. The core
   // names one bank and a refill all eight. ZERO_COST lets the vector port
-  // send a write whose mask is zero, which names no word at all.
+  // and the home queues send a write whose mask is zero, which names no
+  // word at all.
   function automatic int words(logic [BANKS-1:0] want);
     words = 0;
     for (int b = 0; b < BANKS; b++) words += int'(want[b]);
   endfunction
 
   for (genvar s = 0; s < SRCS; s++) begin : g_shape
-    wire [BANKS-1:0] want = src_want_i[s*BANKS+:BANKS];
+    wire [ BANKS-1:0] want = src_want_i[s*BANKS+:BANKS];
     wire [COST_W-1:0] cost = src_cost_i[s*COST_W+:COST_W];
 
     always @(*) begin
       assume (int'(cost) >= words(want) && int'(cost) <= 2 * words(want));
-      if (!ZERO_COST || s != SRC_VECTOR) assume (want != '0);
+      if (!ZERO_COST || s < SRC_VECTOR) assume (want != '0);
       if (s == SRC_CORE) assume (want != '0 && (want & (want - 1'b1)) == '0);
       if (s == SRC_REFILL) assume (want == '1 && cost == 5'd8);
     end
@@ -156,7 +158,8 @@ module nk_smem_arb_prove #(
   // is granted. Section 8.9 lets it stop being a source meanwhile, when
   // hrsp_space_i falls or the bucket cannot pay. STABLE forbids that for
   // every source while the victim waits, or at all times for the turn
-  // length, and LOCAL_HOLD for the three tile port sources at all times.
+  // length and the charge gaps, and LOCAL_HOLD for the three tile port
+  // sources at all times.
   logic [       SRCS-1:0] pend_q;
   logic [       SRCS-1:0] wait_q;
   logic [ SRCS*BANKS-1:0] want_q;
@@ -190,8 +193,8 @@ module nk_smem_arb_prove #(
         assume (src_row_i[s*BANKS+:BANKS] == row_q[s*BANKS+:BANKS]);
         assume (src_cost_i[s*COST_W+:COST_W] == cost_q[s*COST_W+:COST_W]);
       end
-      if (rst_ni && wait_q[s] && (victim == s[2:0] || (STABLE && (victim_wait_q || CHECK == CHECK_TURN))
-                                  || (LOCAL_HOLD && s < SRC_HOME)))
+      if (rst_ni && wait_q[s] && (victim == s[2:0] || (LOCAL_HOLD && s < SRC_HOME)
+                                  || (STABLE && (victim_wait_q || CHECK == CHECK_TURN || CHECK == CHECK_GAP))))
         assume (src_valid_i[s]);
     end
   end
@@ -248,7 +251,7 @@ module nk_smem_arb_prove #(
   end
 
   // ---------------------------------------------------------------- turn length
-  // 48 x W + 2 cycles from the cycle a partition becomes current to the
+  // 48 x W + 3 cycles from the cycle a partition becomes current to the
   // cycle the arbiter moves on, a weight of 0 read as 1
   if (CHECK == CHECK_TURN) begin : g_turn
     logic [ 7:0] cur_weight;
@@ -263,7 +266,35 @@ module nk_smem_arb_prove #(
     end
 
     always @(*) begin
-      if (rst_ni) assert (int'(turn_q) < 48 * ((cur_weight == 8'd0) ? 1 : int'(cur_weight)) + 2);
+      if (rst_ni) assert (int'(turn_q) < 48 * ((cur_weight == 8'd0) ? 1 : int'(cur_weight)) + 3);
+    end
+  end
+
+  // ---------------------------------------------------------------- charge gaps
+  // Inside a turn, a cycle in which no bank cycle is charged to the current
+  // partition is followed by a charged one within two cycles. With a credit
+  // of 16 x W this gives the turn length of 48 x W + 3 by hand.
+  if (CHECK == CHECK_GAP) begin : g_gap
+    logic       charged;
+    logic [1:0] gap_q;
+
+    always @(*) begin
+      charged = 1'b0;
+      for (int s = 0; s < SRCS; s++) begin
+        if (grant[s] && src_cost_i[s*COST_W+:COST_W] != '0
+            && ((s < SRC_HOME) ? own_part : 2'(s - SRC_HOME)) == u_arb.cur_q)
+          charged = 1'b1;
+      end
+    end
+
+    always @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) gap_q <= '0;
+      else if (u_arb.rotate || charged) gap_q <= '0;
+      else if (gap_q != 2'd3) gap_q <= gap_q + 1'b1;
+    end
+
+    always @(*) begin
+      if (rst_ni) assert (gap_q < 2'd3);
     end
   end
 
@@ -273,7 +304,8 @@ module nk_smem_arb_prove #(
   // victim still waiting repeats forever under the same inputs, which is
   // starvation.
   if (CHECK == CHECK_LASSO) begin : g_lasso
-    localparam int STATE_W = 2 + 2 + 14 + 4 * 8 + 3 * BANKS + SRCS * (2 + 2 * BANKS + COST_W) + 1;
+    localparam int STATE_W = 2 + 2 + 14 + 4 * 8 + SRCS + SRCS * COST_W + 2 + 3 * BANKS
+                             + SRCS * (2 + 2 * BANKS + COST_W) + 1;
 
     logic [STATE_W-1:0] state;
     logic [STATE_W-1:0] snap_state_q;
@@ -289,6 +321,9 @@ module nk_smem_arb_prove #(
       u_arb.debt_q[1],
       u_arb.debt_q[2],
       u_arb.debt_q[3],
+      u_arb.charged_q,
+      u_arb.charged_cost_q,
+      u_arb.charged_part_q,
       granted_q,
       hold_q,
       hold_row_q,
