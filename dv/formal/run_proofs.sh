@@ -75,6 +75,7 @@ for line in "${selected[@]}"; do
   depth=$(option "$dir/config.sby" depth)
   engine=$(awk '/^\[/ {sec=$0; next} sec=="[engines]" && NF {print; exit}' "$dir/config.sby" 2> /dev/null)
   secs=$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' "$dir/logfile.txt" 2> /dev/null | tail -n 1)
+  cpu=$(sed -n 's/.*Elapsed process time.*(\([0-9]*\)).*/\1/p' "$dir/logfile.txt" 2> /dev/null | tail -n 1)
   [ "$rc" = "124" ] || [ "$rc" = "137" ] && secs=$limit
   steps=$(sed -n 's/.* step \([0-9]*\)$/\1/p' "$dir/logfile.txt" 2> /dev/null)
   step=$(head -n 1 <<< "$steps")
@@ -87,7 +88,7 @@ for line in "${selected[@]}"; do
     cover) method="cover, depth $depth" ;;
     *) method="mode unknown" ;;
   esac
-  detail="$name ($engine, $method, ${secs:-?} s)"
+  detail="$name ($engine, $method, ${secs:-?} s, ${cpu:-?} s CPU)"
 
   if [ "$rc" = "124" ] || [ "$rc" = "137" ]; then
     result=undecided
