@@ -895,33 +895,43 @@ port, the refill port, the nk_vlsu local port and one home queue per
 partition. A request is granted in one cycle with all its words or not at
 all, so a refill takes all eight banks and a home request of 16, 32 or 64
 bytes takes two, four or eight. Each cycle the sources are visited in a
-priority order, and a source is granted when none of its banks is taken by
-an earlier grant of the cycle and none is held by the two rules of Section
-8.8. The first valid source of the order holds its banks while it waits for
-those rules, which takes at most two cycles, so a request that spans several
-banks is never overtaken indefinitely by single-bank ones.
+priority order. The first valid source of the order is granted unless one of
+its banks is held by the two rules of Section 8.8, and while it waits for
+them no other source is granted. No new read-modify-write can then renew
+the hazard, so the wait ends within two cycles even when another source
+becomes first meanwhile. Once the first source is granted, each later
+source is granted when none of its banks is taken by an earlier grant of the
+cycle or held.
 
 The order starts at the current partition of a deficit round robin and goes
 round the partitions. The tile's own partition brings its four sources (core,
 refill, nk_vlsu and its own home queue) in a rotation that moves past the
 first of them each time that one is granted. A grant is charged to the
 current partition only, in bank cycles: one per word, two per
-read-modify-write word. The charge is made in the cycle after the grant, so
-the turn passes on one cycle after the credit is spent, and the grants of
-that cycle are carried as overdraw. A partition that becomes current is
-credited 16 x WEIGHT bank cycles, minus any overdraw carried from its last
-turn (kept up to 255). The turn passes on when the credit is spent or the
-partition has nothing waiting, but not while its first source waits for a
-hazard, so every turn grants its first request. A home request is a source
-only while hrsp_space_i of its partition is high, and a local request only
-while the tile-port bucket can pay for it.
+read-modify-write word, and one for a grant that reaches no word (a vector
+or home write whose every word has a zero mask). The charge is made in the
+cycle after the grant. A partition that becomes current is credited
+16 x WEIGHT bank cycles, minus any overdraw carried from its last turn (kept
+up to 255). The turn passes on when the partition has nothing waiting, or
+in a cycle in which its first source is granted while the credit, before
+the charges of that cycle, is no larger than that grant's cost. So every
+turn grants its first request, and a turn never waits out a hazard after its
+credit is gone. What the grants of the last cycle cost beyond the remaining
+credit is carried as overdraw. A home request is a source only while
+hrsp_space_i of its partition is high, and a local request only while the
+tile-port bucket can pay for it.
 
 A request that is a source and stays one is granted within
-4 x sum over p of (48 x W(p) + 3) cycles, where W(p) is WEIGHT of partition
-p with 0 read as 1. With every weight 1 this is 816 cycles. The bound follows
-from a turn of partition p lasting at most 48 x W(p) + 3 cycles and from the
-own partition's rotation reaching any of its four sources within four turns.
-It is checked in simulation (test-smem) and is not yet proved formally.
+4 x sum over p of 48 x W(p) cycles, where W(p) is WEIGHT of partition p with
+0 read as 1. With every weight 1 this is 768 cycles. In a turn of partition
+p the first source is granted in at most 16 x W(p) cycles, since each of
+those grants costs at least one bank cycle, and each follows at most two
+cycles of hazard wait, so the turn lasts at most 48 x W(p) cycles. The own
+partition's rotation reaches any of its four sources within four of its
+turns, and the request therefore sees at most four turns of each
+partition. Sources other than the waiting one may stop and start being
+sources meanwhile. The bound is checked in simulation (make test-smem) and is
+not yet proved formally.
 
 8.10 Tile port decisions
 ------------------------
@@ -1667,6 +1677,22 @@ Every request of an involved partition was therefore checked and completed
 under the old table, and every later request, instruction fetches from the
 instruction cache included, is checked under the new one. Partitions that are
 not involved keep running throughout.
+
+Inside a tile, held is formed from the signals listed in the following
+table. Only hold and held cross to nk_part, so these names are internal to
+the tile, and nk_part's port list (Section 11.6) stays the contract.
+
+=======  ==============  ==================================================================
+Unit     Signal          Meaning
+=======  ==============  ==================================================================
+nk_core  hold_i          Stop issuing memory instructions and instruction refills
+nk_core  held_o          hold_i is high and no load, store, AMO or refill is outstanding
+nk_vlsu  hold_i          Start no new vector memory check
+nk_vlsu  vm_busy_o       A check is in progress, or an instruction whose check has begun is
+                         queued or executing
+nk_ni    idle_o          No tracker entry is in use
+nk_tile  held_o          Registered AND of hold_i, nk_core held_o, NOT vm_busy_o and idle_o
+=======  ==============  ==================================================================
 
 11.5 Error reports
 ------------------

@@ -133,36 +133,37 @@ module nk_smem_arb (
   end
 
   // ---------------------------------------------------------------- greedy grant
-  // The first valid source holds its banks while it waits for a hazard, so
-  // a request spanning several banks cannot be overtaken indefinitely.
+  // While the first valid source waits for a hazard nothing else is granted.
+  // Its wait then ends within two cycles, whichever source is first, because
+  // no new read-modify-write can renew the hazard behind it.
   reg [ NK_BANKS-1:0] taken;
-  reg [ NK_BANKS-1:0] reserved;
   reg [ NK_BANKS-1:0] want;
   reg                 head_found;
   reg                 head_wait;
+  reg [SRC_IDX_W-1:0] head_src;
   reg [SRC_IDX_W-1:0] pick;
 
   always @* begin : greedy_grant
     integer slot;
     grant_o    = {SRCS{1'b0}};
     taken      = {NK_BANKS{1'b0}};
-    reserved   = {NK_BANKS{1'b0}};
     head_found = 1'b0;
     head_wait  = 1'b0;
+    head_src   = {SRC_IDX_W{1'b0}};
     for (slot = 0; slot < SRCS; slot = slot + 1) begin
       pick = order[slot];
       want = src_want_i[pick*NK_BANKS+:NK_BANKS];
       if (src_valid_i[pick]) begin
         if (!head_found) begin
           head_found = 1'b1;
+          head_src   = pick;
           if (src_ok[pick]) begin
             grant_o[pick] = 1'b1;
-            taken         = taken | want;
+            taken         = want;
           end else begin
-            reserved  = want;
             head_wait = 1'b1;
           end
-        end else if (src_ok[pick] && ((want & (taken | reserved)) == {NK_BANKS{1'b0}})) begin
+        end else if (!head_wait && src_ok[pick] && ((want & taken) == {NK_BANKS{1'b0}})) begin
           grant_o[pick] = 1'b1;
           taken         = taken | want;
         end
@@ -236,19 +237,41 @@ module nk_smem_arb (
     end
   end
 
+  // Requests that occupy no bank cycle (zero-mask writes) still pay one, so
+  // a stream of them cannot keep a turn open.
+  reg [SRCS*COST_W-1:0] cost_floor;
+
+  always @* begin : cost_minimum
+    integer src;
+    cost_floor = src_cost_i;
+    for (src = 0; src < SRCS; src = src + 1) begin
+      if (src_cost_i[src*COST_W+:COST_W] == {COST_W{1'b0}}) begin
+        cost_floor[src*COST_W+:COST_W] = {{(COST_W - 1) {1'b0}}, 1'b1};
+      end
+    end
+  end
+
   wire stale = (charged_part_q != cur_q);
   wire [CREDIT_W-1:0] credit_left = stale ? credit_q : (credit_q - charge);
-  wire [DEBT_W:0] stale_sum = {1'b0, debt_q[charged_part_q]} + charge[DEBT_W:0];
-  wire [DEBT_W-1:0] stale_debt = (stale_sum[DEBT_W] || (charge[CREDIT_W-1:DEBT_W+1] != 0)) ?
+  // A turn that ends with credit left keeps it against the charge of its
+  // last grants, which arrives after the turn has passed on.
+  reg [COST_W-1:0] left_q;
+  wire [CREDIT_W-1:0] stale_charge = charge - {{(CREDIT_W - COST_W) {1'b0}}, left_q};
+  wire [DEBT_W:0] stale_sum = {1'b0, debt_q[charged_part_q]} + stale_charge[DEBT_W:0];
+  wire [DEBT_W-1:0] stale_debt = (stale_sum[DEBT_W] || (stale_charge[CREDIT_W-1:DEBT_W+1] != 0)) ?
                                  {DEBT_W{1'b1}} : stale_sum[DEBT_W-1:0];
-  wire credit_spent = credit_left[CREDIT_W-1] || (credit_left == {CREDIT_W{1'b0}});
+  wire [COST_W-1:0] head_cost = cost_floor[head_src*COST_W+:COST_W];
+  wire head_spends = credit_left[CREDIT_W-1]
+                   || (credit_left <= {{(CREDIT_W - COST_W) {1'b0}}, head_cost});
   wire [CREDIT_W-1:0] overdraw = ~credit_left + 1'b1;
   wire overdraw_cap = (overdraw[CREDIT_W-1:DEBT_W] != {(CREDIT_W - DEBT_W) {1'b0}});
   wire [  DEBT_W-1:0] debt_left = !credit_left[CREDIT_W-1] ? {DEBT_W{1'b0}} :
                                   overdraw_cap ? {DEBT_W{1'b1}} : overdraw[DEBT_W-1:0];
-  // A turn does not end while its head waits for a hazard, so every turn
-  // grants its head request at least once.
-  wire rotate = !waiting[cur_q] || (credit_spent && !head_wait);
+  // A turn ends in the cycle in which its head is granted with no more
+  // credit than that grant costs, judged before the charges of the cycle, so
+  // every turn grants its head at least once and never waits out a hazard
+  // after its credit is gone.
+  wire rotate = !waiting[cur_q] || (head_found && !head_wait && head_spends);
 
   always @* begin : drr_next
     integer step;
@@ -282,13 +305,16 @@ module nk_smem_arb (
       charged_q      <= {SRCS{1'b0}};
       charged_cost_q <= {(SRCS * COST_W) {1'b0}};
       charged_part_q <= {NK_PART_W{1'b0}};
+      left_q         <= {COST_W{1'b0}};
       for (step = 0; step < NK_PARTS; step = step + 1) begin
         debt_q[step] <= {DEBT_W{1'b0}};
       end
     end else begin
-      charged_q      <= charged;
-      charged_cost_q <= src_cost_i;
+      charged_q <= charged;
+      charged_cost_q <= cost_floor;
       charged_part_q <= cur_q;
+      left_q <= (rotate && waiting[cur_q] && (next_part != cur_q) && !credit_left[CREDIT_W-1]) ?
+                credit_left[COST_W-1:0] : {COST_W{1'b0}};
       if (stale) begin
         debt_q[charged_part_q] <= stale_debt;
       end
