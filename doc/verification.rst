@@ -473,35 +473,40 @@ keeps every same-row and different-row case of the hazard check. Weights are
 picked by the solver. A request costs one bank cycle per word and two per
 read-modify-write word, the core names one bank and a refill all eight. The
 vector port and the home queues may send writes with a zero mask, which name
-no bank and cost nothing (Section 8.8). A request keeps its fields from its
-first cycle as a source until it is granted, and, as Section 8.9 allows, any
-source other than the victim may stop being a source and come back.
+no bank (Section 8.8). A request keeps its fields from its first cycle as a
+source until it is granted, and, as Section 8.9 allows, any source other than
+the victim may stop being a source and come back. The tasks are listed in the
+following table.
 
-The task turns proves that a waiting request sees at most four turns of each
-partition, the one in progress included. With the turn length of
-48 x W + 3 cycles of Section 8.9 this would give the bound of that section,
-but the turn length does not hold, so the bound is not proved. The task
-turn_length, which asserts it directly, gave no result in 40 minutes of abc
-pdr and is not run by make formal. The starvation is shown instead by two
-lasso searches, each of which reaches a state that comes back with the
-victim still waiting, so the same inputs repeat it forever.
+===============  ============  ===============================================================
+Task             Method        Statement
+===============  ============  ===============================================================
+turns            abc pdr       A request that stays a source sees at most four turns of each
+                               partition, the one in progress included
+first_source     abc pdr       In a turn, the first source waits at most two cycles in a row
+                               for a hazard, and the turn grants it at most 16 x W times
+lasso_withdraw   cover, 12     No reachable state comes back with the victim still waiting,
+                               with home queues that withdraw and come back
+lasso_zero_cost  cover, 12     The same, with a stream of zero-mask writes from the vector
+                               port
+turn_length      abc pdr       A turn lasts at most 48 x W cycles (not run by make formal)
+===============  ============  ===============================================================
 
-* lasso_withdraw. The current partition's first source waits for a hazard,
-  withdraws (hrsp_space_i falls) and comes back, and another of its sources
-  becomes first and waits for a hazard in between. The hazards come from
-  greedy grants to other partitions, which are not charged, so the turn never
-  ends and a home request of another partition is never granted. Only home
-  queues withdraw. The tile port's sources stay.
-* lasso_zero_cost. The vector port sends a write with a zero mask in every
-  cycle. It costs nothing, so the current partition's credit never falls and
-  its turn never ends, while greedy grants of other partitions keep a bank of
-  the victim busy. No source withdraws.
+The bound of Section 8.9 follows from turns and first_source. Every cycle of a
+turn either grants the first source or has it wait for a hazard, so a turn
+lasts at most 16 x W grants and 2 x 16 x W waits, which is 48 x W cycles. A
+waiting request overlaps at most four turns of each partition, so it is
+granted within 4 x sum over p of 48 x W(p) cycles (768 with every weight 1).
+The two lemmas are proved without a bound, for weights 0 and 1. The sum is by
+hand. turn_length states the turn length directly and gave no result in 40
+minutes of abc pdr, so it is not part of make formal.
 
-The task charge_gap checks the step behind the turn length of Section 8.9,
-that a turn charges at least one bank cycle in every three cycles. It fails
-even with no source withdrawing and no zero-cost request: a source that
-becomes first while another waits for a hazard can wait two more cycles
-itself, so three cycles pass with no charge.
+The two lasso searches reproduce the starvation found on the arbiter before
+the head-wait and minimum-charge rules of Section 8.9. On that arbiter each
+reached a lasso in step 5: a turn that never ended while its first source
+changed every cycle and met a hazard left by an uncharged grant of another
+partition, and a turn kept open by grants of zero-mask writes that cost
+nothing. On the present arbiter neither is reached within 12 cycles.
 
 nk_smem_arb_bound_chk asserts, for every source, the wait bound of Section
 8.9 for a request that stays a source with the same fields (restarted when

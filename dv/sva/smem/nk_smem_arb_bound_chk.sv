@@ -25,13 +25,13 @@ module nk_smem_arb_bound_chk (
   localparam int REQ_W = BANKS + BANKS * ROW_W + COST_W;
 
   // ---------------------------------------------------------------- bound
-  // 4 x sum over p of (48 x W(p) + 3), a weight of 0 read as 1
+  // 4 x sum over p of 48 x W(p), a weight of 0 read as 1
   int wait_bound;
 
   always_comb begin
     wait_bound = 0;
     for (int p = 0; p < PARTS; p++) begin
-      wait_bound += 4 * (48 * ((weight_i[p*8+:8] == 8'd0) ? 1 : int'(weight_i[p*8+:8])) + 3);
+      wait_bound += 4 * 48 * ((weight_i[p*8+:8] == 8'd0) ? 1 : int'(weight_i[p*8+:8]));
     end
   end
 

@@ -5,14 +5,14 @@
 [tasks]
 turns
 turn_length
-charge_gap
+first_source
 lasso_withdraw
 lasso_zero_cost
 
 [options]
 turns: mode prove
 turn_length: mode prove
-charge_gap: mode prove
+first_source: mode prove
 lasso_withdraw: mode cover
 lasso_withdraw: depth 12
 lasso_zero_cost: mode cover
@@ -21,14 +21,14 @@ lasso_zero_cost: depth 12
 [engines]
 turns: abc pdr
 turn_length: abc pdr
-charge_gap: abc pdr
+first_source: abc pdr
 lasso_withdraw: smtbmc yices
 lasso_zero_cost: smtbmc yices
 
 [script]
 turns: read_slang -DFORMAL -I include nk_smem_arb.v nk_smem_arb_prove.sv --top nk_smem_arb_prove -G CHECK=0 -G ZERO_COST=1
 turn_length: read_slang -DFORMAL -I include nk_smem_arb.v nk_smem_arb_prove.sv --top nk_smem_arb_prove -G CHECK=1 -G ZERO_COST=1
-charge_gap: read_slang -DFORMAL -I include nk_smem_arb.v nk_smem_arb_prove.sv --top nk_smem_arb_prove -G CHECK=3 -G STABLE=1
+first_source: read_slang -DFORMAL -I include nk_smem_arb.v nk_smem_arb_prove.sv --top nk_smem_arb_prove -G CHECK=3 -G ZERO_COST=1
 lasso_withdraw: read_slang -DFORMAL -I include nk_smem_arb.v nk_smem_arb_prove.sv --top nk_smem_arb_prove -G CHECK=2 -G LOCAL_HOLD=1
 lasso_zero_cost: read_slang -DFORMAL -I include nk_smem_arb.v nk_smem_arb_prove.sv --top nk_smem_arb_prove -G CHECK=2 -G STABLE=1 -G ZERO_COST=1 -G LOCAL_HOLD=1
 prep -top nk_smem_arb_prove

@@ -23,7 +23,7 @@ module nk_smem_arb_prove #(
   localparam int CHECK_TURNS = 0;
   localparam int CHECK_TURN = 1;
   localparam int CHECK_LASSO = 2;
-  localparam int CHECK_GAP = 3;
+  localparam int CHECK_HEAD = 3;
 
   localparam int SRCS = 7;
   localparam int BANKS = 8;
@@ -158,7 +158,7 @@ module nk_smem_arb_prove #(
   // is granted. Section 8.9 lets it stop being a source meanwhile, when
   // hrsp_space_i falls or the bucket cannot pay. STABLE forbids that for
   // every source while the victim waits, or at all times for the turn
-  // length and the charge gaps, and LOCAL_HOLD for the three tile port
+  // length and the first source, and LOCAL_HOLD for the three tile port
   // sources at all times.
   logic [       SRCS-1:0] pend_q;
   logic [       SRCS-1:0] wait_q;
@@ -194,7 +194,7 @@ module nk_smem_arb_prove #(
         assume (src_cost_i[s*COST_W+:COST_W] == cost_q[s*COST_W+:COST_W]);
       end
       if (rst_ni && wait_q[s] && (victim == s[2:0] || (LOCAL_HOLD && s < SRC_HOME)
-                                  || (STABLE && (victim_wait_q || CHECK == CHECK_TURN || CHECK == CHECK_GAP))))
+                                  || (STABLE && (victim_wait_q || CHECK == CHECK_TURN || CHECK == CHECK_HEAD))))
         assume (src_valid_i[s]);
     end
   end
@@ -251,7 +251,7 @@ module nk_smem_arb_prove #(
   end
 
   // ---------------------------------------------------------------- turn length
-  // 48 x W + 3 cycles from the cycle a partition becomes current to the
+  // At most 48 x W cycles from the cycle a partition becomes current to the
   // cycle the arbiter moves on, a weight of 0 read as 1
   if (CHECK == CHECK_TURN) begin : g_turn
     logic [ 7:0] cur_weight;
@@ -266,35 +266,43 @@ module nk_smem_arb_prove #(
     end
 
     always @(*) begin
-      if (rst_ni) assert (int'(turn_q) < 48 * ((cur_weight == 8'd0) ? 1 : int'(cur_weight)) + 3);
+      if (rst_ni) assert (int'(turn_q) < 48 * ((cur_weight == 8'd0) ? 1 : int'(cur_weight)));
     end
   end
 
-  // ---------------------------------------------------------------- charge gaps
-  // Inside a turn, a cycle in which no bank cycle is charged to the current
-  // partition is followed by a charged one within two cycles. With a credit
-  // of 16 x W this gives the turn length of 48 x W + 3 by hand.
-  if (CHECK == CHECK_GAP) begin : g_gap
-    logic       charged;
-    logic [1:0] gap_q;
+  // ---------------------------------------------------------------- first source in a turn
+  // The turn length in two steps: the first source of the current partition
+  // waits at most two cycles in a row, and a turn grants it at most 16 x W
+  // times. Every cycle of a turn is one of the two, so a turn lasts at most
+  // 48 x W cycles.
+  if (CHECK == CHECK_HEAD) begin : g_head
+    logic [7:0] cur_weight;
+    logic [1:0] wait_q;
+    logic [8:0] granted_q;
+    wire        head_granted = u_arb.head_found && !u_arb.head_wait;
 
-    always @(*) begin
-      charged = 1'b0;
-      for (int s = 0; s < SRCS; s++) begin
-        if (grant[s] && src_cost_i[s*COST_W+:COST_W] != '0
-            && ((s < SRC_HOME) ? own_part : 2'(s - SRC_HOME)) == u_arb.cur_q)
-          charged = 1'b1;
+    assign cur_weight = weight[u_arb.cur_q*8+:8];
+
+    always @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wait_q    <= '0;
+        granted_q <= '0;
+      end else if (u_arb.rotate) begin
+        wait_q    <= '0;
+        granted_q <= '0;
+      end else begin
+        wait_q <= u_arb.head_wait ? wait_q + 1'b1 : 2'd0;
+        if (head_granted) granted_q <= granted_q + 1'b1;
       end
     end
 
-    always @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) gap_q <= '0;
-      else if (u_arb.rotate || charged) gap_q <= '0;
-      else if (gap_q != 2'd3) gap_q <= gap_q + 1'b1;
-    end
-
     always @(*) begin
-      if (rst_ni) assert (gap_q < 2'd3);
+      if (rst_ni) begin
+        if (u_arb.head_wait) assert (wait_q < 2'd2);
+        if (u_arb.waiting[u_arb.cur_q]) assert (u_arb.head_found);
+        if (head_granted)
+          assert (int'(granted_q) < 16 * ((cur_weight == 8'd0) ? 1 : int'(cur_weight)));
+      end
     end
   end
 
@@ -304,7 +312,7 @@ module nk_smem_arb_prove #(
   // victim still waiting repeats forever under the same inputs, which is
   // starvation.
   if (CHECK == CHECK_LASSO) begin : g_lasso
-    localparam int STATE_W = 2 + 2 + 14 + 4 * 8 + SRCS + SRCS * COST_W + 2 + 3 * BANKS
+    localparam int STATE_W = 2 + 2 + 14 + 4 * 8 + SRCS + SRCS * COST_W + 2 + COST_W + 3 * BANKS
                              + SRCS * (2 + 2 * BANKS + COST_W) + 1;
 
     logic [STATE_W-1:0] state;
@@ -324,6 +332,7 @@ module nk_smem_arb_prove #(
       u_arb.charged_q,
       u_arb.charged_cost_q,
       u_arb.charged_part_q,
+      u_arb.left_q,
       granted_q,
       hold_q,
       hold_row_q,

@@ -47,11 +47,11 @@ the known issues).
 
 | Unit | What is built | Test |
 |---|---|---|
-| nk_rtr | Five ports, XY routing with the edge nodes, two virtual networks of two VCs, four-flit buffers with credits, two-stage pipeline with parallel VC and speculative switch allocation by saturating age | `make test-rtr` (4x4 mesh, random traffic, scoreboard), `make formal-rtr` (arbiter) |
+| nk_rtr | Five ports, XY routing with the edge nodes, two virtual networks of two VCs, four-flit buffers with credits, two-stage pipeline with parallel VC and speculative switch allocation by saturating age | `make test-rtr` (4x4 mesh, random traffic, scoreboard), `make formal-rtr` (arbiter, input port, allocator) |
 | nk_ni | 16-entry tracker, response reservation, injection in issue order, per-partition token buckets, home queues, weighted response injection, error reports | `make test-ni` (two-NI loopback) |
-| nk_smem | Tile port with window and address-map checks and a token bucket, eight banks with read-modify-write pipelines, same-word hold, LR/SC reservations, weighted multi-bank arbitration | `make test-smem` (independent reference model) |
+| nk_smem | Tile port with window and address-map checks and a token bucket, eight banks with read-modify-write pipelines, same-word hold, LR/SC reservations, weighted multi-bank arbitration | `make test-smem` (independent reference model), `make formal-smem` (arbitration bound) |
 | nk_axi | Four mesh ports, per-partition queues, 64-ID pool with quotas, weighted issue, same-block hold, interleaved read reassembly, SLVERR/DECERR | `make test-axi` (random AXI slave) |
-| nk_part | AXI4-Lite port, partition tables with shadow commit and quiesce, timers, IPIs, barriers, boot control, interrupt routing, error log, mesh endpoint | `make test-part` |
+| nk_part | AXI4-Lite port, partition tables with shadow commit and quiesce, timers, IPIs, barriers, boot control, interrupt routing, error log, mesh endpoint | `make test-part`, `make formal-part` (commit) |
 | nk_core | RV64IMA_Zicsr, M and U modes, PMP, 16 KiB instruction cache, branch history table, four outstanding loads, precise traps, vector dispatch | `make test-core` (harness with a tile-port model) |
 | nk_lane, nk_xlane | VRF slice, SIMD ALU with fixed point, three-stage MAC, divider, reduction tree, slide network, lane map | `make test-lane` (independent C model over DPI) |
 | nk_vseq, nk_vlsu | Decode and legality, vtype/vl, queue, chaining in elements, EEW record and reshuffle, unit-stride/mask/whole-register accesses, element check and vstart restart | `make test-cluster` (vector programs on the RTL) |
@@ -79,7 +79,9 @@ elaborates the design in Yosys and fails on a latch other than the clock
 gate's, a combinational loop, or an undriven or multiply driven net, and
 `make mutants` plants the faults of `dv/mutants/mutants.tsv` in copies of the
 RTL and checks that their tests catch them. `make model` runs the Murphi
-protocol models with rumur (outside CI).
+protocol models with rumur (outside CI). `make formal` runs the SymbiYosys
+proofs listed in `dv/formal/proofs.txt` and fails on a proof that fails or
+does not finish within its time limit (doc/verification.rst, Section 3).
 
 The tools are those of the rtl-flow machine: Verilator 5.052, slang, Yosys
 with read_slang, rumur, gcc-riscv64-unknown-elf and QEMU. `.ci/run` installs
@@ -182,8 +184,14 @@ The following are not built, not measured, or built and failing.
   (0.031 a cycle). With the same probe, the NI request queues of tiles 0
   to 3 were empty in 38% to 63% of the cycles, nk_axi's partition queues
   were mostly empty, and no partition reached its AXI ID quota.
-- The arbiter proof (`make formal-rtr`) covers the router arbiter alone; no
-  starvation bound is proved for the router or the bank arbiter as a whole.
+- The router's wait bounds (655 and 67 cycles) are derived by hand from the
+  allocator lemmas that `make formal-rtr` proves, and asserted in simulation;
+  no tool proves them on the whole allocator. A proof of flit order through a
+  whole router did not finish, so order is proved for the input port and the
+  allocator separately. Deadlock freedom of the mesh is argued, not proved.
+- The bank arbitration bound is proved in two lemmas for weights 0 and 1
+  (`make formal-smem`); the sum that gives the bound is by hand, and no proof
+  covers larger weights.
 - Partitions that share a VC level can stall each other at nk_axi's ejection
   buffers and at a home NI's intake.
 - nk_part grants error reports by fixed priority, so a high-numbered reporter
