@@ -489,6 +489,8 @@ lasso_withdraw   cover, 12     No reachable state comes back with the victim sti
                                with home queues that withdraw and come back
 lasso_zero_cost  cover, 12     The same, with a stream of zero-mask writes from the vector
                                port
+lasso_reach      cover, 12     A victim that still waits three cycles after the state copy of
+                               the lasso searches is reachable in the environment they share
 turn_length      abc pdr       A turn lasts at most 48 x W cycles (not run by make formal)
 ===============  ============  ===============================================================
 

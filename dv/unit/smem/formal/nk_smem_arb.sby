@@ -8,6 +8,7 @@ turn_length
 first_source
 lasso_withdraw
 lasso_zero_cost
+lasso_reach
 
 [options]
 turns: mode prove
@@ -17,6 +18,8 @@ lasso_withdraw: mode cover
 lasso_withdraw: depth 12
 lasso_zero_cost: mode cover
 lasso_zero_cost: depth 12
+lasso_reach: mode cover
+lasso_reach: depth 12
 
 [engines]
 turns: abc pdr
@@ -24,6 +27,7 @@ turn_length: abc pdr
 first_source: abc pdr
 lasso_withdraw: smtbmc yices
 lasso_zero_cost: smtbmc yices
+lasso_reach: smtbmc yices
 
 [script]
 turns: read_slang -DFORMAL -I include nk_smem_arb.v nk_smem_arb_prove.sv --top nk_smem_arb_prove -G CHECK=0 -G ZERO_COST=1
@@ -31,6 +35,7 @@ turn_length: read_slang -DFORMAL -I include nk_smem_arb.v nk_smem_arb_prove.sv -
 first_source: read_slang -DFORMAL -I include nk_smem_arb.v nk_smem_arb_prove.sv --top nk_smem_arb_prove -G CHECK=3 -G ZERO_COST=1
 lasso_withdraw: read_slang -DFORMAL -I include nk_smem_arb.v nk_smem_arb_prove.sv --top nk_smem_arb_prove -G CHECK=2 -G LOCAL_HOLD=1
 lasso_zero_cost: read_slang -DFORMAL -I include nk_smem_arb.v nk_smem_arb_prove.sv --top nk_smem_arb_prove -G CHECK=2 -G STABLE=1 -G ZERO_COST=1 -G LOCAL_HOLD=1
+lasso_reach: read_slang -DFORMAL -I include nk_smem_arb.v nk_smem_arb_prove.sv --top nk_smem_arb_prove -G CHECK=2 -G STABLE=1 -G LOCAL_HOLD=1 -G REACH=1
 prep -top nk_smem_arb_prove
 flatten
 techmap t:$shiftx

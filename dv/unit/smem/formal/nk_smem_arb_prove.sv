@@ -7,7 +7,8 @@ module nk_smem_arb_prove #(
     parameter int WEIGHT_MAX = 1,
     parameter bit ZERO_COST  = 1'b0,
     parameter bit STABLE     = 1'b0,
-    parameter bit LOCAL_HOLD = 1'b0
+    parameter bit LOCAL_HOLD = 1'b0,
+    parameter bit REACH      = 1'b0
 ) (
     input logic        clk_i,
     input logic        rst_ni,
@@ -320,6 +321,7 @@ module nk_smem_arb_prove #(
     logic               snap_q;
     logic               snap_wait_q;
     logic               looped_q;
+    logic [        1:0] wait_count_q;
 
     assign state = {
       u_arb.cur_q,
@@ -350,6 +352,7 @@ module nk_smem_arb_prove #(
         snap_wait_q  <= 1'b0;
         snap_state_q <= '0;
         looped_q     <= 1'b0;
+        wait_count_q <= '0;
       end else if (!snap_q) begin
         if (snap_i && victim_wait) begin
           snap_q       <= 1'b1;
@@ -359,11 +362,15 @@ module nk_smem_arb_prove #(
       end else begin
         snap_wait_q <= snap_wait_q && victim_wait;
         looped_q    <= 1'b1;
+        if (wait_count_q != 2'd3) wait_count_q <= wait_count_q + 1'b1;
       end
     end
 
     always @(*) begin
-      if (rst_ni) cover (looped_q && snap_wait_q && victim_wait && state == snap_state_q);
+      // REACH covers a victim that still waits three cycles after the copy,
+      // to show that the environment of the search is not empty.
+      if (rst_ni && REACH) cover (looped_q && snap_wait_q && victim_wait && wait_count_q == 2'd3);
+      if (rst_ni && !REACH) cover (looped_q && snap_wait_q && victim_wait && state == snap_state_q);
     end
   end
 
