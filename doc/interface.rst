@@ -930,8 +930,9 @@ cycles of hazard wait, so the turn lasts at most 48 x W(p) cycles. The own
 partition's rotation reaches any of its four sources within four of its
 turns, and the request therefore sees at most four turns of each
 partition. Sources other than the waiting one may stop and start being
-sources meanwhile. The bound is checked in simulation (make test-smem) and is
-not yet proved formally.
+sources meanwhile. The bound is checked in simulation (make test-smem). The
+four turns, and the two-cycle wait and 16 x W grants behind the turn length,
+are proved for weights 0 and 1 (make formal-smem).
 
 8.10 Tile port decisions
 ------------------------

@@ -73,3 +73,15 @@ bind nk_rtr nk_rtr_order_chk u_nk_rtr_order_chk (
     .move_src_i     (rt_move_src),
     .move_vc_i      (rt_move_vc)
 );
+
+bind nk_rtr_arb nk_rtr_arb_chk #(
+    .N(N)
+) u_nk_rtr_arb_chk (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .req_i    (req_i),
+    .older_i  (older_i),
+    .update_i (update_i),
+    .gnt_o    (gnt_o),
+    .arb_ptr_q(arb_ptr_q)
+);

@@ -4,6 +4,7 @@ dv/sva/rtr/nk_rtr_input_chk.sv
 dv/sva/rtr/nk_rtr_out_chk.sv
 dv/sva/rtr/nk_rtr_alloc_chk.sv
 dv/sva/rtr/nk_rtr_order_chk.sv
+dv/sva/rtr/nk_rtr_arb_chk.sv
 dv/sva/rtr/nk_rtr_bind.sv
 dv/unit/rtr/nk_rtr_tb_pkg.sv
 dv/unit/rtr/nk_rtr_tb_node.sv
