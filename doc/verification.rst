@@ -365,8 +365,10 @@ Age                The flit at the front ages by one in every cycle it waits, sa
 =================  ==========================================================================
 
 The properties are proved by k-induction to depth 6 (three clock cycles).
-The task reach shows a VC filled to four flits while the second tagged flit
-leaves.
+The task reach shows the second tagged flit gone with VC 0 holding four
+flits. A copy of nk_rtr_input that reads the slot behind the front fails the
+Switch flit property in step 9, and one that routes south-bound flits north
+fails the Route property in step 5.
 
 3.3 Router allocation
 ---------------------
@@ -409,8 +411,9 @@ Ownership              A VC grant marks exactly the output VC of the granted hea
                        never interleave on an output VC
 =====================  =====================================================================
 
-The wait bounds follow from the lemmas and from the Shared eligibility
-property of Subsection 3.1.
+A copy of nk_rtr_alloc whose VC requests ignore whether the output VC is
+free fails the VC eligibility lemma in step 3. The wait bounds follow from
+the lemmas and from the Shared eligibility property of Subsection 3.1.
 
 * VC allocation. A head whose output VC is free with a credit loses it at
   most 67 times: at most one loss per cycle in the 63 cycles its age needs to
@@ -447,20 +450,20 @@ reordering. That last step, and the whole chain from input link to output
 link, are checked in simulation by nk_rtr_order_chk, which keeps a queue per
 input VC and compares every flit on an output link with the front of the
 input VC that the switch granted two cycles earlier. A proof of the whole
-router with tagged flits (nk_rtr_order.sby) was tried and did not finish. abc
-pdr was still at frame 10 after 30 minutes, and abc bmc3 reached 9 clock
-cycles (18 steps) in 30 minutes, with no counterexample. It is not part of
-make formal.
+router with tagged flits (nk_rtr_order.sby) was tried. abc bmc3 checked 18
+steps (9 clock cycles) in 22 minutes with no counterexample and was stopped
+there, and no unbounded run finished. It is not part of make formal.
 
 Deadlock freedom of the mesh is argued, not proved by a tool, from four
 facts. Routing is XY (Subsection 3.2) and a flit keeps its {vnet, vc} from
 link to link (Subsection 3.3), so the channels of one VC depend on each other
-only along XY paths, which form no cycle. The turns from a column into the
-east edge ports lead only to nk_part and nk_lhm, which consume what they
-receive. Requests and responses use separate virtual networks, and a
-response always drains because nk_ni reserves its buffer space before the
-request is sent (not checked here). A flit whose output VC has a credit
-leaves within the wait bounds of Subsection 3.3.
+only along XY paths, which form no cycle. The only turns from a column back
+into a row lead out of the mesh through an edge port, to nk_axi, nk_part or
+nk_lhm, which are taken to consume what they receive (not checked here).
+Requests and responses use separate virtual networks, and a response always
+drains because nk_ni reserves its buffer space before the request is sent
+(not checked here either). A flit whose output VC has a credit leaves within
+the wait bounds of Subsection 3.3.
 
 3.5 Bank arbitration
 --------------------
@@ -546,16 +549,58 @@ The properties are proved by k-induction to depth 12. The task reach shows a
 commit that changes the followed bit and releases its holds while the
 followed access of a requester that is not involved stays outstanding, and
 an access issued after hold rose that completes before the copy. With the
-wait for held removed from a copy of nk_part_commit, the Old table property
-fails in step 5. nk_part_commit_chk asserts the Release property in test-part
-and in the cluster testbench, and nk_part_chk (partition designer) asserts
-that the bus changes only during a commit and that the copy waits for held.
+wait for held removed from a copy of nk_part_commit, the proof fails, and
+without the lemmas the Old table property fails in step 5.
+nk_part_commit_chk asserts the Release property in test-part and in the
+cluster testbench, and nk_part_chk asserts that the bus changes only during a
+commit and that the copy waits for held.
 
 3.7 Results
 -----------
 
 The results and run times of one make formal run are listed in the following
-table. The machine was shared with other builds (load average about 20 to 40
-on eight cores), so the wall times are longer than on an idle machine.
+table, with the checkers that assert the same properties in simulation. The
+machine was shared with other builds (load average 10 to 25 on eight cores),
+so the wall times are longer than on an idle machine and the CPU times are
+the better measure.
 
-RESULTS_TABLE
+=============================  ======================  =========  =========  ========  ==================================
+Proof (sby file, task)         Method                  Wall       CPU        Result    SVA in simulation
+=============================  ======================  =========  =========  ========  ==================================
+nk_rtr_arb inputs4             abc pdr                 4 s        1 s        proved    nk_rtr_arb_chk, except the wait in
+                                                                                       a row, which nk_rtr_alloc_chk
+                                                                                       bounds for the whole allocator
+nk_rtr_arb ports5              abc pdr                 91 s       35 s       proved    as above
+nk_rtr_arb shared5             abc pdr                 90 s       36 s       proved    as above
+nk_rtr_alloc                   k-induction, depth 3    862 s      362 s      proved    nk_rtr_alloc_chk (wait bounds),
+                                                                                       nk_rtr_chk (ownership),
+                                                                                       nk_rtr_order_chk (moves). The age,
+                                                                                       input and output stage and
+                                                                                       speculative grant lemmas have no
+                                                                                       checker of their own
+nk_rtr_input prove             k-induction, depth 6    333 s      150 s      proved    nk_rtr_order_chk (order, route),
+                                                                                       nk_rtr_input_chk (front, age)
+nk_rtr_input reach             cover, depth 40         63 s       24 s       reached   none needed
+nk_smem_arb turns              abc pdr                 424 s      185 s      proved    nk_smem_arb_bound_chk, for waits
+                                                                                       with no other source withdrawing
+nk_smem_arb first_source       abc pdr                 819 s      383 s      proved    none, nk_smem_arb_bound_chk
+                                                                                       checks the bound it leads to
+nk_smem_arb lasso_withdraw     cover, depth 12         473 s      216 s      no lasso  nk_smem_arb_bound_chk (bound)
+nk_smem_arb lasso_zero_cost    cover, depth 12         398 s      213 s      no lasso  nk_smem_arb_bound_chk (bound)
+nk_smem_arb lasso_reach        cover, depth 12         12 s       7 s        reached   none needed
+nk_part_commit prove           k-induction, depth 12   260 s      223 s      proved    nk_part_commit_chk (release),
+                                                                                       nk_part_chk (bus changes, copy
+                                                                                       after held). The old table
+                                                                                       property needs the tiles and is
+                                                                                       not asserted on its own
+nk_part_commit reach           cover, depth 16         71 s       64 s       reached   none needed
+=============================  ======================  =========  =========  ========  ==================================
+
+The whole run took 22 minutes of wall time and 32 minutes of CPU time, with
+at most 0.6 GB of memory. It was not timed on an idle machine. With three
+proofs at a time the CPU time alone would allow about 11 minutes there, and
+no run can be shorter than its longest proofs (first_source and
+nk_rtr_alloc, about 6 minutes of CPU each). The proofs
+that are not run by make formal are turn_length (no result in 40 minutes),
+first_source with weights up to 3 (no result in 40 minutes) and
+nk_rtr_order.sby (Subsection 3.4).

@@ -81,7 +81,7 @@ gate's, a combinational loop, or an undriven or multiply driven net, and
 RTL and checks that their tests catch them. `make model` runs the Murphi
 protocol models with rumur (outside CI). `make formal` runs the SymbiYosys
 proofs listed in `dv/formal/proofs.txt` and fails on a proof that fails or
-does not finish within its time limit (doc/verification.rst, Section 3).
+does not finish within its time limit (Nootka-MC Verification, Section 3).
 
 The tools are those of the rtl-flow machine: Verilator 5.052, slang, Yosys
 with read_slang, rumur, gcc-riscv64-unknown-elf and QEMU. `.ci/run` installs
@@ -113,6 +113,7 @@ specification, Section 11.8); FIR throughput and pattern coverage have not.
 | Core: CPI of ALU code, local load to the third instruction, branch costs | As specified (1, no stall, 1 and 2 bubbles) | `make test-core` |
 | Mesh protocol model | 2,155,674 states, no error | `make model` |
 | Bank pipeline model | 4,184,870 states, no error | `make model` |
+| SymbiYosys proofs and covers (Nootka-MC Verification, Section 3) | 13 proved, none failed or undecided, in 22 minutes of wall time and 32 of CPU time on the shared machine | `make formal` |
 | nk_lhm, ASAP7 cells and slow-corner setup slack before placement (area mapping) | 14,935 cells, +1,025 ps | `make synth-lhm` |
 
 ## Known issues
@@ -190,7 +191,7 @@ The following are not built, not measured, or built and failing.
   whole router did not finish, so order is proved for the input port and the
   allocator separately. Deadlock freedom of the mesh is argued, not proved.
 - The bank arbitration bound is proved in two lemmas for weights 0 and 1
-  (`make formal-smem`); the sum that gives the bound is by hand, and no proof
+  (`make formal-smem`). The sum that gives the bound is by hand, and no proof
   covers larger weights.
 - Partitions that share a VC level can stall each other at nk_axi's ejection
   buffers and at a home NI's intake.
