@@ -71,14 +71,14 @@ In the random tests every node draws its own injection rate between 50% and
 150% of the listed rate, and packets have 1, 2, 3 or 5 flits on both vnets and
 both VC levels.
 
-The proof dv/unit/rtr/formal/nk_rtr_arb.sby (make formal-rtr) checks the
-allocator arbiter alone, for four and five requesters, with abc pdr
-(unbounded). It shows that a grant goes only to a requester, that at most
-one is granted, that some requester is granted whenever one requests, that
-the granted requester has the largest age, and that a requester at the
-saturated age 63 loses at most N - 1 times in a row when the pointer moves on
-every grant. In the router an arbiter's pointer moves only when its grant is
-used, so the proof gives no bound for the router as a whole.
+The bound checker nk_rtr_alloc_chk adds the wait bounds of Subsection 3.3
+for every input VC, and nk_rtr_order_chk compares every flit on an output
+link with the front of the input VC that the switch granted two cycles
+earlier, with the XY route of its packet. The input and output checkers add
+the two facts that the allocator proofs take from the ports around them: the
+flit at the front of a VC ages by one in every cycle it waits, saturating at
+63, and an output VC that is held by a packet keeps its credit until that
+packet sends.
 
 1.2 Tile memory
 ---------------
@@ -261,7 +261,7 @@ other 27 fail and are listed in dv/tests/cases/known_issues.txt, where
 make test-top reports them as known. Their causes are listed in the
 following table.
 
-=====================================================  ========  ====================================================
+=====================================================  ========  =============================================
 Cause                                                  Programs  Programs affected
 =====================================================  ========  ====================================================
 Strided and indexed accesses are not built             10        vec_strided_indexed, vec_fault_vstart,
@@ -299,3 +299,332 @@ random_vec_sculpin (about 740,000 cycles). With every program of the table
 running to its end the estimate is about 42 minutes, close to the 45 minutes
 that CI allows the cluster part. Both figures are estimates from the cycles
 per instruction seen, not measurements.
+=======
+3 Formal proofs
+===============
+
+SymbiYosys reads the RTL as it is, through read_slang, and wraps it in a
+harness in dv/unit/<unit>/formal. The harness drives every input of the
+module freely, constrained only by the rules of the specification that it
+states, and picks the requester, flit or bit that it follows once at the
+start of the run. Proofs by abc pdr are unbounded. Proofs by k-induction
+(smtbmc with yices) are unbounded as well, and the harness then asserts the
+state invariants that the induction needs. Cover tasks show that the traces
+a property talks about are reachable. Units whose payload registers sit
+behind clock gates run with multiclock on, so one clock cycle there takes two
+solver steps.
+
+make formal runs every line of dv/formal/proofs.txt, three at a time, each
+under a limit of FORMAL_TIMEOUT seconds (1,800 by default), and prints one
+line per proof. The outcomes are listed in the following table.
+
+==========  ====================================================================
+Line        Meaning
+==========  ====================================================================
+PROVED      Every assertion holds, every cover is reached, or a starvation
+            search found no lasso within its depth
+FAILED      A counterexample or a lasso was found (the line names the trace
+            folder), or the proof did not finish
+UNDECIDED   No result within the time limit, or the engine gave up
+KNOWN       A failure that the list names as known, with its reason
+==========  ====================================================================
+
+The target fails on any FAILED or UNDECIDED line, and also when a known
+failure no longer fails, so that the list is kept up to date. KNOWN lines are
+counted apart and never as passes. make formal-rtr, make formal-smem and make
+formal-part run the proofs of one unit.
+
+Every property below is also written as concurrent SVA in dv/sva and runs in
+the unit testbench and the cluster testbench, except where the table of
+Subsection 3.7 says otherwise.
+
+3.1 Router arbiter
+------------------
+
+nk_rtr_arb.sby checks one nk_rtr_arb with its nk_rtr_age for four requesters
+(the input stage of switch allocation) and five (VC allocation and the output
+stage), with the pointer moved on every grant. The properties are listed in
+the following table.
+
+======================  ===================================================================
+Property                Statement
+======================  ===================================================================
+Grant shape             A grant goes only to a requester, at most one is granted, and one
+                        is granted whenever any requester requests
+Oldest first            The granted requester has the largest age among the requesters
+Tie break               Among requesters of equal age, the winner is the nearest to the
+                        pointer
+Pointer                 After a used grant the pointer names the requester after the winner
+Wait in a row           A requester at age 63 loses at most N - 1 times in a row
+Shared eligibility      A requester that asks in every cycle in which any requester asks,
+                        and whose age never falls, loses at most N - 1 times at age 63
+                        before its grant (task shared5)
+======================  ===================================================================
+
+3.2 Router input port
+---------------------
+
+nk_rtr_input.sby checks one nk_rtr_input at every router position. The
+upstream sender keeps four credits per VC and sends whole packets to valid
+nodes. The allocators are free, except that a VC is granted only to an
+unallocated head or single flit at its front and a flit is popped only from a
+VC that holds its output VC. A reference queue per VC, written from Section
+6 of the interface specification, holds the type, destination and tags of
+every flit taken. The properties are listed in the following table.
+
+=================  ==========================================================================
+Property           Statement
+=================  ==========================================================================
+FIFO per VC        Two tagged flits of one VC leave in the order they came, and neither
+                   leaves twice or without having entered
+Front              A VC shows a flit exactly when its reference queue is not empty, with the
+                   first and last flags of the flit at the front of the queue
+Switch flit        A popped flit is on the switch register in the next cycle with its VC,
+                   type, destination and tags, and its credit is returned in that cycle
+Route              A waiting head or single flit names the XY port of Section 6.1, computed
+                   by the harness, and an allocated VC names the port of its packet's head
+Age                The flit at the front ages by one in every cycle it waits, saturating at
+                   63, and the next flit of an open packet takes over the age of the flit
+                   that left
+=================  ==========================================================================
+
+The properties are proved by k-induction to depth 6 (three clock cycles).
+The task reach shows the second tagged flit gone with VC 0 holding four
+flits. A copy of nk_rtr_input that reads the slot behind the front fails the
+Switch flit property in step 9, and one that routes south-bound flits north
+fails the Route property in step 5.
+
+3.3 Router allocation
+---------------------
+
+nk_rtr_alloc.sby checks nk_rtr_alloc in a harness that stands in for the five
+input ports and the output VC state. Every input VC shows the flit at its
+front until it is popped, with the age rule of Subsection 3.2. A packet keeps
+its route from head to tail. Arrivals, flit types, routes and arrival ages
+are otherwise free. An output VC is busy from its VC grant until its tail
+moves, as in nk_rtr_out. Credits are free, except that the credit of the
+output VC that the followed packet holds stays once it has come, because no
+other packet sends on that VC. That credit rule is asserted in the mesh
+testbench, not proved. The lemmas are proved by k-induction to depth 3 and
+are listed in the following table.
+
+=====================  =====================================================================
+Lemma                  Statement
+=====================  =====================================================================
+Age phase              A head that finds its output VC free with a credit and is not granted
+                       it, or an allocated flit that has a credit and does not move, waits
+                       no more such cycles than its age, plus the cycles it spends at age 63
+VC eligibility         A head asks for its output VC exactly when that VC is free and has a
+                       credit, the same condition for every head that wants it
+Input stage            A saturated allocated flit with a credit is its input's pick, or the
+                       pick is a saturated VC nearer the input's pointer. While it waits its
+                       distance from that pointer never grows and shrinks whenever another
+                       VC of its input moves
+Output stage           When picked and not moved, it loses its output only to a saturated
+                       pick nearer the output's pointer, and each move of another input
+                       through that output shrinks its distance from the pointer. The
+                       output grants someone whenever it is picked
+Speculative grant      An output grant that moves nothing went to an unallocated head that
+                       lost its VC in the same cycle, and that output VC is busy in the next
+                       cycle
+Moves                  A move takes the flit popped from one input VC to the output that its
+                       route names, on the output VC of the same {vnet, vc}. Every pop is
+                       taken by exactly one output
+Ownership              A VC grant marks exactly the output VC of the granted head's route,
+                       and only the input VC that holds an output VC moves on it, so packets
+                       never interleave on an output VC
+=====================  =====================================================================
+
+A copy of nk_rtr_alloc whose VC requests ignore whether the output VC is
+free fails the VC eligibility lemma in step 3. The wait bounds follow from
+the lemmas and from the Shared eligibility property of Subsection 3.1.
+
+* VC allocation. A head whose output VC is free with a credit loses it at
+  most 67 times: at most one loss per cycle in the 63 cycles its age needs to
+  saturate, then at most four, because the arbiter of that VC sees every
+  waiting head in every cycle in which it grants and moves its pointer on
+  every grant.
+* Switch allocation. An allocated flit waits at most 655 cycles in which its
+  output VC has a credit: at most 63 before its age saturates, then T(3) =
+  592, where T(k) bounds the wait of a saturated flit with k VCs of its input
+  nearer the pointer. While it is picked, its output grants at most four
+  other inputs that move and at most seven speculative heads that lose their
+  VC (three free VCs, and one more for every tail that leaves), so a run of
+  picked cycles lasts at most 11. A VC nearer the pointer takes the pick at
+  most five times as an unallocated head (four VC losses and its win) and
+  once as an allocated flit, which lasts its own wait plus the cycle it
+  moves. Hence T(0) = 11 and T(k) = 11 (1 + 6k) + sum over the nearer VCs of
+  (6 + T(j)), with j = 0 to k - 1, which gives 94, 260 and 592.
+
+nk_rtr_alloc_chk asserts both bounds for every input VC of every router in
+the mesh testbench (wait counters below 656 and 68). The derivation is by
+hand from the proved lemmas. A direct proof of a saturated wait bound on the
+whole allocator did not finish: abc pdr ran for more than ten minutes without
+a result, and abc bmc3 found a saturated wait of 12 cycles at depth 15 and
+did not get past depth 18 in four minutes.
+
+3.4 Router order and deadlock freedom
+-------------------------------------
+
+Per-VC ordering through one router follows from Subsections 3.2 and 3.3. An
+input VC is a FIFO, every pop is moved to the output that the XY route of its
+packet names on the same {vnet, vc}, and an output VC carries one packet from
+its head to its tail. nk_rtr_out then registers the moved flit twice without
+reordering. That last step, and the whole chain from input link to output
+link, are checked in simulation by nk_rtr_order_chk, which keeps a queue per
+input VC and compares every flit on an output link with the front of the
+input VC that the switch granted two cycles earlier. A proof of the whole
+router with tagged flits (nk_rtr_order.sby) was tried. abc bmc3 checked 18
+steps (9 clock cycles) in 22 minutes with no counterexample and was stopped
+there, and no unbounded run finished. It is not part of make formal.
+
+Deadlock freedom of the mesh is argued, not proved by a tool, from four
+facts. Routing is XY (Subsection 3.2) and a flit keeps its {vnet, vc} from
+link to link (Subsection 3.3), so the channels of one VC depend on each other
+only along XY paths, which form no cycle. The only turns from a column back
+into a row lead out of the mesh through an edge port, to nk_axi, nk_part or
+nk_lhm, which are taken to consume what they receive (not checked here).
+Requests and responses use separate virtual networks, and a response always
+drains because nk_ni reserves its buffer space before the request is sent
+(not checked here either). A flit whose output VC has a credit leaves within
+the wait bounds of Subsection 3.3.
+
+3.5 Bank arbitration
+--------------------
+
+nk_smem_arb.sby checks nk_smem_arb as it is. The harness models each bank's
+pipeline: a granted word may hold its row in the next cycle and take the port
+for its write back in the cycle after. Rows are cut to their low bit, which
+keeps every same-row and different-row case of the hazard check. Weights are
+0 or 1, and the own partition and the followed request (the victim) are
+picked by the solver. A request costs one bank cycle per word and two per
+read-modify-write word, the core names one bank and a refill all eight. The
+vector port and the home queues may send writes with a zero mask, which name
+no bank (Section 8.8). A request keeps its fields from its first cycle as a
+source until it is granted, and, as Section 8.9 allows, any source other than
+the victim may stop being a source and come back. The tasks are listed in the
+following table.
+
+===============  ============  ===============================================================
+Task             Method        Statement
+===============  ============  ===============================================================
+turns            abc pdr       A request that stays a source sees at most four turns of each
+                               partition, the one in progress included
+first_source     abc pdr       In a turn, the first source waits at most two cycles in a row
+                               for a hazard, and the turn grants it at most 16 x W times
+lasso_withdraw   cover, 12     No reachable state comes back with the victim still waiting,
+                               with home queues that withdraw and come back
+lasso_zero_cost  cover, 12     The same, with a stream of zero-mask writes from the vector
+                               port
+lasso_reach      cover, 12     A victim that still waits three cycles after the state copy of
+                               the lasso searches is reachable in the environment they share
+turn_length      abc pdr       A turn lasts at most 48 x W cycles (not run by make formal)
+===============  ============  ===============================================================
+
+The bound of Section 8.9 follows from turns and first_source. Every cycle of a
+turn either grants the first source or has it wait for a hazard, so a turn
+lasts at most 16 x W grants and 2 x 16 x W waits, which is 48 x W cycles. A
+waiting request overlaps at most four turns of each partition, so it is
+granted within 4 x sum over p of 48 x W(p) cycles (768 with every weight 1).
+The two lemmas are proved without a bound, for weights 0 and 1. The sum is by
+hand. turn_length states the turn length directly and gave no result in 40
+minutes of abc pdr, so it is not part of make formal.
+
+The two lasso searches reproduce the starvation found on the arbiter before
+the head-wait and minimum-charge rules of Section 8.9. On that arbiter each
+reached a lasso in step 5: a turn that never ended while its first source
+changed every cycle and met a hazard left by an uncharged grant of another
+partition, and a turn kept open by grants of zero-mask writes that cost
+nothing. On the present arbiter neither is reached within 12 cycles.
+
+nk_smem_arb_bound_chk asserts, for every source, the wait bound of Section
+8.9 for a request that stays a source with the same fields (restarted when
+the weights or the own partition change), and the four-turn limit for waits
+during which no other source withdraws. Its bind is
+dv/sva/smem/nk_smem_arb_bound_bind.sv. Both run in test-smem and in the
+cluster testbench.
+
+3.6 Partition table commit
+--------------------------
+
+nk_part_commit.sby checks nk_part_commit as it is, with the table writes of
+the configuration port free. Sixteen tiles and nk_lhm are modelled as
+requesters that issue accesses and complete them in any order. A requester
+raises held only while hold is high and it has nothing outstanding, and once
+it has raised held it issues nothing until hold falls. It may see hold late,
+so it can still issue after hold rises. Every consumer registers the
+configuration bus once (Section 11.1). The harness follows one access of one
+requester from its issue to its completion, and one bit of the bus. The
+properties are listed in the following table.
+
+==================  =========================================================================
+Property            Statement
+==================  =========================================================================
+Old table           An access completes under the table it was checked under: the
+                    requester's partition and every bit of that partition's block, as the
+                    consumers see them, do not change between its issue and its completion
+Bus changes         A bit of the bus changes only while a commit is in progress
+Release             A hold falls only after the bus has been still for two cycles, so every
+                    consumer holds the new table, and a tile's hold only after an
+                    instruction cache invalidate for that tile in the same commit
+==================  =========================================================================
+
+The properties are proved by k-induction to depth 12. The task reach shows a
+commit that changes the followed bit and releases its holds while the
+followed access of a requester that is not involved stays outstanding, and
+an access issued after hold rose that completes before the copy. With the
+wait for held removed from a copy of nk_part_commit, the proof fails, and
+without the lemmas the Old table property fails in step 5.
+nk_part_commit_chk asserts the Release property in test-part and in the
+cluster testbench, and nk_part_chk asserts that the bus changes only during a
+commit and that the copy waits for held.
+
+3.7 Results
+-----------
+
+The results and run times of one make formal run are listed in the following
+table, with the checkers that assert the same properties in simulation. The
+machine was shared with other builds (load average 10 to 25 on eight cores),
+so the wall times are longer than on an idle machine and the CPU times are
+the better measure.
+
+=============================  ======================  =========  =========  ========  ==================================
+Proof (sby file, task)         Method                  Wall       CPU        Result    SVA in simulation
+=============================  ======================  =========  =========  ========  ==================================
+nk_rtr_arb inputs4             abc pdr                 4 s        1 s        proved    nk_rtr_arb_chk, except the wait in
+                                                                                       a row, which nk_rtr_alloc_chk
+                                                                                       bounds for the whole allocator
+nk_rtr_arb ports5              abc pdr                 91 s       35 s       proved    as above
+nk_rtr_arb shared5             abc pdr                 90 s       36 s       proved    as above
+nk_rtr_alloc                   k-induction, depth 3    862 s      362 s      proved    nk_rtr_alloc_chk (wait bounds),
+                                                                                       nk_rtr_chk (ownership),
+                                                                                       nk_rtr_order_chk (moves). The age,
+                                                                                       input and output stage and
+                                                                                       speculative grant lemmas have no
+                                                                                       checker of their own
+nk_rtr_input prove             k-induction, depth 6    333 s      150 s      proved    nk_rtr_order_chk (order, route),
+                                                                                       nk_rtr_input_chk (front, age)
+nk_rtr_input reach             cover, depth 40         63 s       24 s       reached   none needed
+nk_smem_arb turns              abc pdr                 424 s      185 s      proved    nk_smem_arb_bound_chk, for waits
+                                                                                       with no other source withdrawing
+nk_smem_arb first_source       abc pdr                 819 s      383 s      proved    none, nk_smem_arb_bound_chk
+                                                                                       checks the bound it leads to
+nk_smem_arb lasso_withdraw     cover, depth 12         473 s      216 s      no lasso  nk_smem_arb_bound_chk (bound)
+nk_smem_arb lasso_zero_cost    cover, depth 12         398 s      213 s      no lasso  nk_smem_arb_bound_chk (bound)
+nk_smem_arb lasso_reach        cover, depth 12         12 s       7 s        reached   none needed
+nk_part_commit prove           k-induction, depth 12   260 s      223 s      proved    nk_part_commit_chk (release),
+                                                                                       nk_part_chk (bus changes, copy
+                                                                                       after held). The old table
+                                                                                       property needs the tiles and is
+                                                                                       not asserted on its own
+nk_part_commit reach           cover, depth 16         71 s       64 s       reached   none needed
+=============================  ======================  =========  =========  ========  ==================================
+
+The whole run took 22 minutes of wall time and 32 minutes of CPU time, with
+at most 0.6 GB of memory. It was not timed on an idle machine. With three
+proofs at a time the CPU time alone would allow about 11 minutes there, and
+no run can be shorter than its longest proofs (first_source and
+nk_rtr_alloc, about 6 minutes of CPU each). The proofs
+that are not run by make formal are turn_length (no result in 40 minutes),
+first_source with weights up to 3 (no result in 40 minutes) and
+nk_rtr_order.sby (Subsection 3.4).

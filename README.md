@@ -50,11 +50,11 @@ with their causes in the known issues.
 
 | Unit | What is built | Test |
 |---|---|---|
-| nk_rtr | Five ports, XY routing with the edge nodes, two virtual networks of two VCs, four-flit buffers with credits, two-stage pipeline with parallel VC and speculative switch allocation by saturating age | `make test-rtr` (4x4 mesh, random traffic, scoreboard), `make formal-rtr` (arbiter) |
+| nk_rtr | Five ports, XY routing with the edge nodes, two virtual networks of two VCs, four-flit buffers with credits, two-stage pipeline with parallel VC and speculative switch allocation by saturating age | `make test-rtr` (4x4 mesh, random traffic, scoreboard), `make formal-rtr` (arbiter, input port, allocator) |
 | nk_ni | 16-entry tracker, response reservation, injection in issue order, per-partition token buckets, home queues, weighted response injection, error reports | `make test-ni` (two-NI loopback) |
-| nk_smem | Tile port with window and address-map checks and a token bucket, eight banks with read-modify-write pipelines, same-word hold, LR/SC reservations, weighted multi-bank arbitration | `make test-smem` (independent reference model) |
+| nk_smem | Tile port with window and address-map checks and a token bucket, eight banks with read-modify-write pipelines, same-word hold, LR/SC reservations, weighted multi-bank arbitration | `make test-smem` (independent reference model), `make formal-smem` (arbitration bound) |
 | nk_axi | Four mesh ports, per-partition queues, 64-ID pool with quotas, weighted issue, same-block hold, interleaved read reassembly, SLVERR/DECERR | `make test-axi` (random AXI slave) |
-| nk_part | AXI4-Lite port, partition tables with shadow commit and quiesce, timers, IPIs, barriers, boot control, interrupt routing, error log, mesh endpoint | `make test-part` |
+| nk_part | AXI4-Lite port, partition tables with shadow commit and quiesce, timers, IPIs, barriers, boot control, interrupt routing, error log, mesh endpoint | `make test-part`, `make formal-part` (commit) |
 | nk_core | RV64IMA_Zicsr, M and U modes, PMP, 16 KiB instruction cache, branch history table, four outstanding loads, precise traps, vector dispatch | `make test-core` (harness with a tile-port model) |
 | nk_lane, nk_xlane | VRF slice, SIMD ALU with fixed point, three-stage MAC, divider, reduction tree, slide network, lane map; per lane a test register, input multiplexer, idle counter, test clock selector and compare; whole-slice copy; fence, copy and map switch of a spare takeover (nk_xlane_spare) | `make test-lane` (independent C model over DPI) |
 | nk_vseq, nk_vlsu | Decode and legality, vtype/vl, queue, chaining in elements, EEW record and reshuffle, unit-stride/mask/whole-register accesses, element check and vstart restart | `make test-top` (vector programs on the cluster) |
@@ -89,7 +89,9 @@ elaborates the design in Yosys and fails on a latch other than the clock
 gate's, a combinational loop, or an undriven or multiply driven net, and
 `make mutants` plants the faults of `dv/mutants/mutants.tsv` in copies of the
 RTL and checks that their tests catch them. `make model` runs the Murphi
-protocol models with rumur (outside CI).
+protocol models with rumur (outside CI). `make formal` runs the SymbiYosys
+proofs listed in `dv/formal/proofs.txt` and fails on a proof that fails or
+does not finish within its time limit (Nootka-MC Verification, Section 3).
 
 The tools are those of the rtl-flow machine: Verilator 5.052, slang, Yosys
 with read_slang, rumur, gcc-riscv64-unknown-elf and QEMU. `.ci/run` installs
@@ -123,6 +125,7 @@ The figures below were measured by the make targets named.
 | Victim's worst remote 64-byte read, loaded against unloaded | Tile memory 99 against 91 cycles (1.09x), DRAM 138 against 138 (1.00x); target at most 2x | `make svc` |
 | Mesh protocol model | 2,155,674 states, no error | `make model` |
 | Bank pipeline model | 4,184,870 states, no error | `make model` |
+| SymbiYosys proofs and covers (Nootka-MC Verification, Section 3) | 13 proved, none failed or undecided, in 22 minutes of wall time and 32 of CPU time on the shared machine | `make formal` |
 
 Synthesis figures follow, in ASAP7 cells and slow-corner setup slack before
 placement, from `make synth-<unit>` with the area mapping unless noted.
@@ -214,8 +217,14 @@ The following are not built, not measured, or built and failing.
   cluster part of `make test-top` alone is estimated at about 15 minutes at
   eight runs at once on an idle machine (doc/verification.rst), after a
   cluster build of about six minutes with nk_tile as a hierarchical block.
-- The formal proof of the router arbiter runs outside CI (`make
-  formal-rtr`); no starvation bound is proved for the router as a whole.
+- The router's wait bounds (655 and 67 cycles) are derived by hand from the
+  allocator lemmas that `make formal-rtr` proves, and asserted in simulation;
+  no tool proves them on the whole allocator. A proof of flit order through a
+  whole router did not finish, so order is proved for the input port and the
+  allocator separately. Deadlock freedom of the mesh is argued, not proved.
+- The bank arbitration bound is proved in two lemmas for weights 0 and 1
+  (`make formal-smem`). The sum that gives the bound is by hand, and no proof
+  covers larger weights.
 - The reference models of the nk_smem and nk_ni tests were written by the
   designers of those units, not independently of them.
 - The planted faults of nk_vseq and nk_vlsu name `make test-top`, whose
