@@ -318,13 +318,19 @@ Both targets are missed. The measured span is eight blocks of each hart,
 about 3,100 cycles, so each test that delays a block's chain costs a
 noticeable share of it.
 
-make lhm-equiv has run 33 of the 82 programs with the aggressive setup so
-far. 30 passed. amo_local and part_sc_local failed with the same failure
-code and number of model mismatches as with the monitor off on the same
-build, and part_block stopped on model mismatches both ways (its strided
-and indexed accesses are not built), at cycle 13,880 with the monitor and
-11,500 without. The other 49 programs have not been run with the monitor
-yet.
+make lhm-equiv has run all 82 programs with the aggressive setup, in two
+parts, with the watchdog at 150,000 cycles (the make target now allows
+three times that). 52 passed against the model. The other 30 failed in the
+same way with the monitor off on the same build: 25 of them are listed for
+their cluster check in dv/tests/cases/known_issues.txt, and vec_lmul_int,
+vec_lmul_mask, vec_lmul_wide, vec_reduce and vec_slide reach the watchdog
+with the monitor off as well, with the same number of model mismatches
+(none for the vec_lmul programs, 45 and 143 for the others). Only
+amo_local, part_sc_local, vec_reduce, vec_slide and vec_lmul_* were rerun
+with the monitor off for this comparison; for the listed programs the
+known issue is taken as the monitor-off result. The monitor made 3,145
+visits in the second part alone. In the long programs it stops once its
+ring and table are full, after about 4,350 entries.
 
 4 Partition service targets
 ===========================

@@ -184,8 +184,7 @@ The following are not built, not measured, or built and failing.
   and loses 4.53% of it with nk_lhm at its shortest interval (target 1%).
 - The testbench's wear-out model forces the answer of a worn lane, not its
   result, so the lane's own compare is not exercised at the top level; the
-  specification names no point inside nk_lane for it. `make lhm-equiv` has
-  run 33 of the 82 programs.
+  specification names no point inside nk_lane for it.
 - The arbiter proof (`make formal-rtr`) covers the router arbiter alone; no
   starvation bound is proved for the router or the bank arbiter as a whole.
 - Partitions that share a VC level can stall each other at nk_axi's ejection
