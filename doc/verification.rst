@@ -628,3 +628,93 @@ nk_rtr_alloc, about 6 minutes of CPU each). The proofs
 that are not run by make formal are turn_length (no result in 40 minutes),
 first_source with weights up to 3 (no result in 40 minutes) and
 nk_rtr_order.sby (Subsection 3.4).
+
+4 Lane health monitor on the cluster
+====================================
+
+The monitor is tested at the top level through its ports only: the clock
+controller, the temperature sensor and lane wear-out are testbench models
+(dv/tb/nk_tb_clkctl.sv, nk_tb_temp.sv, nk_tb_wear.sv), and the safety
+partition's software in each program reads the history ring and takes the
+monitor's interrupts. The models, plusargs and scenarios are described in
+Section 7 of the document Nootka-MC Top-Level Verification (dv/tb). Every
+run is also a cluster check, so the retire streams and the final memory are
+compared with the model, which has no nk_lhm, and must agree.
+
+Every cluster run of the present build stops at its second cycle after
+reset in the bound checker nk_tile_fence_chk (see the known issues). The
+runs below were therefore made on builds that leave that checker out and
+are otherwise the same. The scenarios of make lhm-top are listed in the
+following table.
+
+=============  ======  =================================================================
+Scenario       Result  Run
+=============  ======  =================================================================
+fast_fail      Pass    11,294 cycles, five visits of the worn lane with a passing retest
+fence_kernel   Pass    78,991 cycles, one fence during the kernels, one interrupt
+spare_bad      Pass    8,151 cycles, UNUSABLE then WORN, SPARE_BAD and EXHAUSTED
+hist_ring      Pass    50,025 cycles, 275 visits, overflow and 400 entries read
+reload         Pass    47,799 cycles, 410 visits, 44 register expectations and the
+                       refused writes
+reset_visit    Pass    21,755 cycles, reset at cycle 6,000 at a fast step, 15 visits
+                       after it
+=============  ======  =================================================================
+
+The FIR kernel was run by make lhm-fir with the monitor off and with the
+shortest setup (TICK 0, interval bounds 0, the other registers at their
+reset values, step 8). Both runs passed against the model. The figures are
+listed in the following table.
+
+================================  ==========================  ==================
+Figure                            Result                      Target
+================================  ==========================  ==================
+MAC rate, monitor off             170.0 MAC/cycle (66.4%)     80% of 256
+MAC rate, shortest interval       162.3 MAC/cycle (63.4%)     None
+Rate lost to the monitor          4.53%                       At most 1%
+================================  ==========================  ==================
+
+Both targets are missed. The measured span is eight blocks of each hart,
+about 3,100 cycles, so each test that delays a block's chain costs a
+noticeable share of it.
+
+make lhm-equiv has run all 82 programs with the aggressive setup, in two
+parts, with the watchdog at 150,000 cycles (the make target now allows
+three times that). 52 passed against the model. The other 30 failed in the
+same way with the monitor off on the same build: 25 of them are listed for
+their cluster check in dv/tests/cases/known_issues.txt, and vec_lmul_int,
+vec_lmul_mask, vec_lmul_wide, vec_reduce and vec_slide reach the watchdog
+with the monitor off as well, with the same number of model mismatches
+(none for the vec_lmul programs, 45 and 143 for the others). Only
+amo_local, part_sc_local, vec_reduce, vec_slide and vec_lmul_* were rerun
+with the monitor off for this comparison; for the listed programs the
+known issue is taken as the monitor-off result. The monitor made 3,145
+visits in the second part alone. In the long programs it stops once its
+ring and table are full, after about 4,350 entries.
+
+5 Partition service targets
+===========================
+
+The fairness and victim latency targets are measured by make svc with the
+programming of Section 11.8 of the specification. Each run also passed its
+comparison with the model (no mismatch, tohost 1), on the cluster RTL
+before nk_lhm was placed, with the DRAM slave at its default timing (ready
+in 70% of cycles, 4 to 60 cycles of latency, 15% of response cycles idle).
+The figures are listed in the following table. Shares are per 4,096-cycle
+window, windows 3 to 10.
+
+===============================  =====================================================  ==========
+Figure                           Result                                                 Target
+===============================  =====================================================  ==========
+Shares, bank scenario            p0 0.392 to 0.407, p1 0.298 to 0.305, p2 0.194 to       5%
+                                 0.205, p3 0.095 to 0.107; worst deviation 6.7%
+Shares, AXI scenario             p0 0.369 to 0.374, p1 0.301 to 0.308, p2 0.214 to       5%
+                                 0.218, p3 0.109 to 0.110; worst deviation 10.3%
+Victim worst latency, bank       91 cycles unloaded, 99 loaded, ratio 1.09              2
+Victim worst latency, DRAM       138 cycles unloaded, 138 loaded, ratio 1.00            2
+===============================  =====================================================  ==========
+
+Both share targets are missed. In the AXI scenario every partition is
+served below its programmed rate (p0 83%, p1 91%, p2 97%, p3 99% of it), the
+same in every window, so the partition with the highest rate loses most of
+its share. In the bank scenario the shares scatter from window to window,
+most for p3, which completes about 85 reads a window.
