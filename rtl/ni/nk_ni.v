@@ -42,6 +42,11 @@ module nk_ni (
     hreq_wdata_o,
     hreq_hart_o,
     hreq_is_hart_o,
+    hnext_valid_o,
+    hnext_op_o,
+    hnext_size_o,
+    hnext_addr_o,
+    hnext_mask_o,
     hrsp_space_o,
     hrsp_valid_i,
     hrsp_status_i,
@@ -100,6 +105,11 @@ module nk_ni (
   output wire [NK_PARTS*NK_BLOCK_W-1:0] hreq_wdata_o;
   output wire [NK_PARTS*NK_HART_W-1:0] hreq_hart_o;
   output wire [NK_PARTS-1:0] hreq_is_hart_o;
+  output wire [NK_PARTS-1:0] hnext_valid_o;
+  output wire [NK_PARTS*NK_OP_W-1:0] hnext_op_o;
+  output wire [NK_PARTS*NK_SIZE_W-1:0] hnext_size_o;
+  output wire [NK_PARTS*NK_PADDR_W-1:0] hnext_addr_o;
+  output wire [NK_PARTS*NK_BLOCK_BYTES-1:0] hnext_mask_o;
   output wire [NK_PARTS-1:0] hrsp_space_o;
   input wire [NK_PARTS-1:0] hrsp_valid_i;
   input wire [NK_PARTS*NK_STATUS_W-1:0] hrsp_status_i;
@@ -267,6 +277,11 @@ module nk_ni (
       .hreq_wdata_o   (hreq_wdata_o),
       .hreq_hart_o    (hreq_hart_o),
       .hreq_is_hart_o (hreq_is_hart_o),
+      .hnext_valid_o  (hnext_valid_o),
+      .hnext_op_o     (hnext_op_o),
+      .hnext_size_o   (hnext_size_o),
+      .hnext_addr_o   (hnext_addr_o),
+      .hnext_mask_o   (hnext_mask_o),
       .space_i        (rsp_space),
       .reserve_o      (reserve),
       .reserve_self_o (reserve_self),

@@ -18,6 +18,11 @@ module nk_ni_home (
     hreq_wdata_o,
     hreq_hart_o,
     hreq_is_hart_o,
+    hnext_valid_o,
+    hnext_op_o,
+    hnext_size_o,
+    hnext_addr_o,
+    hnext_mask_o,
     space_i,
     reserve_o,
     reserve_self_o,
@@ -59,6 +64,11 @@ module nk_ni_home (
   output wire [NK_PARTS*NK_BLOCK_W-1:0] hreq_wdata_o;
   output wire [NK_PARTS*NK_HART_W-1:0] hreq_hart_o;
   output wire [NK_PARTS-1:0] hreq_is_hart_o;
+  output wire [NK_PARTS-1:0] hnext_valid_o;
+  output wire [NK_PARTS*NK_OP_W-1:0] hnext_op_o;
+  output wire [NK_PARTS*NK_SIZE_W-1:0] hnext_size_o;
+  output wire [NK_PARTS*NK_PADDR_W-1:0] hnext_addr_o;
+  output wire [NK_PARTS*NK_BLOCK_BYTES-1:0] hnext_mask_o;
   input wire [NK_PARTS-1:0] space_i;
   output wire [NK_PARTS-1:0] reserve_o;
   output wire [NK_PARTS-1:0] reserve_self_o;
@@ -370,6 +380,19 @@ module nk_ni_home (
       };
       assign hreq_is_hart_o[part] = (node[NK_NODE_X_W-1:0] != NK_X_WEST) &&
                                     (node[NK_NODE_X_W-1:0] != NK_X_EAST);
+
+      // ---------------------------------------------------------------- next entry
+      // The entry that becomes the head after a pop, so that the home can
+      // decode it while the head is being granted.
+      wire slot_n = ~slot_r;
+      wire [NK_OP_W-1:0] next_op = queue_op_q[part][slot_n];
+
+      assign hnext_valid_o[part] = (queue_count_q[part] == 2'd2) && queue_done_q[part][slot_n]
+                                 && (next_op <= NK_OP_AMOMAXU);
+      assign hnext_op_o[part*NK_OP_W+:NK_OP_W] = next_op;
+      assign hnext_size_o[part*NK_SIZE_W+:NK_SIZE_W] = queue_size_q[part][slot_n];
+      assign hnext_addr_o[part*NK_PADDR_W+:NK_PADDR_W] = queue_addr_q[part][slot_n];
+      assign hnext_mask_o[part*NK_BLOCK_BYTES+:NK_BLOCK_BYTES] = queue_mask_q[part][slot_n];
 
       // ---------------------------------------------------------------- response reservation
       assign reserve_o[part] = pop;

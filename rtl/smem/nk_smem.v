@@ -82,6 +82,11 @@ module nk_smem (
     hreq_wdata_i,
     hreq_hart_i,
     hreq_is_hart_i,
+    hnext_valid_i,
+    hnext_op_i,
+    hnext_size_i,
+    hnext_addr_i,
+    hnext_mask_i,
     hrsp_space_i,
     hrsp_valid_o,
     hrsp_status_o,
@@ -198,6 +203,11 @@ module nk_smem (
   input wire [NK_PARTS*NK_BLOCK_W-1:0] hreq_wdata_i;
   input wire [NK_PARTS*NK_HART_W-1:0] hreq_hart_i;
   input wire [NK_PARTS-1:0] hreq_is_hart_i;
+  input wire [NK_PARTS-1:0] hnext_valid_i;
+  input wire [NK_PARTS*NK_OP_W-1:0] hnext_op_i;
+  input wire [NK_PARTS*NK_SIZE_W-1:0] hnext_size_i;
+  input wire [NK_PARTS*NK_PADDR_W-1:0] hnext_addr_i;
+  input wire [NK_PARTS*NK_BLOCK_BYTES-1:0] hnext_mask_i;
   input wire [NK_PARTS-1:0] hrsp_space_i;
   output wire [NK_PARTS-1:0] hrsp_valid_o;
   output wire [NK_PARTS*NK_STATUS_W-1:0] hrsp_status_o;
@@ -408,67 +418,88 @@ module nk_smem (
 
   generate
     for (part = 0; part < NK_PARTS; part = part + 1) begin : g_home
-      wire [NK_PADDR_W-1:0] addr = hreq_addr_i[part*NK_PADDR_W+:NK_PADDR_W];
-      wire [NK_OP_W-1:0] op = hreq_op_i[part*NK_OP_W+:NK_OP_W];
-      wire [NK_SIZE_W-1:0] size = hreq_size_i[part*NK_SIZE_W+:NK_SIZE_W];
-      wire [NK_BLOCK_BYTES-1:0] block_mask = hreq_mask_i[part*NK_BLOCK_BYTES+:NK_BLOCK_BYTES];
-      wire [NK_BANK_W-1:0] first_bank = addr[NK_BANK_LSB+:NK_BANK_W];
-      wire                   mine = (addr[NK_PADDR_W-1:NK_SMEM_SIZE_LOG]
-                                     == NK_SMEM_BASE[NK_PADDR_W-1:NK_SMEM_SIZE_LOG])
-                                    && (addr[NK_SMEM_SIZE_LOG-1:NK_TILE_MEM_LOG] == tile_id_i);
-      wire permitted;
-      wire is_write = (op == NK_OP_WRITE);
-      wire atomic_write = (op == NK_OP_SC) || ((op >= NK_OP_AMOSWAP) && (op <= NK_OP_AMOMAXU));
-      wire [NK_WORD_BYTES-1:0] word_mask = (size == NK_SZ_1) ? (8'h01 << addr[2:0]) :
-                                           (size == NK_SZ_2) ? (8'h03 << addr[2:0]) :
-                                           (size == NK_SZ_4) ? (8'h0f << addr[2:0]) : 8'hff;
-      // Words covered: one for 8 bytes or fewer, else the aligned group
-      wire [   NK_BANKS-1:0] span = (size == NK_SZ_16) ? (8'h03 << {first_bank[2:1], 1'b0}) :
-                                    (size == NK_SZ_32) ? (8'h0f << {first_bank[2], 2'b00}) :
-                                    (size == NK_SZ_64) ? 8'hff : (8'h01 << first_bank);
-      reg [NK_BANKS-1:0] want;
-      reg [NK_BANKS*NK_WORD_BYTES-1:0] masks;
-      reg [COST_W-1:0] cost;
-      reg [NK_WORD_BYTES-1:0] lane_mask;
-      integer lane;
+      wire [NK_WINDOWS*NK_LWIN_W-1:0] bounds = bounds_q[part*NK_WINDOWS*NK_LWIN_W+:NK_WINDOWS*NK_LWIN_W];
+      wire [NK_BANKS-1:0] head_want;
+      wire [NK_BANKS*NK_WORD_BYTES-1:0] head_masks;
+      wire [COST_W-1:0] head_cost;
+      wire head_blocked;
+      wire [NK_BANKS-1:0] next_want;
+      wire [NK_BANKS*NK_WORD_BYTES-1:0] next_masks;
+      wire [COST_W-1:0] next_cost;
+      wire next_blocked;
+      wire unused_next = &{1'b0, next_masks};
 
-      nk_smem_win_local u_win (
-          .bounds_i   (bounds_q[part*NK_WINDOWS*NK_LWIN_W+:NK_WINDOWS*NK_LWIN_W]),
-          .page_i     (addr[NK_PAGE_LSB+:NK_LWIN_LOW_W]),
-          .op_i       (op),
-          .permitted_o(permitted)
+      nk_smem_home_dec u_head (
+          .tile_id_i(tile_id_i),
+          .bounds_i (bounds),
+          .op_i     (hreq_op_i[part*NK_OP_W+:NK_OP_W]),
+          .size_i   (hreq_size_i[part*NK_SIZE_W+:NK_SIZE_W]),
+          .addr_i   (hreq_addr_i[part*NK_PADDR_W+:NK_PADDR_W]),
+          .mask_i   (hreq_mask_i[part*NK_BLOCK_BYTES+:NK_BLOCK_BYTES]),
+          .want_o   (head_want),
+          .masks_o  (head_masks),
+          .cost_o   (head_cost),
+          .blocked_o(head_blocked)
       );
 
-      always @* begin
-        want  = {NK_BANKS{1'b0}};
-        masks = {(NK_BANKS * NK_WORD_BYTES) {1'b0}};
-        cost  = {COST_W{1'b0}};
-        for (lane = 0; lane < NK_BANKS; lane = lane + 1) begin
-          lane_mask = (size > NK_SZ_8) ? block_mask[lane*NK_WORD_BYTES+:NK_WORD_BYTES] : word_mask;
-          masks[lane*NK_WORD_BYTES+:NK_WORD_BYTES] = lane_mask;
-          want[lane] = span[lane] && (!is_write || (lane_mask != {NK_WORD_BYTES{1'b0}}));
-          if (want[lane]) begin
-            cost = cost + ((atomic_write || (is_write && (lane_mask != {NK_WORD_BYTES{1'b1}})))
-                           ? 5'd2 : 5'd1);
-          end
+      nk_smem_home_dec u_next (
+          .tile_id_i(tile_id_i),
+          .bounds_i (bounds),
+          .op_i     (hnext_op_i[part*NK_OP_W+:NK_OP_W]),
+          .size_i   (hnext_size_i[part*NK_SIZE_W+:NK_SIZE_W]),
+          .addr_i   (hnext_addr_i[part*NK_PADDR_W+:NK_PADDR_W]),
+          .mask_i   (hnext_mask_i[part*NK_BLOCK_BYTES+:NK_BLOCK_BYTES]),
+          .want_o   (next_want),
+          .masks_o  (next_masks),
+          .cost_o   (next_cost),
+          .blocked_o(next_blocked)
+      );
+
+      // The NI holds its queue head until the handshake, so the decode of a
+      // request is registered and the bank sees it one cycle after it first
+      // appears, with no path from request fields to a ready. In the cycle
+      // the head is taken, the entry behind it is decoded instead, so a queue
+      // keeps one request a cycle moving.
+      wire taken = hreq_ready_o[part];
+      reg seen_q;
+      reg blocked_q;
+      reg [NK_BANKS-1:0] want_q;
+      reg [NK_ROW_W-1:0] row_q;
+      reg [COST_W-1:0] cost_q;
+
+      always @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          seen_q    <= 1'b0;
+          blocked_q <= 1'b0;
+          want_q    <= {NK_BANKS{1'b0}};
+          row_q     <= {NK_ROW_W{1'b0}};
+          cost_q    <= {COST_W{1'b0}};
+        end else if (taken) begin
+          seen_q    <= hnext_valid_i[part];
+          blocked_q <= next_blocked;
+          want_q    <= next_want;
+          row_q     <= hnext_addr_i[part*NK_PADDR_W+NK_ROW_LSB+:NK_ROW_W];
+          cost_q    <= next_cost;
+        end else begin
+          seen_q    <= hreq_valid_i[part];
+          blocked_q <= head_blocked;
+          want_q    <= head_want;
+          row_q     <= hreq_addr_i[part*NK_PADDR_W+NK_ROW_LSB+:NK_ROW_W];
+          cost_q    <= head_cost;
         end
       end
 
-      wire atomic = (op == NK_OP_LR) || (op == NK_OP_SC)
-                  || ((op >= NK_OP_AMOSWAP) && (op <= NK_OP_AMOMAXU));
-      wire size_ok = !atomic || (size == NK_SZ_4) || (size == NK_SZ_8);
-
-      assign home_blocked[part] = !(permitted && mine && size_ok);
-      assign home_valid[part] = run_q && hreq_valid_i[part] && hrsp_space_i[part] && !home_blocked[part];
-      assign home_want[part*NK_BANKS+:NK_BANKS] = want;
-      assign home_row[part*NK_BANKS*NK_ROW_W+:NK_BANKS*NK_ROW_W] = {NK_BANKS{addr[NK_ROW_LSB+:NK_ROW_W]}};
-      assign home_cost[part*COST_W+:COST_W] = cost;
-      assign home_mask[part*NK_BANKS*NK_WORD_BYTES+:NK_BANKS*NK_WORD_BYTES] = masks;
+      assign home_blocked[part] = blocked_q;
+      assign home_valid[part] = run_q && seen_q && hrsp_space_i[part] && !blocked_q;
+      assign home_want[part*NK_BANKS+:NK_BANKS] = want_q;
+      assign home_row[part*NK_BANKS*NK_ROW_W+:NK_BANKS*NK_ROW_W] = {NK_BANKS{row_q}};
+      assign home_cost[part*COST_W+:COST_W] = cost_q;
+      assign home_mask[part*NK_BANKS*NK_WORD_BYTES+:NK_BANKS*NK_WORD_BYTES] = head_masks;
 
       // A blocked request is taken at once, changes no memory and is
       // answered with ACCESS in the same slot as a granted one.
-      assign hreq_ready_o[part] = run_q && hreq_valid_i[part] && hrsp_space_i[part]
-                                && (home_blocked[part] || grant[TPORT_SRCS+part]);
+      assign hreq_ready_o[part] = run_q && seen_q && hrsp_space_i[part]
+                                && (blocked_q || grant[TPORT_SRCS+part]);
     end
   endgenerate
 

@@ -213,6 +213,7 @@ module nk_smem_tport (
     endcase
   endfunction
 
+  // ---------------------------------------------------------------- core decode
   wire d_smem = is_smem(dreq_addr_i[NK_PADDR_W-1:NK_SMEM_SIZE_LOG]);
   wire d_local = d_smem && (dreq_addr_i[NK_SMEM_SIZE_LOG-1:NK_TILE_MEM_LOG] == tile_id_i);
   wire d_mapped = is_ctrl(
@@ -223,12 +224,17 @@ module nk_smem_tport (
   wire d_atomic = (dreq_op_i == NK_OP_LR) || (dreq_op_i == NK_OP_SC)
                 || ((dreq_op_i >= NK_OP_AMOSWAP) && (dreq_op_i <= NK_OP_AMOMAXU));
   wire d_permitted;
+  wire [NK_WORD_BYTES-1:0] d_mask = byte_mask(dreq_size_i, dreq_addr_i[2:0]);
+  wire d_rmw = d_atomic || ((dreq_op_i == NK_OP_WRITE) && (d_mask != 8'hff));
+  wire [COST_W-1:0] d_cost = d_rmw ? 5'd2 : 5'd1;
 
+  // ---------------------------------------------------------------- refill decode
   wire i_smem = is_smem(ireq_addr_i[NK_PADDR_W-1:NK_SMEM_SIZE_LOG]);
   wire i_local = i_smem && (ireq_addr_i[NK_SMEM_SIZE_LOG-1:NK_TILE_MEM_LOG] == tile_id_i);
   wire i_mapped = i_smem || is_dram(ireq_addr_i);
   wire i_permitted;
 
+  // ---------------------------------------------------------------- vector local decode
   // The last word stays in this tile memory when the word offset does not
   // carry out of the tile, so only the offset is added.
   localparam OFFSET_W = NK_TILE_MEM_LOG - 3;
@@ -242,6 +248,38 @@ module nk_smem_tport (
   wire vl_first_permitted;
   wire vl_last_permitted;
 
+  wire [NK_BANK_W-1:0] vl_bank = vlreq_addr_i[NK_BANK_LSB+:NK_BANK_W];
+  reg [NK_BANKS-1:0] vl_want;
+  reg [NK_BANKS*NK_WORD_BYTES-1:0] vl_masks;
+  reg [NK_BANKS*NK_WORD_W-1:0] vl_words;
+  reg [COST_W-1:0] vl_cost;
+  reg [COST_W-1:0] vl_words_used;
+  reg [NK_BANK_W-1:0] vl_word_index;
+  reg [NK_WORD_BYTES-1:0] vl_word_mask;
+
+  always @* begin : vector_map
+    integer bank;
+    vl_want       = {NK_BANKS{1'b0}};
+    vl_masks      = {(NK_BANKS * NK_WORD_BYTES) {1'b0}};
+    vl_words      = {(NK_BANKS * NK_WORD_W) {1'b0}};
+    vl_cost       = {COST_W{1'b0}};
+    vl_words_used = {COST_W{1'b0}};
+    for (bank = 0; bank < NK_BANKS; bank = bank + 1) begin
+      vl_word_index = bank[NK_BANK_W-1:0] - vl_bank;
+      vl_word_mask = vlreq_mask_i[vl_word_index*NK_WORD_BYTES+:NK_WORD_BYTES];
+      // A written word with no enabled byte is not accessed at all
+      vl_want[bank] = ({1'b0, vl_word_index} < vlreq_count_i)
+                    && (!vlreq_we_i || (vl_word_mask != {NK_WORD_BYTES{1'b0}}));
+      vl_masks[bank*NK_WORD_BYTES+:NK_WORD_BYTES] = vl_word_mask;
+      vl_words[bank*NK_WORD_W+:NK_WORD_W] = vlreq_wdata_i[vl_word_index*NK_WORD_W+:NK_WORD_W];
+      if (vl_want[bank]) begin
+        vl_words_used = vl_words_used + 1'b1;
+        vl_cost = vl_cost + ((vlreq_we_i && (vl_word_mask != {NK_WORD_BYTES{1'b1}})) ? 5'd2 : 5'd1);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- vector remote decode
   wire vr_mapped = is_smem(vrreq_addr_i[NK_PADDR_W-1:NK_SMEM_SIZE_LOG]) || is_dram(vrreq_addr_i);
   wire vr_permitted;
 
@@ -292,10 +330,128 @@ module nk_smem_tport (
   wire vr_known = (vrreq_op_i == NK_OP_READ) || (vrreq_op_i == NK_OP_WRITE);
   wire vr_fault = !vr_known || !vr_mapped || !vr_permitted;
 
+  // ---------------------------------------------------------------- request registers
+  // The core and nk_vlsu local requests are taken into a register and
+  // compete for the banks from there, so no ready depends on the address
+  // of the request it answers. Refill and remote vector requests are held
+  // by their requester until the handshake, so only their decode is
+  // registered, and the handshake comes at the earliest one cycle after the
+  // request appears.
+  wire d_leave;
+  wire vl_leave;
+  wire d_take = dreq_valid_i && dreq_ready_o && !d_fault && !dreq_check_i;
+  wire vl_take = vlreq_valid_i && vlreq_ready_o && !vl_fault;
+
+  reg d_full_q;
+  reg d_local_q;
+  reg [NK_OP_W-1:0] d_op_q;
+  reg [NK_SIZE_W-1:0] d_size_q;
+  reg [NK_PADDR_W-1:0] d_addr_q;
+  reg [NK_LOAD_ID_W-1:0] d_id_q;
+  reg [NK_WORD_BYTES-1:0] d_mask_q;
+  reg [COST_W-1:0] d_cost_q;
+  reg [NK_WORD_W-1:0] d_wdata_q;
+
+  reg vl_full_q;
+  reg vl_we_q;
+  reg [NK_BANKS-1:0] vl_want_q;
+  reg [NK_BANK_W-1:0] vl_bank_q;
+  reg [NK_ROW_W-1:0] vl_row_q;
+  reg [COST_W-1:0] vl_cost_q;
+  reg [COST_W-1:0] vl_used_q;
+  reg [NK_BANKS*NK_WORD_BYTES-1:0] vl_masks_q;
+  reg [NK_BANKS*NK_WORD_W-1:0] vl_words_q;
+
+  reg i_seen_q;
+  reg i_fault_q;
+  reg i_local_q;
+  reg [NK_ROW_W-1:0] i_row_q;
+  reg vr_seen_q;
+  reg vr_fault_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d_full_q   <= 1'b0;
+      d_local_q  <= 1'b0;
+      d_op_q     <= NK_OP_READ;
+      d_size_q   <= {NK_SIZE_W{1'b0}};
+      d_addr_q   <= {NK_PADDR_W{1'b0}};
+      d_id_q     <= {NK_LOAD_ID_W{1'b0}};
+      d_mask_q   <= {NK_WORD_BYTES{1'b0}};
+      d_cost_q   <= {COST_W{1'b0}};
+      vl_full_q  <= 1'b0;
+      vl_we_q    <= 1'b0;
+      vl_want_q  <= {NK_BANKS{1'b0}};
+      vl_bank_q  <= {NK_BANK_W{1'b0}};
+      vl_row_q   <= {NK_ROW_W{1'b0}};
+      vl_cost_q  <= {COST_W{1'b0}};
+      vl_used_q  <= {COST_W{1'b0}};
+      i_seen_q   <= 1'b0;
+      i_fault_q  <= 1'b0;
+      i_local_q  <= 1'b0;
+      i_row_q    <= {NK_ROW_W{1'b0}};
+      vr_seen_q  <= 1'b0;
+      vr_fault_q <= 1'b0;
+    end else begin
+      d_full_q <= d_take || (d_full_q && !d_leave);
+      if (d_take) begin
+        d_local_q <= d_local;
+        d_op_q    <= dreq_op_i;
+        d_size_q  <= dreq_size_i;
+        d_addr_q  <= dreq_addr_i;
+        d_id_q    <= dreq_id_i;
+        d_mask_q  <= d_mask;
+        d_cost_q  <= d_cost;
+      end
+
+      vl_full_q <= vl_take || (vl_full_q && !vl_leave);
+      if (vl_take) begin
+        vl_we_q   <= vlreq_we_i;
+        vl_want_q <= vl_want;
+        vl_bank_q <= vl_bank;
+        vl_row_q  <= vlreq_addr_i[NK_ROW_LSB+:NK_ROW_W];
+        vl_cost_q <= vl_cost;
+        vl_used_q <= vl_words_used;
+      end
+
+      i_seen_q   <= ireq_valid_i && !ireq_ready_o;
+      i_fault_q  <= i_fault;
+      i_local_q  <= i_local;
+      i_row_q    <= ireq_addr_i[NK_ROW_LSB+:NK_ROW_W];
+      vr_seen_q  <= vrreq_valid_i && !vrreq_ready_o;
+      vr_fault_q <= vr_fault;
+    end
+  end
+
+  // Wide data is loaded through a clock gate rather than an enable per bit
+  wire d_data_clk;
+  wire vl_data_clk;
+
+  nk_clk_gate u_gate_core (
+      .clk_i(clk_i),
+      .en_i (d_take),
+      .clk_o(d_data_clk)
+  );
+
+  nk_clk_gate u_gate_vector (
+      .clk_i(clk_i),
+      .en_i (vl_take),
+      .clk_o(vl_data_clk)
+  );
+
+  always @(posedge d_data_clk) begin
+    d_wdata_q <= dreq_wdata_i;
+  end
+
+  always @(posedge vl_data_clk) begin
+    vl_masks_q <= vl_masks;
+    vl_words_q <= vl_words;
+  end
+
   assign dreq_fault_o  = d_fault;
-  assign ireq_fault_o  = i_fault;
+  assign ireq_fault_o  = i_fault_q;
   assign vlreq_fault_o = vl_fault;
-  assign vrreq_fault_o = vr_fault;
+  assign vrreq_fault_o = vr_fault_q;
 
   // ---------------------------------------------------------------- regulator
   wire [NK_RATE_W-1:0] port_rate = cfg_own_i[NK_CFG_P_PRATE_LSB+:NK_RATE_W];
@@ -325,69 +481,35 @@ module nk_smem_tport (
                          && (level >= {{(TOKEN_W - NK_RATE_FRAC - COST_W) {1'b0}}, cost}));
   endfunction
 
-  // ---------------------------------------------------------------- core source
-  wire [NK_BANK_W-1:0] d_bank = dreq_addr_i[NK_BANK_LSB+:NK_BANK_W];
-  wire [NK_ROW_W-1:0] d_row = dreq_addr_i[NK_ROW_LSB+:NK_ROW_W];
-  wire [NK_WORD_BYTES-1:0] d_mask = byte_mask(dreq_size_i, dreq_addr_i[2:0]);
-  wire d_rmw = d_atomic || ((dreq_op_i == NK_OP_WRITE) && (d_mask != 8'hff));
-  wire [COST_W-1:0] d_cost = d_rmw ? 5'd2 : 5'd1;
   wire d_afford = afford(port_enable, token_words, 5'd1);
-
-  // ---------------------------------------------------------------- refill source
-  wire [NK_ROW_W-1:0] i_row = ireq_addr_i[NK_ROW_LSB+:NK_ROW_W];
   wire i_afford = afford(port_enable, token_words, 5'd8);
+  wire vl_afford = afford(port_enable, token_words, vl_used_q);
 
-  // ---------------------------------------------------------------- vector local source
-  wire [NK_BANK_W-1:0] vl_bank = vlreq_addr_i[NK_BANK_LSB+:NK_BANK_W];
-  wire [NK_ROW_W-1:0] vl_row = vlreq_addr_i[NK_ROW_LSB+:NK_ROW_W];
-  wire [NK_ROW_W-1:0] vl_row_next = vl_row + 1'b1;
-  reg [NK_BANKS-1:0] vl_want;
+  // ---------------------------------------------------------------- arbiter requests
+  wire [NK_BANK_W-1:0] d_bank = d_addr_q[NK_BANK_LSB+:NK_BANK_W];
+  wire [NK_ROW_W-1:0] d_row = d_addr_q[NK_ROW_LSB+:NK_ROW_W];
+  wire [NK_ROW_W-1:0] vl_row_next = vl_row_q + 1'b1;
+  wire [NK_OP_W-1:0] vl_op_q = vl_we_q ? NK_OP_WRITE : NK_OP_READ;
   reg [NK_BANKS*NK_ROW_W-1:0] vl_rows;
-  reg [NK_BANKS*NK_WORD_BYTES-1:0] vl_masks;
-  reg [NK_BANKS*NK_WORD_W-1:0] vl_words;
-  reg [COST_W-1:0] vl_cost;
-  reg [COST_W-1:0] vl_words_used;
-  reg [NK_BANK_W-1:0] vl_word_index;
-  reg [NK_WORD_BYTES-1:0] vl_word_mask;
 
-  always @* begin : vector_map
+  always @* begin : vector_rows
     integer bank;
-    vl_want       = {NK_BANKS{1'b0}};
-    vl_rows       = {(NK_BANKS * NK_ROW_W) {1'b0}};
-    vl_masks      = {(NK_BANKS * NK_WORD_BYTES) {1'b0}};
-    vl_words      = {(NK_BANKS * NK_WORD_W) {1'b0}};
-    vl_cost       = {COST_W{1'b0}};
-    vl_words_used = {COST_W{1'b0}};
     for (bank = 0; bank < NK_BANKS; bank = bank + 1) begin
-      vl_word_index = bank[NK_BANK_W-1:0] - vl_bank;
-      vl_word_mask = vlreq_mask_i[vl_word_index*NK_WORD_BYTES+:NK_WORD_BYTES];
-      // A written word with no enabled byte is not accessed at all
-      vl_want[bank] = ({1'b0, vl_word_index} < vlreq_count_i)
-                    && (!vlreq_we_i || (vl_word_mask != {NK_WORD_BYTES{1'b0}}));
-      vl_rows[bank*NK_ROW_W+:NK_ROW_W] = (bank[NK_BANK_W-1:0] < vl_bank) ? vl_row_next : vl_row;
-      vl_masks[bank*NK_WORD_BYTES+:NK_WORD_BYTES] = vl_word_mask;
-      vl_words[bank*NK_WORD_W+:NK_WORD_W] = vlreq_wdata_i[vl_word_index*NK_WORD_W+:NK_WORD_W];
-      if (vl_want[bank]) begin
-        vl_words_used = vl_words_used + 1'b1;
-        vl_cost = vl_cost + ((vlreq_we_i && (vl_word_mask != {NK_WORD_BYTES{1'b1}})) ? 5'd2 : 5'd1);
-      end
+      vl_rows[bank*NK_ROW_W+:NK_ROW_W] = (bank[NK_BANK_W-1:0] < vl_bank_q) ? vl_row_next : vl_row_q;
     end
   end
 
-  wire vl_afford = afford(port_enable, token_words, vl_words_used);
-
-  // ---------------------------------------------------------------- arbiter requests
-  wire d_bid = run_i && dreq_valid_i && !dreq_check_i && !d_fault && d_local && d_afford;
-  wire i_bid = run_i && ireq_valid_i && !i_fault && i_local && i_afford;
-  wire vl_bid = run_i && vlreq_valid_i && !vl_fault && vl_afford;
+  wire d_bid = run_i && d_full_q && d_local_q && d_afford;
+  wire i_bid = run_i && i_seen_q && !i_fault_q && i_local_q && i_afford;
+  wire vl_bid = run_i && vl_full_q && vl_afford;
 
   assign src_valid_o = {vl_bid, i_bid, d_bid};
-  assign src_want_o  = {vl_want, {NK_BANKS{1'b1}}, {{(NK_BANKS - 1) {1'b0}}, 1'b1} << d_bank};
-  assign src_row_o   = {vl_rows, {NK_BANKS{i_row}}, {NK_BANKS{d_row}}};
-  assign src_cost_o  = {vl_cost, 5'd8, d_cost};
-  assign src_op_o    = {vl_op, NK_OP_FETCH, dreq_op_i};
-  assign src_mask_o  = {vl_masks, {NK_BLOCK_BYTES{1'b0}}, {NK_BANKS{d_mask}}};
-  assign src_wdata_o = {vl_words, {NK_BLOCK_W{1'b0}}, {NK_BANKS{dreq_wdata_i}}};
+  assign src_want_o  = {vl_want_q, {NK_BANKS{1'b1}}, {{(NK_BANKS - 1) {1'b0}}, 1'b1} << d_bank};
+  assign src_row_o   = {vl_rows, {NK_BANKS{i_row_q}}, {NK_BANKS{d_row}}};
+  assign src_cost_o  = {vl_cost_q, 5'd8, d_cost_q};
+  assign src_op_o    = {vl_op_q, NK_OP_FETCH, d_op_q};
+  assign src_mask_o  = {vl_masks_q, {NK_BLOCK_BYTES{1'b0}}, {NK_BANKS{d_mask_q}}};
+  assign src_wdata_o = {vl_words_q, {NK_BLOCK_W{1'b0}}, {NK_BANKS{d_wdata_q}}};
 
   // ---------------------------------------------------------------- token bucket
   wire [TOKEN_W-1:0] token_refill = token_level + {{(TOKEN_W - NK_RATE_W) {1'b0}}, port_rate};
@@ -406,7 +528,7 @@ module nk_smem_tport (
     end else begin
       tokens_q        <= token_capped;
       charged_q       <= grant_i;
-      charged_words_q <= vl_words_used;
+      charged_words_q <= vl_used_q;
     end
   end
 
@@ -414,9 +536,9 @@ module nk_smem_tport (
   // The selection is kept while the NI has not taken the request, so the
   // payload stays stable until the handshake.
   wire [SRCS-1:0] remote_bid;
-  assign remote_bid[0] = run_i && dreq_valid_i && !dreq_check_i && !d_fault && !d_local;
-  assign remote_bid[1] = run_i && ireq_valid_i && !i_fault && !i_local;
-  assign remote_bid[2] = run_i && vrreq_valid_i && !vr_fault;
+  assign remote_bid[0] = run_i && d_full_q && !d_local_q;
+  assign remote_bid[1] = run_i && i_seen_q && !i_fault_q && !i_local_q;
+  assign remote_bid[2] = run_i && vr_seen_q && !vr_fault_q;
 
   reg       lock_q;
   reg [1:0] lock_src_q;
@@ -458,20 +580,20 @@ module nk_smem_tport (
   end
 
   // Core data placed in block lanes
-  wire [NK_BLOCK_BYTES-1:0] d_block_mask = {{(NK_BLOCK_BYTES - NK_WORD_BYTES) {1'b0}}, d_mask}
+  wire [NK_BLOCK_BYTES-1:0] d_block_mask = {{(NK_BLOCK_BYTES - NK_WORD_BYTES) {1'b0}}, d_mask_q}
                                           << {d_bank, 3'b000};
-  wire [NK_BLOCK_W-1:0] d_block_data = {NK_BANKS{dreq_wdata_i}};
+  wire [NK_BLOCK_W-1:0] d_block_data = {NK_BANKS{d_wdata_q}};
 
   assign tpreq_valid_o = remote_any;
   assign tpreq_src_o   = (remote_sel == 2'd0) ? NK_SRC_CORE :
                          (remote_sel == 2'd1) ? NK_SRC_IFETCH : NK_SRC_VLSU;
-  assign tpreq_id_o    = (remote_sel == 2'd0) ? {{(NK_TAG_W - NK_LOAD_ID_W) {1'b0}}, dreq_id_i} :
+  assign tpreq_id_o    = (remote_sel == 2'd0) ? {{(NK_TAG_W - NK_LOAD_ID_W) {1'b0}}, d_id_q} :
                          (remote_sel == 2'd1) ? {NK_TAG_W{1'b0}} : vrreq_id_i;
-  assign tpreq_op_o    = (remote_sel == 2'd0) ? dreq_op_i :
+  assign tpreq_op_o    = (remote_sel == 2'd0) ? d_op_q :
                          (remote_sel == 2'd1) ? NK_OP_FETCH : vrreq_op_i;
-  assign tpreq_size_o  = (remote_sel == 2'd0) ? dreq_size_i :
+  assign tpreq_size_o  = (remote_sel == 2'd0) ? d_size_q :
                          (remote_sel == 2'd1) ? NK_SZ_64 : vrreq_size_i;
-  assign tpreq_addr_o  = (remote_sel == 2'd0) ? dreq_addr_i :
+  assign tpreq_addr_o  = (remote_sel == 2'd0) ? d_addr_q :
                          (remote_sel == 2'd1) ? ireq_addr_i : vrreq_addr_i;
   assign tpreq_mask_o  = (remote_sel == 2'd0) ? d_block_mask :
                          (remote_sel == 2'd1) ? {NK_BLOCK_BYTES{1'b0}} : vrreq_mask_i;
@@ -483,10 +605,13 @@ module nk_smem_tport (
   wire remote_refill = remote_fire && (remote_sel == 2'd1);
   wire remote_vector = remote_fire && (remote_sel == 2'd2);
 
-  assign dreq_ready_o  = run_i && (d_fault || dreq_check_i || grant_i[0] || remote_core);
-  assign ireq_ready_o  = run_i && (i_fault || grant_i[1] || remote_refill);
-  assign vlreq_ready_o = run_i && (vl_fault || grant_i[2]);
-  assign vrreq_ready_o = run_i && (vr_fault || remote_vector);
+  assign d_leave       = grant_i[0] || remote_core;
+  assign vl_leave      = grant_i[2];
+
+  assign dreq_ready_o  = run_i && (!d_full_q || d_leave);
+  assign ireq_ready_o  = run_i && i_seen_q && (i_fault_q || grant_i[1] || remote_refill);
+  assign vlreq_ready_o = run_i && (!vl_full_q || vl_leave);
+  assign vrreq_ready_o = run_i && vr_seen_q && (vr_fault_q || remote_vector);
 
   // ---------------------------------------------------------------- local responses
   reg                           core_p1_q;
@@ -531,17 +656,17 @@ module nk_smem_tport (
     end else begin
       core_p1_q        <= grant_i[0];
       core_p2_q        <= core_p1_q;
-      core_store_p1_q  <= dreq_op_i == NK_OP_WRITE;
+      core_store_p1_q  <= d_op_q == NK_OP_WRITE;
       core_store_p2_q  <= core_store_p1_q;
-      core_id_p1_q     <= dreq_id_i;
+      core_id_p1_q     <= d_id_q;
       core_id_p2_q     <= core_id_p1_q;
       core_bank_p1_q   <= d_bank;
       core_bank_p2_q   <= core_bank_p1_q;
       refill_p1_q      <= grant_i[1];
       refill_p2_q      <= refill_p1_q;
-      vector_p1_q      <= grant_i[2] && !vlreq_we_i;
+      vector_p1_q      <= grant_i[2] && !vl_we_q;
       vector_p2_q      <= vector_p1_q;
-      vector_bank_p1_q <= vl_bank;
+      vector_bank_p1_q <= vl_bank_q;
       vector_bank_p2_q <= vector_bank_p1_q;
       if (refill_p2_q) begin
         refill_beat_q <= 2'd1;
@@ -550,8 +675,8 @@ module nk_smem_tport (
         refill_beat_q <= refill_beat_q + 2'd1;
         refill_line_q <= refill_line_q >> BEAT_DW;
       end
-      if (remote_core && (dreq_op_i != NK_OP_WRITE)) begin
-        remote_half_q[dreq_id_i] <= dreq_addr_i[NK_BANK_LSB];
+      if (remote_core && (d_op_q != NK_OP_WRITE)) begin
+        remote_half_q[d_id_q] <= d_addr_q[NK_BANK_LSB];
       end
     end
   end

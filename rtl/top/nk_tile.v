@@ -290,6 +290,11 @@ module nk_tile (
   wire [    NK_PARTS*NK_BLOCK_W-1:0] hreq_wdata;
   wire [     NK_PARTS*NK_HART_W-1:0] hreq_hart;
   wire [               NK_PARTS-1:0] hreq_is_hart;
+  wire [               NK_PARTS-1:0] hnext_valid;
+  wire [       NK_PARTS*NK_OP_W-1:0] hnext_op;
+  wire [     NK_PARTS*NK_SIZE_W-1:0] hnext_size;
+  wire [    NK_PARTS*NK_PADDR_W-1:0] hnext_addr;
+  wire [NK_PARTS*NK_BLOCK_BYTES-1:0] hnext_mask;
   wire [               NK_PARTS-1:0] hrsp_space;
   wire [               NK_PARTS-1:0] hrsp_valid;
   wire [   NK_PARTS*NK_STATUS_W-1:0] hrsp_status;
@@ -730,6 +735,11 @@ module nk_tile (
       .hreq_wdata_i      (hreq_wdata),
       .hreq_hart_i       (hreq_hart),
       .hreq_is_hart_i    (hreq_is_hart),
+      .hnext_valid_i     (hnext_valid),
+      .hnext_op_i        (hnext_op),
+      .hnext_size_i      (hnext_size),
+      .hnext_addr_i      (hnext_addr),
+      .hnext_mask_i      (hnext_mask),
       .hrsp_space_i      (hrsp_space),
       .hrsp_valid_o      (hrsp_valid),
       .hrsp_status_o     (hrsp_status),
@@ -786,6 +796,11 @@ module nk_tile (
       .hreq_wdata_o          (hreq_wdata),
       .hreq_hart_o           (hreq_hart),
       .hreq_is_hart_o        (hreq_is_hart),
+      .hnext_valid_o         (hnext_valid),
+      .hnext_op_o            (hnext_op),
+      .hnext_size_o          (hnext_size),
+      .hnext_addr_o          (hnext_addr),
+      .hnext_mask_o          (hnext_mask),
       .hrsp_space_o          (hrsp_space),
       .hrsp_valid_i          (hrsp_valid),
       .hrsp_status_i         (hrsp_status),

@@ -10,6 +10,7 @@ module nk_smem_chk (
     input logic          dreq_valid_i,
     input logic          dreq_ready_o,
     input logic          dreq_fault_o,
+    input logic          dreq_take,
     input logic [ 112:0] dreq_payload,
     input logic          drsp_valid_o,
     input logic          ireq_valid_i,
@@ -92,10 +93,10 @@ module nk_smem_chk (
   else $error("home request dropped before ready");
 
   // ---------------------------------------------------------------- faults and reset
-  a_fault_no_grant :
+  a_fault_not_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (dreq_valid_i && dreq_fault_o) |-> !grant[0])
-  else $error("blocked core request reached a bank");
+      (dreq_valid_i && dreq_fault_o) |-> !dreq_take)
+  else $error("blocked core request taken into the request register");
 
   a_idle_before_run :
   assert property (@(posedge clk_i)
@@ -106,17 +107,17 @@ module nk_smem_chk (
   // ---------------------------------------------------------------- local response timing
   a_core_rsp :
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant[0] |-> ##2 drsp_valid_o)
-  else $error("local core response not two cycles after the handshake");
+  else $error("local core response not two cycles after the grant");
 
   a_refill_rsp :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       grant[1] |-> ##2 (irsp_valid_o && (irsp_beat_o == 2'd0)))
-  else $error("local refill beat 0 not two cycles after the handshake");
+  else $error("local refill beat 0 not two cycles after the grant");
 
   a_vector_rsp :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (grant[2] && !vlreq_we_i) |-> ##2 vlrsp_valid_o)
-  else $error("local vector read data not two cycles after the handshake");
+  else $error("local vector read data not two cycles after the grant");
 
   a_home_space :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ((hreq_ready_o & ~hrsp_space_i) == 4'b0))

@@ -148,6 +148,11 @@ module nk_smem_tb;
   logic [2047:0] hreq_wdata = 0;
   logic [  15:0] hreq_hart = 0;
   logic [   3:0] hreq_is_hart = 0;
+  logic [   3:0] hnext_valid = 0;
+  logic [  15:0] hnext_op = 0;
+  logic [  11:0] hnext_size = 0;
+  logic [ 159:0] hnext_addr = 0;
+  logic [ 255:0] hnext_mask = 0;
   logic [   3:0] hrsp_space = 0;
   logic [   3:0] hrsp_valid;
   logic [   7:0] hrsp_status;
@@ -242,6 +247,11 @@ module nk_smem_tb;
       .hreq_wdata_i      (hreq_wdata),
       .hreq_hart_i       (hreq_hart),
       .hreq_is_hart_i    (hreq_is_hart),
+      .hnext_valid_i     (hnext_valid),
+      .hnext_op_i        (hnext_op),
+      .hnext_size_i      (hnext_size),
+      .hnext_addr_i      (hnext_addr),
+      .hnext_mask_i      (hnext_mask),
       .hrsp_space_i      (hrsp_space),
       .hrsp_valid_o      (hrsp_valid),
       .hrsp_status_o     (hrsp_status),
@@ -343,6 +353,9 @@ module nk_smem_tb;
   beat_t                   ni_beats                 [    $];
 
   core_req_t               core_cur;
+  core_req_t               core_pend                [    $];
+  int                      core_pend_id             [    $];
+  vl_req_t                 vl_pend                  [    $];
   vl_req_t                 vl_cur;
   vr_req_t                 vr_cur;
   home_req_t               home_cur                 [PARTS];
@@ -518,6 +531,17 @@ module nk_smem_tb;
         end
       end
 
+      // entry behind each home queue head, as the NI shows it
+      for (int p = 0; p < PARTS; p++) begin
+        hnext_valid[p] <= home_q[p].size() > 0;
+        if (home_q[p].size() > 0) begin
+          hnext_op[4*p+:4]     <= 4'(home_q[p][0].op);
+          hnext_size[3*p+:3]   <= 3'(home_q[p][0].size);
+          hnext_addr[40*p+:40] <= home_q[p][0].addr;
+          hnext_mask[64*p+:64] <= home_q[p][0].mask;
+        end
+      end
+
       // NI response beats, in order, each when due
       if (!tprsp_valid || tprsp_fire) begin
         tprsp_valid <= 1'b0;
@@ -583,13 +607,10 @@ module nk_smem_tb;
     end
   endtask
 
+  // The tile port takes a core request into its register at the handshake,
+  // and the bank grant or the NI handshake performs it later.
   task automatic on_core_fire();
-    bit                 fault;
-    int                 bank;
-    int                 row;
-    logic         [7:0] mask;
-    word_result_t       result;
-    core_exp_t          expect_rsp;
+    bit fault;
     fault = ref_model.core_fault(core_cur.op, core_cur.size, core_cur.addr);
     check(dreq_fault == fault, $sformatf(
           "core fault %0b, expected %0b, op %0d addr %h",
@@ -601,38 +622,65 @@ module nk_smem_tb;
     if (fault || core_cur.check) begin
       if (fault) stat_fault++;
       else stat_check++;
-      check(!(tpreq_fire && tpreq_src == 2'd0),
-            "blocked or check-only core request sent to the NI");
       if (core_needs_id(core_cur.op)) core_id_busy[dreq_id] = 1'b0;
       return;
     end
-    if (ref_model.is_local(core_cur.addr)) begin
-      bank = bank_of(core_cur.addr);
-      row = row_of(core_cur.addr);
-      mask = size_mask(core_cur.size, core_cur.addr[2:0]);
-      result = ref_model.access(bank, row, core_cur.op, mask, core_cur.wdata, TILE, 1'b1);
-      expect_rsp.store = (core_cur.op == OP_WRITE);
-      expect_rsp.id = int'(dreq_id);
-      expect_rsp.data = result.rsp;
-      exp_core[cycle+2] = expect_rsp;
-      expect_trace(bank, row, core_cur.op, TILE, 1'b1, 0, result, cycle + 2);
-      if (core_cur.op == OP_SC && !result.sc_failed) sc_success_count++;
-      if (core_cur.op == OP_SC && result.sc_failed) sc_fail_count++;
-      if (regulator_on) local_words++;
-      stat_local++;
-    end else begin
-      check(tpreq_fire && tpreq_src == 2'd0, "remote core request not on the NI channel");
-      check(
-          tpreq_op == 4'(core_cur.op) && tpreq_addr == core_cur.addr
-            && tpreq_size == 3'(core_cur.size) && tpreq_id == {2'b00, dreq_id},
-          "remote core request fields");
-      mask = size_mask(core_cur.size, core_cur.addr[2:0]);
-      check(tpreq_mask == (64'(mask) << (8 * bank_of(core_cur.addr))), "remote core byte mask");
-      check(tpreq_wdata[64*bank_of(core_cur.addr)+:64] == core_cur.wdata, "remote core data lane");
-      if (core_needs_id(core_cur.op)) core_id_half[dreq_id] = core_cur.addr[3];
-      stat_remote++;
-      schedule_remote(0, int'(dreq_id), core_cur.op, core_cur.size, core_cur.addr);
+    check(core_pend.size() == 0 || u_dut.grant[0] || (tpreq_fire && tpreq_src == 2'd0),
+          "core request taken while the register holds one");
+    core_pend.push_back(core_cur);
+    core_pend_id.push_back(int'(dreq_id));
+  endtask
+
+  task automatic on_core_grant();
+    int                 bank;
+    int                 row;
+    int                 id;
+    core_req_t          request;
+    word_result_t       result;
+    core_exp_t          expect_rsp;
+    if (core_pend.size() == 0) begin
+      check(1'b0, "core grant without a request");
+      return;
     end
+    request = core_pend.pop_front();
+    id = core_pend_id.pop_front();
+    check(ref_model.is_local(request.addr), "remote core request granted a bank");
+    bank = bank_of(request.addr);
+    row = row_of(request.addr);
+    result = ref_model.access(bank, row, request.op, size_mask(request.size, request.addr[2:0]),
+                              request.wdata, TILE, 1'b1);
+    expect_rsp.store = (request.op == OP_WRITE);
+    expect_rsp.id = id;
+    expect_rsp.data = result.rsp;
+    exp_core[cycle+2] = expect_rsp;
+    expect_trace(bank, row, request.op, TILE, 1'b1, 0, result, cycle + 2);
+    if (request.op == OP_SC && !result.sc_failed) sc_success_count++;
+    if (request.op == OP_SC && result.sc_failed) sc_fail_count++;
+    if (regulator_on) local_words++;
+    stat_local++;
+  endtask
+
+  task automatic on_core_send();
+    logic      [7:0] mask;
+    int              id;
+    core_req_t       request;
+    if (core_pend.size() == 0) begin
+      check(1'b0, "core request on the NI channel without a request");
+      return;
+    end
+    request = core_pend.pop_front();
+    id = core_pend_id.pop_front();
+    check(!ref_model.is_local(request.addr), "local core request sent to the NI");
+    check(
+        tpreq_op == 4'(request.op) && tpreq_addr == request.addr
+          && tpreq_size == 3'(request.size) && tpreq_id == 4'(id),
+        "remote core request fields");
+    mask = size_mask(request.size, request.addr[2:0]);
+    check(tpreq_mask == (64'(mask) << (8 * bank_of(request.addr))), "remote core byte mask");
+    check(tpreq_wdata[64*bank_of(request.addr)+:64] == request.wdata, "remote core data lane");
+    if (core_needs_id(request.op)) core_id_half[id] = request.addr[3];
+    stat_remote++;
+    schedule_remote(0, id, request.op, request.size, request.addr);
   endtask
 
   task automatic on_refill_fire();
@@ -668,11 +716,7 @@ module nk_smem_tb;
   endtask
 
   task automatic on_vl_fire();
-    bit                  fault;
-    logic         [39:0] addr;
-    logic         [ 7:0] mask;
-    word_result_t        result;
-    vl_exp_t             expect_rsp;
+    bit fault;
     fault = ref_model.vlocal_fault(vl_cur.we, vl_cur.addr, vl_cur.count);
     check(vlreq_fault == fault, $sformatf(
           "vector local fault %0b, expected %0b at %h count %0d",
@@ -682,32 +726,36 @@ module nk_smem_tb;
           vl_cur.count
           ));
     if (fault) return;
+    check(vl_pend.size() == 0 || u_dut.grant[2], "vector request taken while the register holds one");
+    vl_pend.push_back(vl_cur);
+  endtask
+
+  task automatic on_vl_grant();
+    logic         [39:0] addr;
+    logic         [ 7:0] mask;
+    vl_req_t             request;
+    word_result_t        result;
+    vl_exp_t             expect_rsp;
+    if (vl_pend.size() == 0) begin
+      check(1'b0, "vector grant without a request");
+      return;
+    end
+    request = vl_pend.pop_front();
     vector_grants++;
-    expect_rsp.count = vl_cur.count;
+    expect_rsp.count = request.count;
     expect_rsp.data  = '0;
-    for (int k = 0; k < vl_cur.count; k++) begin
-      addr = vl_cur.addr + 40'(8 * k);
-      mask = vl_cur.mask[8*k+:8];
-      if (vl_cur.we && mask == 8'h00) continue;
-      result = ref_model.access(
-          bank_of(
-              addr
-          ),
-          row_of(
-              addr
-          ),
-          vl_cur.we ? OP_WRITE : OP_READ,
-          mask,
-          vl_cur.wdata[64*k+:64],
-          TILE,
-          1'b1
-      );
+    for (int k = 0; k < request.count; k++) begin
+      addr = request.addr + 40'(8 * k);
+      mask = request.mask[8*k+:8];
+      if (request.we && mask == 8'h00) continue;
+      result = ref_model.access(bank_of(addr), row_of(addr), request.we ? OP_WRITE : OP_READ, mask,
+                                request.wdata[64*k+:64], TILE, 1'b1);
       expect_rsp.data[64*k+:64] = result.rsp;
-      expect_trace(bank_of(addr), row_of(addr), vl_cur.we ? OP_WRITE : OP_READ, TILE, 1'b1, 2,
+      expect_trace(bank_of(addr), row_of(addr), request.we ? OP_WRITE : OP_READ, TILE, 1'b1, 2,
                    result, cycle + 2);
       if (regulator_on) local_words++;
     end
-    if (!vl_cur.we) exp_vl[cycle+2] = expect_rsp;
+    if (!request.we) exp_vl[cycle+2] = expect_rsp;
   endtask
 
   task automatic on_vr_fire();
@@ -950,22 +998,25 @@ module nk_smem_tb;
         check(!(core_fire || refill_fire || vl_fire || vr_fire || home_fire != 0),
               "transfer accepted in the first cycle after reset");
       end
-      if (dreq_valid && run_expected && ref_model.core_fault(
-              core_cur.op, core_cur.size, core_cur.addr
-          ))
-        check(dreq_ready, "blocked core request not answered at once");
-      if (dreq_valid && run_expected && core_cur.check)
-        check(dreq_ready, "check-only core request not answered at once");
+      if (dreq_valid && run_expected && core_pend.size() == 0)
+        check(dreq_ready, "core request refused with the register empty");
+      if (vlreq_valid && run_expected && vl_pend.size() == 0)
+        check(vlreq_ready, "vector request refused with the register empty");
 
       check_responses();
 
+      // The register is granted or sent before the request of this cycle
+      // enters it.
+      if (u_dut.grant[0]) on_core_grant();
+      if (tpreq_fire && tpreq_src == 2'd0) on_core_send();
+      if (u_dut.grant[2]) on_vl_grant();
       if (core_fire) on_core_fire();
       if (refill_fire) on_refill_fire();
       if (vl_fire) on_vl_fire();
       if (vr_fire) on_vr_fire();
       for (int p = 0; p < PARTS; p++) if (home_fire[p]) on_home_fire(p);
       check(
-          !tpreq_fire || (core_fire && tpreq_src == 2'd0) || (refill_fire && tpreq_src == 2'd1)
+          !tpreq_fire || (tpreq_src == 2'd0) || (refill_fire && tpreq_src == 2'd1)
             || (vr_fire && tpreq_src == 2'd2),
           "NI request without a requester handshake");
 
@@ -973,11 +1024,12 @@ module nk_smem_tb;
       track_stall(stall_refill, ireq_valid && !ireq_ready, "refill request");
       track_stall(stall_vector, vlreq_valid && !vlreq_ready, "vector local request");
       track_stall(stall_remote, vrreq_valid && !vrreq_ready, "vector remote request");
-      track_wait(wait_core, dreq_valid && !dreq_ready && !regulator_on && ref_model.is_local(
-                 core_cur.addr), "core request");
+      track_wait(wait_core, core_pend.size() > 0 && !u_dut.grant[0] && !regulator_on
+                 && ref_model.is_local(core_pend[0].addr), "core request");
       track_wait(wait_refill, ireq_valid && !ireq_ready && !regulator_on && ref_model.is_local(
                  ireq_addr), "refill request");
-      track_wait(wait_vector, vlreq_valid && !vlreq_ready && !regulator_on, "vector request");
+      track_wait(wait_vector, vl_pend.size() > 0 && !u_dut.grant[2] && !regulator_on,
+                 "vector request");
       for (int p = 0; p < PARTS; p++) begin
         if (!hreq_valid[p] || hreq_ready[p]) wait_home[p] = 0;
         else if (hrsp_space[p]) track_wait(wait_home[p], 1'b1, $sformatf("home request %0d", p));
@@ -1061,7 +1113,8 @@ module nk_smem_tb;
         || ni_beats.size() > 0 || dreq_valid || ireq_valid || vlreq_valid || vrreq_valid
         || hreq_valid != 0 || tprsp_valid || refill_busy
         || exp_core.size() > 0 || exp_vl.size() > 0 || exp_refill.size() > 0
-        || exp_home.size() > 0 || exp_trace.size() > 0;
+        || exp_home.size() > 0 || exp_trace.size() > 0
+        || core_pend.size() > 0 || vl_pend.size() > 0;
     for (int p = 0; p < PARTS; p++) busy = busy || home_q[p].size() > 0;
     for (int i = 0; i < 4; i++) busy = busy || core_id_busy[i];
     for (int i = 0; i < 16; i++) busy = busy || vr_id_busy[i];
@@ -1375,6 +1428,18 @@ module nk_smem_tb;
   endtask
 
   // Every partition keeps one bank busy; shares in bank cycles follow WEIGHT
+  // An entry already shown as the next one stays, as in the NI queue
+  task automatic cut_home_queue(int p);
+    home_req_t shown;
+    if (hnext_valid[p] && home_q[p].size() > 0) begin
+      shown = home_q[p][0];
+      home_q[p].delete();
+      home_q[p].push_back(shown);
+    end else begin
+      home_q[p].delete();
+    end
+  endtask
+
   task automatic test_weighted_share();
     int  total;
     int  weight_sum;
@@ -1399,7 +1464,7 @@ module nk_smem_tb;
         end
       end
     end
-    for (int p = 0; p < PARTS; p++) home_q[p].delete();
+    for (int p = 0; p < PARTS; p++) cut_home_queue(p);
     drain("weighted share");
     hrsp_space_percent = 80;
     total = 0;
@@ -1434,7 +1499,7 @@ module nk_smem_tb;
         push_home(3, OP_READ, 6, local_addr(i % HOT_ROWS, 0, 0), 0, 0, 11, 1'b1);
     end
     vl_q.delete();
-    for (int p = 0; p < PARTS; p++) home_q[p].delete();
+    for (int p = 0; p < PARTS; p++) cut_home_queue(p);
     drain("zero-cost stream");
     hrsp_space_percent = 80;
     check(stat_home > served, "no home request served during the zero-cost stream");
@@ -1476,7 +1541,7 @@ module nk_smem_tb;
       if (home_q[3].size() < 2) push_home(3, OP_READ, 6, row_a, 0, 0, 11, 1'b1);
     end
     vl_q.delete();
-    for (int p = 0; p < PARTS; p++) home_q[p].delete();
+    for (int p = 0; p < PARTS; p++) cut_home_queue(p);
     hrsp_space_toggle[OWN_PART] = 1'b0;
     drain("withdrawing head");
     hrsp_space_percent = 80;
@@ -1538,6 +1603,9 @@ module nk_smem_tb;
     exp_refill.delete();
     exp_home.delete();
     exp_trace.delete();
+    core_pend.delete();
+    core_pend_id.delete();
+    vl_pend.delete();
     for (int i = 0; i < 4; i++) core_id_busy[i] = 1'b0;
     for (int i = 0; i < 16; i++) vr_id_busy[i] = 1'b0;
     refill_busy = 1'b0;
