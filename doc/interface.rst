@@ -670,11 +670,23 @@ the operations that Section 3 lists as faults, or when no window permits it
 (Section 4.3). Local means the tile memory of the tile itself. Every other
 permitted address is remote: another tile, the cluster control region or DRAM.
 
-All request channels use valid and ready. Ready may depend on valid and on
-the request fields in the same cycle, and valid does not depend on ready. The
-fault output is valid in the cycle of the handshake and depends only on the
-request fields and on the configuration bus. Response channels have no ready:
-the requester always accepts a response.
+All request channels use valid and ready. Valid does not depend on ready,
+and a request that is not taken stays on the channel unchanged until the
+handshake. Every ready depends only on state inside nk_smem, never on the
+valid or the fields of its own port, and for a request bound for the NI on
+tpreq_ready_i. The fault output is valid in the cycle of the handshake and
+depends only on the request fields and on the configuration bus. Response
+channels have no ready: the requester always accepts a response.
+
+The core data port and the nk_vlsu local port take a request into a request
+register at the handshake. The register competes for the banks (or the NI
+channel) and is granted in a later cycle, and ready is high while the
+register is empty or is granted in that cycle. The refill port and the
+nk_vlsu remote port keep no copy. Their request is decoded into a register in
+the cycle it appears, and the handshake is the cycle in which that decoded
+request is granted or sent, at the earliest one cycle after the request
+appears. A remote vector request therefore takes at most one handshake every
+two cycles.
 
 8.2 Core data port
 ------------------
@@ -701,11 +713,13 @@ drsp_data_i      64     in    Read data in byte lanes (SC: bit 0)
 drsp_err_i       1      in    Error response from the home or from nk_axi: data is zero
 ===============  =====  ====  ==================================================================
 
-A local request is answered exactly two cycles after its handshake (cycle t +
-2 for a handshake in cycle t), loads, LR, SC, AMOs and writes alike, when the
-bank grants it in the handshake cycle. Ready is low until the bank can grant
-it. A remote request is answered at any later time, and responses to
-different requests may come in any order. A blocked request gets no response.
+A local request is answered exactly two cycles after the bank grants it,
+loads, LR, SC, AMOs and writes alike. The grant comes at the earliest in the
+cycle after the handshake, so a local request is answered at the earliest
+three cycles after its handshake (cycle t + 3 for a handshake in cycle t).
+Local requests are answered in the order of their handshakes. A remote
+request is answered at any later time, and responses to different requests
+may come in any order. A blocked request gets no response.
 At most one response is given per cycle. A local response always goes out in
 its cycle, and a remote response waits for a cycle without one.
 
@@ -736,7 +750,8 @@ irsp_err_i       1      in    Error response: data is zero, the same on every be
 
 The core has at most one refill outstanding. The four beats come in order,
 not necessarily in consecutive cycles. A local line takes all eight banks in
-the handshake cycle, and its beats come in cycles t + 2 to t + 5.
+the handshake cycle, and its beats come in cycles t + 2 to t + 5. The
+handshake comes at the earliest one cycle after the request appears.
 
 8.4 Vector ports
 ----------------
@@ -754,18 +769,21 @@ of nk_vlsu.
 Signal            Width  Dir   Description
 ================  =====  ====  ==============================================================
 vlreq_valid_o     1      out   Request valid
-vlreq_ready_i     1      in    Every word of the request is granted
+vlreq_ready_i     1      in    Request accepted into the request register
 vlreq_we_o        1      out   Write
 vlreq_addr_o      40     out   Address of the first word, 8-byte aligned
 vlreq_count_o     4      out   Number of consecutive words, 1 to 8
 vlreq_mask_o      64     out   Byte enables, bits 8k+7:8k for word k
 vlreq_wdata_o     512    out   Word k in bits 64k+63:64k
 vlreq_fault_i     1      in    With the handshake: blocked
-vlrsp_valid_i     1      in    Read data, exactly two cycles after the handshake of a read
+vlrsp_valid_i     1      in    Read data, two cycles after the grant of a read, in request order
 vlrsp_data_i      512    in    Word k in bits 64k+63:64k
 ================  =====  ====  ==============================================================
 
-The words of one request are granted together or not at all. A word whose
+The words of one request are granted together or not at all, at the
+earliest in the cycle after the handshake, so read data comes at the earliest
+three cycles after the handshake. Reads are answered in the order of their
+handshakes, one vlrsp_valid_i pulse per read. A word whose
 mask is all ones is written directly. A word with a partial mask is a
 read-modify-write in its bank. A written word whose mask is zero is not
 accessed at all: it takes no bank cycle, clears no reservation and gives no
@@ -964,9 +982,9 @@ open.
   the cycle. Requests granted together may take the level below zero by up to
   16 words, which later requests wait out. While the enable bit is clear the
   bucket is held full and charges nothing.
-* Ready is low in the first cycle after the release of reset. A request
-  presented then is taken one cycle later and answered two cycles after
-  that.
+* Ready is low in the first cycle after the release of reset. A core or
+  vector local request presented then is taken one cycle later and answered
+  three cycles after that.
 
 8.11 Home side decisions
 ------------------------
@@ -1065,7 +1083,19 @@ hrsp_space_o[p]     1      out   The response queue of partition p can take one 
 hrsp_valid_i[p]     1      in    Response, exactly two cycles after the grant
 hrsp_status_i[p]    2      in    OK or ACCESS
 hrsp_data_i[p]      512    in    Read data in block lanes
+hnext_valid_o[p]    1      out   The entry behind the head is complete and is not operation 14 or 15
+hnext_op_o[p]       4      out   Operation of that entry
+hnext_size_o[p]     3      out   Size of that entry
+hnext_addr_o[p]     40     out   Address of that entry
+hnext_mask_o[p]     64     out   Byte enables of that entry
 ==================  =====  ====  ===========================================================
+
+The head stays unchanged until it is granted. nk_smem registers the decode
+of the head, so a head is granted at the earliest one cycle after it
+appears. In the cycle of a grant it registers the decode of the entry behind
+the head instead, which becomes the head in the next cycle, so one queue can
+be granted in every cycle. hreq_ready_i[p] depends only on state inside
+nk_smem and on hrsp_space_o[p].
 
 nk_smem grants the request of partition p only while hrsp_space_o[p] is high,
 repeats the window check for partition p (Section 4.3), and for a blocked

@@ -110,6 +110,8 @@ module nk_smem_bank (
       .rdata_o(ram_rdata)
   );
 
+  // Stage registers load in every cycle and are read only with their valid
+  // bit, so they need no enable.
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       m_valid_q   <= 1'b0;
@@ -123,18 +125,16 @@ module nk_smem_bank (
       m_is_hart_q <= 1'b0;
       m_src_q     <= {NK_SRC_W{1'b0}};
     end else begin
-      m_valid_q <= g_valid_i;
-      if (g_valid_i) begin
-        m_whole_q   <= g_whole;
-        m_rmw_q     <= g_rmw;
-        m_row_q     <= g_row_i;
-        m_op_q      <= g_op_i;
-        m_mask_q    <= g_mask_i;
-        m_wdata_q   <= g_wdata_i;
-        m_hart_q    <= g_hart_i;
-        m_is_hart_q <= g_is_hart_i;
-        m_src_q     <= g_src_i;
-      end
+      m_valid_q   <= g_valid_i;
+      m_whole_q   <= g_whole;
+      m_rmw_q     <= g_rmw;
+      m_row_q     <= g_row_i;
+      m_op_q      <= g_op_i;
+      m_mask_q    <= g_mask_i;
+      m_wdata_q   <= g_wdata_i;
+      m_hart_q    <= g_hart_i;
+      m_is_hart_q <= g_is_hart_i;
+      m_src_q     <= g_src_i;
     end
   end
 
@@ -246,21 +246,19 @@ module nk_smem_bank (
       w_is_sc_q       <= 1'b0;
       w_sc_fail_q     <= 1'b0;
     end else begin
-      w_valid_q <= m_valid_q;
-      w_we_q    <= m_write && m_rmw_q;
-      if (m_valid_q) begin
-        w_row_q         <= m_row_q;
-        w_op_q          <= m_op_q;
-        w_hart_q        <= m_is_hart_q ? m_hart_q : {NK_HART_W{1'b0}};
-        w_is_hart_q     <= m_is_hart_q;
-        w_src_q         <= m_src_q;
-        w_rdata_q       <= m_old;
-        w_wdata_q       <= m_new;
-        w_wmask_q       <= m_wmask;
-        w_returns_old_q <= m_returns_old;
-        w_is_sc_q       <= m_is_sc;
-        w_sc_fail_q     <= !m_sc_ok;
-      end
+      w_valid_q       <= m_valid_q;
+      w_we_q          <= m_write && m_rmw_q;
+      w_row_q         <= m_row_q;
+      w_op_q          <= m_op_q;
+      w_hart_q        <= m_is_hart_q ? m_hart_q : {NK_HART_W{1'b0}};
+      w_is_hart_q     <= m_is_hart_q;
+      w_src_q         <= m_src_q;
+      w_rdata_q       <= m_old;
+      w_wdata_q       <= m_new;
+      w_wmask_q       <= m_wmask;
+      w_returns_old_q <= m_returns_old;
+      w_is_sc_q       <= m_is_sc;
+      w_sc_fail_q     <= !m_sc_ok;
     end
   end
 

@@ -291,12 +291,22 @@ module nk_smem_tport (
       .permitted_o(d_permitted)
   );
 
-  nk_win_check u_win_refill (
+  // The refill and remote vector requests share one check. Each is checked
+  // once, in a cycle in which the other does not need the check, and its
+  // outcome is kept until the handshake.
+  wire i_check;
+  wire vr_check;
+  wire shared_permitted;
+
+  nk_win_check u_win_shared (
       .cfg_part_i (cfg_own_i),
-      .addr_i     (ireq_addr_i),
-      .op_i       (NK_OP_FETCH),
-      .permitted_o(i_permitted)
+      .addr_i     (i_check ? ireq_addr_i : vrreq_addr_i),
+      .op_i       (i_check ? NK_OP_FETCH : vrreq_op_i),
+      .permitted_o(shared_permitted)
   );
+
+  assign i_permitted  = shared_permitted;
+  assign vr_permitted = shared_permitted;
 
   // A local vector request may cross a page, so both ends are checked,
   // against the windows reduced to this tile memory.
@@ -312,13 +322,6 @@ module nk_smem_tport (
       .page_i     (vl_last_offset[NK_PAGE_LSB-3+:NK_LWIN_LOW_W]),
       .op_i       (vl_op),
       .permitted_o(vl_last_permitted)
-  );
-
-  nk_win_check u_win_vr (
-      .cfg_part_i (cfg_own_i),
-      .addr_i     (vrreq_addr_i),
-      .op_i       (vrreq_op_i),
-      .permitted_o(vr_permitted)
   );
 
   // ---------------------------------------------------------------- faults
@@ -339,6 +342,7 @@ module nk_smem_tport (
   // request appears.
   wire d_leave;
   wire vl_leave;
+
   wire d_take = dreq_valid_i && dreq_ready_o && !d_fault && !dreq_check_i;
   wire vl_take = vlreq_valid_i && vlreq_ready_o && !vl_fault;
 
@@ -368,6 +372,9 @@ module nk_smem_tport (
   reg [NK_ROW_W-1:0] i_row_q;
   reg vr_seen_q;
   reg vr_fault_q;
+
+  assign i_check  = ireq_valid_i && !i_seen_q;
+  assign vr_check = vrreq_valid_i && !vr_seen_q && !i_check;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -414,12 +421,16 @@ module nk_smem_tport (
         vl_used_q <= vl_words_used;
       end
 
-      i_seen_q   <= ireq_valid_i && !ireq_ready_o;
-      i_fault_q  <= i_fault;
-      i_local_q  <= i_local;
-      i_row_q    <= ireq_addr_i[NK_ROW_LSB+:NK_ROW_W];
-      vr_seen_q  <= vrreq_valid_i && !vrreq_ready_o;
-      vr_fault_q <= vr_fault;
+      i_seen_q <= i_check || (i_seen_q && !ireq_ready_o);
+      if (i_check) begin
+        i_fault_q <= i_fault;
+        i_local_q <= i_local;
+        i_row_q   <= ireq_addr_i[NK_ROW_LSB+:NK_ROW_W];
+      end
+      vr_seen_q <= vr_check || (vr_seen_q && !vrreq_ready_o);
+      if (vr_check) begin
+        vr_fault_q <= vr_fault;
+      end
     end
   end
 
