@@ -1870,7 +1870,8 @@ these steps:
    begun is checked under the new table. The tile raises held once hold is
    high and nothing it issued is outstanding: no core load, store, AMO or
    refill without its response, no vector memory instruction whose check has
-   begun and that has not completed, no tracker entry in use in its NI.
+   begun and that has not completed, no tracker entry in use in its NI and
+   no request waiting in a tile-port request register.
    nk_lhm raises held once its tracker is empty.
 3. When every involved tile and nk_lhm have raised held, nk_part copies the
    shadow to the active table in one cycle: the blocks of the partitions in
@@ -1907,7 +1908,9 @@ nk_vlsu  hold_i          Start no new vector memory check
 nk_vlsu  vm_busy_o       A check is in progress, or an instruction whose check has begun is
                          queued or executing
 nk_ni    idle_o          No tracker entry is in use
-nk_tile  held_o          Registered AND of hold_i, nk_core held_o, NOT vm_busy_o and idle_o
+nk_smem  tport_idle_o    No core or nk_vlsu local request waits in a tile-port request register
+nk_tile  held_o          Registered AND of hold_i, nk_core held_o, NOT vm_busy_o, idle_o and
+                         tport_idle_o
 =======  ==============  ==================================================================
 
 11.5 Error reports

@@ -99,7 +99,8 @@ module nk_smem (
     trc_bank_src_o,
     trc_bank_rdata_o,
     trc_bank_wmask_o,
-    trc_bank_wdata_o
+    trc_bank_wdata_o,
+    tport_idle_o
 );
 
   `include "nk_addr.vh"
@@ -223,6 +224,7 @@ module nk_smem (
   output wire [NK_BANKS*NK_WORD_W-1:0] trc_bank_rdata_o;
   output wire [NK_BANKS*NK_WORD_BYTES-1:0] trc_bank_wmask_o;
   output wire [NK_BANKS*NK_WORD_W-1:0] trc_bank_wdata_o;
+  output wire tport_idle_o;
 
   genvar part;
   genvar bank;
@@ -405,7 +407,8 @@ module nk_smem (
       .src_mask_o   (tp_mask),
       .src_wdata_o  (tp_wdata),
       .grant_i      (grant[TPORT_SRCS-1:0]),
-      .bank_rsp_i   (bank_rsp)
+      .bank_rsp_i   (bank_rsp),
+      .idle_o       (tport_idle_o)
   );
 
   // ---------------------------------------------------------------- home requests

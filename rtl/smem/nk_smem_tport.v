@@ -83,7 +83,8 @@ module nk_smem_tport (
     src_mask_o,
     src_wdata_o,
     grant_i,
-    bank_rsp_i
+    bank_rsp_i,
+    idle_o
 );
 
   `include "nk_addr.vh"
@@ -185,6 +186,7 @@ module nk_smem_tport (
   output wire [SRCS*NK_BANKS*NK_WORD_W-1:0] src_wdata_o;
   input wire [SRCS-1:0] grant_i;
   input wire [NK_BANKS*NK_WORD_W-1:0] bank_rsp_i;
+  output wire idle_o;
 
   // ---------------------------------------------------------------- address map
   function automatic is_ctrl;
@@ -458,6 +460,9 @@ module nk_smem_tport (
     vl_masks_q <= vl_masks;
     vl_words_q <= vl_words;
   end
+
+  // No taken request waits for a bank or the NI, for the partition commit
+  assign idle_o        = !d_full_q && !vl_full_q;
 
   assign dreq_fault_o  = d_fault;
   assign ireq_fault_o  = i_fault_q;

@@ -310,6 +310,7 @@ module nk_tile (
   wire                               ni_in_credit_valid;
   wire [              NK_VCID_W-1:0] ni_in_credit_vc;
   wire                               ni_idle;
+  wire                               tport_idle;
 
   // ---------------------------------------------------------------- core
   nk_core u_core (
@@ -752,6 +753,7 @@ module nk_tile (
       .trc_bank_rdata_o  (),
       .trc_bank_wmask_o  (),
       .trc_bank_wdata_o  (),
+      .tport_idle_o      (tport_idle),
       .trc_bank_src_o    ()
   );
 
@@ -840,7 +842,7 @@ module nk_tile (
     if (!rst_ni) begin
       held_o <= 1'b0;
     end else begin
-      held_o <= hold_i && core_held && !vm_busy && ni_idle;
+      held_o <= hold_i && core_held && !vm_busy && ni_idle && tport_idle;
     end
   end
 

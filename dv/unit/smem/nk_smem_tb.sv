@@ -166,6 +166,7 @@ module nk_smem_tb;
   logic [ 511:0] trc_rdata;
   logic [  63:0] trc_wmask;
   logic [ 511:0] trc_wdata;
+  logic          tport_idle;
 
   nk_smem u_dut (
       .clk_i             (clk),
@@ -264,7 +265,8 @@ module nk_smem_tb;
       .trc_bank_src_o    (trc_src),
       .trc_bank_rdata_o  (trc_rdata),
       .trc_bank_wmask_o  (trc_wmask),
-      .trc_bank_wdata_o  (trc_wdata)
+      .trc_bank_wdata_o  (trc_wdata),
+      .tport_idle_o      (tport_idle)
   );
 
   // ---------------------------------------------------------------- request records
@@ -1003,6 +1005,8 @@ module nk_smem_tb;
       if (vlreq_valid && run_expected && vl_pend.size() == 0)
         check(vlreq_ready, "vector request refused with the register empty");
 
+      check(tport_idle == (core_pend.size() == 0 && vl_pend.size() == 0),
+            "tile port idle flag against the requests taken and not yet performed");
       check_responses();
 
       // The register is granted or sent before the request of this cycle
