@@ -864,6 +864,7 @@ cfg_i               2250       in    Configuration bus (Section 11.1), registere
 tile_id_i           4          in    Tile number, static
 hreq_*, hrsp_*      Sec. 9.3   -     Partition p in bits [w(p+1)-1:wp] of each vector
 trc_bank_*          Sec. 17.2  out   Bank b in slice b, trc_bank_src_o included
+tport_idle_o        1          out   No request waits in a tile-port request register (11.4)
 ==================  =========  ====  =====================================================
 
 Every port of Sections 8.2 to 8.4 keeps its name with the direction suffix
