@@ -36,9 +36,12 @@ module nk_smem (
     vlreq_count_i,
     vlreq_mask_i,
     vlreq_wdata_i,
+    vlreq_tag_i,
     vlreq_fault_o,
     vlrsp_valid_o,
     vlrsp_data_o,
+    vlgrant_o,
+    vlgrant_tag_o,
     vrreq_valid_i,
     vrreq_ready_o,
     vrreq_op_i,
@@ -154,9 +157,12 @@ module nk_smem (
   input wire [COUNT_W-1:0] vlreq_count_i;
   input wire [NK_BLOCK_BYTES-1:0] vlreq_mask_i;
   input wire [NK_BLOCK_W-1:0] vlreq_wdata_i;
+  input wire [NK_VL_TAG_W-1:0] vlreq_tag_i;
   output wire vlreq_fault_o;
   output wire vlrsp_valid_o;
   output wire [NK_BLOCK_W-1:0] vlrsp_data_o;
+  output wire vlgrant_o;
+  output wire [NK_VL_TAG_W-1:0] vlgrant_tag_o;
   input wire vrreq_valid_i;
   output wire vrreq_ready_o;
   input wire [NK_OP_W-1:0] vrreq_op_i;
@@ -362,9 +368,12 @@ module nk_smem (
       .vlreq_count_i(vlreq_count_i),
       .vlreq_mask_i (vlreq_mask_i),
       .vlreq_wdata_i(vlreq_wdata_i),
+      .vlreq_tag_i  (vlreq_tag_i),
       .vlreq_fault_o(vlreq_fault_o),
       .vlrsp_valid_o(vlrsp_valid_o),
       .vlrsp_data_o (vlrsp_data_o),
+      .vlgrant_o    (vlgrant_o),
+      .vlgrant_tag_o(vlgrant_tag_o),
       .vrreq_valid_i(vrreq_valid_i),
       .vrreq_ready_o(vrreq_ready_o),
       .vrreq_op_i   (vrreq_op_i),

@@ -38,9 +38,12 @@ module nk_smem_tport (
     vlreq_count_i,
     vlreq_mask_i,
     vlreq_wdata_i,
+    vlreq_tag_i,
     vlreq_fault_o,
     vlrsp_valid_o,
     vlrsp_data_o,
+    vlgrant_o,
+    vlgrant_tag_o,
     vrreq_valid_i,
     vrreq_ready_o,
     vrreq_op_i,
@@ -137,9 +140,12 @@ module nk_smem_tport (
   input wire [COUNT_W-1:0] vlreq_count_i;
   input wire [NK_BLOCK_BYTES-1:0] vlreq_mask_i;
   input wire [NK_BLOCK_W-1:0] vlreq_wdata_i;
+  input wire [NK_VL_TAG_W-1:0] vlreq_tag_i;
   output wire vlreq_fault_o;
   output wire vlrsp_valid_o;
   output wire [NK_BLOCK_W-1:0] vlrsp_data_o;
+  output wire vlgrant_o;
+  output wire [NK_VL_TAG_W-1:0] vlgrant_tag_o;
 
   input wire vrreq_valid_i;
   output wire vrreq_ready_o;
@@ -367,6 +373,7 @@ module nk_smem_tport (
   reg [COST_W-1:0] vl_used_q;
   reg [NK_BANKS*NK_WORD_BYTES-1:0] vl_masks_q;
   reg [NK_BANKS*NK_WORD_W-1:0] vl_words_q;
+  reg [NK_VL_TAG_W-1:0] vl_tag_q;
 
   reg i_seen_q;
   reg i_fault_q;
@@ -459,6 +466,7 @@ module nk_smem_tport (
   always @(posedge vl_data_clk) begin
     vl_masks_q <= vl_masks;
     vl_words_q <= vl_words;
+    vl_tag_q   <= vlreq_tag_i;
   end
 
   // No taken request waits for a bank or the NI, for the partition commit
@@ -735,6 +743,8 @@ module nk_smem_tport (
   end
 
   assign vlrsp_valid_o = vector_p2_q;
+  assign vlgrant_o     = grant_i[2];
+  assign vlgrant_tag_o = vl_tag_q;
   assign vlrsp_data_o  = vector_rotated;
 
   assign vrrsp_valid_o = rsp_vector && run_i;

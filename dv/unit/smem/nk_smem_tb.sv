@@ -167,6 +167,9 @@ module nk_smem_tb;
   logic [  63:0] trc_wmask;
   logic [ 511:0] trc_wdata;
   logic          tport_idle;
+  logic [  43:0] vlreq_tag = 0;
+  logic          vlgrant;
+  logic [  43:0] vlgrant_tag;
 
   nk_smem u_dut (
       .clk_i             (clk),
@@ -202,9 +205,12 @@ module nk_smem_tb;
       .vlreq_count_i     (vlreq_count),
       .vlreq_mask_i      (vlreq_mask),
       .vlreq_wdata_i     (vlreq_wdata),
+      .vlreq_tag_i       (vlreq_tag),
       .vlreq_fault_o     (vlreq_fault),
       .vlrsp_valid_o     (vlrsp_valid),
       .vlrsp_data_o      (vlrsp_data),
+      .vlgrant_o         (vlgrant),
+      .vlgrant_tag_o     (vlgrant_tag),
       .vrreq_valid_i     (vrreq_valid),
       .vrreq_ready_o     (vrreq_ready),
       .vrreq_op_i        (vrreq_op),
@@ -284,6 +290,7 @@ module nk_smem_tb;
     int           count;
     logic [63:0]  mask;
     logic [511:0] wdata;
+    logic [43:0]  tag;
   } vl_req_t;
 
   typedef struct {
@@ -495,6 +502,8 @@ module nk_smem_tb;
           vlreq_count <= 4'(vl_cur.count);
           vlreq_mask  <= vl_cur.mask;
           vlreq_wdata <= vl_cur.wdata;
+          vl_cur.tag = {rand64()}[43:0];
+          vlreq_tag <= vl_cur.tag;
         end
       end
 
@@ -743,6 +752,7 @@ module nk_smem_tb;
       return;
     end
     request = vl_pend.pop_front();
+    check(vlgrant && vlgrant_tag == request.tag, "vector grant pulse or tag");
     vector_grants++;
     expect_rsp.count = request.count;
     expect_rsp.data  = '0;
@@ -1014,6 +1024,7 @@ module nk_smem_tb;
       if (u_dut.grant[0]) on_core_grant();
       if (tpreq_fire && tpreq_src == 2'd0) on_core_send();
       if (u_dut.grant[2]) on_vl_grant();
+      else check(!vlgrant, "vector grant pulse without a grant");
       if (core_fire) on_core_fire();
       if (refill_fire) on_refill_fire();
       if (vl_fire) on_vl_fire();
