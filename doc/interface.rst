@@ -775,10 +775,10 @@ vlreq_addr_o      40     out   Address of the first word, 8-byte aligned
 vlreq_count_o     4      out   Number of consecutive words, 1 to 8
 vlreq_mask_o      64     out   Byte enables, bits 8k+7:8k for word k
 vlreq_wdata_o     512    out   Word k in bits 64k+63:64k
-vlreq_tag_o       44     out   Value of nk_vlsu's own, returned with the grant
+vlreq_tag_o       45     out   Value of nk_vlsu's own, returned with the grant
 vlreq_fault_i     1      in    With the handshake: blocked
 vlgrant_i         1      in    The oldest request taken and not yet granted is granted now
-vlgrant_tag_i     44     in    With vlgrant_i: vlreq_tag_o of that request
+vlgrant_tag_i     45     in    With vlgrant_i: vlreq_tag_o of that request
 vlrsp_valid_i     1      in    Read data, two cycles after the grant of a read, in request order
 vlrsp_data_i      512    in    Word k in bits 64k+63:64k
 ================  =====  ====  ==============================================================

@@ -51,6 +51,6 @@ localparam [1:0] NK_SRC_VLSU   = 2'd2;
 
 // ---------------------------------------------------------------- fixed latencies
 localparam NK_LOCAL_RSP_LAT    = 2;
-localparam NK_VL_TAG_W         = 44;
+localparam NK_VL_TAG_W         = 45;
 localparam NK_VLSU_ID_W        = 4;
 localparam NK_LOAD_ID_W        = 2;

@@ -167,9 +167,9 @@ module nk_smem_tb;
   logic [  63:0] trc_wmask;
   logic [ 511:0] trc_wdata;
   logic          tport_idle;
-  logic [  43:0] vlreq_tag = 0;
+  logic [  44:0] vlreq_tag = 0;
   logic          vlgrant;
-  logic [  43:0] vlgrant_tag;
+  logic [  44:0] vlgrant_tag;
 
   nk_smem u_dut (
       .clk_i             (clk),
@@ -290,7 +290,7 @@ module nk_smem_tb;
     int           count;
     logic [63:0]  mask;
     logic [511:0] wdata;
-    logic [43:0]  tag;
+    logic [44:0]  tag;
   } vl_req_t;
 
   typedef struct {
@@ -502,7 +502,7 @@ module nk_smem_tb;
           vlreq_count <= 4'(vl_cur.count);
           vlreq_mask  <= vl_cur.mask;
           vlreq_wdata <= vl_cur.wdata;
-          vl_cur.tag = {rand64()}[43:0];
+          vl_cur.tag = {rand64()}[44:0];
           vlreq_tag <= vl_cur.tag;
         end
       end
