@@ -1324,7 +1324,12 @@ SC, AMO                        4 or 8 bytes     2
 
 The head request is injected once the bucket of the tile's partition holds at
 least its cost, which is then subtracted. Every cycle each bucket gains
-MESH_RATE and is limited to MESH_BURST. A bucket whose enable bit is clear is
+MESH_RATE and is limited to MESH_BURST. While the head request of the
+bucket's partition waits to start, the limit is MESH_BURST plus that
+request's cost, so the tokens earned while it waits for a VC, a credit or the
+link are kept and the partition is served at MESH_RATE whenever it has work.
+After the charge the bucket holds at most MESH_BURST, so a burst is at most
+MESH_BURST plus the cost of one request. A bucket whose enable bit is clear is
 held full and never delays a request. MESH_BURST must be at least 6 for an
 enabled bucket, or a 64-byte request waits forever. Every partition keeps its
 own bucket, but only the bucket of the tile's own partition is spent. With

@@ -33,7 +33,7 @@ module nk_ni_req (
   `include "nk_cfg.vh"
 
   localparam QUEUE_DEPTH = 2;
-  localparam BUCKET_W = NK_BURST_W + NK_RATE_FRAC;
+  localparam BUCKET_W = NK_BURST_W + NK_RATE_FRAC + 1;
   localparam COST_W = 4;
   localparam FLITS_W = 3;
 
@@ -211,7 +211,7 @@ module nk_ni_req (
 
   wire [BUCKET_W-1:0] own_tokens = bucket_q[part_i];
   wire                tokens_ok  = !mesh_en_i[part_i] ||
-                                   (own_tokens >= {{(NK_BURST_W - COST_W) {1'b0}}, head_cost,
+                                   (own_tokens >= {{(NK_BURST_W - COST_W + 1) {1'b0}}, head_cost,
                                                    {NK_RATE_FRAC{1'b0}}});
   wire start_flit = (flit_q == {FLITS_W{1'b0}});
   wire charge = inj_grant_i && start_flit;
@@ -220,13 +220,22 @@ module nk_ni_req (
   generate
     for (part = 0; part < NK_PARTS; part = part + 1) begin : g_bucket
       wire [NK_RATE_W-1:0] rate = mesh_rate_i[part*NK_RATE_W+:NK_RATE_W];
-      wire [BUCKET_W-1:0] depth = {mesh_burst_i[part*NK_BURST_W+:NK_BURST_W], {NK_RATE_FRAC{1'b0}}};
+      wire [BUCKET_W-1:0] depth = {
+        1'b0, mesh_burst_i[part*NK_BURST_W+:NK_BURST_W], {NK_RATE_FRAC{1'b0}}
+      };
       wire [BUCKET_W:0] cost = {
-        {(NK_BURST_W - COST_W + 1) {1'b0}}, head_cost, {NK_RATE_FRAC{1'b0}}
+        {(NK_BURST_W - COST_W + 2) {1'b0}}, head_cost, {NK_RATE_FRAC{1'b0}}
       };
       wire [BUCKET_W:0] filled = {1'b0, bucket_q[part]} + {{(BUCKET_W - NK_RATE_W + 1) {1'b0}}, rate};
       wire [BUCKET_W:0] spent = filled - cost;
-      wire [BUCKET_W-1:0] keep = (filled > {1'b0, depth}) ? depth : filled[BUCKET_W-1:0];
+
+      // While the head request of this partition waits to start, the bucket
+      // may pass its burst by that request's cost, so tokens earned while it
+      // waits for a VC, a credit or the link are not lost at the cap. After
+      // the charge the level is back within the burst.
+      wire waiting = (part_i == part) && !issue_empty && start_flit;
+      wire [BUCKET_W:0] cap = {1'b0, depth} + (waiting ? cost : {(BUCKET_W + 1) {1'b0}});
+      wire [BUCKET_W-1:0] keep = (filled > cap) ? cap[BUCKET_W-1:0] : filled[BUCKET_W-1:0];
       wire [BUCKET_W-1:0] take = (spent > {1'b0, depth}) ? depth : spent[BUCKET_W-1:0];
 
       // Both outcomes are formed ahead of the grant, which only selects one.
