@@ -846,8 +846,11 @@ fault.
 The tile port has one token bucket for the tile's own partition, set by
 PORT_RATE and PORT_BURST of that partition. Each local request costs one
 token per bank word it occupies (a local line refill costs eight, a vector
-request its word count, a scalar access one). A request waits, with ready
-low, until the bucket holds at least its cost. Remote requests are regulated
+request its word count, a scalar access one). A request waits in its request
+register until the bucket holds at least its cost. The bucket refills by
+PORT_RATE every cycle up to PORT_BURST, or up to PORT_BURST plus eight while
+a local request waits, so the tokens earned during a wait for a bank are
+kept. Remote requests are regulated
 at the NI (Section 9.4) and cost no tile-port tokens. A bucket whose enable bit
 is clear never holds a request.
 

@@ -100,7 +100,7 @@ module nk_smem_tport (
   localparam COUNT_W = 4;
   localparam BEAT_W = 2;
   localparam BEAT_DW = 128;
-  localparam TOKEN_W = NK_BURST_W + NK_RATE_FRAC + 1;
+  localparam TOKEN_W = NK_BURST_W + NK_RATE_FRAC + 2;
 
   input wire clk_i;
   input wire rst_ni;
@@ -481,7 +481,7 @@ module nk_smem_tport (
   wire [NK_RATE_W-1:0] port_rate = cfg_own_i[NK_CFG_P_PRATE_LSB+:NK_RATE_W];
   wire [NK_BURST_W-1:0] port_burst = cfg_own_i[NK_CFG_P_PBURST_LSB+:NK_BURST_W];
   wire port_enable = cfg_own_i[NK_CFG_P_PEN];
-  wire [TOKEN_W-1:0] token_full = {1'b0, port_burst, {NK_RATE_FRAC{1'b0}}};
+  wire [TOKEN_W-1:0] token_full = {2'b00, port_burst, {NK_RATE_FRAC{1'b0}}};
   reg [TOKEN_W-1:0] tokens_q;
 
   // A grant is charged in the cycle after it, from registers, so the level
@@ -537,8 +537,14 @@ module nk_smem_tport (
 
   // ---------------------------------------------------------------- token bucket
   wire [TOKEN_W-1:0] token_refill = token_level + {{(TOKEN_W - NK_RATE_W) {1'b0}}, port_rate};
-  wire token_over = !token_refill[TOKEN_W-1] && (token_refill > token_full);
-  wire [TOKEN_W-1:0] token_capped = token_over ? token_full : token_refill;
+  // While a local request waits, the bucket may pass its burst by eight
+  // words, so the tokens earned while the request waits for a bank are kept.
+  wire local_waiting = (d_full_q && d_local_q) || (i_seen_q && !i_fault_q && i_local_q) || vl_full_q;
+  wire [TOKEN_W-1:0] token_cap = token_full
+                               + {{(TOKEN_W - NK_RATE_FRAC - 4) {1'b0}}, local_waiting, 3'b000,
+                                  {NK_RATE_FRAC{1'b0}}};
+  wire token_over = !token_refill[TOKEN_W-1] && (token_refill > token_cap);
+  wire [TOKEN_W-1:0] token_capped = token_over ? token_cap : token_refill;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
