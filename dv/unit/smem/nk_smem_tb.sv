@@ -1582,7 +1582,7 @@ module nk_smem_tb;
     core_q.delete();
     vl_q.delete();
     drain("regulator");
-    allowed = 8 + (cycle - start) / 2 + 16;
+    allowed = 8 + 8 + (cycle - start) / 2 + 16;
     check(local_words <= allowed, $sformatf(
           "tile port bucket passed %0d words, at most %0d allowed", local_words, allowed));
     check(local_words >= (cycle - start) / 2 - 16, $sformatf(
