@@ -989,6 +989,11 @@ open.
   the cycle. Requests granted together may take the level below zero by up to
   16 words, which later requests wait out. While the enable bit is clear the
   bucket is held full and charges nothing.
+* While the core data register and the nk_vlsu local register both hold a
+  local request, only the one taken first competes for the banks, so a
+  scalar load after a vector store, or a vector store after a scalar load,
+  is performed in that order. When both are taken in the same cycle, the
+  vector request counts as the older one.
 * Ready is low in the first cycle after the release of reset. A core or
   vector local request presented then is taken one cycle later and answered
   three cycles after that.

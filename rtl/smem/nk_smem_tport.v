@@ -355,6 +355,7 @@ module nk_smem_tport (
   wire vl_take = vlreq_valid_i && vlreq_ready_o && !vl_fault;
 
   reg d_full_q;
+  reg d_first_q;
   reg d_local_q;
   reg [NK_OP_W-1:0] d_op_q;
   reg [NK_SIZE_W-1:0] d_size_q;
@@ -388,6 +389,7 @@ module nk_smem_tport (
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       d_full_q   <= 1'b0;
+      d_first_q  <= 1'b0;
       d_local_q  <= 1'b0;
       d_op_q     <= NK_OP_READ;
       d_size_q   <= {NK_SIZE_W{1'b0}};
@@ -411,6 +413,7 @@ module nk_smem_tport (
     end else begin
       d_full_q <= d_take || (d_full_q && !d_leave);
       if (d_take) begin
+        d_first_q <= (!vl_full_q || vl_leave) && !vl_take;
         d_local_q <= d_local;
         d_op_q    <= dreq_op_i;
         d_size_q  <= dreq_size_i;
@@ -421,6 +424,9 @@ module nk_smem_tport (
       end
 
       vl_full_q <= vl_take || (vl_full_q && !vl_leave);
+      if (vl_take && d_full_q && !d_leave) begin
+        d_first_q <= 1'b1;
+      end
       if (vl_take) begin
         vl_we_q   <= vlreq_we_i;
         vl_want_q <= vl_want;
@@ -523,9 +529,16 @@ module nk_smem_tport (
     end
   end
 
-  wire d_bid = run_i && d_full_q && d_local_q && d_afford;
+  // Of the core and vector local registers, the one taken first is granted
+  // first, because the other requester may already count its request as
+  // ordered behind it (a scalar load after a vector store, a vector store
+  // after a scalar load). A request taken in the same cycle as the other
+  // port's is younger than it, since a vector instruction reaches nk_vlsu
+  // only after every older scalar request has been taken.
+  wire vl_first = vl_full_q && !(d_full_q && d_local_q && d_first_q);
+  wire d_bid = run_i && d_full_q && d_local_q && d_afford && !(vl_full_q && !d_first_q);
   wire i_bid = run_i && i_seen_q && !i_fault_q && i_local_q && i_afford;
-  wire vl_bid = run_i && vl_full_q && vl_afford;
+  wire vl_bid = run_i && vl_first && vl_afford;
 
   assign src_valid_o = {vl_bid, i_bid, d_bid};
   assign src_want_o  = {vl_want_q, {NK_BANKS{1'b1}}, {{(NK_BANKS - 1) {1'b0}}, 1'b1} << d_bank};

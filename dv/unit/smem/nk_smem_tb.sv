@@ -365,6 +365,8 @@ module nk_smem_tb;
   core_req_t               core_pend                [    $];
   int                      core_pend_id             [    $];
   vl_req_t                 vl_pend                  [    $];
+  int                      core_pend_at             [    $];
+  int                      vl_pend_at               [    $];
   vl_req_t                 vl_cur;
   vr_req_t                 vr_cur;
   home_req_t               home_cur                 [PARTS];
@@ -640,6 +642,8 @@ module nk_smem_tb;
           "core request taken while the register holds one");
     core_pend.push_back(core_cur);
     core_pend_id.push_back(int'(dreq_id));
+    // Take order in half cycles: a vector request taken in the same cycle is older
+    core_pend_at.push_back(2 * cycle + (vl_fire ? 1 : 0));
   endtask
 
   task automatic on_core_grant();
@@ -655,6 +659,9 @@ module nk_smem_tb;
     end
     request = core_pend.pop_front();
     id = core_pend_id.pop_front();
+    check(vl_pend.size() == 0 || vl_pend_at[0] > core_pend_at[0],
+          "core request granted ahead of an older vector local request");
+    void'(core_pend_at.pop_front());
     check(ref_model.is_local(request.addr), "remote core request granted a bank");
     bank = bank_of(request.addr);
     row = row_of(request.addr);
@@ -681,6 +688,7 @@ module nk_smem_tb;
     end
     request = core_pend.pop_front();
     id = core_pend_id.pop_front();
+    void'(core_pend_at.pop_front());
     check(!ref_model.is_local(request.addr), "local core request sent to the NI");
     check(
         tpreq_op == 4'(request.op) && tpreq_addr == request.addr
@@ -739,6 +747,7 @@ module nk_smem_tb;
     if (fault) return;
     check(vl_pend.size() == 0 || u_dut.grant[2], "vector request taken while the register holds one");
     vl_pend.push_back(vl_cur);
+    vl_pend_at.push_back(2 * cycle);
   endtask
 
   task automatic on_vl_grant();
@@ -753,6 +762,10 @@ module nk_smem_tb;
     end
     request = vl_pend.pop_front();
     check(vlgrant && vlgrant_tag == request.tag, "vector grant pulse or tag");
+    check(core_pend.size() == 0 || !ref_model.is_local(core_pend[0].addr)
+            || core_pend_at[0] > vl_pend_at[0],
+          "vector local request granted ahead of an older core request");
+    void'(vl_pend_at.pop_front());
     vector_grants++;
     expect_rsp.count = request.count;
     expect_rsp.data  = '0;
@@ -1620,7 +1633,9 @@ module nk_smem_tb;
     exp_trace.delete();
     core_pend.delete();
     core_pend_id.delete();
+    core_pend_at.delete();
     vl_pend.delete();
+    vl_pend_at.delete();
     for (int i = 0; i < 4; i++) core_id_busy[i] = 1'b0;
     for (int i = 0; i < 16; i++) vr_id_busy[i] = 1'b0;
     refill_busy = 1'b0;
