@@ -241,6 +241,9 @@ module nk_tile (
   wire [         NK_BLOCK_BYTES-1:0] vlreq_mask;
   wire [             NK_BLOCK_W-1:0] vlreq_wdata;
   wire                               vlreq_fault;
+  wire [            NK_VL_TAG_W-1:0] vlreq_tag;
+  wire                               vlgrant;
+  wire [            NK_VL_TAG_W-1:0] vlgrant_tag;
   wire                               vlrsp_valid;
   wire [             NK_BLOCK_W-1:0] vlrsp_data;
   wire                               vrreq_valid;
@@ -623,6 +626,9 @@ module nk_tile (
       .vlreq_mask_o      (vlreq_mask),
       .vlreq_wdata_o     (vlreq_wdata),
       .vlreq_fault_i     (vlreq_fault),
+      .vlreq_tag_o       (vlreq_tag),
+      .vlgrant_i         (vlgrant),
+      .vlgrant_tag_i     (vlgrant_tag),
       .vlrsp_valid_i     (vlrsp_valid),
       .vlrsp_data_i      (vlrsp_data),
       .vrreq_valid_o     (vrreq_valid),
@@ -690,12 +696,12 @@ module nk_tile (
       .vlreq_count_i     (vlreq_count),
       .vlreq_mask_i      (vlreq_mask),
       .vlreq_wdata_i     (vlreq_wdata),
-      .vlreq_tag_i       ({NK_VL_TAG_W{1'b0}}),
+      .vlreq_tag_i       (vlreq_tag),
       .vlreq_fault_o     (vlreq_fault),
       .vlrsp_valid_o     (vlrsp_valid),
       .vlrsp_data_o      (vlrsp_data),
-      .vlgrant_o         (),
-      .vlgrant_tag_o     (),
+      .vlgrant_o         (vlgrant),
+      .vlgrant_tag_o     (vlgrant_tag),
       .vrreq_valid_i     (vrreq_valid),
       .vrreq_ready_o     (vrreq_ready),
       .vrreq_op_i        (vrreq_op),

@@ -48,7 +48,10 @@ module nk_vlsu (
     vlreq_count_o,
     vlreq_mask_o,
     vlreq_wdata_o,
+    vlreq_tag_o,
     vlreq_fault_i,
+    vlgrant_i,
+    vlgrant_tag_i,
     vlrsp_valid_i,
     vlrsp_data_i,
     vrreq_valid_o,
@@ -160,7 +163,10 @@ module nk_vlsu (
   output wire [3:0] vlreq_count_o;
   output wire [NK_BLOCK_BYTES-1:0] vlreq_mask_o;
   output wire [NK_BLOCK_W-1:0] vlreq_wdata_o;
+  output wire [NK_VL_TAG_W-1:0] vlreq_tag_o;
   input wire vlreq_fault_i;
+  input wire vlgrant_i;
+  input wire [NK_VL_TAG_W-1:0] vlgrant_tag_i;
   input wire vlrsp_valid_i;
   input wire [NK_BLOCK_W-1:0] vlrsp_data_i;
   output wire vrreq_valid_o;
@@ -452,13 +458,31 @@ module nk_vlsu (
   assign vlreq_mask_o  = lr_mask_q;
   assign vlreq_wdata_o = lr_wdata_q;
 
-  wire lr_leave = lr_full_q && ((lr_count_q == 4'd0) || vlreq_ready_i);
+  // The tile port performs a taken request when it grants it and returns
+  // the tag then, two cycles ahead of the read data. A group with no new
+  // word leaves only when no taken read waits for its grant, to keep order.
+  assign vlreq_tag_o = {!lr_store_q, lr_slot_q, lr_g_q, lr_en_q, lr_off_q, lr_shift_q};
+
+  reg [1:0] lr_waiting_q;
+  wire lr_read_taken = vlreq_valid_o && vlreq_ready_i && !lr_store_q && !vlreq_fault_i;
+  wire lr_read_grant = vlgrant_i && vlgrant_tag_i[NK_VL_TAG_W-1];
+  wire lr_pass = lr_full_q && (lr_count_q == 4'd0) && (lr_waiting_q == 2'd0);
+  wire lr_leave = lr_pass || (vlreq_valid_o && vlreq_ready_i);
   wire lr_free = !lr_full_q || lr_leave;
 
-  // load groups in the response pipeline and the lane write FIFO
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lr_waiting_q <= 2'd0;
+    end else begin
+      lr_waiting_q <= lr_waiting_q + {1'b0, lr_read_taken} - {1'b0, lr_read_grant};
+    end
+  end
+
+  // load groups in the response pipeline, the lane write FIFO and the tile port
   wire ld_stage1_valid;
   wire [WF_W:0] ld_pending;
-  wire wf_room = ({1'b0, ld_pending} + {{WF_W{1'b0}}, lr_full_q && !lr_store_q}) < WF_DEPTH;
+  wire wf_room = ({1'b0, ld_pending} + {{WF_W{1'b0}}, lr_full_q && !lr_store_q}
+                  + {{(WF_W - 1) {1'b0}}, lr_waiting_q}) < WF_DEPTH;
 
   // ==========================================================================
   // Remote engine
@@ -609,12 +633,12 @@ module nk_vlsu (
   nk_vlsu_load u_load (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .local_i       (lr_leave && !lr_store_q),
-      .local_slot_i  (lr_slot_q),
-      .local_group_i (lr_g_q),
-      .local_en_i    (lr_en_q),
-      .local_offset_i(lr_off_q),
-      .local_shift_i (lr_shift_q),
+      .local_i       (lr_read_grant || (lr_pass && !lr_store_q)),
+      .local_slot_i  (lr_read_grant ? vlgrant_tag_i[NK_VL_TAG_W-2] : lr_slot_q),
+      .local_group_i (lr_read_grant ? vlgrant_tag_i[38+:GROUPS_W] : lr_g_q),
+      .local_en_i    (lr_read_grant ? vlgrant_tag_i[6+:GROUP_BYTES] : lr_en_q),
+      .local_offset_i(lr_read_grant ? vlgrant_tag_i[3+:3] : lr_off_q),
+      .local_shift_i (lr_read_grant ? vlgrant_tag_i[0+:3] : lr_shift_q),
       .remote_i      (ld_remote_go),
       .remote_slot_i (gen_slot_q),
       .remote_group_i(gen_g_q),
