@@ -2082,6 +2082,35 @@ Partition  Tiles     WEIGHT  VC_LEVEL  MESH_BURST  Programmed share
 3          12 to 15  1       0         8           10%
 =========  ========  ======  ========  ==========  ================
 
+The targets rely on the following rules, which any other programming must
+also keep:
+
+1. For every link, home router port and the AXI R channel, the MESH_RATE
+   values of the partitions that can send traffic over it add up to at most
+   its capacity, counted in flits (requests and their responses, Section
+   9.10) or in AXI beats. A home tile's memory is reached by remote
+   partitions through one router port of one flit a cycle, so their rates
+   add up to less than one flit a cycle there.
+2. The tile's own partition reaches its banks through the tile port, so its
+   PORT_RATE, together with the bank words that the remote rates bring, stays
+   within the eight bank words a cycle.
+3. WEIGHT is set in the ratio of the programmed shares. It only divides what
+   the regulators leave contended (a bank, a home's response link, the AXI
+   issue slot), so with rule 1 kept the shares follow the rates.
+4. AXI_QUOTA of each partition covers its read rate times the DRAM round
+   trip, and the quotas add up to at most 64.
+5. MESH_BURST is at least 6 flits and PORT_BURST at least 8 words, so every
+   request can be paid. A bucket keeps the tokens earned while its request
+   waits for anything else (Sections 8.6 and 9.10).
+6. The safety partition, and any partition with a latency target, is alone
+   on its VC level. Partitions that share a level share each router's VC
+   buffers, the ejection buffer of a home NI (Section 9.9) and nk_axi's
+   ejection buffers (Section 12.3). A head flit whose partition queue is
+   full stops the other partition of its level at that buffer, so only
+   partitions whose buckets are enabled and programmed by rules 1 and 2 may
+   share a level. Partitions 1, 2 and 3 of this section share level 0 on
+   that basis.
+
 In the bank scenario, tile 5's memory is read in 64-byte blocks by its own
 hart through the tile port and by the harts of partitions 0, 2 and 3
 through tile 5's router port. Tiles 4, 6 and 7 are idle. In the AXI
