@@ -932,7 +932,9 @@ them no other source is granted. No new read-modify-write can then renew
 the hazard, so the wait ends within two cycles even when another source
 becomes first meanwhile. Once the first source is granted, each later
 source is granted when none of its banks is taken by an earlier grant of the
-cycle or held.
+cycle or held. The eight banks share one AMO unit in their modify stage, so
+a later source with an AMO is not granted in a cycle in which an AMO has
+already been granted.
 
 The order starts at the current partition of a deficit round robin and goes
 round the partitions. The tile's own partition brings its four sources (core,

@@ -557,6 +557,22 @@ module nk_smem (
   );
 
   // ---------------------------------------------------------------- banks
+  wire [              NK_BANKS-1:0] amo_valid;
+  wire [      NK_BANKS*NK_OP_W-1:0] amo_op;
+  wire [NK_BANKS*NK_WORD_BYTES-1:0] amo_mask;
+  wire [    NK_BANKS*NK_WORD_W-1:0] amo_old;
+  wire [    NK_BANKS*NK_WORD_W-1:0] amo_arg;
+  wire [             NK_WORD_W-1:0] amo_result;
+
+  nk_smem_amo u_amo (
+      .amo_i   (amo_valid),
+      .op_i    (amo_op),
+      .mask_i  (amo_mask),
+      .old_i   (amo_old),
+      .arg_i   (amo_arg),
+      .result_o(amo_result)
+  );
+
   generate
     for (bank = 0; bank < NK_BANKS; bank = bank + 1) begin : g_bank
       nk_smem_bank u_bank (
@@ -573,6 +589,12 @@ module nk_smem (
           .busy_o       (bank_busy[bank]),
           .hold_valid_o (bank_hold[bank]),
           .hold_row_o   (bank_hold_row[bank*NK_ROW_W+:NK_ROW_W]),
+          .amo_o        (amo_valid[bank]),
+          .amo_op_o     (amo_op[bank*NK_OP_W+:NK_OP_W]),
+          .amo_mask_o   (amo_mask[bank*NK_WORD_BYTES+:NK_WORD_BYTES]),
+          .amo_old_o    (amo_old[bank*NK_WORD_W+:NK_WORD_W]),
+          .amo_arg_o    (amo_arg[bank*NK_WORD_W+:NK_WORD_W]),
+          .amo_result_i (amo_result),
           .rsp_word_o   (bank_rsp[bank*NK_WORD_W+:NK_WORD_W]),
           .trc_valid_o  (trc_bank_valid_o[bank]),
           .trc_op_o     (trc_bank_op_o[bank*NK_OP_W+:NK_OP_W]),

@@ -135,7 +135,19 @@ module nk_smem_arb (
   // ---------------------------------------------------------------- greedy grant
   // While the first valid source waits for a hazard nothing else is granted.
   // Its wait then ends within two cycles, whichever source is first, because
-  // no new read-modify-write can renew the hazard behind it.
+  // no new read-modify-write can renew the hazard behind it. The banks share
+  // one AMO unit, so a later AMO is passed over once an AMO is granted.
+  reg [SRCS-1:0] src_amo;
+
+  always @* begin : amo_sources
+    integer src;
+    for (src = 0; src < SRCS; src = src + 1) begin
+      src_amo[src] = (src_op_i[src*NK_OP_W+:NK_OP_W] >= NK_OP_AMOSWAP)
+                   && (src_op_i[src*NK_OP_W+:NK_OP_W] <= NK_OP_AMOMAXU);
+    end
+  end
+
+  reg                 amo_taken;
   reg [ NK_BANKS-1:0] taken;
   reg [ NK_BANKS-1:0] want;
   reg                 head_found;
@@ -147,6 +159,7 @@ module nk_smem_arb (
     integer slot;
     grant_o    = {SRCS{1'b0}};
     taken      = {NK_BANKS{1'b0}};
+    amo_taken  = 1'b0;
     head_found = 1'b0;
     head_wait  = 1'b0;
     head_src   = {SRC_IDX_W{1'b0}};
@@ -160,12 +173,15 @@ module nk_smem_arb (
           if (src_ok[pick]) begin
             grant_o[pick] = 1'b1;
             taken         = want;
+            amo_taken     = src_amo[pick];
           end else begin
             head_wait = 1'b1;
           end
-        end else if (!head_wait && src_ok[pick] && ((want & taken) == {NK_BANKS{1'b0}})) begin
+        end else if (!head_wait && src_ok[pick] && ((want & taken) == {NK_BANKS{1'b0}})
+                     && !(amo_taken && src_amo[pick])) begin
           grant_o[pick] = 1'b1;
           taken         = taken | want;
+          amo_taken     = amo_taken || src_amo[pick];
         end
       end
     end

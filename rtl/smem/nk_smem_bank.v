@@ -16,6 +16,12 @@ module nk_smem_bank (
     busy_o,
     hold_valid_o,
     hold_row_o,
+    amo_o,
+    amo_op_o,
+    amo_mask_o,
+    amo_old_o,
+    amo_arg_o,
+    amo_result_i,
     rsp_word_o,
     trc_valid_o,
     trc_op_o,
@@ -44,6 +50,12 @@ module nk_smem_bank (
   output wire busy_o;
   output wire hold_valid_o;
   output wire [NK_ROW_W-1:0] hold_row_o;
+  output wire amo_o;
+  output wire [NK_OP_W-1:0] amo_op_o;
+  output wire [NK_WORD_BYTES-1:0] amo_mask_o;
+  output wire [NK_WORD_W-1:0] amo_old_o;
+  output wire [NK_WORD_W-1:0] amo_arg_o;
+  input wire [NK_WORD_W-1:0] amo_result_i;
   output wire [NK_WORD_W-1:0] rsp_word_o;
   output wire trc_valid_o;
   output wire [NK_OP_W-1:0] trc_op_o;
@@ -56,7 +68,6 @@ module nk_smem_bank (
   output wire [NK_WORD_W-1:0] trc_wdata_o;
 
   localparam [NK_WORD_BYTES-1:0] FULL_MASK = {NK_WORD_BYTES{1'b1}};
-  localparam HALF_W = NK_WORD_W / 2;
 
   // ---------------------------------------------------------------- grant stage
   wire g_is_amo = (g_op_i >= NK_OP_AMOSWAP) && (g_op_i <= NK_OP_AMOMAXU);
@@ -140,46 +151,20 @@ module nk_smem_bank (
 
   // ---------------------------------------------------------------- modify stage
   wire [NK_WORD_W-1:0] m_old = m_whole_q ? {NK_WORD_W{1'b0}} : ram_rdata;
-  wire m_narrow = (m_mask_q != FULL_MASK);
-  wire m_upper = m_mask_q[NK_WORD_BYTES/2];
+  wire m_is_amo = (m_op_q >= NK_OP_AMOSWAP) && (m_op_q <= NK_OP_AMOMAXU);
 
-  // AMO operands, 32-bit ones sign-extended; the extension keeps the
-  // unsigned order too, so one 64-bit comparator serves both widths
-  wire [HALF_W-1:0] m_old_half = m_upper ? m_old[NK_WORD_W-1:HALF_W] : m_old[HALF_W-1:0];
-  wire [HALF_W-1:0] m_arg_half = m_upper ? m_wdata_q[NK_WORD_W-1:HALF_W] : m_wdata_q[HALF_W-1:0];
-  wire [NK_WORD_W-1:0] m_a = m_narrow ? {{HALF_W{m_old_half[HALF_W-1]}}, m_old_half} : m_old;
-  wire [NK_WORD_W-1:0] m_b = m_narrow ? {{HALF_W{m_arg_half[HALF_W-1]}}, m_arg_half} : m_wdata_q;
-  // One adder serves AMOADD and, as a - b, the four compares
-  wire m_compare = (m_op_q == NK_OP_AMOMIN) || (m_op_q == NK_OP_AMOMAX)
-                 || (m_op_q == NK_OP_AMOMINU) || (m_op_q == NK_OP_AMOMAXU);
-  wire [NK_WORD_W:0] m_total = {1'b0, m_a} + {1'b0, m_compare ? ~m_b : m_b}
-                             + {{NK_WORD_W{1'b0}}, m_compare};
-  wire [NK_WORD_W-1:0] m_sum = m_total[NK_WORD_W-1:0];
-  wire m_lt_unsigned = !m_total[NK_WORD_W];
-  wire m_lt_signed = (m_a[NK_WORD_W-1] != m_b[NK_WORD_W-1]) ? m_a[NK_WORD_W-1]
-                                                            : m_total[NK_WORD_W-1];
+  // AMO arithmetic is done in the shared unit. An SC or a write takes its
+  // data as it came, in byte lanes.
+  assign amo_o      = m_valid_q && m_is_amo;
+  assign amo_op_o   = m_op_q;
+  assign amo_mask_o = m_mask_q;
+  assign amo_old_o  = m_old;
+  assign amo_arg_o  = m_wdata_q;
 
-  reg [NK_WORD_W-1:0] m_result;
-  always @* begin
-    case (m_op_q)
-      NK_OP_AMOADD:  m_result = m_sum;
-      NK_OP_AMOXOR:  m_result = m_a ^ m_b;
-      NK_OP_AMOAND:  m_result = m_a & m_b;
-      NK_OP_AMOOR:   m_result = m_a | m_b;
-      NK_OP_AMOMIN:  m_result = m_lt_signed ? m_a : m_b;
-      NK_OP_AMOMAX:  m_result = m_lt_signed ? m_b : m_a;
-      NK_OP_AMOMINU: m_result = m_lt_unsigned ? m_a : m_b;
-      NK_OP_AMOMAXU: m_result = m_lt_unsigned ? m_b : m_a;
-      default:       m_result = m_b;
-    endcase
-  end
-
-  wire [NK_WORD_W-1:0] m_lanes = (m_op_q == NK_OP_WRITE) ? m_wdata_q :
-                                 m_narrow ? {m_result[HALF_W-1:0], m_result[HALF_W-1:0]} :
-                                 m_result;
+  wire [NK_WORD_W-1:0] m_lanes = m_is_amo ? amo_result_i : m_wdata_q;
 
   // Byte merge
-  reg [NK_WORD_W-1:0] m_merged;
+  reg  [NK_WORD_W-1:0] m_merged;
   always @* begin : byte_merge
     integer byte_index;
     for (byte_index = 0; byte_index < NK_WORD_BYTES; byte_index = byte_index + 1) begin

@@ -1,4 +1,5 @@
 rtl/smem/nk_smem.v
+rtl/smem/nk_smem_amo.v
 rtl/smem/nk_smem_arb.v
 rtl/smem/nk_smem_bank.v
 rtl/smem/nk_smem_home_dec.v

@@ -21,6 +21,7 @@ bind nk_smem nk_smem_chk u_nk_smem_chk (
     .vlreq_ready_o(vlreq_ready_o),
     .vlreq_we_i(tp_op[11:8] == 4'd2),
     .dreq_take(u_tport.d_take),
+    .amo_valid(amo_valid),
     .vlreq_payload({vlreq_we_i, vlreq_addr_i, vlreq_count_i, vlreq_mask_i, vlreq_wdata_i}),
     .vlrsp_valid_o(vlrsp_valid_o),
     .vrreq_valid_i(vrreq_valid_i),

@@ -11,6 +11,7 @@ module nk_smem_chk (
     input logic          dreq_ready_o,
     input logic          dreq_fault_o,
     input logic          dreq_take,
+    input logic [   7:0] amo_valid,
     input logic [ 112:0] dreq_payload,
     input logic          drsp_valid_o,
     input logic          ireq_valid_i,
@@ -97,6 +98,10 @@ module nk_smem_chk (
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (dreq_valid_i && dreq_fault_o) |-> !dreq_take)
   else $error("blocked core request taken into the request register");
+
+  a_one_amo :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(amo_valid))
+  else $error("two AMOs in the modify stage share the AMO unit");
 
   a_idle_before_run :
   assert property (@(posedge clk_i)
