@@ -224,7 +224,15 @@ The following are not built, not measured, or built and failing.
   allocator separately. Deadlock freedom of the mesh is argued, not proved.
 - The bank arbitration bound is proved in two lemmas for weights 0 and 1
   (`make formal-smem`). The sum that gives the bound is by hand, and no proof
-  covers larger weights.
+  covers larger weights. The proof harness ties every source's operation to
+  READ, so the rule of one AMO grant a cycle is checked only by an assertion
+  in `make test-smem`.
+- The tile port takes core and nk_vlsu local requests into request
+  registers, so a local access is answered three cycles after its handshake
+  at the earliest (two before), and a remote vector request takes at most one
+  handshake every two cycles. nk_vlsu takes local read data from the grant
+  and the tag that the tile port returns with it. The cluster programs have
+  not been rerun on this tile port.
 - The reference models of the nk_smem and nk_ni tests were written by the
   designers of those units, not independently of them.
 - The planted faults of nk_vseq and nk_vlsu name `make test-top`, whose
