@@ -134,7 +134,7 @@ placement, from `make synth-<unit>` with the area mapping unless noted.
 |---|---|---|---|
 | nk_rtr | 53,135 (49,431 with the speed mapping) | +506 ps (+472 ps) | 60,000 |
 | nk_ni | 40,581 (41,414 with the speed mapping) | +436 ps (+466 ps) | 60,000 |
-| nk_smem | 74,439 | -948 ps | 60,000 |
+| nk_smem | 74,439 (before the tile-port request registers, not rerun since) | -948 ps (same run) | 60,000 |
 | nk_axi | 134,550 (123,384 with the speed mapping) | +1,004 ps (speed) | 100,000 |
 | nk_part | 52,322 | +1,151 ps | 60,000 |
 | nk_core | 70,463 | +322 ps | 60,000 |
@@ -197,9 +197,12 @@ The following are not built, not measured, or built and failing.
   comes from the program crediting the eight reads of a load at once. At the
   AXI port the harts of partition 0 do not offer reads at its programmed
   rate, with four remote reads in flight per hart.
-- Timing at 2.5 ns is not met in nk_smem (-948 ps from vlreq_addr_i to the
-  ready outputs, `make synth-smem`). The other units meet setup at the slow
-  corner before placement, as the table above shows.
+- Timing at 2.5 ns was not met in nk_smem (-948 ps from vlreq_addr_i to the
+  ready outputs, `make synth-smem`). Every ready of the tile port and the
+  home port now comes from registered state, and the banks share one AMO
+  unit, but `make synth-smem` has not been rerun on that RTL, so neither the
+  slack nor the cell count is measured. The other units meet setup at the
+  slow corner before placement, as the table above shows.
 - Over their cell budgets (`make synth-<unit>`): nk_axi 134,550 (best
   123,384 with the speed mapping, after four attempts; about 20,000 bits of
   flip-flop storage in its queues, ID pool and reassembly buffers), nk_lane
