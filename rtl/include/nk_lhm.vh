@@ -4,6 +4,7 @@
 
 // ---------------------------------------------------------------- geometry
 localparam NK_LHM_SLOTS       = 5;
+localparam NK_LHM_TILE_W      = 4;
 localparam NK_LHM_SLOT_W      = 3;
 localparam NK_LHM_LANE_W      = 7;
 localparam NK_LHM_MAP_W       = 12;

@@ -193,6 +193,7 @@ module nk_tile (
   // ---------------------------------------------------------------- lane array
   wire [            NK_LN_MAP_W-1:0] lane_map;
   wire [          NK_LANE_SLOTS-1:0] lane_idle;
+  wire                               vseq_busy;
   wire                               alu_valid;
   wire                               alu_ready;
   wire [            NK_LN_UOP_W-1:0] alu_uop;
@@ -450,7 +451,8 @@ module nk_tile (
       .xl_done_i     (xl_done),
       .xl_done_data_i(xl_done_data),
       .vxsat_i       (vxsat),
-      .lane_idle_i   (lane_idle)
+      .lane_idle_i   (lane_idle),
+      .busy_o        (vseq_busy)
   );
 
   // ---------------------------------------------------------------- lane test bus
@@ -517,10 +519,14 @@ module nk_tile (
   );
 
   // ---------------------------------------------------------------- lanes
+  // A dispatch in progress counts as vector work, so a lane test yields
+  // a few cycles before the instruction reaches the lanes.
   nk_lane_array u_lanes (
       .clk_i             (clk_i),
       .clk_test_i        (clk_test_i),
       .rst_ni            (rst_ni),
+      .tile_id_i         (tile_id_i),
+      .vec_busy_i        (vseq_busy || vd_valid),
       .lane_map_i        (lane_map),
       .lane_idle_o       (lane_idle),
       .alu_valid_i       (alu_valid),

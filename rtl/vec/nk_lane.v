@@ -6,6 +6,8 @@ module nk_lane (
     clk_i,
     clk_test_i,
     rst_ni,
+    tile_id_i,
+    slot_i,
     lane_idx_i,
     alu_valid_i,
     alu_ready_o,
@@ -15,7 +17,7 @@ module nk_lane (
     mac_ready_o,
     mac_uop_i,
     mac_range_i,
-    uop_offered_i,
+    work_pending_i,
     alu_done_o,
     alu_done_sat_o,
     mac_done_o,
@@ -90,6 +92,8 @@ module nk_lane (
   input wire clk_i;
   input wire clk_test_i;
   input wire rst_ni;
+  input wire [NK_LHM_TILE_W-1:0] tile_id_i;
+  input wire [NK_LHM_SLOT_W-1:0] slot_i;
   input wire [1:0] lane_idx_i;
   input wire alu_valid_i;
   output wire alu_ready_o;
@@ -99,7 +103,7 @@ module nk_lane (
   output wire mac_ready_o;
   input wire [NK_LN_UOP_W-1:0] mac_uop_i;
   input wire [NK_LN_RANGE_W-1:0] mac_range_i;
-  input wire uop_offered_i;
+  input wire work_pending_i;
   output wire alu_done_o;
   output wire alu_done_sat_o;
   output wire mac_done_o;
@@ -650,7 +654,7 @@ module nk_lane (
       .tst_done_o   (tst_done_o),
       .tst_result_o (tst_result_o),
       .unit_idle_i  (unit_idle),
-      .uop_offered_i(uop_offered_i),
+      .work_pending_i(work_pending_i),
       .busy_o       (tst_busy),
       .sel_test_o   (tst_sel),
       .on_test_i    (tst_on),
@@ -692,7 +696,8 @@ module nk_lane (
       (alu_wq_count == {AWQ_CNT_W{1'b0}}) && (mac_wq_count == {MWQ_CNT_W{1'b0}}) &&
       (xw_count == {XW_CNT_W{1'b0}}) && lsw_empty;
 
-  wire unused_bits = ^{unused_xw_sat, rq_push[RD_LSM], rq_pop[RD_LSM], rq_push_addr[RD_LSM*AW+:AW],
+  // The tile and slot are read only by testbench monitors bound into the lane.
+  wire unused_bits = ^{tile_id_i, slot_i, unused_xw_sat, rq_push[RD_LSM], rq_pop[RD_LSM], rq_push_addr[RD_LSM*AW+:AW],
       rq_head_data[RD_LSM*NK_LANE_W+:NK_LANE_W], rq_fill[RD_LSM],
       rq_fill_data[RD_LSM*NK_LANE_W+:NK_LANE_W]};
 

@@ -6,6 +6,8 @@ module nk_lane_array (
     clk_i,
     clk_test_i,
     rst_ni,
+    tile_id_i,
+    vec_busy_i,
     lane_map_i,
     lane_idle_o,
     alu_valid_i,
@@ -66,6 +68,8 @@ module nk_lane_array (
   input wire clk_i;
   input wire clk_test_i;
   input wire rst_ni;
+  input wire [NK_LHM_TILE_W-1:0] tile_id_i;
+  input wire vec_busy_i;
   input wire [NK_LN_MAP_W-1:0] lane_map_i;
   output wire [SLOTS-1:0] lane_idle_o;
   input wire alu_valid_i;
@@ -150,7 +154,7 @@ module nk_lane_array (
   wire [                SLOTS-1:0] xw_done;
   wire [SLOTS*NK_LN_MASK_BITS-1:0] v0;
   wire                             xl_idle;
-  wire [                SLOTS-1:0] offered;
+  wire [                SLOTS-1:0] pending;
 
   nk_xlane u_xlane (
       .clk_i                (clk_i),
@@ -191,7 +195,8 @@ module nk_lane_array (
       .copy_to_i            (copy_to_i),
       .copy_done_o          (copy_done_o),
       .lane_idx_o           (lane_idx),
-      .lane_offered_o       (offered),
+      .vec_busy_i           (vec_busy_i),
+      .lane_pending_o       (pending),
       .lane_alu_valid_o     (alu_valid),
       .lane_alu_ready_i     (alu_ready),
       .lane_alu_range_o     (alu_range),
@@ -237,10 +242,14 @@ module nk_lane_array (
   genvar slot;
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_lane
+      localparam [NK_LHM_SLOT_W-1:0] SLOT_ID = slot;
+
       nk_lane u_lane (
           .clk_i           (clk_i),
           .clk_test_i      (clk_test_i),
           .rst_ni          (rst_ni),
+          .tile_id_i       (tile_id_i),
+          .slot_i          (SLOT_ID),
           .lane_idx_i      (lane_idx[slot*IW+:2]),
           .alu_valid_i     (alu_valid[slot]),
           .alu_ready_o     (alu_ready[slot]),
@@ -250,7 +259,7 @@ module nk_lane_array (
           .mac_ready_o     (mac_ready[slot]),
           .mac_uop_i       (mac_uop_i),
           .mac_range_i     (mac_range[slot*NK_LN_RANGE_W+:NK_LN_RANGE_W]),
-          .uop_offered_i   (offered[slot]),
+          .work_pending_i  (pending[slot]),
           .alu_done_o      (alu_done[slot]),
           .alu_done_sat_o  (alu_sat[slot]),
           .mac_done_o      (mac_done[slot]),

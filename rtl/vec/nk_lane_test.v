@@ -14,7 +14,7 @@ module nk_lane_test (
     tst_done_o,
     tst_result_o,
     unit_idle_i,
-    uop_offered_i,
+    work_pending_i,
     busy_o,
     sel_test_o,
     on_test_i,
@@ -77,7 +77,7 @@ module nk_lane_test (
   output reg tst_done_o;
   output reg [NK_TST_RES_W-1:0] tst_result_o;
   input wire unit_idle_i;
-  input wire uop_offered_i;
+  input wire work_pending_i;
   output reg busy_o;
   output reg sel_test_o;
   input wire on_test_i;
@@ -259,10 +259,10 @@ module nk_lane_test (
     end
   end
 
-  wire                 clk_capture;
-  reg  [NK_LANE_W-1:0] result_lo_q;
-  reg  [NK_LANE_W-1:0] result_hi_q;
-  reg                  result_sat_q;
+  // tst_cap_q holds {saturation flag, upper word, lower word}. Testbench
+  // wear-out models force it by name while tst_cap_seen_q is high.
+  wire                     clk_capture;
+  reg  [2*NK_LANE_W:0] tst_cap_q;
 
   nk_clk_gate u_capture_gate (
       .clk_i(clk_unit_i),
@@ -271,10 +271,14 @@ module nk_lane_test (
   );
 
   always @(posedge clk_capture) begin
-    result_lo_q  <= pat_mac ? mac_data_i[NK_LANE_W-1:0] : alu_data_i;
-    result_hi_q  <= mac_data_i[2*NK_LANE_W-1:NK_LANE_W] & {NK_LANE_W{pat_mac}};
-    result_sat_q <= pat_mac ? mac_sat_i : alu_sat_i;
+    tst_cap_q <= {pat_mac ? mac_sat_i : alu_sat_i,
+                  mac_data_i[2*NK_LANE_W-1:NK_LANE_W] & {NK_LANE_W{pat_mac}},
+                  pat_mac ? mac_data_i[NK_LANE_W-1:0] : alu_data_i};
   end
+
+  wire [NK_LANE_W-1:0] result_lo = tst_cap_q[NK_LANE_W-1:0];
+  wire [NK_LANE_W-1:0] result_hi = tst_cap_q[2*NK_LANE_W-1:NK_LANE_W];
+  wire                 result_sat = tst_cap_q[2*NK_LANE_W];
 
   // ==========================================================================
   // Control on clk_i
@@ -299,7 +303,7 @@ module nk_lane_test (
 
   // ---------------------------------------------------------------- idle counter
   reg [NK_LN_IDLE_W-1:0] idle_count_q;
-  wire idle_now = unit_idle_i && !uop_offered_i;
+  wire idle_now = unit_idle_i && !work_pending_i;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -317,9 +321,9 @@ module nk_lane_test (
       (idle_count_q >= tst_idle_i) && !captured_sync;
 
   // ---------------------------------------------------------------- compare
-  wire match = (result_lo_q == pat_e0) &&
-      (!ctrl_q[NK_PAT_HAS_E1] || (result_hi_q == pat_e1)) &&
-      (result_sat_q == ctrl_q[NK_PAT_SAT]);
+  wire match = (result_lo == pat_e0) &&
+      (!ctrl_q[NK_PAT_HAS_E1] || (result_hi == pat_e1)) &&
+      (result_sat == ctrl_q[NK_PAT_SAT]);
 
   // ---------------------------------------------------------------- sequence
   // The selector is left for clk_i when the capture has been seen, or when
@@ -327,22 +331,43 @@ module nk_lane_test (
   // the selector reports the test clock off, NK_LN_SETTLE more cycles
   // cover the selector's own synchronizer, which may resolve a cycle later
   // than this one.
+  //
+  // Work that reaches the lane before the capture makes the test yield. The
+  // select is dropped only once the test clock has been seen on, so the
+  // selector never sees a select pulse shorter than its own handshake. A
+  // yielded test is not answered and is armed again, unless an ABORT came
+  // while it ran.
   reg [WAIT_W-1:0] wait_q;
   reg [SETTLE_W-1:0] settle_q;
   reg clock_seen_q;
+  reg yield_req_q;
+  reg yielded_q;
+  reg abort_seen_q;
+  reg tst_cap_seen_q;
+
+  wire clock_on = clock_seen_q || on_test_sync;
+  wire clock_lost = !clock_seen_q && !on_test_sync && (wait_q == NK_LN_CLOCK_WAIT);
+  wire yield_now = (yield_req_q || work_pending_i) && clock_on && !captured_sync;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= ST_IDLE;
-      busy_o       <= 1'b0;
-      sel_test_o   <= 1'b0;
-      wait_q       <= {WAIT_W{1'b0}};
-      settle_q     <= {SETTLE_W{1'b0}};
-      clock_seen_q <= 1'b0;
-      tst_done_o   <= 1'b0;
-      tst_result_o <= NK_TST_PASS;
+      state_q        <= ST_IDLE;
+      busy_o         <= 1'b0;
+      sel_test_o     <= 1'b0;
+      wait_q         <= {WAIT_W{1'b0}};
+      settle_q       <= {SETTLE_W{1'b0}};
+      clock_seen_q   <= 1'b0;
+      yield_req_q    <= 1'b0;
+      yielded_q      <= 1'b0;
+      abort_seen_q   <= 1'b0;
+      tst_cap_seen_q <= 1'b0;
+      tst_done_o     <= 1'b0;
+      tst_result_o   <= NK_TST_PASS;
     end else begin
       tst_done_o <= 1'b0;
+      if (busy_o && abort_cmd) begin
+        abort_seen_q <= 1'b1;
+      end
       case (state_q)
         ST_IDLE: begin
           if (arm_cmd && pat_runs) begin
@@ -363,6 +388,9 @@ module nk_lane_test (
             sel_test_o   <= 1'b1;
             wait_q       <= {WAIT_W{1'b0}};
             clock_seen_q <= 1'b0;
+            yield_req_q  <= 1'b0;
+            yielded_q    <= 1'b0;
+            abort_seen_q <= 1'b0;
           end
         end
         ST_RUN: begin
@@ -371,9 +399,17 @@ module nk_lane_test (
           end else if (!clock_seen_q) begin
             wait_q <= wait_q + 1'b1;
           end
-          if (captured_sync || (!clock_seen_q && !on_test_sync && (wait_q == NK_LN_CLOCK_WAIT))) begin
+          if (work_pending_i) begin
+            yield_req_q <= 1'b1;
+          end
+          if (captured_sync || clock_lost) begin
+            state_q        <= ST_BACK;
+            sel_test_o     <= 1'b0;
+            tst_cap_seen_q <= captured_sync;
+          end else if (yield_now) begin
             state_q    <= ST_BACK;
             sel_test_o <= 1'b0;
+            yielded_q  <= 1'b1;
           end
         end
         ST_BACK: begin
@@ -390,17 +426,26 @@ module nk_lane_test (
         end
         ST_DRAIN: begin
           // Back on clk_i: the run registers are synchronous again.
-          if (unit_idle_i && (captured_q || !started_q)) begin
-            state_q      <= ST_IDLE;
-            busy_o       <= 1'b0;
-            tst_done_o   <= 1'b1;
-            tst_result_o <= (captured_q && match) ? NK_TST_PASS : NK_TST_FAIL;
+          if (unit_idle_i && yielded_q) begin
+            state_q <= (abort_seen_q || abort_cmd) ? ST_IDLE : ST_ARMED;
+            busy_o  <= 1'b0;
+            if (abort_seen_q || abort_cmd) begin
+              tst_done_o   <= 1'b1;
+              tst_result_o <= NK_TST_ABORTED;
+            end
+          end else if (unit_idle_i && (captured_q || !started_q)) begin
+            state_q        <= ST_IDLE;
+            busy_o         <= 1'b0;
+            tst_cap_seen_q <= 1'b0;
+            tst_done_o     <= 1'b1;
+            tst_result_o   <= (captured_q && match) ? NK_TST_PASS : NK_TST_FAIL;
           end
         end
         default: begin
-          state_q    <= ST_IDLE;
-          busy_o     <= 1'b0;
-          sel_test_o <= 1'b0;
+          state_q        <= ST_IDLE;
+          busy_o         <= 1'b0;
+          sel_test_o     <= 1'b0;
+          tst_cap_seen_q <= 1'b0;
         end
       endcase
     end

@@ -63,7 +63,8 @@ module nk_vseq (
     xl_done_i,
     xl_done_data_i,
     vxsat_i,
-    lane_idle_i
+    lane_idle_i,
+    busy_o
 );
 
   `include "nk_vec.vh"
@@ -150,6 +151,7 @@ module nk_vseq (
   input wire [63:0] xl_done_data_i;
   input wire vxsat_i;
   input wire [NK_LANE_SLOTS-1:0] lane_idle_i;
+  output wire busy_o;
 
 
   // ==========================================================================
@@ -389,6 +391,9 @@ module nk_vseq (
   // The lanes report their own idle state too, and every vector instruction
   // must be complete before a CSR access or a fence is answered.
   wire unit_idle = issue_idle && (queue_count_q == 0) && !vr_valid_o && (&lane_idle_i);
+
+  // Lane tests start only while no vector instruction is queued or in flight.
+  assign busy_o = !issue_idle || (queue_count_q != 0);
 
   // ==========================================================================
   // CSR port

@@ -41,7 +41,8 @@ module nk_xlane (
     copy_to_i,
     copy_done_o,
     lane_idx_o,
-    lane_offered_o,
+    vec_busy_i,
+    lane_pending_o,
     lane_alu_valid_o,
     lane_alu_ready_i,
     lane_alu_range_o,
@@ -126,7 +127,8 @@ module nk_xlane (
   input wire [IW-1:0] copy_to_i;
   output wire copy_done_o;
   output wire [SLOTS*IW-1:0] lane_idx_o;
-  output wire [SLOTS-1:0] lane_offered_o;
+  input wire vec_busy_i;
+  output wire [SLOTS-1:0] lane_pending_o;
   output wire [SLOTS-1:0] lane_alu_valid_o;
   input wire [SLOTS-1:0] lane_alu_ready_i;
   output wire [SLOTS*NK_LN_RANGE_W-1:0] lane_alu_range_o;
@@ -277,8 +279,10 @@ module nk_xlane (
   assign lane_alu_valid_o = {SLOTS{alu_fire}} & mapped;
   assign lane_mac_valid_o = {SLOTS{mac_fire}} & mapped;
 
-  // A lane starts a test only in a cycle in which nothing is offered to it.
-  assign lane_offered_o   = {SLOTS{alu_valid_i || mac_valid_i}} & mapped;
+  // A mapped lane starts no test while nk_vseq holds or receives an
+  // instruction or offers a micro-operation, and a running test yields to
+  // them. The spare has no work of its own and is tested at any time.
+  assign lane_pending_o   = {SLOTS{alu_valid_i || mac_valid_i || vec_busy_i}} & mapped;
 
   nk_xlane_done u_alu_done (
       .clk_i      (clk_i),

@@ -106,7 +106,7 @@ bind nk_lane nk_lane_test_chk #(
     .sel_test_i    (tst_sel),
     .on_test_i     (tst_on),
     .unit_idle_i   (unit_idle),
-    .uop_offered_i (uop_offered_i),
+    .uop_offered_i (work_pending_i),
     .alu_ready_i   (alu_ready_o),
     .mac_ready_i   (mac_ready_o),
     .idle_i        (idle_o),

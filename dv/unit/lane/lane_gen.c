@@ -11,7 +11,7 @@
 
 /* ---------------------------------------------------------------- item kinds */
 enum { IT_END = 0, IT_LSW, IT_ALU, IT_MAC, IT_XL, IT_CHECK, IT_MAP, IT_RESET, IT_PERF_BEGIN,
-       IT_PERF_END, IT_TEST, IT_COPY, IT_TEST_CLOCK, IT_FENCE, IT_WAIT };
+       IT_PERF_END, IT_TEST, IT_COPY, IT_TEST_CLOCK, IT_FENCE, IT_WAIT, IT_BUSY };
 enum { TST_PASS = 0, TST_FAIL = 1, TST_ABORTED = 2 };
 enum { PORT_ALU = 0, PORT_MAC = 1, PORT_XL = 2, PORT_LS = 3 };
 
@@ -1245,6 +1245,45 @@ static void test_lhm_image(void) {
   emit_check();
 }
 
+/* vec_busy_i raised for length cycles, delay cycles from now, while the
+ * next items go on. */
+static void emit_busy(int delay, int length) {
+  item_t *it = new_item(IT_BUSY);
+  it->addr = delay | (length << 16);
+}
+
+/* Tests met by vector work that nk_vseq holds: a test yields to it and is
+ * tried again, so every answer is still the pattern's own. Work that
+ * covers the ARM and the ABORT keeps the test from starting at all, and
+ * the spare, which nothing is mapped to, ignores it. */
+static void test_lhm_yield(void) {
+  int rep;
+  pattern_t p;
+  fill_all();
+  for (rep = 0; rep < 160; rep++) {
+    emit_test_clock(3 + rep % 3);
+    random_pattern(&p, rep & 1);
+    p.slot = rep % 5;
+    p.idle = rand_below(3);
+    if (rep % 6 == 5) {
+      corrupt(&p);
+    }
+    if (rep % 8 == 7 && p.slot != 4) {
+      p.abort_after = 24;
+      p.expect = TST_ABORTED;
+      emit_test(&p);
+      emit_busy(0, 120);
+    } else {
+      emit_test(&p);
+      emit_busy(rand_below(24), 1 + rand_below(12));
+    }
+    if (rand_below(2)) {
+      random_traffic(2);
+    }
+  }
+  emit_check();
+}
+
 /* Whole-slice copy from each active slot to the spare and back, with the
  * map moved each time. Every word of the copied slice is checked. */
 static void test_lane_copy(void) {
@@ -1290,6 +1329,7 @@ static const test_t tests[] = {
     {"lane_lhm_sew64", test_lhm_sew64}, {"lane_lhm_sat", test_lhm_sat},
     {"lane_lhm_reset", test_lhm_reset}, {"lane_copy", test_lane_copy},
     {"lane_fence", test_lane_fence},     {"lane_lhm_image", test_lhm_image},
+    {"lane_lhm_yield", test_lhm_yield},
 };
 
 /* A test passes when every one of its checks passed. */

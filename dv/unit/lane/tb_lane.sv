@@ -62,6 +62,7 @@ module tb_lane;
   localparam int IT_TEST_CLOCK = 12;
   localparam int IT_FENCE = 13;
   localparam int IT_WAIT = 14;
+  localparam int IT_BUSY = 15;
 
   localparam int TST_WORD = 0;
   localparam int TST_ARM = 1;
@@ -116,6 +117,8 @@ module tb_lane;
   logic [2:0] tst_word = '0;
   logic [63:0] tst_data = '0;
   logic [7:0] tst_idle = '0;
+  logic vec_busy = 1'b0;
+  int busy_pulses = 0;
   logic tst_done;
   logic [1:0] tst_result;
 
@@ -156,6 +159,8 @@ module tb_lane;
       .clk_i             (clk),
       .clk_test_i        (clk_test),
       .rst_ni            (rst_n),
+      .tile_id_i         (4'd0),
+      .vec_busy_i        (vec_busy),
       .lane_map_i        (lane_map),
       .lane_idle_o       (lane_idle),
       .alu_valid_i       (alu_valid),
@@ -331,6 +336,24 @@ module tb_lane;
     u_dut.g_lane[1].u_lane.tst_busy,
     u_dut.g_lane[0].u_lane.tst_busy
   };
+
+  // ---------------------------------------------------------------- yields
+  int yields = 0;
+  logic [4:0] lane_yielded;
+  logic [4:0] lane_yielded_q = '0;
+
+  assign lane_yielded = {
+    u_dut.g_lane[4].u_lane.u_test.yielded_q,
+    u_dut.g_lane[3].u_lane.u_test.yielded_q,
+    u_dut.g_lane[2].u_lane.u_test.yielded_q,
+    u_dut.g_lane[1].u_lane.u_test.yielded_q,
+    u_dut.g_lane[0].u_lane.u_test.yielded_q
+  };
+
+  always @(posedge clk) begin
+    lane_yielded_q <= lane_yielded;
+    yields <= yields + $countones(lane_yielded & ~lane_yielded_q);
+  end
 
   // ---------------------------------------------------------------- read data backpressure
   // nk_vlsu refuses read data in every third cycle.
@@ -678,6 +701,22 @@ module tb_lane;
         IT_WAIT: begin
           repeat (addr) @(negedge clk);
         end
+        IT_BUSY: begin
+          // The next item may change addr before the pulse ends, and pulses
+          // may overlap.
+          fork
+            automatic int busy_delay = addr & 32'hffff;
+            automatic int busy_length = addr >> 16;
+            begin
+              repeat (busy_delay) @(negedge clk);
+              busy_pulses++;
+              vec_busy = 1'b1;
+              repeat (busy_length) @(negedge clk);
+              busy_pulses--;
+              vec_busy = busy_pulses != 0;
+            end
+          join_none
+        end
         IT_FENCE: begin
           map_start((addr >> 6) & 1, addr & 7, (addr >> 3) & 7, map, addr >> 16);
           if ((addr >> 8) & 8'hff) begin
@@ -715,7 +754,8 @@ module tb_lane;
         "lane_lhm_reset",
         "lane_copy",
         "lane_fence",
-        "lane_lhm_image"
+        "lane_lhm_image",
+        "lane_lhm_yield"
     };
     string only;
     trace = $test$plusargs("trace");
@@ -725,6 +765,9 @@ module tb_lane;
     @(negedge clk);
     foreach (names[i]) begin
       run(names[i]);
+      if (names[i] == "lane_lhm_yield" && yields == 0) begin
+        lt_fail("no lane test yielded to vector work");
+      end
     end
     $display(
         "shortest accept-to-done latency in cycles: ALU %0d, MAC %0d, cross-lane %0d, VRF write %0d",
@@ -738,6 +781,7 @@ module tb_lane;
     $display(
         "lane tests: %0d answers, longest test %0d cycles, longest wait of an operation on a test %0d cycles",
         tests_answered, longest_busy, longest_wait);
+    $display("lane tests that yielded to vector work: %0d", yields);
     $display("slice copy: longest %0d cycles from accept to done", longest_copy);
     $display("lane map requests: %0d, longest %0d cycles from request to acknowledge", fences,
              longest_fence);
