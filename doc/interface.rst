@@ -2542,7 +2542,7 @@ Command  Meaning
 WORD     Load tst_data_o into the test register word named by tst_word_o. A CTRL word
          also clears every other word of the test register
 ARM      Start the test held in the test register as soon as the lane allows it
-ABORT    Withdraw an ARM whose test has not started
+ABORT    Withdraw an ARM whose test has not started or has yielded
 =======  ================================================================================
 
 The word codes are listed in the following table.
@@ -2563,8 +2563,10 @@ A command is valid for one cycle. nk_lhm sends the words of a pattern
 before its ARM, addresses one lane between an ARM and its answer, and sends
 at most one ABORT per ARM. Every ARM gets exactly one answer from the tile, a
 one-cycle pulse on tst_done_i[t] with tst_result_i: PASS or FAIL for a test
-that ran, ABORTED for one withdrawn before it started. An ABORT that finds
-the test started, or no ARM at all, has no effect. A tile may add register
+that ran, ABORTED for one withdrawn before it started or after it yielded
+(Section 13.8). An ABORT that reaches a running test is answered ABORTED if
+that test then yields, and has no effect if it completes. An ABORT with no
+ARM has no effect. A tile may add register
 stages to the bus and to the answer, because nk_lhm waits for the answer and
 not for a fixed latency.
 
@@ -2574,16 +2576,18 @@ not for a fixed latency.
 The lane owns the idle counter, the test start, the clock switch and the
 compare. The idle counter counts consecutive cycles in which the ALU and
 the MAC hold no micro-operation and no pass of a multi-pass multiply and no
-micro-operation is presented at either unit. Any such activity clears it. It
-saturates at 255.
+work is pending for the lane. Work is pending for a mapped slot while a
+micro-operation is presented at either unit, while nk_vseq holds a vector
+instruction in its queue or in flight (busy_o of nk_vseq), and while the
+core presents a vector instruction to nk_vseq. The spare slot never has
+work pending. Any such activity clears the counter. It saturates at 255.
 
 An armed lane starts the test in a cycle in which the idle counter is at
-least tst_idle_o, the ALU and the MAC hold nothing and no micro-operation is
-presented to either of them. A test therefore never takes a cycle from an
-operation waiting to start and never lands between the passes of a
-multi-pass multiply. From the next cycle the lane keeps alu_ready_o and
-mac_ready_o low until it has answered, so an operation that arrives
-meanwhile waits at most the test length. The test then runs these steps:
+least tst_idle_o, the ALU and the MAC hold nothing and no work is pending.
+A test therefore never takes a cycle from an operation waiting to start and
+never lands between the passes of a multi-pass multiply. From the next
+cycle the lane keeps alu_ready_o and mac_ready_o low until the test ends.
+The test then runs these steps:
 
 1. The test register drives the input multiplexer of the ALU and the MAC.
    The operands are held still for the whole test.
@@ -2602,12 +2606,24 @@ meanwhile waits at most the test length. The test then runs these steps:
    HAS_E1 is set) and the captured saturation flag with SAT, and answers
    PASS if all are equal and FAIL otherwise.
 
+If work becomes pending before the capture has been seen on clk_i, the
+test yields. The lane drops the test select as soon as the selector has
+reported clk_test_i on (at once if it already has), returns the units to
+clk_i as in step 3 and waits until they are empty. It then raises its
+readies again without an answer and stays armed, so the same pattern starts
+again in the next idle period and the answer follows that test. An
+operation that arrives during a test therefore waits at most the test
+length, and usually only for the return to clk_i. A yield never drops the
+select before the selector has reported clk_test_i on, because a shorter
+select would not pass the selector's own handshake.
+
 If the selector has not reported clk_test_i on within 32 cycles of the
 start, the lane drops the test select and answers FAIL. A unit that took the
 pattern in that last moment finishes it on clk_i, and the lane waits for it
 and compares its result as usual.
 
-The answer must leave the lane at most 64 cycles of clk_i after the start.
+The answer, or the return to the armed state after a yield, must come at
+most 64 cycles of clk_i after the start.
 The unit's micro-operation is formed from the control word as listed in the
 following table. It is the micro-operation that nk_vseq would issue for the
 first word of an element group with every element active.
@@ -3029,6 +3045,28 @@ ports clk_i and rst_ni. The testbench reads and writes tile memory only
 through the tasks nk_tb_backdoor_smem_read and nk_tb_backdoor_smem_write of
 dv/tb/nk_tb_backdoor.sv, which is included inside the testbench module and
 reaches the bank RAMs of u_dut by hierarchical names.
+
+The lanes of a tile are u_lanes.g_lane[s].u_lane (nk_lane) for slot s. A
+monitor bound into nk_lane reads its tile from the tile_id_i port and its
+slot from the slot_i port, which drive no logic, and the lane's test clock
+from clk_test_i. The capture of a lane test and its window are held in the
+lane's u_test (nk_lane_test), as listed in the following table.
+
+=======================  ======  =====  ===========================================================
+Signal                   Clock   Width  Description
+=======================  ======  =====  ===========================================================
+u_test.tst_cap_q         unit    129    Captured result: bits 63:0 the result word, bits 127:64 the
+                                        upper word of a widening multiply (zero otherwise), bit 128
+                                        the saturation flag
+u_test.tst_cap_seen_q    clk_i   1      High from the cycle after the capture has been seen on clk_i
+                                        up to and including the cycle in which the answer is formed,
+                                        only for a test that will be compared
+=======================  ======  =====  ===========================================================
+
+While tst_cap_seen_q is high, tst_cap_q is stable and feeds only the
+compare of Section 13.8, so a value forced on it then changes that answer
+and nothing else. The force must be released after tst_done_o of the lane
+has pulsed. The next test loads tst_cap_q again before it is compared.
 
 18 Implementation choices
 =========================

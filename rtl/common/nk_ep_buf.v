@@ -16,6 +16,10 @@ module nk_ep_buf (
 
   `include "nk_noc.vh"
 
+  // The network whose flits are kept: requests at nk_part and nk_axi,
+  // responses at nk_lhm.
+  parameter VNET = NK_VNET_REQ;
+
   localparam VCS = NK_VCS_PER_VNET;
   localparam ENTRY_W = NK_PAYLOAD_W + NK_F_TYPE_W;
   localparam PTR_W = 2;
@@ -32,7 +36,7 @@ module nk_ep_buf (
   input wire [VCS-1:0] pop_i;
 
   // ==========================================================================
-  // Request-vnet buffers, one per VC
+  // Buffers, one per VC
   // ==========================================================================
 
   wire in_vnet;
@@ -50,7 +54,7 @@ module nk_ep_buf (
       reg  [COUNT_W-1:0] count_q;
       wire               push;
 
-      assign push = in_flit_valid_i && (in_vnet == NK_VNET_REQ) && (in_vc == v);
+      assign push = in_flit_valid_i && (in_vnet == VNET) && (in_vc == v);
 
       always @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
@@ -90,7 +94,7 @@ module nk_ep_buf (
   // One credit per cycle goes back, in rotating order among the VCs that are
   // owed one, so that pops of both VCs in one cycle are paid back over two
   // cycles.
-  // Response-vnet flits are never addressed to an edge node; they are
+  // Flits of the other network are never addressed to this node. They are
   // dropped here and their credits are paid back the same way.
   reg [  COUNT_W-1:0] owed_q         [0:NK_VCS-1];
   reg [  COUNT_W-1:0] owed_sum       [0:NK_VCS-1];
@@ -105,11 +109,11 @@ module nk_ep_buf (
   always @(*) begin : credit_pick
     integer c;
     for (c = 0; c < NK_VCS; c = c + 1) begin
-      if (c < VCS) begin
-        owed_sum[c] = owed_q[c] + {{(COUNT_W - 1) {1'b0}}, pop_i[c]};
+      if (c[1] == VNET) begin
+        owed_sum[c] = owed_q[c] + {{(COUNT_W - 1) {1'b0}}, pop_i[c[0]]};
       end else begin
         owed_sum[c] = owed_q[c] + {{(COUNT_W - 1) {1'b0}},
-                                   in_flit_valid_i && in_vnet == NK_VNET_RSP && in_vc == c[0]};
+                                   in_flit_valid_i && in_vnet == c[1] && in_vc == c[0]};
       end
       owed_any[c] = owed_sum[c] != {COUNT_W{1'b0}};
     end

@@ -40,6 +40,7 @@ module nk_lhm_ep (
   localparam ENTRY_W = NK_PAYLOAD_W + NK_F_TYPE_W;
   localparam BUCKET_W = NK_BURST_W + NK_RATE_FRAC;
   localparam TW = NK_LHM_TAG_W;
+  localparam EJ_COUNT_W = 3;
 
   // Two request flits and the ACK
   localparam [BUCKET_W:0] COST = 3 << NK_RATE_FRAC;
@@ -49,8 +50,8 @@ module nk_lhm_ep (
   input wire rst_ni;
   input wire in_flit_valid_i;
   input wire [NK_FLIT_W-1:0] in_flit_i;
-  output reg in_credit_valid_o;
-  output reg [NK_VCID_W-1:0] in_credit_vc_o;
+  output wire in_credit_valid_o;
+  output wire [NK_VCID_W-1:0] in_credit_vc_o;
   output reg out_flit_valid_o;
   output reg [NK_FLIT_W-1:0] out_flit_o;
   input wire out_credit_valid_i;
@@ -191,24 +192,28 @@ module nk_lhm_ep (
   // Response side
   // ==========================================================================
 
-  // The ejection buffers have the shape of those of nk_part_ep and
-  // nk_axi_port, so that the module that they share can replace them.
-  wire [        VCS-1:0] ej_nonempty;
-  wire [VCS*ENTRY_W-1:0] ej_head;
-  wire [        VCS-1:0] ej_pop;
-  reg                    pick_prio_q;
+  wire [           VCS-1:0] ej_nonempty;
+  wire [   VCS*ENTRY_W-1:0] ej_head;
+  wire [VCS*EJ_COUNT_W-1:0] ej_count;
+  wire [           VCS-1:0] ej_pop;
+  reg                       pick_prio_q;
 
-  nk_lhm_ejq #(
+  nk_ep_buf #(
       .VNET(NK_VNET_RSP)
-  ) u_ejq (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .in_flit_valid_i(in_flit_valid_i),
-      .in_flit_i      (in_flit_i),
-      .pop_i          (ej_pop),
-      .nonempty_o     (ej_nonempty),
-      .head_o         (ej_head)
+  ) u_ej (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .in_flit_valid_i  (in_flit_valid_i),
+      .in_flit_i        (in_flit_i),
+      .in_credit_valid_o(in_credit_valid_o),
+      .in_credit_vc_o   (in_credit_vc_o),
+      .head_o           (ej_head),
+      .count_o          (ej_count),
+      .pop_i            (ej_pop)
   );
+
+  assign ej_nonempty[0] = ej_count[0+:EJ_COUNT_W] != {EJ_COUNT_W{1'b0}};
+  assign ej_nonempty[1] = ej_count[EJ_COUNT_W+:EJ_COUNT_W] != {EJ_COUNT_W{1'b0}};
 
   wire pick_valid = |ej_nonempty;
   wire pick_vc = (ej_nonempty[0] && ej_nonempty[1]) ? pick_prio_q : ej_nonempty[1];
@@ -221,44 +226,19 @@ module nk_lhm_ep (
   assign ej_pop[0] = pick_valid && !pick_vc;
   assign ej_pop[1] = pick_valid && pick_vc;
 
-  // ---------------------------------------------------------------- credits
-  // Request flits are never addressed here. They are dropped, and their
-  // credits are paid back in cycles without a pop.
-  reg  [2:0] owed_q                                                [0:VCS-1];
-  wire       owed_any = (owed_q[0] != 3'd0) || (owed_q[1] != 3'd0);
-  wire       owed_vc = owed_q[0] == 3'd0;
-  wire       owed_pay = !pick_valid && owed_any;
-
   always @(posedge clk_i or negedge rst_ni) begin : receive_regs
-    integer n;
     if (!rst_ni) begin
-      pick_prio_q       <= 1'b0;
-      in_credit_valid_o <= 1'b0;
-      in_credit_vc_o    <= {NK_VCID_W{1'b0}};
-      rs_valid_o        <= 1'b0;
-      rs_tag_o          <= {TW{1'b0}};
-      rs_ok_o           <= 1'b0;
-      for (n = 0; n < VCS; n = n + 1) begin
-        owed_q[n] <= 3'd0;
-      end
+      pick_prio_q <= 1'b0;
+      rs_valid_o  <= 1'b0;
+      rs_tag_o    <= {TW{1'b0}};
+      rs_ok_o     <= 1'b0;
     end else begin
       if (pick_valid) begin
         pick_prio_q <= !pick_vc;
       end
-      in_credit_valid_o <= pick_valid || owed_any;
-      in_credit_vc_o    <= pick_valid ? {NK_VNET_RSP, pick_vc} : {NK_VNET_REQ, owed_vc};
-      rs_valid_o        <= pick_valid && fl_ack;
-      rs_tag_o          <= fl[NK_H_TAG_LSB+:TW];
-      rs_ok_o           <= fl[NK_H_STATUS_LSB+:NK_H_STATUS_W] == NK_ST_OK;
-      for (n = 0; n < VCS; n = n + 1) begin
-        if (in_flit_valid_i && (in_flit_i[NK_F_VNET] == NK_VNET_REQ) && (in_flit_i[NK_F_VC] == n[0])) begin
-          if (!(owed_pay && (owed_vc == n[0]))) begin
-            owed_q[n] <= owed_q[n] + 3'd1;
-          end
-        end else if (owed_pay && (owed_vc == n[0])) begin
-          owed_q[n] <= owed_q[n] - 3'd1;
-        end
-      end
+      rs_valid_o <= pick_valid && fl_ack;
+      rs_tag_o   <= fl[NK_H_TAG_LSB+:TW];
+      rs_ok_o    <= fl[NK_H_STATUS_LSB+:NK_H_STATUS_W] == NK_ST_OK;
     end
   end
 

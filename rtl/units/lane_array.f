@@ -14,6 +14,7 @@ rtl/vec/nk_lane_mac.v
 rtl/vec/nk_lane_mul.v
 rtl/vec/nk_lane_rdq.v
 rtl/vec/nk_lane_shift.v
+rtl/vec/nk_lane_stage.v
 rtl/vec/nk_lane_test.v
 rtl/vec/nk_lane_vrf.v
 rtl/vec/nk_lane_wrq.v

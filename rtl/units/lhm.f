@@ -6,4 +6,3 @@ rtl/lhm/nk_lhm_seq.v
 rtl/lhm/nk_lhm_map.v
 rtl/lhm/nk_lhm_hist.v
 rtl/lhm/nk_lhm_ep.v
-rtl/lhm/nk_lhm_ejq.v

@@ -97,68 +97,72 @@ module nk_lane_alu (
   );
 
   // ---------------------------------------------------------------- E1 registers
-  reg                     e1_valid_q;
-  reg [   NK_LN_OP_W-1:0] e1_op_q;
-  reg [     NK_SEW_W-1:0] e1_sew_q;
-  reg [     NK_SEW_W-1:0] e1_ew_q;
-  reg [    NK_VXRM_W-1:0] e1_vxrm_q;
-  reg [NK_VRF_ADDR_W-1:0] e1_vd_q;
-  reg                     e1_first_q;
-  reg                     e1_last_q;
-  reg                     e1_part_q;
-  reg [              5:0] e1_offset_q;
-  reg [             63:0] e1_x_q;
-  reg [             63:0] e1_y_q;
-  reg [             63:0] e1_p_q;
-  reg [             63:0] e1_q_q;
-  reg [              7:0] e1_cin_q;
-  reg [             63:0] e1_old_q;
-  reg [              7:0] e1_en_q;
-  reg [              7:0] e1_v0_q;
-  reg [NK_LN_RANGE_W-1:0] e1_range_q;
+  localparam E1_CTRL_W = NK_LN_OP_W + 3;
+  localparam E1_DATA_W = 2 * NK_SEW_W + NK_VXRM_W + NK_VRF_ADDR_W + 6 + 5 * 64 + 3 * 8 + NK_LN_RANGE_W;
 
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      e1_valid_q <= 1'b0;
-      e1_op_q    <= {NK_LN_OP_W{1'b0}};
-      e1_first_q <= 1'b0;
-      e1_last_q  <= 1'b0;
-    end else begin
-      e1_valid_q <= fire_i;
-      if (fire_i) begin
-        e1_op_q    <= op;
-        e1_first_q <= entry_i[NK_LN_A_FIRST];
-        e1_last_q  <= entry_i[NK_LN_A_LAST];
-      end
-    end
-  end
+  wire                     e1_valid_q;
+  wire [   NK_LN_OP_W-1:0] e1_op_q;
+  wire                     e1_first_q;
+  wire                     e1_last_q;
+  wire                     e1_part_q;
+  wire [     NK_SEW_W-1:0] e1_sew_q;
+  wire [     NK_SEW_W-1:0] e1_ew_q;
+  wire [    NK_VXRM_W-1:0] e1_vxrm_q;
+  wire [NK_VRF_ADDR_W-1:0] e1_vd_q;
+  wire [              5:0] e1_offset_q;
+  wire [             63:0] e1_x_q;
+  wire [             63:0] e1_y_q;
+  wire [             63:0] e1_p_q;
+  wire [             63:0] e1_q_q;
+  wire [              7:0] e1_cin_q;
+  wire [             63:0] e1_old_q;
+  wire [              7:0] e1_en_q;
+  wire [              7:0] e1_v0_q;
+  wire [NK_LN_RANGE_W-1:0] e1_range_q;
 
-  // Data registers of each stage sit behind one clock gate.
-  wire clk_e1;
-
-  nk_clk_gate u_e1_gate (
+  nk_lane_stage #(
+      .CTRL_W(E1_CTRL_W),
+      .DATA_W(E1_DATA_W)
+  ) u_e1 (
       .clk_i(clk_i),
-      .en_i (fire_i),
-      .clk_o(clk_e1)
+      .rst_ni(rst_ni),
+      .valid_i(fire_i),
+      .ctrl_i({op, entry_i[NK_LN_A_FIRST], entry_i[NK_LN_A_LAST], entry_i[NK_LN_A_PART]}),
+      .data_i({
+        entry_i[NK_LN_A_SEW+:NK_SEW_W],
+        ew,
+        entry_i[NK_LN_A_VXRM+:NK_VXRM_W],
+        entry_i[NK_LN_A_VD+:NK_VRF_ADDR_W],
+        entry_i[NK_LN_A_MIDX+:6],
+        x_e1,
+        y_e1,
+        p_e1,
+        q_e1,
+        cin_e1,
+        c_i,
+        entry_i[NK_LN_A_EN+:8],
+        entry_i[NK_LN_A_V0+:8],
+        entry_i[NK_LN_A_RANGE+:NK_LN_RANGE_W]
+      }),
+      .valid_o(e1_valid_q),
+      .ctrl_o({e1_op_q, e1_first_q, e1_last_q, e1_part_q}),
+      .data_o({
+        e1_sew_q,
+        e1_ew_q,
+        e1_vxrm_q,
+        e1_vd_q,
+        e1_offset_q,
+        e1_x_q,
+        e1_y_q,
+        e1_p_q,
+        e1_q_q,
+        e1_cin_q,
+        e1_old_q,
+        e1_en_q,
+        e1_v0_q,
+        e1_range_q
+      })
   );
-
-  always @(posedge clk_e1) begin
-    e1_sew_q    <= entry_i[NK_LN_A_SEW+:NK_SEW_W];
-    e1_ew_q     <= ew;
-    e1_vxrm_q   <= entry_i[NK_LN_A_VXRM+:NK_VXRM_W];
-    e1_vd_q     <= entry_i[NK_LN_A_VD+:NK_VRF_ADDR_W];
-    e1_part_q   <= entry_i[NK_LN_A_PART];
-    e1_offset_q <= entry_i[NK_LN_A_MIDX+:6];
-    e1_x_q      <= x_e1;
-    e1_y_q      <= y_e1;
-    e1_p_q      <= p_e1;
-    e1_q_q      <= q_e1;
-    e1_cin_q    <= cin_e1;
-    e1_old_q    <= c_i;
-    e1_en_q     <= entry_i[NK_LN_A_EN+:8];
-    e1_v0_q     <= entry_i[NK_LN_A_V0+:8];
-    e1_range_q  <= entry_i[NK_LN_A_RANGE+:NK_LN_RANGE_W];
-  end
 
   // ==========================================================================
   // E2: add, shift, logic and the reduction accumulator
@@ -321,72 +325,78 @@ module nk_lane_alu (
   assign red_block_o = red_valid_q || (e1_valid_q && e1_red && e1_last_q);
 
   // ---------------------------------------------------------------- E2 registers
-  reg                     e2_valid_q;
-  reg [   NK_LN_OP_W-1:0] e2_op_q;
-  reg [     NK_SEW_W-1:0] e2_sew_q;
-  reg [     NK_SEW_W-1:0] e2_ew_q;
-  reg [    NK_VXRM_W-1:0] e2_vxrm_q;
-  reg [NK_VRF_ADDR_W-1:0] e2_vd_q;
-  reg                     e2_first_q;
-  reg                     e2_last_q;
-  reg                     e2_part_q;
-  reg [              5:0] e2_offset_q;
-  reg [             63:0] e2_x_q;
-  reg [             63:0] e2_y_q;
-  reg [             63:0] e2_sum_q;
-  reg [              7:0] e2_cout_q;
-  reg [             63:0] e2_word_q;
-  reg [              7:0] e2_rnd_q;
-  reg [              7:0] e2_eq_q;
-  reg [             63:0] e2_old_q;
-  reg [              7:0] e2_en_q;
-  reg [              7:0] e2_v0_q;
-  reg [NK_LN_RANGE_W-1:0] e2_range_q;
+  localparam E2_CTRL_W = NK_LN_OP_W + 3;
+  localparam E2_DATA_W = 2 * NK_SEW_W + NK_VXRM_W + NK_VRF_ADDR_W + 6 + 5 * 64 + 5 * 8 + NK_LN_RANGE_W;
 
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      e2_valid_q <= 1'b0;
-      e2_op_q    <= {NK_LN_OP_W{1'b0}};
-      e2_first_q <= 1'b0;
-      e2_last_q  <= 1'b0;
-      e2_part_q  <= 1'b0;
-    end else begin
-      e2_valid_q <= e2_enter;
-      if (e2_enter) begin
-        e2_op_q    <= e1_op_q;
-        e2_first_q <= e1_first_q;
-        e2_last_q  <= e1_last_q;
-        e2_part_q  <= e1_part_q;
-      end
-    end
-  end
+  wire                     e2_valid_q;
+  wire [   NK_LN_OP_W-1:0] e2_op_q;
+  wire                     e2_first_q;
+  wire                     e2_last_q;
+  wire                     e2_part_q;
+  wire [     NK_SEW_W-1:0] e2_sew_q;
+  wire [     NK_SEW_W-1:0] e2_ew_q;
+  wire [    NK_VXRM_W-1:0] e2_vxrm_q;
+  wire [NK_VRF_ADDR_W-1:0] e2_vd_q;
+  wire [              5:0] e2_offset_q;
+  wire [             63:0] e2_x_q;
+  wire [             63:0] e2_y_q;
+  wire [             63:0] e2_sum_q;
+  wire [              7:0] e2_cout_q;
+  wire [             63:0] e2_word_q;
+  wire [              7:0] e2_rnd_q;
+  wire [              7:0] e2_eq_q;
+  wire [             63:0] e2_old_q;
+  wire [              7:0] e2_en_q;
+  wire [              7:0] e2_v0_q;
+  wire [NK_LN_RANGE_W-1:0] e2_range_q;
 
-  wire clk_e2;
-
-  nk_clk_gate u_e2_gate (
+  nk_lane_stage #(
+      .CTRL_W(E2_CTRL_W),
+      .DATA_W(E2_DATA_W)
+  ) u_e2 (
       .clk_i(clk_i),
-      .en_i (e2_enter),
-      .clk_o(clk_e2)
+      .rst_ni(rst_ni),
+      .valid_i(e2_enter),
+      .ctrl_i({e1_op_q, e1_first_q, e1_last_q, e1_part_q}),
+      .data_i({
+        e1_sew_q,
+        e1_ew_q,
+        e1_vxrm_q,
+        e1_vd_q,
+        e1_offset_q,
+        e1_x_q,
+        e1_y_q,
+        sum_e2,
+        cout_e2,
+        word_e2,
+        rnd_e2,
+        eq_e2,
+        e1_old_q,
+        e1_en_q,
+        e1_v0_q,
+        e1_range_q
+      }),
+      .valid_o(e2_valid_q),
+      .ctrl_o({e2_op_q, e2_first_q, e2_last_q, e2_part_q}),
+      .data_o({
+        e2_sew_q,
+        e2_ew_q,
+        e2_vxrm_q,
+        e2_vd_q,
+        e2_offset_q,
+        e2_x_q,
+        e2_y_q,
+        e2_sum_q,
+        e2_cout_q,
+        e2_word_q,
+        e2_rnd_q,
+        e2_eq_q,
+        e2_old_q,
+        e2_en_q,
+        e2_v0_q,
+        e2_range_q
+      })
   );
-
-  always @(posedge clk_e2) begin
-    e2_sew_q    <= e1_sew_q;
-    e2_ew_q     <= e1_ew_q;
-    e2_vxrm_q   <= e1_vxrm_q;
-    e2_vd_q     <= e1_vd_q;
-    e2_offset_q <= e1_offset_q;
-    e2_x_q      <= e1_x_q;
-    e2_y_q      <= e1_y_q;
-    e2_sum_q    <= sum_e2;
-    e2_cout_q   <= cout_e2;
-    e2_word_q   <= word_e2;
-    e2_rnd_q    <= rnd_e2;
-    e2_eq_q     <= eq_e2;
-    e2_old_q    <= e1_old_q;
-    e2_en_q     <= e1_en_q;
-    e2_v0_q     <= e1_v0_q;
-    e2_range_q  <= e1_range_q;
-  end
 
   // ==========================================================================
   // Divider

@@ -234,63 +234,63 @@ module nk_lane_alu_result (
   end
 
   // ---------------------------------------------------------------- E3 registers
-  reg                     e3_valid_q;
-  reg [   NK_LN_OP_W-1:0] e3_op_q;
-  reg [     NK_SEW_W-1:0] e3_sew_q;
-  reg [     NK_SEW_W-1:0] e3_ew_q;
-  reg [NK_VRF_ADDR_W-1:0] e3_vd_q;
-  reg                     e3_first_q;
-  reg                     e3_last_q;
-  reg                     e3_part_q;
-  reg [              5:0] e3_offset_q;
-  reg [             63:0] e3_res_q;
-  reg [              7:0] e3_mbits_q;
-  reg [              7:0] e3_sat_q;
-  reg [              7:0] e3_sat_neg_q;
-  reg [             63:0] e3_old_q;
-  reg [              7:0] e3_en_q;
-  reg [NK_LN_RANGE_W-1:0] e3_range_q;
+  localparam E3_CTRL_W = NK_LN_OP_W + 3;
+  localparam E3_DATA_W = 2 * NK_SEW_W + NK_VRF_ADDR_W + 6 + 2 * 64 + 4 * 8 + NK_LN_RANGE_W;
 
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      e3_valid_q <= 1'b0;
-      e3_op_q    <= {NK_LN_OP_W{1'b0}};
-      e3_first_q <= 1'b0;
-      e3_last_q  <= 1'b0;
-      e3_part_q  <= 1'b0;
-    end else begin
-      e3_valid_q <= e2_valid_i;
-      if (e2_valid_i) begin
-        e3_op_q    <= e2_op_i;
-        e3_first_q <= e2_first_i;
-        e3_last_q  <= e2_last_i;
-        e3_part_q  <= e2_part_i;
-      end
-    end
-  end
+  wire                     e3_valid_q;
+  wire [   NK_LN_OP_W-1:0] e3_op_q;
+  wire                     e3_first_q;
+  wire                     e3_last_q;
+  wire                     e3_part_q;
+  wire [     NK_SEW_W-1:0] e3_sew_q;
+  wire [     NK_SEW_W-1:0] e3_ew_q;
+  wire [NK_VRF_ADDR_W-1:0] e3_vd_q;
+  wire [              5:0] e3_offset_q;
+  wire [             63:0] e3_res_q;
+  wire [              7:0] e3_mbits_q;
+  wire [              7:0] e3_sat_q;
+  wire [              7:0] e3_sat_neg_q;
+  wire [             63:0] e3_old_q;
+  wire [              7:0] e3_en_q;
+  wire [NK_LN_RANGE_W-1:0] e3_range_q;
 
-  // Data registers of the stage sit behind one clock gate.
-  wire clk_e3;
-
-  nk_clk_gate u_e3_gate (
+  nk_lane_stage #(
+      .CTRL_W(E3_CTRL_W),
+      .DATA_W(E3_DATA_W)
+  ) u_e3 (
       .clk_i(clk_i),
-      .en_i (e2_valid_i),
-      .clk_o(clk_e3)
+      .rst_ni(rst_ni),
+      .valid_i(e2_valid_i),
+      .ctrl_i({e2_op_i, e2_first_i, e2_last_i, e2_part_i}),
+      .data_i({
+        e2_sew_i,
+        e2_ew_i,
+        e2_vd_i,
+        e2_offset_i,
+        res_e3,
+        mbits_e3,
+        sat_e3,
+        sat_neg_e3,
+        e2_old_i,
+        e2_en_i,
+        e2_range_i
+      }),
+      .valid_o(e3_valid_q),
+      .ctrl_o({e3_op_q, e3_first_q, e3_last_q, e3_part_q}),
+      .data_o({
+        e3_sew_q,
+        e3_ew_q,
+        e3_vd_q,
+        e3_offset_q,
+        e3_res_q,
+        e3_mbits_q,
+        e3_sat_q,
+        e3_sat_neg_q,
+        e3_old_q,
+        e3_en_q,
+        e3_range_q
+      })
   );
-
-  always @(posedge clk_e3) begin
-    e3_sew_q     <= e2_sew_i;
-    e3_ew_q      <= e2_ew_i;
-    e3_vd_q      <= e2_vd_i;
-    e3_offset_q  <= e2_offset_i;
-    e3_res_q     <= res_e3;
-    e3_mbits_q   <= mbits_e3;
-    e3_sat_q     <= sat_e3;
-    e3_sat_neg_q <= sat_neg_e3;
-    e3_old_q     <= e2_old_i;
-    e3_en_q      <= e2_en_i;
-    e3_range_q   <= e2_range_i;
-  end
 
   assign e3_valid_o = e3_valid_q;
 

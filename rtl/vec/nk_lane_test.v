@@ -261,7 +261,7 @@ module nk_lane_test (
 
   // tst_cap_q holds {saturation flag, upper word, lower word}. Testbench
   // wear-out models force it by name while tst_cap_seen_q is high.
-  wire                     clk_capture;
+  wire                 clk_capture;
   reg  [2*NK_LANE_W:0] tst_cap_q;
 
   nk_clk_gate u_capture_gate (
@@ -271,9 +271,11 @@ module nk_lane_test (
   );
 
   always @(posedge clk_capture) begin
-    tst_cap_q <= {pat_mac ? mac_sat_i : alu_sat_i,
-                  mac_data_i[2*NK_LANE_W-1:NK_LANE_W] & {NK_LANE_W{pat_mac}},
-                  pat_mac ? mac_data_i[NK_LANE_W-1:0] : alu_data_i};
+    tst_cap_q <= {
+      pat_mac ? mac_sat_i : alu_sat_i,
+      mac_data_i[2*NK_LANE_W-1:NK_LANE_W] & {NK_LANE_W{pat_mac}},
+      pat_mac ? mac_data_i[NK_LANE_W-1:0] : alu_data_i
+    };
   end
 
   wire [NK_LANE_W-1:0] result_lo = tst_cap_q[NK_LANE_W-1:0];
@@ -284,8 +286,8 @@ module nk_lane_test (
   // Control on clk_i
   // ==========================================================================
 
-  wire on_test_sync;
-  wire captured_sync;
+  wire                 on_test_sync;
+  wire                 captured_sync;
 
   nk_sync u_on_test_sync (
       .clk_i (clk_i),
@@ -451,7 +453,8 @@ module nk_lane_test (
     end
   end
 
+  // tst_cap_seen_q is read only by testbench wear-out models.
   wire unused_bits = ^{ctrl_q[NK_PAT_MASK-1:NK_PAT_PART+NK_LN_PART_W],
-      ctrl_q[NK_PAT_HAS_D:NK_PAT_HAS_A]};
+      ctrl_q[NK_PAT_HAS_D:NK_PAT_HAS_A], tst_cap_seen_q};
 
 endmodule

@@ -2,7 +2,9 @@
 // nk_ep_buf_bind.sv : bind statement of the edge node buffer checker
 // ============================================================================
 
-bind nk_ep_buf nk_ep_buf_chk u_ep_buf_chk (
+bind nk_ep_buf nk_ep_buf_chk #(
+    .KEEP(VNET)
+) u_ep_buf_chk (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .in_flit_valid  (in_flit_valid_i),

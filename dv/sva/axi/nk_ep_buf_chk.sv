@@ -4,7 +4,8 @@
 
 module nk_ep_buf_chk #(
     parameter int FLIT_W = 143,
-    parameter int DEPTH  = 4
+    parameter int DEPTH  = 4,
+    parameter bit KEEP   = 1'b0
 ) (
     input logic              clk_i,
     input logic              rst_ni,
@@ -20,7 +21,7 @@ module nk_ep_buf_chk #(
   localparam int VNET = 130;
   localparam int VC = 131;
 
-  // ---------------------------------------------------------------- request buffers
+  // ---------------------------------------------------------------- buffers of the kept network
   // A reference copy of each buffer, checked against the outputs.
   logic [129:0] model[2][$];
 
@@ -42,7 +43,7 @@ module nk_ep_buf_chk #(
           else $error("pop of empty ejection buffer %0d", v);
           if (model[v].size() != 0) void'(model[v].pop_front());
         end
-        if (in_flit_valid && !in_flit[VNET] && in_flit[VC] == v) begin
+        if (in_flit_valid && (in_flit[VNET] == KEEP) && in_flit[VC] == v) begin
           model[v].push_back(in_flit[129:0]);
         end
         ej_overflow :

@@ -33,7 +33,7 @@ PUSH_MARGIN = 3
 UNITS = {
     "alu": {
         "top": "nk_lane_alu",
-        "sources": ["nk_lane_alu", "nk_lane_alu_prep", "nk_lane_alu_result", "nk_lane_add",
+        "sources": ["nk_lane_alu", "nk_lane_alu_prep", "nk_lane_alu_result", "nk_lane_stage", "nk_lane_add",
                     "nk_lane_shift", "nk_lane_div"],
         "outputs": ["wq_push_o", "wq_data_o", "wq_sat_o"],
     },

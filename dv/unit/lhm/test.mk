@@ -3,7 +3,8 @@
 # ============================================================================
 
 LHM_TB_DIR   := $(BUILD)/lhm/tb
-LHM_TB_FILES := dv/sva/lhm/nk_lhm_chk.sv dv/sva/lhm/nk_lhm_bind.sv dv/unit/lhm/nk_lhm_ref_pkg.sv \
+LHM_TB_FILES := dv/sva/lhm/nk_lhm_chk.sv dv/sva/lhm/nk_lhm_bind.sv dv/sva/axi/nk_ep_buf_chk.sv \
+                dv/sva/axi/nk_ep_buf_bind.sv dv/unit/lhm/nk_lhm_ref_pkg.sv \
                 dv/unit/lhm/nk_lhm_tb.sv
 
 .PHONY: build-lhm test-lhm
