@@ -206,9 +206,12 @@ and "nk_lhm: N passed, M failed". A cycle watchdog ends it at 400,000 cycles.
 The tiles, the clock controller and the mesh are testbench models here. The
 lane side of Section 13.8 and the fence of Section 13.9 are tested against
 the lane model in make test-lane (the lane_lhm tests, lane_copy and
-lane_fence). No test runs nk_lhm and the lanes together: the monitor's
-top-level tests and the cluster testbench's clock controller, temperature
-sensor and wear-out models are not written yet.
+lane_fence). In lane_lhm_yield, vec_busy_i of the lane array rises at
+random points of 160 tests. Every answer must be the pattern's own, a test
+whose ARM and ABORT both fall inside vector work must be answered ABORTED,
+and the run fails if no test yielded (38 tests yielded in the last make
+test-lane). nk_lhm and the lanes run together only on the cluster
+(Section 4).
 
 2 Cluster
 =========
