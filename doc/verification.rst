@@ -665,20 +665,25 @@ reset_visit    Pass    21,755 cycles, reset at cycle 6,000 at a fast step, 15 vi
 
 The FIR kernel was run by make lhm-fir with the monitor off and with the
 shortest setup (TICK 0, interval bounds 0, the other registers at their
-reset values, step 8). Both runs passed against the model. The figures are
-listed in the following table.
+reset values, step 8), on a build with every bound checker. Both runs
+passed against the model, and the monitor made 353 visits, 3 of them
+skipped. The figures are listed in the following table.
 
 ================================  ==========================  ==================
 Figure                            Result                      Target
 ================================  ==========================  ==================
 MAC rate, monitor off             170.0 MAC/cycle (66.4%)     80% of 256
-MAC rate, shortest interval       162.3 MAC/cycle (63.4%)     None
-Rate lost to the monitor          4.53%                       At most 1%
+MAC rate, shortest interval       168.3 MAC/cycle (65.7%)     None
+Rate lost to the monitor          1.00%                       At most 1%
 ================================  ==========================  ==================
 
-Both targets are missed. The measured span is eight blocks of each hart,
-about 3,100 cycles, so each test that delays a block's chain costs a
-noticeable share of it.
+The rate target is missed and the loss target is met with no margin. The
+measured span runs from the first hart's start to the last hart's end.
+Each hart's own span is 3,056 cycles in both runs, because a lane test
+starts only while nk_vseq holds no instruction and yields to one that
+arrives. The whole loss is the later start of hart 15, 59 cycles after the
+others against 28 with the monitor off. Tile 15 holds the history ring of
+this run, but the delay has not been traced to it.
 
 make lhm-equiv has run all 82 programs with the aggressive setup, in two
 parts, with the watchdog at 150,000 cycles (the make target now allows

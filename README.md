@@ -116,7 +116,7 @@ The figures below were measured by the make targets named.
 | Lane map request with copy, request to acknowledge, longest (queued micro-operations drained first) | 221 cycles | `make test-lane` |
 | Stuck-at coverage of one lane's ALU and MAC datapath by the committed pattern image (86 patterns, 512 words) | 73.6% +/- 1.3% (ALU 62.0%, MAC 88.4%), target 95% | `make lhm-coverage` |
 | FIR kernel, 16 tiles, monitor off | 170.0 MACs per cycle, 66.4% of the 256 peak (target 80%) | `make lhm-fir` |
-| FIR MAC rate lost with the monitor at its shortest interval | 4.53% (target at most 1%) | `make lhm-fir` |
+| FIR MAC rate lost with the monitor at its shortest interval | 1.00% (168.3 against 170.0 MACs per cycle), target at most 1% | `make lhm-fir` |
 | NI bucket at 0.5 flit per cycle | 0.49 to 0.50 flits per cycle charged | `make test-ni` |
 | NI response shares, weights 2:4 | 0.667 to the heavier partition | `make test-ni` |
 | Core: CPI of ALU code, local load to the third instruction, branch costs | As in interface Section 10.7 (1, no stall, taken 1 and mispredicted 3 bubbles) | `make test-core` |
@@ -173,9 +173,11 @@ The following are not built, not measured, or built and failing.
   sites per unit, since all 191,712 faults would take more than ten hours.
   kyupy 0.0.5 is used, because 0.0.6 is not served by the registry.
 - The FIR kernel reaches 66.4% of the 256-MAC peak (`make lhm-fir`, target
-  80%), and the monitor at its shortest interval costs 4.53% of it (target
-  at most 1%). Both were measured on a build without the bound fence
-  checker.
+  80%). The monitor at its shortest interval costs 1.00% of it, which meets
+  the 1% target with no margin. Every hart's own span is 3,056 cycles with
+  the monitor on and off; the difference is that hart 15, whose tile holds
+  the history ring of that run, starts its measured blocks 59 cycles after
+  the others instead of 28. The cause of that delay has not been traced.
 - nk_lhm does not fence a lane whose nominal retest is aborted in the same
   visit (it is logged as an unconfirmed fail), skips a lane that is never
   idle with only a count, and does not check that the repository's patterns
