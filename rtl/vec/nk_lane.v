@@ -6,6 +6,8 @@ module nk_lane (
     clk_i,
     clk_test_i,
     rst_ni,
+    tile_id_i,
+    slot_i,
     lane_idx_i,
     alu_valid_i,
     alu_ready_o,
@@ -15,7 +17,7 @@ module nk_lane (
     mac_ready_o,
     mac_uop_i,
     mac_range_i,
-    uop_offered_i,
+    work_pending_i,
     alu_done_o,
     alu_done_sat_o,
     mac_done_o,
@@ -90,6 +92,8 @@ module nk_lane (
   input wire clk_i;
   input wire clk_test_i;
   input wire rst_ni;
+  input wire [NK_LHM_TILE_W-1:0] tile_id_i;
+  input wire [NK_LHM_SLOT_W-1:0] slot_i;
   input wire [1:0] lane_idx_i;
   input wire alu_valid_i;
   output wire alu_ready_o;
@@ -99,7 +103,7 @@ module nk_lane (
   output wire mac_ready_o;
   input wire [NK_LN_UOP_W-1:0] mac_uop_i;
   input wire [NK_LN_RANGE_W-1:0] mac_range_i;
-  input wire uop_offered_i;
+  input wire work_pending_i;
   output wire alu_done_o;
   output wire alu_done_sat_o;
   output wire mac_done_o;
@@ -639,52 +643,52 @@ module nk_lane (
   wire unit_idle = alu_uq_empty && mac_uq_empty && alu_idle && mac_idle && !red_valid_o;
 
   nk_lane_test u_test (
-      .clk_i        (clk_i),
-      .clk_unit_i   (clk_unit),
-      .rst_ni       (rst_ni),
-      .tst_valid_i  (tst_valid_i),
-      .tst_cmd_i    (tst_cmd_i),
-      .tst_word_i   (tst_word_i),
-      .tst_data_i   (tst_data_i),
-      .tst_idle_i   (tst_idle_i),
-      .tst_done_o   (tst_done_o),
-      .tst_result_o (tst_result_o),
-      .unit_idle_i  (unit_idle),
-      .uop_offered_i(uop_offered_i),
-      .busy_o       (tst_busy),
-      .sel_test_o   (tst_sel),
-      .on_test_i    (tst_on),
-      .alu_fire_i   (alu_fire),
-      .alu_entry_i  (alu_head_entry),
-      .alu_a_i      (rq_head_data[RD_ALU_A*NK_LANE_W+:NK_LANE_W]),
-      .alu_b_i      (rq_head_data[RD_ALU_B*NK_LANE_W+:NK_LANE_W]),
-      .alu_c_i      (rq_head_data[RD_ALU_C*NK_LANE_W+:NK_LANE_W]),
-      .lane_idx_i   (lane_idx_i),
-      .alu_fire_o   (unit_alu_fire),
-      .alu_entry_o  (unit_alu_entry),
-      .alu_a_o      (unit_alu_a),
-      .alu_b_o      (unit_alu_b),
-      .alu_c_o      (unit_alu_c),
-      .lane_idx_o   (unit_lane_idx),
-      .alu_push_i   (alu_wq_push),
-      .alu_data_i   (alu_wq_data),
-      .alu_sat_i    (alu_wq_sat),
-      .mac_go_i     (mac_go),
-      .mac_entry_i  (mac_head_entry),
-      .mac_a_i      (rq_head_data[RD_MAC_A*NK_LANE_W+:NK_LANE_W]),
-      .mac_b_i      (rq_head_data[RD_MAC_B*NK_LANE_W+:NK_LANE_W]),
-      .mac_c_i      (rq_head_data[RD_MAC_C*NK_LANE_W+:NK_LANE_W]),
-      .mac_d_i      (rq_head_data[RD_MAC_D*NK_LANE_W+:NK_LANE_W]),
-      .mac_go_o     (unit_mac_go),
-      .mac_entry_o  (unit_mac_entry),
-      .mac_a_o      (unit_mac_a),
-      .mac_b_o      (unit_mac_b),
-      .mac_c_o      (unit_mac_c),
-      .mac_d_o      (unit_mac_d),
-      .mac_busy_i   (mac_busy),
-      .mac_push_i   (mac_wq_push),
-      .mac_data_i   (mac_wq_data),
-      .mac_sat_i    (mac_wq_sat)
+      .clk_i         (clk_i),
+      .clk_unit_i    (clk_unit),
+      .rst_ni        (rst_ni),
+      .tst_valid_i   (tst_valid_i),
+      .tst_cmd_i     (tst_cmd_i),
+      .tst_word_i    (tst_word_i),
+      .tst_data_i    (tst_data_i),
+      .tst_idle_i    (tst_idle_i),
+      .tst_done_o    (tst_done_o),
+      .tst_result_o  (tst_result_o),
+      .unit_idle_i   (unit_idle),
+      .work_pending_i(work_pending_i),
+      .busy_o        (tst_busy),
+      .sel_test_o    (tst_sel),
+      .on_test_i     (tst_on),
+      .alu_fire_i    (alu_fire),
+      .alu_entry_i   (alu_head_entry),
+      .alu_a_i       (rq_head_data[RD_ALU_A*NK_LANE_W+:NK_LANE_W]),
+      .alu_b_i       (rq_head_data[RD_ALU_B*NK_LANE_W+:NK_LANE_W]),
+      .alu_c_i       (rq_head_data[RD_ALU_C*NK_LANE_W+:NK_LANE_W]),
+      .lane_idx_i    (lane_idx_i),
+      .alu_fire_o    (unit_alu_fire),
+      .alu_entry_o   (unit_alu_entry),
+      .alu_a_o       (unit_alu_a),
+      .alu_b_o       (unit_alu_b),
+      .alu_c_o       (unit_alu_c),
+      .lane_idx_o    (unit_lane_idx),
+      .alu_push_i    (alu_wq_push),
+      .alu_data_i    (alu_wq_data),
+      .alu_sat_i     (alu_wq_sat),
+      .mac_go_i      (mac_go),
+      .mac_entry_i   (mac_head_entry),
+      .mac_a_i       (rq_head_data[RD_MAC_A*NK_LANE_W+:NK_LANE_W]),
+      .mac_b_i       (rq_head_data[RD_MAC_B*NK_LANE_W+:NK_LANE_W]),
+      .mac_c_i       (rq_head_data[RD_MAC_C*NK_LANE_W+:NK_LANE_W]),
+      .mac_d_i       (rq_head_data[RD_MAC_D*NK_LANE_W+:NK_LANE_W]),
+      .mac_go_o      (unit_mac_go),
+      .mac_entry_o   (unit_mac_entry),
+      .mac_a_o       (unit_mac_a),
+      .mac_b_o       (unit_mac_b),
+      .mac_c_o       (unit_mac_c),
+      .mac_d_o       (unit_mac_d),
+      .mac_busy_i    (mac_busy),
+      .mac_push_i    (mac_wq_push),
+      .mac_data_i    (mac_wq_data),
+      .mac_sat_i     (mac_wq_sat)
   );
 
   // ---------------------------------------------------------------- idle
@@ -692,7 +696,8 @@ module nk_lane (
       (alu_wq_count == {AWQ_CNT_W{1'b0}}) && (mac_wq_count == {MWQ_CNT_W{1'b0}}) &&
       (xw_count == {XW_CNT_W{1'b0}}) && lsw_empty;
 
-  wire unused_bits = ^{unused_xw_sat, rq_push[RD_LSM], rq_pop[RD_LSM], rq_push_addr[RD_LSM*AW+:AW],
+  // The tile and slot are read only by testbench monitors bound into the lane.
+  wire unused_bits = ^{tile_id_i, slot_i, unused_xw_sat, rq_push[RD_LSM], rq_pop[RD_LSM], rq_push_addr[RD_LSM*AW+:AW],
       rq_head_data[RD_LSM*NK_LANE_W+:NK_LANE_W], rq_fill[RD_LSM],
       rq_fill_data[RD_LSM*NK_LANE_W+:NK_LANE_W]};
 
