@@ -13,9 +13,19 @@ wrappers instantiate the fakeram and fakeregfile macros of the platform.
 OpenSTA times the netlists. The flow is found through FLOW_HOME, and the
 results are written below build/syn.
 
-A unit netlist is flat. The tile is mapped hierarchically, so that ABC maps
-one kept module at a time instead of a flat tile of about 1.3 million cells
-at once. The cluster is mapped flat with every nk_tile left as a black box
+The platform lists every ICG cell as do-not-use, which keeps ABC and the
+resizer from choosing one. The list does not remove an instantiated cell,
+and the flow's own clock gate mapping instantiates ICGx1_ASAP7_75t_R in the
+same way, so the wrapper keeps it. Its enable pin is timed for setup and hold
+like a data pin. The resizer never sizes the gate, so clock tree synthesis
+buffers the gated clock below it. A flop RAM wrapper of 16 words was taken
+through clock tree synthesis outside the make targets. It kept its 17 gates,
+each gated clock got its own tree, and setup and hold at the enables were met
+after hold repair.
+
+A unit netlist is flat. No run maps a whole tile. The tile and the cluster
+are synthesized as the glue between blocks that keep netlists of their own,
+and those blocks are read back as timing models or linked as netlists
 (Section 5).
 
 2 Constraints
@@ -45,12 +55,16 @@ register pins with two clocks.
 Every data port of a block carries the delays of the following table,
 relative to clk_i.
 
-===============  =======  ==========================================================
-Delay            Value    Reason
-===============  =======  ==========================================================
-Maximum          750 ps   30% of the period is left to the neighbouring block
-Minimum          0 ps     A neighbour can launch or capture at its port with no logic
-===============  =======  ==========================================================
+================  =======  ==========================================================
+Delay             Value    Reason
+================  =======  ==========================================================
+Maximum           750 ps   30% of the period is left to the neighbouring block
+Minimum, inputs   0 ps     A neighbour can launch from a flip-flop at its port with
+                           no logic, and its clock-to-output time is not counted
+Minimum, outputs  -20 ps   A neighbour can capture in a flip-flop at its port with
+                           no logic, and ASAP7 flip-flops need their data held up to
+                           19.4 ps after the edge (DFFHQNx2, slow corner)
+================  =======  ==========================================================
 
 2.3 Exceptions
 --------------
@@ -84,7 +98,9 @@ Target                 Action
 =====================  ============================================================================
 make synth-<unit>      Synthesizes one unit (nk_<unit>), times setup at the slow corner before
                        placement and writes build/syn/<unit>/summary.txt and timing.rpt
-make synth             Synthesizes the tile and the cluster, extracts the tile timing models,
+make synth-tile        Synthesizes the tile units and the tile glue, times the tile at both
+                       corners with the unit models and writes build/syn/blocks/tile/summary.txt
+make synth             Runs the blocks of make synth-tile and nk_axi, nk_part and nk_lhm,
                        times the cluster at both corners and writes build/syn/cluster/summary.txt
 make pnr-<unit>        Lays out one unit to the end of the flow and checks it (Section 6)
 make pnr               Runs make pnr-<unit> for the units of one tile and its router in turn
@@ -122,24 +138,41 @@ own there, so the table adds up to more cells than the flat netlist. The
 summary gives both totals. The table of the tile comes from its own
 hierarchical netlist.
 
-5 Cluster timing
-================
+5 Tile and cluster timing
+=========================
 
-The cluster is timed with the sixteen tiles as a timing model. The tile is
-synthesized hierarchically, and OpenSTA extracts its model at the slow (WC)
-and the fast (BC) corner with write_timing_model. The model holds the tile's
-own port timing with ideal clocks and without the port delays of Section
-2.2. The models are rebuilt when the tile netlist is newer than them.
+A flat tile of about 860,000 cells does not fit in one Yosys run on a shared
+machine, so the tile and the cluster are timed from their blocks. Each
+block is synthesized once, flat, into build/syn/blocks/<unit> and timed at
+the slow (WC) and fast (BC) corners, and OpenSTA extracts the block's model
+at both corners with write_timing_model. A model holds the block's own port
+timing with ideal clocks and without the port delays of Section 2.2. The
+blocks are listed in the following table.
 
-The cluster netlist is flat. It holds nk_axi, nk_part and the wrappers in
-full and every nk_tile as a black box, whose instance parameters are removed
-before synthesis because OpenSTA does not read them. The netlist is timed
-with the models for setup and hold at both corners, so the mesh links between
-tiles and the paths between tiles and edge nodes are timed through the
-models. The target passes when no setup or hold slack is negative at either
-corner and no endpoint is left unconstrained. The cells of the summary count
-each tile at the cells of the tile netlist, and its area is that of the
-cluster netlist alone.
+==========  =====================================  ================================
+Parent      Black boxes                            Read as
+==========  =====================================  ================================
+nk_tile     nk_core, nk_vseq, nk_lane (five),      Timing models
+            nk_xlane, nk_vlsu, nk_smem, nk_ni,
+            nk_rtr
+nk_cluster  nk_tile (sixteen)                      The tile's timing model
+nk_cluster  nk_axi, nk_part, nk_lhm                Their netlists, linked in full
+==========  =====================================  ================================
+
+The tile netlist holds nk_tile, nk_lane_array and nk_xlane_spare, and the
+cluster netlist holds nk_rst_sync and the wiring. Slang keeps the ports of a
+black box, and its instance parameters are removed before synthesis because
+OpenSTA does not read them. Every instance is therefore timed with the
+block's default parameters, which the tile and the cluster do not override.
+
+The cells, flip-flops and macros of a parent count each black box at the
+figures of its own netlist (blocks/<unit>/count.txt), and its area adds the
+blocks' areas. A model does not time the paths inside its block, which are
+timed by the block's own run and by make synth-<unit>. The cluster summary
+adds the worst setup slack at the slow corner of the paths from one tile to
+another (the mesh links), and of the paths through the boundary of the tile
+model, nk_axi, nk_part and nk_lhm. The cluster passes when no setup or hold
+slack is negative at either corner and no endpoint is left unconstrained.
 
 6 Layout
 ========

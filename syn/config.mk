@@ -62,14 +62,6 @@ export SYNTH_MINIMUM_KEEP_SIZE = $(NK_KEEP_SIZE)
 export FLOW_VARIANT            = $(NK_MAP)_modules
 endif
 
-# The tile is mapped hierarchically, so that ABC maps one kept module at a
-# time instead of the 1.3 million cells of a flat tile at once. Its table
-# comes from the same netlist.
-ifeq ($(NK_UNIT),tile)
-export SYNTH_HIERARCHICAL      = 1
-export SYNTH_MINIMUM_KEEP_SIZE = $(NK_KEEP_SIZE)
-endif
-
 # ---------------------------------------------------------------- corners
 export CORNER       = WC
 export CORNERS      = WC BC
@@ -106,8 +98,12 @@ ifeq ($(NK_UNIT),smem)
 export CORE_UTILIZATION = 30
 endif
 
-# The cluster netlist is flat and holds nk_tile as a black box. Its sixteen
-# instances are timed with the timing model extracted from the tile netlist.
+# ---------------------------------------------------------------- black boxes
+# The tile and the cluster are synthesized as the glue between blocks that
+# have their own netlists (syn.mk), so that no run maps a whole tile.
+ifeq ($(NK_UNIT),tile)
+export SYNTH_BLACKBOXES = nk_core nk_vseq nk_lane nk_xlane nk_vlsu nk_smem nk_ni nk_rtr
+endif
 ifeq ($(NK_UNIT),cluster)
-export SYNTH_BLACKBOXES = nk_tile
+export SYNTH_BLACKBOXES = nk_tile nk_axi nk_part nk_lhm
 endif

@@ -41,8 +41,9 @@ set netlist [need_file [dict get $flow RESULTS_DIR]/1_2_yosys.v]
 set stat    [need_file [dict get $flow REPORTS_DIR]/synth_stat.txt]
 
 # ---------------------------------------------------------------- cell statistics
-# Reads a Yosys stat report into module -> {cells flops children}, where the
-# counts are the module's own and children lists each submodule instance.
+# Reads a Yosys stat report into module -> {cells flops macros children},
+# where the counts are the module's own and children lists each submodule
+# and black box instance.
 proc read_stat {path} {
   global boxes
   set modules {}
@@ -57,7 +58,7 @@ proc read_stat {path} {
       }
       set module $name
       set in_submodules 0
-      dict set modules $module [dict create cells 0 flops 0 children {}]
+      dict set modules $module [dict create cells 0 flops 0 macros 0 children {}]
       continue
     }
     if {$module eq ""} {
@@ -77,6 +78,10 @@ proc read_stat {path} {
       dict with modules $module {
         incr flops $count
       }
+    } elseif {[regexp {^\s+(\d+)\s+\S+\s+(fake\S+)$} $line -> count cell]} {
+      dict with modules $module {
+        incr macros $count
+      }
     } elseif {[regexp {^\s+(\d+)\s+\S+\s+(\S+)$} $line -> count cell] && [dict exists $boxes $cell]} {
       dict with modules $module {
         incr cells -$count
@@ -89,8 +94,8 @@ proc read_stat {path} {
   return $modules
 }
 
-# Appends one row per kept instance below module $name and returns the cells
-# and flip-flops under it.
+# Appends one row per kept instance below module $name and returns the cells,
+# flip-flops and macros under it.
 proc table_rows {modules name parent depth rows_var} {
   upvar $rows_var rows
   global boxes
@@ -110,34 +115,38 @@ proc table_rows {modules name parent depth rows_var} {
 
   set row [llength $rows]
   lappend rows {}
-  set cells [dict get $modules $name cells]
-  set flops [dict get $modules $name flops]
+  set cells  [dict get $modules $name cells]
+  set flops  [dict get $modules $name flops]
+  set macros [dict get $modules $name macros]
   set box_rows {}
   foreach child [lsort -dictionary [dict get $modules $name children]] {
     if {[dict exists $boxes $child]} {
       dict incr box_rows $child
       continue
     }
-    lassign [table_rows $modules $child $path [expr {$depth + 1}] rows] child_cells child_flops
-    incr cells $child_cells
-    incr flops $child_flops
+    lassign [table_rows $modules $child $path [expr {$depth + 1}] rows] \
+      child_cells child_flops child_macros
+    incr cells  $child_cells
+    incr flops  $child_flops
+    incr macros $child_macros
   }
 
-  # A black box stands for the netlist its timing model was taken from.
+  # A black box stands for the netlists its count was taken from.
   dict for {box count} $box_rows {
-    lassign [dict get $boxes $box] box_cells box_flops
-    incr cells [expr {$count * $box_cells}]
-    incr flops [expr {$count * $box_flops}]
-    lappend rows [list "[string repeat {  } [expr {$depth + 1}]]$box model x$count" $box \
-      [expr {$count * $box_cells}] [expr {$count * $box_flops}]]
+    lassign [dict get $boxes $box] box_cells box_flops box_macros
+    incr cells  [expr {$count * $box_cells}]
+    incr flops  [expr {$count * $box_flops}]
+    incr macros [expr {$count * $box_macros}]
+    lappend rows [list "[string repeat {  } [expr {$depth + 1}]]$box x$count" $box \
+      [expr {$count * $box_cells}] [expr {$count * $box_flops}] [expr {$count * $box_macros}]]
   }
   # A wrapper around one macro is counted in its parent without a row.
   if {$cells > 1 || $depth == 0} {
-    lset rows $row [list "[string repeat {  } $depth]$label" $type $cells $flops]
+    lset rows $row [list "[string repeat {  } $depth]$label" $type $cells $flops $macros]
   } else {
     set rows [lreplace $rows $row end]
   }
-  return [list $cells $flops]
+  return [list $cells $flops $macros]
 }
 
 proc stat_area {path} {
@@ -152,19 +161,52 @@ proc stat_area {path} {
   return $area
 }
 
-# Each tile model stands for the cells of the tile netlist.
+# A block kept as a black box is counted from the count file that its own run
+# wrote, one "count DESIGN cells N flip_flops N macros N area_um2 N" line.
 set boxes {}
-if {[info exists ::env(NK_TILE_FLOW)]} {
-  set tile_flow [read_flow $::env(NK_TILE_FLOW)]
-  set tile_stat [need_file [dict get $tile_flow REPORTS_DIR]/synth_stat.txt]
-  set tile_rows {}
-  dict set boxes nk_tile [table_rows [read_stat $tile_stat] [dict get $tile_flow DESIGN_NAME] \
-    "" 0 tile_rows]
+set box_area 0.0
+if {[info exists ::env(NK_BOXES)]} {
+  foreach path $::env(NK_BOXES) {
+    set fh [open [need_file $path] r]
+    set line [string trim [read $fh]]
+    close $fh
+    if {![regexp {^count (\S+) cells (\d+) flip_flops (\d+) macros (\d+) area_um2 ([\d.]+)$} \
+            $line -> box box_cells box_flops box_macros area]} {
+      puts "sta_synth: unreadable count in $path"
+      exit 1
+    }
+    dict set boxes $box [list $box_cells $box_flops $box_macros $area]
+  }
 }
 
 set rows {}
-lassign [table_rows [read_stat $stat] $design "" 0 rows] cells flops
+set design_stat [read_stat $stat]
+lassign [table_rows $design_stat $design "" 0 rows] cells flops macros
 set area [stat_area $stat]
+if {$area eq "?"} {
+  puts "sta_synth: no chip area in $stat"
+  exit 1
+}
+
+# Black box areas are not in the stat report of this netlist.
+proc box_count {modules name} {
+  set found {}
+  foreach child [dict get $modules $name children] {
+    if {[dict exists $modules $child]} {
+      foreach {box count} [box_count $modules $child] {
+        dict incr found $box $count
+      }
+    } else {
+      dict incr found $child
+    }
+  }
+  return $found
+}
+foreach {box count} [box_count $design_stat $design] {
+  if {[dict exists $boxes $box]} {
+    set area [expr {$area + $count * [lindex [dict get $boxes $box] 3]}]
+  }
+}
 
 # A flat unit takes its table from the hierarchical run beside it.
 set table_flow $flow
@@ -173,7 +215,7 @@ if {![dict get $flow SYNTH_HIERARCHICAL] && [info exists ::env(NK_MODULES)]} {
   set table_flow [read_flow [need_file $::env(NK_MODULES)]]
   set rows {}
   set table_stat [need_file [dict get $table_flow REPORTS_DIR]/synth_stat.txt]
-  lassign [table_rows [read_stat $table_stat] $design "" 0 rows] table_cells table_flops
+  lassign [table_rows [read_stat $table_stat] $design "" 0 rows] table_cells table_flops table_macros
   set table_note "from a hierarchical run of the same sources ($table_cells cells)"
 }
 if {[dict get $table_flow SYNTH_HIERARCHICAL]} {
@@ -183,17 +225,24 @@ if {[dict get $table_flow SYNTH_HIERARCHICAL]} {
   set table_note "from this flat netlist, which lists only its black boxes"
 }
 
+# ---------------------------------------------------------------- options
+# A unit is timed for setup at the slow corner. A block of the tile or the
+# cluster adds the fast corner, reads its black boxes as extracted models
+# (NK_MODELS) or as their own netlists (NK_LINKED), and can write its own
+# model (NK_MODEL). Hold is part of the verdict of the cluster only.
+proc option {name default} {
+  if {[info exists ::env($name)] && $::env($name) ne ""} {
+    return $::env($name)
+  }
+  return $default
+}
+set corners     [option NK_CORNERS WC]
+set models      [option NK_MODELS ""]
+set linked      [option NK_LINKED ""]
+set write_model [option NK_MODEL 0]
+set check_hold  [option NK_HOLD 0]
+
 # ---------------------------------------------------------------- libraries
-# A unit is timed for setup at the slow corner. The cluster adds the fast
-# corner and hold, and reads each tile as its extracted model.
-set corners "WC"
-if {[info exists ::env(NK_CORNERS)]} {
-  set corners $::env(NK_CORNERS)
-}
-set models ""
-if {[info exists ::env(NK_MODELS)]} {
-  set models $::env(NK_MODELS)
-}
 
 set corner_libs {
   WC {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz
@@ -218,8 +267,23 @@ foreach corner $corners {
 }
 
 # ---------------------------------------------------------------- design
+foreach path $linked {
+  read_verilog [need_file [dict get [read_flow [need_file $path]] RESULTS_DIR]/1_2_yosys.v]
+}
 read_verilog $netlist
 link_design $design
+
+# A black box without a model or a netlist would go untimed.
+set unresolved {}
+foreach instance [get_cells -hierarchical -quiet *] {
+  if {![get_property $instance is_hierarchical] && [get_property $instance liberty_cell] in {"" NULL}} {
+    lappend unresolved "[get_full_name $instance] ([get_property $instance ref_name])"
+  }
+}
+if {[llength $unresolved] > 0} {
+  puts "sta_synth: no model or netlist for [join [lrange $unresolved 0 9] {, }]"
+  exit 1
+}
 read_sdc $root/syn/nk.sdc
 
 # Resets are unbuffered until placement, so only data pins are timed here.
@@ -253,22 +317,18 @@ close $fh
 set unconstrained 0
 regexp {There are (\d+) unconstrained endpoints} $text -> unconstrained
 
-set tile_note ""
-if {[dict exists $boxes nk_tile]} {
-  lassign [dict get $boxes nk_tile] tile_cells tile_flops
-  set tiles [llength [get_cells -hierarchical -quiet -filter "ref_name == nk_tile"]]
-  set tile_note [format "tiles %d timing models of %d cells and %d flip-flops each, area without them" \
-    $tiles $tile_cells $tile_flops]
-}
-
 set sum [open $out/summary.txt w]
-puts $sum [format "summary %s cells %s area_um2 %s wns_ps %.1f tns_ps %.1f unconstrained %d" \
+puts $sum [format "summary %s cells %s area_um2 %.1f wns_ps %.1f tns_ps %.1f unconstrained %d" \
   $unit $cells $area $worst $tns $unconstrained]
-puts $sum [format "netlist %s mapping %s flip_flops %d" \
+puts $sum [format "netlist %s mapping %s flip_flops %d macros %d" \
   [expr {[dict get $flow SYNTH_HIERARCHICAL] ? "hierarchical" : "flat"}] \
-  [expr {[dict get $flow ABC_AREA] ? "area" : "speed"}] $flops]
-if {$tile_note ne ""} {
-  puts $sum $tile_note
+  [expr {[dict get $flow ABC_AREA] ? "area" : "speed"}] $flops $macros]
+foreach {box count} [box_count $design_stat $design] {
+  if {[dict exists $boxes $box]} {
+    set kind [expr {[lsearch -glob $models "*/$box"] >= 0 ? "timing model" : "netlist"}]
+    puts $sum [format "block %s instances %d %s cells %d flip_flops %d macros %d" \
+      $box $count [string map {" " _} $kind] {*}[lrange [dict get $boxes $box] 0 2]]
+  }
 }
 
 # Setup and hold per corner, with hold only where it is part of the verdict.
@@ -278,12 +338,56 @@ foreach corner $corners {
   if {"BC" in $corners} {
     set hold [sta::worst_slack -corner $corner -min]
     puts $sum [format "corner %s setup_ps %.1f hold_ps %.1f" $corner $setup $hold]
-    if {$setup < 0 || $hold < 0} {
+    if {$setup < 0 || ($check_hold && $hold < 0)} {
       set failed 1
     }
   } else {
     puts $sum [format "corner %s setup_ps %.1f" $corner $setup]
   }
+}
+
+# Worst setup slack at the slow corner of the paths that cross each black
+# box: into a tile from another tile (the mesh links and the tile-to-tile
+# wiring), and through the boundary of every other black box.
+proc worst_path {args} {
+  set paths [find_timing_paths -path_delay max -scenes WC -group_path_count 1 \
+               -endpoint_path_count 1 -sort_by_slack {*}$args]
+  if {[llength $paths] == 0} {
+    return "none"
+  }
+  return [format "%.1f" [get_property [lindex $paths 0] slack]]
+}
+foreach {box count} [box_count $design_stat $design] {
+  if {![dict exists $boxes $box]} {
+    continue
+  }
+  set instances [get_cells -hierarchical -quiet -filter "ref_name == $box"]
+  if {[llength $instances] == 0} {
+    puts "sta_synth: no instance of $box found"
+    exit 1
+  }
+  set clocks {}
+  set data_in {}
+  set boundary {}
+  foreach instance $instances {
+    set name [get_full_name $instance]
+    foreach pin [get_pins -quiet $name/*] {
+      lappend boundary $pin
+      if {[get_property $pin direction] ne "input"} {
+        continue
+      }
+      set port [file tail [get_full_name $pin]]
+      if {$port eq "clk_i" || $port eq "clk_test_i"} {
+        lappend clocks $pin
+      } elseif {$port ne "rst_ni"} {
+        lappend data_in $pin
+      }
+    }
+  }
+  if {$count > 1} {
+    puts $sum "paths $box to $box worst_setup_ps [worst_path -from $clocks -to $data_in]"
+  }
+  puts $sum "paths through $box worst_setup_ps [worst_path -through $boundary]"
 }
 
 # Five worst setup paths over every path group, read back from the report.
@@ -310,14 +414,34 @@ foreach item [lrange [lsort -real -index 0 $found] 0 4] {
 
 # Cells and flip-flops under each kept instance.
 puts $sum "modules $table_note"
-puts $sum [format "%-48s %-20s %9s %11s" instance module cells flip-flops]
+puts $sum [format "%-48s %-20s %9s %11s %7s" instance module cells flip-flops macros]
 foreach row $rows {
-  puts $sum [format "%-48s %-20s %9d %11d" {*}$row]
+  puts $sum [format "%-48s %-20s %9d %11d %7d" {*}$row]
 }
 
 puts $sum "result $unit [expr {$failed ? "FAIL" : "PASS"}]"
 close $sum
 
+# ---------------------------------------------------------------- model and count
+# The model holds the block's own port timing with ideal clocks. Port delays
+# of the SDC are not part of it, because the parent supplies the neighbours.
+if {$write_model} {
+  foreach corner $corners {
+    set start [clock seconds]
+    write_timing_model -scene $corner -library_name ${design}_$corner -cell_name $design \
+      $out/${design}_$corner.lib.part
+    file rename -force $out/${design}_$corner.lib.part $out/${design}_$corner.lib
+    puts [format "model %s %s written in %d s" $design $corner [expr {[clock seconds] - $start}]]
+  }
+}
+
 set fh [open $out/summary.txt r]
 puts [read $fh]
+close $fh
+
+# The count stands for this block wherever it is kept as a black box. It is
+# written last, so that it marks a finished run.
+set fh [open $out/count.txt w]
+puts $fh [format "count %s cells %d flip_flops %d macros %d area_um2 %.1f" \
+  $design $cells $flops $macros $area]
 close $fh

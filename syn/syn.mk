@@ -8,9 +8,19 @@ SYN_THREADS  ?= 3
 STA          ?= sta
 OPENROAD     ?= openroad
 
-# Every file list except the cluster's is a unit; make synth takes the cluster.
-SYN_UNITS    := $(sort $(filter-out cluster,$(patsubst nk_%,%,$(BUILDS))) \
-                  rtr ni smem core vseq vlsu xlane lane lane_array tile)
+# Every file list except the tile's and the cluster's is a unit; make synth
+# takes the cluster.
+SYN_UNITS    := $(sort $(filter-out cluster tile,$(patsubst nk_%,%,$(BUILDS))) \
+                  rtr ni smem core vseq vlsu xlane lane lane_array)
+
+# Blocks that the tile and the cluster keep as black boxes. Each is
+# synthesized once, the tile units become timing models, and the edge nodes of
+# the cluster are linked as netlists.
+SYN_BLOCKS   := $(SYN_BUILD)/blocks
+TILE_UNITS   := core vseq lane xlane vlsu smem ni rtr
+EDGE_UNITS   := axi part lhm
+TILE_BOXES   := NK_MODELS="$(foreach unit,$(TILE_UNITS),$(SYN_BLOCKS)/$(unit)/nk_$(unit))" \
+                NK_BOXES="$(foreach unit,$(TILE_UNITS),$(SYN_BLOCKS)/$(unit)/count.txt)"
 
 # One tile and its router, laid out unit by unit.
 PNR_UNITS    ?= rtr ni smem core vseq vlsu xlane lane
@@ -40,7 +50,8 @@ TMPDIR=/tmp $(ORFS_MAKE) NK_UNIT=$(1) $(2) \
   $(if $(4),$$(sed -n 's/^RESULTS_DIR: //p' $(3))/1_2_yosys.v,synth)
 endef
 
-.PHONY: synth pnr syn-tools $(addprefix synth-,$(SYN_UNITS) cluster) $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: synth pnr syn-tools $(addprefix synth-,$(SYN_UNITS) tile cluster) \
+        $(addprefix syn-block-,$(TILE_UNITS) $(EDGE_UNITS) tile) $(addprefix pnr-,$(PNR_UNITS))
 
 # ---------------------------------------------------------------- tools
 syn-tools:
@@ -72,28 +83,67 @@ $(addprefix synth-,$(SYN_UNITS)): synth-%: syn-tools
 syn-modules-%:
 	$(call syn_flow,$*,NK_MODULES=1,$(SYN_BUILD)/$*/modules.txt)
 
-# The cluster netlist keeps nk_tile as a black box, so the flow stops before
-# its database. The tile models are rebuilt when the tile netlist is newer.
-synth-cluster: syn-tools
-	@mkdir -p $(SYN_BUILD)/cluster $(SYN_BUILD)/tile
-	$(call syn_flow,tile,,$(SYN_BUILD)/tile/flow.txt,netlist)
-	@netlist=$$(sed -n 's/^RESULTS_DIR: //p' $(SYN_BUILD)/tile/flow.txt)/1_2_yosys.v; \
-	  for corner in WC BC; do \
-	    [ $(SYN_BUILD)/cluster/nk_tile_$$corner.lib -nt $$netlist ] || stale=1; \
-	  done; \
-	  if [ -n "$$stale" ]; then \
-	    echo "NK_FLOW=$(SYN_BUILD)/tile/flow.txt $(STA) syn/tile_model.tcl"; \
-	    NK_FLOW=$(SYN_BUILD)/tile/flow.txt NK_OUT=$(SYN_BUILD)/cluster \
-	      $(STA) -no_init -no_splash -exit syn/tile_model.tcl > $(SYN_BUILD)/cluster/model.log 2>&1 || \
-	      { tail $(SYN_BUILD)/cluster/model.log; exit 1; }; \
-	  fi
+# ---------------------------------------------------------------- blocks
+# A block run stops at the Yosys netlist, times it at both corners and writes
+# its count, and its timing model where a parent reads one. The timing is
+# redone only when the count is older than the netlist, the scripts or the
+# counts of the blocks inside. Negative slack of a block is left to its own
+# synth-<unit> target.
+define syn_block_sta
+@count=$(SYN_BLOCKS)/$(1)/count.txt; \
+  netlist=$$(sed -n 's/^RESULTS_DIR: //p' $(SYN_BLOCKS)/$(1)/flow.txt)/1_2_yosys.v; \
+  for input in $$netlist syn/sta_synth.tcl syn/nk.sdc $(3); do \
+    [ $$count -nt $$input ] || stale=1; \
+  done; \
+  [ -z "$$stale" ] && echo "syn-block-$(1): timing up to date"; \
+  [ -z "$$stale" ] || { \
+    echo "syn-block-$(1): timing at WC and BC"; \
+    rm -f $$count; \
+    NK_UNIT=$(1) \
+    NK_FLOW=$(SYN_BLOCKS)/$(1)/flow.txt \
+    NK_CORNERS="WC BC" \
+    NK_MODEL=$(if $(filter $(1),$(TILE_UNITS) tile),1,0) \
+    NK_OUT=$(SYN_BLOCKS)/$(1) \
+    $(2) \
+      $(STA) -no_init -no_splash -exit syn/sta_synth.tcl > $(SYN_BLOCKS)/$(1)/sta.log 2>&1 || \
+      { tail $(SYN_BLOCKS)/$(1)/sta.log; exit 1; }; \
+  }
+@test -f $(SYN_BLOCKS)/$(1)/count.txt && grep -q "^result $(1) " $(SYN_BLOCKS)/$(1)/summary.txt || \
+  { echo "syn-block-$(1): no count or summary"; exit 1; }
+endef
+
+$(addprefix syn-block-,$(TILE_UNITS) $(EDGE_UNITS)): syn-block-%: syn-tools
+	@mkdir -p $(SYN_BLOCKS)/$*
+	$(call syn_flow,$*,,$(SYN_BLOCKS)/$*/flow.txt,netlist)
+	$(call syn_block_sta,$*)
+
+# The tile netlist holds the glue between its units, with every unit a black
+# box read as its model.
+syn-block-tile: syn-tools $(addprefix syn-block-,$(TILE_UNITS))
+	@mkdir -p $(SYN_BLOCKS)/tile
+	$(call syn_flow,tile,,$(SYN_BLOCKS)/tile/flow.txt,netlist)
+	$(call syn_block_sta,tile,$(TILE_BOXES),$(foreach unit,$(TILE_UNITS),$(SYN_BLOCKS)/$(unit)/count.txt))
+
+synth-tile: syn-block-tile
+	@cat $(SYN_BLOCKS)/tile/summary.txt
+	@grep -q "^result tile PASS$$" $(SYN_BLOCKS)/tile/summary.txt || \
+	  { echo "synth-tile: negative slack, untimed endpoints or no summary, see $(SYN_BLOCKS)/tile/summary.txt"; exit 1; }
+
+# The cluster netlist holds the reset synchronizer and the wiring, with the
+# sixteen tiles read as the tile model and nk_axi, nk_part and nk_lhm linked
+# in full from their own netlists.
+# The longest blocks are listed first, for make -j.
+synth-cluster: syn-tools $(addprefix syn-block-,lane axi vlsu $(EDGE_UNITS) $(TILE_UNITS) tile)
+	@mkdir -p $(SYN_BUILD)/cluster
 	$(call syn_flow,cluster,,$(SYN_BUILD)/cluster/flow.txt,netlist)
 	@rm -f $(SYN_BUILD)/cluster/summary.txt
 	NK_UNIT=cluster \
 	NK_FLOW=$(SYN_BUILD)/cluster/flow.txt \
-	NK_TILE_FLOW=$(SYN_BUILD)/tile/flow.txt \
-	NK_MODELS=$(SYN_BUILD)/cluster/nk_tile \
+	NK_MODELS=$(SYN_BLOCKS)/tile/nk_tile \
+	NK_LINKED="$(foreach unit,$(EDGE_UNITS),$(SYN_BLOCKS)/$(unit)/flow.txt)" \
+	NK_BOXES="$(foreach unit,tile $(EDGE_UNITS),$(SYN_BLOCKS)/$(unit)/count.txt)" \
 	NK_CORNERS="WC BC" \
+	NK_HOLD=1 \
 	NK_OUT=$(SYN_BUILD)/cluster \
 	  $(STA) -no_init -no_splash -exit syn/sta_synth.tcl | tee $(SYN_BUILD)/cluster/sta.log
 	@grep -q "^result cluster PASS$$" $(SYN_BUILD)/cluster/summary.txt || \

@@ -3,12 +3,14 @@
 # run_proofs.sh : run the SymbiYosys proofs and report each one
 # ============================================================================
 # Usage: run_proofs.sh OUT_DIR UNIT...
+# With FORMAL_CI=1 only the proofs marked for CI in proofs.txt are run.
 set -u
 out=$1
 shift
 list=dv/formal/proofs.txt
 limit=${FORMAL_TIMEOUT:-1800}
 jobs=${FORMAL_JOBS:-3}
+ci_only=${FORMAL_CI:-0}
 export TMPDIR=${TMPDIR:-/tmp}
 
 if ! command -v sby > /dev/null; then
@@ -20,8 +22,10 @@ mkdir -p "$out"
 # ---------------------------------------------------------------- selection
 selected=()
 for unit in "$@"; do
-  while read -r u file task kind expect note; do
-    [ "$u" = "$unit" ] && selected+=("$file|$task|$kind|$expect|$note")
+  while read -r u file task kind ci expect note; do
+    [ "$u" = "$unit" ] || continue
+    [ "$ci_only" = "1" ] && [ "$ci" != "yes" ] && continue
+    selected+=("$file|$task|$kind|$expect|$note")
   done < <(grep -v '^#' "$list" | grep -v '^[[:space:]]*$')
 done
 if [ ${#selected[@]} -eq 0 ]; then
@@ -136,5 +140,5 @@ for line in "${selected[@]}"; do
     failed=$((failed + 1))
   fi
 done
-echo "formal: $proved proved, $known known failures, $failed failed, $undecided undecided"
+echo "formal: $proved passed, $((failed + undecided)) failed ($known known failures, $undecided undecided)"
 [ "$failed" -eq 0 ] && [ "$undecided" -eq 0 ]
