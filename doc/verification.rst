@@ -316,7 +316,8 @@ solver steps.
 
 make formal runs every line of dv/formal/proofs.txt, three at a time, each
 under a limit of FORMAL_TIMEOUT seconds (1,800 by default), and prints one
-line per proof. The outcomes are listed in the following table.
+line per proof and a last line with the passed and failed counts. The
+outcomes are listed in the following table.
 
 ==========  ====================================================================
 Line        Meaning
@@ -330,9 +331,17 @@ KNOWN       A failure that the list names as known, with its reason
 ==========  ====================================================================
 
 The target fails on any FAILED or UNDECIDED line, and also when a known
-failure no longer fails, so that the list is kept up to date. KNOWN lines are
-counted apart and never as passes. make formal-rtr, make formal-smem and make
-formal-part run the proofs of one unit.
+failure no longer fails, so that the list is kept up to date. FAILED and
+UNDECIDED lines are counted as failed. KNOWN lines are counted apart and
+never as passes. make formal-rtr, make formal-smem and make formal-part run
+the proofs of one unit.
+
+make formal-ci runs the lines marked for CI in the ci column of proofs.txt,
+and make test runs it as one of its suites. Every proof is marked except
+nk_rtr_alloc and first_source, the two that take more than five minutes of
+CPU time each (Subsection 3.7). Those two run only in make formal. In CI
+their bounds are still checked in simulation, by nk_rtr_alloc_chk and
+nk_smem_arb_bound_chk, but they are not proved there.
 
 Every property below is also written as concurrent SVA in dv/sva and runs in
 the unit testbench and the cluster testbench, except where the table of
@@ -582,52 +591,56 @@ commit and that the copy waits for held.
 3.7 Results
 -----------
 
-The results and run times of one make formal run are listed in the following
-table, with the checkers that assert the same properties in simulation. The
-machine was shared with other builds (load average 10 to 25 on eight cores),
-so the wall times are longer than on an idle machine and the CPU times are
-the better measure.
+The results and run times of every proof are listed in the following table,
+with the checkers that assert the same properties in simulation. The rtr
+lines come from make formal-rtr, and the smem and part lines from the same
+script run on those two units, three proofs at a time. The machine was
+shared with other builds (load average 25 to 31 on eight cores), so the wall
+times are two to four times the CPU times, and the CPU times are the better
+measure.
 
 =============================  ======================  =========  =========  ========  ==================================
 Proof (sby file, task)         Method                  Wall       CPU        Result    SVA in simulation
 =============================  ======================  =========  =========  ========  ==================================
-nk_rtr_arb inputs4             abc pdr                 4 s        1 s        proved    nk_rtr_arb_chk, except the wait in
+nk_rtr_arb inputs4             abc pdr                 2 s        1 s        proved    nk_rtr_arb_chk, except the wait in
                                                                                        a row, which nk_rtr_alloc_chk
                                                                                        bounds for the whole allocator
-nk_rtr_arb ports5              abc pdr                 91 s       35 s       proved    as above
-nk_rtr_arb shared5             abc pdr                 90 s       36 s       proved    as above
-nk_rtr_alloc                   k-induction, depth 3    862 s      362 s      proved    nk_rtr_alloc_chk (wait bounds),
+nk_rtr_arb ports5              abc pdr                 38 s       33 s       proved    as above
+nk_rtr_arb shared5             abc pdr                 37 s       35 s       proved    as above
+nk_rtr_alloc                   k-induction, depth 3    759 s      345 s      proved    nk_rtr_alloc_chk (wait bounds),
                                                                                        nk_rtr_chk (ownership),
                                                                                        nk_rtr_order_chk (moves). The age,
                                                                                        input and output stage and
                                                                                        speculative grant lemmas have no
                                                                                        checker of their own
-nk_rtr_input prove             k-induction, depth 6    333 s      150 s      proved    nk_rtr_order_chk (order, route),
+nk_rtr_input prove             k-induction, depth 6    229 s      146 s      proved    nk_rtr_order_chk (order, route),
                                                                                        nk_rtr_input_chk (front, age)
-nk_rtr_input reach             cover, depth 40         63 s       24 s       reached   none needed
-nk_smem_arb turns              abc pdr                 424 s      185 s      proved    nk_smem_arb_bound_chk, for waits
+nk_rtr_input reach             cover, depth 40         45 s       26 s       reached   none needed
+nk_smem_arb turns              abc pdr                 871 s      205 s      proved    nk_smem_arb_bound_chk, for waits
                                                                                        with no other source withdrawing
-nk_smem_arb first_source       abc pdr                 819 s      383 s      proved    none, nk_smem_arb_bound_chk
+nk_smem_arb first_source       abc pdr                 1,356 s    326 s      proved    none, nk_smem_arb_bound_chk
                                                                                        checks the bound it leads to
-nk_smem_arb lasso_withdraw     cover, depth 12         473 s      216 s      no lasso  nk_smem_arb_bound_chk (bound)
-nk_smem_arb lasso_zero_cost    cover, depth 12         398 s      213 s      no lasso  nk_smem_arb_bound_chk (bound)
-nk_smem_arb lasso_reach        cover, depth 12         12 s       7 s        reached   none needed
-nk_part_commit prove           k-induction, depth 12   260 s      223 s      proved    nk_part_commit_chk (release),
+nk_smem_arb lasso_withdraw     cover, depth 12         939 s      223 s      no lasso  nk_smem_arb_bound_chk (bound)
+nk_smem_arb lasso_zero_cost    cover, depth 12         889 s      245 s      no lasso  nk_smem_arb_bound_chk (bound)
+nk_smem_arb lasso_reach        cover, depth 12         20 s       7 s        reached   none needed
+nk_part_commit prove           k-induction, depth 12   676 s      233 s      proved    nk_part_commit_chk (release),
                                                                                        nk_part_chk (bus changes, copy
                                                                                        after held). The old table
                                                                                        property needs the tiles and is
                                                                                        not asserted on its own
-nk_part_commit reach           cover, depth 16         71 s       64 s       reached   none needed
+nk_part_commit reach           cover, depth 16         243 s      67 s       reached   none needed
 =============================  ======================  =========  =========  ========  ==================================
 
-The whole run took 22 minutes of wall time and 32 minutes of CPU time, with
-at most 0.6 GB of memory. It was not timed on an idle machine. With three
-proofs at a time the CPU time alone would allow about 11 minutes there, and
-no run can be shorter than its longest proofs (first_source and
-nk_rtr_alloc, about 6 minutes of CPU each). The proofs
-that are not run by make formal are turn_length (no result in 40 minutes),
-first_source with weights up to 3 (no result in 40 minutes) and
-nk_rtr_order.sby (Subsection 3.4).
+The proofs took 32 minutes of CPU time in all, with at most 0.6 GB of
+memory. On a machine with three free cores, each proof takes about its CPU
+time, and the lines run in list order three at a time. make formal then
+takes about 12 minutes, and make formal-ci about 8 minutes (20 minutes of
+CPU time), which is why only the shorter set runs in CI. Neither figure was
+measured on an idle machine. make formal-ci was run once on the shared
+machine at a load average of about 30, where its 11 proofs passed in 41
+minutes of wall time and 21 minutes of CPU time. The proofs that are not run by make formal are
+turn_length (no result in 40 minutes), first_source with weights up to 3 (no
+result in 40 minutes) and nk_rtr_order.sby (Subsection 3.4).
 
 4 Lane health monitor on the cluster
 ====================================
