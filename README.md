@@ -92,6 +92,8 @@ RTL and checks that their tests catch them. `make model` runs the Murphi
 protocol models with rumur (outside CI). `make formal` runs the SymbiYosys
 proofs listed in `dv/formal/proofs.txt` and fails on a proof that fails or
 does not finish within its time limit (Nootka-MC Verification, Section 3).
+`make test` includes `make formal-ci`, which runs the proofs that the list
+marks for CI, every proof but the two longest.
 
 The tools are those of the rtl-flow machine: Verilator 5.052, slang, Yosys
 with read_slang, rumur, gcc-riscv64-unknown-elf and QEMU. `.ci/run` installs
@@ -125,7 +127,8 @@ The figures below were measured by the make targets named.
 | Victim's worst remote 64-byte read, loaded against unloaded | Tile memory 99 against 91 cycles (1.09x), DRAM 138 against 138 (1.00x); target at most 2x | `make svc` |
 | Mesh protocol model | 2,155,674 states, no error | `make model` |
 | Bank pipeline model | 4,184,870 states, no error | `make model` |
-| SymbiYosys proofs and covers (Nootka-MC Verification, Section 3) | 13 proved, none failed or undecided, in 22 minutes of wall time and 32 of CPU time on the shared machine | `make formal` |
+| SymbiYosys proofs and covers (Nootka-MC Verification, Section 3) | 13 proved, none failed or undecided, in 32 minutes of CPU time on the shared machine | `make formal-rtr`, `make formal-smem`, `make formal-part` |
+| Proofs run in CI | 11 proved, in 21 minutes of CPU time (41 minutes of wall time at a load average of about 30) | `make formal-ci` |
 
 Synthesis figures follow, in ASAP7 cells and slow-corner setup slack before
 placement, from `make synth-<unit>` with the area mapping unless noted.
@@ -143,6 +146,23 @@ placement, from `make synth-<unit>` with the area mapping unless noted.
 | nk_xlane | 55,692 | +181 ps | 60,000 |
 | nk_lane (one of five) | 88,468 | +542 ps | 70,000 |
 | nk_lhm | 14,935 | +1,025 ps | none given |
+
+`make synth` times the cluster from its blocks (Nootka-MC Implementation,
+Section 5). Every tile unit and nk_axi, nk_part and nk_lhm is synthesized
+once, the tile units are read as timing models, the sixteen tiles as the
+tile's model, and nk_axi, nk_part and nk_lhm as their netlists. Its cluster
+figures are not measured yet (Known issues). The blocks that it has timed on
+the present RTL are listed in the following table, at the slow corner before
+placement with the area mapping.
+
+| Block | Cells | Flip-flops | Macros | Setup slack | Untimed endpoints |
+|---|---|---|---|---|---|
+| nk_rtr | 53,135 | 13,705 | 0 | +506 ps | 0 |
+| nk_ni | 40,581 | 10,261 | 14 | +437 ps | 0 |
+| nk_smem | 74,214 | 5,323 | 16 | -1,228 ps | 0 |
+
+The tile glue (nk_tile, nk_lane_array and nk_xlane_spare without the units)
+maps to 534 cells and the cluster glue (nk_cluster and nk_rst_sync) to 25.
 
 ## Known issues
 
@@ -198,21 +218,26 @@ The following are not built, not measured, or built and failing.
   AXI port the harts of partition 0 do not offer reads at its programmed
   rate, with four remote reads in flight per hart.
 - Timing at 2.5 ns is not met in nk_smem (-948 ps from vlreq_addr_i to the
-  ready outputs, `make synth-smem`). The other units meet setup at the slow
-  corner before placement, as the table above shows.
+  ready outputs, `make synth-smem`, and -1,228 ps on the present RTL in the
+  nk_smem block of `make synth`). The other units meet setup at the slow
+  corner before placement, as the tables above show.
 - Over their cell budgets (`make synth-<unit>`): nk_axi 134,550 (best
   123,384 with the speed mapping, after four attempts; about 20,000 bits of
   flip-flop storage in its queues, ID pool and reassembly buffers), nk_lane
   88,468 (after three attempts; its ALU, VRF and MAC take 22,548, 18,350 and
   17,805 cells of a 92,336-cell hierarchical run), nk_vlsu 87,492, nk_smem
   74,439 and nk_core 70,463.
-- `make synth` (the cluster from the tile's timing model) has not completed:
-  its first run stopped on an 8,192-bit NI array, since moved behind a RAM
-  wrapper, and its second was stopped before the tile netlist was written.
-  `make pnr`
-  has laid out only the clock selector wrapper. The clock gates of the RAM
-  wrappers use the ASAP7 ICG cell, which the flow may list as do-not-use;
-  this is not checked yet.
+- `make synth` has not completed. On its last run, on a machine shared
+  with other builds, the tile and cluster glue were synthesized and the
+  nk_rtr, nk_ni and nk_smem blocks were timed. The timing model of nk_smem
+  had not been written after 25 minutes at the slow corner and was stopped,
+  and nk_lane, nk_axi and nk_vlsu were still being mapped by ABC when the run
+  was stopped. The other blocks were not started. The cluster's cells,
+  flip-flops and macros, and the setup slack of the mesh links and of the
+  paths through nk_axi, nk_part and nk_lhm, are therefore not measured.
+  nk_lane, whose clock selector left 2,903 endpoints untimed before it was
+  kept whole through synthesis, has not been timed again on the present RTL.
+- `make pnr` has laid out only the clock selector wrapper.
 - `make lint test elab` takes well over ten minutes on eight cores: the
   cluster part of `make test-top` alone is estimated at about 15 minutes at
   eight runs at once on an idle machine (doc/verification.rst), after a
