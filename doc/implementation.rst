@@ -124,8 +124,11 @@ lines of summary.txt are listed in the following table.
 Line        Content
 ==========  ====================================================================================
 summary     Cells, area, worst and total negative setup slack, unconstrained endpoints
-netlist     Flat or hierarchical, mapping script, flip-flops
-corner      Worst setup slack per corner, and worst hold slack where the target checks hold
+netlist     Flat or hierarchical, mapping script, flip-flops, macros
+block       Instances, cells, flip-flops and macros of each black box (Section 5)
+corner      Worst setup slack per corner, and worst hold slack where both corners are timed
+paths       Worst setup slack from one instance of a black box into another, and through
+            the boundary of each black box (Section 5)
 path        The five worst setup paths over every path group
 modules     Cells and flip-flops under each kept instance, one line per instance
 result      PASS or FAIL

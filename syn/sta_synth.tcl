@@ -164,7 +164,6 @@ proc stat_area {path} {
 # A block kept as a black box is counted from the count file that its own run
 # wrote, one "count DESIGN cells N flip_flops N macros N area_um2 N" line.
 set boxes {}
-set box_area 0.0
 if {[info exists ::env(NK_BOXES)]} {
   foreach path $::env(NK_BOXES) {
     set fh [open [need_file $path] r]

@@ -131,8 +131,8 @@ synth-tile: syn-block-tile
 
 # The cluster netlist holds the reset synchronizer and the wiring, with the
 # sixteen tiles read as the tile model and nk_axi, nk_part and nk_lhm linked
-# in full from their own netlists.
-# The longest blocks are listed first, for make -j.
+# in full from their own netlists. The longest blocks are listed first, so
+# that make -j starts them first.
 synth-cluster: syn-tools $(addprefix syn-block-,lane axi vlsu $(EDGE_UNITS) $(TILE_UNITS) tile)
 	@mkdir -p $(SYN_BUILD)/cluster
 	$(call syn_flow,cluster,,$(SYN_BUILD)/cluster/flow.txt,netlist)
