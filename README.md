@@ -160,6 +160,7 @@ placement with the area mapping.
 | nk_rtr | 53,135 | 13,705 | 0 | +506 ps | 0 |
 | nk_ni | 40,581 | 10,261 | 14 | +437 ps | 0 |
 | nk_smem | 74,214 | 5,323 | 16 | -1,228 ps | 0 |
+| nk_lane | 88,468 | 12,435 | 0 | +542 ps | 0 |
 
 The tile glue (nk_tile, nk_lane_array and nk_xlane_spare without the units)
 maps to 534 cells and the cluster glue (nk_cluster and nk_rst_sync) to 25.
@@ -229,14 +230,17 @@ The following are not built, not measured, or built and failing.
   74,439 and nk_core 70,463.
 - `make synth` has not completed. On its last run, on a machine shared
   with other builds, the tile and cluster glue were synthesized and the
-  nk_rtr, nk_ni and nk_smem blocks were timed. The timing model of nk_smem
-  had not been written after 25 minutes at the slow corner and was stopped,
-  and nk_lane, nk_axi and nk_vlsu were still being mapped by ABC when the run
+  nk_rtr, nk_ni, nk_smem and nk_lane blocks were timed. The timing model of
+  nk_smem had not been written after 25 minutes at the slow corner and was
+  stopped, and nk_axi and nk_vlsu were still being mapped by ABC when the run
   was stopped. The other blocks were not started. The cluster's cells,
   flip-flops and macros, and the setup slack of the mesh links and of the
   paths through nk_axi, nk_part and nk_lhm, are therefore not measured.
-  nk_lane, whose clock selector left 2,903 endpoints untimed before it was
-  kept whole through synthesis, has not been timed again on the present RTL.
+- nk_core, nk_vseq, nk_xlane, nk_vlsu, nk_axi, nk_part and nk_lhm have not
+  been timed on the present RTL by `make synth`, so their untimed endpoints
+  are not checked there. nk_lane, whose clock selector used to leave 2,903
+  endpoints untimed, now has none, with both clocks reaching its ALU and MAC
+  flip-flops.
 - `make pnr` has laid out only the clock selector wrapper.
 - `make lint test elab` takes well over ten minutes on eight cores: the
   cluster part of `make test-top` alone is estimated at about 15 minutes at
