@@ -161,6 +161,10 @@ placement with the area mapping.
 | nk_ni | 40,581 | 10,261 | 14 | +437 ps | 0 |
 | nk_smem | 74,214 | 5,323 | 16 | -1,228 ps | 0 |
 | nk_lane | 88,468 | 12,435 | 0 | +542 ps | 0 |
+| nk_vlsu | 99,596 | 11,528 | 0 | +521 ps | 0 |
+| nk_axi | 134,551 | 19,950 | 4 | +844 ps | 0 |
+| nk_part | 52,103 | 8,834 | 0 | +1,172 ps | 0 |
+| nk_lhm | 14,935 | 2,398 | 4 | +1,025 ps | 0 |
 
 The tile glue (nk_tile, nk_lane_array and nk_xlane_spare without the units)
 maps to 534 cells and the cluster glue (nk_cluster and nk_rst_sync) to 25.
@@ -226,21 +230,22 @@ The following are not built, not measured, or built and failing.
   123,384 with the speed mapping, after four attempts; about 20,000 bits of
   flip-flop storage in its queues, ID pool and reassembly buffers), nk_lane
   88,468 (after three attempts; its ALU, VRF and MAC take 22,548, 18,350 and
-  17,805 cells of a 92,336-cell hierarchical run), nk_vlsu 87,492, nk_smem
-  74,439 and nk_core 70,463.
+  17,805 cells of a 92,336-cell hierarchical run), nk_vlsu 87,492 (99,596 on
+  the present RTL in its `make synth` block), nk_smem 74,439 and nk_core
+  70,463.
 - `make synth` has not completed. On its last run, on a machine shared
-  with other builds, the tile and cluster glue were synthesized and the
-  nk_rtr, nk_ni, nk_smem and nk_lane blocks were timed. The timing model of
+  with other builds, the tile and cluster glue were synthesized and eight
+  of the eleven blocks were timed (table above). The timing model of
   nk_smem had not been written after 25 minutes at the slow corner and was
-  stopped, and nk_axi and nk_vlsu were still being mapped by ABC when the run
-  was stopped. The other blocks were not started. The cluster's cells,
-  flip-flops and macros, and the setup slack of the mesh links and of the
-  paths through nk_axi, nk_part and nk_lhm, are therefore not measured.
-- nk_core, nk_vseq, nk_xlane, nk_vlsu, nk_axi, nk_part and nk_lhm have not
-  been timed on the present RTL by `make synth`, so their untimed endpoints
-  are not checked there. nk_lane, whose clock selector used to leave 2,903
-  endpoints untimed, now has none, with both clocks reaching its ALU and MAC
-  flip-flops.
+  stopped, and nk_core, nk_vseq and nk_xlane were still being synthesized
+  when the run was stopped. The tile and the cluster were therefore not
+  timed, and the cluster's cells, flip-flops and macros, and the setup slack
+  of the mesh links and of the paths through nk_axi, nk_part and nk_lhm, are
+  not measured.
+- nk_core, nk_vseq and nk_xlane have not been timed on the present RTL by
+  `make synth`, so their untimed endpoints are not checked there. nk_lane,
+  whose clock selector used to leave 2,903 endpoints untimed, now has none,
+  with both clocks reaching its ALU and MAC flip-flops.
 - `make pnr` has laid out only the clock selector wrapper.
 - `make lint test elab` takes well over ten minutes on eight cores: the
   cluster part of `make test-top` alone is estimated at about 15 minutes at
