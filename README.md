@@ -160,6 +160,9 @@ placement with the area mapping.
 | nk_rtr | 53,135 | 13,705 | 0 | +506 ps | 0 |
 | nk_ni | 40,581 | 10,261 | 14 | +437 ps | 0 |
 | nk_smem | 74,214 | 5,323 | 16 | -1,228 ps | 0 |
+| nk_core | 66,796 | 6,387 | 5 | +343 ps | 0 |
+| nk_vseq | 40,502 | 5,112 | 0 | +41 ps | 0 |
+| nk_xlane | 55,692 | 2,286 | 0 | +181 ps | 0 |
 | nk_lane | 88,468 | 12,435 | 0 | +542 ps | 0 |
 | nk_vlsu | 99,596 | 11,528 | 0 | +521 ps | 0 |
 | nk_axi | 134,551 | 19,950 | 4 | +844 ps | 0 |
@@ -234,18 +237,16 @@ The following are not built, not measured, or built and failing.
   the present RTL in its `make synth` block), nk_smem 74,439 and nk_core
   70,463.
 - `make synth` has not completed. On its last run, on a machine shared
-  with other builds, the tile and cluster glue were synthesized and eight
-  of the eleven blocks were timed (table above). The timing model of
-  nk_smem had not been written after 25 minutes at the slow corner and was
-  stopped, and nk_core, nk_vseq and nk_xlane were still being synthesized
-  when the run was stopped. The tile and the cluster were therefore not
-  timed, and the cluster's cells, flip-flops and macros, and the setup slack
-  of the mesh links and of the paths through nk_axi, nk_part and nk_lhm, are
-  not measured.
-- nk_core, nk_vseq and nk_xlane have not been timed on the present RTL by
-  `make synth`, so their untimed endpoints are not checked there. nk_lane,
-  whose clock selector used to leave 2,903 endpoints untimed, now has none,
-  with both clocks reaching its ALU and MAC flip-flops.
+  with other builds, the tile and cluster glue were synthesized and all
+  eleven blocks were timed (table above), none with an untimed endpoint.
+  The timing model of nk_smem, which the tile needs, had not been written
+  after 25 minutes at the slow corner in either of two attempts, and the
+  run was stopped there. The tile and the cluster were therefore not timed,
+  and the cluster's cells, flip-flops and macros, and the setup slack of the
+  mesh links and of the paths through nk_axi, nk_part and nk_lhm, are not
+  measured. nk_lane, whose clock selector used to leave 2,903 endpoints
+  untimed, now has none, with both clocks reaching its ALU and MAC
+  flip-flops.
 - `make pnr` has laid out only the clock selector wrapper.
 - `make lint test elab` takes well over ten minutes on eight cores: the
   cluster part of `make test-top` alone is estimated at about 15 minutes at
