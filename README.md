@@ -239,9 +239,9 @@ The following are not built, not measured, or built and failing.
 - `make synth` has not completed. On its last run, on a machine shared
   with other builds, the tile and cluster glue were synthesized and all
   eleven blocks were timed (table above), none with an untimed endpoint.
-  The timing model of nk_smem, which the tile needs, had not been written
-  after 25 minutes at the slow corner in either of two attempts, and the
-  run was stopped there. The tile and the cluster were therefore not timed,
+  The timing model of nk_smem, which the tile needs, was not written in 25
+  minutes at the slow corner, and the run was stopped while it was being
+  made a second time. The tile and the cluster were therefore not timed,
   and the cluster's cells, flip-flops and macros, and the setup slack of the
   mesh links and of the paths through nk_axi, nk_part and nk_lhm, are not
   measured. nk_lane, whose clock selector used to leave 2,903 endpoints
