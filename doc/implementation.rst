@@ -144,8 +144,9 @@ hierarchical netlist.
 5 Tile and cluster timing
 =========================
 
-A flat tile of about 860,000 cells does not fit in one Yosys run on a shared
-machine, so the tile and the cluster are timed from their blocks. Each
+A whole tile adds up to about 870,000 cells, and a Yosys run of it had not
+written its netlist after 36 minutes in ABC, so the tile and the cluster are
+timed from their blocks. Each
 block is synthesized once, flat, into build/syn/blocks/<unit> and timed at
 the slow (WC) and fast (BC) corners, and OpenSTA extracts the block's model
 at both corners with write_timing_model. A model holds the block's own port
