@@ -92,6 +92,8 @@ RTL and checks that their tests catch them. `make model` runs the Murphi
 protocol models with rumur (outside CI). `make formal` runs the SymbiYosys
 proofs listed in `dv/formal/proofs.txt` and fails on a proof that fails or
 does not finish within its time limit (Nootka-MC Verification, Section 3).
+`make test` includes `make formal-ci`, which runs the proofs that the list
+marks for CI, every proof but the two longest.
 
 The tools are those of the rtl-flow machine: Verilator 5.052, slang, Yosys
 with read_slang, rumur, gcc-riscv64-unknown-elf and QEMU. `.ci/run` installs
@@ -125,7 +127,8 @@ The figures below were measured by the make targets named.
 | Victim's worst remote 64-byte read, loaded against unloaded | Tile memory 99 against 91 cycles (1.09x), DRAM 138 against 138 (1.00x); target at most 2x | `make svc` |
 | Mesh protocol model | 2,155,674 states, no error | `make model` |
 | Bank pipeline model | 4,184,870 states, no error | `make model` |
-| SymbiYosys proofs and covers (Nootka-MC Verification, Section 3) | 13 proved, none failed or undecided, in 22 minutes of wall time and 32 of CPU time on the shared machine | `make formal` |
+| SymbiYosys proofs and covers (Nootka-MC Verification, Section 3) | 13 proved, none failed or undecided, in 32 minutes of CPU time on the shared machine | `make formal-rtr`, `make formal-smem`, `make formal-part` |
+| Proofs run in CI | 11 proved, in 21 minutes of CPU time (41 minutes of wall time at a load average of about 30) | `make formal-ci` |
 
 Synthesis figures follow, in ASAP7 cells and slow-corner setup slack before
 placement, from `make synth-<unit>` with the area mapping unless noted.
@@ -143,6 +146,31 @@ placement, from `make synth-<unit>` with the area mapping unless noted.
 | nk_xlane | 55,692 | +181 ps | 60,000 |
 | nk_lane (one of five) | 88,468 | +542 ps | 70,000 |
 | nk_lhm | 14,935 | +1,025 ps | none given |
+
+`make synth` times the cluster from its blocks (Nootka-MC Implementation,
+Section 5). Every tile unit and nk_axi, nk_part and nk_lhm is synthesized
+once, the tile units are read as timing models, the sixteen tiles as the
+tile's model, and nk_axi, nk_part and nk_lhm as their netlists. Its cluster
+figures are not measured yet (Known issues). The blocks that it has timed on
+the present RTL are listed in the following table, at the slow corner before
+placement with the area mapping.
+
+| Block | Cells | Flip-flops | Macros | Setup slack | Untimed endpoints |
+|---|---|---|---|---|---|
+| nk_rtr | 53,135 | 13,705 | 0 | +506 ps | 0 |
+| nk_ni | 40,581 | 10,261 | 14 | +437 ps | 0 |
+| nk_smem | 74,214 | 5,323 | 16 | -1,228 ps | 0 |
+| nk_core | 66,796 | 6,387 | 5 | +343 ps | 0 |
+| nk_vseq | 40,502 | 5,112 | 0 | +41 ps | 0 |
+| nk_xlane | 55,692 | 2,286 | 0 | +181 ps | 0 |
+| nk_lane | 88,468 | 12,435 | 0 | +542 ps | 0 |
+| nk_vlsu | 99,596 | 11,528 | 0 | +521 ps | 0 |
+| nk_axi | 134,551 | 19,950 | 4 | +844 ps | 0 |
+| nk_part | 52,103 | 8,834 | 0 | +1,172 ps | 0 |
+| nk_lhm | 14,935 | 2,398 | 4 | +1,025 ps | 0 |
+
+The tile glue (nk_tile, nk_lane_array and nk_xlane_spare without the units)
+maps to 534 cells and the cluster glue (nk_cluster and nk_rst_sync) to 25.
 
 ## Known issues
 
@@ -209,15 +237,21 @@ The following are not built, not measured, or built and failing.
   123,384 with the speed mapping, after four attempts; about 20,000 bits of
   flip-flop storage in its queues, ID pool and reassembly buffers), nk_lane
   88,468 (after three attempts; its ALU, VRF and MAC take 22,548, 18,350 and
-  17,805 cells of a 92,336-cell hierarchical run), nk_vlsu 87,492, nk_smem
-  74,439 and nk_core 70,463.
-- `make synth` (the cluster from the tile's timing model) has not completed:
-  its first run stopped on an 8,192-bit NI array, since moved behind a RAM
-  wrapper, and its second was stopped before the tile netlist was written.
-  `make pnr`
-  has laid out only the clock selector wrapper. The clock gates of the RAM
-  wrappers use the ASAP7 ICG cell, which the flow may list as do-not-use;
-  this is not checked yet.
+  17,805 cells of a 92,336-cell hierarchical run), nk_vlsu 87,492 (99,596 on
+  the present RTL in its `make synth` block), nk_smem 74,439 and nk_core
+  70,463.
+- `make synth` has not completed. On its last run, on a machine shared
+  with other builds, the tile and cluster glue were synthesized and all
+  eleven blocks were timed (table above), none with an untimed endpoint.
+  The timing model of nk_smem, which the tile needs, was not written in 25
+  minutes at the slow corner, and the run was stopped while it was being
+  made a second time. The tile and the cluster were therefore not timed,
+  and the cluster's cells, flip-flops and macros, and the setup slack of the
+  mesh links and of the paths through nk_axi, nk_part and nk_lhm, are not
+  measured. nk_lane, whose clock selector used to leave 2,903 endpoints
+  untimed, now has none, with both clocks reaching its ALU and MAC
+  flip-flops.
+- `make pnr` has laid out only the clock selector wrapper.
 - `make lint test elab` takes well over ten minutes on eight cores: the
   cluster part of `make test-top` alone is estimated at about 15 minutes at
   eight runs at once on an idle machine (doc/verification.rst), after a
