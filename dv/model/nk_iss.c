@@ -11,9 +11,59 @@
 
 static void usage(void)
 {
-  fprintf(stderr, "usage: nk_iss [--log FILE] [--max-steps N] [--fractional-lmul] "
+  fprintf(stderr, "usage: nk_iss [--log FILE [--log-vector]] [--max-steps N] [--fractional-lmul] "
                   "[--ordered SEED | --cosim SEED] PROGRAM.elf\n");
   exit(2);
+}
+
+/* ---------------------------------------------------------------- vector state log */
+/* Vector state of one hart as last logged. Logging starts at the first
+   change after the hart enters main, with the whole state, so that programs
+   whose main runs no vector instruction log none. */
+typedef struct {
+  int      armed;
+  int      full;
+  uint8_t  vreg[32][NK_VLENB];
+  uint64_t vl;
+  uint64_t vtype;
+  uint64_t vstart;
+  uint32_t vxrm;
+  uint32_t vxsat;
+} vector_view_t;
+
+static void vector_snapshot(vector_view_t *view, const nk_hart_t *h)
+{
+  memcpy(view->vreg, h->vreg, sizeof view->vreg);
+  view->vl = h->vl;
+  view->vtype = h->vtype;
+  view->vstart = h->vstart;
+  view->vxrm = h->vxrm;
+  view->vxsat = h->vxsat;
+}
+
+/* Registers print with their highest byte first, as QEMU prints them. */
+static void vector_log(FILE *f, int hart, const nk_hart_t *h, vector_view_t *view)
+{
+  int csr_changed = view->vl != h->vl || view->vtype != h->vtype || view->vstart != h->vstart ||
+                    view->vxrm != h->vxrm || view->vxsat != h->vxsat;
+  int reg_changed = memcmp(view->vreg, h->vreg, sizeof view->vreg) != 0;
+
+  if (!csr_changed && !reg_changed)
+    return;
+  for (int r = 0; r < 32; r++) {
+    if (view->full && !memcmp(view->vreg[r], h->vreg[r], NK_VLENB))
+      continue;
+    fprintf(f, "core %2d: + v%d ", hart, r);
+    for (int b = NK_VLENB - 1; b >= 0; b--)
+      fprintf(f, "%02x", h->vreg[r][b]);
+    fprintf(f, "\n");
+  }
+  if (csr_changed || !view->full)
+    fprintf(f, "core %2d: + vl 0x%llx vtype 0x%llx vstart 0x%llx vxsat 0x%x vxrm 0x%x\n", hart,
+            (unsigned long long)h->vl, (unsigned long long)h->vtype,
+            (unsigned long long)h->vstart, h->vxsat, h->vxrm);
+  view->full = 1;
+  vector_snapshot(view, h);
 }
 
 /* Moves mtime forward to the next timer compare of a waiting hart. */
@@ -41,11 +91,14 @@ int main(int argc, char **argv)
   int fractional = 0;
   int ordered = 0;
   int cosim = 0;
+  int log_vector = 0;
   uint32_t order_seed = 0;
 
   for (int i = 1; i < argc; i++) {
     if (!strcmp(argv[i], "--log") && i + 1 < argc)
       log_path = argv[++i];
+    else if (!strcmp(argv[i], "--log-vector"))
+      log_vector = 1;
     else if (!strcmp(argv[i], "--max-steps") && i + 1 < argc)
       max_steps = strtoull(argv[++i], NULL, 0);
     else if (!strcmp(argv[i], "--fractional-lmul"))
@@ -84,6 +137,12 @@ int main(int argc, char **argv)
     fprintf(stderr, "nk_iss: %s has no tohost symbol\n", program);
     return 2;
   }
+  uint64_t main_addr = 0;
+  if (log_vector && !nk_elf_symbol(program, "main", &main_addr)) {
+    fprintf(stderr, "nk_iss: %s has no main symbol for --log-vector\n", program);
+    return 2;
+  }
+  static vector_view_t views[NK_HARTS];
   nk_bus_error_from_elf(m, program);
   for (int t = 0; t < NK_HARTS; t++)
     m->boot_addr[t] = entry;
@@ -112,9 +171,15 @@ int main(int argc, char **argv)
         ran = 1;
         continue;
       }
+      if (log_vector && !views[t].armed && h->pc == main_addr) {
+        views[t].armed = 1;
+        vector_snapshot(&views[t], h);
+      }
       nk_hart_step(m, t, &c);
       if (trace)
         nk_commit_print(trace, &c);
+      if (trace && views[t].armed)
+        vector_log(trace, t, h, &views[t]);
       if (ordered)
         nk_bankemu_collect(m, round);
       steps++;

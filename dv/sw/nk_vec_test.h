@@ -21,6 +21,49 @@
         call    show_bytes
         .endm
 
+/* Stores a register group into the next slot of the result area, which s11
+   walks. Every slot is compared with the model in the final memory check,
+   and QEMU compares the registers themselves, so nothing is read back. */
+        .macro  KEEP vreg, regs=1
+        .if \regs == 1
+        vs1r.v  \vreg, (s11)
+        .elseif \regs == 2
+        vs2r.v  \vreg, (s11)
+        .elseif \regs == 4
+        vs4r.v  \vreg, (s11)
+        .else
+        vs8r.v  \vreg, (s11)
+        .endif
+        addi    s11, s11, 64 * \regs
+        .endm
+
+/* A mask register takes a 64-byte slot. vl must be 512 at e8 (e8, m8). */
+        .macro  KEEP_MASK vreg
+        vsm.v   \vreg, (s11)
+        addi    s11, s11, 64
+        .endm
+
+        .macro  KEEP_INIT
+        la      s11, vec_results
+        .endm
+
+/* Fails with code 90 when the slots ran past the area. */
+        .macro  KEEP_CHECK
+        la      t6, vec_results_end
+        bleu    s11, t6, 98764f
+        NK_FAIL 90
+98764:
+        .endm
+
+        .macro  KEEP_AREA bytes
+        .bss
+        .balign 64
+vec_results:
+        .zero   \bytes
+vec_results_end:
+        .text
+        .endm
+
 /* Fills a register group with a pattern from vid.v: i * mult + add. */
         .macro  PATTERN vreg, mult, add
         vid.v   \vreg

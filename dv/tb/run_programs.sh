@@ -50,13 +50,15 @@ run_check() {
         status=1
       ;;
     qemu)
-      local entry
+      local entry items=cpu,nochain
       entry=$(riscv64-unknown-elf-readelf -h "$elf" | awk '/Entry point/ {print $4}')
-      timeout 1200 "$iss" --log "$logs/$prog.qemu-model.log" "$elf" > /dev/null 2>&1
+      timeout 1200 "$iss" --log "$logs/$prog.qemu-model.log" --log-vector "$elf" > /dev/null 2>&1
+      # vector registers are logged only where main changes vector state
+      grep -q '^core  *[0-9]*: + ' "$logs/$prog.qemu-model.log" && items=$items,vpu
       timeout 1200 qemu-system-riscv64 -M spike -m 256M -nographic -bios none \
         -monitor none -serial none -accel tcg,one-insn-per-tb=on \
         -cpu rv64,v=false,zve64x=true,vlen=512,elen=64,f=false,d=false,zfa=false,c=false,zca=false,s=false,h=false \
-        -kernel "$elf" -d cpu,nochain -D "$logs/$prog.qemu.log" > /dev/null 2>&1
+        -kernel "$elf" -d $items -D "$logs/$prog.qemu.log" > /dev/null 2>&1
       local qemu_rc=$?
       if [ $qemu_rc -ne 0 ]; then
         echo "qemu exit status $qemu_rc" > "$logs/$prog.qemu.out"

@@ -101,7 +101,9 @@ def generate(name, seed, kind, length):
 
 # ---------------------------------------------------------------- vector streams
 # Destination group v8, sources v16 (vs2) and v24 (vs1), mask v0. The groups
-# never overlap, so every operation below is legal at LMUL 1, 2 and 4.
+# never overlap, so every operation below is legal at LMUL 1, 2 and 4. Every
+# result is stored with vs8r.v into its own slot of a DRAM area that s11
+# walks, where the final memory comparison checks it.
 VEC_SAME = ["vadd", "vsub", "vand", "vor", "vxor", "vsll", "vsrl", "vsra", "vminu", "vmin",
             "vmaxu", "vmax", "vmul", "vdivu", "vdiv", "vremu", "vrem", "vsaddu", "vsadd",
             "vssubu", "vssub", "vaaddu", "vaadd", "vasubu", "vasub", "vssrl", "vssra"]
@@ -174,6 +176,7 @@ def generate_vector(name, seed, length, kind="vec"):
                   "        vmsne.vi v0, v4, 0"]
     else:
         lines += ["        vle64.v v0, (a2)"]
+    lines += ["        la      s11, results"]
     sew, lmul = 8, 1
     for step in range(length):
         if step % 6 == 0:
@@ -188,22 +191,12 @@ def generate_vector(name, seed, length, kind="vec"):
         text, _ = vector_op(rng, sew, lmul)
         lines += [f"        {text}",
                   "        csrr    t2, vxsat",
-                  "        la      a0, vdump",
-                  "        vs8r.v  v8, (a0)",
-                  "        li      a1, 512",
-                  "        call    show_bytes"]
+                  "        vs8r.v  v8, (s11)",
+                  "        addi    s11, s11, 512"]
     lines += ["        ld      ra, 0(sp)", "        addi    sp, sp, 16", "        li      a0, 0",
               "        ret", "",
-              "show_bytes:",
-              "        ld      t3, 0(a0)",
-              "        ld      t4, 8(a0)",
-              "        ld      t5, 16(a0)",
-              "        ld      t6, 24(a0)",
-              "        addi    a0, a0, 32",
-              "        addi    a1, a1, -32",
-              "        bnez    a1, show_bytes",
-              "        ret", "",
-              "        .data", "        .balign 64", "vdump:", "        .zero   512", "rbuf:"]
+              "        .bss", "        .balign 64", "results:", f"        .zero   {512 * length}",
+              "        .data", "        .balign 64", "rbuf:"]
     for _ in range(3 * 64 + 8):
         lines.append(f"        .dword  {rng.getrandbits(64):#x}")
     return "\n".join(lines) + "\n"
@@ -336,7 +329,8 @@ def generate_vext(name, seed, length):
              "        vsetvli t0, x0, e8, m8, tu, mu",
              "        vlm.v   v0, (a2)",
              "        addi    a2, a2, 64",
-             "        vlm.v   v1, (a2)"]
+             "        vlm.v   v1, (a2)",
+             "        la      s11, results"]
     sew, lmul = 8, 1
     for step in range(length):
         if step % 5 == 0:
@@ -355,32 +349,20 @@ def generate_vext(name, seed, length):
         lines.append(f"        {text}")
         lines.append("        csrr    t2, vxsat")
         if result == "group":
-            lines += ["        la      a0, vdump",
-                      "        vs8r.v  v8, (a0)",
-                      "        li      a1, 512",
-                      "        call    show_bytes"]
+            lines += ["        vs8r.v  v8, (s11)",
+                      "        addi    s11, s11, 512"]
         elif result == "mask":
             lines += ["        vsetvli t3, x0, e8, m8, tu, mu",
-                      "        la      a0, vdump",
-                      "        vsm.v   v1, (a0)",
-                      "        li      a1, 64",
-                      "        call    show_bytes",
+                      "        vsm.v   v1, (s11)",
+                      "        addi    s11, s11, 64",
                       f"        vsetvli zero, s4, e{sew}, m{lmul}, tu, mu"]
         # a mask result sometimes becomes the next mask operand
         if result == "mask" and rng.random() < 0.2:
             lines.append(f"        vmor.mm v0, v1, v1")
     lines += ["        ld      ra, 0(sp)", "        addi    sp, sp, 16", "        li      a0, 0",
               "        ret", "",
-              "show_bytes:",
-              "        ld      t3, 0(a0)",
-              "        ld      t4, 8(a0)",
-              "        ld      t5, 16(a0)",
-              "        ld      t6, 24(a0)",
-              "        addi    a0, a0, 32",
-              "        addi    a1, a1, -32",
-              "        bnez    a1, show_bytes",
-              "        ret", "",
-              "        .data", "        .balign 64", "vdump:", "        .zero   512", "rbuf:"]
+              "        .bss", "        .balign 64", "results:", f"        .zero   {512 * length}",
+              "        .data", "        .balign 64", "rbuf:"]
     for _ in range(3 * 64 + 16):
         lines.append(f"        .dword  {rng.getrandbits(64):#x}")
     return "\n".join(lines) + "\n"
@@ -569,6 +551,166 @@ def generate_vmem(name, seed, kind, length):
     return "\n".join(lines) + "\n"
 
 
+# ---------------------------------------------------------------- vector fault streams
+# Unit-stride, strided and indexed loads and stores, each run in U mode
+# against a guard page that PMP closes, with the element at a random index
+# the first to reach it (or, under a mask, the first active one after it).
+# The handler reads mcause, mtval and vstart into registers, opens the page
+# and returns, so the access resumes from vstart. Loads share one guard page
+# between pages of random data, and each loaded group is kept in the result
+# area. Every store has its own three zeroed pages, which the final memory
+# comparison checks.
+PAGE = 4096
+VFAULT_SPAN = 1024
+PMP_NAPOT, PMP_R, PMP_W, PMP_X = 0x18, 0x01, 0x02, 0x04
+PMP_CLOSED = ((PMP_NAPOT | PMP_R | PMP_W | PMP_X) << 8) | PMP_NAPOT
+PMP_OPEN = PMP_CLOSED | PMP_R | PMP_W
+
+
+def vfault_access(rng, guard, store, labels):
+    """Returns (setup lines, access, data group register count)."""
+    sew = rng.choice([8, 16, 32, 64])
+    lmul = rng.choice([1, 2, 4, 8])
+    vlmax = (512 // sew) * lmul
+    mask = ", v0.t" if rng.random() < 0.3 else ""
+    data = "v24" if store else "v8"
+    roll = rng.random()
+    out = []
+    if roll < 0.65:
+        eew = rng.choice([e for e in (8, 16, 32, 64) if 8 <= emul8(lmul, e, sew) <= 64])
+        eb = eew // 8
+        regs = emul8(lmul, eew, sew) // 8
+        strided = roll >= 0.3
+        stride = eb * rng.choice([1, 2, 3, 4, -1, -2, -4]) if strided else eb
+        vl = rng.randrange(1, min(vlmax, VFAULT_SPAN // abs(stride)) + 1)
+        first = rng.randrange(0, vl)
+        offset = rng.randrange(0, abs(stride) // eb) * eb
+        if stride > 0:
+            base = f"{guard} + {offset - first * stride}"
+        else:
+            base = f"{guard} + {PAGE - eb - offset + first * -stride}"
+        out += [f"        li      t0, {vl}",
+                f"        vsetvli zero, t0, e{sew}, m{lmul}, tu, mu",
+                f"        la      a2, {base}"]
+        if strided:
+            out.append(f"        li      a3, {stride}")
+            op = "vss" if store else "vls"
+            return out, f"{op}e{eew}.v {data}, (a2), a3{mask}", regs
+        op = "vs" if store else "vl"
+        return out, f"{op}e{eew}.v {data}, (a2){mask}", regs
+
+    # indexed: distinct offsets below the guard before the faulting element
+    eb = sew // 8
+    ieew = rng.choice([e for e in (8, 16, 32, 64) if 8 <= emul8(lmul, e, sew) <= 64])
+    half = 128 if ieew == 8 else VFAULT_SPAN
+    low = list(range(0, half, eb))
+    vl = rng.randrange(1, min(vlmax, len(low)) + 1)
+    first = rng.randrange(0, vl)
+    offsets = rng.sample(low, first)
+    offsets.append(half + rng.randrange(0, half // eb) * eb)
+    rest = [o for o in range(0, 2 * half, eb) if o not in offsets]
+    offsets += rng.sample(rest, vl - first - 1)
+    label = f"idx_{len(labels)}"
+    labels.append((label, {8: ".byte", 16: ".hword", 32: ".word", 64: ".dword"}[ieew], offsets))
+    out += [f"        li      t0, {vl}",
+            f"        vsetvli zero, t0, e{ieew}, m{emul8(lmul, ieew, sew) // 8}, tu, mu",
+            f"        la      t1, {label}",
+            f"        vle{ieew}.v v16, (t1)",
+            f"        vsetvli zero, t0, e{sew}, m{lmul}, tu, mu",
+            f"        la      a2, {guard} - {half}"]
+    order = rng.choice(["ux", "ox"])
+    op = "vs" if store else "vl"
+    return out, f"{op}{order}ei{ieew}.v {data}, (a2), v16{mask}", lmul
+
+
+def generate_vfault(name, seed, length):
+    rng = random.Random(seed)
+    lines = [f"/* {name}: seed {seed}, kind vfault, {length} accesses */",
+             '#include "nk_test.h"', "", "        .text", "        .globl main", "main:",
+             "        NK_VECTOR_INIT",
+             "        addi    sp, sp, -16", "        sd      ra, 0(sp)",
+             "        la      t0, handler", "        csrw    mtvec, t0",
+             "        li      t0, -1", "        csrw    pmpaddr1, t0",
+             "        la      s11, results",
+             f"        li      s1, {rng.getrandbits(64):#x}",
+             "        vsetvli t0, x0, e64, m8, tu, mu",
+             "        vid.v   v24",
+             f"        li      t0, {rng.getrandbits(64):#x}",
+             "        vmul.vx v24, v24, t0",
+             f"        li      t0, {rng.getrandbits(64):#x}",
+             "        vxor.vx v24, v24, t0"]
+    labels = []
+    stores = 0
+    loads = 0
+    for step in range(length):
+        store = rng.random() < 0.5
+        guard = f"spages + {(3 * stores + 1) * PAGE}" if store else f"lpages + {PAGE}"
+        setup, op, regs = vfault_access(rng, guard, store, labels)
+        lines += [f"        /* access {step} */",
+                  "        vsetvli t0, x0, e64, m8, tu, mu",
+                  "        vmv.v.x v8, s1",
+                  "        vsetvli t0, x0, e8, m8, tu, mu",
+                  f"        la      t0, masks + {64 * rng.randrange(4)}",
+                  "        vlm.v   v0, (t0)"]
+        lines += setup
+        lines += [f"        la      t0, {guard}",
+                  "        srli    t0, t0, 2",
+                  "        ori     t0, t0, 0x1ff",
+                  "        csrw    pmpaddr0, t0",
+                  f"        li      t0, {PMP_CLOSED:#x}",
+                  "        csrw    pmpcfg0, t0",
+                  "        li      t0, MSTATUS_MPP",
+                  "        csrc    mstatus, t0",
+                  f"        la      t0, user_{step}",
+                  "        csrw    mepc, t0",
+                  "        mret",
+                  f"user_{step}:",
+                  f"        {op}",
+                  "        ecall",
+                  "        csrr    a7, vstart"]
+        if store:
+            stores += 1
+        else:
+            loads += 1
+            lines += ["        vs8r.v  v8, (s11)", "        addi    s11, s11, 512"]
+    lines += ["        ld      ra, 0(sp)", "        addi    sp, sp, 16", "        li      a0, 0",
+              "        ret", "",
+              "/* a fault opens the page and returns to the access; ecall returns to M mode */",
+              "        .balign 4",
+              "handler:",
+              "        csrr    a4, mcause",
+              "        li      t6, 8",
+              "        beq     a4, t6, 2f",
+              "        andi    t6, a4, -3",
+              "        li      t5, 5",
+              "        bne     t6, t5, 1f",
+              "        csrr    a5, mtval",
+              "        csrr    a6, vstart",
+              f"        li      t6, {PMP_OPEN:#x}",
+              "        csrw    pmpcfg0, t6",
+              "        mret",
+              "1:      NK_FAIL 9",
+              "2:      li      t6, MSTATUS_MPP",
+              "        csrs    mstatus, t6",
+              "        csrr    t6, mepc",
+              "        addi    t6, t6, 4",
+              "        csrw    mepc, t6",
+              "        mret", "",
+              "        .data", "        .balign 64", "masks:"]
+    for _ in range(4 * 8):
+        lines.append(f"        .dword  {rng.getrandbits(64):#x}")
+    for label, directive, offsets in labels:
+        lines += ["        .balign 64", f"{label}:"]
+        for first in range(0, len(offsets), 8):
+            lines.append(f"        {directive} " + ", ".join(str(o) for o in offsets[first:first + 8]))
+    lines += ["        .balign 4096", "lpages:"]
+    for _ in range(3 * PAGE // 8):
+        lines.append(f"        .dword  {rng.getrandbits(64):#x}")
+    lines += ["        .bss", "        .balign 4096", "spages:", f"        .zero   {max(1, 3 * stores) * PAGE}",
+              "        .balign 64", "results:", f"        .zero   {max(1, loads) * 512}"]
+    return "\n".join(lines) + "\n"
+
+
 # ---------------------------------------------------------------- shared streams
 # Four harts race on sixteen words in tile 5 and sixteen in tile 0 with loads,
 # stores, AMOs and LR/SC. The outcome depends on the banks' order, which the
@@ -665,6 +807,8 @@ def main():
                 text = generate_vector(name, int(fields[1], 0), int(fields[3]), fields[2])
             elif fields[2] == "vext":
                 text = generate_vext(name, int(fields[1], 0), int(fields[3]))
+            elif fields[2] == "vfault":
+                text = generate_vfault(name, int(fields[1], 0), int(fields[3]))
             elif fields[2] in ("vmem", "vtile"):
                 text = generate_vmem(name, int(fields[1], 0), fields[2], int(fields[3]))
             elif fields[2] == "share":

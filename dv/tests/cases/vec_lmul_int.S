@@ -18,7 +18,7 @@
         .macro  OP sew, lmul, text:vararg
         FRESH   \sew, \lmul
         \text
-        SHOW    v24, \lmul
+        KEEP    v24, \lmul
         .endm
 
         .macro  SUITE sew, lmul
@@ -112,6 +112,7 @@ main:
         li      s1, 0x5a5a5a5a5a5a5a5a
         li      s2, 0x80000000fffe0011
         li      s3, 0xfffffffffffffff9
+        KEEP_INIT
 
         /* ------------------------------------------------------------ every SEW and LMUL */
         .irp    sew, 8, 16, 32, 64
@@ -119,13 +120,14 @@ main:
         SUITE   \sew, \lmul
         .endr
         .endr
+        KEEP_CHECK
 
         ld      ra, 0(sp)
         addi    sp, sp, 16
         li      a0, 0
         ret
 
-        SHOW_SUPPORT
+        KEEP_AREA 131072
 
         .data
         .balign 64

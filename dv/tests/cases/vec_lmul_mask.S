@@ -18,7 +18,7 @@
         .macro  OP sew, lmul, text:vararg
         FRESH   \sew, \lmul
         \text
-        SHOW    v24, \lmul
+        KEEP    v24, \lmul
         .endm
 
 /* A mask destination is one register, refilled the same way. It is stored
@@ -31,10 +31,7 @@
         vsetvli zero, s4, e\sew, m\lmul, tu, mu
         \text
         vsetvli t0, x0, e8, m8, tu, mu
-        la      a0, vec_dump
-        vsm.v   v1, (a0)
-        li      a1, 64
-        call    show_bytes
+        KEEP_MASK v1
         vsetvli zero, s4, e\sew, m\lmul, tu, mu
         .endm
 
@@ -133,6 +130,7 @@ main:
         li      s1, 0x5a5a5a5a5a5a5a5a
         li      s2, 0x80000000fffe0011
         li      s3, 0xfffffffffffffff9
+        KEEP_INIT
 
         /* ------------------------------------------------------------ every SEW and LMUL */
         .irp    sew, 8, 16, 32, 64
@@ -140,13 +138,14 @@ main:
         SUITE   \sew, \lmul
         .endr
         .endr
+        KEEP_CHECK
 
         ld      ra, 0(sp)
         addi    sp, sp, 16
         li      a0, 0
         ret
 
-        SHOW_SUPPORT
+        KEEP_AREA 131072
 
         .data
         .balign 64

@@ -18,7 +18,7 @@
         .macro  OP sew, lmul, regs, text:vararg
         FRESH   \sew, \lmul
         \text
-        SHOW    v24, \regs
+        KEEP    v24, \regs
         .endm
 
 /* fixed point: vxsat cleared before and read after */
@@ -28,7 +28,7 @@
         csrwi   vxsat, 0
         \text
         csrr    a5, vxsat
-        SHOW    v24, \lmul
+        KEEP    v24, \lmul
         .endm
 
         .macro  SUITE sew, lmul
@@ -138,6 +138,7 @@ main:
         li      s1, 0x5a5a5a5a5a5a5a5a
         li      s2, 0x80000000fffe0011
         li      s3, 0xfffffffffffffff9
+        KEEP_INIT
 
         /* ------------------------------------------------------------ every SEW and LMUL */
         .irp    sew, 8, 16, 32, 64
@@ -145,13 +146,14 @@ main:
         SUITE   \sew, \lmul
         .endr
         .endr
+        KEEP_CHECK
 
         ld      ra, 0(sp)
         addi    sp, sp, 16
         li      a0, 0
         ret
 
-        SHOW_SUPPORT
+        KEEP_AREA 196608
 
         .data
         .balign 64
