@@ -145,7 +145,7 @@ main:
         li      a0, 0
         ret
 
-        KEEP_AREA 131072
+        KEEP_AREA 81920
 
         .data
         .balign 64

@@ -153,7 +153,7 @@ main:
         li      a0, 0
         ret
 
-        KEEP_AREA 196608
+        KEEP_AREA 131072
 
         .data
         .balign 64
