@@ -262,13 +262,11 @@ module nk_tb_top;
 
   // ---------------------------------------------------------------- model events and time
   int model_errors = 0;
-  logic commit_pulse_q;
 
   always @(negedge clk_i) begin
     if (rst_ni) begin
       nk_dpi_tick();
       model_errors += nk_dpi_flush(longint'(cycle));
-      if (commit_pulse_q) nk_dpi_commit_copied();
     end
   end
 
@@ -276,11 +274,9 @@ module nk_tb_top;
   // The model takes a committed table when nk_part copies it, which is later
   // than the COMMIT write once traffic has to drain. The involved tiles are
   // held from the copy until the icache_inv pulse five cycles later, so the
-  // pulse marks the copy as far as any hart can tell. The table is applied
-  // after the retirements of the pulse's cycle have been checked, because
-  // the instruction at WB then was fetched under the old table.
+  // pulse marks the copy as far as any hart can tell.
   always @(posedge clk_i) begin
-    commit_pulse_q <= rst_ni && u_dut.u_part.icache_inv_o != '0;
+    if (rst_ni && u_dut.u_part.icache_inv_o != '0) nk_dpi_commit_copied();
   end
 
   // ---------------------------------------------------------------- AXI4-Lite master
