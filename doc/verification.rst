@@ -253,53 +253,80 @@ now takes 1,625 cycles instead of 4,370.
 2.1 Programs on the cluster
 ---------------------------
 
-make test-top runs 82 programs on the cluster (60 written programs and 22
+make test-top runs 86 programs on the cluster (62 written programs and 24
 random streams), each once with its seed, and eight of them a second time
-for the reset, axireset and axistress checks. On the current RTL,
-55 programs pass the cluster check and all eight extra runs pass. The
-other 27 fail and are listed in dv/tests/cases/known_issues.txt, where
+for the reset, axireset and axistress checks. The figures of this section
+come from the cluster build of the integration RTL at 6cfae1b: its make
+test-top run for the programs of that commit, and dv/tb/run_programs.sh
+with SIM_JOBS=3 for the programs added or changed since, on the same RTL.
+The failing programs are listed in dv/tests/cases/known_issues.txt, where
 make test-top reports them as known. Their causes are listed in the
 following table.
 
-=====================================================  ========  =============================================
-Cause                                                  Programs  Programs affected
-=====================================================  ========  ====================================================
-Strided and indexed accesses are not built             10        vec_strided_indexed, vec_fault_vstart,
-                                                                 vec_misaligned, vec_chain_dram, vec_chain_tile,
-                                                                 part_block, random_vmem_halibut,
-                                                                 random_vmem_lamprey, random_vtile_sturgeon,
-                                                                 random_vtile_grouper
-Element check faults masked-off elements               2         vec_masked_fault, vec_fault_resume
-Narrowing destination over its source (DR-18)          1         vec_narrow_overlap
-Whole-register moves write the wrong bytes             5         vec_reduce, vec_slide, random_vext_narwhal,
-                                                                 random_vext_manatee, random_vext_wrasse
-vmv.s.x with a nonzero vstart leaves element 0         1         vec_vstart
-Program longer than the 150,000-cycle watchdog         8         vec_lmul_int, vec_lmul_mask, vec_lmul_wide,
-                                                                 random_vcmp_chiton, random_vcmp_limpet,
-                                                                 random_vec_anemone, random_vec_bullkelp,
-                                                                 random_vec_sculpin
-=====================================================  ========  ====================================================
+==============================================  ========  ============================================
+Cause                                           Programs  Programs affected
+==============================================  ========  ============================================
+Masked-off element in a closed page faults      4         vec_masked_fault, vec_fault_resume,
+(unit-stride and strided loads and stores)                random_vfault_wolfeel, random_vfault_moray
+Register needed in two layouts in one micro-    2         vec_overlap_layout, vec_mask_data
+operation (widening or extension onto the top
+of its source, mask result onto its source, v0
+as mask and data)
+Program longer than the 150,000-cycle           4         random_vmem_halibut, random_vmem_lamprey,
+watchdog, reading every result back from DRAM             vec_slide, vec_vstart
+Narrowing destination over its source (DR-18)   1         vec_narrow_overlap
+Reduction results differ from the model, not    1         vec_reduce
+yet traced
+Not yet run on the integration RTL              1         random_vtile_grouper
+==============================================  ========  ============================================
 
-The programs of the last row retire about one instruction every 20 cycles,
-because every result is stored to DRAM and read back by scalar loads that
-wait for the DRAM model, and they show no mismatch up to the watchdog. They
-were not run with a longer watchdog on this RTL. vec_arith is of the same
-kind and passes in 150,575 cycles under its own watchdog of
-dv/tests/cases/cycle_limits.txt.
+Vector programs that read every result back with scalar loads from DRAM
+retire about one instruction every 20 cycles, because the loads wait for
+the DRAM model. The long ones now store each result group into its own
+DRAM slot (``KEEP`` of dv/sw/nk_vec_test.h, and the same in the vec, vcmp
+and vext streams), which the final memory comparison checks byte for byte,
+and QEMU compares every vector register after every instruction. Their
+cluster runs are listed in the following table: the cycles with the
+results read back and with them kept, the CPU seconds of the run with them
+kept, and the watchdog of dv/tests/cases/cycle_limits.txt, about one and a
+half times those cycles. All twelve pass with no mismatch.
 
-The run of make test-top with SIM_JOBS=4 took 99 minutes on the loaded
-machine (load average 20 to 40). Its 90 cluster runs used about 6,300 CPU
-seconds, measured from the simulator's report where a run passed and
-estimated at 482 cycles per CPU second where it failed. Taking CPU time as
-the wall time of an idle machine, eight runs at once (SIM_JOBS=8) would take
-about 15 minutes for the cluster part. Once the eight programs of the last
-row run to their end, they add about 3.8 million cycles, and the cluster
-part would take about 27 minutes at SIM_JOBS=8, most of it the single run of
-random_vec_sculpin (about 740,000 cycles). With every program of the table
-running to its end the estimate is about 42 minutes, close to the 45 minutes
-that CI allows the cluster part. Both figures are estimates from the cycles
-per instruction seen, not measurements.
-=======
+======================  ================  ============  ==========  ==========
+Program                 Read back         Kept          CPU s       Watchdog
+======================  ================  ============  ==========  ==========
+vec_arith               137,042           18,395        64.7        30,000
+vec_lmul_int            over 150,000      58,416        198.5       90,000
+vec_lmul_mask           over 150,000      43,562        155.0       70,000
+vec_lmul_wide           over 150,000      59,848        201.8       90,000
+random_vec_anemone      over 150,000      22,649        79.6        35,000
+random_vec_bullkelp     over 150,000      22,499        82.7        35,000
+random_vec_sculpin      over 150,000      43,264        153.9       65,000
+random_vcmp_chiton      over 150,000      22,951        82.9        35,000
+random_vcmp_limpet      over 150,000      22,253        81.2        35,000
+random_vext_manatee     not measured      21,723        81.8        35,000
+random_vext_narwhal     not measured      24,050        91.8        40,000
+random_vext_wrasse      not measured      44,029        163.1       70,000
+======================  ================  ============  ==========  ==========
+
+The time of the cluster part is estimated from these runs. They went at
+275 cycles per CPU second on the loaded machine (62 passing runs on the
+integration RTL, 1,253,867 cycles in 4,556 CPU seconds). The cluster part
+adds up to about 2.64 million cycles, made of the following:
+
+* 1.25 million cycles for the 62 passing runs measured on the integration
+  RTL, the eight reset, axireset and axistress runs included;
+* 0.39 million cycles for 18 programs that passed on the RTL before and
+  have not run on the integration RTL yet, counted with their cycles then;
+* 0.85 million cycles for the 12 failing runs, each counted up to its end
+  or its watchdog, and 0.15 million for random_vtile_grouper, which has not
+  run yet, counted at its watchdog.
+
+That is about 9,600 CPU seconds, or 20 minutes at SIM_JOBS=8 and
+53 minutes at SIM_JOBS=3 if CPU time were wall time. The simulation
+speeds given at the start of this section, 478 to 538 cycles per CPU
+second on a less loaded machine, would bring these figures down by about
+45%. Runs counted at their watchdog make up about 29% of the total.
+
 3 Formal proofs
 ===============
 
