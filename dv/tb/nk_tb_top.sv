@@ -482,6 +482,7 @@ module nk_tb_top;
     automatic int failures = 0;
     automatic int dram_diffs = 0;
     automatic int smem_diffs = 0;
+    automatic int expect_outstanding = 0;
     automatic longint tohost = 0;
 
     if (!$value$plusargs("elf=%s", elf)) begin
@@ -567,6 +568,11 @@ module nk_tb_top;
     if (cfg_diffs != 0) failures++;
     lhm_check(failures);
     $display("nk_tb_top: at most %0d AXI bursts were outstanding", u_dram.max_outstanding);
+    if ($value$plusargs("axi_expect_outstanding=%d", expect_outstanding) &&
+        u_dram.max_outstanding < expect_outstanding) begin
+      $display("nk_tb_top: %0d AXI bursts were expected outstanding at once", expect_outstanding);
+      failures++;
+    end
     if (nk_dpi_unperformed() != 0) begin
       $display("nk_tb_top: %0d tile memory accesses never reported by a bank",
                nk_dpi_unperformed());

@@ -19,13 +19,24 @@ mkdir -p "$logs"
 rm -f "$logs"/*.result
 
 # ---------------------------------------------------------------- lists
-for list in known_issues.txt qemu_excluded.txt cycle_limits.txt; do
+for list in known_issues.txt qemu_excluded.txt cycle_limits.txt cluster_plusargs.txt; do
   [ -f "$cases/$list" ] || { echo "run_programs.sh: $cases/$list is missing"; exit 1; }
 done
 if awk '!/^#/ && NF && !(NF == 2 && $2 ~ /^[0-9]+$/ && $2 > 0)' "$cases/cycle_limits.txt" | grep -q .; then
   echo "run_programs.sh: unparsed line in $cases/cycle_limits.txt"
   exit 1
 fi
+
+if awk '!/^#/ && NF { for (i = 2; i <= NF; i++) if ($i !~ /^\+[a-z_]+=[0-9]+$/) bad = 1; if (NF < 2) bad = 1 }
+        END { exit !bad }' "$cases/cluster_plusargs.txt"; then
+  echo "run_programs.sh: unparsed line in $cases/cluster_plusargs.txt"
+  exit 1
+fi
+
+# Testbench plusargs of one program's cluster check, from cluster_plusargs.txt.
+cluster_plusargs() {
+  awk -v name="$1" '!/^#/ && $1 == name { $1 = ""; print }' "$cases/cluster_plusargs.txt"
+}
 
 # Watchdog of one program: its line in cycle_limits.txt or the default.
 cycle_limit() {
@@ -71,6 +82,7 @@ run_check() {
       seed=$(printf '%s' "$prog" | cksum | awk '{print $1 % 1000000}')
       cycles=$(cycle_limit "$prog")
       case $kind in
+        cluster) extra=$(cluster_plusargs "$prog") ;;
         reset) extra="+reset_at=4000" ;;
         axireset) extra="+reset_at=2000 +reset_axi=2" ;;
         axistress)
@@ -89,7 +101,7 @@ run_check() {
   esac
   echo "$kind $prog $status" > "$logs/$kind.$prog.result"
 }
-export -f run_check cycle_limit
+export -f run_check cycle_limit cluster_plusargs
 export build iss sim logs max_cycles cases
 
 # ---------------------------------------------------------------- check list

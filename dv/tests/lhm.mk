@@ -25,10 +25,10 @@ $(LHM_ELFS): $(LHM_SW)/%.elf: $(LHM_CASES)/%.S $(RV_DEPS) dv/sw/nk_lhm_test.h $(
 lhm-programs: $(LHM_ELFS) $(LHM_REPO) $(TOP_ELFS)
 
 # ---------------------------------------------------------------- runs
-# lhm-top runs the scenarios of dv/tests/cases/lhm/scenarios.txt and is part
-# of make test. lhm-equiv runs every program with the monitor at its most
-# aggressive setting, and lhm-fir measures the FIR rate lost to the monitor
-# at its shortest interval; both take hours of simulation and run outside CI.
+# lhm-top runs the scenarios of dv/tests/cases/lhm/scenarios.txt, and
+# lhm-equiv runs every program with the monitor at its most aggressive
+# setting; both are part of make test. lhm-fir measures the FIR rate lost to
+# the monitor at its shortest interval and runs outside it.
 lhm-top: lhm-programs $(TOP_SIM)
 	$(LHM_RUN) scenarios $(TOP_BUILD) "$(TOP_SIM)" $(CURDIR)/$(LHM_REPO)
 
@@ -38,4 +38,4 @@ lhm-equiv: lhm-programs $(TOP_SIM)
 lhm-fir: lhm-programs $(TOP_SIM)
 	$(LHM_RUN) fir $(TOP_BUILD) "$(TOP_SIM)" $(CURDIR)/$(LHM_REPO)
 
-TEST_SUITES += lhm-top
+TEST_SUITES += lhm-top lhm-equiv

@@ -59,12 +59,16 @@ case $mode in
   equiv)
     # Tests hold vector instructions back for up to a test length each, so
     # the watchdog is three times the normal one, as in the AXI stress runs.
+    # Programs whose cluster check is a known failure often run to the
+    # watchdog, so they start first and do not lengthen the tail of the run.
     max_cycles=$((3 * max_cycles))
     for prog in "$@"; do
       extra=""
       listed "$cases/lhm/equiv_no_drain.txt" "$prog" && extra="+lhm_drain=0"
-      echo "lhm-equiv $prog $build/sw/$prog.elf +lhm=aggressive +lhm_repo=$repo $extra" >> "$logs/runs.list"
-    done
+      order=1
+      listed "$known_list" "cluster:$prog" && order=0
+      echo "$order lhm-equiv $prog $build/sw/$prog.elf +lhm=aggressive +lhm_repo=$repo $extra"
+    done | sort -s -k1,1n | cut -d' ' -f2- >> "$logs/runs.list"
     ;;
   fir)
     echo "lhm-fir off $build/sw/fir.elf +trace" >> "$logs/runs.list"

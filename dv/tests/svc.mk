@@ -25,12 +25,14 @@ svc-model: $(SVC_ELFS) $(MODEL_BUILD)/nk_iss
 	done; exit $$status
 
 # The cluster runs compare every retirement with the model and measure the
-# shares and the latency ratio against their targets.
+# shares and the latency ratio against their targets. The bank scenario's
+# shares are counted from the bank log of tile 5.
 svc: svc-model $(TOP_SIM)
 	@if [ -z "$(TOP_SIM)" ]; then echo "svc: no cluster build (rtl/nk_cluster.f)"; exit 1; fi
 	@status=0; for run in $(SVC_RUNS); do \
-	  kind=$${run%%:*}; prog=$${run##*:}; \
-	  $(TOP_SIM) +elf=$(TOP_SW)/$$prog.elf +seed_name=$$prog +trace +verilator+rand+reset+2 \
+	  kind=$${run%%:*}; prog=$${run##*:}; extra=""; \
+	  [ $$kind = share-bank ] && extra=+bank_log; \
+	  $(TOP_SIM) +elf=$(TOP_SW)/$$prog.elf +seed_name=$$prog +trace $$extra +verilator+rand+reset+2 \
 	    +verilator+seed+1 > $(SVC_LOGS)/$$prog.cluster.log || status=1; \
 	  python3 dv/tests/svc_report.py $$kind cluster $(TOP_SW)/$$prog.elf \
 	    $(SVC_LOGS)/$$prog.cluster.log || status=1; \

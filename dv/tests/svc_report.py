@@ -7,7 +7,9 @@
 SOURCE is model or cluster. Hart 0 of the service programs loads every
 figure at the end (svc_counts of svc_share_*.S, svc_latency of
 svc_latency*.S), so the values appear in the commit log of the model or in
-the cluster testbench's +trace output."""
+the cluster testbench's +trace output. The bank shares on the cluster are
+counted from the testbench's +bank_log lines instead: every word that tile
+5's banks read from the target area, by the requester's partition."""
 import re
 import subprocess
 import sys
@@ -20,6 +22,10 @@ SHARE_TOLERANCE = 0.05
 LATENCY_FACTOR = 2.0
 TAKING_PART = {"share-bank": [0, 1, 2, 3, 5, 8, 9, 10, 11, 12, 13, 14, 15],
                "share-axi": list(range(16))}
+BANK = re.compile(r"^nk_tb_bank: (\d+) (\d+) \d+ \d+ (\d+) (\d+) (\d+) (\d+)$")
+BANK_TILE = 5
+OP_READ = 0
+WINDOW_CYCLES = 4096
 LOAD = re.compile(r"^(?:\d+ )?core +0: \d 0x[0-9a-f]+ \(0x[0-9a-f]+\) x\d+ +0x([0-9a-f]+) "
                   r"mem 0x([0-9a-f]+)")
 
@@ -52,25 +58,65 @@ def need(values, address, what):
     return values[address]
 
 
+def bank_words(table, log):
+    """Words read from the target area per window and partition."""
+    first_row = (table["svc_target"] >> 6) & 0x7ff
+    last_row = ((table["svc_target_end"] - 1) >> 6) & 0x7ff
+    served = {}
+    lines = 0
+    with open(log) as trace:
+        for line in trace:
+            match = BANK.match(line)
+            if not match:
+                continue
+            lines += 1
+            cycle, tile, op, row, is_hart, hart = (int(field) for field in match.groups())
+            if tile != BANK_TILE or op != OP_READ or not first_row <= row <= last_row:
+                continue
+            if not is_hart:
+                sys.exit(f"svc_report: a read of the target area at cycle {cycle} names no hart")
+            window = served.setdefault(cycle // WINDOW_CYCLES, [0, 0, 0, 0])
+            window[hart // 4] += 1
+    if lines == 0:
+        sys.exit("svc_report: the log has no bank lines (run with +bank_log)")
+    return served
+
+
+def print_shares(label, first, windows, served):
+    worst = 0.0
+    for window in range(first, windows):
+        counts = served.get(window, [0, 0, 0, 0])
+        total = sum(counts)
+        if total == 0:
+            sys.exit(f"svc_report: nothing served in window {window}")
+        line = []
+        for part, count in enumerate(counts):
+            share = count / total
+            worst = max(worst, abs(share - SHARES[part]) / SHARES[part])
+            line.append(f"p{part} {count:7.1f} {share:.3f}")
+        print(f"svc: {label} window {window}: " + ", ".join(line))
+    return worst
+
+
 def shares(kind, source, table, log):
     base, first, windows = table["svc_counts"], table["svc_first"], table["svc_windows"]
     values = loaded_values(log, base, base + 16 * windows * 8)
-    worst = 0.0
+    credited = {}
     for window in range(first, windows):
-        served = [0, 0, 0, 0]
+        served = credited.setdefault(window, [0, 0, 0, 0])
         for hart in TAKING_PART[kind]:
             served[hart // 4] += need(values, base + (hart * windows + window) * 8,
                                       f"hart {hart} window {window}") / 256
-        total = sum(served)
-        if total == 0:
-            sys.exit(f"svc_report: no reads completed in window {window}")
-        line = []
-        for part, count in enumerate(served):
-            share = count / total
-            deviation = abs(share - SHARES[part]) / SHARES[part]
-            worst = max(worst, deviation)
-            line.append(f"p{part} {count:7.1f} {share:.3f}")
-        print(f"svc: {kind} window {window}: " + ", ".join(line))
+    worst = print_shares(f"{kind} reads credited,", first, windows, credited)
+
+    # The program credits the eight reads of a load when the load completes,
+    # so a window's count is off by up to one read per hart. With four harts
+    # of a partition in step that is several percent of a low-rate share, so
+    # the bank shares are judged on the words the banks read.
+    if kind == "share-bank" and source == "cluster":
+        print(f"svc: {kind}: reads credited by the program, largest deviation "
+              f"{100 * worst:.1f}% (not judged)")
+        worst = print_shares(f"{kind} bank words,", first, windows, bank_words(table, log))
     if source == "model":
         print(f"svc: {kind} on the model: the model's mcycle counts instructions and it has no "
               "regulators or arbiters, so these shares say nothing about the RTL")

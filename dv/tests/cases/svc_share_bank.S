@@ -16,7 +16,8 @@
    split between two 4,096-cycle windows of a common time base in
    proportion to the time on each side of the boundary, and kept in 1/256
    of a read. Hart 0 reads every count back at the end, for
-   svc_report.py. */
+   svc_report.py, which judges the bank scenario on the words that tile
+   5's banks read instead (the testbench's +bank_log). */
 
 #define CR_PART(p)      (0x1100 + 0x100 * (p))
 
@@ -247,10 +248,12 @@ finish:
         li      a0, 0
         ret
 
-/* the layout of the counts, for svc_report.py */
-        .globl  svc_first, svc_windows
+/* the layout of the counts and the area read, for svc_report.py */
+        .globl  svc_first, svc_windows, svc_target, svc_target_end
         .set    svc_first, FIRST
         .set    svc_windows, WINDOWS
+        .set    svc_target, TARGET
+        .set    svc_target_end, TARGET_END
 
 #ifdef SHARE_AXI
         .bss

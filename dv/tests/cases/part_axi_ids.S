@@ -1,0 +1,119 @@
+/* ==========================================================================
+ * part_axi_ids.S : every AXI ID in use, responses out of order, quotas
+ * ========================================================================== */
+#include "nk_test.h"
+
+/* One partition per row of tiles, with AXI ID quotas 4, 12, 20 and 28 (64
+   in all) and weights 1 to 4. The cluster check runs with a DRAM slave
+   that answers after 400 to 900 cycles in random order
+   (dv/tests/cases/cluster_plusargs.txt), so the sixteen harts, each with
+   up to sixteen requests in flight, hold all 64 IDs at once, and the
+   testbench fails the run if fewer than 64 bursts were ever outstanding.
+   Every hart writes its own DRAM area with vector stores, reads it back
+   while the stores are still in flight, and stores and at once loads
+   single words. Every byte must come back as written. */
+
+#define CR_PART(p)      (0x1100 + 0x100 * (p))
+#define ROUNDS  2
+#define SYNC    0x10000f00
+#define READY   0x600df1a6c0ffee24
+
+        .irp    p, 1, 2, 3
+        NK_CONFIG CR_PART(\p) + 0x0, 0
+        NK_CONFIG CR_PART(\p) + 0x4, 0xfffffff
+        NK_CONFIG CR_PART(\p) + 0x8, 7
+        .endr
+        .irp    p, 0, 1, 2, 3
+        NK_CONFIG CR_PART(\p) + 0x80, \p + 1
+        NK_CONFIG CR_PART(\p) + 0x94, 4 + 8 * \p
+        .endr
+        NK_CONFIG NK_CR_TILE_PART, 0xffaa5500
+        NK_CONFIG NK_CR_COMMIT, 0xf
+        NK_CONFIG NK_CR_FETCH_EN, 0xffff
+
+        .text
+        .globl  main
+main:
+        NK_VECTOR_INIT
+        mv      s11, a0
+        la      s0, areas
+        slli    t0, s11, 12
+        add     s0, s0, t0
+        li      t0, 64
+        vsetvli zero, t0, e64, m8, tu, mu
+        vid.v   v8
+        slli    t0, s11, 40
+        vadd.vx v8, v8, t0
+        li      s2, SYNC
+        li      t2, READY
+        bnez    s11, 1f
+        sd      zero, 8(s2)
+        fence
+        sd      t2, 0(s2)
+1:      ld      t1, 0(s2)
+        bne     t1, t2, 1b
+
+        li      s1, ROUNDS
+2:
+        /* ------------------------------------------------------------ 32 writes, then the first 8 read back */
+        slli    t0, s1, 32
+        vadd.vx v16, v8, t0
+        mv      t1, s0
+        .rept   4
+        vse64.v v16, (t1)
+        addi    t1, t1, 512
+        .endr
+        vle64.v v24, (s0)
+        vmsne.vv v0, v24, v16
+        vcpop.m t2, v0
+        bnez    t2, lost
+
+        /* ------------------------------------------------------------ single words of the other half */
+        li      t4, 0
+        li      s3, 2048
+        add     s3, s3, s0
+3:      slli    t5, t4, 6
+        add     t5, t5, s3
+        slli    t3, s1, 16
+        add     t3, t3, t4
+        sd      t3, 16(t5)
+        ld      t6, 16(t5)
+        bne     t6, t3, lost
+        addi    t4, t4, 1
+        li      t5, 32
+        bne     t4, t5, 3b
+
+        addi    s1, s1, -1
+        bnez    s1, 2b
+
+        /* ------------------------------------------------------------ the last block of the stores read back */
+        fence
+        addi    t1, s0, 1536
+        vle64.v v24, (t1)
+        li      t0, 1
+        slli    t0, t0, 32
+        vadd.vx v16, v8, t0
+        vmsne.vv v0, v24, v16
+        vcpop.m t2, v0
+        bnez    t2, lost
+
+        /* ------------------------------------------------------------ hart 0 ends after every hart */
+        fence
+        addi    t0, s2, 8
+        li      t1, 1
+        amoadd.d zero, t1, (t0)
+        bnez    s11, 5f
+        li      t1, 16
+4:      ld      t0, 8(s2)
+        bne     t0, t1, 4b
+        sd      zero, 0(s2)
+5:      li      a0, 0
+        ret
+lost:
+        li      a0, 1
+        ret
+
+        .bss
+        .balign 4096
+areas:
+        .zero   16 * 4096
