@@ -97,10 +97,17 @@ The findings of the first reading are listed in the following table.
      - Hold at instruction issue; quiescence covers the core's loads and
        stores and every vector memory instruction whose check has begun
        (interface Section 11.4).
-     - make test-part checks the hold, held and copy sequence. The program
-       commit_traffic commits under traffic with changes that keep every access
-       permitted, on the model only (make test-top); it has not run on the
-       cluster, and no commit that removes a window in use is tested.
+     - make test-part checks the hold, held and copy sequence. The programs
+       below run on the model and on the cluster (make test-top) and pass.
+       commit_traffic commits changes that keep every access permitted.
+       commit_window and part_commit_stores commit a table that takes a
+       region away while regulated vector stores and posted remote stores to
+       it are in flight. In part_commit_stores every store and AMO issued
+       before the commit lands exactly once, remote loads of the region
+       return data up to some point and fault from there on, every later
+       store to the region faults, and a partition that is not involved
+       keeps its worst remote and DRAM read latency during the commit within
+       twice its worst before it.
    * - DR-08
      - High
      - A test clock step on the only clock stepped the whole cluster and the
@@ -109,23 +116,26 @@ The findings of the first reading are listed in the following table.
        selector; clk_i never changes.
      - make test-lhm, phase fast_step_fail: the clock-step handshake with
        acknowledges of up to 26 cycles, tests armed only after the
-       acknowledge (checker tst_arm_settled). Not yet written: the monitor at
-       its most aggressive setting during the FIR and other programs.
+       acknowledge (checker tst_arm_settled). make lhm-equiv, part of make
+       test, runs every test program with the monitor at its most aggressive
+       setting against the model (Nootka-MC Verification, Section 4).
    * - DR-09
      - High
      - A pattern injected in a cycle with no new operation lands on the second
        pass of a multi-pass SEW 64 multiply; a saturating pattern sets vxsat.
      - A test starts only when the lane holds no operation or pass and has been
        idle for a set time; test results never reach vxsat.
-     - Not yet written: SEW 64 vmul and saturating kernels with the monitor at
-       its shortest interval, compared with the monitor off. The lane side
-       (interface Section 13.8) is not built.
+     - make lhm-equiv runs vec_arith (vmul at SEW 64 among others) and
+       vec_fixed (saturating arithmetic, vxsat read back) with every lane
+       due every cycle, against the model. Both passed in the last full
+       run (Nootka-MC Verification, Section 4).
    * - DR-10
      - Medium
      - A test could take a busy issue cycle after a bound.
      - Removed; a test never takes a cycle from a waiting operation.
-     - Not yet written: FIR loss measurement with the monitor at its shortest
-       interval. The lane side (interface Section 13.8) is not built.
+     - make lhm-fir measures the FIR rate lost with the monitor at its
+       shortest interval: 4.53% against the target of at most 1%, a known
+       issue.
    * - DR-11
      - Medium
      - Reset returned a known worn lane to service, and a fenced lane stayed in
@@ -164,7 +174,11 @@ The findings of the first reading are listed in the following table.
      - Per-partition AXI ID quotas (interface Section 12).
      - Scenario id_exhaustion of make test-axi (all 64 IDs in use, responses
        out of order) and the quota scenario (each quota reached, never
-       exceeded). The victim latency test is not yet written.
+       exceeded). At the top level, part_axi_ids (make test-top) runs
+       sixteen harts under quotas 4, 12, 20 and 28 against a DRAM slave that
+       answers after 300 to 700 cycles in random order, fails unless all 64
+       IDs were in use at once, and checks every byte read back. The victim
+       latency to DRAM is measured by make svc (svc_latency_dram).
    * - DR-16
      - Medium
      - VC allocation then switch allocation in series takes about 3.1 ns.
@@ -198,7 +212,10 @@ following table. Each held for the plan as written.
      - make test-lhm, phases spare_bad_exhausted and lane_map_writes: a worn
        unused spare becomes UNUSABLE with SPARE_BAD and no copy, a later
        confirmed fail in its tile sets WORN and EXHAUSTED with no map
-       request, and writes naming a fenced or unusable slot are refused.
+       request, and writes naming a fenced or unusable slot are refused. On
+       the cluster, scenario spare_bad of make lhm-top wears spare 3.4 and
+       then lane 3.0: SPARE_BAD, then EXHAUSTED, no map change, and hart 3's
+       vector results equal to the model's.
    * - DR-18
      - High
      - vnsrl.wi v4, v4, 0 with v4 recorded at EEW 32, SEW 16 and tail
@@ -226,10 +243,17 @@ following table. Each held for the plan as written.
        reports held only when every vector memory instruction whose check has
        begun has completed, queued ones included (interface Sections 10.9 and
        11.4).
-     - Not yet written: commit under vector store traffic that changes a
-       window in use. commit_traffic commits with long remote vector stores in
-       flight and passes on the cluster, but its commits leave every access
-       permitted.
+     - The program dr_commit_vector (make test-top) issues sixteen 256-byte
+       vector stores in a row from a regulated hart, alternating between a
+       region that stays open and one whose window three commits close, open
+       and close again at different points of the stream. A store checked
+       before a commit lands in full, one checked after it traps with
+       vstart 0 where the region is closed, and within a round no store to
+       the region behaves as before the switch once one has behaved as after
+       it. The third commit holds the tile while checked stores are queued
+       and later ones wait at WB, and the run fails unless that round has
+       stores to the region of both kinds. It runs on the model and on the
+       cluster and passes.
    * - DR-20
      - High
      - After a commit moves a tile to another partition, the hart keeps
@@ -244,7 +268,16 @@ following table. Each held for the plan as written.
        and a later call of it takes an instruction access fault. The bound
        check a_inv_refetch (make test-core, hold and backpressure runs)
        fails when more instructions retire between an invalidate and the
-       next refill than interface Section 11.4 allows.
+       next refill than interface Section 11.4 allows. The program
+       dr_commit_fetch (make test-top) commits while three harts run loops
+       from the pages that lose execute permission: an ALU loop, a loop with
+       a local load and a loop that refills from another tile after every
+       FENCE.I. Each loop stops with an instruction access fault inside it
+       and faults again at its entry. On the cluster the loops with the load
+       and with the refills match the model. The ALU loop retires the
+       instruction that was at WB during the icache_inv pulse, which Section
+       11.4 allows and the model does not, so the check fails and is a known
+       issue.
    * - DR-21
      - High
      - The safety partition's harts take the lane health interrupt but cannot
@@ -257,5 +290,8 @@ following table. Each held for the plan as written.
        takes the error log's external interrupt; a hart of another partition
        reads zero, changes nothing and gets no external interrupt; wrong
        sizes and read-only or write-only directions are refused; the error
-       log count and its oldest entry are read back at the end. A handler
-       that clears FENCED after a fence is not yet written.
+       log count and its oldest entry are read back at the end. On the
+       cluster, scenario fence_kernel of make lhm-top takes the FENCED
+       interrupt in a hart of the safety partition, reads SAFE_CAUSE and
+       clears it through SAFE_CLEAR, and hist_ring moves HIST_RDPTR over a
+       wrapping ring.

@@ -2059,9 +2059,14 @@ reads) in flight and counts the reads it completes in each 4,096-cycle
 window of a common time base, which it derives from mtime and its own
 mcycle. The eight reads of a load are credited when a reduction over it
 completes, and a credit that spans a window boundary is split in proportion
-to the time on each side. The share of partition p in a window is its
-completed reads divided by those of all partitions, and it must differ from
-the programmed share by at most 5% of the programmed share in every window
+to the time on each side. In the AXI scenario the share of partition p in a
+window is its completed reads divided by those of all partitions. In the
+bank scenario that count is off by up to one read per hart and window,
+which is several percent of the smallest share, so the share is counted at
+tile 5's banks instead: the words they read from the area for partition p,
+as the bank trace (Section 17.2) reports them, divided by all such words,
+in 4,096-cycle windows counted from reset. The share must differ from the
+programmed share by at most 5% of the programmed share in every window
 from the third to the tenth.
 
 For the latency target, hart 0 alone in partition 0 is the victim. It reads

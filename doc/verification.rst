@@ -677,19 +677,44 @@ Both targets are missed. The measured span is eight blocks of each hart,
 about 3,100 cycles, so each test that delays a block's chain costs a
 noticeable share of it.
 
-make lhm-equiv has run all 82 programs with the aggressive setup, in two
-parts, with the watchdog at 150,000 cycles (the make target now allows
-three times that). 52 passed against the model. The other 30 failed in the
-same way with the monitor off on the same build: 25 of them are listed for
-their cluster check in dv/tests/cases/known_issues.txt, and vec_lmul_int,
-vec_lmul_mask, vec_lmul_wide, vec_reduce and vec_slide reach the watchdog
-with the monitor off as well, with the same number of model mismatches
-(none for the vec_lmul programs, 45 and 143 for the others). Only
-amo_local, part_sc_local, vec_reduce, vec_slide and vec_lmul_* were rerun
-with the monitor off for this comparison; for the listed programs the
-known issue is taken as the monitor-off result. The monitor made 3,145
-visits in the second part alone. In the long programs it stops once its
-ring and table are full, after about 4,350 entries.
+make lhm-equiv is part of make test. It runs every test program with the
+aggressive setup and three times the normal watchdog, and a program fails
+it unless the run passes against the model. A program whose cluster check
+is listed in dv/tests/cases/known_issues.txt is reported as known when it
+fails here too. Those programs start first, because most of them run to
+the watchdog.
+
+An earlier build, which left nk_tile_fence_chk out, ran all 82 programs of
+that time with the aggressive setup: 52 passed and the other 30 failed as
+they did with the monitor off. On the present build 13 programs were run
+with the aggressive setup and all passed: amo_share, axi_quota,
+commit_window, dram_share, fir, isa_alu, lrsc_window, part_block,
+random_alu_kelp, random_mem_harbor, svc_share_bank, vec_chain_remote and
+vec_unit_stride. The whole target was not run on the present build. The
+time of twelve of them (all but part_block) is listed in the following
+table, against their cluster checks in make test-top, which ran earlier
+on the same machine under a lighter load.
+
+========================================  ==================  ==================
+Figure                                    Monitor aggressive  Monitor off
+========================================  ==================  ==================
+Cycles                                    372,575             328,381
+CPU time                                  1,630 s             806 s
+Wall time, two runs at once, load 20-27   46 min              not measured
+========================================  ==================  ==================
+
+The monitor lengthens the runs by 13% in cycles, because a vector
+operation waits for a test in progress. Under the same load the
+monitor-on runs reached 228 cycles per CPU second against about 285 for
+the monitor-off runs of dr_commit_vector and part_commit_stores, so they
+are about 0.8 times as fast. The whole target is estimated at about 6.1
+million cycles: 1.6 million for the programs that end, and 4.5 million for
+the ten that run to the 450,000-cycle watchdog (the eight of the last row
+of the table in Section 2.1, vec_reduce and vec_slide). At 0.8 times the
+480 cycles per CPU second of an idle machine (Section 2), that is about
+16,000 CPU seconds, or about 33 minutes with eight runs at once
+(SIM_JOBS=8), which make test adds. The figure is an estimate from the
+speeds above, not a measurement of the whole target.
 
 5 Partition service targets
 ===========================

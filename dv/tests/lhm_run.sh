@@ -116,7 +116,7 @@ for result in "$logs"/*.result; do
   if [ "$status" -eq 0 ]; then
     echo "PASS $kind $name"
     passed=$((passed + 1))
-  elif listed "$known_list" "$kind:$name" || listed "$known_list" "$kind:*"; then
+  elif listed "$known_list" "$kind:$name"; then
     echo "KNOWN $kind $name (dv/tests/cases/known_issues.txt)"
     known=$((known + 1))
   elif [ "$kind" = lhm-equiv ] && listed "$known_list" "cluster:$name"; then

@@ -15,11 +15,12 @@
    after it must trap with vstart 0 when R is closed and land when it is
    open. So in a round that closes R the stores to R land up to some point
    and trap from there on, and in a round that opens it they trap up to
-   some point and land from there on. Hart 0, in partition 0, clears R
-   first, checks every slot at the end and reads mtime through every
-   commit, no two reads more than MAX_GAP cycles apart. The standalone
-   model leaves out the run-time writes, so there the waits end after
-   POLLS reads and R stays open. */
+   some point and land from there on. Round 3 commits while the queue is
+   full, so it must have stores to R of both kinds. Hart 0, in partition
+   0, clears R first, checks every slot at the end and reads mtime through
+   every commit, no two reads more than MAX_GAP cycles apart. The
+   standalone model leaves out the run-time writes, so there the waits end
+   after POLLS reads and R stays open. */
 
 #define CR_WIN(p, w)    (0x1100 + 0x100 * (p) + 0x10 * (w))
 #define WINDOW(p, w, first, last, perm) \
@@ -129,13 +130,15 @@ round:
         andi    t3, s1, 1
         li      s2, 0
         li      t4, 1
+        li      s3, 0
 5:      add     t0, s7, s2
         lbu     t1, 0(t0)
         andi    t2, s2, 1
         bnez    t2, 6f
         bnez    t1, stray_trap
         j       7f
-6:      xor     t2, t1, t3
+6:      add     s3, s3, t1
+        xor     t2, t1, t3
         bltu    t4, t2, switched_back
         mv      t4, t2
 7:      addi    s2, s2, 1
@@ -146,7 +149,19 @@ round:
         li      t0, ROUNDS + 1
         bne     s1, t0, round
 
-        fence
+        /* With the commits, the switch of round 3 falls inside the stream:
+           some stores to R land and some trap. */
+        li      a0, ROUNDS + 1
+        call    wait_marker
+        li      t0, MTIME
+        ld      t1, 0(t0)
+        srli    t1, t1, 32
+        li      t0, ROUNDS + 1
+        bltu    t1, t0, 8f
+        beqz    s3, no_switch
+        li      t0, STORES / 2
+        beq     s3, t0, no_switch
+8:      fence
         li      t0, 1
         sd      t0, 8(s0)
         mv      ra, s9
@@ -157,6 +172,8 @@ stray_trap:
         NK_FAIL 1
 switched_back:
         NK_FAIL 2
+no_switch:
+        NK_FAIL 4
 
 /* Waits until mtime reaches a0 x 2^32 or POLLS reads have passed. */
 wait_marker:

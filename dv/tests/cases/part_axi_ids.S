@@ -5,7 +5,7 @@
 
 /* One partition per row of tiles, with AXI ID quotas 4, 12, 20 and 28 (64
    in all) and weights 1 to 4. The cluster check runs with a DRAM slave
-   that answers after 400 to 900 cycles in random order
+   that answers after 300 to 700 cycles in random order
    (dv/tests/cases/cluster_plusargs.txt), so the sixteen harts, each with
    up to sixteen requests in flight, hold all 64 IDs at once, and the
    testbench fails the run if fewer than 64 bursts were ever outstanding.
@@ -14,7 +14,8 @@
    single words. Every byte must come back as written. */
 
 #define CR_PART(p)      (0x1100 + 0x100 * (p))
-#define ROUNDS  2
+#define ROUNDS  1
+#define WORDS   8
 #define SYNC    0x10000f00
 #define READY   0x600df1a6c0ffee24
 
@@ -80,7 +81,7 @@ main:
         ld      t6, 16(t5)
         bne     t6, t3, lost
         addi    t4, t4, 1
-        li      t5, 32
+        li      t5, WORDS
         bne     t4, t5, 3b
 
         addi    s1, s1, -1

@@ -158,10 +158,11 @@ The following are not built, not measured, or built and failing.
   to DRAM and read it back, do not end within their 150,000-cycle watchdog.
 - The six monitor scenarios of `make lhm-top` pass on the cluster. The
   wear-out model forces a lane's test answer, not its result, so the lane's
-  own compare is exercised only by `make test-lane`. `make lhm-equiv` was run
-  only on a build without the bound fence checker: 52 of the 82 programs
-  passed with the monitor at its most aggressive setting, and the other 30
-  fail as they do with the monitor off. The scenarios load repository images
+  own compare is exercised only by `make test-lane`. `make lhm-equiv` is
+  part of `make test`, but it has not run whole on the present build: 13
+  programs passed there with the monitor at its most aggressive setting,
+  and the whole target is estimated to add about 33 minutes at eight runs
+  at once (doc/verification.rst, Section 4). The scenarios load repository images
   made by their own generator (dv/tests/lhm_patterns.py), not the committed
   image of sw/include/nk_lhm_patterns.h.
 - The committed pattern image misses the 95% stuck-at coverage target
@@ -185,12 +186,10 @@ The following are not built, not measured, or built and failing.
   leaves its undisturbed elements in the old layout (DR-18).
 - nk_vlsu ignores the tile port's fault answer and relies on its own element
   check, which a bound assertion watches.
-- A partition commit holds instruction refills and invalidates the
-  instruction caches of the tiles involved, but instructions already in the
-  core's pipeline when the cache is invalidated still retire, although their
-  lines were checked under the old table (DR-20). The vector side of the
-  hold (DR-19) is not built: a vector memory instruction whose check passed
-  can start under the new table. Neither case has a test yet.
+- The program dr_commit_fetch (DR-20) fails its cluster check: the design
+  retires the instruction that was at WB during the instruction cache
+  invalidate of a commit, as interface Section 11.4 allows, and the model
+  faults it. The other harts of the program match the model.
 - The partition shares miss the 5% target (`make svc`, table above): worst
   6.7% in tile memory and 10.3% at the AXI port. In tile memory the service
   was within 1% of the programmed ratio from window 4 on, and the spread
