@@ -641,23 +641,23 @@ Section 7 of the document Nootka-MC Top-Level Verification (dv/tb). Every
 run is also a cluster check, so the retire streams and the final memory are
 compared with the model, which has no nk_lhm, and must agree.
 
-Every cluster run of the present build stops at its second cycle after
-reset in the bound checker nk_tile_fence_chk (see the known issues). The
-runs below were therefore made on builds that leave that checker out and
-are otherwise the same. The scenarios of make lhm-top are listed in the
-following table.
+The scenarios of make lhm-top are listed in the following table. The
+first four were run on the present build. reload and reset_visit were last
+run on an earlier build that left the bound checker nk_tile_fence_chk out
+(it then stopped every run at its second cycle after reset), and their
+figures are from that run.
 
 =============  ======  =================================================================
 Scenario       Result  Run
 =============  ======  =================================================================
-fast_fail      Pass    11,294 cycles, five visits of the worn lane with a passing retest
-fence_kernel   Pass    78,991 cycles, one fence during the kernels, one interrupt
-spare_bad      Pass    8,151 cycles, UNUSABLE then WORN, SPARE_BAD and EXHAUSTED
-hist_ring      Pass    50,025 cycles, 275 visits, overflow and 400 entries read
+fast_fail      Pass    11,320 cycles, five visits of the worn lane with a passing retest
+fence_kernel   Pass    77,276 cycles, one fence during the kernels, one interrupt
+spare_bad      Pass    8,167 cycles, UNUSABLE then WORN, SPARE_BAD and EXHAUSTED
+hist_ring      Pass    49,935 cycles, overflow and 400 entries read
 reload         Pass    47,799 cycles, 410 visits, 44 register expectations and the
-                       refused writes
+                       refused writes (earlier build)
 reset_visit    Pass    21,755 cycles, reset at cycle 6,000 at a fast step, 15 visits
-                       after it
+                       after it (earlier build)
 =============  ======  =================================================================
 
 The FIR kernel was run by make lhm-fir with the monitor off and with the
