@@ -641,11 +641,11 @@ Section 7 of the document Nootka-MC Top-Level Verification (dv/tb). Every
 run is also a cluster check, so the retire streams and the final memory are
 compared with the model, which has no nk_lhm, and must agree.
 
-The scenarios of make lhm-top are listed in the following table. The
-first four were run on the present build. reload and reset_visit were last
-run on an earlier build that left the bound checker nk_tile_fence_chk out
-(it then stopped every run at its second cycle after reset), and their
-figures are from that run.
+The scenarios of make lhm-top are listed in the following table. All but
+reset_visit were run on the present build. reset_visit was last run on an
+earlier build that left the bound checker nk_tile_fence_chk out (it then
+stopped every run at its second cycle after reset), and its figures are
+from that run.
 
 =============  ======  =================================================================
 Scenario       Result  Run
@@ -654,8 +654,7 @@ fast_fail      Pass    11,320 cycles, five visits of the worn lane with a passin
 fence_kernel   Pass    77,276 cycles, one fence during the kernels, one interrupt
 spare_bad      Pass    8,167 cycles, UNUSABLE then WORN, SPARE_BAD and EXHAUSTED
 hist_ring      Pass    49,935 cycles, overflow and 400 entries read
-reload         Pass    47,799 cycles, 410 visits, 44 register expectations and the
-                       refused writes (earlier build)
+reload         Pass    47,801 cycles, register expectations and the refused writes
 reset_visit    Pass    21,755 cycles, reset at cycle 6,000 at a fast step, 15 visits
                        after it (earlier build)
 =============  ======  =================================================================
@@ -720,26 +719,41 @@ speeds above, not a measurement of the whole target.
 ===========================
 
 The fairness and victim latency targets are measured by make svc with the
-programming of Section 11.8 of the specification. Each run also passed its
-comparison with the model (no mismatch, tohost 1), on the cluster RTL
-before nk_lhm was placed, with the DRAM slave at its default timing (ready
-in 70% of cycles, 4 to 60 cycles of latency, 15% of response cycles idle).
-The figures are listed in the following table. Shares are per 4,096-cycle
-window, windows 3 to 10.
+programming of Section 11.8 of the specification, with the DRAM slave at
+its default timing (ready in 70% of cycles, 4 to 60 cycles of latency, 15%
+of response cycles idle). Shares are per 4,096-cycle window, windows 3 to
+10. In the bank scenario the share is counted from the words that tile 5's
+banks read from the target area for each partition (testbench +bank_log),
+and the reads that the program credits are printed beside it. Each run
+also passed its comparison with the model (no mismatch, tohost 1). The
+bank scenario was run on the present build. The AXI scenario and the
+latency runs were last run on the cluster before nk_lhm was placed, and
+their figures are from that run. The figures are listed in the following
+table.
 
 ===============================  =====================================================  ==========
 Figure                           Result                                                 Target
 ===============================  =====================================================  ==========
-Shares, bank scenario            p0 0.392 to 0.407, p1 0.298 to 0.305, p2 0.194 to       5%
-                                 0.205, p3 0.095 to 0.107; worst deviation 6.7%
+Shares, bank scenario, bank      Window 3: p3 0.092, worst deviation 7.6%. Windows 4     5%
+words                            to 10: p0 0.397 to 0.400, p1 0.298 to 0.301, p2
+                                 0.200 to 0.202, p3 0.099 to 0.100; worst 1.2%
+Shares, bank scenario, reads     p0 0.393 to 0.407, p1 0.295 to 0.305, p2 0.195 to       not judged
+credited by the program          0.205, p3 0.095 to 0.107; worst deviation 6.7%
 Shares, AXI scenario             p0 0.369 to 0.374, p1 0.301 to 0.308, p2 0.214 to       5%
                                  0.218, p3 0.109 to 0.110; worst deviation 10.3%
 Victim worst latency, bank       91 cycles unloaded, 99 loaded, ratio 1.09              2
 Victim worst latency, DRAM       138 cycles unloaded, 138 loaded, ratio 1.00            2
 ===============================  =====================================================  ==========
 
-Both share targets are missed. In the AXI scenario every partition is
-served below its programmed rate (p0 83%, p1 91%, p2 97%, p3 99% of it), the
-same in every window, so the partition with the highest rate loses most of
-its share. In the bank scenario the shares scatter from window to window,
-most for p3, which completes about 85 reads a window.
+Both share targets are missed. In the bank scenario the banks serve the
+programmed ratio to within 1.2% in every window from the fourth on, where
+each partition's words are the same from window to window (p3 672 in each).
+The third window is short for p3 (608 words), which got 128 to 144 words
+in some 1,024-cycle quarters of it against 168 later, so the service had
+not settled when the harts had been reading for about 3,400 cycles. The
+credited reads scatter more (p3 78 to 91 reads a window), because a window
+boundary splits the credit of a load in proportion to time, which is off
+by up to one read per hart and window. In the AXI scenario every partition
+is served below its programmed rate (p0 83%, p1 91%, p2 97%, p3 99% of
+it), the same in every window, so the partition with the highest rate
+loses most of its share.

@@ -120,7 +120,7 @@ The figures below were measured by the make targets named.
 | NI bucket at 0.5 flit per cycle | 0.49 to 0.50 flits per cycle charged | `make test-ni` |
 | NI response shares, weights 2:4 | 0.667 to the heavier partition | `make test-ni` |
 | Core: CPI of ALU code, local load to the third instruction, branch costs | As in interface Section 10.7 (1, no stall, taken 1 and mispredicted 3 bubbles) | `make test-core` |
-| Partition shares of one tile's banks, programmed 0.4/0.3/0.2/0.1, 4,096-cycle windows 3 to 10 | 0.392 to 0.407, 0.298 to 0.305, 0.194 to 0.205, 0.095 to 0.107 (worst 6.7% from the programmed share, target 5%) | `make svc` |
+| Partition shares of one tile's banks, programmed 0.4/0.3/0.2/0.1, 4,096-cycle windows 3 to 10, bank words | Window 3: p3 0.092 (7.6% from the programmed share); windows 4 to 10: 0.397 to 0.400, 0.298 to 0.301, 0.200 to 0.202, 0.099 to 0.100 (worst 1.2%); target 5% | `make svc` |
 | Partition shares of the AXI port, same programming | 0.369 to 0.374, 0.301 to 0.308, 0.214 to 0.218, 0.109 to 0.110 (worst 10.3%, target 5%) | `make svc` |
 | Victim's worst remote 64-byte read, loaded against unloaded | Tile memory 99 against 91 cycles (1.09x), DRAM 138 against 138 (1.00x); target at most 2x | `make svc` |
 | Mesh protocol model | 2,155,674 states, no error | `make model` |
@@ -190,10 +190,10 @@ The following are not built, not measured, or built and failing.
   retires the instruction that was at WB during the instruction cache
   invalidate of a commit, as interface Section 11.4 allows, and the model
   faults it. The other harts of the program match the model.
-- The partition shares miss the 5% target (`make svc`, table above): worst
-  6.7% in tile memory and 10.3% at the AXI port. In tile memory the service
-  was within 1% of the programmed ratio from window 4 on, and the spread
-  comes from the program crediting the eight reads of a load at once. At the
+- The partition shares miss the 5% target (`make svc`, table above): 7.6%
+  in tile memory and 10.3% at the AXI port. Counted at the banks, tile
+  memory is within 1.2% of the programmed ratio from window 4 on, and only
+  window 3 misses, with partition 3 short while the service settles. At the
   AXI port the harts of partition 0 do not offer reads at its programmed
   rate, with four remote reads in flight per hart.
 - Timing at 2.5 ns is not met in nk_smem (-948 ps from vlreq_addr_i to the
