@@ -152,7 +152,11 @@ The findings of the first reading are listed in the following table.
        banks unregulated at 32 bytes per cycle and took about 71%.
      - A tile-port regulator for the home partition; regulators carry the
        shares (interface Sections 8.6 and 9.4).
-     - Not yet written: fairness target test.
+     - make svc, bank scenario (svc_share_bank): the home partition through
+       its tile-port regulator and three remote partitions share tile 5's
+       banks within 1.2% of the programmed ratio from the fourth window on;
+       the third window misses the 5% target (7.6% for the smallest share),
+       a known issue (Nootka-MC Verification, Section 5).
    * - DR-13
      - High
      - Regulators charged payload bytes while the link costs flits, so a
@@ -176,7 +180,7 @@ The findings of the first reading are listed in the following table.
        out of order) and the quota scenario (each quota reached, never
        exceeded). At the top level, part_axi_ids (make test-top) runs
        sixteen harts under quotas 4, 12, 20 and 28 against a DRAM slave that
-       answers after 300 to 700 cycles in random order, fails unless all 64
+       answers after 400 to 900 cycles in random order, fails unless all 64
        IDs were in use at once, and checks every byte read back. The victim
        latency to DRAM is measured by make svc (svc_latency_dram).
    * - DR-16

@@ -5,7 +5,7 @@
 
 /* One partition per row of tiles, with AXI ID quotas 4, 12, 20 and 28 (64
    in all) and weights 1 to 4. The cluster check runs with a DRAM slave
-   that answers after 300 to 700 cycles in random order
+   that answers after 400 to 900 cycles in random order
    (dv/tests/cases/cluster_plusargs.txt), so the sixteen harts, each with
    up to sixteen requests in flight, hold all 64 IDs at once, and the
    testbench fails the run if fewer than 64 bursts were ever outstanding.
