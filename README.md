@@ -71,9 +71,10 @@ and `make svc-model` check the FIR kernel and the partition service programs
 on the model, and `make fir` and `make svc` measure their figures on the
 cluster. `make lhm-top` (part of `make test`) runs the monitor scenarios on
 the cluster with testbench models of the clock controller, the temperature
-sensor and lane wear-out (dv/tb/README.rst, Section 7); `make lhm-equiv`
-runs every program with the monitor at its most aggressive setting, and
-`make lhm-fir` measures the FIR rate lost to the monitor.
+sensor and lane wear-out (dv/tb/README.rst, Section 7). `make lhm-equiv`,
+also part of `make test`, runs every program with the monitor at its most
+aggressive setting, and `make lhm-fir` measures the FIR rate lost to the
+monitor.
 
 ## Build and test
 
