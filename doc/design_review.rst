@@ -181,8 +181,9 @@ The findings of the first reading are listed in the following table.
        exceeded). At the top level, part_axi_ids (make test-top) runs
        sixteen harts under quotas 4, 12, 20 and 28 against a DRAM slave that
        answers after 400 to 900 cycles in random order, fails unless all 64
-       IDs were in use at once, and checks every byte read back. The victim
-       latency to DRAM is measured by make svc (svc_latency_dram).
+       IDs were in use at once, and checks every byte read back. It runs on
+       the model and on the cluster and passes. The victim latency to DRAM
+       is measured by make svc (svc_latency_dram).
    * - DR-16
      - Medium
      - VC allocation then switch allocation in series takes about 3.1 ns.
