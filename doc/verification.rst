@@ -684,23 +684,22 @@ Section 7 of the document Nootka-MC Top-Level Verification (dv/tb). Every
 run is also a cluster check, so the retire streams and the final memory are
 compared with the model, which has no nk_lhm, and must agree.
 
-Every cluster run of the present build stops at its second cycle after
-reset in the bound checker nk_tile_fence_chk (see the known issues). The
-runs below were therefore made on builds that leave that checker out and
-are otherwise the same. The scenarios of make lhm-top are listed in the
-following table.
+The scenarios of make lhm-top are listed in the following table. All but
+reset_visit were run on the present build. reset_visit was last run on an
+earlier build that left the bound checker nk_tile_fence_chk out (it then
+stopped every run at its second cycle after reset), and its figures are
+from that run.
 
 =============  ======  =================================================================
 Scenario       Result  Run
 =============  ======  =================================================================
-fast_fail      Pass    11,294 cycles, five visits of the worn lane with a passing retest
-fence_kernel   Pass    78,991 cycles, one fence during the kernels, one interrupt
-spare_bad      Pass    8,151 cycles, UNUSABLE then WORN, SPARE_BAD and EXHAUSTED
-hist_ring      Pass    50,025 cycles, 275 visits, overflow and 400 entries read
-reload         Pass    47,799 cycles, 410 visits, 44 register expectations and the
-                       refused writes
+fast_fail      Pass    11,320 cycles, five visits of the worn lane with a passing retest
+fence_kernel   Pass    77,276 cycles, one fence during the kernels, one interrupt
+spare_bad      Pass    8,167 cycles, UNUSABLE then WORN, SPARE_BAD and EXHAUSTED
+hist_ring      Pass    49,935 cycles, overflow and 400 entries read
+reload         Pass    47,801 cycles, register expectations and the refused writes
 reset_visit    Pass    21,755 cycles, reset at cycle 6,000 at a fast step, 15 visits
-                       after it
+                       after it (earlier build)
 =============  ======  =================================================================
 
 The FIR kernel was run by make lhm-fir with the monitor off and with the
@@ -725,44 +724,84 @@ arrives. The whole loss is the later start of hart 15, 59 cycles after the
 others against 28 with the monitor off. Tile 15 holds the history ring of
 this run, but the delay has not been traced to it.
 
-make lhm-equiv has run all 82 programs with the aggressive setup, in two
-parts, with the watchdog at 150,000 cycles (the make target now allows
-three times that). 52 passed against the model. The other 30 failed in the
-same way with the monitor off on the same build: 25 of them are listed for
-their cluster check in dv/tests/cases/known_issues.txt, and vec_lmul_int,
-vec_lmul_mask, vec_lmul_wide, vec_reduce and vec_slide reach the watchdog
-with the monitor off as well, with the same number of model mismatches
-(none for the vec_lmul programs, 45 and 143 for the others). Only
-amo_local, part_sc_local, vec_reduce, vec_slide and vec_lmul_* were rerun
-with the monitor off for this comparison; for the listed programs the
-known issue is taken as the monitor-off result. The monitor made 3,145
-visits in the second part alone. In the long programs it stops once its
-ring and table are full, after about 4,350 entries.
+make lhm-equiv is part of make test. It runs every test program with the
+aggressive setup and three times the normal watchdog, and a program fails
+it unless the run passes against the model. A program whose cluster check
+is listed in dv/tests/cases/known_issues.txt is reported as known when it
+fails here too. Those programs start first, because most of them run to
+the watchdog.
+
+An earlier build, which left nk_tile_fence_chk out, ran all 82 programs of
+that time with the aggressive setup: 52 passed and the other 30 failed as
+they did with the monitor off. On the present build 13 programs were run
+with the aggressive setup and all passed: amo_share, axi_quota,
+commit_window, dram_share, fir, isa_alu, lrsc_window, part_block,
+random_alu_kelp, random_mem_harbor, svc_share_bank, vec_chain_remote and
+vec_unit_stride. The whole target was not run on the present build. The
+time of twelve of them (all but part_block) is listed in the following
+table, against their cluster checks in make test-top, which ran earlier
+on the same machine under a lighter load.
+
+========================================  ==================  ==================
+Figure                                    Monitor aggressive  Monitor off
+========================================  ==================  ==================
+Cycles                                    372,575             328,381
+CPU time                                  1,630 s             806 s
+Wall time, two runs at once, load 20-27   46 min              not measured
+========================================  ==================  ==================
+
+The monitor lengthens the runs by 13% in cycles, because a vector
+operation waits for a test in progress. Under the same load the
+monitor-on runs reached 228 cycles per CPU second against about 285 for
+the monitor-off runs of dr_commit_vector and part_commit_stores, so they
+are about 0.8 times as fast. The whole target is estimated at about 6.1
+million cycles: 1.6 million for the programs that end, and 4.5 million for
+the ten that run to the 450,000-cycle watchdog (the eight of the last row
+of the table in Section 2.1, vec_reduce and vec_slide). At 0.8 times the
+480 cycles per CPU second of an idle machine (Section 2), that is about
+16,000 CPU seconds, or about 33 minutes with eight runs at once
+(SIM_JOBS=8), which make test adds. The figure is an estimate from the
+speeds above, not a measurement of the whole target.
 
 5 Partition service targets
 ===========================
 
 The fairness and victim latency targets are measured by make svc with the
-programming of Section 11.8 of the specification. Each run also passed its
-comparison with the model (no mismatch, tohost 1), on the cluster RTL
-before nk_lhm was placed, with the DRAM slave at its default timing (ready
-in 70% of cycles, 4 to 60 cycles of latency, 15% of response cycles idle).
-The figures are listed in the following table. Shares are per 4,096-cycle
-window, windows 3 to 10.
+programming of Section 11.8 of the specification, with the DRAM slave at
+its default timing (ready in 70% of cycles, 4 to 60 cycles of latency, 15%
+of response cycles idle). Shares are per 4,096-cycle window, windows 3 to
+10. In the bank scenario the share is counted from the words that tile 5's
+banks read from the target area for each partition (testbench +bank_log),
+and the reads that the program credits are printed beside it. Each run
+also passed its comparison with the model (no mismatch, tohost 1). The
+bank scenario was run on the present build. The AXI scenario and the
+latency runs were last run on the cluster before nk_lhm was placed, and
+their figures are from that run. The figures are listed in the following
+table.
 
 ===============================  =====================================================  ==========
 Figure                           Result                                                 Target
 ===============================  =====================================================  ==========
-Shares, bank scenario            p0 0.392 to 0.407, p1 0.298 to 0.305, p2 0.194 to       5%
-                                 0.205, p3 0.095 to 0.107; worst deviation 6.7%
+Shares, bank scenario, bank      Window 3: p3 0.092, worst deviation 7.6%. Windows 4     5%
+words                            to 10: p0 0.397 to 0.400, p1 0.298 to 0.301, p2
+                                 0.200 to 0.202, p3 0.099 to 0.100; worst 1.2%
+Shares, bank scenario, reads     p0 0.393 to 0.407, p1 0.295 to 0.305, p2 0.195 to       not judged
+credited by the program          0.205, p3 0.095 to 0.107; worst deviation 6.7%
 Shares, AXI scenario             p0 0.369 to 0.374, p1 0.301 to 0.308, p2 0.214 to       5%
                                  0.218, p3 0.109 to 0.110; worst deviation 10.3%
 Victim worst latency, bank       91 cycles unloaded, 99 loaded, ratio 1.09              2
 Victim worst latency, DRAM       138 cycles unloaded, 138 loaded, ratio 1.00            2
 ===============================  =====================================================  ==========
 
-Both share targets are missed. In the AXI scenario every partition is
-served below its programmed rate (p0 83%, p1 91%, p2 97%, p3 99% of it), the
-same in every window, so the partition with the highest rate loses most of
-its share. In the bank scenario the shares scatter from window to window,
-most for p3, which completes about 85 reads a window.
+Both share targets are missed. In the bank scenario the banks serve the
+programmed ratio to within 1.2% in every window from the fourth on, where
+each partition's words are the same from window to window (p3 672 in each).
+The third window is short for p3 (608 words), which got 128 to 144 words
+in some 1,024-cycle quarters of it against 168 later, so the service had
+not settled when the harts had been reading for about 3,400 cycles. The
+credited reads scatter more (p3 78 to 91 reads a window), because a window
+boundary splits the credit of a load in proportion to time, which is off
+by up to one read per hart and window. In the AXI scenario every partition
+is served below its programmed rate (p0 83%, p1 91%, p2 97%, p3 99% of
+it), the same in every window, so the partition with the highest rate
+loses most of its share.

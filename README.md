@@ -71,9 +71,10 @@ and `make svc-model` check the FIR kernel and the partition service programs
 on the model, and `make fir` and `make svc` measure their figures on the
 cluster. `make lhm-top` (part of `make test`) runs the monitor scenarios on
 the cluster with testbench models of the clock controller, the temperature
-sensor and lane wear-out (dv/tb/README.rst, Section 7); `make lhm-equiv`
-runs every program with the monitor at its most aggressive setting, and
-`make lhm-fir` measures the FIR rate lost to the monitor.
+sensor and lane wear-out (dv/tb/README.rst, Section 7). `make lhm-equiv`,
+also part of `make test`, runs every program with the monitor at its most
+aggressive setting, and `make lhm-fir` measures the FIR rate lost to the
+monitor.
 
 ## Build and test
 
@@ -122,7 +123,7 @@ The figures below were measured by the make targets named.
 | NI bucket at 0.5 flit per cycle | 0.49 to 0.50 flits per cycle charged | `make test-ni` |
 | NI response shares, weights 2:4 | 0.667 to the heavier partition | `make test-ni` |
 | Core: CPI of ALU code, local load to the third instruction, branch costs | As in interface Section 10.7 (1, no stall, taken 1 and mispredicted 3 bubbles) | `make test-core` |
-| Partition shares of one tile's banks, programmed 0.4/0.3/0.2/0.1, 4,096-cycle windows 3 to 10 | 0.392 to 0.407, 0.298 to 0.305, 0.194 to 0.205, 0.095 to 0.107 (worst 6.7% from the programmed share, target 5%) | `make svc` |
+| Partition shares of one tile's banks, programmed 0.4/0.3/0.2/0.1, 4,096-cycle windows 3 to 10, bank words | Window 3: p3 0.092 (7.6% from the programmed share); windows 4 to 10: 0.397 to 0.400, 0.298 to 0.301, 0.200 to 0.202, 0.099 to 0.100 (worst 1.2%); target 5% | `make svc` |
 | Partition shares of the AXI port, same programming | 0.369 to 0.374, 0.301 to 0.308, 0.214 to 0.218, 0.109 to 0.110 (worst 10.3%, target 5%) | `make svc` |
 | Victim's worst remote 64-byte read, loaded against unloaded | Tile memory 99 against 91 cycles (1.09x), DRAM 138 against 138 (1.00x); target at most 2x | `make svc` |
 | Mesh protocol model | 2,155,674 states, no error | `make model` |
@@ -186,10 +187,11 @@ The following are not built, not measured, or built and failing.
   to DRAM and read it back, do not end within their 150,000-cycle watchdog.
 - The six monitor scenarios of `make lhm-top` pass on the cluster. The
   wear-out model forces a lane's test answer, not its result, so the lane's
-  own compare is exercised only by `make test-lane`. `make lhm-equiv` was run
-  only on a build without the bound fence checker: 52 of the 82 programs
-  passed with the monitor at its most aggressive setting, and the other 30
-  fail as they do with the monitor off. The scenarios load repository images
+  own compare is exercised only by `make test-lane`. `make lhm-equiv` is
+  part of `make test`, but it has not run whole on the present build: 13
+  programs passed there with the monitor at its most aggressive setting,
+  and the whole target is estimated to add about 33 minutes at eight runs
+  at once (doc/verification.rst, Section 4). The scenarios load repository images
   made by their own generator (dv/tests/lhm_patterns.py), not the committed
   image of sw/include/nk_lhm_patterns.h.
 - The committed pattern image misses the 95% stuck-at coverage target
@@ -215,16 +217,14 @@ The following are not built, not measured, or built and failing.
   leaves its undisturbed elements in the old layout (DR-18).
 - nk_vlsu ignores the tile port's fault answer and relies on its own element
   check, which a bound assertion watches.
-- A partition commit holds instruction refills and invalidates the
-  instruction caches of the tiles involved, but instructions already in the
-  core's pipeline when the cache is invalidated still retire, although their
-  lines were checked under the old table (DR-20). The vector side of the
-  hold (DR-19) is not built: a vector memory instruction whose check passed
-  can start under the new table. Neither case has a test yet.
-- The partition shares miss the 5% target (`make svc`, table above): worst
-  6.7% in tile memory and 10.3% at the AXI port. In tile memory the service
-  was within 1% of the programmed ratio from window 4 on, and the spread
-  comes from the program crediting the eight reads of a load at once. At the
+- The program dr_commit_fetch (DR-20) fails its cluster check: the design
+  retires the instruction that was at WB during the instruction cache
+  invalidate of a commit, as interface Section 11.4 allows, and the model
+  faults it. The other harts of the program match the model.
+- The partition shares miss the 5% target (`make svc`, table above): 7.6%
+  in tile memory and 10.3% at the AXI port. Counted at the banks, tile
+  memory is within 1.2% of the programmed ratio from window 4 on, and only
+  window 3 misses, with partition 3 short while the service settles. At the
   AXI port the harts of partition 0 do not offer reads at its programmed
   rate, with four remote reads in flight per hart.
 - Timing at 2.5 ns was not met in nk_smem (-948 ps from vlreq_addr_i to the
