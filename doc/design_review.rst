@@ -204,18 +204,23 @@ following table. Each held for the plan as written.
      - vnsrl.wi v4, v4, 0 with v4 recorded at EEW 32, SEW 16 and tail
        undisturbed needs v4 read in the EEW 32 layout and written in the EEW 16
        layout at once.
-     - Not fixed, and the undisturbed elements keep the old layout
-       (interface Section 10.8). A reshuffle moves bytes only within one
-       element group (32 bytes), so a group that the instruction leaves alone,
-       or writes only after an earlier micro-operation has read it, could be
-       converted in between; that is not built. The group that one
-       micro-operation both reads and writes in part (a masked or short
-       narrowing onto its own source) would need a scratch register, which the
-       VRF does not have.
+     - A deferred reshuffle, allocated on the cross-lane port just before the
+       narrowing and linked to it rather than ordered by age, converts the
+       destination group one word at a time: each word after the narrowing
+       micro-operation that reads it as a source, and before the one that
+       writes it (interface Section 10.8). A narrowing spends two
+       micro-operations on each destination group, so the old word is read
+       by the second one after its conversion. The same link brings the vs1
+       of vwredsum inside its vs2 group back to SEW after the first step
+       has taken the seed. Overlaps in which one micro-operation reads and
+       writes the same word at two layouts (a widening whose source lies in
+       the top of its destination, with undisturbed elements in the last
+       group, and a mask result onto its own source) are not converted,
+       because they need a spare word that the VRF does not have; they are
+       listed as known issues.
      - The program vec_narrow_overlap (this case, a masked vnsrl at SEW 32
-       and a vnclip onto its own source) runs on the model and on the cluster
-       (make test-top). It fails on the cluster, where bytes 32 to 63 of v4
-       keep the EEW 16 lane layout; it is a known issue.
+       and a vnclip onto its own source) on the cluster (make test-top).
+       The widening and mask-result overlaps have no test yet.
    * - DR-19
      - High
      - A vector store whose check passed under the old table waits in the queue

@@ -1706,13 +1706,55 @@ vlm.v writes its bytes in the EEW 8 layout, because in the mask layout one
 VRF byte holds bits of four memory bytes. A slide up whose offset reaches vl
 writes no element.
 
-A register that one instruction reads at one layout and writes in part at
-another (a narrowing onto the low part of its own source, for example
-vnsrl.wi v4, v4, 0 with v4 at EEW 32 and vl below VLMAX) is not converted,
-so its undisturbed elements keep the old layout. A register that one
-instruction reads at two widths (the vs1 of vwredsum inside its vs2 group) is
-kept at the width of vs2, so the scalar source of the reduction is read in
-that layout.
+A register that one instruction needs in two layouts is converted between
+its micro-operations by a deferred reshuffle. It is allocated on the
+cross-lane port just before the instruction, converts one word at a time,
+and is linked to the instruction instead of being ordered by age: the
+reshuffle converts a word only after the instruction has released it, and
+the instruction uses the word in the new layout only after the reshuffle
+has written it. The two cases are listed in the following table, where f
+is the first element group of the instruction.
+
+=============================  ==============================================  ===========================================
+Instruction                    Reshuffle converts                              Word w is converted after
+=============================  ==============================================  ===========================================
+Narrowing written in part      The destination group, from the source width    Micro-operation w - 2f of the narrowing,
+onto the low part of its own   to the destination width                        the one that reads word w as a source
+source (vnsrl.wi v4, v4, 0
+with v4 at EEW 32, vl below
+VLMAX)
+vwredsum or vwredsumu whose    vs1, from 2 x SEW back to SEW, after it was     Micro-operation w of the reduction (word 0
+vs1 lies inside its vs2        converted to 2 x SEW for the seed               after the first step, which takes the seed)
+group, with vstart 0 and vs1
+differing from vs2 and vd
+=============================  ==============================================  ===========================================
+
+A narrowing issues two micro-operations per destination group, and the
+second one reads and writes the destination word, so the word that the first
+micro-operation of a group reads as a source is converted before the second
+writes it. Every destination word of the narrowing therefore waits for its
+conversion, which adds the cross-lane latency to the first group. Only one
+link is open at a time, and the queue head waits while it is.
+
+Some overlaps that RVV 1.0 allows need one word in two layouts within one
+micro-operation, and they are not converted. The undisturbed elements of
+those words keep the old layout, and the vs1 seed is read in the vs2 layout.
+The cases are listed in the following table.
+
+=========================================  =================================================================
+Instruction                                Word read in one layout and written or read in another
+=========================================  =================================================================
+Widening or extension whose source lies    The last destination group, which reads the last source word and
+in the top of its destination group        writes the same word, when that group has undisturbed elements
+Compare or other mask result onto the low  The first micro-operation of a mask word reads the old mask word
+part of its source group                   and the source group held in the same word
+vwredsum whose vs1 equals vs2, or with     The first step reads vs1 as the seed and the same word as a source
+vstart above 0                             group, or the reshuffle could not follow it
+vwredsum whose vd lies in its vs2 group    The final step merges the sum into vd word 0, which stays in the
+                                           vs2 layout
+Masked instruction that also reads v0 as   The lanes form the enables from v0 and read v0 as data within the
+data, with v0 at another layout            same micro-operation, so v0 keeps its data layout
+=========================================  =================================================================
 
 10.9 Vector load/store unit
 ---------------------------

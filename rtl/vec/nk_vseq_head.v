@@ -23,7 +23,12 @@ module nk_vseq_head (
     head_mode_i,
     head_go_i,
     conv_go_i,
+    deferred_i,
     conv_need_o,
+    defer_need_o,
+    defer_reg_o,
+    defer_regs_o,
+    defer_reads_o,
     conv_reg_o,
     conv_to_sew_o,
     conv_to_mask_o,
@@ -78,7 +83,12 @@ module nk_vseq_head (
   input wire [2:0] head_mode_i;
   input wire head_go_i;
   input wire conv_go_i;
+  input wire deferred_i;
   output reg conv_need_o;
+  output reg defer_need_o;
+  output wire [4:0] defer_reg_o;
+  output wire [3:0] defer_regs_o;
+  output wire defer_reads_o;
   output reg [4:0] conv_reg_o;
   output wire [1:0] conv_to_sew_o;
   output wire conv_to_mask_o;
@@ -123,6 +133,8 @@ module nk_vseq_head (
   reg in_src2;
   reg in_src1;
   reg in_dst;
+  reg split;
+  reg seed_split;
   reg [4:0] group_reg;
   reg [OFF_W-1:0] offset;
   reg [OFF_W-1:0] offset_groups;
@@ -369,13 +381,20 @@ module nk_vseq_head (
 
     // First register that needs a conversion. A register that is read as
     // well is only ever converted to its read layout, and v0 read as data
-    // by a masked instruction keeps its data layout. A register that one
-    // instruction reads at two widths (the vs1 of vwredsum inside its vs2
-    // group) is kept at the vs2 width, because converting it back and forth
-    // would never let the instruction issue. A whole-register move
+    // by a masked instruction keeps its data layout. A whole-register move
     // first brings its source group to the layout of the group's first
     // register, which the destination then records.
+    //
+    // Two cases take a deferred reshuffle that runs alongside the
+    // instruction. A narrowing written in part onto the low part of its own
+    // source reads the group in the source layout, and its destination is
+    // converted word by word behind the reads. The vs1 of vwredsum inside
+    // its vs2 group is brought to the wide layout for the seed, which the
+    // first step takes, and back before any later step reads it.
+    seed_split = (head_cls_i == NK_VC_WRED) && (head_vstart_i == 0) && (head_vs1_i != head_vs2_i) &&
+        (head_vs1_i != head_vd_i);
     conv_need_o = 1'b0;
+    defer_need_o = 1'b0;
     conv_reg_o = 5'd0;
     conv_to = 3'd0;
     for (k = NK_VREGS - 1; k >= 0; k = k - 1) begin
@@ -389,6 +408,7 @@ module nk_vseq_head (
       in_dst = writes && (partial || reads_dst) && in_group(k[4:0], head_vd_i, dst_regs_o) &&
           (head_cls_i != NK_VC_WHOLE);
       in_mask = !head_vm_i && (k == 0);
+      split = seed_split && in_src1 && in_src2;
       if (in_dst && !in_src1 && !in_src2 && needs_conv(layout_q[k], dst_layout)) begin
         conv_need_o = 1'b1;
         conv_reg_o = k[4:0];
@@ -399,15 +419,21 @@ module nk_vseq_head (
         conv_reg_o = k[4:0];
         conv_to = NK_VLAY_MASK;
       end
-      if (in_src1 && !in_src2 && needs_conv(layout_q[k], src1_layout)) begin
+      if (in_src1 && (!in_src2 || split) && needs_conv(layout_q[k], src1_layout)) begin
         conv_need_o = 1'b1;
         conv_reg_o = k[4:0];
         conv_to = src1_layout;
       end
-      if (in_src2 && needs_conv(layout_q[k], src2_layout)) begin
+      if (in_src2 && !split && needs_conv(layout_q[k], src2_layout)) begin
         conv_need_o = 1'b1;
         conv_reg_o = k[4:0];
         conv_to = src2_layout;
+      end
+      if ((head_cls_i == NK_VC_NARROW) && in_dst && in_src2 && needs_conv(layout_q[k], dst_layout)) begin
+        defer_need_o = 1'b1;
+      end
+      if (split && needs_conv(layout_q[k], src2_layout)) begin
+        defer_need_o = 1'b1;
       end
     end
 
@@ -434,6 +460,9 @@ module nk_vseq_head (
   assign conv_to_sew_o = conv_to[1:0];
   assign conv_to_mask_o = conv_to == NK_VLAY_MASK;
   assign dst_layout_sew_o = dst_layout[1:0];
+  assign defer_reg_o = seed_split ? head_vs1_i : head_vd_i;
+  assign defer_regs_o = seed_split ? 4'd1 : dst_regs_o;
+  assign defer_reads_o = seed_split;
 
   // ==========================================================================
   // Record updates
@@ -455,6 +484,9 @@ module nk_vseq_head (
           if (writes && in_group(k[4:0], head_vd_i, dst_regs_o)) begin
             layout_q[k] <= dst_layout;
           end
+        end
+        if (deferred_i && seed_split) begin
+          layout_q[head_vs1_i] <= src2_layout;
         end
       end
     end

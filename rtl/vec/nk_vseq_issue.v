@@ -7,6 +7,9 @@ module nk_vseq_issue (
     rst_ni,
     head_valid_i,
     head_ready_o,
+    head_skip_i,
+    head_ahead_i,
+    head_blocked_o,
     head_unit_i,
     head_cls_i,
     head_op_i,
@@ -72,6 +75,9 @@ module nk_vseq_issue (
   input wire rst_ni;
   input wire head_valid_i;
   output wire head_ready_o;
+  input wire head_skip_i;
+  input wire head_ahead_i;
+  output wire head_blocked_o;
   input wire [1:0] head_unit_i;
   input wire [3:0] head_cls_i;
   input wire [6:0] head_op_i;
@@ -122,7 +128,19 @@ module nk_vseq_issue (
   // EEW record and head decode
   // ==========================================================================
 
+  reg defer_q;
+  reg link_q;
+  reg link_i_alive_q;
+  reg link_r_pick_q;
+
+  wire [SL_W-1:0] link_r_id = {NK_VU_XL, link_r_pick_q};
+  wire [SLOTS-1:0] link_r_slot = {{(SLOTS - 1) {1'b0}}, 1'b1} << link_r_id;
+
   wire conv_need;
+  wire defer_need;
+  wire [4:0] defer_reg;
+  wire [3:0] defer_regs;
+  wire defer_reads;
   wire [4:0] conv_reg;
   wire [1:0] conv_to;
   wire conv_to_mask;
@@ -172,7 +190,12 @@ module nk_vseq_issue (
       .head_mode_i     (head_mode_i),
       .head_go_i       (head_go),
       .conv_go_i       (conv_go),
+      .deferred_i      (defer_q),
       .conv_need_o     (conv_need),
+      .defer_need_o    (defer_need),
+      .defer_reg_o     (defer_reg),
+      .defer_regs_o    (defer_regs),
+      .defer_reads_o   (defer_reads),
       .conv_reg_o      (conv_reg),
       .conv_to_sew_o   (conv_to),
       .conv_to_mask_o  (conv_to_mask),
@@ -211,18 +234,30 @@ module nk_vseq_issue (
   reg [SLOTS-1:0] issued_q;
   reg [SLOTS-1:0] tail_q;
 
-  wire [1:0] alloc_unit = conv_need ? NK_VU_XL : head_unit_i;
+  // A narrowing onto the low part of its own source, written in part, is
+  // preceded by a deferred reshuffle of its destination group. The
+  // reshuffle converts each word once the narrowing has read it, and the
+  // narrowing writes each word once the reshuffle has converted it.
+
+  wire defer_want = defer_need && !defer_q;
+  wire [1:0] alloc_unit = (conv_need || defer_want) ? NK_VU_XL : head_unit_i;
   wire pair_free_lo = !valid_q[{alloc_unit, 1'b0}];
   wire pair_free_hi = !valid_q[{alloc_unit, 1'b1}];
   wire alloc_pick = !pair_free_lo;
   wire [SL_W-1:0] alloc_slot = {alloc_unit, alloc_pick};
   wire alloc_ok = (pair_free_lo || pair_free_hi) && !((alloc_unit == NK_VU_LSU) && lx_valid_o);
+  wire head_real = head_valid_i && !head_skip_i && !head_ahead_i;
+  wire defer_go = head_real && alloc_ok && !conv_need && defer_want && !link_q && !link_i_alive_q;
+  wire ahead_ok;
 
-  assign head_ready_o = head_valid_i && alloc_ok && !conv_need;
-  assign conv_go      = head_valid_i && alloc_ok && conv_need;
-  assign head_go      = head_ready_o;
+  assign head_ready_o = head_valid_i && (head_skip_i || (alloc_ok && !conv_need && !defer_want &&
+      (!head_ahead_i || ahead_ok)));
+  assign conv_go      = head_real && alloc_ok && conv_need;
+  assign head_go      = head_ready_o && !head_skip_i;
+  assign head_blocked_o = head_real && !alloc_ok && !conv_need && !defer_want && !defer_q &&
+      (head_unit_i != NK_VU_LSU);
 
-  wire alloc = conv_go || head_go;
+  wire alloc = conv_go || defer_go || head_go;
   wire head_reduces = (head_cls_i == NK_VC_RED) || (head_cls_i == NK_VC_WRED);
 
   // ---------------------------------------------------------------- payload of the new slot
@@ -257,7 +292,7 @@ module nk_vseq_issue (
   wire head_whole = head_cls_i == NK_VC_WHOLE;
 
   always @(*) begin
-    if (conv_need) begin
+    if (conv_need || defer_want) begin
       new_cls         = NK_VC_RESHUF;
       new_op          = {2'b00, NK_XL_RESHUF};
       new_sew         = conv_from;
@@ -281,8 +316,21 @@ module nk_vseq_issue (
       new_dst_hi      = {1'b0, conv_reg, 1'b0} + 7'd2;
       new_src1_lo     = {PTR_W{1'b0}};
       new_src1_hi     = {PTR_W{1'b0}};
-      new_src2_lo     = new_dst_lo;
-      new_src2_hi     = new_dst_hi;
+      if (!conv_need) begin
+        new_sew       = head_sew_i + 1'b1;
+        new_sew_to    = head_sew_i;
+        new_vd        = defer_reg;
+        new_vs1       = defer_reg;
+        new_vs2       = defer_reg;
+        new_mask_from = 1'b0;
+        new_mask_to   = 1'b0;
+        new_group_end = {defer_regs, 1'b0};
+        new_src_words = {defer_regs, 1'b0};
+        new_dst_lo    = {1'b0, defer_reg, 1'b0};
+        new_dst_hi    = {1'b0, defer_reg, 1'b0} + {2'd0, defer_regs, 1'b0};
+      end
+      new_src2_lo = new_dst_lo;
+      new_src2_hi = new_dst_hi;
     end else begin
       new_cls = head_cls_i;
       new_op = head_op_i;
@@ -310,6 +358,50 @@ module nk_vseq_issue (
       new_src1_hi = head_whole ? head_src2_hi : head_reduces ? head_src1_lo + 7'd1 : head_src1_hi;
       new_src2_lo = head_src2_lo;
       new_src2_hi = head_src2_hi;
+    end
+  end
+
+  // ==========================================================================
+  // Load issued ahead of a waiting head
+  // ==========================================================================
+
+  // The waiting head's registers are kept from the cycle it was last
+  // offered. The load ahead of it may not write any of them, nor v0 when
+  // the head is masked, nor read v0 when the head writes it.
+  reg [PTR_W-1:0] wait_dst_lo_q;
+  reg [PTR_W-1:0] wait_dst_hi_q;
+  reg [PTR_W-1:0] wait_src1_lo_q;
+  reg [PTR_W-1:0] wait_src1_hi_q;
+  reg [PTR_W-1:0] wait_src2_lo_q;
+  reg [PTR_W-1:0] wait_src2_hi_q;
+  reg wait_vm_q;
+
+  function automatic overlap;
+    input [PTR_W-1:0] a_lo;
+    input [PTR_W-1:0] a_hi;
+    input [PTR_W-1:0] b_lo;
+    input [PTR_W-1:0] b_hi;
+    begin
+      overlap = (a_lo < b_hi) && (b_lo < a_hi);
+    end
+  endfunction
+
+  assign ahead_ok = (head_unit_i == NK_VU_LSU) && !head_store_i && (head_mode_i != NK_VMODE_INDEX)
+      && !overlap(head_dst_lo, head_dst_hi, wait_dst_lo_q, wait_dst_hi_q)
+      && !overlap(head_dst_lo, head_dst_hi, wait_src1_lo_q, wait_src1_hi_q)
+      && !overlap(head_dst_lo, head_dst_hi, wait_src2_lo_q, wait_src2_hi_q)
+      && !(!wait_vm_q && (head_dst_lo == {PTR_W{1'b0}}))
+      && !(!head_vm_i && (wait_dst_lo_q == {PTR_W{1'b0}}) && (wait_dst_hi_q != {PTR_W{1'b0}}));
+
+  always @(posedge clk_i) begin
+    if (head_blocked_o) begin
+      wait_dst_lo_q  <= new_dst_lo;
+      wait_dst_hi_q  <= new_dst_hi;
+      wait_src1_lo_q <= new_src1_lo;
+      wait_src1_hi_q <= new_src1_hi;
+      wait_src2_lo_q <= new_src2_lo;
+      wait_src2_hi_q <= new_src2_hi;
+      wait_vm_q      <= head_vm_i;
     end
   end
 
@@ -362,6 +454,7 @@ module nk_vseq_issue (
       .alloc_i        (alloc),
       .alloc_slot_i   (alloc_slot),
       .alloc_v0_i     (head_go && !head_vm_i),
+      .alloc_hide_i   ((head_go && defer_q) ? link_r_slot : {SLOTS{1'b0}}),
       .alloc_dst_lo_i (new_dst_lo),
       .alloc_dst_hi_i (new_dst_hi),
       .alloc_src1_lo_i(new_src1_lo),
@@ -387,6 +480,94 @@ module nk_vseq_issue (
       .write_block_o  (write_block),
       .mem_avail_o    (mem_avail)
   );
+
+  // ==========================================================================
+  // Deferred reshuffle link
+  // ==========================================================================
+
+  // The narrowing's micro-operation m reads source word 2 x first group + m
+  // of its group, and its destination word g is read and written by the
+  // micro-operation of group g, part 1.
+  reg link_i_pick_q;
+  reg link_i_on_q;
+  reg [PTR_W-1:0] link_base_q;
+  reg [PTR_W-1:0] link_end_q;
+  reg link_reads_q;
+  reg [GROUPS_W:0] link_first2_q;
+  reg [GROUPS_W:0] link_i_done_q;
+  reg [GROUPS_W-1:0] link_r_done_q;
+
+  wire [SL_W-1:0] link_i_id = {NK_VU_ALU, link_i_pick_q};
+  wire link_i_step = link_i_alive_q && done[NK_VU_ALU] &&
+      (done_slot[NK_VU_ALU*SL_W+:SL_W] == link_i_id);
+  wire link_r_step = link_q && done[NK_VU_XL] && (done_slot[NK_VU_XL*SL_W+:SL_W] == link_r_id);
+  wire [PTR_W:0] link_i_limit = {1'b0, link_base_q} + {{(PTR_W - GROUPS_W) {1'b0}}, link_first2_q}
+                              + {{(PTR_W - GROUPS_W) {1'b0}}, link_i_done_q};
+
+  reg [PORTS-1:0] gate_en;
+  reg [PORTS-1:0] gate_pick;
+  reg [PORTS*(PTR_W+1)-1:0] gate_lo;
+
+  always @(*) begin
+    gate_en   = {PORTS{1'b0}};
+    gate_pick = {PORTS{1'b0}};
+    gate_lo   = {(PORTS * (PTR_W + 1)) {1'b0}};
+    gate_en[NK_VU_ALU] = link_q && link_i_alive_q;
+    gate_pick[NK_VU_ALU] = link_i_pick_q;
+    gate_lo[NK_VU_ALU*(PTR_W+1)+:PTR_W+1] = {1'b0, link_base_q}
+                                           + {{(PTR_W - GROUPS_W + 1) {1'b0}}, link_r_done_q};
+    gate_en[NK_VU_XL] = link_q && (!link_i_on_q || link_i_alive_q);
+    gate_pick[NK_VU_XL] = link_r_pick_q;
+    gate_lo[NK_VU_XL*(PTR_W+1)+:PTR_W+1] = link_i_on_q ? link_i_limit : {1'b0, link_base_q};
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin : link_state
+    if (!rst_ni) begin
+      defer_q        <= 1'b0;
+      link_q         <= 1'b0;
+      link_r_pick_q  <= 1'b0;
+      link_i_pick_q  <= 1'b0;
+      link_i_on_q    <= 1'b0;
+      link_i_alive_q <= 1'b0;
+      link_base_q    <= {PTR_W{1'b0}};
+      link_end_q     <= {PTR_W{1'b0}};
+      link_reads_q   <= 1'b0;
+      link_first2_q  <= {(GROUPS_W + 1) {1'b0}};
+      link_i_done_q  <= {(GROUPS_W + 1) {1'b0}};
+      link_r_done_q  <= {GROUPS_W{1'b0}};
+    end else begin
+      if (link_i_step) begin
+        link_i_done_q <= link_i_done_q + 1'b1;
+      end
+      if (link_r_step) begin
+        link_r_done_q <= link_r_done_q + 1'b1;
+      end
+      if (link_i_alive_q && !valid_q[link_i_id]) begin
+        link_i_alive_q <= 1'b0;
+      end
+      if (link_q && !valid_q[link_r_id] && !defer_q) begin
+        link_q <= 1'b0;
+      end
+      if (defer_go) begin
+        defer_q       <= 1'b1;
+        link_q        <= 1'b1;
+        link_r_pick_q <= alloc_pick;
+        link_i_on_q   <= 1'b0;
+        link_base_q   <= new_dst_lo;
+        link_end_q    <= new_dst_hi;
+        link_reads_q  <= defer_reads;
+        link_i_done_q <= {(GROUPS_W + 1) {1'b0}};
+        link_r_done_q <= {GROUPS_W{1'b0}};
+      end
+      if (head_go && defer_q) begin
+        defer_q        <= 1'b0;
+        link_i_on_q    <= 1'b1;
+        link_i_alive_q <= 1'b1;
+        link_i_pick_q  <= alloc_pick;
+        link_first2_q  <= link_reads_q ? {(GROUPS_W + 1) {1'b0}} : {head_group_first, 1'b0};
+      end
+    end
+  end
 
   // ==========================================================================
   // Issue ports
@@ -488,6 +669,11 @@ module nk_vseq_issue (
           .read_block_i        (read_block[port*WORDS+:WORDS]),
           .write_block_i       (write_block[port*WORDS+:WORDS]),
           .scalar_hold_i       (sr_valid_o || sr_busy_q),
+          .gate_en_i           (gate_en[port]),
+          .gate_pick_i         (gate_pick[port]),
+          .gate_reads_i        ((port == NK_VU_ALU) && link_reads_q),
+          .gate_lo_i           (gate_lo[port*(PTR_W+1)+:PTR_W+1]),
+          .gate_hi_i           ({1'b0, link_end_q}),
           .tail_go_i           ((port == 2) && tail_go),
           .tail_slot_i         (tail_slot),
           .tail_uop_i          (port_tail_uop),

@@ -50,6 +50,11 @@ module nk_vseq_port #(
     read_block_i,
     write_block_i,
     scalar_hold_i,
+    gate_en_i,
+    gate_pick_i,
+    gate_reads_i,
+    gate_lo_i,
+    gate_hi_i,
     tail_go_i,
     tail_slot_i,
     tail_uop_i,
@@ -130,6 +135,11 @@ module nk_vseq_port #(
   input wire [WORDS-1:0] read_block_i;
   input wire [WORDS-1:0] write_block_i;
   input wire scalar_hold_i;
+  input wire gate_en_i;
+  input wire gate_pick_i;
+  input wire gate_reads_i;
+  input wire [PTR_W:0] gate_lo_i;
+  input wire [PTR_W:0] gate_hi_i;
   input wire tail_go_i;
   input wire [SL_W-1:0] tail_slot_i;
   input wire [UOP_W-1:0] tail_uop_i;
@@ -368,7 +378,33 @@ module nk_vseq_port #(
   wire [WORDS-1:0] read_blocked = read_block_i;
   wire [WORDS-1:0] write_blocked = write_block_i;
 
-  wire next_ok = !(next_writes ? blocked(
+  // A slot linked to a deferred reshuffle touches no word of the range that
+  // the other side of the link has not yet released. Only writes are held,
+  // or for a widening reduction the reads after the first step, which
+  // takes the seed.
+  function automatic in_gate;
+    input [PTR_W-1:0] word;
+    begin
+      in_gate = ({1'b0, word} >= gate_lo_i) && ({1'b0, word} < gate_hi_i);
+    end
+  endfunction
+
+  wire next_gated = gate_en_i && (feed == gate_pick_i) && ((next_writes && in_gate(
+      next_dst
+  )) || (gate_reads_i && !next_fresh && ((next_reads1 && in_gate(
+      next_src1
+  )) || (next_reads2 && in_gate(
+      next_src2
+  )))));
+  wire issue_gated = gate_en_i && (issue_pick_q == gate_pick_i) && ((issue_writes_q && in_gate(
+      issue_dst_q
+  )) || (gate_reads_i && !issue_fresh_q && ((issue_reads1_q && in_gate(
+      issue_src1_q
+  )) || (issue_reads2_q && in_gate(
+      issue_src2_q
+  )))));
+
+  wire next_ok = !next_gated && !(next_writes ? blocked(
       write_blocked, next_dst
   ) : blocked(
       read_blocked, next_dst
@@ -384,7 +420,7 @@ module nk_vseq_port #(
       write_blocked, next_guard_word
   ));
 
-  wire issue_ok = !(issue_writes_q ? blocked(
+  wire issue_ok = !issue_gated && !(issue_writes_q ? blocked(
       write_blocked, issue_dst_q
   ) : blocked(
       read_blocked, issue_dst_q

@@ -9,6 +9,7 @@ module nk_vseq_score (
     alloc_i,
     alloc_slot_i,
     alloc_v0_i,
+    alloc_hide_i,
     alloc_dst_lo_i,
     alloc_dst_hi_i,
     alloc_src1_lo_i,
@@ -53,6 +54,7 @@ module nk_vseq_score (
   input wire alloc_i;
   input wire [SL_W-1:0] alloc_slot_i;
   input wire alloc_v0_i;
+  input wire [SLOTS-1:0] alloc_hide_i;
   input wire [PTR_W-1:0] alloc_dst_lo_i;
   input wire [PTR_W-1:0] alloc_dst_hi_i;
   input wire [PTR_W-1:0] alloc_src1_lo_i;
@@ -127,6 +129,8 @@ module nk_vseq_score (
   // ==========================================================================
 
   // older_q[s] marks the slots allocated before slot s and still valid then.
+  // A narrowing leaves out its deferred reshuffle, which it meets through
+  // the issue gates instead.
   reg [SLOTS-1:0] older_q[0:SLOTS-1];
 
   genvar pair;
@@ -233,7 +237,7 @@ module nk_vseq_score (
         end
       end
       if (alloc_i) begin
-        older_q[alloc_slot_i]      <= valid_i;
+        older_q[alloc_slot_i]      <= valid_i & ~alloc_hide_i;
         write_pend_q[alloc_slot_i] <= word_range(alloc_dst_lo_i, alloc_dst_hi_i);
         // A memory slot reads no vs1. Its source 1 is the index register
         // group of an indexed access, held whole in registers until the

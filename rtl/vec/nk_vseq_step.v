@@ -194,6 +194,7 @@ module nk_vseq_step #(
           mask_index_o = ({2'd0, group_i} << per_word) + ({6'd0, part_i} << (per_word - 1'b1));
           last_o       = last_o && part_i;
           step_o       = part_i;
+          writes_o     = part_i;
           written_o    = part_i ? dst_o + 1'b1 : dst_o;
           read1_o      = part_i ? src1_o + 1'b1 : src1_o;
           read2_o      = src2_o + 1'b1;
