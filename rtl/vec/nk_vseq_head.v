@@ -135,6 +135,7 @@ module nk_vseq_head (
   reg in_dst;
   reg split;
   reg seed_split;
+  reg narrow_onto;
   reg [4:0] group_reg;
   reg [OFF_W-1:0] offset;
   reg [OFF_W-1:0] offset_groups;
@@ -393,6 +394,7 @@ module nk_vseq_head (
     // first step takes, and back before any later step reads it.
     seed_split = (head_cls_i == NK_VC_WRED) && (head_vstart_i == 0) && (head_vs1_i != head_vs2_i) &&
         (head_vs1_i != head_vd_i);
+    narrow_onto = head_cls_i == NK_VC_NARROW;
     conv_need_o = 1'b0;
     defer_need_o = 1'b0;
     conv_reg_o = 5'd0;
@@ -429,7 +431,7 @@ module nk_vseq_head (
         conv_reg_o = k[4:0];
         conv_to = src2_layout;
       end
-      if ((head_cls_i == NK_VC_NARROW) && in_dst && in_src2 && needs_conv(layout_q[k], dst_layout)) begin
+      if (narrow_onto && in_dst && in_src2 && needs_conv(layout_q[k], dst_layout)) begin
         defer_need_o = 1'b1;
       end
       if (split && needs_conv(layout_q[k], src2_layout)) begin

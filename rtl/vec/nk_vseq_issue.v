@@ -252,8 +252,8 @@ module nk_vseq_issue (
 
   assign head_ready_o = head_valid_i && (head_skip_i || (alloc_ok && !conv_need && !defer_want &&
       (!head_ahead_i || ahead_ok)));
-  assign conv_go      = head_real && alloc_ok && conv_need;
-  assign head_go      = head_ready_o && !head_skip_i;
+  assign conv_go = head_real && alloc_ok && conv_need;
+  assign head_go = head_ready_o && !head_skip_i;
   assign head_blocked_o = head_real && !alloc_ok && !conv_need && !defer_want && !defer_q &&
       (head_unit_i != NK_VU_LSU);
 
@@ -386,12 +386,16 @@ module nk_vseq_issue (
     end
   endfunction
 
-  assign ahead_ok = (head_unit_i == NK_VU_LSU) && !head_store_i && (head_mode_i != NK_VMODE_INDEX)
-      && !overlap(head_dst_lo, head_dst_hi, wait_dst_lo_q, wait_dst_hi_q)
-      && !overlap(head_dst_lo, head_dst_hi, wait_src1_lo_q, wait_src1_hi_q)
-      && !overlap(head_dst_lo, head_dst_hi, wait_src2_lo_q, wait_src2_hi_q)
-      && !(!wait_vm_q && (head_dst_lo == {PTR_W{1'b0}}))
-      && !(!head_vm_i && (wait_dst_lo_q == {PTR_W{1'b0}}) && (wait_dst_hi_q != {PTR_W{1'b0}}));
+  wire ahead_load = (head_unit_i == NK_VU_LSU) && !head_store_i && (head_mode_i != NK_VMODE_INDEX);
+  wire ahead_on_dst = overlap(head_dst_lo, head_dst_hi, wait_dst_lo_q, wait_dst_hi_q);
+  wire ahead_on_src1 = overlap(head_dst_lo, head_dst_hi, wait_src1_lo_q, wait_src1_hi_q);
+  wire ahead_on_src2 = overlap(head_dst_lo, head_dst_hi, wait_src2_lo_q, wait_src2_hi_q);
+  wire ahead_on_mask = !wait_vm_q && (head_dst_lo == {PTR_W{1'b0}});
+  wire ahead_mask_written = !head_vm_i && (wait_dst_lo_q == {PTR_W{1'b0}}) &&
+      (wait_dst_hi_q != {PTR_W{1'b0}});
+
+  assign ahead_ok = ahead_load && !ahead_on_dst && !ahead_on_src1 && !ahead_on_src2 &&
+      !ahead_on_mask && !ahead_mask_written;
 
   always @(posedge clk_i) begin
     if (head_blocked_o) begin
@@ -509,9 +513,9 @@ module nk_vseq_issue (
   reg [PORTS*(PTR_W+1)-1:0] gate_lo;
 
   always @(*) begin
-    gate_en   = {PORTS{1'b0}};
+    gate_en = {PORTS{1'b0}};
     gate_pick = {PORTS{1'b0}};
-    gate_lo   = {(PORTS * (PTR_W + 1)) {1'b0}};
+    gate_lo = {(PORTS * (PTR_W + 1)) {1'b0}};
     gate_en[NK_VU_ALU] = link_q && link_i_alive_q;
     gate_pick[NK_VU_ALU] = link_i_pick_q;
     gate_lo[NK_VU_ALU*(PTR_W+1)+:PTR_W+1] = {1'b0, link_base_q}
