@@ -234,11 +234,9 @@ module nk_vseq_issue (
   reg [SLOTS-1:0] issued_q;
   reg [SLOTS-1:0] tail_q;
 
-  // A narrowing onto the low part of its own source, written in part, is
-  // preceded by a deferred reshuffle of its destination group. The
-  // reshuffle converts each word once the narrowing has read it, and the
-  // narrowing writes each word once the reshuffle has converted it.
-
+  // An instruction that needs one register in two layouts is preceded by a
+  // deferred reshuffle of that register, linked to it through the issue
+  // gates below instead of the age order.
   wire defer_want = defer_need && !defer_q;
   wire [1:0] alloc_unit = (conv_need || defer_want) ? NK_VU_XL : head_unit_i;
   wire pair_free_lo = !valid_q[{alloc_unit, 1'b0}];
