@@ -1664,16 +1664,6 @@ cycle, and a micro-operation covers one element group, which is one 64-bit
 word in each lane. The load/store slots hand whole instructions to nk_vlsu,
 which moves one element group per cycle.
 
-Instructions leave the queue in order, with one exception. While the head
-waits for a slot of the ALU, MAC or cross-lane unit, the entry behind it is
-offered every other cycle, and a load that is neither indexed nor writes a
-register that the head reads or writes (nor v0 when the head is masked, nor
-reads v0 when the head writes it) takes a load/store slot ahead of the head.
-The two instructions share no register, so their order is free. Memory
-instructions still reach nk_vlsu in program order, because the head is not
-one. In the FIR kernel this lets the vle16.v of tap k + 1 start while the
-vwmacc.vx of tap k waits for a MAC slot.
-
 A micro-operation issues once no older instruction still has to write a word
 that it reads, or to read or write a word that it writes. A word is released
 when the lanes report done for the micro-operation that covers it, or when

@@ -282,19 +282,9 @@ module nk_vseq (
   reg [QUEUE_PTR_W-1:0] queue_head_q;
   reg [QUEUE_PTR_W-1:0] queue_tail_q;
 
-  // While the head waits for a slot of its unit, the entry behind it is
-  // offered every other cycle. A load that touches none of the head's
-  // registers is issued from there and marked, and the head pops it later
-  // without issuing it again.
-  reg queue_sel_q;
-  reg [QUEUE_DEPTH-1:0] queue_skip_q;
-  wire [QUEUE_PTR_W-1:0] queue_view = queue_head_q + {{(QUEUE_PTR_W - 1) {1'b0}}, queue_sel_q};
-  wire head_blocked;
-
-  wire head_valid = queue_sel_q ? (queue_count_q > 1) : (queue_count_q != 0);
+  wire head_valid = queue_count_q != 0;
   wire head_ready;
-  wire queue_pop = head_valid && head_ready && !queue_sel_q;
-  wire queue_ahead = head_valid && head_ready && queue_sel_q;
+  wire queue_pop = head_valid && head_ready;
   wire issue_idle;
 
   always @(posedge clk_i) begin
@@ -325,17 +315,7 @@ module nk_vseq (
       queue_vs1_vec <= {QUEUE_DEPTH{1'b0}};
       queue_ascalar <= {QUEUE_DEPTH{1'b0}};
       queue_store   <= {QUEUE_DEPTH{1'b0}};
-      queue_sel_q   <= 1'b0;
-      queue_skip_q  <= {QUEUE_DEPTH{1'b0}};
     end else begin
-      queue_sel_q <= !queue_sel_q && head_blocked && (queue_count_q > 1) &&
-          !queue_skip_q[queue_head_q+1'b1];
-      if (queue_ahead) begin
-        queue_skip_q[queue_view] <= 1'b1;
-      end
-      if (queue_pop) begin
-        queue_skip_q[queue_head_q] <= 1'b0;
-      end
       if (queue_push) begin
         queue_tail_q                <= queue_tail_q + 1'b1;
         queue_vm[queue_tail_q]      <= dec_vm;
@@ -359,27 +339,24 @@ module nk_vseq (
       .rst_ni        (rst_ni),
       .head_valid_i  (head_valid),
       .head_ready_o  (head_ready),
-      .head_skip_i   (queue_skip_q[queue_view]),
-      .head_ahead_i  (queue_sel_q),
-      .head_blocked_o(head_blocked),
-      .head_unit_i   (queue_unit[queue_view]),
-      .head_cls_i    (queue_cls[queue_view]),
-      .head_op_i     (queue_op[queue_view]),
-      .head_sew_i    (queue_sew[queue_view]),
-      .head_emul_i   (queue_emul[queue_view]),
-      .head_vd_i     (queue_vd[queue_view]),
-      .head_vs1_i    (queue_vs1[queue_view]),
-      .head_vs2_i    (queue_vs2[queue_view]),
-      .head_vm_i     (queue_vm[queue_view]),
-      .head_vs1_vec_i(queue_vs1_vec[queue_view]),
-      .head_ascalar_i(queue_ascalar[queue_view]),
-      .head_scalar_i (queue_scalar[queue_view]),
-      .head_ext_i    (queue_ext[queue_view]),
-      .head_vl_i     (queue_vl[queue_view]),
-      .head_vstart_i (queue_vstart[queue_view]),
-      .head_vxrm_i   (queue_vxrm[queue_view]),
-      .head_store_i  (queue_store[queue_view]),
-      .head_mode_i   (queue_mode[queue_view]),
+      .head_unit_i   (queue_unit[queue_head_q]),
+      .head_cls_i    (queue_cls[queue_head_q]),
+      .head_op_i     (queue_op[queue_head_q]),
+      .head_sew_i    (queue_sew[queue_head_q]),
+      .head_emul_i   (queue_emul[queue_head_q]),
+      .head_vd_i     (queue_vd[queue_head_q]),
+      .head_vs1_i    (queue_vs1[queue_head_q]),
+      .head_vs2_i    (queue_vs2[queue_head_q]),
+      .head_vm_i     (queue_vm[queue_head_q]),
+      .head_vs1_vec_i(queue_vs1_vec[queue_head_q]),
+      .head_ascalar_i(queue_ascalar[queue_head_q]),
+      .head_scalar_i (queue_scalar[queue_head_q]),
+      .head_ext_i    (queue_ext[queue_head_q]),
+      .head_vl_i     (queue_vl[queue_head_q]),
+      .head_vstart_i (queue_vstart[queue_head_q]),
+      .head_vxrm_i   (queue_vxrm[queue_head_q]),
+      .head_store_i  (queue_store[queue_head_q]),
+      .head_mode_i   (queue_mode[queue_head_q]),
       .idle_o        (issue_idle),
       .sr_valid_o    (vr_valid_o),
       .sr_rd_o       (vr_rd_o),

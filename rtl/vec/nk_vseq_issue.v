@@ -7,9 +7,6 @@ module nk_vseq_issue (
     rst_ni,
     head_valid_i,
     head_ready_o,
-    head_skip_i,
-    head_ahead_i,
-    head_blocked_o,
     head_unit_i,
     head_cls_i,
     head_op_i,
@@ -75,9 +72,6 @@ module nk_vseq_issue (
   input wire rst_ni;
   input wire head_valid_i;
   output wire head_ready_o;
-  input wire head_skip_i;
-  input wire head_ahead_i;
-  output wire head_blocked_o;
   input wire [1:0] head_unit_i;
   input wire [3:0] head_cls_i;
   input wire [6:0] head_op_i;
@@ -244,16 +238,11 @@ module nk_vseq_issue (
   wire alloc_pick = !pair_free_lo;
   wire [SL_W-1:0] alloc_slot = {alloc_unit, alloc_pick};
   wire alloc_ok = (pair_free_lo || pair_free_hi) && !((alloc_unit == NK_VU_LSU) && lx_valid_o);
-  wire head_real = head_valid_i && !head_skip_i && !head_ahead_i;
-  wire defer_go = head_real && alloc_ok && !conv_need && defer_want && !link_q && !link_i_alive_q;
-  wire ahead_ok;
+  wire defer_go = head_valid_i && alloc_ok && !conv_need && defer_want && !link_q && !link_i_alive_q;
 
-  assign head_ready_o = head_valid_i && (head_skip_i || (alloc_ok && !conv_need && !defer_want &&
-      (!head_ahead_i || ahead_ok)));
-  assign conv_go = head_real && alloc_ok && conv_need;
-  assign head_go = head_ready_o && !head_skip_i;
-  assign head_blocked_o = head_real && !alloc_ok && !conv_need && !defer_want && !defer_q &&
-      (head_unit_i != NK_VU_LSU);
+  assign head_ready_o = head_valid_i && alloc_ok && !conv_need && !defer_want;
+  assign conv_go      = head_valid_i && alloc_ok && conv_need;
+  assign head_go      = head_ready_o;
 
   wire alloc = conv_go || defer_go || head_go;
   wire head_reduces = (head_cls_i == NK_VC_RED) || (head_cls_i == NK_VC_WRED);
@@ -356,54 +345,6 @@ module nk_vseq_issue (
       new_src1_hi = head_whole ? head_src2_hi : head_reduces ? head_src1_lo + 7'd1 : head_src1_hi;
       new_src2_lo = head_src2_lo;
       new_src2_hi = head_src2_hi;
-    end
-  end
-
-  // ==========================================================================
-  // Load issued ahead of a waiting head
-  // ==========================================================================
-
-  // The waiting head's registers are kept from the cycle it was last
-  // offered. The load ahead of it may not write any of them, nor v0 when
-  // the head is masked, nor read v0 when the head writes it.
-  reg [PTR_W-1:0] wait_dst_lo_q;
-  reg [PTR_W-1:0] wait_dst_hi_q;
-  reg [PTR_W-1:0] wait_src1_lo_q;
-  reg [PTR_W-1:0] wait_src1_hi_q;
-  reg [PTR_W-1:0] wait_src2_lo_q;
-  reg [PTR_W-1:0] wait_src2_hi_q;
-  reg wait_vm_q;
-
-  function automatic overlap;
-    input [PTR_W-1:0] a_lo;
-    input [PTR_W-1:0] a_hi;
-    input [PTR_W-1:0] b_lo;
-    input [PTR_W-1:0] b_hi;
-    begin
-      overlap = (a_lo < b_hi) && (b_lo < a_hi);
-    end
-  endfunction
-
-  wire ahead_load = (head_unit_i == NK_VU_LSU) && !head_store_i && (head_mode_i != NK_VMODE_INDEX);
-  wire ahead_on_dst = overlap(head_dst_lo, head_dst_hi, wait_dst_lo_q, wait_dst_hi_q);
-  wire ahead_on_src1 = overlap(head_dst_lo, head_dst_hi, wait_src1_lo_q, wait_src1_hi_q);
-  wire ahead_on_src2 = overlap(head_dst_lo, head_dst_hi, wait_src2_lo_q, wait_src2_hi_q);
-  wire ahead_on_mask = !wait_vm_q && (head_dst_lo == {PTR_W{1'b0}});
-  wire ahead_mask_written = !head_vm_i && (wait_dst_lo_q == {PTR_W{1'b0}}) &&
-      (wait_dst_hi_q != {PTR_W{1'b0}});
-
-  assign ahead_ok = ahead_load && !ahead_on_dst && !ahead_on_src1 && !ahead_on_src2 &&
-      !ahead_on_mask && !ahead_mask_written;
-
-  always @(posedge clk_i) begin
-    if (head_blocked_o) begin
-      wait_dst_lo_q  <= new_dst_lo;
-      wait_dst_hi_q  <= new_dst_hi;
-      wait_src1_lo_q <= new_src1_lo;
-      wait_src1_hi_q <= new_src1_hi;
-      wait_src2_lo_q <= new_src2_lo;
-      wait_src2_hi_q <= new_src2_hi;
-      wait_vm_q      <= head_vm_i;
     end
   end
 
