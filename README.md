@@ -175,14 +175,26 @@ The following are not built, not measured, or built and failing.
 - The FIR kernel reaches 66.4% of the 256-MAC peak (`make lhm-fir`, target
   80%), and the monitor at its shortest interval costs 4.53% of it (target
   at most 1%). Both were measured on a build without the bound fence
-  checker.
+  checker. A block takes about 380 cycles against the 256 of the MAC limit.
+  About 80 of them are spent by the first scalar load of the next block
+  waiting for the block's vector store, because a scalar load waits for
+  every pending vector store whatever its address (interface Section 10.4).
+  In the second half of a block the taps take 9 to 12 cycles instead of 8,
+  because each vle16.v reuses the source register of the vwmacc.vx two taps
+  back and must wait for its reads before its own latency starts.
 - nk_lhm does not fence a lane whose nominal retest is aborted in the same
   visit (it is logged as an unconfirmed fail), skips a lane that is never
   idle with only a count, and does not check that the repository's patterns
   match PAT_COUNT.
-- An instruction whose destination overlaps a source recorded at another EEW
-  (for example `vnsrl.wi v12, v12, 1` with v12 at EEW 32 and vl below VLMAX)
-  leaves its undisturbed elements in the old layout (DR-18).
+- Legal overlaps that need one VRF word in two layouts within one
+  micro-operation are not converted (DR-18, interface Section 10.8): a
+  widening whose source lies in the top of its destination group, with
+  undisturbed elements in its last group; a mask result written onto its own
+  source group; vwredsum whose vs1 equals vs2 or whose vd lies in its vs2
+  group; and a masked instruction that also reads v0 as data while v0 is
+  recorded at an element width. No program exercises them yet. A narrowing
+  onto its own source and the vwredsum seed inside its vs2 group are
+  converted by a deferred reshuffle.
 - nk_vlsu ignores the tile port's fault answer and relies on its own element
   check, which a bound assertion watches.
 - A partition commit holds instruction refills and invalidates the
