@@ -176,9 +176,10 @@ The following are not built, not measured, or built and failing.
   80%), and the monitor at its shortest interval costs 4.53% of it (target
   at most 1%). Both were measured on a build without the bound fence
   checker. In the commit log of `make fir` a block takes 382 cycles against
-  the 256 of the MAC limit, and about 80 of them are spent by the first scalar load of the next block
-  waiting for the block's vector store, because a scalar load waits for
-  every pending vector store whatever its address (interface Section 10.4).
+  the 256 of the MAC limit. About 80 of them are spent by the first scalar
+  load of the next block waiting for the block's vector store, because a
+  scalar load waits for every pending vector store whatever its address
+  (interface Section 10.4).
   In the second half of a block the taps take 9 to 12 cycles instead of 8,
   because each vle16.v reuses the source register of the vwmacc.vx two taps
   back and must wait for its reads before its own latency starts.
