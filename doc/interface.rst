@@ -1712,8 +1712,9 @@ cross-lane port just before the instruction, converts one word at a time,
 and is linked to the instruction instead of being ordered by age: the
 reshuffle converts a word only after the instruction has released it, and
 the instruction uses the word in the new layout only after the reshuffle
-has written it. The two cases are listed in the following table, where f
-is the first element group of the instruction.
+has written it. The two cases are listed in the following table, where w
+counts the words of the converted group from 0 and f is the first element
+group of the instruction.
 
 =============================  ==============================================  ===========================================
 Instruction                    Reshuffle converts                              Word w is converted after
@@ -1736,10 +1737,10 @@ writes it. Every destination word of the narrowing therefore waits for its
 conversion, which adds the cross-lane latency to the first group. Only one
 link is open at a time, and the queue head waits while it is.
 
-Some overlaps that RVV 1.0 allows need one word in two layouts within one
-micro-operation, and they are not converted. The undisturbed elements of
-those words keep the old layout, and the vs1 seed is read in the vs2 layout.
-The cases are listed in the following table.
+The overlaps that RVV 1.0 allows and nk_vseq does not convert are listed in
+the following table. Most of them would need one word in two layouts within
+one micro-operation. The undisturbed elements of those words keep the old
+layout, and the vs1 seed is read in the vs2 layout.
 
 =========================================  =================================================================
 Instruction                                Word read in one layout and written or read in another
@@ -1749,9 +1750,9 @@ in the top of its destination group        writes the same word, when that group
 Compare or other mask result onto the low  The first micro-operation of a mask word reads the old mask word
 part of its source group                   and the source group held in the same word
 vwredsum whose vs1 equals vs2, or with     The first step reads vs1 as the seed and the same word as a source
-vstart above 0                             group, or the reshuffle could not follow it
-vwredsum whose vd lies in its vs2 group    The final step merges the sum into vd word 0, which stays in the
-                                           vs2 layout
+vstart above 0                             group (with vstart above 0 the seed step is not known to come first)
+vwredsum whose vd lies in its vs2 group    The final step on the cross-lane port merges the sum into vd word 0,
+                                           which stays in the vs2 layout, because that step is not linked
 Masked instruction that also reads v0 as   The lanes form the enables from v0 and read v0 as data within the
 data, with v0 at another layout            same micro-operation, so v0 keeps its data layout
 =========================================  =================================================================
