@@ -219,8 +219,11 @@ following table. Each held for the plan as written.
        because they need a spare word that the VRF does not have; they are
        listed as known issues.
      - The program vec_narrow_overlap (this case, a masked vnsrl at SEW 32
-       and a vnclip onto its own source) on the cluster (make test-top).
-       The widening and mask-result overlaps have no test yet.
+       and a vnclip onto its own source) runs on the model and on the
+       cluster (make test-top). It failed on the cluster before the deferred
+       reshuffle was added and has not been run there since, so it stays a
+       known issue until it passes. The widening and mask-result overlaps
+       have no test yet.
    * - DR-19
      - High
      - A vector store whose check passed under the old table waits in the queue
