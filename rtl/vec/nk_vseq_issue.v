@@ -122,7 +122,19 @@ module nk_vseq_issue (
   // EEW record and head decode
   // ==========================================================================
 
+  reg defer_q;
+  reg link_q;
+  reg link_i_alive_q;
+  reg link_r_pick_q;
+
+  wire [SL_W-1:0] link_r_id = {NK_VU_XL, link_r_pick_q};
+  wire [SLOTS-1:0] link_r_slot = {{(SLOTS - 1) {1'b0}}, 1'b1} << link_r_id;
+
   wire conv_need;
+  wire defer_need;
+  wire [4:0] defer_reg;
+  wire [3:0] defer_regs;
+  wire defer_reads;
   wire [4:0] conv_reg;
   wire [1:0] conv_to;
   wire conv_to_mask;
@@ -172,7 +184,12 @@ module nk_vseq_issue (
       .head_mode_i     (head_mode_i),
       .head_go_i       (head_go),
       .conv_go_i       (conv_go),
+      .deferred_i      (defer_q),
       .conv_need_o     (conv_need),
+      .defer_need_o    (defer_need),
+      .defer_reg_o     (defer_reg),
+      .defer_regs_o    (defer_regs),
+      .defer_reads_o   (defer_reads),
       .conv_reg_o      (conv_reg),
       .conv_to_sew_o   (conv_to),
       .conv_to_mask_o  (conv_to_mask),
@@ -211,18 +228,23 @@ module nk_vseq_issue (
   reg [SLOTS-1:0] issued_q;
   reg [SLOTS-1:0] tail_q;
 
-  wire [1:0] alloc_unit = conv_need ? NK_VU_XL : head_unit_i;
+  // An instruction that needs one register in two layouts is preceded by a
+  // deferred reshuffle of that register, linked to it through the issue
+  // gates below instead of the age order.
+  wire defer_want = defer_need && !defer_q;
+  wire [1:0] alloc_unit = (conv_need || defer_want) ? NK_VU_XL : head_unit_i;
   wire pair_free_lo = !valid_q[{alloc_unit, 1'b0}];
   wire pair_free_hi = !valid_q[{alloc_unit, 1'b1}];
   wire alloc_pick = !pair_free_lo;
   wire [SL_W-1:0] alloc_slot = {alloc_unit, alloc_pick};
   wire alloc_ok = (pair_free_lo || pair_free_hi) && !((alloc_unit == NK_VU_LSU) && lx_valid_o);
+  wire defer_go = head_valid_i && alloc_ok && !conv_need && defer_want && !link_q && !link_i_alive_q;
 
-  assign head_ready_o = head_valid_i && alloc_ok && !conv_need;
+  assign head_ready_o = head_valid_i && alloc_ok && !conv_need && !defer_want;
   assign conv_go      = head_valid_i && alloc_ok && conv_need;
   assign head_go      = head_ready_o;
 
-  wire alloc = conv_go || head_go;
+  wire alloc = conv_go || defer_go || head_go;
   wire head_reduces = (head_cls_i == NK_VC_RED) || (head_cls_i == NK_VC_WRED);
 
   // ---------------------------------------------------------------- payload of the new slot
@@ -257,7 +279,7 @@ module nk_vseq_issue (
   wire head_whole = head_cls_i == NK_VC_WHOLE;
 
   always @(*) begin
-    if (conv_need) begin
+    if (conv_need || defer_want) begin
       new_cls         = NK_VC_RESHUF;
       new_op          = {2'b00, NK_XL_RESHUF};
       new_sew         = conv_from;
@@ -281,8 +303,21 @@ module nk_vseq_issue (
       new_dst_hi      = {1'b0, conv_reg, 1'b0} + 7'd2;
       new_src1_lo     = {PTR_W{1'b0}};
       new_src1_hi     = {PTR_W{1'b0}};
-      new_src2_lo     = new_dst_lo;
-      new_src2_hi     = new_dst_hi;
+      if (!conv_need) begin
+        new_sew       = head_sew_i + 1'b1;
+        new_sew_to    = head_sew_i;
+        new_vd        = defer_reg;
+        new_vs1       = defer_reg;
+        new_vs2       = defer_reg;
+        new_mask_from = 1'b0;
+        new_mask_to   = 1'b0;
+        new_group_end = {defer_regs, 1'b0};
+        new_src_words = {defer_regs, 1'b0};
+        new_dst_lo    = {1'b0, defer_reg, 1'b0};
+        new_dst_hi    = {1'b0, defer_reg, 1'b0} + {2'd0, defer_regs, 1'b0};
+      end
+      new_src2_lo = new_dst_lo;
+      new_src2_hi = new_dst_hi;
     end else begin
       new_cls = head_cls_i;
       new_op = head_op_i;
@@ -362,6 +397,7 @@ module nk_vseq_issue (
       .alloc_i        (alloc),
       .alloc_slot_i   (alloc_slot),
       .alloc_v0_i     (head_go && !head_vm_i),
+      .alloc_hide_i   ((head_go && defer_q) ? link_r_slot : {SLOTS{1'b0}}),
       .alloc_dst_lo_i (new_dst_lo),
       .alloc_dst_hi_i (new_dst_hi),
       .alloc_src1_lo_i(new_src1_lo),
@@ -387,6 +423,94 @@ module nk_vseq_issue (
       .write_block_o  (write_block),
       .mem_avail_o    (mem_avail)
   );
+
+  // ==========================================================================
+  // Deferred reshuffle link
+  // ==========================================================================
+
+  // The narrowing's micro-operation m reads source word 2 x first group + m
+  // of its group, and its destination word g is read and written by the
+  // micro-operation of group g, part 1.
+  reg link_i_pick_q;
+  reg link_i_on_q;
+  reg [PTR_W-1:0] link_base_q;
+  reg [PTR_W-1:0] link_end_q;
+  reg link_reads_q;
+  reg [GROUPS_W:0] link_first2_q;
+  reg [GROUPS_W:0] link_i_done_q;
+  reg [GROUPS_W-1:0] link_r_done_q;
+
+  wire [SL_W-1:0] link_i_id = {NK_VU_ALU, link_i_pick_q};
+  wire link_i_step = link_i_alive_q && done[NK_VU_ALU] &&
+      (done_slot[NK_VU_ALU*SL_W+:SL_W] == link_i_id);
+  wire link_r_step = link_q && done[NK_VU_XL] && (done_slot[NK_VU_XL*SL_W+:SL_W] == link_r_id);
+  wire [PTR_W:0] link_i_limit = {1'b0, link_base_q} + {{(PTR_W - GROUPS_W) {1'b0}}, link_first2_q}
+                              + {{(PTR_W - GROUPS_W) {1'b0}}, link_i_done_q};
+
+  reg [PORTS-1:0] gate_en;
+  reg [PORTS-1:0] gate_pick;
+  reg [PORTS*(PTR_W+1)-1:0] gate_lo;
+
+  always @(*) begin
+    gate_en = {PORTS{1'b0}};
+    gate_pick = {PORTS{1'b0}};
+    gate_lo = {(PORTS * (PTR_W + 1)) {1'b0}};
+    gate_en[NK_VU_ALU] = link_q && link_i_alive_q;
+    gate_pick[NK_VU_ALU] = link_i_pick_q;
+    gate_lo[NK_VU_ALU*(PTR_W+1)+:PTR_W+1] = {1'b0, link_base_q}
+                                           + {{(PTR_W - GROUPS_W + 1) {1'b0}}, link_r_done_q};
+    gate_en[NK_VU_XL] = link_q && (!link_i_on_q || link_i_alive_q);
+    gate_pick[NK_VU_XL] = link_r_pick_q;
+    gate_lo[NK_VU_XL*(PTR_W+1)+:PTR_W+1] = link_i_on_q ? link_i_limit : {1'b0, link_base_q};
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin : link_state
+    if (!rst_ni) begin
+      defer_q        <= 1'b0;
+      link_q         <= 1'b0;
+      link_r_pick_q  <= 1'b0;
+      link_i_pick_q  <= 1'b0;
+      link_i_on_q    <= 1'b0;
+      link_i_alive_q <= 1'b0;
+      link_base_q    <= {PTR_W{1'b0}};
+      link_end_q     <= {PTR_W{1'b0}};
+      link_reads_q   <= 1'b0;
+      link_first2_q  <= {(GROUPS_W + 1) {1'b0}};
+      link_i_done_q  <= {(GROUPS_W + 1) {1'b0}};
+      link_r_done_q  <= {GROUPS_W{1'b0}};
+    end else begin
+      if (link_i_step) begin
+        link_i_done_q <= link_i_done_q + 1'b1;
+      end
+      if (link_r_step) begin
+        link_r_done_q <= link_r_done_q + 1'b1;
+      end
+      if (link_i_alive_q && !valid_q[link_i_id]) begin
+        link_i_alive_q <= 1'b0;
+      end
+      if (link_q && !valid_q[link_r_id] && !defer_q) begin
+        link_q <= 1'b0;
+      end
+      if (defer_go) begin
+        defer_q       <= 1'b1;
+        link_q        <= 1'b1;
+        link_r_pick_q <= alloc_pick;
+        link_i_on_q   <= 1'b0;
+        link_base_q   <= new_dst_lo;
+        link_end_q    <= new_dst_hi;
+        link_reads_q  <= defer_reads;
+        link_i_done_q <= {(GROUPS_W + 1) {1'b0}};
+        link_r_done_q <= {GROUPS_W{1'b0}};
+      end
+      if (head_go && defer_q) begin
+        defer_q        <= 1'b0;
+        link_i_on_q    <= 1'b1;
+        link_i_alive_q <= 1'b1;
+        link_i_pick_q  <= alloc_pick;
+        link_first2_q  <= link_reads_q ? {(GROUPS_W + 1) {1'b0}} : {head_group_first, 1'b0};
+      end
+    end
+  end
 
   // ==========================================================================
   // Issue ports
@@ -488,6 +612,11 @@ module nk_vseq_issue (
           .read_block_i        (read_block[port*WORDS+:WORDS]),
           .write_block_i       (write_block[port*WORDS+:WORDS]),
           .scalar_hold_i       (sr_valid_o || sr_busy_q),
+          .gate_en_i           (gate_en[port]),
+          .gate_pick_i         (gate_pick[port]),
+          .gate_reads_i        ((port == NK_VU_ALU) && link_reads_q),
+          .gate_lo_i           (gate_lo[port*(PTR_W+1)+:PTR_W+1]),
+          .gate_hi_i           ({1'b0, link_end_q}),
           .tail_go_i           ((port == 2) && tail_go),
           .tail_slot_i         (tail_slot),
           .tail_uop_i          (port_tail_uop),
