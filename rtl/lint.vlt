@@ -19,11 +19,6 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/top/nk_tile.v"
 // asynchronous reset of everything it feeds, as in every reset synchronizer.
 lint_off -rule SYNCASYNCNET -file "*rtl/common/nk_rst_sync.v"
 
-// A blocked local or remote vector request cannot occur while the element
-// check is correct; a bound assertion checks that it never does.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/vec/nk_vlsu.v" -match "*vlreq_fault_i*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/vec/nk_vlsu.v" -match "*vrreq_fault_i*"
-
 // Local vector port addresses are 8-byte aligned, so the tile port reads no
 // byte offset of them.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/smem/nk_smem_tport.v" -match "*vlreq_addr_i*"

@@ -286,6 +286,21 @@ module nk_vlsu (
   wire [1:0] prep_eew;
   wire [NK_PADDR_W-1:0] prep_base;
   wire [ADDR_X_W-1:0] prep_step;
+  wire prep_wild;
+  wire ext_res_valid;
+  wire ext_res_fault;
+  wire [3:0] ext_res_cause;
+  wire [NK_PADDR_W-1:0] ext_res_tval;
+  wire [NK_VSTART_W-1:0] ext_res_elem;
+  wire el_rep_valid;
+  wire el_rep_fault;
+  wire [3:0] el_rep_cause;
+  wire [NK_PADDR_W-1:0] el_rep_tval;
+  wire [NK_VSTART_W-1:0] el_rep_elem;
+  wire el_range_valid;
+  wire [NK_PADDR_W-1:0] el_range_lo;
+  wire [NK_PADDR_W-1:0] el_range_hi;
+  wire queue_busy;
   wire [BOFF_W-1:0] prep_lob;
   wire [BOFF_W-1:0] prep_hib;
   wire [GROUPS_W-1:0] prep_g0;
@@ -325,7 +340,7 @@ module nk_vlsu (
       .vm_st_pending_o  (vm_st_pending_o),
       .vm_ld_lo_o       (vm_ld_lo_o),
       .vm_ld_hi_o       (vm_ld_hi_o),
-      .busy_o           (vm_busy_o),
+      .busy_o           (queue_busy),
       .ext_start_i      (el_ck_start),
       .ext_store_i      (el_ck_store),
       .ext_eew_i        (el_ck_eew),
@@ -333,6 +348,19 @@ module nk_vlsu (
       .ext_end_i        (el_ck_end),
       .ext_addr_i       (el_ck_addr),
       .ext_elem_i       (el_ck_elem),
+      .ext_res_valid_o  (ext_res_valid),
+      .ext_res_fault_o  (ext_res_fault),
+      .ext_res_cause_o  (ext_res_cause),
+      .ext_res_tval_o   (ext_res_tval),
+      .ext_res_elem_o   (ext_res_elem),
+      .rep_valid_i      (el_rep_valid),
+      .rep_fault_i      (el_rep_fault),
+      .rep_cause_i      (el_rep_cause),
+      .rep_tval_i       (el_rep_tval),
+      .rep_elem_i       (el_rep_elem),
+      .range_valid_i    (el_range_valid),
+      .range_lo_i       (el_range_lo),
+      .range_hi_i       (el_range_hi),
       .check_idle_o     (check_idle),
       .prep_valid_o     (prep_valid),
       .prep_take_i      (lx_take),
@@ -346,6 +374,7 @@ module nk_vlsu (
       .prep_base_o      (prep_base),
       .prep_base_high_o (prep_base_high),
       .prep_step_o      (prep_step),
+      .prep_wild_o      (prep_wild),
       .prep_lob_o       (prep_lob),
       .prep_hib_o       (prep_hib),
       .prep_g0_o        (prep_g0),
@@ -402,7 +431,9 @@ module nk_vlsu (
   wire [NK_BLOCK_W-1:0] el_req_wdata;
   wire [NK_VLSU_ID_W-1:0] el_req_id;
   wire el_push;
-  wire [3:0] en_group = (gen_stride_q && (!gen_store_q || gen_index_q)) ? el_group : gen_g_q[3:0];
+  wire el_checking;
+  wire [3:0] en_group = (gen_stride_q && (!gen_store_q || gen_index_q || el_checking)) ? el_group
+                                                                                    : gen_g_q[3:0];
   wire [GROUP_BYTES-1:0] gen_en = group_enables(
       en_group[3:0],
       xs_eew_q[gen_slot_q],
@@ -435,6 +466,7 @@ module nk_vlsu (
   // handshake to keep their order.
   reg lr_full_q;
   reg lr_store_q;
+  reg lr_elem_q;
   reg lr_slot_q;
   reg [NK_PADDR_W-1:0] lr_addr_q;
   reg [3:0] lr_count_q;
@@ -454,11 +486,25 @@ module nk_vlsu (
 
   wire lr_leave = lr_full_q && ((lr_count_q == 4'd0) || vlreq_ready_i);
   wire lr_free = !lr_full_q || lr_leave;
+  wire lr_group_read = lr_full_q && !lr_store_q && !lr_elem_q;
+
+  // The register also carries the single-word requests of the element
+  // engine, whose answer is the port's handshake and whose read data is
+  // taken by the engine itself.
+  wire el_loc_valid;
+  wire [NK_PADDR_W-1:0] el_loc_addr;
+  wire [NK_WORD_BYTES-1:0] el_loc_mask;
+  wire [NK_WORD_W-1:0] el_loc_wdata;
+  wire el_loc_go;
+  wire el_ans_local = vlreq_valid_o && vlreq_ready_i && lr_elem_q;
+  wire el_ans_remote;
+  wire el_ans_valid = el_ans_local || el_ans_remote;
+  wire el_ans_fault = el_ans_local ? vlreq_fault_i : vrreq_fault_i;
 
   // load groups in the response pipeline and the lane write FIFO
   wire ld_stage1_valid;
   wire [WF_W:0] ld_pending;
-  wire wf_room = ({1'b0, ld_pending} + {{WF_W{1'b0}}, lr_full_q && !lr_store_q}) < WF_DEPTH;
+  wire wf_room = ({1'b0, ld_pending} + {{WF_W{1'b0}}, lr_group_read}) < WF_DEPTH;
 
   // ==========================================================================
   // Remote engine
@@ -483,6 +529,7 @@ module nk_vlsu (
   wire st_wants_lr;
   wire ld_local_go = load_ok && gen_local_q && lr_free && !st_wants_lr;
   wire ld_remote_go = load_ok && !gen_local_q && gat_ready && !lr_full_q && !ld_stage1_valid;
+  assign el_loc_go = el_loc_valid && lr_free && !st_wants_lr && !ld_local_go;
   wire st_go_rd;
   wire gen_step = ld_local_go || ld_remote_go || st_go_rd;
 
@@ -505,7 +552,8 @@ module nk_vlsu (
   wire el_rd_valid;
   wire el_rd_index;
   wire [NK_VRF_ADDR_W-1:0] el_rd_addr;
-  wire gen_st_rd = gen_more && gen_store_q && !gen_index_q && mask_ready_q && gen_avail && tf_room;
+  wire gen_st_rd = gen_more && gen_store_q && !gen_index_q && !el_checking && mask_ready_q && gen_avail
+                && tf_room;
   wire el_rd_go = el_rd_valid && !gen_mask_rd && tf_room;
   assign st_go_rd = gen_st_rd && ls_rd_ready_i && !gen_mask_rd;
   wire mask_go = gen_mask_rd && tf_room && ls_rd_ready_i;
@@ -609,7 +657,7 @@ module nk_vlsu (
   nk_vlsu_load u_load (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .local_i       (lr_leave && !lr_store_q),
+      .local_i       (lr_leave && !lr_store_q && !lr_elem_q),
       .local_slot_i  (lr_slot_q),
       .local_group_i (lr_g_q),
       .local_en_i    (lr_en_q),
@@ -661,7 +709,7 @@ module nk_vlsu (
   wire [GROUPS_W-1:0] old_prog = xs_g0_q[xs_old_q] + xs_cnt_q[xs_old_q];
   wire old_all = old_prog >= xs_gend_q[xs_old_q];
   wire st_quiet = st_stages_quiet && !(lr_full_q && lr_store_q) && rs_idle && !el_busy;
-  wire old_gen_done = !(gen_active_q && (gen_slot_q == xs_old_q));
+  wire old_gen_done = !(gen_active_q && (gen_slot_q == xs_old_q)) && !(el_busy && (gen_slot_q == xs_old_q));
   wire old_done = xs_valid_q[xs_old_q] && old_gen_done && old_all
                && (!xs_store_q[xs_old_q] || (st_quiet && xs_flushed_q[xs_old_q]));
 
@@ -686,12 +734,19 @@ module nk_vlsu (
     rl_start = lx_take && !prep_store && !prep_local && !prep_stride;
   end
 
+  wire read_ahead = prep_valid && !prep_store && !prep_local && !prep_stride
+                 && ((xs_valid_q & xs_store_q) == 2'b00) && !el_busy;
+
   nk_vlsu_remote u_remote (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .ld_start_i   (rl_start),
       .ld_blk_lo_i  (prep_blk_lo),
       .ld_blocks_i  (prep_empty ? {REL_W{1'b0}} : prep_blk_n),
+      .pf_valid_i   (read_ahead),
+      .pf_blk_lo_i  (prep_blk_lo),
+      .pf_blocks_i  (prep_empty ? {REL_W{1'b0}} : prep_blk_n),
+      .el_active_i  (el_busy),
       .gat_valid_i  (gen_more && !gen_store_q && !gen_local_q),
       .gat_word_i   (gen_wg),
       .gat_ready_o  (gat_ready),
@@ -705,6 +760,7 @@ module nk_vlsu (
       .el_mask_i    (el_req_mask),
       .el_wdata_i   (el_req_wdata),
       .el_id_i      (el_req_id),
+      .el_answer_o  (el_ans_remote),
       .st_valid_i   (rs_valid),
       .st_last_i    (rs_last),
       .st_ready_o   (rs_ready),
@@ -720,6 +776,7 @@ module nk_vlsu (
       .vrreq_mask_o (vrreq_mask_o),
       .vrreq_wdata_o(vrreq_wdata_o),
       .vrreq_id_o   (vrreq_id_o),
+      .vrreq_fault_i(vrreq_fault_i),
       .vrrsp_valid_i(vrrsp_valid_i),
       .vrrsp_id_i   (vrrsp_id_i),
       .vrrsp_store_i(vrrsp_store_i),
@@ -733,10 +790,10 @@ module nk_vlsu (
   // Strided accesses
   // ==========================================================================
 
-  // The element engine runs one strided access at a time, and no other
-  // access starts while it is busy. Its load groups enter the response
-  // pipeline only when no other load group is in flight, so groups are
-  // written in order.
+  // The element engine runs one strided or indexed access at a time, and no
+  // other access starts while it is busy. Its load groups enter the
+  // response pipeline only when no other load group is in flight, so groups
+  // are written in order.
 
   wire el_push_ok = !(lr_full_q && !lr_store_q) && !ld_stage1_valid && wf_room;
   assign el_push = el_ld_valid && el_push_ok;
@@ -744,11 +801,13 @@ module nk_vlsu (
   nk_vlsu_elem u_elem (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .tile_id_i     (tile_id_i),
       .start_i       (lx_take && prep_stride),
       .store_i       (prep_store),
       .eew_i         (prep_eew),
       .base_i        (prep_base),
       .stride_i      (prep_step),
+      .wild_i        (prep_wild),
       .index_i       (prep_index),
       .index_eew_i   (prep_index_eew),
       .index_vreg_i  (prep_index_vreg),
@@ -759,7 +818,9 @@ module nk_vlsu (
       .gend_i        (prep_gend),
       .mask_ready_i  (mask_ready_q),
       .avail_i       (lx_avail_i[gen_slot_q*GROUPS_W+:GROUPS_W]),
+      .other_busy_i  (xs_valid_q[!gen_slot_q]),
       .busy_o        (el_busy),
+      .checking_o    (el_checking),
       .rd_valid_o    (el_rd_valid),
       .rd_ready_i    (ls_rd_ready_i && !gen_mask_rd && tf_room),
       .rd_index_o    (el_rd_index),
@@ -772,9 +833,11 @@ module nk_vlsu (
       .ck_end_o      (el_ck_end),
       .ck_addr_o     (el_ck_addr),
       .ck_elem_o     (el_ck_elem),
-      .ck_res_valid_i(vm_chk_valid_o),
-      .ck_res_fault_i(vm_chk_fault_o),
-      .ck_res_elem_i (vm_chk_elem_o),
+      .ck_res_valid_i(ext_res_valid),
+      .ck_res_fault_i(ext_res_fault),
+      .ck_res_cause_i(ext_res_cause),
+      .ck_res_tval_i (ext_res_tval),
+      .ck_res_elem_i (ext_res_elem),
       .index_eew_o   (el_index_eew),
       .group_o       (el_group),
       .group_en_i    (gen_en),
@@ -798,10 +861,28 @@ module nk_vlsu (
       .req_mask_o    (el_req_mask),
       .req_wdata_o   (el_req_wdata),
       .req_id_o      (el_req_id),
+      .loc_valid_o   (el_loc_valid),
+      .loc_ready_i   (el_loc_go),
+      .loc_addr_o    (el_loc_addr),
+      .loc_mask_o    (el_loc_mask),
+      .loc_wdata_o   (el_loc_wdata),
+      .ans_valid_i   (el_ans_valid),
+      .ans_fault_i   (el_ans_fault),
+      .lrsp_data_i   (vlrsp_data_i[NK_WORD_W-1:0]),
       .rsp_valid_i   (vrrsp_valid_i && !vrrsp_store_i),
       .rsp_id_i      (vrrsp_id_i),
-      .rsp_data_i    (vrrsp_data_i)
+      .rsp_data_i    (vrrsp_data_i),
+      .rep_valid_o   (el_rep_valid),
+      .rep_fault_o   (el_rep_fault),
+      .rep_cause_o   (el_rep_cause),
+      .rep_tval_o    (el_rep_tval),
+      .rep_elem_o    (el_rep_elem),
+      .range_valid_o (el_range_valid),
+      .range_lo_o    (el_range_lo),
+      .range_hi_o    (el_range_hi)
   );
+
+  assign vm_busy_o = queue_busy || el_busy;
 
   // ==========================================================================
   // Control state
@@ -833,6 +914,7 @@ module nk_vlsu (
       mask_ready_q  <= 1'b0;
       lr_full_q     <= 1'b0;
       lr_store_q    <= 1'b0;
+      lr_elem_q     <= 1'b0;
       lr_count_q    <= 4'd0;
       tf_rd_q       <= {TF_W{1'b0}};
       tf_wr_q       <= {TF_W{1'b0}};
@@ -912,13 +994,21 @@ module nk_vlsu (
       if (st_lreq_go) begin
         lr_full_q  <= st_lreq_full;
         lr_store_q <= 1'b1;
+        lr_elem_q  <= 1'b0;
         lr_slot_q  <= st_lreq_slot;
         lr_count_q <= st_lreq_count;
       end else if (ld_local_go) begin
         lr_full_q  <= 1'b1;
         lr_store_q <= 1'b0;
+        lr_elem_q  <= 1'b0;
         lr_slot_q  <= gen_slot_q;
         lr_count_q <= gen_count;
+      end else if (el_loc_go) begin
+        lr_full_q  <= 1'b1;
+        lr_store_q <= gen_store_q;
+        lr_elem_q  <= 1'b1;
+        lr_slot_q  <= gen_slot_q;
+        lr_count_q <= 4'd1;
       end
 
       // ---------------------------------------------------------------- read token FIFO
@@ -978,6 +1068,10 @@ module nk_vlsu (
       lr_addr_q  <= st_lreq_addr;
       lr_wdata_q <= st_lreq_wdata;
       lr_mask_q  <= st_lreq_mask;
+    end else if (el_loc_go && !ld_local_go) begin
+      lr_addr_q  <= el_loc_addr;
+      lr_wdata_q <= {{(NK_BLOCK_W - NK_WORD_W) {1'b0}}, el_loc_wdata};
+      lr_mask_q  <= {{(NK_BLOCK_BYTES - NK_WORD_BYTES) {1'b0}}, el_loc_mask};
     end
   end
 

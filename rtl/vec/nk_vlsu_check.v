@@ -15,8 +15,6 @@ module nk_vlsu_check (
     req_store_i,
     req_eew_i,
     req_base_i,
-    req_strided_i,
-    req_stride_i,
     req_vstart_i,
     req_evl_i,
     ext_start_i,
@@ -28,6 +26,8 @@ module nk_vlsu_check (
     ext_elem_i,
     busy_o,
     res_valid_o,
+    res_defer_o,
+    res_ext_o,
     res_fault_o,
     res_cause_o,
     res_tval_o,
@@ -78,8 +78,6 @@ module nk_vlsu_check (
   input wire req_store_i;
   input wire [1:0] req_eew_i;
   input wire [63:0] req_base_i;
-  input wire req_strided_i;
-  input wire [63:0] req_stride_i;
   input wire [NK_VSTART_W-1:0] req_vstart_i;
   input wire [NK_VL_W-1:0] req_evl_i;
   input wire ext_start_i;
@@ -91,6 +89,8 @@ module nk_vlsu_check (
   input wire [NK_VSTART_W-1:0] ext_elem_i;
   output wire busy_o;
   output reg res_valid_o;
+  output reg res_defer_o;
+  output reg res_ext_o;
   output reg res_fault_o;
   output reg [3:0] res_cause_o;
   output reg [NK_PADDR_W-1:0] res_tval_o;
@@ -183,32 +183,21 @@ module nk_vlsu_check (
   end
 
   // ==========================================================================
-  // Request state and range generation
+  // Request state
   // ==========================================================================
 
   reg [1:0] ck_state_q;
   reg ck_store_q;
   reg ck_high_q;
-  reg ck_tile_q;
-  reg [NK_VL_W-1:0] ck_evl_q;
-  reg [NK_VL_W-1:0] ck_elem_q;
-  reg [ADDR_X_W-1:0] ck_addr_q;
-  reg [ADDR_X_W-1:0] ck_step_q;
   reg [3:0] ck_eb_q;
-  reg ck_wild_q;
-  reg ck_ext_q;
-  reg [NK_VSTART_W-1:0] ck_vstart_q;
 
   // direct result of a misaligned or empty access
   reg dr_valid_q;
-  reg dr_fault_q;
-  reg [NK_PADDR_W-1:0] dr_tval_q;
-  reg [NK_VSTART_W-1:0] dr_elem_q;
+  reg dr_defer_q;
 
   // stage 1: one range under test
   reg s1_valid_q;
   reg s1_fast_q;
-  reg s1_last_q;
   reg s1_misalign_q;
   reg s1_end_q;
   reg [NK_VSTART_W-1:0] s1_elem_q;
@@ -221,15 +210,7 @@ module nk_vlsu_check (
   wire [ADDR_X_W-1:0] req_lo = {1'b0, req_base_i[NK_PADDR_W-1:0]} + {28'd0, req_lo_off};
   wire [ADDR_X_W-1:0] req_hi = {1'b0, req_base_i[NK_PADDR_W-1:0]} + {28'd0, req_end_off} - 1'b1;
   wire req_empty = {1'b0, req_vstart_i} >= req_evl_i;
-  wire req_misalign = !req_strided_i && |(req_base_i[2:0] & (req_eb[2:0] - 3'd1));
-
-  // A strided access is checked element by element from element 0, whose
-  // address is the base; elements below vstart are stepped over. A stride
-  // outside the 41-bit range puts every element after the first out of the
-  // address space.
-  wire [ADDR_X_W-1:0] req_stride = req_stride_i[ADDR_X_W-1:0];
-  wire req_wild = (req_stride_i[63:ADDR_X_W-1] != {(64 - ADDR_X_W + 1) {1'b0}})
-               && (req_stride_i[63:ADDR_X_W-1] != {(64 - ADDR_X_W + 1) {1'b1}});
+  wire req_misalign = |(req_base_i[2:0] & (req_eb[2:0] - 3'd1));
 
   assign req_ready_o = ck_state_q == CK_IDLE;
   assign busy_o      = (ck_state_q != CK_IDLE);
@@ -304,7 +285,7 @@ module nk_vlsu_check (
   // stage 2 result
   reg s2_valid_q;
   reg s2_fast_q;
-  reg s2_last_q;
+  reg s2_end_q;
   reg s2_ok_q;
   reg s2_misalign_q;
   reg s2_tile_q;
@@ -312,158 +293,111 @@ module nk_vlsu_check (
   reg [NK_PADDR_W-1:0] s2_lo_q;
 
   // ==========================================================================
-  // Sequencing: one fast step, then element by element if it fails
+  // Sequencing
   // ==========================================================================
 
+  // A unit-stride access is checked as one range. When the range is not
+  // wholly permitted, or the base is misaligned, the check is deferred: the
+  // element engine walks the active elements in order once the mask can be
+  // read, and feeds their addresses back here one per cycle, ending the list
+  // with a marker that passes.
   wire fast_pass = s2_valid_q && s2_fast_q && s2_ok_q;
   wire fast_fail = s2_valid_q && s2_fast_q && !s2_ok_q;
-  wire slow_fail = s2_valid_q && !s2_fast_q && !s2_ok_q;
-  wire slow_done = s2_valid_q && !s2_fast_q && s2_ok_q && s2_last_q;
-  wire slow_step = (ck_state_q == CK_SLOW) && !ck_ext_q && !slow_fail && !slow_done
-                && (ck_elem_q < ck_evl_q);
-  wire slow_skip = ck_elem_q < {1'b0, ck_vstart_q};
-  wire slow_issue = slow_step && !slow_skip;
-  wire [ADDR_X_W-1:0] ck_last = ck_addr_q + {{(ADDR_X_W - 4) {1'b0}}, ck_eb_q} - 1'b1;
-  wire slow_is_last = (ck_elem_q + 1'b1) >= ck_evl_q;
-
-  // An indexed access feeds its element addresses from the element engine,
-  // which ends the list with a marker that passes the check.
-  wire ext_issue = (ck_state_q == CK_SLOW) && ck_ext_q && ext_valid_i && !slow_fail && !slow_done;
+  wire ext_fail = s2_valid_q && !s2_fast_q && !s2_ok_q;
+  wire ext_done = s2_valid_q && !s2_fast_q && s2_ok_q && s2_end_q;
+  wire ext_issue = (ck_state_q == CK_SLOW) && ext_valid_i && !ext_fail && !ext_done;
   wire [ADDR_X_W-1:0] ext_last = ext_addr_i + {{(ADDR_X_W - 4) {1'b0}}, ck_eb_q} - 1'b1;
 
   always @(*) begin
-    res_valid_o = dr_valid_q || fast_pass || slow_fail || slow_done;
-    res_fault_o = dr_valid_q ? dr_fault_q : slow_fail;
-    res_cause_o = (dr_valid_q || s2_misalign_q) ? (ck_store_q ? CAUSE_ST_MISALIGN : CAUSE_LD_MISALIGN)
-                                                : (ck_store_q ? CAUSE_ST_ACCESS : CAUSE_LD_ACCESS);
-    res_tval_o = dr_valid_q ? dr_tval_q : s2_lo_q;
-    res_elem_o = dr_valid_q ? dr_elem_q : s2_elem_q;
-    res_local_o = dr_valid_q ? !dr_fault_q : (s2_fast_q ? s2_tile_q : ck_tile_q);
+    res_valid_o = (dr_valid_q && !dr_defer_q) || fast_pass || ext_fail || ext_done;
+    res_defer_o = (dr_valid_q && dr_defer_q) || fast_fail;
+    res_ext_o   = ext_fail || ext_done;
+    res_fault_o = ext_fail;
+    res_cause_o = s2_misalign_q ? (ck_store_q ? CAUSE_ST_MISALIGN : CAUSE_LD_MISALIGN)
+                                : (ck_store_q ? CAUSE_ST_ACCESS : CAUSE_LD_ACCESS);
+    res_tval_o  = s2_lo_q;
+    res_elem_o  = s2_elem_q;
+    res_local_o = fast_pass && s2_tile_q;
   end
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ck_state_q <= CK_IDLE;
-      ck_store_q <= 1'b0;
-      ck_high_q  <= 1'b0;
-      ck_tile_q  <= 1'b0;
-      ck_evl_q   <= {NK_VL_W{1'b0}};
-      ck_elem_q  <= {NK_VL_W{1'b0}};
-      ck_addr_q  <= {ADDR_X_W{1'b0}};
-      ck_step_q  <= {ADDR_X_W{1'b0}};
-      ck_eb_q    <= 4'd0;
-      ck_wild_q  <= 1'b0;
-      ck_ext_q   <= 1'b0;
-      ck_vstart_q <= {NK_VSTART_W{1'b0}};
-      dr_valid_q <= 1'b0;
-      dr_fault_q <= 1'b0;
-      dr_tval_q  <= {NK_PADDR_W{1'b0}};
-      dr_elem_q  <= {NK_VSTART_W{1'b0}};
-      s1_valid_q <= 1'b0;
-      s1_fast_q  <= 1'b0;
-      s1_last_q  <= 1'b0;
+      ck_state_q    <= CK_IDLE;
+      ck_store_q    <= 1'b0;
+      ck_high_q     <= 1'b0;
+      ck_eb_q       <= 4'd0;
+      dr_valid_q    <= 1'b0;
+      dr_defer_q    <= 1'b0;
+      s1_valid_q    <= 1'b0;
+      s1_fast_q     <= 1'b0;
       s1_misalign_q <= 1'b0;
-      s1_end_q   <= 1'b0;
-      s1_elem_q  <= {NK_VSTART_W{1'b0}};
-      s1_lo_q    <= {ADDR_X_W{1'b0}};
-      s1_hi_q    <= {ADDR_X_W{1'b0}};
-      s2_valid_q <= 1'b0;
-      s2_fast_q  <= 1'b0;
-      s2_last_q  <= 1'b0;
-      s2_ok_q    <= 1'b0;
+      s1_end_q      <= 1'b0;
+      s1_elem_q     <= {NK_VSTART_W{1'b0}};
+      s1_lo_q       <= {ADDR_X_W{1'b0}};
+      s1_hi_q       <= {ADDR_X_W{1'b0}};
+      s2_valid_q    <= 1'b0;
+      s2_fast_q     <= 1'b0;
+      s2_end_q      <= 1'b0;
+      s2_ok_q       <= 1'b0;
       s2_misalign_q <= 1'b0;
-      s2_tile_q  <= 1'b0;
-      s2_elem_q  <= {NK_VSTART_W{1'b0}};
-      s2_lo_q    <= {NK_PADDR_W{1'b0}};
+      s2_tile_q     <= 1'b0;
+      s2_elem_q     <= {NK_VSTART_W{1'b0}};
+      s2_lo_q       <= {NK_PADDR_W{1'b0}};
     end else begin
-      dr_valid_q <= 1'b0;
-      s1_valid_q <= 1'b0;
+      dr_valid_q    <= 1'b0;
+      s1_valid_q    <= 1'b0;
 
       // stage 2 drops whatever follows a faulting element
-      s2_valid_q <= s1_valid_q && !slow_fail && !slow_done && !fast_pass;
-      s2_fast_q  <= s1_fast_q;
-      s2_last_q  <= s1_last_q;
-      s2_ok_q    <= (range_ok && !s1_misalign_q) || s1_end_q;
+      s2_valid_q    <= s1_valid_q && !ext_fail && !ext_done;
+      s2_fast_q     <= s1_fast_q;
+      s2_end_q      <= s1_end_q;
+      s2_ok_q       <= (range_ok && !s1_misalign_q) || s1_end_q;
       s2_misalign_q <= s1_misalign_q;
-      s2_tile_q  <= in_tile;
-      s2_elem_q  <= s1_elem_q;
-      s2_lo_q    <= s1_lo_q[NK_PADDR_W-1:0];
+      s2_tile_q     <= in_tile;
+      s2_elem_q     <= s1_elem_q;
+      s2_lo_q       <= s1_lo_q[NK_PADDR_W-1:0];
 
       case (ck_state_q)
         CK_IDLE: begin
           if (req_take) begin
-            ck_store_q <= req_store_i;
-            ck_evl_q <= req_evl_i;
-            ck_high_q <= |req_base_i[63:NK_PADDR_W];
-            ck_eb_q <= req_eb;
-            ck_tile_q <= 1'b0;
-            ck_wild_q <= req_strided_i && req_wild;
-            ck_vstart_q <= req_vstart_i;
-            ck_elem_q <= req_strided_i ? {NK_VL_W{1'b0}} : {1'b0, req_vstart_i};
-            ck_addr_q <= req_strided_i ? {1'b0, req_base_i[NK_PADDR_W-1:0]} : req_lo;
-            ck_step_q <= req_strided_i ? req_stride : {{(ADDR_X_W - 4) {1'b0}}, req_eb};
-            dr_valid_q <= req_empty || req_misalign;
-            dr_fault_q <= !req_empty;
-            dr_tval_q <= req_lo[NK_PADDR_W-1:0];
-            dr_elem_q <= req_vstart_i;
-            s1_valid_q <= !req_empty && !req_misalign && !req_strided_i;
-            s1_fast_q <= 1'b1;
-            s1_last_q <= 1'b1;
+            ck_store_q    <= req_store_i;
+            ck_high_q     <= |req_base_i[63:NK_PADDR_W];
+            ck_eb_q       <= req_eb;
+            dr_valid_q    <= req_empty || req_misalign;
+            dr_defer_q    <= !req_empty;
+            s1_valid_q    <= !req_empty && !req_misalign;
+            s1_fast_q     <= 1'b1;
             s1_misalign_q <= 1'b0;
-            s1_end_q <= 1'b0;
-            s1_elem_q <= req_vstart_i;
-            s1_lo_q <= req_lo;
-            s1_hi_q <= req_hi;
-            ck_ext_q <= 1'b0;
-            ck_state_q <= (req_empty || req_misalign) ? CK_DRAIN : req_strided_i ? CK_SLOW : CK_FAST;
+            s1_end_q      <= 1'b0;
+            s1_elem_q     <= req_vstart_i;
+            s1_lo_q       <= req_lo;
+            s1_hi_q       <= req_hi;
+            ck_state_q    <= (req_empty || req_misalign) ? CK_DRAIN : CK_FAST;
           end else if (ext_start_i) begin
             ck_store_q <= ext_store_i;
             ck_high_q  <= 1'b0;
             ck_eb_q    <= 4'd1 << ext_eew_i;
-            ck_tile_q  <= 1'b0;
-            ck_wild_q  <= 1'b0;
-            ck_ext_q   <= 1'b1;
             ck_state_q <= CK_SLOW;
           end
         end
 
         CK_FAST: begin
-          if (fast_pass) begin
+          if (s2_valid_q) begin
             ck_state_q <= CK_IDLE;
-          end
-          if (fast_fail) begin
-            ck_tile_q  <= s2_tile_q;
-            ck_state_q <= CK_SLOW;
           end
         end
 
         CK_SLOW: begin
-          if (slow_issue) begin
-            s1_valid_q <= 1'b1;
-            s1_fast_q <= 1'b0;
-            s1_last_q <= slow_is_last;
-            s1_misalign_q <= |(ck_addr_q[2:0] & (ck_eb_q[2:0] - 3'd1));
-            s1_end_q <= 1'b0;
-            s1_elem_q <= ck_elem_q[NK_VSTART_W-1:0];
-            s1_lo_q <= ck_addr_q;
-            // an element past the first of a wild stride lies outside the space
-            s1_hi_q <= (ck_wild_q && (ck_elem_q != {NK_VL_W{1'b0}})) ? {ADDR_X_W{1'b1}} : ck_last;
-          end
-          if (slow_step) begin
-            ck_elem_q <= ck_elem_q + 1'b1;
-            ck_addr_q <= ck_addr_q + ck_step_q;
-          end
           if (ext_issue) begin
-            s1_valid_q <= 1'b1;
-            s1_fast_q <= 1'b0;
-            s1_last_q <= ext_end_i;
-            s1_end_q <= ext_end_i;
+            s1_valid_q    <= 1'b1;
+            s1_fast_q     <= 1'b0;
+            s1_end_q      <= ext_end_i;
             s1_misalign_q <= !ext_end_i && |(ext_addr_i[2:0] & (ck_eb_q[2:0] - 3'd1));
-            s1_elem_q <= ext_elem_i;
-            s1_lo_q <= ext_addr_i;
-            s1_hi_q <= ext_addr_i[ADDR_X_W-1] ? {ADDR_X_W{1'b1}} : ext_last;
+            s1_elem_q     <= ext_elem_i;
+            s1_lo_q       <= ext_addr_i;
+            s1_hi_q       <= ext_addr_i[ADDR_X_W-1] ? {ADDR_X_W{1'b1}} : ext_last;
           end
-          if (slow_fail || slow_done) begin
+          if (ext_fail || ext_done) begin
             ck_state_q <= CK_IDLE;
           end
         end

@@ -5,11 +5,13 @@
 module nk_vlsu_elem (
     clk_i,
     rst_ni,
+    tile_id_i,
     start_i,
     store_i,
     eew_i,
     base_i,
     stride_i,
+    wild_i,
     index_i,
     index_eew_i,
     index_vreg_i,
@@ -20,7 +22,9 @@ module nk_vlsu_elem (
     gend_i,
     mask_ready_i,
     avail_i,
+    other_busy_i,
     busy_o,
+    checking_o,
     rd_valid_o,
     rd_ready_i,
     rd_index_o,
@@ -35,6 +39,8 @@ module nk_vlsu_elem (
     ck_elem_o,
     ck_res_valid_i,
     ck_res_fault_i,
+    ck_res_cause_i,
+    ck_res_tval_i,
     ck_res_elem_i,
     index_eew_o,
     group_o,
@@ -59,9 +65,25 @@ module nk_vlsu_elem (
     req_mask_o,
     req_wdata_o,
     req_id_o,
+    loc_valid_o,
+    loc_ready_i,
+    loc_addr_o,
+    loc_mask_o,
+    loc_wdata_o,
+    ans_valid_i,
+    ans_fault_i,
+    lrsp_data_i,
     rsp_valid_i,
     rsp_id_i,
-    rsp_data_i
+    rsp_data_i,
+    rep_valid_o,
+    rep_fault_o,
+    rep_cause_o,
+    rep_tval_o,
+    rep_elem_o,
+    range_valid_o,
+    range_lo_o,
+    range_hi_o
 );
 
   `include "nk_addr.vh"
@@ -77,11 +99,13 @@ module nk_vlsu_elem (
 
   input wire clk_i;
   input wire rst_ni;
+  input wire [NK_TILE_ID_W-1:0] tile_id_i;
   input wire start_i;
   input wire store_i;
   input wire [1:0] eew_i;
   input wire [NK_PADDR_W-1:0] base_i;
   input wire [ADDR_X_W-1:0] stride_i;
+  input wire wild_i;
   input wire index_i;
   input wire [1:0] index_eew_i;
   input wire [4:0] index_vreg_i;
@@ -92,7 +116,9 @@ module nk_vlsu_elem (
   input wire [GROUPS_W-1:0] gend_i;
   input wire mask_ready_i;
   input wire [GROUPS_W-1:0] avail_i;
+  input wire other_busy_i;
   output wire busy_o;
+  output wire checking_o;
   output wire rd_valid_o;
   input wire rd_ready_i;
   output wire rd_index_o;
@@ -107,6 +133,8 @@ module nk_vlsu_elem (
   output wire [NK_VSTART_W-1:0] ck_elem_o;
   input wire ck_res_valid_i;
   input wire ck_res_fault_i;
+  input wire [3:0] ck_res_cause_i;
+  input wire [NK_PADDR_W-1:0] ck_res_tval_i;
   input wire [NK_VSTART_W-1:0] ck_res_elem_i;
   output wire [1:0] index_eew_o;
   output wire [3:0] group_o;
@@ -131,22 +159,43 @@ module nk_vlsu_elem (
   output wire [NK_BLOCK_BYTES-1:0] req_mask_o;
   output wire [NK_BLOCK_W-1:0] req_wdata_o;
   output wire [NK_VLSU_ID_W-1:0] req_id_o;
+  output wire loc_valid_o;
+  input wire loc_ready_i;
+  output wire [NK_PADDR_W-1:0] loc_addr_o;
+  output wire [NK_WORD_BYTES-1:0] loc_mask_o;
+  output wire [NK_WORD_W-1:0] loc_wdata_o;
+  input wire ans_valid_i;
+  input wire ans_fault_i;
+  input wire [NK_WORD_W-1:0] lrsp_data_i;
   input wire rsp_valid_i;
   input wire [NK_VLSU_ID_W-1:0] rsp_id_i;
   input wire [BEAT_W-1:0] rsp_data_i;
+  output reg rep_valid_o;
+  output reg rep_fault_o;
+  output reg [3:0] rep_cause_o;
+  output reg [NK_PADDR_W-1:0] rep_tval_o;
+  output reg [NK_VSTART_W-1:0] rep_elem_o;
+  output wire range_valid_o;
+  output reg [NK_PADDR_W-1:0] range_lo_o;
+  output reg [NK_PADDR_W-1:0] range_hi_o;
 
   // ==========================================================================
   // Element walk
   // ==========================================================================
 
-  // Elements are visited in order, one a cycle. A strided walk starts at
-  // element 0, whose address is the base, and steps over the elements of the
-  // groups before the first group to move. Within a group, an enabled element
-  // sends one request and every other element is stepped over.
+  // Every access of this engine runs in two walks over its elements, one a
+  // cycle. The check walk sends the address of each active element to the
+  // element check and ends with a marker. The run walk then sends one
+  // request per active element before the first faulting one. A strided
+  // walk starts at element 0, whose address is the base, and steps over the
+  // elements that are not active.
   localparam [1:0] PH_START = 2'd0;
   localparam [1:0] PH_CHECK = 2'd1;
   localparam [1:0] PH_END = 2'd2;
   localparam [1:0] PH_RUN = 2'd3;
+
+  localparam [3:0] CAUSE_LD_ACCESS = 4'd5;
+  localparam [3:0] CAUSE_ST_ACCESS = 4'd7;
 
   reg active_q;
   reg store_q;
@@ -154,6 +203,9 @@ module nk_vlsu_elem (
   reg [1:0] eew_q;
   reg [ADDR_X_W-1:0] addr_q;
   reg [ADDR_X_W-1:0] stride_q;
+  reg wild_q;
+  reg high_q;
+  reg out_q;
   reg [NK_VL_W-1:0] elem_q;
   reg [GROUPS_W-1:0] group_q;
   reg [GROUPS_W-1:0] g0_q;
@@ -177,10 +229,35 @@ module nk_vlsu_elem (
   reg [NK_GROUP_W-1:0] idx_buf_q;
   reg data_asked_q;
 
+  // first fault of the access
+  reg fault_q;
+  reg [3:0] fault_cause_q;
+  reg [NK_PADDR_W-1:0] fault_tval_q;
+  reg [NK_VSTART_W-1:0] fault_elem_q;
+
+  // the one element request waiting for its port answer
+  reg flight_q;
+  reg flight_local_q;
+  reg [NK_VSTART_W-1:0] flight_elem_q;
+  reg [NK_PADDR_W-1:0] flight_addr_q;
+  reg [4:0] flight_offset_q;
+  reg [1:0] flight_id_q;
+
+  // local element reads, two cycles from answer to data
+  reg local1_q;
+  reg local2_q;
+  reg [4:0] local1_offset_q;
+  reg [4:0] local2_offset_q;
+  reg [2:0] local1_lane_q;
+  reg [2:0] local2_lane_q;
+
   // load responses outstanding, by identifier
   reg [IDS-1:0] id_busy_q;
   reg [4:0] id_offset_q[0:IDS-1];
   reg [3:0] id_lane_q[0:IDS-1];
+
+  // bytes of the elements loaded
+  reg range_any_q;
 
   wire [4:0] elems_log = 5'd5 - {3'd0, eew_q};
   wire [NK_VL_W-1:0] group_first = {{(NK_VL_W - GROUPS_W) {1'b0}}, group_q} << elems_log;
@@ -191,6 +268,8 @@ module nk_vlsu_elem (
   wire wanted = en_q[offset];
   wire last_group = (group_q + 1'b1) == gend_q;
   wire running = active_q && (phase_q == PH_RUN);
+  wire [NK_VL_W-1:0] run_first = {{(NK_VL_W - GROUPS_W) {1'b0}}, g0_q} << elems_log;
+  wire [NK_VL_W-1:0] walk_first = index_q ? run_first : {NK_VL_W{1'b0}};
 
   // ---------------------------------------------------------------- index of the element
   // Index bytes of element e start at e << index EEW; the index register
@@ -211,36 +290,48 @@ module nk_vlsu_elem (
   end
 
   // An address at or above 2^40 is marked in bit 40 so that the check
-  // refuses it.
+  // refuses it. A strided address stays marked once it has left the space,
+  // because the sum only moves further away. A base above the space or a
+  // stride outside the signed 41-bit range leaves every element after the
+  // first outside as well.
   wire [63:0] idx_sum = base_q + idx_value;
-  wire [ADDR_X_W-1:0] idx_addr = {|idx_sum[63:NK_PADDR_W], idx_sum[NK_PADDR_W-1:0]};
+  wire stride_out = out_q || addr_q[NK_PADDR_W] || high_q || (wild_q && (elem_q != {NK_VL_W{1'b0}}));
+  wire [ADDR_X_W-1:0] check_addr = index_q ? {|idx_sum[63:NK_PADDR_W], idx_sum[NK_PADDR_W-1:0]}
+                                           : {stride_out, addr_q[NK_PADDR_W-1:0]};
   wire [NK_PADDR_W-1:0] elem_addr = index_q ? idx_sum[NK_PADDR_W-1:0] : addr_q[NK_PADDR_W-1:0];
+  wire elem_local = (elem_addr[NK_PADDR_W-1:NK_SMEM_SIZE_LOG] == NK_SMEM_BASE[NK_PADDR_W-1:NK_SMEM_SIZE_LOG])
+                 && (elem_addr[NK_TILE_MEM_LOG+:NK_TILE_ID_W] == tile_id_i);
 
   // ---------------------------------------------------------------- check walk
-  // The check phase of an indexed access visits every element of its groups
-  // and sends the enabled ones to the element check, then an end marker.
   wire [NK_VL_W-1:0] check_group = elem_q >> elems_log;
   wire check_walk = active_q && (phase_q == PH_CHECK);
   wire check_past = check_group >= {{(NK_VL_W - GROUPS_W) {1'b0}}, gend_q};
   wire check_enabled = group_en_i[offset];
+  wire check_done = ck_res_valid_i && ((phase_q == PH_CHECK) || (phase_q == PH_END));
   assign ck_start_o = active_q && (phase_q == PH_START) && mask_ready_i && ck_idle_i
                    && ((avail_i != {GROUPS_W{1'b0}}) || (g0_q == gend_q));
   assign ck_valid_o = check_walk && !ck_res_valid_i && (check_past || (check_enabled && idx_ok));
   assign ck_end_o = check_past;
-  assign ck_addr_o = idx_addr;
+  assign ck_addr_o = check_addr;
   assign ck_elem_o = elem_q[NK_VSTART_W-1:0];
   wire check_step = check_walk && !ck_res_valid_i && !check_past && (!check_enabled || idx_ok);
 
-  // Elements from the faulting one on are left out of the run.
-  reg [GROUP_BYTES-1:0] keep;
-
-  always @(*) begin : keep_bytes
+  // ---------------------------------------------------------------- elements kept
+  // Elements from the first faulting one on are left out of the run.
+  function automatic [GROUP_BYTES-1:0] kept;
+    input [NK_VL_W-1:0] first;
+    input [1:0] eew;
+    input [NK_VL_W-1:0] limit;
     integer b;
-
-    for (b = 0; b < GROUP_BYTES; b = b + 1) begin
-      keep[b] = (group_first + ({{(NK_VL_W - 5) {1'b0}}, b[4:0]} >> eew_q)) < limit_q;
+    begin
+      for (b = 0; b < GROUP_BYTES; b = b + 1) begin
+        kept[b] = (first + ({{(NK_VL_W - 5) {1'b0}}, b[4:0]} >> eew)) < limit;
+      end
     end
-  end
+  endfunction
+
+  wire [GROUP_BYTES-1:0] keep = kept(group_first, eew_q, limit_q);
+  wire [GROUP_BYTES-1:0] keep_flight = kept(group_first, eew_q, {1'b0, flight_elem_q});
 
   reg [1:0] free_id;
   reg any_free;
@@ -258,15 +349,28 @@ module nk_vlsu_elem (
     end
   end
 
-  wire send_ok = store_q || any_free;
-  wire sending = running && held_q && in_reach && wanted && idx_ok;
-  wire sent = sending && send_ok && req_ready_i;
+  // ---------------------------------------------------------------- run walk
+  // A request is sent only once the one before it has its port answer, so a
+  // blocked element is known before any later element is sent. An element
+  // in the tile's own memory goes to the local port once the older
+  // instruction has completed, so it cannot pass an access of that
+  // instruction on the remote port.
+  wire answer_fault = ans_valid_i && ans_fault_i;
+  wire free_to_send = !flight_q || (ans_valid_i && !ans_fault_i);
+  wire sending = running && held_q && in_reach && wanted && idx_ok && free_to_send;
+  wire send_remote = sending && !elem_local && (store_q || any_free);
+  wire send_local = sending && elem_local && !other_busy_i;
+  wire sent = (send_remote && req_ready_i) || (send_local && loc_ready_i);
   wire stepping = running && mask_ready_i && (walking || (held_q && in_reach && (!wanted || sent)));
-  wire group_end = running && held_q && !walking && !in_reach;
-  wire ld_complete = !store_q && group_end && (id_busy_q == {IDS{1'b0}}) && (&got_q);
+  wire group_end = running && held_q && !walking && !in_reach && !flight_q;
+  wire ld_complete = !store_q && group_end && (id_busy_q == {IDS{1'b0}}) && !local1_q && !local2_q
+                  && (&got_q);
+  wire load_open = running && !held_q && !walking && !store_q && mask_ready_i && (group_q < avail_i);
   wire finish_group = store_q ? group_end : (ld_complete && ld_ready_i);
+  wire finish = (finish_group && last_group) || (check_done && (g0_q == gend_q));
 
   assign busy_o      = active_q;
+  assign checking_o  = active_q && (phase_q != PH_RUN);
   assign index_eew_o = ieew_q;
   assign group_o     = (phase_q == PH_RUN) ? group_q[3:0] : check_group[3:0];
   assign st_ready_o  = running && store_q && !held_q && !walking;
@@ -277,6 +381,10 @@ module nk_vlsu_elem (
   assign ld_data_o   = data_q;
   assign ld_en_o     = en_q;
   assign ld_done_o   = !store_q && finish_group && last_group;
+
+  // The bytes of the loaded elements join the scalar load ordering range in
+  // the cycle before the report.
+  assign range_valid_o = finish && !store_q && range_any_q;
 
   // ---------------------------------------------------------------- register reads
   // An indexed access reads its index groups, and the data groups of a
@@ -321,7 +429,7 @@ module nk_vlsu_elem (
     endcase
   end
 
-  assign req_valid_o = sending && send_ok;
+  assign req_valid_o = send_remote;
   assign req_store_o = store_q;
   assign req_size_o  = {1'b0, eew_q};
   assign req_addr_o  = elem_addr;
@@ -329,83 +437,133 @@ module nk_vlsu_elem (
   assign req_wdata_o = {(NK_BLOCK_W / 64) {element}};
   assign req_id_o    = ID_BASE | {{(NK_VLSU_ID_W - 2) {1'b0}}, free_id};
 
+  assign loc_valid_o = send_local;
+  assign loc_addr_o  = {elem_addr[NK_PADDR_W-1:NK_BANK_LSB], {NK_BANK_LSB{1'b0}}};
+  assign loc_mask_o  = size_mask << elem_addr[2:0];
+  assign loc_wdata_o = element;
+
   // ==========================================================================
   // Load responses
   // ==========================================================================
 
-  // The element sits in the beat at the lanes of its address; it is placed
-  // repeated over the group and written at its own bytes.
+  // The element sits in the beat or word at the lanes of its address; it is
+  // placed repeated over the group and written at its own bytes. A remote
+  // and a local element can arrive in the same cycle.
   wire rsp_take = rsp_valid_i && active_q && (rsp_id_i[NK_VLSU_ID_W-1:2] == ID_BASE[NK_VLSU_ID_W-1:2]);
   wire [1:0] rsp_slot = rsp_id_i[1:0];
-  wire [4:0] rsp_offset = id_offset_q[rsp_slot];
   wire [BEAT_W-1:0] rsp_shifted = rsp_data_i >> {id_lane_q[rsp_slot], 3'd0};
+  wire [NK_WORD_W-1:0] local_shifted = lrsp_data_i >> {local2_lane_q, 3'd0};
   reg [NK_GROUP_W-1:0] rsp_group;
+  reg [NK_GROUP_W-1:0] local_group;
   reg [GROUP_BYTES-1:0] rsp_bytes;
+  reg [GROUP_BYTES-1:0] local_bytes;
 
   always @(*) begin
     case (eew_q)
-      2'd0: rsp_group = {32{rsp_shifted[7:0]}};
-      2'd1: rsp_group = {16{rsp_shifted[15:0]}};
-      2'd2: rsp_group = {8{rsp_shifted[31:0]}};
-      default: rsp_group = {4{rsp_shifted[63:0]}};
+      2'd0: begin
+        rsp_group   = {32{rsp_shifted[7:0]}};
+        local_group = {32{local_shifted[7:0]}};
+      end
+      2'd1: begin
+        rsp_group   = {16{rsp_shifted[15:0]}};
+        local_group = {16{local_shifted[15:0]}};
+      end
+      2'd2: begin
+        rsp_group   = {8{rsp_shifted[31:0]}};
+        local_group = {8{local_shifted[31:0]}};
+      end
+      default: begin
+        rsp_group   = {4{rsp_shifted[63:0]}};
+        local_group = {4{local_shifted[63:0]}};
+      end
     endcase
-    rsp_bytes = {{(GROUP_BYTES - 8) {1'b0}}, size_mask} << rsp_offset;
+    rsp_bytes   = rsp_take ? ({{(GROUP_BYTES - 8) {1'b0}}, size_mask} << id_offset_q[rsp_slot])
+                           : {GROUP_BYTES{1'b0}};
+    local_bytes = local2_q ? ({{(GROUP_BYTES - 8) {1'b0}}, size_mask} << local2_offset_q)
+                           : {GROUP_BYTES{1'b0}};
   end
 
   // ==========================================================================
   // State
   // ==========================================================================
 
-  wire [NK_VL_W-1:0] run_first = {{(NK_VL_W - GROUPS_W) {1'b0}}, g0_q} << elems_log;
+  wire [NK_PADDR_W-1:0] flight_last = flight_addr_q + {{(NK_PADDR_W - 4) {1'b0}}, 4'd1 << eew_q} - 1'b1;
 
   always @(posedge clk_i or negedge rst_ni) begin : walk_state
     integer k;
 
     if (!rst_ni) begin
-      active_q     <= 1'b0;
-      store_q      <= 1'b0;
-      slot_q       <= 1'b0;
-      eew_q        <= 2'd0;
-      addr_q       <= {ADDR_X_W{1'b0}};
-      stride_q     <= {ADDR_X_W{1'b0}};
-      elem_q       <= {NK_VL_W{1'b0}};
-      group_q      <= {GROUPS_W{1'b0}};
-      g0_q         <= {GROUPS_W{1'b0}};
-      gend_q       <= {GROUPS_W{1'b0}};
-      held_q       <= 1'b0;
-      en_q         <= {GROUP_BYTES{1'b0}};
-      got_q        <= {GROUP_BYTES{1'b0}};
-      phase_q      <= PH_RUN;
-      index_q      <= 1'b0;
-      ieew_q       <= 2'd0;
-      ivreg_q      <= 5'd0;
-      vreg_q       <= 5'd0;
-      base_q       <= 64'd0;
-      limit_q      <= {NK_VL_W{1'b1}};
-      idx_have_q   <= 1'b0;
-      idx_pend_q   <= 1'b0;
-      idx_group_q  <= 4'd0;
-      data_asked_q <= 1'b0;
-      id_busy_q    <= {IDS{1'b0}};
+      active_q        <= 1'b0;
+      store_q         <= 1'b0;
+      slot_q          <= 1'b0;
+      eew_q           <= 2'd0;
+      addr_q          <= {ADDR_X_W{1'b0}};
+      stride_q        <= {ADDR_X_W{1'b0}};
+      wild_q          <= 1'b0;
+      high_q          <= 1'b0;
+      out_q           <= 1'b0;
+      elem_q          <= {NK_VL_W{1'b0}};
+      group_q         <= {GROUPS_W{1'b0}};
+      g0_q            <= {GROUPS_W{1'b0}};
+      gend_q          <= {GROUPS_W{1'b0}};
+      held_q          <= 1'b0;
+      en_q            <= {GROUP_BYTES{1'b0}};
+      got_q           <= {GROUP_BYTES{1'b0}};
+      phase_q         <= PH_RUN;
+      index_q         <= 1'b0;
+      ieew_q          <= 2'd0;
+      ivreg_q         <= 5'd0;
+      vreg_q          <= 5'd0;
+      base_q          <= 64'd0;
+      limit_q         <= {NK_VL_W{1'b1}};
+      idx_have_q      <= 1'b0;
+      idx_pend_q      <= 1'b0;
+      idx_group_q     <= 4'd0;
+      data_asked_q    <= 1'b0;
+      fault_q         <= 1'b0;
+      fault_cause_q   <= 4'd0;
+      fault_tval_q    <= {NK_PADDR_W{1'b0}};
+      fault_elem_q    <= {NK_VSTART_W{1'b0}};
+      flight_q        <= 1'b0;
+      flight_local_q  <= 1'b0;
+      flight_elem_q   <= {NK_VSTART_W{1'b0}};
+      flight_addr_q   <= {NK_PADDR_W{1'b0}};
+      flight_offset_q <= 5'd0;
+      flight_id_q     <= 2'd0;
+      local1_q        <= 1'b0;
+      local2_q        <= 1'b0;
+      local1_offset_q <= 5'd0;
+      local2_offset_q <= 5'd0;
+      local1_lane_q   <= 3'd0;
+      local2_lane_q   <= 3'd0;
+      range_any_q     <= 1'b0;
+      range_lo_o      <= {NK_PADDR_W{1'b0}};
+      range_hi_o      <= {NK_PADDR_W{1'b0}};
+      rep_valid_o     <= 1'b0;
+      id_busy_q       <= {IDS{1'b0}};
       for (k = 0; k < IDS; k = k + 1) begin
         id_offset_q[k] <= 5'd0;
         id_lane_q[k]   <= 4'd0;
       end
     end else begin
+      rep_valid_o <= finish;
+
       if (start_i) begin
-        // an indexed access runs its check even when it moves no group
-        active_q     <= index_i || (g0_i != gend_i);
+        active_q     <= 1'b1;
         store_q      <= store_i;
         slot_q       <= slot_i;
         eew_q        <= eew_i;
         addr_q       <= {1'b0, base_i};
         stride_q     <= stride_i;
+        wild_q       <= wild_i;
+        high_q       <= |base_high_i;
+        out_q        <= 1'b0;
         elem_q       <= {NK_VL_W{1'b0}};
         group_q      <= g0_i;
         g0_q         <= g0_i;
         gend_q       <= gend_i;
         held_q       <= 1'b0;
-        phase_q      <= index_i ? PH_START : PH_RUN;
+        phase_q      <= PH_START;
         index_q      <= index_i;
         ieew_q       <= index_eew_i;
         ivreg_q      <= index_vreg_i;
@@ -414,45 +572,64 @@ module nk_vlsu_elem (
         limit_q      <= {NK_VL_W{1'b1}};
         idx_have_q   <= 1'b0;
         data_asked_q <= 1'b0;
+        fault_q      <= 1'b0;
+        range_any_q  <= 1'b0;
       end else begin
 
-        // ---------------------------------------------------------------- check phase
+        // ---------------------------------------------------------------- check walk
         if (ck_start_o) begin
           phase_q <= PH_CHECK;
-          elem_q  <= run_first;
-        end
-        if (check_step) begin
-          elem_q <= elem_q + 1'b1;
+          elem_q  <= walk_first;
+          addr_q  <= {1'b0, base_q[NK_PADDR_W-1:0]};
+          out_q   <= 1'b0;
         end
         if (ck_valid_o && ck_end_o) begin
           phase_q <= PH_END;
         end
-        if (ck_res_valid_i && ((phase_q == PH_CHECK) || (phase_q == PH_END))) begin
+        if (check_done) begin
           phase_q <= PH_RUN;
-          elem_q  <= run_first;
+          elem_q  <= walk_first;
+          addr_q  <= {1'b0, base_q[NK_PADDR_W-1:0]};
+          out_q   <= 1'b0;
           limit_q <= ck_res_fault_i ? {1'b0, ck_res_elem_i} : {NK_VL_W{1'b1}};
+          fault_q <= ck_res_fault_i;
+          fault_cause_q <= ck_res_cause_i;
+          fault_tval_q <= ck_res_tval_i;
+          fault_elem_q <= ck_res_elem_i;
           if (g0_q == gend_q) begin
             active_q <= 1'b0;
           end
         end
 
-        // ---------------------------------------------------------------- run phase
-        if (stepping) begin
+        // ---------------------------------------------------------------- both walks
+        if (check_step || stepping) begin
           elem_q <= elem_q + 1'b1;
           addr_q <= addr_q + stride_q;
+          out_q  <= out_q || addr_q[NK_PADDR_W];
         end
 
         // a load group opens once the walk reaches it and the sequencer
         // frees its registers, a store group when its data arrives
-        if (running && !held_q && !walking && !store_q && mask_ready_i && (group_q < avail_i)) begin
+        if (load_open) begin
           held_q <= 1'b1;
           en_q   <= group_en_i & keep;
-          got_q  <= ~(group_en_i & keep);
         end
         if (st_valid_i && st_ready_o) begin
           held_q       <= 1'b1;
           en_q         <= st_en_i & keep;
           data_asked_q <= 1'b0;
+        end
+
+        // A blocked element ends the run there: it and every later element
+        // of the held group are dropped, and the limit keeps later groups
+        // empty.
+        if (answer_fault) begin
+          limit_q       <= {1'b0, flight_elem_q};
+          fault_q       <= 1'b1;
+          fault_cause_q <= store_q ? CAUSE_ST_ACCESS : CAUSE_LD_ACCESS;
+          fault_tval_q  <= flight_addr_q;
+          fault_elem_q  <= flight_elem_q;
+          en_q          <= en_q & keep_flight;
         end
         if (finish_group) begin
           held_q  <= 1'b0;
@@ -477,17 +654,62 @@ module nk_vlsu_elem (
         idx_have_q <= 1'b1;
       end
 
-      // identifiers of element loads
-      if (sent && !store_q) begin
+      // ---------------------------------------------------------------- requests in flight
+      if (ans_valid_i) begin
+        flight_q <= 1'b0;
+      end
+      if (sent) begin
+        flight_q        <= 1'b1;
+        flight_local_q  <= send_local;
+        flight_elem_q   <= elem_q[NK_VSTART_W-1:0];
+        flight_addr_q   <= elem_addr;
+        flight_offset_q <= offset;
+        flight_id_q     <= free_id;
+      end
+      if (sent && send_remote && !store_q) begin
         id_busy_q[free_id]   <= 1'b1;
         id_offset_q[free_id] <= offset;
         id_lane_q[free_id]   <= elem_addr[3:0];
       end
+      if (answer_fault && !flight_local_q && !store_q) begin
+        id_busy_q[flight_id_q] <= 1'b0;
+      end
       if (rsp_take) begin
         id_busy_q[rsp_slot] <= 1'b0;
-        got_q               <= got_q | rsp_bytes;
+      end
+
+      // a local read answers two cycles after its handshake
+      local1_q        <= ans_valid_i && !ans_fault_i && flight_local_q && !store_q;
+      local1_offset_q <= flight_offset_q;
+      local1_lane_q   <= flight_addr_q[2:0];
+      local2_q        <= local1_q;
+      local2_offset_q <= local1_offset_q;
+      local2_lane_q   <= local1_lane_q;
+      if (load_open && !start_i) begin
+        got_q <= ~(group_en_i & keep);
+      end else begin
+        got_q <= got_q | rsp_bytes | local_bytes | (answer_fault ? ~keep_flight : {GROUP_BYTES{1'b0}});
+      end
+
+      // ---------------------------------------------------------------- load range
+      if (ans_valid_i && !ans_fault_i && !store_q) begin
+        range_any_q <= 1'b1;
+        if (!range_any_q || (flight_addr_q < range_lo_o)) begin
+          range_lo_o <= flight_addr_q;
+        end
+        if (!range_any_q || (flight_last > range_hi_o)) begin
+          range_hi_o <= flight_last;
+        end
       end
     end
+  end
+
+  // ---------------------------------------------------------------- report
+  always @(*) begin
+    rep_fault_o = fault_q;
+    rep_cause_o = fault_cause_q;
+    rep_tval_o  = fault_tval_q;
+    rep_elem_o  = fault_elem_q;
   end
 
   always @(posedge clk_i) begin : group_data
@@ -496,11 +718,11 @@ module nk_vlsu_elem (
     if (st_valid_i && st_ready_o) begin
       data_q <= st_data_i;
     end
-    if (rsp_take) begin
-      for (b = 0; b < GROUP_BYTES; b = b + 1) begin
-        if (rsp_bytes[b]) begin
-          data_q[b*8+:8] <= rsp_group[b*8+:8];
-        end
+    for (b = 0; b < GROUP_BYTES; b = b + 1) begin
+      if (rsp_bytes[b]) begin
+        data_q[b*8+:8] <= rsp_group[b*8+:8];
+      end else if (local_bytes[b]) begin
+        data_q[b*8+:8] <= local_group[b*8+:8];
       end
     end
     if (idx_valid_i) begin

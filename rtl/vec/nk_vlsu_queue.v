@@ -39,6 +39,19 @@ module nk_vlsu_queue (
     ext_end_i,
     ext_addr_i,
     ext_elem_i,
+    ext_res_valid_o,
+    ext_res_fault_o,
+    ext_res_cause_o,
+    ext_res_tval_o,
+    ext_res_elem_o,
+    rep_valid_i,
+    rep_fault_i,
+    rep_cause_i,
+    rep_tval_i,
+    rep_elem_i,
+    range_valid_i,
+    range_lo_i,
+    range_hi_i,
     check_idle_o,
     prep_valid_o,
     prep_take_i,
@@ -52,6 +65,7 @@ module nk_vlsu_queue (
     prep_base_o,
     prep_base_high_o,
     prep_step_o,
+    prep_wild_o,
     prep_lob_o,
     prep_hib_o,
     prep_g0_o,
@@ -113,6 +127,19 @@ module nk_vlsu_queue (
   input wire ext_end_i;
   input wire [ADDR_X_W-1:0] ext_addr_i;
   input wire [NK_VSTART_W-1:0] ext_elem_i;
+  output wire ext_res_valid_o;
+  output wire ext_res_fault_o;
+  output wire [3:0] ext_res_cause_o;
+  output wire [NK_PADDR_W-1:0] ext_res_tval_o;
+  output wire [NK_VSTART_W-1:0] ext_res_elem_o;
+  input wire rep_valid_i;
+  input wire rep_fault_i;
+  input wire [3:0] rep_cause_i;
+  input wire [NK_PADDR_W-1:0] rep_tval_i;
+  input wire [NK_VSTART_W-1:0] rep_elem_i;
+  input wire range_valid_i;
+  input wire [NK_PADDR_W-1:0] range_lo_i;
+  input wire [NK_PADDR_W-1:0] range_hi_i;
   output wire check_idle_o;
   output reg prep_valid_o;
   input wire prep_take_i;
@@ -126,6 +153,7 @@ module nk_vlsu_queue (
   output wire [NK_PADDR_W-1:0] prep_base_o;
   output wire [63-NK_PADDR_W:0] prep_base_high_o;
   output wire [ADDR_X_W-1:0] prep_step_o;
+  output wire prep_wild_o;
   output reg [BOFF_W-1:0] prep_lob_o;
   output reg [BOFF_W-1:0] prep_hib_o;
   output reg [GROUPS_W-1:0] prep_g0_o;
@@ -146,10 +174,10 @@ module nk_vlsu_queue (
   reg [NK_VSTART_W-1:0] q_vstart[0:QD-1];
   reg [NK_VL_W-1:0] q_evl[0:QD-1];
   reg [QD-1:0] q_checked;
-  reg [QD-1:0] q_fault;
-  reg [NK_VSTART_W-1:0] q_elem[0:QD-1];
   reg [QD-1:0] q_local;
   reg [QD-1:0] q_stride;
+  reg [QD-1:0] q_defer;
+  reg [QD-1:0] q_wild;
   reg [ADDR_X_W-1:0] q_step[0:QD-1];
   reg [QD-1:0] q_index;
   reg [6:0] q_index_reg[0:QD-1];
@@ -167,6 +195,8 @@ module nk_vlsu_queue (
   wire chk_ready;
   wire chk_busy;
   wire res_valid;
+  wire res_defer;
+  wire res_ext;
   wire res_fault;
   wire [3:0] res_cause;
   wire [NK_PADDR_W-1:0] res_tval;
@@ -176,11 +206,16 @@ module nk_vlsu_queue (
   wire indexed = ck_mode_i == NK_VMODE_INDEX;
 
   // A check starts only once every scalar store of the core is acknowledged,
-  // so the instruction retires after the stores older than it are done. An
-  // indexed access is queued as checked; the element engine runs its check
-  // once the index register can be read, and the core waits for the result
-  // at WB as for any other check.
+  // so the instruction retires after the stores older than it are done.
+  // Strided and indexed accesses are queued as checked, and so is a
+  // unit-stride access whose range check is deferred. The element engine
+  // checks their active elements once the mask and index registers can be
+  // read, runs the access and reports the result, and the core waits for it
+  // at WB as for any other check. No younger check can start meanwhile.
   wire ck_room = (q_count_q < QD) && !store_wait_i;
+  wire [3:0] ck_eb = 4'd1 << ck_eew_i;
+  wire ck_wild = (ck_stride_i[63:ADDR_X_W-1] != {(64 - ADDR_X_W + 1) {1'b0}})
+              && (ck_stride_i[63:ADDR_X_W-1] != {(64 - ADDR_X_W + 1) {1'b1}});
 
   assign ck_ready_o = chk_ready && ck_room;
   wire ck_take = ck_valid_i && ck_ready_o;
@@ -193,13 +228,11 @@ module nk_vlsu_queue (
       .pmp_cfg_i    (pmp_cfg_i),
       .pmp_addr_i   (pmp_addr_i),
       .priv_u_i     (priv_u_i),
-      .req_valid_i  (ck_valid_i && ck_room && !indexed),
+      .req_valid_i  (ck_valid_i && ck_room && !indexed && !strided),
       .req_ready_o  (chk_ready),
       .req_store_i  (ck_store_i),
       .req_eew_i    (ck_eew_i),
       .req_base_i   (ck_base_i),
-      .req_strided_i(strided),
-      .req_stride_i (ck_stride_i),
       .req_vstart_i (ck_vstart_i),
       .req_evl_i    (ck_evl_i),
       .ext_start_i  (ext_start_i),
@@ -211,6 +244,8 @@ module nk_vlsu_queue (
       .ext_elem_i   (ext_elem_i),
       .busy_o       (chk_busy),
       .res_valid_o  (res_valid),
+      .res_defer_o  (res_defer),
+      .res_ext_o    (res_ext),
       .res_fault_o  (res_fault),
       .res_cause_o  (res_cause),
       .res_tval_o   (res_tval),
@@ -221,14 +256,23 @@ module nk_vlsu_queue (
   // A fault-only-first load traps only at element 0. A later fault trims vl
   // to the faulting element instead, and the load stops there.
   reg  chk_ff_q;
-  wire chk_trim = res_fault && chk_ff_q && (res_elem != {NK_VSTART_W{1'b0}});
+  wire core_valid = (res_valid && !res_ext) || rep_valid_i;
+  wire core_fault = rep_valid_i ? rep_fault_i : res_fault;
+  wire [NK_VSTART_W-1:0] core_elem = rep_valid_i ? rep_elem_i : res_elem;
+  wire chk_trim = core_fault && chk_ff_q && (core_elem != {NK_VSTART_W{1'b0}});
 
-  assign vm_chk_valid_o = res_valid;
-  assign vm_chk_fault_o = res_fault && !chk_trim;
-  assign vm_chk_trim_o  = chk_trim;
-  assign vm_chk_cause_o = res_cause;
-  assign vm_chk_tval_o  = res_tval;
-  assign vm_chk_elem_o  = res_elem;
+  assign vm_chk_valid_o  = core_valid;
+  assign vm_chk_fault_o  = core_fault && !chk_trim;
+  assign vm_chk_trim_o   = chk_trim;
+  assign vm_chk_cause_o  = rep_valid_i ? rep_cause_i : res_cause;
+  assign vm_chk_tval_o   = rep_valid_i ? rep_tval_i : res_tval;
+  assign vm_chk_elem_o   = core_elem;
+
+  assign ext_res_valid_o = res_valid && res_ext;
+  assign ext_res_fault_o = res_fault;
+  assign ext_res_cause_o = res_cause;
+  assign ext_res_tval_o  = res_tval;
+  assign ext_res_elem_o  = res_elem;
   assign busy_o         = (q_count_q != 0) || chk_busy;
   assign check_idle_o   = !chk_busy;
 
@@ -237,8 +281,10 @@ module nk_vlsu_queue (
   // ==========================================================================
 
   // The range covers every load accepted since vm_ld_pending_o last fell,
-  // which is a superset of the pending loads. A strided load is waited for
-  // at every address, like an indexed one.
+  // which is a superset of the pending loads. A strided or indexed load
+  // joins it with the bytes of the elements it accessed, which the element
+  // engine gives in the cycle before its report, so the range is in place
+  // when the core retires the load. Until then the core is held.
   reg ld_new_q;
   reg [NK_PADDR_W-1:0] ld_new_lo_q;
   reg [NK_PADDR_W-1:0] ld_new_hi_q;
@@ -248,10 +294,11 @@ module nk_vlsu_queue (
 
   wire [12:0] ck_lob = {4'd0, ck_vstart_i} << ck_eew_i;
   wire [12:0] ck_hib = {3'd0, ck_evl_i} << ck_eew_i;
-  wire [NK_PADDR_W-1:0] ck_lo = (strided || indexed) ? {NK_PADDR_W{1'b0}}
-                                                    : ck_base_i[NK_PADDR_W-1:0] + {27'd0, ck_lob};
-  wire [NK_PADDR_W-1:0] ck_hi = (strided || indexed) ? {NK_PADDR_W{1'b1}}
-                                                    : ck_base_i[NK_PADDR_W-1:0] + {27'd0, ck_hib} - 1'b1;
+  wire [NK_PADDR_W-1:0] ck_lo = ck_base_i[NK_PADDR_W-1:0] + {27'd0, ck_lob};
+  wire [NK_PADDR_W-1:0] ck_hi = ck_base_i[NK_PADDR_W-1:0] + {27'd0, ck_hib} - 1'b1;
+
+  wire [NK_PADDR_W-1:0] merge_lo = range_valid_i ? range_lo_i : ld_new_lo_q;
+  wire [NK_PADDR_W-1:0] merge_hi = range_valid_i ? range_hi_i : ld_new_hi_q;
 
   assign vm_ld_pending_o = ld_count_q != 0;
   assign vm_st_pending_o = st_count_q != 0;
@@ -264,7 +311,7 @@ module nk_vlsu_queue (
 
   // The groups and bank words of the next instruction are worked out while
   // the current one runs.
-  wire [NK_VL_W-1:0] pe_evl = q_fault[q_exec_q] ? {1'b0, q_elem[q_exec_q]} : q_evl[q_exec_q];
+  wire [NK_VL_W-1:0] pe_evl = q_evl[q_exec_q];
   // Byte offsets stay below 512 for every legal access, so they are taken
   // modulo 1024 once an access with vstart past its end is set aside.
   wire pe_empty = {1'b0, q_vstart[q_exec_q]} >= pe_evl;
@@ -287,7 +334,8 @@ module nk_vlsu_queue (
 
   assign prep_store_o  = q_store[prep_idx_q];
   assign prep_local_o  = q_local[prep_idx_q];
-  assign prep_stride_o = q_stride[prep_idx_q] || q_index[prep_idx_q];
+  assign prep_stride_o = q_stride[prep_idx_q] || q_index[prep_idx_q] || q_defer[prep_idx_q];
+  assign prep_wild_o   = q_wild[prep_idx_q];
   assign prep_index_o = q_index[prep_idx_q];
   assign prep_index_eew_o = q_index_reg[prep_idx_q][6:5];
   assign prep_index_vreg_o = q_index_reg[prep_idx_q][4:0];
@@ -309,9 +357,10 @@ module nk_vlsu_queue (
       q_pend_q     <= {(QP_W + 1) {1'b0}};
       q_checked    <= {QD{1'b0}};
       q_stride     <= {QD{1'b0}};
+      q_defer      <= {QD{1'b0}};
+      q_wild       <= {QD{1'b0}};
       q_index      <= {QD{1'b0}};
       q_store      <= {QD{1'b0}};
-      q_fault      <= {QD{1'b0}};
       q_local      <= {QD{1'b0}};
       ld_count_q   <= {(QP_W + 1) {1'b0}};
       st_count_q   <= {(QP_W + 1) {1'b0}};
@@ -325,19 +374,23 @@ module nk_vlsu_queue (
       // ---------------------------------------------------------------- queue
       if (ck_take) begin
         q_store[q_tail_q]   <= ck_store_i;
-        q_checked[q_tail_q] <= indexed;
-        q_fault[q_tail_q]   <= 1'b0;
+        q_checked[q_tail_q] <= indexed || strided;
         q_local[q_tail_q]   <= 1'b0;
         q_stride[q_tail_q]  <= strided;
+        q_defer[q_tail_q]   <= 1'b0;
+        q_wild[q_tail_q]    <= strided && ck_wild;
         q_index[q_tail_q]   <= indexed;
         q_chk_q             <= q_tail_q;
         chk_ff_q            <= ck_mode_i == NK_VMODE_FF;
         q_tail_q            <= q_tail_q + 1'b1;
       end
-      if (res_valid && !q_index[q_chk_q]) begin
+      if (res_valid && !res_ext) begin
         q_checked[q_chk_q] <= 1'b1;
-        q_fault[q_chk_q]   <= res_fault;
         q_local[q_chk_q]   <= res_local;
+      end
+      if (res_defer) begin
+        q_checked[q_chk_q] <= 1'b1;
+        q_defer[q_chk_q]   <= 1'b1;
       end
       q_count_q <= q_count_q + {{QP_W{1'b0}}, ck_take} - {{QP_W{1'b0}}, pop_i};
       q_pend_q <= q_pend_q + {{QP_W{1'b0}}, ck_take} - {{QP_W{1'b0}}, prep_take_i};
@@ -347,13 +400,13 @@ module nk_vlsu_queue (
                                - {{QP_W{1'b0}}, pop_i && pop_store_i};
 
       // ---------------------------------------------------------------- load range
-      ld_new_q <= ck_take && !ck_store_i;
-      if (ld_new_q) begin
-        if (!ld_range_q || (ld_new_lo_q < ld_lo_q)) begin
-          ld_lo_q <= ld_new_lo_q;
+      ld_new_q <= ck_take && !ck_store_i && !strided && !indexed;
+      if (ld_new_q || range_valid_i) begin
+        if (!ld_range_q || (merge_lo < ld_lo_q)) begin
+          ld_lo_q <= merge_lo;
         end
-        if (!ld_range_q || (ld_new_hi_q > ld_hi_q)) begin
-          ld_hi_q <= ld_new_hi_q;
+        if (!ld_range_q || (merge_hi > ld_hi_q)) begin
+          ld_hi_q <= merge_hi;
         end
         ld_range_q <= 1'b1;
       end else if (ld_count_q == 0) begin
@@ -376,16 +429,15 @@ module nk_vlsu_queue (
     if (ck_take) begin
       q_eew[q_tail_q]       <= ck_eew_i;
       q_base[q_tail_q]      <= ck_base_i[NK_PADDR_W-1:0];
-      q_step[q_tail_q]      <= ck_stride_i[ADDR_X_W-1:0];
+      q_step[q_tail_q]      <= strided ? ck_stride_i[ADDR_X_W-1:0] : {{(ADDR_X_W - 4) {1'b0}}, ck_eb};
       q_index_reg[q_tail_q] <= ck_index_i;
       q_base_high[q_tail_q] <= ck_base_i[63:NK_PADDR_W];
       q_vstart[q_tail_q]    <= ck_vstart_i;
       q_evl[q_tail_q]       <= ck_evl_i;
-      ld_new_lo_q           <= ck_lo;
-      ld_new_hi_q           <= ck_hi;
     end
-    if (res_valid && !q_index[q_chk_q]) begin
-      q_elem[q_chk_q] <= res_elem;
+    if (ck_take) begin
+      ld_new_lo_q <= ck_lo;
+      ld_new_hi_q <= ck_hi;
     end
     if (prep_want) begin
       prep_lob_o <= pe_lob;

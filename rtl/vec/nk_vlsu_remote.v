@@ -8,6 +8,10 @@ module nk_vlsu_remote (
     ld_start_i,
     ld_blk_lo_i,
     ld_blocks_i,
+    pf_valid_i,
+    pf_blk_lo_i,
+    pf_blocks_i,
+    el_active_i,
     gat_valid_i,
     gat_word_i,
     gat_ready_o,
@@ -21,6 +25,7 @@ module nk_vlsu_remote (
     el_mask_i,
     el_wdata_i,
     el_id_i,
+    el_answer_o,
     st_valid_i,
     st_last_i,
     st_ready_o,
@@ -36,6 +41,7 @@ module nk_vlsu_remote (
     vrreq_mask_o,
     vrreq_wdata_o,
     vrreq_id_o,
+    vrreq_fault_i,
     vrrsp_valid_i,
     vrrsp_id_i,
     vrrsp_store_i,
@@ -50,8 +56,9 @@ module nk_vlsu_remote (
 
   localparam WORD_ADDR_W = NK_PADDR_W - NK_BANK_LSB;
   localparam BLK_ADDR_W = NK_PADDR_W - NK_BLOCK_LSB;
-  localparam RING = 4;
-  localparam RING_W = 2;
+  localparam RING = 8;
+  localparam RING_W = 3;
+  localparam SEQ_W = RING_W + 1;
   localparam REL_W = 5;
   localparam WIN_WORDS = 5;
   localparam BEAT_W = 128;
@@ -64,6 +71,10 @@ module nk_vlsu_remote (
   input wire ld_start_i;
   input wire [BLK_ADDR_W-1:0] ld_blk_lo_i;
   input wire [REL_W-1:0] ld_blocks_i;
+  input wire pf_valid_i;
+  input wire [BLK_ADDR_W-1:0] pf_blk_lo_i;
+  input wire [REL_W-1:0] pf_blocks_i;
+  input wire el_active_i;
   input wire gat_valid_i;
   input wire [WORD_ADDR_W-1:0] gat_word_i;
   output reg gat_ready_o;
@@ -77,6 +88,7 @@ module nk_vlsu_remote (
   input wire [NK_BLOCK_BYTES-1:0] el_mask_i;
   input wire [NK_BLOCK_W-1:0] el_wdata_i;
   input wire [NK_VLSU_ID_W-1:0] el_id_i;
+  output wire el_answer_o;
   input wire st_valid_i;
   input wire st_last_i;
   output wire st_ready_o;
@@ -92,6 +104,7 @@ module nk_vlsu_remote (
   output reg [NK_BLOCK_BYTES-1:0] vrreq_mask_o;
   output reg [NK_BLOCK_W-1:0] vrreq_wdata_o;
   output reg [NK_VLSU_ID_W-1:0] vrreq_id_o;
+  input wire vrreq_fault_i;
   input wire vrrsp_valid_i;
   input wire [NK_VLSU_ID_W-1:0] vrrsp_id_i;
   input wire vrrsp_store_i;
@@ -102,23 +115,57 @@ module nk_vlsu_remote (
 
 
   wire req_free = !vrreq_valid_o || vrreq_ready_i;
+  wire req_take = vrreq_valid_o && vrreq_ready_i;
+
+  // The request register holds an element request of the element engine,
+  // which waits for its answer before it sends the next.
+  reg req_elem_q;
+
+  assign el_answer_o = req_take && req_elem_q;
 
   // ==========================================================================
   // Load block ring
   // ==========================================================================
 
+  // The ring holds eight blocks, enough for the reads that the fastest
+  // programmed partition rate keeps in flight over a DRAM round trip. Slots
+  // are taken in a sequence that runs on from one load to the next: once
+  // the current load has sent every block read, the reads of the next
+  // prepared load follow at once, so a regulated hart always has a read
+  // waiting at its NI. The next load is read ahead only while no store and
+  // no element access is in execution, so it passes no older write.
   reg [NK_BLOCK_W-1:0] ring_data_q[0:RING-1];
   reg [RING-1:0] ring_rdy_q;
+  reg [SEQ_W-1:0] iss_seq_q;
+  reg [SEQ_W-1:0] free_seq_q;
+
+  // current load, whose groups are gathered
   reg [BLK_ADDR_W-1:0] blk_lo_q;
   reg [REL_W-1:0] blocks_q;
+  reg [RING_W-1:0] base_slot_q;
   reg [REL_W-1:0] iss_rel_q;
   reg [REL_W-1:0] free_rel_q;
 
-  wire [REL_W-1:0] in_ring = iss_rel_q - free_rel_q;
-  wire blk_want = (iss_rel_q < blocks_q) && (in_ring < RING);
-  // Block reads use identifiers 0 to 3 and the element loads of a strided or
-  // indexed access 4 to 7.
-  wire ring_rsp = vrrsp_valid_i && !vrrsp_store_i && (vrrsp_id_i[NK_VLSU_ID_W-1:RING_W] == 2'd0);
+  // next load, read ahead
+  reg next_valid_q;
+  reg [BLK_ADDR_W-1:0] next_lo_q;
+  reg [REL_W-1:0] next_blocks_q;
+  reg [SEQ_W-1:0] next_seq_q;
+  reg [REL_W-1:0] next_iss_q;
+
+  wire [SEQ_W-1:0] in_ring = iss_seq_q - free_seq_q;
+  wire cur_more = iss_rel_q < blocks_q;
+  wire next_more = next_valid_q && (next_iss_q < next_blocks_q);
+  wire blk_want = (cur_more || next_more) && (in_ring < RING) && !ld_start_i;
+  wire [BLK_ADDR_W-1:0] blk_addr = cur_more ? blk_lo_q + {{(BLK_ADDR_W - REL_W) {1'b0}}, iss_rel_q}
+                                            : next_lo_q + {{(BLK_ADDR_W - REL_W) {1'b0}}, next_iss_q};
+  wire [RING_W-1:0] blk_slot = iss_seq_q[RING_W-1:0];
+  wire next_take = pf_valid_i && !next_valid_q && !cur_more && !ld_start_i;
+
+  // Block reads use identifiers 0 to 7 and share 4 to 7 with the element
+  // loads of strided and indexed accesses, which never overlap them.
+  wire ring_rsp = vrrsp_valid_i && !vrrsp_store_i && !el_active_i
+               && (vrrsp_id_i[NK_VLSU_ID_W-1:RING_W] == {(NK_VLSU_ID_W - RING_W) {1'b0}});
 
   // gather window for one group
   wire [BLK_ADDR_W-1:0] gat_blk = gat_word_i[WORD_ADDR_W-1:NK_BANK_W];
@@ -128,8 +175,8 @@ module nk_vlsu_remote (
   wire gat_cross = gat_word_i[NK_BANK_W-1] == 1'b1;
   wire need0 = !gat_below && (gat_rel0 < blocks_q);
   wire need1 = gat_cross && (gat_below || (gat_rel1 < blocks_q));
-  wire [RING_W-1:0] slot0 = gat_rel0[RING_W-1:0];
-  wire [RING_W-1:0] slot1 = gat_rel1[RING_W-1:0];
+  wire [RING_W-1:0] slot0 = base_slot_q + gat_rel0[RING_W-1:0];
+  wire [RING_W-1:0] slot1 = base_slot_q + gat_rel1[RING_W-1:0];
   wire have0 = ring_rdy_q[slot0] && (gat_rel0 < iss_rel_q);
   wire have1 = ring_rdy_q[slot1] && (gat_rel1 < iss_rel_q);
   wire [2*NK_BLOCK_W-1:0] gat_pair = {ring_data_q[slot1], ring_data_q[slot0]};
@@ -182,7 +229,9 @@ module nk_vlsu_remote (
   wire st_lo_any = |st_lo_mask;
   wire st_hi_any = |st_hi_mask;
   wire st_room = st_out_q < (ST_MAX - 1);
+  // A blocked write gets no acknowledgment.
   wire st_ack = vrrsp_valid_i && vrrsp_store_i;
+  wire st_blocked = req_take && vrreq_fault_i && (vrreq_op_o == NK_OP_WRITE);
 
   // What the window still needs this cycle: the pending block sent first
   // when the window's lower part belongs to another block, its lower part
@@ -222,10 +271,19 @@ module nk_vlsu_remote (
       vrreq_addr_o  <= {NK_PADDR_W{1'b0}};
       vrreq_mask_o  <= {NK_BLOCK_BYTES{1'b0}};
       vrreq_id_o    <= {NK_VLSU_ID_W{1'b0}};
+      req_elem_q    <= 1'b0;
       blk_lo_q      <= {BLK_ADDR_W{1'b0}};
       blocks_q      <= {REL_W{1'b0}};
+      base_slot_q   <= {RING_W{1'b0}};
       iss_rel_q     <= {REL_W{1'b0}};
       free_rel_q    <= {REL_W{1'b0}};
+      iss_seq_q     <= {SEQ_W{1'b0}};
+      free_seq_q    <= {SEQ_W{1'b0}};
+      next_valid_q  <= 1'b0;
+      next_lo_q     <= {BLK_ADDR_W{1'b0}};
+      next_blocks_q <= {REL_W{1'b0}};
+      next_seq_q    <= {SEQ_W{1'b0}};
+      next_iss_q    <= {REL_W{1'b0}};
       ring_rdy_q    <= {RING{1'b0}};
       st_phase_q    <= PH_LOW;
       pend_valid_q  <= 1'b0;
@@ -234,36 +292,59 @@ module nk_vlsu_remote (
       st_out_q      <= {ST_CNT_W{1'b0}};
       st_id_q       <= 3'd0;
     end else begin
-      if (vrreq_valid_o && vrreq_ready_i) begin
+      if (req_take) begin
         vrreq_valid_o <= 1'b0;
+      end
+      if (el_send || st_send || (blk_send && !ld_start_i)) begin
+        req_elem_q <= el_send;
       end
 
       // load blocks
-      if (ld_start_i) begin
+      if (ld_start_i && next_valid_q) begin
+        blk_lo_q     <= next_lo_q;
+        blocks_q     <= next_blocks_q;
+        base_slot_q  <= next_seq_q[RING_W-1:0];
+        iss_rel_q    <= next_iss_q;
+        free_rel_q   <= {REL_W{1'b0}};
+        free_seq_q   <= next_seq_q;
+        next_valid_q <= 1'b0;
+      end else if (ld_start_i) begin
         blk_lo_q   <= ld_blk_lo_i;
         blocks_q   <= ld_blocks_i;
+        base_slot_q <= iss_seq_q[RING_W-1:0];
         iss_rel_q  <= {REL_W{1'b0}};
         free_rel_q <= {REL_W{1'b0}};
-        ring_rdy_q <= {RING{1'b0}};
+        free_seq_q <= iss_seq_q;
       end else begin
+        if (next_take) begin
+          next_valid_q  <= 1'b1;
+          next_lo_q     <= pf_blk_lo_i;
+          next_blocks_q <= pf_blocks_i;
+          next_seq_q    <= iss_seq_q;
+          next_iss_q    <= {REL_W{1'b0}};
+        end
         if (blk_send && !st_send) begin
           vrreq_valid_o <= 1'b1;
           vrreq_op_o <= NK_OP_READ;
           vrreq_size_o <= NK_SZ_64;
-          vrreq_addr_o <= {
-            blk_lo_q + {{(BLK_ADDR_W - REL_W) {1'b0}}, iss_rel_q}, {NK_BLOCK_LSB{1'b0}}
-          };
+          vrreq_addr_o <= {blk_addr, {NK_BLOCK_LSB{1'b0}}};
           vrreq_mask_o <= {NK_BLOCK_BYTES{1'b1}};
-          vrreq_id_o <= {{(NK_VLSU_ID_W - RING_W) {1'b0}}, iss_rel_q[RING_W-1:0]};
-          iss_rel_q <= iss_rel_q + 1'b1;
-        end
-        if (ring_rsp && vrrsp_last_i) begin
-          ring_rdy_q[vrrsp_id_i[RING_W-1:0]] <= 1'b1;
+          vrreq_id_o <= {{(NK_VLSU_ID_W - RING_W) {1'b0}}, blk_slot};
+          ring_rdy_q[blk_slot] <= 1'b0;
+          iss_seq_q <= iss_seq_q + 1'b1;
+          if (cur_more) begin
+            iss_rel_q <= iss_rel_q + 1'b1;
+          end else begin
+            next_iss_q <= next_iss_q + 1'b1;
+          end
         end
         if (release_one) begin
-          ring_rdy_q[free_rel_q[RING_W-1:0]] <= 1'b0;
           free_rel_q <= free_rel_q + 1'b1;
+          free_seq_q <= free_seq_q + 1'b1;
         end
+      end
+      if (ring_rsp && vrrsp_last_i) begin
+        ring_rdy_q[vrrsp_id_i[RING_W-1:0]] <= 1'b1;
       end
 
       // store blocks
@@ -306,7 +387,7 @@ module nk_vlsu_remote (
         st_phase_q <= PH_FLUSH;
       end
       st_out_q <= st_out_q + {{(ST_CNT_W - 1) {1'b0}}, st_send || (el_send && el_store_i)}
-                           - {{(ST_CNT_W - 1) {1'b0}}, st_ack};
+                           - {{(ST_CNT_W - 1) {1'b0}}, st_ack} - {{(ST_CNT_W - 1) {1'b0}}, st_blocked};
     end
   end
 

@@ -122,5 +122,10 @@ bind nk_vlsu nk_vlsu_chk u_nk_vlsu_chk (
     .d2_valid_q        (u_load.rsp2_valid_q),
     .d1_valid_q        (u_load.rsp1_valid_q),
     .lr_full_q         (lr_full_q),
-    .lr_store_q        (lr_store_q)
+    .lr_store_q        (lr_store_q),
+    .lr_elem_q         (lr_elem_q),
+    .rq_elem_q         (u_remote.req_elem_q),
+    .el_local2_q       (u_elem.local2_q),
+    .el_flight_q       (u_elem.flight_q),
+    .el_ans_valid      (el_ans_valid)
 );

@@ -48,7 +48,12 @@ module nk_vlsu_chk (
     input logic         d2_valid_q,
     input logic         d1_valid_q,
     input logic         lr_full_q,
-    input logic         lr_store_q
+    input logic         lr_store_q,
+    input logic         lr_elem_q,
+    input logic         rq_elem_q,
+    input logic         el_local2_q,
+    input logic         el_flight_q,
+    input logic         el_ans_valid
 );
 
   localparam int WF_DEPTH = 6;
@@ -118,13 +123,19 @@ module nk_vlsu_chk (
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     vrreq_valid_o |-> vrreq_size_o == 3'd6 || vrreq_size_o <= 3'd3);
 
-  // A blocked request cannot occur while the element check is correct.
-  a_local_not_blocked :
+  // A group or block request lies in a range that the element check passed
+  // whole, under the same windows, so the port never blocks it. Element
+  // requests are answered one at a time and their blocks are reported.
+  a_local_group_not_blocked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    vlreq_valid_o && vlreq_ready_i |-> !vlreq_fault_i);
-  a_remote_not_blocked :
+    vlreq_valid_o && vlreq_ready_i && !lr_elem_q |-> !vlreq_fault_i);
+  a_remote_block_not_blocked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    vrreq_valid_o && vrreq_ready_i |-> !vrreq_fault_i);
+    vrreq_valid_o && vrreq_ready_i && !rq_elem_q |-> !vrreq_fault_i);
+  a_element_answer_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) el_ans_valid |-> el_flight_q);
+  a_element_one_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(lr_full_q && lr_elem_q && vrreq_valid_o && rq_elem_q));
 
   // ---------------------------------------------------------------- local response timing
   a_local_response_in_time :
@@ -135,14 +146,15 @@ module nk_vlsu_chk (
       vlreq_valid_o && vlreq_ready_i && !vlreq_we_o, 2
   ));
   a_local_response_has_token :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) vlrsp_valid_i |-> d2_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) vlrsp_valid_i |-> d2_valid_q || el_local2_q);
 
   // ---------------------------------------------------------------- FIFOs
   a_write_fifo_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wf_count_q <= WF_DEPTH);
   a_write_fifo_covers_tokens :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    int'(wf_count_q) + int'(d1_valid_q) + int'(d2_valid_q) + int'(lr_full_q && !lr_store_q) <= WF_DEPTH);
+    int'(wf_count_q) + int'(d1_valid_q) + int'(d2_valid_q) + int'(lr_full_q && !lr_store_q && !lr_elem_q)
+      <= WF_DEPTH);
   a_read_tokens_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tf_count_q <= TF_DEPTH);
   a_read_data_has_token :
