@@ -802,11 +802,23 @@ of the request (one beat for 16 bytes or fewer). Responses to different
 identifiers come in any order. For a request of 8 bytes or fewer, the data is
 in the beat that holds its bytes, in block lanes.
 
-nk_vlsu keeps at most four block reads of one instruction (identifiers 0 to
-3), four element reads of a strided or indexed access (identifiers 4 to 7)
-and seven writes (identifiers 8 to 15) outstanding on the remote port. The
-block reads of the next load start once the current load has gathered every
-block it reads.
+nk_vlsu keeps at most eight block reads (identifiers 0 to 7), four element
+reads of a strided or indexed access (identifiers 4 to 7, never outstanding
+together with block reads) and seven writes (identifiers 8 to 15)
+outstanding on the remote port. Block reads are taken from one eight-block
+buffer in a sequence that runs on from one unit-stride load to the next.
+Once the current remote load has sent every block read, the block reads of
+the next checked remote load follow at once, while no store and no strided
+or indexed access is in execution. A hart therefore keeps a block read
+waiting at its NI for as long as it has remote loads queued, and its read
+rate is set by its regulator (Section 9.4). The eight blocks cover the
+fastest rate of Section 11.8 (0.031 reads a cycle for one hart of
+partition 0) over a DRAM round trip of up to 256 cycles, against the
+138-cycle worst DRAM latency that make svc measures for a single read.
+
+The local port also carries the element requests of strided and indexed
+accesses to the tile's own memory (Section 10.9), one word each, with the
+element's bytes enabled.
 
 8.5 Fault outcome
 -----------------
@@ -814,10 +826,19 @@ block it reads.
 A blocked core load, LR or AMO raises a load or store/AMO access fault at the
 core's commit stage with mtval holding the address. A blocked store does the
 same. A blocked refill raises an instruction access fault when the core
-reaches the faulting instruction. A blocked vector request cannot occur when
-nk_vlsu's own element check (Section 10.3) is correct; it is treated as a
-store/AMO or load access fault at the element and raises the same precise
-fault.
+reaches the faulting instruction.
+
+A blocked element request of a strided, indexed or deferred access (Section
+10.9) is reported precisely. The core still holds the instruction at WB,
+because nk_vlsu gives its check result only after the last element request
+has been answered. The blocked element is the first faulting element: it
+and every later element are not accessed, the result carries a load access
+fault (5) or store/AMO access fault (7) with mtval holding the element's
+address, and vstart is set to its index. A group request of a unit-stride
+access, local or remote, lies in a range that the element check passed
+whole against the same windows, so the tile port never blocks it. A bound
+assertion checks this, and the tile port's answer to such a request is not
+otherwise used.
 
 8.6 Tile port regulator
 -----------------------
@@ -1394,14 +1415,22 @@ vr_data_i        64     in    Value
 10.3 Vector memory check
 ------------------------
 
-nk_vlsu checks every element address of a vector memory instruction against
-PMP and the partition windows before any element past it is accessed. A
-unit-stride access that lies in one permitted region is checked in one step,
-and other accesses element by element. Elements whose address is not aligned
-to their EEW raise an address-misaligned exception at that element. The check
-of the next vector memory instruction overlaps the execution of the current
-one. The result goes to the core on the signals of the following table, in
-dispatch order, one per vector memory instruction.
+nk_vlsu checks the address of every active element of a vector memory
+instruction against PMP and the partition windows before any element past
+it is accessed. Active elements are those from vstart to the end of the
+access whose mask bit is set, or all of them for an unmasked access.
+Masked-off elements and those below vstart never fault. A unit-stride
+access (mask and whole-register accesses included) whose range from vstart
+to its end lies in one permitted region is checked in one step when it is
+dispatched, and this check of the next instruction overlaps the execution of
+the current one. Every other access is checked element by element, in
+element order, when it reaches execution (Section 10.9): a strided or
+indexed access, and a unit-stride access whose range is not wholly
+permitted or whose base is not aligned to its EEW. An active element whose
+address is not aligned to its EEW raises an address-misaligned exception,
+and one that is not permitted an access fault. The result goes to the core
+on the signals of the following table, in dispatch order, one per vector
+memory instruction.
 
 ===============  =====  ====  ==============================================================
 Signal           Width  Dir   Description
@@ -1414,9 +1443,12 @@ vm_chk_tval_i    40     in    Address of the faulting element
 
 The core holds a vector memory instruction at WB until its check arrives.
 Without a fault it retires. With a fault it traps with the given cause and
-mtval. nk_vseq then sets vstart to the index of the faulting element and
-completes the elements before it, and no element from it on is accessed. On
-return the instruction restarts from vstart. Every vector instruction honours
+mtval. nk_vseq then sets vstart to the index of the first faulting active
+element and completes the elements before it, and no element from it on is
+accessed. On return the instruction restarts from vstart. For an access
+checked element by element, the result is given once every element request
+before the first faulting element has been answered by the tile port, so a
+request that the port blocks (Section 8.5) is reported in the same way. Every vector instruction honours
 vstart, and vstart is zero after any vector instruction completes. The PMP
 settings and the privilege mode that apply are those in the core when the
 check runs, which cannot change while the instruction is held at WB.
@@ -1441,7 +1473,11 @@ vm_ld_lo_i          40     in    Lowest byte address of every pending vector loa
 vm_ld_hi_i          40     in    Highest byte address of every pending vector load
 ==================  =====  ====  =============================================================
 
-While an indexed or strided vector load is pending, vm_ld_lo_i is zero and
+A unit-stride load joins the range with its bytes from vstart to its end
+when it is accepted. A strided or indexed load joins it with the lowest
+and the highest byte of the elements it accessed, one cycle before its
+check result is given, and the core holds the load at WB until then.
+While no load of the range has joined it yet, vm_ld_lo_i is zero and
 vm_ld_hi_i is all ones. The rules are these:
 
 * A scalar store, LR, SC or AMO is not sent to the tile port while
@@ -1717,45 +1753,56 @@ that layout.
 10.9 Vector load/store unit
 ---------------------------
 
-nk_vlsu checks each vector memory instruction when it is dispatched
-(Section 10.3) and executes the checked instructions in order. An indexed
-instruction is the exception: its check runs when it reaches execution,
-because the element addresses need the index register. Two instructions can
-be in execution at once, the older draining its last groups while the
-younger starts. The access paths are listed in the following table.
+nk_vlsu checks each unit-stride instruction when it is dispatched (Section
+10.3) and executes the checked instructions in order. Strided and indexed
+instructions, and unit-stride ones whose check is deferred, are checked
+when they reach execution, because the active elements need the mask and
+the element addresses may need the index register. Two instructions can be
+in execution at once, the older draining its last groups while the younger
+starts. The access paths are listed in the following table.
 
 =======================  ==================================================================
 Access                   Path
 =======================  ==================================================================
 Unit-stride, local       The local port, up to four words per group in one handshake; a
                          misaligned group carries its fifth word into the next group
-Unit-stride, remote      Loads read aligned 64-byte blocks into a four-block buffer ahead of
-                         the groups; each store group is written as the one or two aligned
-                         64-byte blocks it touches, each with its own byte mask
-Strided and indexed       One single-element request per active element on the remote port,
-                         whatever the address (the tile's own memory included), with up to
-                         four element loads outstanding
+Unit-stride, remote      Loads read aligned 64-byte blocks into an eight-block buffer ahead of
+                         the groups (Section 8.4); each store group is written as the one or
+                         two aligned 64-byte blocks it touches, each with its own byte mask
+Strided, indexed and     One single-element request per active element: a one-word request
+deferred unit-stride     on the local port for the tile's own memory, otherwise a request on
+                         the remote port, with up to four remote element loads outstanding
 Mask and whole-register  As unit-stride at EEW 8
 =======================  ==================================================================
 
-No vector memory instruction starts while a strided or indexed instruction
-is executing, and the element loads of such an instruction enter the VRF
-write path only when no load group of an older instruction is in flight.
-The check of a strided instruction visits the elements from element 0, steps
-over those below vstart, and faults at the first element that is misaligned
-to its EEW (address-misaligned exception) or not permitted (access fault).
-With a stride outside the signed 41-bit range, every element after the first
-lies outside the address space.
+These instructions run one at a time in an element engine, and no vector
+memory instruction starts while one is executing. The element loads of such
+an instruction enter the VRF write path only when no load group of an older
+instruction is in flight. An indexed instruction starts like any other, and
+nk_vseq lets it move only once no older instruction still has to write its
+index register. The engine runs in three steps, while the core keeps the
+instruction at WB:
 
-An indexed instruction starts like any other, and nk_vseq lets it move only
-once no older instruction still has to write its index register. nk_vlsu
-then reads v0 if the access is masked, reads the index register one group at
-a time and checks the active elements in order, each at the base plus its
-zero-extended index (modulo 2^64). Masked-off elements and those below
-vstart are not checked. The core keeps the instruction at WB until the check
-result arrives. nk_vlsu then reads the index groups again and accesses the
-elements before the first faulting one, or all of them. The index register
-is treated as read until the instruction completes.
+1. It reads v0 if the access is masked and walks the elements in order, one
+   a cycle, sending the address of every active element to the element
+   check. A strided walk starts at element 0, whose address is the base,
+   and adds the stride at each element. An indexed walk reads the index
+   register one group at a time and takes each address as the base plus the
+   zero-extended index (modulo 2^64). With a stride outside the signed
+   41-bit range, every element after the first lies outside the address
+   space, and so does every strided element after one that has left it.
+2. It walks the elements again and sends one request per active element
+   before the first faulting one, reading the index groups again. A request
+   is sent only once the request before it has been answered by the tile
+   port. An element in the tile's own memory goes to the local port, and
+   only once the older instruction in execution has completed, so it never
+   passes an access of that instruction on the remote port. A request that
+   the port blocks ends the walk there (Section 8.5).
+3. It gives the check result, with the first faulting element of steps 1
+   and 2, once every request is answered and, for a load, every element has
+   arrived.
+
+The index register is treated as read until the instruction completes.
 
 While the partition hold of the tile is high (Section 11.4), nk_vseq keeps
 its check request low and accepts no vector memory instruction, so the core

@@ -311,12 +311,12 @@ module nk_vlsu_check (
   always @(*) begin
     res_valid_o = (dr_valid_q && !dr_defer_q) || fast_pass || ext_fail || ext_done;
     res_defer_o = (dr_valid_q && dr_defer_q) || fast_fail;
-    res_ext_o   = ext_fail || ext_done;
+    res_ext_o = ext_fail || ext_done;
     res_fault_o = ext_fail;
     res_cause_o = s2_misalign_q ? (ck_store_q ? CAUSE_ST_MISALIGN : CAUSE_LD_MISALIGN)
                                 : (ck_store_q ? CAUSE_ST_ACCESS : CAUSE_LD_ACCESS);
-    res_tval_o  = s2_lo_q;
-    res_elem_o  = s2_elem_q;
+    res_tval_o = s2_lo_q;
+    res_elem_o = s2_elem_q;
     res_local_o = fast_pass && s2_tile_q;
   end
 

@@ -369,18 +369,18 @@ module nk_vlsu_elem (
   wire finish_group = store_q ? group_end : (ld_complete && ld_ready_i);
   wire finish = (finish_group && last_group) || (check_done && (g0_q == gend_q));
 
-  assign busy_o      = active_q;
-  assign checking_o  = active_q && (phase_q != PH_RUN);
-  assign index_eew_o = ieew_q;
-  assign group_o     = (phase_q == PH_RUN) ? group_q[3:0] : check_group[3:0];
-  assign st_ready_o  = running && store_q && !held_q && !walking;
-  assign st_done_o   = store_q && finish_group && last_group;
-  assign ld_valid_o  = ld_complete;
-  assign ld_slot_o   = slot_q;
-  assign ld_group_o  = group_q;
-  assign ld_data_o   = data_q;
-  assign ld_en_o     = en_q;
-  assign ld_done_o   = !store_q && finish_group && last_group;
+  assign busy_o        = active_q;
+  assign checking_o    = active_q && (phase_q != PH_RUN);
+  assign index_eew_o   = ieew_q;
+  assign group_o       = (phase_q == PH_RUN) ? group_q[3:0] : check_group[3:0];
+  assign st_ready_o    = running && store_q && !held_q && !walking;
+  assign st_done_o     = store_q && finish_group && last_group;
+  assign ld_valid_o    = ld_complete;
+  assign ld_slot_o     = slot_q;
+  assign ld_group_o    = group_q;
+  assign ld_data_o     = data_q;
+  assign ld_en_o       = en_q;
+  assign ld_done_o     = !store_q && finish_group && last_group;
 
   // The bytes of the loaded elements join the scalar load ordering range in
   // the cycle before the report.
@@ -588,9 +588,9 @@ module nk_vlsu_elem (
         end
         if (check_done) begin
           phase_q <= PH_RUN;
-          elem_q  <= walk_first;
-          addr_q  <= {1'b0, base_q[NK_PADDR_W-1:0]};
-          out_q   <= 1'b0;
+          elem_q <= walk_first;
+          addr_q <= {1'b0, base_q[NK_PADDR_W-1:0]};
+          out_q <= 1'b0;
           limit_q <= ck_res_fault_i ? {1'b0, ck_res_elem_i} : {NK_VL_W{1'b1}};
           fault_q <= ck_res_fault_i;
           fault_cause_q <= ck_res_cause_i;

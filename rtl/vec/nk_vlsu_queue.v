@@ -221,41 +221,41 @@ module nk_vlsu_queue (
   wire ck_take = ck_valid_i && ck_ready_o;
 
   nk_vlsu_check u_check (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .tile_id_i    (tile_id_i),
-      .cfg_i        (cfg_i),
-      .pmp_cfg_i    (pmp_cfg_i),
-      .pmp_addr_i   (pmp_addr_i),
-      .priv_u_i     (priv_u_i),
-      .req_valid_i  (ck_valid_i && ck_room && !indexed && !strided),
-      .req_ready_o  (chk_ready),
-      .req_store_i  (ck_store_i),
-      .req_eew_i    (ck_eew_i),
-      .req_base_i   (ck_base_i),
-      .req_vstart_i (ck_vstart_i),
-      .req_evl_i    (ck_evl_i),
-      .ext_start_i  (ext_start_i),
-      .ext_store_i  (ext_store_i),
-      .ext_eew_i    (ext_eew_i),
-      .ext_valid_i  (ext_valid_i),
-      .ext_end_i    (ext_end_i),
-      .ext_addr_i   (ext_addr_i),
-      .ext_elem_i   (ext_elem_i),
-      .busy_o       (chk_busy),
-      .res_valid_o  (res_valid),
-      .res_defer_o  (res_defer),
-      .res_ext_o    (res_ext),
-      .res_fault_o  (res_fault),
-      .res_cause_o  (res_cause),
-      .res_tval_o   (res_tval),
-      .res_elem_o   (res_elem),
-      .res_local_o  (res_local)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .tile_id_i   (tile_id_i),
+      .cfg_i       (cfg_i),
+      .pmp_cfg_i   (pmp_cfg_i),
+      .pmp_addr_i  (pmp_addr_i),
+      .priv_u_i    (priv_u_i),
+      .req_valid_i (ck_valid_i && ck_room && !indexed && !strided),
+      .req_ready_o (chk_ready),
+      .req_store_i (ck_store_i),
+      .req_eew_i   (ck_eew_i),
+      .req_base_i  (ck_base_i),
+      .req_vstart_i(ck_vstart_i),
+      .req_evl_i   (ck_evl_i),
+      .ext_start_i (ext_start_i),
+      .ext_store_i (ext_store_i),
+      .ext_eew_i   (ext_eew_i),
+      .ext_valid_i (ext_valid_i),
+      .ext_end_i   (ext_end_i),
+      .ext_addr_i  (ext_addr_i),
+      .ext_elem_i  (ext_elem_i),
+      .busy_o      (chk_busy),
+      .res_valid_o (res_valid),
+      .res_defer_o (res_defer),
+      .res_ext_o   (res_ext),
+      .res_fault_o (res_fault),
+      .res_cause_o (res_cause),
+      .res_tval_o  (res_tval),
+      .res_elem_o  (res_elem),
+      .res_local_o (res_local)
   );
 
   // A fault-only-first load traps only at element 0. A later fault trims vl
   // to the faulting element instead, and the load stops there.
-  reg  chk_ff_q;
+  reg chk_ff_q;
   wire core_valid = (res_valid && !res_ext) || rep_valid_i;
   wire core_fault = rep_valid_i ? rep_fault_i : res_fault;
   wire [NK_VSTART_W-1:0] core_elem = rep_valid_i ? rep_elem_i : res_elem;
@@ -273,8 +273,8 @@ module nk_vlsu_queue (
   assign ext_res_cause_o = res_cause;
   assign ext_res_tval_o  = res_tval;
   assign ext_res_elem_o  = res_elem;
-  assign busy_o         = (q_count_q != 0) || chk_busy;
-  assign check_idle_o   = !chk_busy;
+  assign busy_o          = (q_count_q != 0) || chk_busy;
+  assign check_idle_o    = !chk_busy;
 
   // ==========================================================================
   // Load range for the ordering rules
@@ -427,13 +427,13 @@ module nk_vlsu_queue (
 
   always @(posedge clk_i) begin
     if (ck_take) begin
-      q_eew[q_tail_q]       <= ck_eew_i;
-      q_base[q_tail_q]      <= ck_base_i[NK_PADDR_W-1:0];
-      q_step[q_tail_q]      <= strided ? ck_stride_i[ADDR_X_W-1:0] : {{(ADDR_X_W - 4) {1'b0}}, ck_eb};
+      q_eew[q_tail_q] <= ck_eew_i;
+      q_base[q_tail_q] <= ck_base_i[NK_PADDR_W-1:0];
+      q_step[q_tail_q] <= strided ? ck_stride_i[ADDR_X_W-1:0] : {{(ADDR_X_W - 4) {1'b0}}, ck_eb};
       q_index_reg[q_tail_q] <= ck_index_i;
       q_base_high[q_tail_q] <= ck_base_i[63:NK_PADDR_W];
-      q_vstart[q_tail_q]    <= ck_vstart_i;
-      q_evl[q_tail_q]       <= ck_evl_i;
+      q_vstart[q_tail_q] <= ck_vstart_i;
+      q_evl[q_tail_q] <= ck_evl_i;
     end
     if (ck_take) begin
       ld_new_lo_q <= ck_lo;

@@ -119,7 +119,7 @@ module nk_vlsu_remote (
 
   // The request register holds an element request of the element engine,
   // which waits for its answer before it sends the next.
-  reg req_elem_q;
+  reg  req_elem_q;
 
   assign el_answer_o = req_take && req_elem_q;
 
@@ -309,10 +309,10 @@ module nk_vlsu_remote (
         free_seq_q   <= next_seq_q;
         next_valid_q <= 1'b0;
       end else if (ld_start_i) begin
-        blk_lo_q   <= ld_blk_lo_i;
-        blocks_q   <= ld_blocks_i;
+        blk_lo_q <= ld_blk_lo_i;
+        blocks_q <= ld_blocks_i;
         base_slot_q <= iss_seq_q[RING_W-1:0];
-        iss_rel_q  <= {REL_W{1'b0}};
+        iss_rel_q <= {REL_W{1'b0}};
         free_rel_q <= {REL_W{1'b0}};
         free_seq_q <= iss_seq_q;
       end else begin

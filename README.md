@@ -57,7 +57,7 @@ with their causes in the known issues.
 | nk_part | AXI4-Lite port, partition tables with shadow commit and quiesce, timers, IPIs, barriers, boot control, interrupt routing, error log, mesh endpoint | `make test-part`, `make formal-part` (commit) |
 | nk_core | RV64IMA_Zicsr, M and U modes, PMP, 16 KiB instruction cache, branch history table, four outstanding loads, precise traps, vector dispatch | `make test-core` (harness with a tile-port model) |
 | nk_lane, nk_xlane | VRF slice, SIMD ALU with fixed point, three-stage MAC, divider, reduction tree, slide network, lane map; per lane a test register, input multiplexer, idle counter, test clock selector and compare; whole-slice copy; fence, copy and map switch of a spare takeover (nk_xlane_spare) | `make test-lane` (independent C model over DPI) |
-| nk_vseq, nk_vlsu | Decode and legality, vtype/vl, queue, chaining in elements, EEW record and reshuffle, unit-stride/mask/whole-register accesses, element check and vstart restart | `make test-top` (vector programs on the cluster) |
+| nk_vseq, nk_vlsu | Decode and legality, vtype/vl, queue, chaining in elements, EEW record and reshuffle, unit-stride/mask/whole-register accesses with read-ahead of remote loads, strided and indexed accesses through an element engine with local elements on the local port, element check over active elements in element order, tile-port blocks reported precisely, vstart restart | `make test-top` (vector programs on the cluster) |
 | nk_lhm | Pattern repository, per-lane schedule with adaptive interval and depth, clock step and temperature handshakes, visit sequencer with nominal retest, lane maps and fence requests, 256-entry history drained to a ring over its own mesh endpoint; placed on the east port of row 1 with the clock step and temperature ports at the top level | `make test-lhm` (unit testbench with an independent model) |
 
 The C reference model (`dv/model`), 60 written test programs and 22 random
@@ -183,8 +183,18 @@ The following are not built, not measured, or built and failing.
 - An instruction whose destination overlaps a source recorded at another EEW
   (for example `vnsrl.wi v12, v12, 1` with v12 at EEW 32 and vl below VLMAX)
   leaves its undisturbed elements in the old layout (DR-18).
-- nk_vlsu ignores the tile port's fault answer and relies on its own element
-  check, which a bound assertion watches.
+- nk_vlsu reports a tile-port block of an element request precisely, but a
+  block of a unit-stride group request is not reported: such a request lies
+  in a range that the element check passed whole under the same windows, and
+  a bound assertion checks that it is never blocked.
+- Strided and indexed accesses, and unit-stride accesses whose range is not
+  wholly permitted, hold the core at WB until their last element request is
+  answered, and they are checked and run in two walks of at most one element
+  a cycle, so their check does not overlap the instruction before them.
+- A strided access is checked in 41-bit address arithmetic: a stride outside
+  the signed 41-bit range faults every element after the first, and an
+  address that leaves the 40-bit space faults every element after it, even
+  where RVV's address modulo 2^64 would come back into the space.
 - A partition commit holds instruction refills and invalidates the
   instruction caches of the tiles involved, but instructions already in the
   core's pipeline when the cache is invalidated still retire, although their
