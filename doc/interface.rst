@@ -802,19 +802,20 @@ of the request (one beat for 16 bytes or fewer). Responses to different
 identifiers come in any order. For a request of 8 bytes or fewer, the data is
 in the beat that holds its bytes, in block lanes.
 
-nk_vlsu keeps at most eight block reads (identifiers 0 to 7), four element
-reads of a strided or indexed access (identifiers 4 to 7, never outstanding
-together with block reads) and seven writes (identifiers 8 to 15)
-outstanding on the remote port. Block reads are taken from one eight-block
-buffer in a sequence that runs on from one unit-stride load to the next.
-Once the current remote load has sent every block read, the block reads of
-the next checked remote load follow at once, while no store and no strided
-or indexed access is in execution. A hart therefore keeps a block read
-waiting at its NI for as long as it has remote loads queued, and its read
-rate is set by its regulator (Section 9.4). The eight blocks cover the
-fastest rate of Section 11.8 (0.031 reads a cycle for one hart of
-partition 0) over a DRAM round trip of up to 256 cycles, against the
-138-cycle worst DRAM latency that make svc measures for a single read.
+nk_vlsu keeps at most four block reads (identifiers 0 to 3), four element
+reads of a strided or indexed access (identifiers 4 to 7) and seven writes
+(identifiers 8 to 15) outstanding on the remote port. Block reads are taken
+from one four-block buffer in a sequence that runs on from one unit-stride
+load to the next. Once the current remote load has sent every block read,
+the block reads of the next checked remote load follow at once, while no
+store and no strided or indexed access is in execution. A hart therefore
+keeps a block read waiting at its NI for as long as it has remote loads
+queued and a free block. Four blocks hold the fastest rate of Section 11.8
+(0.031 reads a cycle for one hart of partition 0) over a round trip of up
+to 128 cycles from request to last beat. The worst DRAM read that make svc
+measures, from the instruction before the load to the end of a reduction
+over the block, takes 138 cycles, so a hart whose reads all took that long
+would offer slightly less than that rate.
 
 The local port also carries the element requests of strided and indexed
 accesses to the tile's own memory (Section 10.9), one word each, with the
@@ -1766,7 +1767,7 @@ Access                   Path
 =======================  ==================================================================
 Unit-stride, local       The local port, up to four words per group in one handshake; a
                          misaligned group carries its fifth word into the next group
-Unit-stride, remote      Loads read aligned 64-byte blocks into an eight-block buffer ahead of
+Unit-stride, remote      Loads read aligned 64-byte blocks into a four-block buffer ahead of
                          the groups (Section 8.4); each store group is written as the one or
                          two aligned 64-byte blocks it touches, each with its own byte mask
 Strided, indexed and     One single-element request per active element: a one-word request

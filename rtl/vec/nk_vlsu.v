@@ -746,7 +746,6 @@ module nk_vlsu (
       .pf_valid_i   (read_ahead),
       .pf_blk_lo_i  (prep_blk_lo),
       .pf_blocks_i  (prep_empty ? {REL_W{1'b0}} : prep_blk_n),
-      .el_active_i  (el_busy),
       .gat_valid_i  (gen_more && !gen_store_q && !gen_local_q),
       .gat_word_i   (gen_wg),
       .gat_ready_o  (gat_ready),

@@ -88,8 +88,8 @@ module nk_vlsu_queue (
   localparam GROUPS_W = 5;
   localparam BOFF_W = 10;
   localparam PMP_W = 304;
-  localparam QD = NK_VQ_DEPTH;
-  localparam QP_W = 3;
+  localparam QD = 4;
+  localparam QP_W = 2;
 
   input wire clk_i;
   input wire rst_ni;

@@ -11,7 +11,6 @@ module nk_vlsu_remote (
     pf_valid_i,
     pf_blk_lo_i,
     pf_blocks_i,
-    el_active_i,
     gat_valid_i,
     gat_word_i,
     gat_ready_o,
@@ -56,8 +55,8 @@ module nk_vlsu_remote (
 
   localparam WORD_ADDR_W = NK_PADDR_W - NK_BANK_LSB;
   localparam BLK_ADDR_W = NK_PADDR_W - NK_BLOCK_LSB;
-  localparam RING = 8;
-  localparam RING_W = 3;
+  localparam RING = 4;
+  localparam RING_W = 2;
   localparam SEQ_W = RING_W + 1;
   localparam REL_W = 5;
   localparam WIN_WORDS = 5;
@@ -74,7 +73,6 @@ module nk_vlsu_remote (
   input wire pf_valid_i;
   input wire [BLK_ADDR_W-1:0] pf_blk_lo_i;
   input wire [REL_W-1:0] pf_blocks_i;
-  input wire el_active_i;
   input wire gat_valid_i;
   input wire [WORD_ADDR_W-1:0] gat_word_i;
   output reg gat_ready_o;
@@ -127,13 +125,12 @@ module nk_vlsu_remote (
   // Load block ring
   // ==========================================================================
 
-  // The ring holds eight blocks, enough for the reads that the fastest
-  // programmed partition rate keeps in flight over a DRAM round trip. Slots
-  // are taken in a sequence that runs on from one load to the next: once
-  // the current load has sent every block read, the reads of the next
-  // prepared load follow at once, so a regulated hart always has a read
-  // waiting at its NI. The next load is read ahead only while no store and
-  // no element access is in execution, so it passes no older write.
+  // Slots of the four-block ring are taken in a sequence that runs on from
+  // one load to the next. Once the current load has sent every block read,
+  // the reads of the next prepared load follow at once, so a regulated hart
+  // keeps a read waiting at its NI. The next load is read ahead only while
+  // no store and no element access is in execution, so it passes no older
+  // write.
   reg [NK_BLOCK_W-1:0] ring_data_q[0:RING-1];
   reg [RING-1:0] ring_rdy_q;
   reg [SEQ_W-1:0] iss_seq_q;
@@ -162,9 +159,9 @@ module nk_vlsu_remote (
   wire [RING_W-1:0] blk_slot = iss_seq_q[RING_W-1:0];
   wire next_take = pf_valid_i && !next_valid_q && !cur_more && !ld_start_i;
 
-  // Block reads use identifiers 0 to 7 and share 4 to 7 with the element
-  // loads of strided and indexed accesses, which never overlap them.
-  wire ring_rsp = vrrsp_valid_i && !vrrsp_store_i && !el_active_i
+  // Block reads use identifiers 0 to 3 and the element loads of strided and
+  // indexed accesses 4 to 7.
+  wire ring_rsp = vrrsp_valid_i && !vrrsp_store_i
                && (vrrsp_id_i[NK_VLSU_ID_W-1:RING_W] == {(NK_VLSU_ID_W - RING_W) {1'b0}});
 
   // gather window for one group

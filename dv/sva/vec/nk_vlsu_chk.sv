@@ -43,7 +43,7 @@ module nk_vlsu_chk (
     input logic [ 31:0] ls_wr_be_o,
     input logic [  3:0] wf_count_q,
     input logic [  2:0] tf_count_q,
-    input logic [  3:0] q_count_q,
+    input logic [  2:0] q_count_q,
     input logic [  1:0] xs_valid_q,
     input logic         d2_valid_q,
     input logic         d1_valid_q,
@@ -58,7 +58,7 @@ module nk_vlsu_chk (
 
   localparam int WF_DEPTH = 6;
   localparam int TF_DEPTH = 4;
-  localparam int QD = 8;
+  localparam int QD = 4;
 
   // ---------------------------------------------------------------- quiet in reset
   always @(posedge clk_i) begin
