@@ -1795,10 +1795,12 @@ instruction at WB:
 2. It walks the elements again and sends one request per active element
    before the first faulting one, reading the index groups again. A request
    is sent only once the request before it has been answered by the tile
-   port. An element in the tile's own memory goes to the local port, and
-   only once the older instruction in execution has completed, so it never
-   passes an access of that instruction on the remote port. A request that
-   the port blocks ends the walk there (Section 8.5).
+   port. An element in the tile's own memory goes to the local port when
+   the instruction started with no older instruction in execution, or with
+   only a local unit-stride load, whose requests are all ahead of it on
+   that port. Otherwise every element goes to the remote port, so no
+   element passes an older access to the same word. A request that the
+   port blocks ends the walk there (Section 8.5).
 3. It gives the check result, with the first faulting element of steps 1
    and 2, once every request is answered and, for a load, every element has
    arrived.

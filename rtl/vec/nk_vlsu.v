@@ -734,6 +734,11 @@ module nk_vlsu (
     rl_start = lx_take && !prep_store && !prep_local && !prep_stride;
   end
 
+  // older instruction in execution, as the element engine starts
+  wire older_slot = !lx_slot_i;
+  wire older_local_load = !xs_valid_q[older_slot] || (q_pop && (xs_old_q == older_slot))
+                       || (xs_local_q[older_slot] && !xs_store_q[older_slot] && !xs_stride_q[older_slot]);
+
   wire read_ahead = prep_valid && !prep_store && !prep_local && !prep_stride
                  && ((xs_valid_q & xs_store_q) == 2'b00) && !el_busy;
 
@@ -817,7 +822,7 @@ module nk_vlsu (
       .gend_i        (prep_gend),
       .mask_ready_i  (mask_ready_q),
       .avail_i       (lx_avail_i[gen_slot_q*GROUPS_W+:GROUPS_W]),
-      .other_busy_i  (xs_valid_q[!gen_slot_q]),
+      .local_ok_i    (older_local_load),
       .busy_o        (el_busy),
       .checking_o    (el_checking),
       .rd_valid_o    (el_rd_valid),

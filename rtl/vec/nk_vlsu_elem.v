@@ -22,7 +22,7 @@ module nk_vlsu_elem (
     gend_i,
     mask_ready_i,
     avail_i,
-    other_busy_i,
+    local_ok_i,
     busy_o,
     checking_o,
     rd_valid_o,
@@ -116,7 +116,7 @@ module nk_vlsu_elem (
   input wire [GROUPS_W-1:0] gend_i;
   input wire mask_ready_i;
   input wire [GROUPS_W-1:0] avail_i;
-  input wire other_busy_i;
+  input wire local_ok_i;
   output wire busy_o;
   output wire checking_o;
   output wire rd_valid_o;
@@ -205,6 +205,7 @@ module nk_vlsu_elem (
   reg [ADDR_X_W-1:0] stride_q;
   reg wild_q;
   reg high_q;
+  reg local_ok_q;
   reg out_q;
   reg [NK_VL_W-1:0] elem_q;
   reg [GROUPS_W-1:0] group_q;
@@ -351,15 +352,17 @@ module nk_vlsu_elem (
 
   // ---------------------------------------------------------------- run walk
   // A request is sent only once the one before it has its port answer, so a
-  // blocked element is known before any later element is sent. An element
-  // in the tile's own memory goes to the local port once the older
-  // instruction has completed, so it cannot pass an access of that
-  // instruction on the remote port.
+  // blocked element is known before any later element is sent. Elements in
+  // the tile's own memory take the local port only when the access started
+  // with nothing older in execution but a local load, whose requests are
+  // then all ahead of it on that port. Otherwise they take the remote port
+  // like the rest, so they cannot pass an older access to the same word.
   wire answer_fault = ans_valid_i && ans_fault_i;
   wire free_to_send = !flight_q || (ans_valid_i && !ans_fault_i);
   wire sending = running && held_q && in_reach && wanted && idx_ok && free_to_send;
-  wire send_remote = sending && !elem_local && (store_q || any_free);
-  wire send_local = sending && elem_local && !other_busy_i;
+  wire take_local = elem_local && local_ok_q;
+  wire send_remote = sending && !take_local && (store_q || any_free);
+  wire send_local = sending && take_local;
   wire sent = (send_remote && req_ready_i) || (send_local && loc_ready_i);
   wire stepping = running && mask_ready_i && (walking || (held_q && in_reach && (!wanted || sent)));
   wire group_end = running && held_q && !walking && !in_reach && !flight_q;
@@ -501,6 +504,7 @@ module nk_vlsu_elem (
       stride_q        <= {ADDR_X_W{1'b0}};
       wild_q          <= 1'b0;
       high_q          <= 1'b0;
+      local_ok_q      <= 1'b0;
       out_q           <= 1'b0;
       elem_q          <= {NK_VL_W{1'b0}};
       group_q         <= {GROUPS_W{1'b0}};
@@ -557,6 +561,7 @@ module nk_vlsu_elem (
         stride_q     <= stride_i;
         wild_q       <= wild_i;
         high_q       <= |base_high_i;
+        local_ok_q   <= local_ok_i;
         out_q        <= 1'b0;
         elem_q       <= {NK_VL_W{1'b0}};
         group_q      <= g0_i;
