@@ -708,7 +708,9 @@ module nk_vlsu (
 
   wire [GROUPS_W-1:0] old_prog = xs_g0_q[xs_old_q] + xs_cnt_q[xs_old_q];
   wire old_all = old_prog >= xs_gend_q[xs_old_q];
-  wire st_quiet = st_stages_quiet && !(lr_full_q && lr_store_q) && rs_idle && !el_busy;
+  // The element engine's own store is held by old_gen_done. An older store
+  // must not wait for the engine, which may be waiting for it to read v0.
+  wire st_quiet = st_stages_quiet && !(lr_full_q && lr_store_q) && rs_idle;
   wire old_gen_done = !(gen_active_q && (gen_slot_q == xs_old_q)) && !(el_busy && (gen_slot_q == xs_old_q));
   wire old_done = xs_valid_q[xs_old_q] && old_gen_done && old_all
                && (!xs_store_q[xs_old_q] || (st_quiet && xs_flushed_q[xs_old_q]));
