@@ -1449,10 +1449,11 @@ element and completes the elements before it, and no element from it on is
 accessed. On return the instruction restarts from vstart. For an access
 checked element by element, the result is given once every element request
 before the first faulting element has been answered by the tile port, so a
-request that the port blocks (Section 8.5) is reported in the same way. Every vector instruction honours
-vstart, and vstart is zero after any vector instruction completes. The PMP
-settings and the privilege mode that apply are those in the core when the
-check runs, which cannot change while the instruction is held at WB.
+request that the port blocks (Section 8.5) is reported in the same way. Every
+vector instruction honours vstart, and vstart is zero after any vector
+instruction completes. The PMP settings and the privilege mode that apply are
+those in the core when the check runs, which cannot change while the
+instruction is held at WB.
 
 The core gives nk_vlsu its PMP state on pmp_cfg_o (eight 8-bit pmpcfg fields,
 64 bits) and pmp_addr_o (eight 38-bit pmpaddr values, 304 bits, address bits

@@ -205,8 +205,10 @@ The following are not built, not measured, or built and failing.
   6.7% in tile memory and 10.3% at the AXI port. In tile memory the service
   was within 1% of the programmed ratio from window 4 on, and the spread
   comes from the program crediting the eight reads of a load at once. At the
-  AXI port the harts of partition 0 do not offer reads at its programmed
-  rate, with four remote reads in flight per hart.
+  AXI port the harts of partition 0 did not offer reads at its programmed
+  rate, because the block reads of a hart's next vector load started only
+  after the current load had gathered its blocks. They now follow at once
+  (interface Section 8.4), and `make svc` has not been run since.
 - Timing at 2.5 ns is not met in nk_smem (-948 ps from vlreq_addr_i to the
   ready outputs, `make synth-smem`). The other units meet setup at the slow
   corner before placement, as the table above shows.
