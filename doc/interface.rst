@@ -670,11 +670,23 @@ the operations that Section 3 lists as faults, or when no window permits it
 (Section 4.3). Local means the tile memory of the tile itself. Every other
 permitted address is remote: another tile, the cluster control region or DRAM.
 
-All request channels use valid and ready. Ready may depend on valid and on
-the request fields in the same cycle, and valid does not depend on ready. The
-fault output is valid in the cycle of the handshake and depends only on the
-request fields and on the configuration bus. Response channels have no ready:
-the requester always accepts a response.
+All request channels use valid and ready. Valid does not depend on ready,
+and a request that is not taken stays on the channel unchanged until the
+handshake. Every ready depends only on state inside nk_smem, never on the
+valid or the fields of its own port, and for a request bound for the NI on
+tpreq_ready_i. The fault output is valid in the cycle of the handshake and
+depends only on the request fields and on the configuration bus. Response
+channels have no ready: the requester always accepts a response.
+
+The core data port and the nk_vlsu local port take a request into a request
+register at the handshake. The register competes for the banks (or the NI
+channel) and is granted in a later cycle, and ready is high while the
+register is empty or is granted in that cycle. The refill port and the
+nk_vlsu remote port keep no copy. Their request is decoded into a register in
+the cycle it appears, and the handshake is the cycle in which that decoded
+request is granted or sent, at the earliest one cycle after the request
+appears. A remote vector request therefore takes at most one handshake every
+two cycles.
 
 8.2 Core data port
 ------------------
@@ -701,11 +713,13 @@ drsp_data_i      64     in    Read data in byte lanes (SC: bit 0)
 drsp_err_i       1      in    Error response from the home or from nk_axi: data is zero
 ===============  =====  ====  ==================================================================
 
-A local request is answered exactly two cycles after its handshake (cycle t +
-2 for a handshake in cycle t), loads, LR, SC, AMOs and writes alike, when the
-bank grants it in the handshake cycle. Ready is low until the bank can grant
-it. A remote request is answered at any later time, and responses to
-different requests may come in any order. A blocked request gets no response.
+A local request is answered exactly two cycles after the bank grants it,
+loads, LR, SC, AMOs and writes alike. The grant comes at the earliest in the
+cycle after the handshake, so a local request is answered at the earliest
+three cycles after its handshake (cycle t + 3 for a handshake in cycle t).
+Local requests are answered in the order of their handshakes. A remote
+request is answered at any later time, and responses to different requests
+may come in any order. A blocked request gets no response.
 At most one response is given per cycle. A local response always goes out in
 its cycle, and a remote response waits for a cycle without one.
 
@@ -736,7 +750,8 @@ irsp_err_i       1      in    Error response: data is zero, the same on every be
 
 The core has at most one refill outstanding. The four beats come in order,
 not necessarily in consecutive cycles. A local line takes all eight banks in
-the handshake cycle, and its beats come in cycles t + 2 to t + 5.
+the handshake cycle, and its beats come in cycles t + 2 to t + 5. The
+handshake comes at the earliest one cycle after the request appears.
 
 8.4 Vector ports
 ----------------
@@ -754,18 +769,24 @@ of nk_vlsu.
 Signal            Width  Dir   Description
 ================  =====  ====  ==============================================================
 vlreq_valid_o     1      out   Request valid
-vlreq_ready_i     1      in    Every word of the request is granted
+vlreq_ready_i     1      in    Request accepted into the request register
 vlreq_we_o        1      out   Write
 vlreq_addr_o      40     out   Address of the first word, 8-byte aligned
 vlreq_count_o     4      out   Number of consecutive words, 1 to 8
 vlreq_mask_o      64     out   Byte enables, bits 8k+7:8k for word k
 vlreq_wdata_o     512    out   Word k in bits 64k+63:64k
+vlreq_tag_o       45     out   Value of nk_vlsu's own, returned with the grant
 vlreq_fault_i     1      in    With the handshake: blocked
-vlrsp_valid_i     1      in    Read data, exactly two cycles after the handshake of a read
+vlgrant_i         1      in    The oldest request taken and not yet granted is granted now
+vlgrant_tag_i     45     in    With vlgrant_i: vlreq_tag_o of that request
+vlrsp_valid_i     1      in    Read data, two cycles after the grant of a read, in request order
 vlrsp_data_i      512    in    Word k in bits 64k+63:64k
 ================  =====  ====  ==============================================================
 
-The words of one request are granted together or not at all. A word whose
+The words of one request are granted together or not at all, at the
+earliest in the cycle after the handshake, so read data comes at the earliest
+three cycles after the handshake. Reads are answered in the order of their
+handshakes, one vlrsp_valid_i pulse per read. A word whose
 mask is all ones is written directly. A word with a partial mask is a
 read-modify-write in its bank. A written word whose mask is zero is not
 accessed at all: it takes no bank cycle, clears no reservation and gives no
@@ -847,8 +868,11 @@ otherwise used.
 The tile port has one token bucket for the tile's own partition, set by
 PORT_RATE and PORT_BURST of that partition. Each local request costs one
 token per bank word it occupies (a local line refill costs eight, a vector
-request its word count, a scalar access one). A request waits, with ready
-low, until the bucket holds at least its cost. Remote requests are regulated
+request its word count, a scalar access one). A request waits in its request
+register until the bucket holds at least its cost. The bucket refills by
+PORT_RATE every cycle up to PORT_BURST, or up to PORT_BURST plus eight while
+a local request waits, so the tokens earned during a wait for a bank are
+kept. Remote requests are regulated
 at the NI (Section 9.4) and cost no tile-port tokens. A bucket whose enable bit
 is clear never holds a request.
 
@@ -868,6 +892,7 @@ cfg_i               2250       in    Configuration bus (Section 11.1), registere
 tile_id_i           4          in    Tile number, static
 hreq_*, hrsp_*      Sec. 9.3   -     Partition p in bits [w(p+1)-1:wp] of each vector
 trc_bank_*          Sec. 17.2  out   Bank b in slice b, trc_bank_src_o included
+tport_idle_o        1          out   No request waits in a tile-port request register (11.4)
 ==================  =========  ====  =====================================================
 
 Every port of Sections 8.2 to 8.4 keeps its name with the direction suffix
@@ -929,7 +954,9 @@ them no other source is granted. No new read-modify-write can then renew
 the hazard, so the wait ends within two cycles even when another source
 becomes first meanwhile. Once the first source is granted, each later
 source is granted when none of its banks is taken by an earlier grant of the
-cycle or held.
+cycle or held. The eight banks share one AMO unit in their modify stage, so
+a later source with an AMO is not granted in a cycle in which an AMO has
+already been granted.
 
 The order starts at the current partition of a deficit round robin and goes
 round the partitions. The tile's own partition brings its four sources (core,
@@ -986,9 +1013,14 @@ open.
   the cycle. Requests granted together may take the level below zero by up to
   16 words, which later requests wait out. While the enable bit is clear the
   bucket is held full and charges nothing.
-* Ready is low in the first cycle after the release of reset. A request
-  presented then is taken one cycle later and answered two cycles after
-  that.
+* While the core data register and the nk_vlsu local register both hold a
+  local request, only the one taken first competes for the banks, so a
+  scalar load after a vector store, or a vector store after a scalar load,
+  is performed in that order. When both are taken in the same cycle, the
+  vector request counts as the older one.
+* Ready is low in the first cycle after the release of reset. A core or
+  vector local request presented then is taken one cycle later and answered
+  three cycles after that.
 
 8.11 Home side decisions
 ------------------------
@@ -1087,7 +1119,19 @@ hrsp_space_o[p]     1      out   The response queue of partition p can take one 
 hrsp_valid_i[p]     1      in    Response, exactly two cycles after the grant
 hrsp_status_i[p]    2      in    OK or ACCESS
 hrsp_data_i[p]      512    in    Read data in block lanes
+hnext_valid_o[p]    1      out   The entry behind the head is complete and is not operation 14 or 15
+hnext_op_o[p]       4      out   Operation of that entry
+hnext_size_o[p]     3      out   Size of that entry
+hnext_addr_o[p]     40     out   Address of that entry
+hnext_mask_o[p]     64     out   Byte enables of that entry
 ==================  =====  ====  ===========================================================
+
+The head stays unchanged until it is granted. nk_smem registers the decode
+of the head, so a head is granted at the earliest one cycle after it
+appears. In the cycle of a grant it registers the decode of the entry behind
+the head instead, which becomes the head in the next cycle, so one queue can
+be granted in every cycle. hreq_ready_i[p] depends only on state inside
+nk_smem and on hrsp_space_o[p].
 
 nk_smem grants the request of partition p only while hrsp_space_o[p] is high,
 repeats the window check for partition p (Section 4.3), and for a blocked
@@ -1312,7 +1356,12 @@ SC, AMO                        4 or 8 bytes     2
 
 The head request is injected once the bucket of the tile's partition holds at
 least its cost, which is then subtracted. Every cycle each bucket gains
-MESH_RATE and is limited to MESH_BURST. A bucket whose enable bit is clear is
+MESH_RATE and is limited to MESH_BURST. While the head request of the
+bucket's partition waits to start, the limit is MESH_BURST plus that
+request's cost, so the tokens earned while it waits for a VC, a credit or the
+link are kept and the partition is served at MESH_RATE whenever it has work.
+After the charge the bucket holds at most MESH_BURST, so a burst is at most
+MESH_BURST plus the cost of one request. A bucket whose enable bit is clear is
 held full and never delays a request. MESH_BURST must be at least 6 for an
 enabled bucket, or a 64-byte request waits forever. Every partition keeps its
 own bucket, but only the bucket of the tile's own partition is spent. With
@@ -1891,7 +1940,8 @@ these steps:
    begun is checked under the new table. The tile raises held once hold is
    high and nothing it issued is outstanding: no core load, store, AMO or
    refill without its response, no vector memory instruction whose check has
-   begun and that has not completed, no tracker entry in use in its NI.
+   begun and that has not completed, no tracker entry in use in its NI and
+   no request waiting in a tile-port request register.
    nk_lhm raises held once its tracker is empty.
 3. When every involved tile and nk_lhm have raised held, nk_part copies the
    shadow to the active table in one cycle: the blocks of the partitions in
@@ -1928,7 +1978,9 @@ nk_vlsu  hold_i          Start no new vector memory check
 nk_vlsu  vm_busy_o       A check is in progress, or an instruction whose check has begun is
                          queued or executing
 nk_ni    idle_o          No tracker entry is in use
-nk_tile  held_o          Registered AND of hold_i, nk_core held_o, NOT vm_busy_o and idle_o
+nk_smem  tport_idle_o    No core or nk_vlsu local request waits in a tile-port request register
+nk_tile  held_o          Registered AND of hold_i, nk_core held_o, NOT vm_busy_o, idle_o and
+                         tport_idle_o
 =======  ==============  ==================================================================
 
 11.5 Error reports
@@ -2082,6 +2134,35 @@ Partition  Tiles     WEIGHT  VC_LEVEL  MESH_BURST  Programmed share
 2          8 to 11   2       0         8           20%
 3          12 to 15  1       0         8           10%
 =========  ========  ======  ========  ==========  ================
+
+The targets rely on the following rules, which any other programming must
+also keep:
+
+1. For every link, home router port and the AXI R channel, the MESH_RATE
+   values of the partitions that can send traffic over it add up to at most
+   its capacity, counted in flits (requests and their responses, Section
+   9.10) or in AXI beats. A home tile's memory is reached by remote
+   partitions through one router port of one flit a cycle, so their rates
+   add up to less than one flit a cycle there.
+2. The tile's own partition reaches its banks through the tile port, so its
+   PORT_RATE, together with the bank words that the remote rates bring, stays
+   within the eight bank words a cycle.
+3. WEIGHT is set in the ratio of the programmed shares. It only divides what
+   the regulators leave contended (a bank, a home's response link, the AXI
+   issue slot), so with rule 1 kept the shares follow the rates.
+4. AXI_QUOTA of each partition covers its read rate times the DRAM round
+   trip, and the quotas add up to at most 64.
+5. MESH_BURST is at least 6 flits and PORT_BURST at least 8 words, so every
+   request can be paid. A bucket keeps the tokens earned while its request
+   waits for anything else (Sections 8.6 and 9.10).
+6. The safety partition, and any partition with a latency target, is alone
+   on its VC level. Partitions that share a level share each router's VC
+   buffers, the ejection buffer of a home NI (Section 9.9) and nk_axi's
+   ejection buffers (Section 12.3). A head flit whose partition queue is
+   full stops the other partition of its level at that buffer, so only
+   partitions whose buckets are enabled and programmed by rules 1 and 2 may
+   share a level. Partitions 1, 2 and 3 of this section share level 0 on
+   that basis.
 
 In the bank scenario, tile 5's memory is read in 64-byte blocks by its own
 hart through the tile port and by the harts of partitions 0, 2 and 3

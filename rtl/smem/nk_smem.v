@@ -36,9 +36,12 @@ module nk_smem (
     vlreq_count_i,
     vlreq_mask_i,
     vlreq_wdata_i,
+    vlreq_tag_i,
     vlreq_fault_o,
     vlrsp_valid_o,
     vlrsp_data_o,
+    vlgrant_o,
+    vlgrant_tag_o,
     vrreq_valid_i,
     vrreq_ready_o,
     vrreq_op_i,
@@ -82,6 +85,11 @@ module nk_smem (
     hreq_wdata_i,
     hreq_hart_i,
     hreq_is_hart_i,
+    hnext_valid_i,
+    hnext_op_i,
+    hnext_size_i,
+    hnext_addr_i,
+    hnext_mask_i,
     hrsp_space_i,
     hrsp_valid_o,
     hrsp_status_o,
@@ -94,7 +102,8 @@ module nk_smem (
     trc_bank_src_o,
     trc_bank_rdata_o,
     trc_bank_wmask_o,
-    trc_bank_wdata_o
+    trc_bank_wdata_o,
+    tport_idle_o
 );
 
   `include "nk_addr.vh"
@@ -148,9 +157,12 @@ module nk_smem (
   input wire [COUNT_W-1:0] vlreq_count_i;
   input wire [NK_BLOCK_BYTES-1:0] vlreq_mask_i;
   input wire [NK_BLOCK_W-1:0] vlreq_wdata_i;
+  input wire [NK_VL_TAG_W-1:0] vlreq_tag_i;
   output wire vlreq_fault_o;
   output wire vlrsp_valid_o;
   output wire [NK_BLOCK_W-1:0] vlrsp_data_o;
+  output wire vlgrant_o;
+  output wire [NK_VL_TAG_W-1:0] vlgrant_tag_o;
   input wire vrreq_valid_i;
   output wire vrreq_ready_o;
   input wire [NK_OP_W-1:0] vrreq_op_i;
@@ -198,6 +210,11 @@ module nk_smem (
   input wire [NK_PARTS*NK_BLOCK_W-1:0] hreq_wdata_i;
   input wire [NK_PARTS*NK_HART_W-1:0] hreq_hart_i;
   input wire [NK_PARTS-1:0] hreq_is_hart_i;
+  input wire [NK_PARTS-1:0] hnext_valid_i;
+  input wire [NK_PARTS*NK_OP_W-1:0] hnext_op_i;
+  input wire [NK_PARTS*NK_SIZE_W-1:0] hnext_size_i;
+  input wire [NK_PARTS*NK_PADDR_W-1:0] hnext_addr_i;
+  input wire [NK_PARTS*NK_BLOCK_BYTES-1:0] hnext_mask_i;
   input wire [NK_PARTS-1:0] hrsp_space_i;
   output wire [NK_PARTS-1:0] hrsp_valid_o;
   output wire [NK_PARTS*NK_STATUS_W-1:0] hrsp_status_o;
@@ -213,6 +230,7 @@ module nk_smem (
   output wire [NK_BANKS*NK_WORD_W-1:0] trc_bank_rdata_o;
   output wire [NK_BANKS*NK_WORD_BYTES-1:0] trc_bank_wmask_o;
   output wire [NK_BANKS*NK_WORD_W-1:0] trc_bank_wdata_o;
+  output wire tport_idle_o;
 
   genvar part;
   genvar bank;
@@ -350,9 +368,12 @@ module nk_smem (
       .vlreq_count_i(vlreq_count_i),
       .vlreq_mask_i (vlreq_mask_i),
       .vlreq_wdata_i(vlreq_wdata_i),
+      .vlreq_tag_i  (vlreq_tag_i),
       .vlreq_fault_o(vlreq_fault_o),
       .vlrsp_valid_o(vlrsp_valid_o),
       .vlrsp_data_o (vlrsp_data_o),
+      .vlgrant_o    (vlgrant_o),
+      .vlgrant_tag_o(vlgrant_tag_o),
       .vrreq_valid_i(vrreq_valid_i),
       .vrreq_ready_o(vrreq_ready_o),
       .vrreq_op_i   (vrreq_op_i),
@@ -395,7 +416,8 @@ module nk_smem (
       .src_mask_o   (tp_mask),
       .src_wdata_o  (tp_wdata),
       .grant_i      (grant[TPORT_SRCS-1:0]),
-      .bank_rsp_i   (bank_rsp)
+      .bank_rsp_i   (bank_rsp),
+      .idle_o       (tport_idle_o)
   );
 
   // ---------------------------------------------------------------- home requests
@@ -408,67 +430,88 @@ module nk_smem (
 
   generate
     for (part = 0; part < NK_PARTS; part = part + 1) begin : g_home
-      wire [NK_PADDR_W-1:0] addr = hreq_addr_i[part*NK_PADDR_W+:NK_PADDR_W];
-      wire [NK_OP_W-1:0] op = hreq_op_i[part*NK_OP_W+:NK_OP_W];
-      wire [NK_SIZE_W-1:0] size = hreq_size_i[part*NK_SIZE_W+:NK_SIZE_W];
-      wire [NK_BLOCK_BYTES-1:0] block_mask = hreq_mask_i[part*NK_BLOCK_BYTES+:NK_BLOCK_BYTES];
-      wire [NK_BANK_W-1:0] first_bank = addr[NK_BANK_LSB+:NK_BANK_W];
-      wire                   mine = (addr[NK_PADDR_W-1:NK_SMEM_SIZE_LOG]
-                                     == NK_SMEM_BASE[NK_PADDR_W-1:NK_SMEM_SIZE_LOG])
-                                    && (addr[NK_SMEM_SIZE_LOG-1:NK_TILE_MEM_LOG] == tile_id_i);
-      wire permitted;
-      wire is_write = (op == NK_OP_WRITE);
-      wire atomic_write = (op == NK_OP_SC) || ((op >= NK_OP_AMOSWAP) && (op <= NK_OP_AMOMAXU));
-      wire [NK_WORD_BYTES-1:0] word_mask = (size == NK_SZ_1) ? (8'h01 << addr[2:0]) :
-                                           (size == NK_SZ_2) ? (8'h03 << addr[2:0]) :
-                                           (size == NK_SZ_4) ? (8'h0f << addr[2:0]) : 8'hff;
-      // Words covered: one for 8 bytes or fewer, else the aligned group
-      wire [   NK_BANKS-1:0] span = (size == NK_SZ_16) ? (8'h03 << {first_bank[2:1], 1'b0}) :
-                                    (size == NK_SZ_32) ? (8'h0f << {first_bank[2], 2'b00}) :
-                                    (size == NK_SZ_64) ? 8'hff : (8'h01 << first_bank);
-      reg [NK_BANKS-1:0] want;
-      reg [NK_BANKS*NK_WORD_BYTES-1:0] masks;
-      reg [COST_W-1:0] cost;
-      reg [NK_WORD_BYTES-1:0] lane_mask;
-      integer lane;
+      wire [NK_WINDOWS*NK_LWIN_W-1:0] bounds = bounds_q[part*NK_WINDOWS*NK_LWIN_W+:NK_WINDOWS*NK_LWIN_W];
+      wire [NK_BANKS-1:0] head_want;
+      wire [NK_BANKS*NK_WORD_BYTES-1:0] head_masks;
+      wire [COST_W-1:0] head_cost;
+      wire head_blocked;
+      wire [NK_BANKS-1:0] next_want;
+      wire [NK_BANKS*NK_WORD_BYTES-1:0] next_masks;
+      wire [COST_W-1:0] next_cost;
+      wire next_blocked;
+      wire unused_next = &{1'b0, next_masks};
 
-      nk_smem_win_local u_win (
-          .bounds_i   (bounds_q[part*NK_WINDOWS*NK_LWIN_W+:NK_WINDOWS*NK_LWIN_W]),
-          .page_i     (addr[NK_PAGE_LSB+:NK_LWIN_LOW_W]),
-          .op_i       (op),
-          .permitted_o(permitted)
+      nk_smem_home_dec u_head (
+          .tile_id_i(tile_id_i),
+          .bounds_i (bounds),
+          .op_i     (hreq_op_i[part*NK_OP_W+:NK_OP_W]),
+          .size_i   (hreq_size_i[part*NK_SIZE_W+:NK_SIZE_W]),
+          .addr_i   (hreq_addr_i[part*NK_PADDR_W+:NK_PADDR_W]),
+          .mask_i   (hreq_mask_i[part*NK_BLOCK_BYTES+:NK_BLOCK_BYTES]),
+          .want_o   (head_want),
+          .masks_o  (head_masks),
+          .cost_o   (head_cost),
+          .blocked_o(head_blocked)
       );
 
-      always @* begin
-        want  = {NK_BANKS{1'b0}};
-        masks = {(NK_BANKS * NK_WORD_BYTES) {1'b0}};
-        cost  = {COST_W{1'b0}};
-        for (lane = 0; lane < NK_BANKS; lane = lane + 1) begin
-          lane_mask = (size > NK_SZ_8) ? block_mask[lane*NK_WORD_BYTES+:NK_WORD_BYTES] : word_mask;
-          masks[lane*NK_WORD_BYTES+:NK_WORD_BYTES] = lane_mask;
-          want[lane] = span[lane] && (!is_write || (lane_mask != {NK_WORD_BYTES{1'b0}}));
-          if (want[lane]) begin
-            cost = cost + ((atomic_write || (is_write && (lane_mask != {NK_WORD_BYTES{1'b1}})))
-                           ? 5'd2 : 5'd1);
-          end
+      nk_smem_home_dec u_next (
+          .tile_id_i(tile_id_i),
+          .bounds_i (bounds),
+          .op_i     (hnext_op_i[part*NK_OP_W+:NK_OP_W]),
+          .size_i   (hnext_size_i[part*NK_SIZE_W+:NK_SIZE_W]),
+          .addr_i   (hnext_addr_i[part*NK_PADDR_W+:NK_PADDR_W]),
+          .mask_i   (hnext_mask_i[part*NK_BLOCK_BYTES+:NK_BLOCK_BYTES]),
+          .want_o   (next_want),
+          .masks_o  (next_masks),
+          .cost_o   (next_cost),
+          .blocked_o(next_blocked)
+      );
+
+      // The NI holds its queue head until the handshake, so the decode of a
+      // request is registered and the bank sees it one cycle after it first
+      // appears, with no path from request fields to a ready. In the cycle
+      // the head is taken, the entry behind it is decoded instead, so a queue
+      // keeps one request a cycle moving.
+      wire taken = hreq_ready_o[part];
+      reg seen_q;
+      reg blocked_q;
+      reg [NK_BANKS-1:0] want_q;
+      reg [NK_ROW_W-1:0] row_q;
+      reg [COST_W-1:0] cost_q;
+
+      always @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          seen_q    <= 1'b0;
+          blocked_q <= 1'b0;
+          want_q    <= {NK_BANKS{1'b0}};
+          row_q     <= {NK_ROW_W{1'b0}};
+          cost_q    <= {COST_W{1'b0}};
+        end else if (taken) begin
+          seen_q    <= hnext_valid_i[part];
+          blocked_q <= next_blocked;
+          want_q    <= next_want;
+          row_q     <= hnext_addr_i[part*NK_PADDR_W+NK_ROW_LSB+:NK_ROW_W];
+          cost_q    <= next_cost;
+        end else begin
+          seen_q    <= hreq_valid_i[part];
+          blocked_q <= head_blocked;
+          want_q    <= head_want;
+          row_q     <= hreq_addr_i[part*NK_PADDR_W+NK_ROW_LSB+:NK_ROW_W];
+          cost_q    <= head_cost;
         end
       end
 
-      wire atomic = (op == NK_OP_LR) || (op == NK_OP_SC)
-                  || ((op >= NK_OP_AMOSWAP) && (op <= NK_OP_AMOMAXU));
-      wire size_ok = !atomic || (size == NK_SZ_4) || (size == NK_SZ_8);
-
-      assign home_blocked[part] = !(permitted && mine && size_ok);
-      assign home_valid[part] = run_q && hreq_valid_i[part] && hrsp_space_i[part] && !home_blocked[part];
-      assign home_want[part*NK_BANKS+:NK_BANKS] = want;
-      assign home_row[part*NK_BANKS*NK_ROW_W+:NK_BANKS*NK_ROW_W] = {NK_BANKS{addr[NK_ROW_LSB+:NK_ROW_W]}};
-      assign home_cost[part*COST_W+:COST_W] = cost;
-      assign home_mask[part*NK_BANKS*NK_WORD_BYTES+:NK_BANKS*NK_WORD_BYTES] = masks;
+      assign home_blocked[part] = blocked_q;
+      assign home_valid[part] = run_q && seen_q && hrsp_space_i[part] && !blocked_q;
+      assign home_want[part*NK_BANKS+:NK_BANKS] = want_q;
+      assign home_row[part*NK_BANKS*NK_ROW_W+:NK_BANKS*NK_ROW_W] = {NK_BANKS{row_q}};
+      assign home_cost[part*COST_W+:COST_W] = cost_q;
+      assign home_mask[part*NK_BANKS*NK_WORD_BYTES+:NK_BANKS*NK_WORD_BYTES] = head_masks;
 
       // A blocked request is taken at once, changes no memory and is
       // answered with ACCESS in the same slot as a granted one.
-      assign hreq_ready_o[part] = run_q && hreq_valid_i[part] && hrsp_space_i[part]
-                                && (home_blocked[part] || grant[TPORT_SRCS+part]);
+      assign hreq_ready_o[part] = run_q && seen_q && hrsp_space_i[part]
+                                && (blocked_q || grant[TPORT_SRCS+part]);
     end
   endgenerate
 
@@ -514,6 +557,22 @@ module nk_smem (
   );
 
   // ---------------------------------------------------------------- banks
+  wire [              NK_BANKS-1:0] amo_valid;
+  wire [      NK_BANKS*NK_OP_W-1:0] amo_op;
+  wire [NK_BANKS*NK_WORD_BYTES-1:0] amo_mask;
+  wire [    NK_BANKS*NK_WORD_W-1:0] amo_old;
+  wire [    NK_BANKS*NK_WORD_W-1:0] amo_arg;
+  wire [             NK_WORD_W-1:0] amo_result;
+
+  nk_smem_amo u_amo (
+      .amo_i   (amo_valid),
+      .op_i    (amo_op),
+      .mask_i  (amo_mask),
+      .old_i   (amo_old),
+      .arg_i   (amo_arg),
+      .result_o(amo_result)
+  );
+
   generate
     for (bank = 0; bank < NK_BANKS; bank = bank + 1) begin : g_bank
       nk_smem_bank u_bank (
@@ -530,6 +589,12 @@ module nk_smem (
           .busy_o       (bank_busy[bank]),
           .hold_valid_o (bank_hold[bank]),
           .hold_row_o   (bank_hold_row[bank*NK_ROW_W+:NK_ROW_W]),
+          .amo_o        (amo_valid[bank]),
+          .amo_op_o     (amo_op[bank*NK_OP_W+:NK_OP_W]),
+          .amo_mask_o   (amo_mask[bank*NK_WORD_BYTES+:NK_WORD_BYTES]),
+          .amo_old_o    (amo_old[bank*NK_WORD_W+:NK_WORD_W]),
+          .amo_arg_o    (amo_arg[bank*NK_WORD_W+:NK_WORD_W]),
+          .amo_result_i (amo_result),
           .rsp_word_o   (bank_rsp[bank*NK_WORD_W+:NK_WORD_W]),
           .trc_valid_o  (trc_bank_valid_o[bank]),
           .trc_op_o     (trc_bank_op_o[bank*NK_OP_W+:NK_OP_W]),

@@ -241,6 +241,9 @@ module nk_tile (
   wire [         NK_BLOCK_BYTES-1:0] vlreq_mask;
   wire [             NK_BLOCK_W-1:0] vlreq_wdata;
   wire                               vlreq_fault;
+  wire [            NK_VL_TAG_W-1:0] vlreq_tag;
+  wire                               vlgrant;
+  wire [            NK_VL_TAG_W-1:0] vlgrant_tag;
   wire                               vlrsp_valid;
   wire [             NK_BLOCK_W-1:0] vlrsp_data;
   wire                               vrreq_valid;
@@ -290,6 +293,11 @@ module nk_tile (
   wire [    NK_PARTS*NK_BLOCK_W-1:0] hreq_wdata;
   wire [     NK_PARTS*NK_HART_W-1:0] hreq_hart;
   wire [               NK_PARTS-1:0] hreq_is_hart;
+  wire [               NK_PARTS-1:0] hnext_valid;
+  wire [       NK_PARTS*NK_OP_W-1:0] hnext_op;
+  wire [     NK_PARTS*NK_SIZE_W-1:0] hnext_size;
+  wire [    NK_PARTS*NK_PADDR_W-1:0] hnext_addr;
+  wire [NK_PARTS*NK_BLOCK_BYTES-1:0] hnext_mask;
   wire [               NK_PARTS-1:0] hrsp_space;
   wire [               NK_PARTS-1:0] hrsp_valid;
   wire [   NK_PARTS*NK_STATUS_W-1:0] hrsp_status;
@@ -305,6 +313,7 @@ module nk_tile (
   wire                               ni_in_credit_valid;
   wire [              NK_VCID_W-1:0] ni_in_credit_vc;
   wire                               ni_idle;
+  wire                               tport_idle;
 
   // ---------------------------------------------------------------- core
   nk_core u_core (
@@ -617,6 +626,9 @@ module nk_tile (
       .vlreq_mask_o      (vlreq_mask),
       .vlreq_wdata_o     (vlreq_wdata),
       .vlreq_fault_i     (vlreq_fault),
+      .vlreq_tag_o       (vlreq_tag),
+      .vlgrant_i         (vlgrant),
+      .vlgrant_tag_i     (vlgrant_tag),
       .vlrsp_valid_i     (vlrsp_valid),
       .vlrsp_data_i      (vlrsp_data),
       .vrreq_valid_o     (vrreq_valid),
@@ -684,9 +696,12 @@ module nk_tile (
       .vlreq_count_i     (vlreq_count),
       .vlreq_mask_i      (vlreq_mask),
       .vlreq_wdata_i     (vlreq_wdata),
+      .vlreq_tag_i       (vlreq_tag),
       .vlreq_fault_o     (vlreq_fault),
       .vlrsp_valid_o     (vlrsp_valid),
       .vlrsp_data_o      (vlrsp_data),
+      .vlgrant_o         (vlgrant),
+      .vlgrant_tag_o     (vlgrant_tag),
       .vrreq_valid_i     (vrreq_valid),
       .vrreq_ready_o     (vrreq_ready),
       .vrreq_op_i        (vrreq_op),
@@ -730,6 +745,11 @@ module nk_tile (
       .hreq_wdata_i      (hreq_wdata),
       .hreq_hart_i       (hreq_hart),
       .hreq_is_hart_i    (hreq_is_hart),
+      .hnext_valid_i     (hnext_valid),
+      .hnext_op_i        (hnext_op),
+      .hnext_size_i      (hnext_size),
+      .hnext_addr_i      (hnext_addr),
+      .hnext_mask_i      (hnext_mask),
       .hrsp_space_i      (hrsp_space),
       .hrsp_valid_o      (hrsp_valid),
       .hrsp_status_o     (hrsp_status),
@@ -742,6 +762,7 @@ module nk_tile (
       .trc_bank_rdata_o  (),
       .trc_bank_wmask_o  (),
       .trc_bank_wdata_o  (),
+      .tport_idle_o      (tport_idle),
       .trc_bank_src_o    ()
   );
 
@@ -786,6 +807,11 @@ module nk_tile (
       .hreq_wdata_o          (hreq_wdata),
       .hreq_hart_o           (hreq_hart),
       .hreq_is_hart_o        (hreq_is_hart),
+      .hnext_valid_o         (hnext_valid),
+      .hnext_op_o            (hnext_op),
+      .hnext_size_o          (hnext_size),
+      .hnext_addr_o          (hnext_addr),
+      .hnext_mask_o          (hnext_mask),
       .hrsp_space_o          (hrsp_space),
       .hrsp_valid_i          (hrsp_valid),
       .hrsp_status_i         (hrsp_status),
@@ -825,7 +851,7 @@ module nk_tile (
     if (!rst_ni) begin
       held_o <= 1'b0;
     end else begin
-      held_o <= hold_i && core_held && !vm_busy && ni_idle;
+      held_o <= hold_i && core_held && !vm_busy && ni_idle && tport_idle;
     end
   end
 

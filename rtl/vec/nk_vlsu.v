@@ -48,7 +48,10 @@ module nk_vlsu (
     vlreq_count_o,
     vlreq_mask_o,
     vlreq_wdata_o,
+    vlreq_tag_o,
     vlreq_fault_i,
+    vlgrant_i,
+    vlgrant_tag_i,
     vlrsp_valid_i,
     vlrsp_data_i,
     vrreq_valid_o,
@@ -160,7 +163,10 @@ module nk_vlsu (
   output wire [3:0] vlreq_count_o;
   output wire [NK_BLOCK_BYTES-1:0] vlreq_mask_o;
   output wire [NK_BLOCK_W-1:0] vlreq_wdata_o;
+  output wire [NK_VL_TAG_W-1:0] vlreq_tag_o;
   input wire vlreq_fault_i;
+  input wire vlgrant_i;
+  input wire [NK_VL_TAG_W-1:0] vlgrant_tag_i;
   input wire vlrsp_valid_i;
   input wire [NK_BLOCK_W-1:0] vlrsp_data_i;
   output wire vrreq_valid_o;
@@ -484,15 +490,31 @@ module nk_vlsu (
   assign vlreq_mask_o  = lr_mask_q;
   assign vlreq_wdata_o = lr_wdata_q;
 
-  wire lr_leave = lr_full_q && ((lr_count_q == 4'd0) || vlreq_ready_i);
+  // The tile port performs a taken request when it grants it and returns
+  // the tag then, two cycles ahead of the read data. A group with no new
+  // word leaves only when no taken read waits for its grant, to keep order.
+  assign vlreq_tag_o = {!lr_store_q, lr_slot_q, lr_g_q, lr_en_q, lr_off_q, lr_shift_q};
+
+  reg [1:0] lr_waiting_q;
+  wire lr_read_taken = vlreq_valid_o && vlreq_ready_i && !lr_store_q && !vlreq_fault_i;
+  wire lr_read_grant = vlgrant_i && vlgrant_tag_i[NK_VL_TAG_W-1];
+
+  // An element read carries group 31, which no group reaches, and its
+  // element offset and lane in the enable field.
+  localparam [GROUPS_W-1:0] ELEM_GROUP = {GROUPS_W{1'b1}};
+  wire lr_elem_grant = lr_read_grant && (vlgrant_tag_i[38+:GROUPS_W] == ELEM_GROUP);
+  wire lr_group_grant = lr_read_grant && !lr_elem_grant;
+  wire lr_pass = lr_full_q && (lr_count_q == 4'd0) && (lr_waiting_q == 2'd0);
+  wire lr_leave = lr_pass || (vlreq_valid_o && vlreq_ready_i);
   wire lr_free = !lr_full_q || lr_leave;
   wire lr_group_read = lr_full_q && !lr_store_q && !lr_elem_q;
 
   // The register also carries the single-word requests of the element
-  // engine, whose answer is the port's handshake and whose read data is
-  // taken by the engine itself.
+  // engine, whose answer is the port's handshake and whose read data the
+  // engine takes two cycles after the grant.
   wire el_loc_valid;
   wire [NK_PADDR_W-1:0] el_loc_addr;
+  wire [4:0] el_loc_offset;
   wire [NK_WORD_BYTES-1:0] el_loc_mask;
   wire [NK_WORD_W-1:0] el_loc_wdata;
   wire el_loc_go;
@@ -501,10 +523,19 @@ module nk_vlsu (
   wire el_ans_valid = el_ans_local || el_ans_remote;
   wire el_ans_fault = el_ans_local ? vlreq_fault_i : vrreq_fault_i;
 
-  // load groups in the response pipeline and the lane write FIFO
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lr_waiting_q <= 2'd0;
+    end else begin
+      lr_waiting_q <= lr_waiting_q + {1'b0, lr_read_taken} - {1'b0, lr_read_grant};
+    end
+  end
+
+  // load groups in the response pipeline, the lane write FIFO and the tile port
   wire ld_stage1_valid;
   wire [WF_W:0] ld_pending;
-  wire wf_room = ({1'b0, ld_pending} + {{WF_W{1'b0}}, lr_group_read}) < WF_DEPTH;
+  wire wf_room = ({1'b0, ld_pending} + {{WF_W{1'b0}}, lr_group_read}
+                  + {{(WF_W - 1) {1'b0}}, lr_waiting_q}) < WF_DEPTH;
 
   // ==========================================================================
   // Remote engine
@@ -657,12 +688,12 @@ module nk_vlsu (
   nk_vlsu_load u_load (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .local_i       (lr_leave && !lr_store_q && !lr_elem_q),
-      .local_slot_i  (lr_slot_q),
-      .local_group_i (lr_g_q),
-      .local_en_i    (lr_en_q),
-      .local_offset_i(lr_off_q),
-      .local_shift_i (lr_shift_q),
+      .local_i       (lr_group_grant || (lr_pass && !lr_store_q && !lr_elem_q)),
+      .local_slot_i  (lr_group_grant ? vlgrant_tag_i[NK_VL_TAG_W-2] : lr_slot_q),
+      .local_group_i (lr_group_grant ? vlgrant_tag_i[38+:GROUPS_W] : lr_g_q),
+      .local_en_i    (lr_group_grant ? vlgrant_tag_i[6+:GROUP_BYTES] : lr_en_q),
+      .local_offset_i(lr_group_grant ? vlgrant_tag_i[3+:3] : lr_off_q),
+      .local_shift_i (lr_group_grant ? vlgrant_tag_i[0+:3] : lr_shift_q),
       .remote_i      (ld_remote_go),
       .remote_slot_i (gen_slot_q),
       .remote_group_i(gen_g_q),
@@ -805,87 +836,91 @@ module nk_vlsu (
   assign el_push = el_ld_valid && el_push_ok;
 
   nk_vlsu_elem u_elem (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .tile_id_i     (tile_id_i),
-      .start_i       (lx_take && prep_stride),
-      .store_i       (prep_store),
-      .eew_i         (prep_eew),
-      .base_i        (prep_base),
-      .stride_i      (prep_step),
-      .wild_i        (prep_wild),
-      .index_i       (prep_index),
-      .index_eew_i   (prep_index_eew),
-      .index_vreg_i  (prep_index_vreg),
-      .base_high_i   (prep_base_high),
-      .vreg_i        (lx_vreg_i),
-      .slot_i        (new_slot),
-      .g0_i          (prep_g0),
-      .gend_i        (prep_gend),
-      .mask_ready_i  (mask_ready_q),
-      .avail_i       (lx_avail_i[gen_slot_q*GROUPS_W+:GROUPS_W]),
-      .local_ok_i    (older_local_load),
-      .busy_o        (el_busy),
-      .checking_o    (el_checking),
-      .rd_valid_o    (el_rd_valid),
-      .rd_ready_i    (ls_rd_ready_i && !gen_mask_rd && tf_room),
-      .rd_index_o    (el_rd_index),
-      .rd_addr_o     (el_rd_addr),
-      .idx_valid_i   (ls_rd_data_take && (tf_kind == TK_INDEX)),
-      .idx_data_i    (index_group),
-      .ck_idle_i     (check_idle),
-      .ck_start_o    (el_ck_start),
-      .ck_valid_o    (el_ck_valid),
-      .ck_end_o      (el_ck_end),
-      .ck_addr_o     (el_ck_addr),
-      .ck_elem_o     (el_ck_elem),
-      .ck_res_valid_i(ext_res_valid),
-      .ck_res_fault_i(ext_res_fault),
-      .ck_res_cause_i(ext_res_cause),
-      .ck_res_tval_i (ext_res_tval),
-      .ck_res_elem_i (ext_res_elem),
-      .index_eew_o   (el_index_eew),
-      .group_o       (el_group),
-      .group_en_i    (gen_en),
-      .st_valid_i    (st_elem_valid),
-      .st_data_i     (st_elem_data),
-      .st_en_i       (st_elem_en),
-      .st_ready_o    (el_st_ready),
-      .st_done_o     (el_st_done),
-      .ld_valid_o    (el_ld_valid),
-      .ld_slot_o     (el_ld_slot),
-      .ld_group_o    (el_ld_group),
-      .ld_data_o     (el_ld_data),
-      .ld_en_o       (el_ld_en),
-      .ld_ready_i    (el_push_ok),
-      .ld_done_o     (el_ld_done),
-      .req_valid_o   (el_req_valid),
-      .req_ready_i   (el_req_ready),
-      .req_store_o   (el_req_store),
-      .req_size_o    (el_req_size),
-      .req_addr_o    (el_req_addr),
-      .req_mask_o    (el_req_mask),
-      .req_wdata_o   (el_req_wdata),
-      .req_id_o      (el_req_id),
-      .loc_valid_o   (el_loc_valid),
-      .loc_ready_i   (el_loc_go),
-      .loc_addr_o    (el_loc_addr),
-      .loc_mask_o    (el_loc_mask),
-      .loc_wdata_o   (el_loc_wdata),
-      .ans_valid_i   (el_ans_valid),
-      .ans_fault_i   (el_ans_fault),
-      .lrsp_data_i   (vlrsp_data_i[NK_WORD_W-1:0]),
-      .rsp_valid_i   (vrrsp_valid_i && !vrrsp_store_i),
-      .rsp_id_i      (vrrsp_id_i),
-      .rsp_data_i    (vrrsp_data_i),
-      .rep_valid_o   (el_rep_valid),
-      .rep_fault_o   (el_rep_fault),
-      .rep_cause_o   (el_rep_cause),
-      .rep_tval_o    (el_rep_tval),
-      .rep_elem_o    (el_rep_elem),
-      .range_valid_o (el_range_valid),
-      .range_lo_o    (el_range_lo),
-      .range_hi_o    (el_range_hi)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .tile_id_i      (tile_id_i),
+      .start_i        (lx_take && prep_stride),
+      .store_i        (prep_store),
+      .eew_i          (prep_eew),
+      .base_i         (prep_base),
+      .stride_i       (prep_step),
+      .wild_i         (prep_wild),
+      .index_i        (prep_index),
+      .index_eew_i    (prep_index_eew),
+      .index_vreg_i   (prep_index_vreg),
+      .base_high_i    (prep_base_high),
+      .vreg_i         (lx_vreg_i),
+      .slot_i         (new_slot),
+      .g0_i           (prep_g0),
+      .gend_i         (prep_gend),
+      .mask_ready_i   (mask_ready_q),
+      .avail_i        (lx_avail_i[gen_slot_q*GROUPS_W+:GROUPS_W]),
+      .local_ok_i     (older_local_load),
+      .busy_o         (el_busy),
+      .checking_o     (el_checking),
+      .rd_valid_o     (el_rd_valid),
+      .rd_ready_i     (ls_rd_ready_i && !gen_mask_rd && tf_room),
+      .rd_index_o     (el_rd_index),
+      .rd_addr_o      (el_rd_addr),
+      .idx_valid_i    (ls_rd_data_take && (tf_kind == TK_INDEX)),
+      .idx_data_i     (index_group),
+      .ck_idle_i      (check_idle),
+      .ck_start_o     (el_ck_start),
+      .ck_valid_o     (el_ck_valid),
+      .ck_end_o       (el_ck_end),
+      .ck_addr_o      (el_ck_addr),
+      .ck_elem_o      (el_ck_elem),
+      .ck_res_valid_i (ext_res_valid),
+      .ck_res_fault_i (ext_res_fault),
+      .ck_res_cause_i (ext_res_cause),
+      .ck_res_tval_i  (ext_res_tval),
+      .ck_res_elem_i  (ext_res_elem),
+      .index_eew_o    (el_index_eew),
+      .group_o        (el_group),
+      .group_en_i     (gen_en),
+      .st_valid_i     (st_elem_valid),
+      .st_data_i      (st_elem_data),
+      .st_en_i        (st_elem_en),
+      .st_ready_o     (el_st_ready),
+      .st_done_o      (el_st_done),
+      .ld_valid_o     (el_ld_valid),
+      .ld_slot_o      (el_ld_slot),
+      .ld_group_o     (el_ld_group),
+      .ld_data_o      (el_ld_data),
+      .ld_en_o        (el_ld_en),
+      .ld_ready_i     (el_push_ok),
+      .ld_done_o      (el_ld_done),
+      .req_valid_o    (el_req_valid),
+      .req_ready_i    (el_req_ready),
+      .req_store_o    (el_req_store),
+      .req_size_o     (el_req_size),
+      .req_addr_o     (el_req_addr),
+      .req_mask_o     (el_req_mask),
+      .req_wdata_o    (el_req_wdata),
+      .req_id_o       (el_req_id),
+      .loc_valid_o    (el_loc_valid),
+      .loc_ready_i    (el_loc_go),
+      .loc_addr_o     (el_loc_addr),
+      .loc_offset_o   (el_loc_offset),
+      .loc_mask_o     (el_loc_mask),
+      .loc_wdata_o    (el_loc_wdata),
+      .ans_valid_i    (el_ans_valid),
+      .ans_fault_i    (el_ans_fault),
+      .lgrant_i       (lr_elem_grant),
+      .lgrant_offset_i(vlgrant_tag_i[6+:5]),
+      .lgrant_lane_i  (vlgrant_tag_i[11+:3]),
+      .lrsp_data_i    (vlrsp_data_i[NK_WORD_W-1:0]),
+      .rsp_valid_i    (vrrsp_valid_i && !vrrsp_store_i),
+      .rsp_id_i       (vrrsp_id_i),
+      .rsp_data_i     (vrrsp_data_i),
+      .rep_valid_o    (el_rep_valid),
+      .rep_fault_o    (el_rep_fault),
+      .rep_cause_o    (el_rep_cause),
+      .rep_tval_o     (el_rep_tval),
+      .rep_elem_o     (el_rep_elem),
+      .range_valid_o  (el_range_valid),
+      .range_lo_o     (el_range_lo),
+      .range_hi_o     (el_range_hi)
   );
 
   assign vm_busy_o = queue_busy || el_busy;
@@ -1075,7 +1110,11 @@ module nk_vlsu (
       lr_wdata_q <= st_lreq_wdata;
       lr_mask_q  <= st_lreq_mask;
     end else if (el_loc_go && !ld_local_go) begin
-      lr_addr_q  <= el_loc_addr;
+      lr_g_q     <= ELEM_GROUP;
+      lr_en_q    <= {{(GROUP_BYTES - 8) {1'b0}}, el_loc_addr[2:0], el_loc_offset};
+      lr_off_q   <= 3'd0;
+      lr_shift_q <= 3'd0;
+      lr_addr_q  <= {el_loc_addr[NK_PADDR_W-1:NK_BANK_LSB], {NK_BANK_LSB{1'b0}}};
       lr_wdata_q <= {{(NK_BLOCK_W - NK_WORD_W) {1'b0}}, el_loc_wdata};
       lr_mask_q  <= {{(NK_BLOCK_BYTES - NK_WORD_BYTES) {1'b0}}, el_loc_mask};
     end

@@ -68,10 +68,14 @@ module nk_vlsu_elem (
     loc_valid_o,
     loc_ready_i,
     loc_addr_o,
+    loc_offset_o,
     loc_mask_o,
     loc_wdata_o,
     ans_valid_i,
     ans_fault_i,
+    lgrant_i,
+    lgrant_offset_i,
+    lgrant_lane_i,
     lrsp_data_i,
     rsp_valid_i,
     rsp_id_i,
@@ -162,10 +166,14 @@ module nk_vlsu_elem (
   output wire loc_valid_o;
   input wire loc_ready_i;
   output wire [NK_PADDR_W-1:0] loc_addr_o;
+  output wire [4:0] loc_offset_o;
   output wire [NK_WORD_BYTES-1:0] loc_mask_o;
   output wire [NK_WORD_W-1:0] loc_wdata_o;
   input wire ans_valid_i;
   input wire ans_fault_i;
+  input wire lgrant_i;
+  input wire [4:0] lgrant_offset_i;
+  input wire [2:0] lgrant_lane_i;
   input wire [NK_WORD_W-1:0] lrsp_data_i;
   input wire rsp_valid_i;
   input wire [NK_VLSU_ID_W-1:0] rsp_id_i;
@@ -241,7 +249,6 @@ module nk_vlsu_elem (
   reg flight_local_q;
   reg [NK_VSTART_W-1:0] flight_elem_q;
   reg [NK_PADDR_W-1:0] flight_addr_q;
-  reg [4:0] flight_offset_q;
   reg [1:0] flight_id_q;
 
   // local element reads, two cycles from answer to data
@@ -441,7 +448,8 @@ module nk_vlsu_elem (
   assign req_id_o    = ID_BASE | {{(NK_VLSU_ID_W - 2) {1'b0}}, free_id};
 
   assign loc_valid_o = send_local;
-  assign loc_addr_o  = {elem_addr[NK_PADDR_W-1:NK_BANK_LSB], {NK_BANK_LSB{1'b0}}};
+  assign loc_addr_o  = elem_addr;
+  assign loc_offset_o = offset;
   assign loc_mask_o  = size_mask << elem_addr[2:0];
   assign loc_wdata_o = element;
 
@@ -532,7 +540,6 @@ module nk_vlsu_elem (
       flight_local_q  <= 1'b0;
       flight_elem_q   <= {NK_VSTART_W{1'b0}};
       flight_addr_q   <= {NK_PADDR_W{1'b0}};
-      flight_offset_q <= 5'd0;
       flight_id_q     <= 2'd0;
       local1_q        <= 1'b0;
       local2_q        <= 1'b0;
@@ -664,12 +671,11 @@ module nk_vlsu_elem (
         flight_q <= 1'b0;
       end
       if (sent) begin
-        flight_q        <= 1'b1;
-        flight_local_q  <= send_local;
-        flight_elem_q   <= elem_q[NK_VSTART_W-1:0];
-        flight_addr_q   <= elem_addr;
-        flight_offset_q <= offset;
-        flight_id_q     <= free_id;
+        flight_q       <= 1'b1;
+        flight_local_q <= send_local;
+        flight_elem_q  <= elem_q[NK_VSTART_W-1:0];
+        flight_addr_q  <= elem_addr;
+        flight_id_q    <= free_id;
       end
       if (sent && send_remote && !store_q) begin
         id_busy_q[free_id]   <= 1'b1;
@@ -683,10 +689,10 @@ module nk_vlsu_elem (
         id_busy_q[rsp_slot] <= 1'b0;
       end
 
-      // a local read answers two cycles after its handshake
-      local1_q        <= ans_valid_i && !ans_fault_i && flight_local_q && !store_q;
-      local1_offset_q <= flight_offset_q;
-      local1_lane_q   <= flight_addr_q[2:0];
+      // a local read's data follows its grant by two cycles
+      local1_q        <= lgrant_i;
+      local1_offset_q <= lgrant_offset_i;
+      local1_lane_q   <= lgrant_lane_i;
       local2_q        <= local1_q;
       local2_offset_q <= local1_offset_q;
       local2_lane_q   <= local1_lane_q;

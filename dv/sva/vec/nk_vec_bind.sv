@@ -97,6 +97,8 @@ bind nk_vlsu nk_vlsu_chk u_nk_vlsu_chk (
     .vlreq_mask_o      (vlreq_mask_o),
     .vlreq_wdata_o     (vlreq_wdata_o),
     .vlreq_fault_i     (vlreq_fault_i),
+    .vlgrant_i         (vlgrant_i),
+    .vlgrant_tag_i     (vlgrant_tag_i),
     .vlrsp_valid_i     (vlrsp_valid_i),
     .vrreq_valid_o     (vrreq_valid_o),
     .vrreq_ready_i     (vrreq_ready_i),

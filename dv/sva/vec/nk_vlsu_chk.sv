@@ -23,6 +23,8 @@ module nk_vlsu_chk (
     input logic [ 63:0] vlreq_mask_o,
     input logic [511:0] vlreq_wdata_o,
     input logic         vlreq_fault_i,
+    input logic         vlgrant_i,
+    input logic [ 44:0] vlgrant_tag_i,
     input logic         vlrsp_valid_i,
     input logic         vrreq_valid_o,
     input logic         vrreq_ready_i,
@@ -138,12 +140,12 @@ module nk_vlsu_chk (
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(lr_full_q && lr_elem_q && vrreq_valid_o && rq_elem_q));
 
   // ---------------------------------------------------------------- local response timing
+  // Read data follows the grant of a taken read by two cycles.
   a_local_response_in_time :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    vlreq_valid_o && vlreq_ready_i && !vlreq_we_o |-> ##2 vlrsp_valid_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) vlgrant_i && vlgrant_tag_i[44] |-> ##2 vlrsp_valid_i);
   a_local_response_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ##2 vlrsp_valid_i |-> $past(
-      vlreq_valid_o && vlreq_ready_i && !vlreq_we_o, 2
+      vlgrant_i && vlgrant_tag_i[44], 2
   ));
   a_local_response_has_token :
   assert property (@(posedge clk_i) disable iff (!rst_ni) vlrsp_valid_i |-> d2_valid_q || el_local2_q);

@@ -134,7 +134,7 @@ placement, from `make synth-<unit>` with the area mapping unless noted.
 |---|---|---|---|
 | nk_rtr | 53,135 (49,431 with the speed mapping) | +506 ps (+472 ps) | 60,000 |
 | nk_ni | 40,581 (41,414 with the speed mapping) | +436 ps (+466 ps) | 60,000 |
-| nk_smem | 74,439 | -948 ps | 60,000 |
+| nk_smem | 74,439 (before the tile-port request registers, not rerun since) | -948 ps (same run) | 60,000 |
 | nk_axi | 134,550 (123,384 with the speed mapping) | +1,004 ps (speed) | 100,000 |
 | nk_part | 52,322 | +1,151 ps | 60,000 |
 | nk_core | 70,463 | +322 ps | 60,000 |
@@ -209,9 +209,12 @@ The following are not built, not measured, or built and failing.
   rate, because the block reads of a hart's next vector load started only
   after the current load had gathered its blocks. They now follow at once
   (interface Section 8.4), and `make svc` has not been run since.
-- Timing at 2.5 ns is not met in nk_smem (-948 ps from vlreq_addr_i to the
-  ready outputs, `make synth-smem`). The other units meet setup at the slow
-  corner before placement, as the table above shows.
+- Timing at 2.5 ns was not met in nk_smem (-948 ps from vlreq_addr_i to the
+  ready outputs, `make synth-smem`). Every ready of the tile port and the
+  home port now comes from registered state, and the banks share one AMO
+  unit, but `make synth-smem` has not been rerun on that RTL, so neither the
+  slack nor the cell count is measured. The other units meet setup at the
+  slow corner before placement, as the table above shows.
 - Over their cell budgets (`make synth-<unit>`): nk_axi 134,550 (best
   123,384 with the speed mapping, after four attempts; about 20,000 bits of
   flip-flop storage in its queues, ID pool and reassembly buffers), nk_lane
@@ -236,7 +239,15 @@ The following are not built, not measured, or built and failing.
   allocator separately. Deadlock freedom of the mesh is argued, not proved.
 - The bank arbitration bound is proved in two lemmas for weights 0 and 1
   (`make formal-smem`). The sum that gives the bound is by hand, and no proof
-  covers larger weights.
+  covers larger weights. The proof harness ties every source's operation to
+  READ, so the rule of one AMO grant a cycle is checked only by an assertion
+  in `make test-smem`.
+- The tile port takes core and nk_vlsu local requests into request
+  registers, so a local access is answered three cycles after its handshake
+  at the earliest (two before), and a remote vector request takes at most one
+  handshake every two cycles. nk_vlsu takes local read data from the grant
+  and the tag that the tile port returns with it. The cluster programs have
+  not been rerun on this tile port.
 - The reference models of the nk_smem and nk_ni tests were written by the
   designers of those units, not independently of them.
 - The planted faults of nk_vseq and nk_vlsu name `make test-top`, whose
