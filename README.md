@@ -183,6 +183,11 @@ The following are not built, not measured, or built and failing.
 - An instruction whose destination overlaps a source recorded at another EEW
   (for example `vnsrl.wi v12, v12, 1` with v12 at EEW 32 and vl below VLMAX)
   leaves its undisturbed elements in the old layout (DR-18).
+- The latest nk_vlsu changes (element check over active elements in
+  execution, tile-port blocks of element requests reported, local element
+  path, scalar load range of strided and indexed loads, block read-ahead,
+  four-entry instruction queue) have not run on the cluster: `make
+  test-top` and `make svc` were not run on this RTL.
 - nk_vlsu reports a tile-port block of an element request precisely, but a
   block of a unit-stride group request is not reported: such a request lies
   in a range that the element check passed whole under the same windows, and
