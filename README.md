@@ -196,6 +196,11 @@ The following are not built, not measured, or built and failing.
   wholly permitted, hold the core at WB until their last element request is
   answered, and they are checked and run in two walks of at most one element
   a cycle, so their check does not overlap the instruction before them.
+- Two vector memory instructions in execution at once are not checked
+  against each other for overlapping bytes. A younger load on the local port
+  can therefore read a word before an older store to it on the remote port
+  is performed, for example after a unit-stride store whose range spans two
+  tiles. This follows from the design and has no test yet.
 - A strided access is checked in 41-bit address arithmetic: a stride outside
   the signed 41-bit range faults every element after the first, and an
   address that leaves the 40-bit space faults every element after it, even
