@@ -292,6 +292,21 @@ module nk_vlsu (
   wire [1:0] prep_eew;
   wire [NK_PADDR_W-1:0] prep_base;
   wire [ADDR_X_W-1:0] prep_step;
+  wire prep_wild;
+  wire ext_res_valid;
+  wire ext_res_fault;
+  wire [3:0] ext_res_cause;
+  wire [NK_PADDR_W-1:0] ext_res_tval;
+  wire [NK_VSTART_W-1:0] ext_res_elem;
+  wire el_rep_valid;
+  wire el_rep_fault;
+  wire [3:0] el_rep_cause;
+  wire [NK_PADDR_W-1:0] el_rep_tval;
+  wire [NK_VSTART_W-1:0] el_rep_elem;
+  wire el_range_valid;
+  wire [NK_PADDR_W-1:0] el_range_lo;
+  wire [NK_PADDR_W-1:0] el_range_hi;
+  wire queue_busy;
   wire [BOFF_W-1:0] prep_lob;
   wire [BOFF_W-1:0] prep_hib;
   wire [GROUPS_W-1:0] prep_g0;
@@ -331,7 +346,7 @@ module nk_vlsu (
       .vm_st_pending_o  (vm_st_pending_o),
       .vm_ld_lo_o       (vm_ld_lo_o),
       .vm_ld_hi_o       (vm_ld_hi_o),
-      .busy_o           (vm_busy_o),
+      .busy_o           (queue_busy),
       .ext_start_i      (el_ck_start),
       .ext_store_i      (el_ck_store),
       .ext_eew_i        (el_ck_eew),
@@ -339,6 +354,19 @@ module nk_vlsu (
       .ext_end_i        (el_ck_end),
       .ext_addr_i       (el_ck_addr),
       .ext_elem_i       (el_ck_elem),
+      .ext_res_valid_o  (ext_res_valid),
+      .ext_res_fault_o  (ext_res_fault),
+      .ext_res_cause_o  (ext_res_cause),
+      .ext_res_tval_o   (ext_res_tval),
+      .ext_res_elem_o   (ext_res_elem),
+      .rep_valid_i      (el_rep_valid),
+      .rep_fault_i      (el_rep_fault),
+      .rep_cause_i      (el_rep_cause),
+      .rep_tval_i       (el_rep_tval),
+      .rep_elem_i       (el_rep_elem),
+      .range_valid_i    (el_range_valid),
+      .range_lo_i       (el_range_lo),
+      .range_hi_i       (el_range_hi),
       .check_idle_o     (check_idle),
       .prep_valid_o     (prep_valid),
       .prep_take_i      (lx_take),
@@ -352,6 +380,7 @@ module nk_vlsu (
       .prep_base_o      (prep_base),
       .prep_base_high_o (prep_base_high),
       .prep_step_o      (prep_step),
+      .prep_wild_o      (prep_wild),
       .prep_lob_o       (prep_lob),
       .prep_hib_o       (prep_hib),
       .prep_g0_o        (prep_g0),
@@ -408,7 +437,9 @@ module nk_vlsu (
   wire [NK_BLOCK_W-1:0] el_req_wdata;
   wire [NK_VLSU_ID_W-1:0] el_req_id;
   wire el_push;
-  wire [3:0] en_group = (gen_stride_q && (!gen_store_q || gen_index_q)) ? el_group : gen_g_q[3:0];
+  wire el_checking;
+  wire [3:0] en_group = (gen_stride_q && (!gen_store_q || gen_index_q || el_checking)) ? el_group
+                                                                                    : gen_g_q[3:0];
   wire [GROUP_BYTES-1:0] gen_en = group_enables(
       en_group[3:0],
       xs_eew_q[gen_slot_q],
@@ -441,6 +472,7 @@ module nk_vlsu (
   // handshake to keep their order.
   reg lr_full_q;
   reg lr_store_q;
+  reg lr_elem_q;
   reg lr_slot_q;
   reg [NK_PADDR_W-1:0] lr_addr_q;
   reg [3:0] lr_count_q;
@@ -466,9 +498,30 @@ module nk_vlsu (
   reg [1:0] lr_waiting_q;
   wire lr_read_taken = vlreq_valid_o && vlreq_ready_i && !lr_store_q && !vlreq_fault_i;
   wire lr_read_grant = vlgrant_i && vlgrant_tag_i[NK_VL_TAG_W-1];
+
+  // An element read carries group 31, which no group reaches, and its
+  // element offset and lane in the enable field.
+  localparam [GROUPS_W-1:0] ELEM_GROUP = {GROUPS_W{1'b1}};
+  wire lr_elem_grant = lr_read_grant && (vlgrant_tag_i[38+:GROUPS_W] == ELEM_GROUP);
+  wire lr_group_grant = lr_read_grant && !lr_elem_grant;
   wire lr_pass = lr_full_q && (lr_count_q == 4'd0) && (lr_waiting_q == 2'd0);
   wire lr_leave = lr_pass || (vlreq_valid_o && vlreq_ready_i);
   wire lr_free = !lr_full_q || lr_leave;
+  wire lr_group_read = lr_full_q && !lr_store_q && !lr_elem_q;
+
+  // The register also carries the single-word requests of the element
+  // engine, whose answer is the port's handshake and whose read data the
+  // engine takes two cycles after the grant.
+  wire el_loc_valid;
+  wire [NK_PADDR_W-1:0] el_loc_addr;
+  wire [4:0] el_loc_offset;
+  wire [NK_WORD_BYTES-1:0] el_loc_mask;
+  wire [NK_WORD_W-1:0] el_loc_wdata;
+  wire el_loc_go;
+  wire el_ans_local = vlreq_valid_o && vlreq_ready_i && lr_elem_q;
+  wire el_ans_remote;
+  wire el_ans_valid = el_ans_local || el_ans_remote;
+  wire el_ans_fault = el_ans_local ? vlreq_fault_i : vrreq_fault_i;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -481,7 +534,7 @@ module nk_vlsu (
   // load groups in the response pipeline, the lane write FIFO and the tile port
   wire ld_stage1_valid;
   wire [WF_W:0] ld_pending;
-  wire wf_room = ({1'b0, ld_pending} + {{WF_W{1'b0}}, lr_full_q && !lr_store_q}
+  wire wf_room = ({1'b0, ld_pending} + {{WF_W{1'b0}}, lr_group_read}
                   + {{(WF_W - 1) {1'b0}}, lr_waiting_q}) < WF_DEPTH;
 
   // ==========================================================================
@@ -507,6 +560,7 @@ module nk_vlsu (
   wire st_wants_lr;
   wire ld_local_go = load_ok && gen_local_q && lr_free && !st_wants_lr;
   wire ld_remote_go = load_ok && !gen_local_q && gat_ready && !lr_full_q && !ld_stage1_valid;
+  assign el_loc_go = el_loc_valid && lr_free && !st_wants_lr && !ld_local_go;
   wire st_go_rd;
   wire gen_step = ld_local_go || ld_remote_go || st_go_rd;
 
@@ -529,7 +583,8 @@ module nk_vlsu (
   wire el_rd_valid;
   wire el_rd_index;
   wire [NK_VRF_ADDR_W-1:0] el_rd_addr;
-  wire gen_st_rd = gen_more && gen_store_q && !gen_index_q && mask_ready_q && gen_avail && tf_room;
+  wire gen_st_rd = gen_more && gen_store_q && !gen_index_q && !el_checking && mask_ready_q && gen_avail
+                && tf_room;
   wire el_rd_go = el_rd_valid && !gen_mask_rd && tf_room;
   assign st_go_rd = gen_st_rd && ls_rd_ready_i && !gen_mask_rd;
   wire mask_go = gen_mask_rd && tf_room && ls_rd_ready_i;
@@ -633,12 +688,12 @@ module nk_vlsu (
   nk_vlsu_load u_load (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .local_i       (lr_read_grant || (lr_pass && !lr_store_q)),
-      .local_slot_i  (lr_read_grant ? vlgrant_tag_i[NK_VL_TAG_W-2] : lr_slot_q),
-      .local_group_i (lr_read_grant ? vlgrant_tag_i[38+:GROUPS_W] : lr_g_q),
-      .local_en_i    (lr_read_grant ? vlgrant_tag_i[6+:GROUP_BYTES] : lr_en_q),
-      .local_offset_i(lr_read_grant ? vlgrant_tag_i[3+:3] : lr_off_q),
-      .local_shift_i (lr_read_grant ? vlgrant_tag_i[0+:3] : lr_shift_q),
+      .local_i       (lr_group_grant || (lr_pass && !lr_store_q && !lr_elem_q)),
+      .local_slot_i  (lr_group_grant ? vlgrant_tag_i[NK_VL_TAG_W-2] : lr_slot_q),
+      .local_group_i (lr_group_grant ? vlgrant_tag_i[38+:GROUPS_W] : lr_g_q),
+      .local_en_i    (lr_group_grant ? vlgrant_tag_i[6+:GROUP_BYTES] : lr_en_q),
+      .local_offset_i(lr_group_grant ? vlgrant_tag_i[3+:3] : lr_off_q),
+      .local_shift_i (lr_group_grant ? vlgrant_tag_i[0+:3] : lr_shift_q),
       .remote_i      (ld_remote_go),
       .remote_slot_i (gen_slot_q),
       .remote_group_i(gen_g_q),
@@ -684,8 +739,10 @@ module nk_vlsu (
 
   wire [GROUPS_W-1:0] old_prog = xs_g0_q[xs_old_q] + xs_cnt_q[xs_old_q];
   wire old_all = old_prog >= xs_gend_q[xs_old_q];
-  wire st_quiet = st_stages_quiet && !(lr_full_q && lr_store_q) && rs_idle && !el_busy;
-  wire old_gen_done = !(gen_active_q && (gen_slot_q == xs_old_q));
+  // The element engine's own store is held by old_gen_done. An older store
+  // must not wait for the engine, which may be waiting for it to read v0.
+  wire st_quiet = st_stages_quiet && !(lr_full_q && lr_store_q) && rs_idle;
+  wire old_gen_done = !(gen_active_q && (gen_slot_q == xs_old_q)) && !(el_busy && (gen_slot_q == xs_old_q));
   wire old_done = xs_valid_q[xs_old_q] && old_gen_done && old_all
                && (!xs_store_q[xs_old_q] || (st_quiet && xs_flushed_q[xs_old_q]));
 
@@ -710,12 +767,23 @@ module nk_vlsu (
     rl_start = lx_take && !prep_store && !prep_local && !prep_stride;
   end
 
+  // older instruction in execution, as the element engine starts
+  wire older_slot = !lx_slot_i;
+  wire older_local_load = !xs_valid_q[older_slot] || (q_pop && (xs_old_q == older_slot))
+                       || (xs_local_q[older_slot] && !xs_store_q[older_slot] && !xs_stride_q[older_slot]);
+
+  wire read_ahead = prep_valid && !prep_store && !prep_local && !prep_stride
+                 && ((xs_valid_q & xs_store_q) == 2'b00) && !el_busy;
+
   nk_vlsu_remote u_remote (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .ld_start_i   (rl_start),
       .ld_blk_lo_i  (prep_blk_lo),
       .ld_blocks_i  (prep_empty ? {REL_W{1'b0}} : prep_blk_n),
+      .pf_valid_i   (read_ahead),
+      .pf_blk_lo_i  (prep_blk_lo),
+      .pf_blocks_i  (prep_empty ? {REL_W{1'b0}} : prep_blk_n),
       .gat_valid_i  (gen_more && !gen_store_q && !gen_local_q),
       .gat_word_i   (gen_wg),
       .gat_ready_o  (gat_ready),
@@ -729,6 +797,7 @@ module nk_vlsu (
       .el_mask_i    (el_req_mask),
       .el_wdata_i   (el_req_wdata),
       .el_id_i      (el_req_id),
+      .el_answer_o  (el_ans_remote),
       .st_valid_i   (rs_valid),
       .st_last_i    (rs_last),
       .st_ready_o   (rs_ready),
@@ -744,6 +813,7 @@ module nk_vlsu (
       .vrreq_mask_o (vrreq_mask_o),
       .vrreq_wdata_o(vrreq_wdata_o),
       .vrreq_id_o   (vrreq_id_o),
+      .vrreq_fault_i(vrreq_fault_i),
       .vrrsp_valid_i(vrrsp_valid_i),
       .vrrsp_id_i   (vrrsp_id_i),
       .vrrsp_store_i(vrrsp_store_i),
@@ -757,75 +827,103 @@ module nk_vlsu (
   // Strided accesses
   // ==========================================================================
 
-  // The element engine runs one strided access at a time, and no other
-  // access starts while it is busy. Its load groups enter the response
-  // pipeline only when no other load group is in flight, so groups are
-  // written in order.
+  // The element engine runs one strided or indexed access at a time, and no
+  // other access starts while it is busy. Its load groups enter the
+  // response pipeline only when no other load group is in flight, so groups
+  // are written in order.
 
   wire el_push_ok = !(lr_full_q && !lr_store_q) && !ld_stage1_valid && wf_room;
   assign el_push = el_ld_valid && el_push_ok;
 
   nk_vlsu_elem u_elem (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .start_i       (lx_take && prep_stride),
-      .store_i       (prep_store),
-      .eew_i         (prep_eew),
-      .base_i        (prep_base),
-      .stride_i      (prep_step),
-      .index_i       (prep_index),
-      .index_eew_i   (prep_index_eew),
-      .index_vreg_i  (prep_index_vreg),
-      .base_high_i   (prep_base_high),
-      .vreg_i        (lx_vreg_i),
-      .slot_i        (new_slot),
-      .g0_i          (prep_g0),
-      .gend_i        (prep_gend),
-      .mask_ready_i  (mask_ready_q),
-      .avail_i       (lx_avail_i[gen_slot_q*GROUPS_W+:GROUPS_W]),
-      .busy_o        (el_busy),
-      .rd_valid_o    (el_rd_valid),
-      .rd_ready_i    (ls_rd_ready_i && !gen_mask_rd && tf_room),
-      .rd_index_o    (el_rd_index),
-      .rd_addr_o     (el_rd_addr),
-      .idx_valid_i   (ls_rd_data_take && (tf_kind == TK_INDEX)),
-      .idx_data_i    (index_group),
-      .ck_idle_i     (check_idle),
-      .ck_start_o    (el_ck_start),
-      .ck_valid_o    (el_ck_valid),
-      .ck_end_o      (el_ck_end),
-      .ck_addr_o     (el_ck_addr),
-      .ck_elem_o     (el_ck_elem),
-      .ck_res_valid_i(vm_chk_valid_o),
-      .ck_res_fault_i(vm_chk_fault_o),
-      .ck_res_elem_i (vm_chk_elem_o),
-      .index_eew_o   (el_index_eew),
-      .group_o       (el_group),
-      .group_en_i    (gen_en),
-      .st_valid_i    (st_elem_valid),
-      .st_data_i     (st_elem_data),
-      .st_en_i       (st_elem_en),
-      .st_ready_o    (el_st_ready),
-      .st_done_o     (el_st_done),
-      .ld_valid_o    (el_ld_valid),
-      .ld_slot_o     (el_ld_slot),
-      .ld_group_o    (el_ld_group),
-      .ld_data_o     (el_ld_data),
-      .ld_en_o       (el_ld_en),
-      .ld_ready_i    (el_push_ok),
-      .ld_done_o     (el_ld_done),
-      .req_valid_o   (el_req_valid),
-      .req_ready_i   (el_req_ready),
-      .req_store_o   (el_req_store),
-      .req_size_o    (el_req_size),
-      .req_addr_o    (el_req_addr),
-      .req_mask_o    (el_req_mask),
-      .req_wdata_o   (el_req_wdata),
-      .req_id_o      (el_req_id),
-      .rsp_valid_i   (vrrsp_valid_i && !vrrsp_store_i),
-      .rsp_id_i      (vrrsp_id_i),
-      .rsp_data_i    (vrrsp_data_i)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .tile_id_i      (tile_id_i),
+      .start_i        (lx_take && prep_stride),
+      .store_i        (prep_store),
+      .eew_i          (prep_eew),
+      .base_i         (prep_base),
+      .stride_i       (prep_step),
+      .wild_i         (prep_wild),
+      .index_i        (prep_index),
+      .index_eew_i    (prep_index_eew),
+      .index_vreg_i   (prep_index_vreg),
+      .base_high_i    (prep_base_high),
+      .vreg_i         (lx_vreg_i),
+      .slot_i         (new_slot),
+      .g0_i           (prep_g0),
+      .gend_i         (prep_gend),
+      .mask_ready_i   (mask_ready_q),
+      .avail_i        (lx_avail_i[gen_slot_q*GROUPS_W+:GROUPS_W]),
+      .local_ok_i     (older_local_load),
+      .busy_o         (el_busy),
+      .checking_o     (el_checking),
+      .rd_valid_o     (el_rd_valid),
+      .rd_ready_i     (ls_rd_ready_i && !gen_mask_rd && tf_room),
+      .rd_index_o     (el_rd_index),
+      .rd_addr_o      (el_rd_addr),
+      .idx_valid_i    (ls_rd_data_take && (tf_kind == TK_INDEX)),
+      .idx_data_i     (index_group),
+      .ck_idle_i      (check_idle),
+      .ck_start_o     (el_ck_start),
+      .ck_valid_o     (el_ck_valid),
+      .ck_end_o       (el_ck_end),
+      .ck_addr_o      (el_ck_addr),
+      .ck_elem_o      (el_ck_elem),
+      .ck_res_valid_i (ext_res_valid),
+      .ck_res_fault_i (ext_res_fault),
+      .ck_res_cause_i (ext_res_cause),
+      .ck_res_tval_i  (ext_res_tval),
+      .ck_res_elem_i  (ext_res_elem),
+      .index_eew_o    (el_index_eew),
+      .group_o        (el_group),
+      .group_en_i     (gen_en),
+      .st_valid_i     (st_elem_valid),
+      .st_data_i      (st_elem_data),
+      .st_en_i        (st_elem_en),
+      .st_ready_o     (el_st_ready),
+      .st_done_o      (el_st_done),
+      .ld_valid_o     (el_ld_valid),
+      .ld_slot_o      (el_ld_slot),
+      .ld_group_o     (el_ld_group),
+      .ld_data_o      (el_ld_data),
+      .ld_en_o        (el_ld_en),
+      .ld_ready_i     (el_push_ok),
+      .ld_done_o      (el_ld_done),
+      .req_valid_o    (el_req_valid),
+      .req_ready_i    (el_req_ready),
+      .req_store_o    (el_req_store),
+      .req_size_o     (el_req_size),
+      .req_addr_o     (el_req_addr),
+      .req_mask_o     (el_req_mask),
+      .req_wdata_o    (el_req_wdata),
+      .req_id_o       (el_req_id),
+      .loc_valid_o    (el_loc_valid),
+      .loc_ready_i    (el_loc_go),
+      .loc_addr_o     (el_loc_addr),
+      .loc_offset_o   (el_loc_offset),
+      .loc_mask_o     (el_loc_mask),
+      .loc_wdata_o    (el_loc_wdata),
+      .ans_valid_i    (el_ans_valid),
+      .ans_fault_i    (el_ans_fault),
+      .lgrant_i       (lr_elem_grant),
+      .lgrant_offset_i(vlgrant_tag_i[6+:5]),
+      .lgrant_lane_i  (vlgrant_tag_i[11+:3]),
+      .lrsp_data_i    (vlrsp_data_i[NK_WORD_W-1:0]),
+      .rsp_valid_i    (vrrsp_valid_i && !vrrsp_store_i),
+      .rsp_id_i       (vrrsp_id_i),
+      .rsp_data_i     (vrrsp_data_i),
+      .rep_valid_o    (el_rep_valid),
+      .rep_fault_o    (el_rep_fault),
+      .rep_cause_o    (el_rep_cause),
+      .rep_tval_o     (el_rep_tval),
+      .rep_elem_o     (el_rep_elem),
+      .range_valid_o  (el_range_valid),
+      .range_lo_o     (el_range_lo),
+      .range_hi_o     (el_range_hi)
   );
+
+  assign vm_busy_o = queue_busy || el_busy;
 
   // ==========================================================================
   // Control state
@@ -857,6 +955,7 @@ module nk_vlsu (
       mask_ready_q  <= 1'b0;
       lr_full_q     <= 1'b0;
       lr_store_q    <= 1'b0;
+      lr_elem_q     <= 1'b0;
       lr_count_q    <= 4'd0;
       tf_rd_q       <= {TF_W{1'b0}};
       tf_wr_q       <= {TF_W{1'b0}};
@@ -936,13 +1035,21 @@ module nk_vlsu (
       if (st_lreq_go) begin
         lr_full_q  <= st_lreq_full;
         lr_store_q <= 1'b1;
+        lr_elem_q  <= 1'b0;
         lr_slot_q  <= st_lreq_slot;
         lr_count_q <= st_lreq_count;
       end else if (ld_local_go) begin
         lr_full_q  <= 1'b1;
         lr_store_q <= 1'b0;
+        lr_elem_q  <= 1'b0;
         lr_slot_q  <= gen_slot_q;
         lr_count_q <= gen_count;
+      end else if (el_loc_go) begin
+        lr_full_q  <= 1'b1;
+        lr_store_q <= gen_store_q;
+        lr_elem_q  <= 1'b1;
+        lr_slot_q  <= gen_slot_q;
+        lr_count_q <= 4'd1;
       end
 
       // ---------------------------------------------------------------- read token FIFO
@@ -1002,6 +1109,14 @@ module nk_vlsu (
       lr_addr_q  <= st_lreq_addr;
       lr_wdata_q <= st_lreq_wdata;
       lr_mask_q  <= st_lreq_mask;
+    end else if (el_loc_go && !ld_local_go) begin
+      lr_g_q     <= ELEM_GROUP;
+      lr_en_q    <= {{(GROUP_BYTES - 8) {1'b0}}, el_loc_addr[2:0], el_loc_offset};
+      lr_off_q   <= 3'd0;
+      lr_shift_q <= 3'd0;
+      lr_addr_q  <= {el_loc_addr[NK_PADDR_W-1:NK_BANK_LSB], {NK_BANK_LSB{1'b0}}};
+      lr_wdata_q <= {{(NK_BLOCK_W - NK_WORD_W) {1'b0}}, el_loc_wdata};
+      lr_mask_q  <= {{(NK_BLOCK_BYTES - NK_WORD_BYTES) {1'b0}}, el_loc_mask};
     end
   end
 

@@ -57,7 +57,7 @@ with their causes in the known issues.
 | nk_part | AXI4-Lite port, partition tables with shadow commit and quiesce, timers, IPIs, barriers, boot control, interrupt routing, error log, mesh endpoint | `make test-part`, `make formal-part` (commit) |
 | nk_core | RV64IMA_Zicsr, M and U modes, PMP, 16 KiB instruction cache, branch history table, four outstanding loads, precise traps, vector dispatch | `make test-core` (harness with a tile-port model) |
 | nk_lane, nk_xlane | VRF slice, SIMD ALU with fixed point, three-stage MAC, divider, reduction tree, slide network, lane map; per lane a test register, input multiplexer, idle counter, test clock selector and compare; whole-slice copy; fence, copy and map switch of a spare takeover (nk_xlane_spare) | `make test-lane` (independent C model over DPI) |
-| nk_vseq, nk_vlsu | Decode and legality, vtype/vl, queue, chaining in elements, EEW record and reshuffle, unit-stride/mask/whole-register accesses, element check and vstart restart | `make test-top` (vector programs on the cluster) |
+| nk_vseq, nk_vlsu | Decode and legality, vtype/vl, queue, chaining in elements, EEW record and reshuffle, unit-stride/mask/whole-register accesses with read-ahead of remote loads, strided and indexed accesses through an element engine with local elements on the local port, element check over active elements in element order, tile-port blocks reported precisely, vstart restart | `make test-top` (vector programs on the cluster) |
 | nk_lhm | Pattern repository, per-lane schedule with adaptive interval and depth, clock step and temperature handshakes, visit sequencer with nominal retest, lane maps and fence requests, 256-entry history drained to a ring over its own mesh endpoint; placed on the east port of row 1 with the clock step and temperature ports at the top level | `make test-lhm` (unit testbench with an independent model) |
 
 The C reference model (`dv/model`), 60 written test programs and 22 random
@@ -143,7 +143,7 @@ placement, from `make synth-<unit>` with the area mapping unless noted.
 | nk_part | 52,322 | +1,151 ps | 60,000 |
 | nk_core | 70,463 | +322 ps | 60,000 |
 | nk_vseq | 39,566 | +53 ps | 40,000 |
-| nk_vlsu | 87,492 | +599 ps | 60,000 |
+| nk_vlsu | 97,050 | +420 ps | 60,000 |
 | nk_xlane | 55,692 | +181 ps | 60,000 |
 | nk_lane (one of five) | 88,468 | +542 ps | 70,000 |
 | nk_lhm | 14,935 | +1,025 ps | none given |
@@ -229,8 +229,28 @@ The following are not built, not measured, or built and failing.
   recorded at an element width. No program exercises them yet. A narrowing
   onto its own source and the vwredsum seed inside its vs2 group are
   converted by a deferred reshuffle.
-- nk_vlsu ignores the tile port's fault answer and relies on its own element
-  check, which a bound assertion watches.
+- The latest nk_vlsu changes (element check over active elements in
+  execution, tile-port blocks of element requests reported, local element
+  path, scalar load range of strided and indexed loads, block read-ahead,
+  four-entry instruction queue) have not run on the cluster: `make
+  test-top` and `make svc` were not run on this RTL.
+- nk_vlsu reports a tile-port block of an element request precisely, but a
+  block of a unit-stride group request is not reported: such a request lies
+  in a range that the element check passed whole under the same windows, and
+  a bound assertion checks that it is never blocked.
+- Strided and indexed accesses, and unit-stride accesses whose range is not
+  wholly permitted, hold the core at WB until their last element request is
+  answered, and they are checked and run in two walks of at most one element
+  a cycle, so their check does not overlap the instruction before them.
+- Two vector memory instructions in execution at once are not checked
+  against each other for overlapping bytes. A younger load on the local port
+  can therefore read a word before an older store to it on the remote port
+  is performed, for example after a unit-stride store whose range spans two
+  tiles. This follows from the design and has no test yet.
+- A strided access is checked in 41-bit address arithmetic: a stride outside
+  the signed 41-bit range faults every element after the first, and an
+  address that leaves the 40-bit space faults every element after it, even
+  where RVV's address modulo 2^64 would come back into the space.
 - The program dr_commit_fetch (DR-20) fails its cluster check: the design
   retires the instruction that was at WB during the instruction cache
   invalidate of a commit, as interface Section 11.4 allows, and the model
@@ -239,8 +259,10 @@ The following are not built, not measured, or built and failing.
   in tile memory and 10.3% at the AXI port. Counted at the banks, tile
   memory is within 1.2% of the programmed ratio from window 4 on, and only
   window 3 misses, with partition 3 short while the service settles. At the
-  AXI port the harts of partition 0 do not offer reads at its programmed
-  rate, with four remote reads in flight per hart.
+  AXI port the harts of partition 0 did not offer reads at its programmed
+  rate, because the block reads of a hart's next vector load started only
+  after the current load had gathered its blocks. They now follow at once
+  (interface Section 8.4), and `make svc` has not been run since.
 - Timing at 2.5 ns was not met in nk_smem (-948 ps from vlreq_addr_i to the
   ready outputs, `make synth-smem`). Every ready of the tile port and the
   home port now comes from registered state, and the banks share one AMO
@@ -251,9 +273,12 @@ The following are not built, not measured, or built and failing.
   123,384 with the speed mapping, after four attempts; about 20,000 bits of
   flip-flop storage in its queues, ID pool and reassembly buffers), nk_lane
   88,468 (after three attempts; its ALU, VRF and MAC take 22,548, 18,350 and
-  17,805 cells of a 92,336-cell hierarchical run), nk_vlsu 87,492 (99,596 on
-  the present RTL in its `make synth` block), nk_smem 74,439 and nk_core
-  70,463.
+  17,805 cells of a 92,336-cell hierarchical run), nk_vlsu 97,050 (after two
+  attempts, 87,492 before its element engine gained the local path, the port
+  fault reports and the load range; of a 102,564-cell hierarchical run, the
+  remote port with its four-block buffer takes 25,356, the element check
+  17,694, the load response path and write FIFO 16,516 and the element engine
+  15,223), nk_smem 74,439 and nk_core 70,463.
 - `make synth` has not completed. On its last run, on a machine shared
   with other builds, the tile and cluster glue were synthesized and all
   eleven blocks were timed (table above), none with an untimed endpoint.
