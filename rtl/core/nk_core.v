@@ -349,10 +349,16 @@ module nk_core (
   end
 
   // Read only with id_valid_q, so not reset
-  always @(posedge clk_i) begin
-    if (id_ready) begin
-      id_pc_q <= if_pc;
-    end
+  wire clk_id_take;
+
+  nk_clk_gate u_id_gate (
+      .clk_i(clk_i),
+      .en_i (id_ready),
+      .clk_o(clk_id_take)
+  );
+
+  always @(posedge clk_id_take) begin
+    id_pc_q <= if_pc;
   end
 
   // ---------------------------------------------------------------- decode
@@ -594,7 +600,7 @@ module nk_core (
       .id_rs2_i     (rf_rs2),
       .id_src1_i    (id_use1 ? id_chk1[1:0] : SRC_RF),
       .id_src2_i    (id_use2 ? id_chk2[1:0] : SRC_RF),
-      .id_imm_i     (dc_imm),
+      .id_imm_i     (dc_imm[31:0]),
       .id_alu_fn_i  (dc_alu_fn),
       .id_alu_alt_i (dc_alu_alt),
       .id_alu_word_i(dc_alu_word),

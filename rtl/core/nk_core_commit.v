@@ -547,13 +547,19 @@ module nk_core_commit (
 
   // Data registers are valid only with their stage's valid bit and are not
   // reset.
-  always @(posedge clk_i) begin
-    if (mem_ready) begin
-      mem_pc_q     <= ex_pc_i;
-      mem_insn_q   <= ex_insn_i;
-      mem_result_q <= ex_result_i;
-      mem_data_q   <= ex_data_i;
-    end
+  wire clk_mem_take;
+
+  nk_clk_gate u_mem_gate (
+      .clk_i(clk_i),
+      .en_i (mem_ready),
+      .clk_o(clk_mem_take)
+  );
+
+  always @(posedge clk_mem_take) begin
+    mem_pc_q     <= ex_pc_i;
+    mem_insn_q   <= ex_insn_i;
+    mem_result_q <= ex_result_i;
+    mem_data_q   <= ex_data_i;
   end
 
   // ---------------------------------------------------------------- MEM to WB register
@@ -632,13 +638,23 @@ module nk_core_commit (
     end
   end
 
+  wire clk_wb_take;
+
+  nk_clk_gate u_wb_gate (
+      .clk_i(clk_i),
+      .en_i (wb_ready),
+      .clk_o(clk_wb_take)
+  );
+
+  always @(posedge clk_wb_take) begin
+    wb_pc_q     <= mem_pc_q;
+    wb_insn_q   <= mem_insn_q;
+    wb_result_q <= mem_result_q;
+    wb_data_q   <= mem_mem_op ? mem_lanes : mem_data_q;
+  end
+
   always @(posedge clk_i) begin
-    if (wb_ready) begin
-      wb_pc_q     <= mem_pc_q;
-      wb_insn_q   <= mem_insn_q;
-      wb_result_q <= mem_result_q;
-      wb_data_q   <= mem_mem_op ? mem_lanes : mem_data_q;
-    end else begin
+    if (!wb_ready) begin
       if (dispatch_hs) begin
         wb_vec_value_q <= vd_vl_i;
       end

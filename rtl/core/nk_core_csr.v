@@ -166,14 +166,13 @@ module nk_core_csr (
   reg meip_q;
   reg [63:0] mcycle_q;
   reg [63:0] minstret_q;
-  reg [7:0] pmp_cfg_q[0:ENTRIES-1];
-  reg [PA_W-1:0] pmp_addr_q[0:ENTRIES-1];
+  wire [7:0] pmp_cfg[0:ENTRIES-1];
+  wire [PA_W-1:0] pmp_addr[0:ENTRIES-1];
 
   integer e_legal;
   integer e_mask;
   integer e_rd;
   integer e_rdata;
-  integer e_reg;
   integer k;
 
   // ---------------------------------------------------------------- address classes
@@ -220,9 +219,9 @@ module nk_core_csr (
 
   always @(*) begin
     for (e_rd = 0; e_rd < ENTRIES; e_rd = e_rd + 1) begin
-      pmpcfg_rd[e_rd*8+:8] = pmp_cfg_q[e_rd];
-      pmpaddr_rd[e_rd]     = pmp_addr_q[e_rd];
-      if (pmp_cfg_q[e_rd][4] == 1'b0) begin
+      pmpcfg_rd[e_rd*8+:8] = pmp_cfg[e_rd];
+      pmpaddr_rd[e_rd]     = pmp_addr[e_rd];
+      if (pmp_cfg[e_rd][4] == 1'b0) begin
         pmpaddr_rd[e_rd][0] = 1'b0;
       end
     end
@@ -335,37 +334,106 @@ module nk_core_csr (
   end
 
   // ---------------------------------------------------------------- trap registers
-  always @(posedge clk_i or negedge rst_ni) begin
+  // Each register loads through a clock gate of its own, on a trap or on a
+  // write of its address.
+  wire wr_mtvec = wb_write_i && (wb_addr_i == CSR_MTVEC);
+  wire wr_mscratch = wb_write_i && (wb_addr_i == CSR_MSCRATCH);
+  wire wr_mepc = wb_write_i && (wb_addr_i == CSR_MEPC);
+  wire wr_mcause = wb_write_i && (wb_addr_i == CSR_MCAUSE);
+  wire wr_mtval = wb_write_i && (wb_addr_i == CSR_MTVAL);
+  wire wr_mie = wb_write_i && (wb_addr_i == CSR_MIE);
+  wire clk_mtvec;
+  wire clk_mscratch;
+  wire clk_mepc;
+  wire clk_mcause;
+  wire clk_mtval;
+  wire clk_mie;
+
+  nk_clk_gate u_mtvec_gate (
+      .clk_i(clk_i),
+      .en_i (wr_mtvec && !trap_i),
+      .clk_o(clk_mtvec)
+  );
+
+  nk_clk_gate u_mscratch_gate (
+      .clk_i(clk_i),
+      .en_i (wr_mscratch && !trap_i),
+      .clk_o(clk_mscratch)
+  );
+
+  nk_clk_gate u_mepc_gate (
+      .clk_i(clk_i),
+      .en_i (trap_i || wr_mepc),
+      .clk_o(clk_mepc)
+  );
+
+  nk_clk_gate u_mcause_gate (
+      .clk_i(clk_i),
+      .en_i (trap_i || wr_mcause),
+      .clk_o(clk_mcause)
+  );
+
+  nk_clk_gate u_mtval_gate (
+      .clk_i(clk_i),
+      .en_i (trap_i || wr_mtval),
+      .clk_o(clk_mtval)
+  );
+
+  nk_clk_gate u_mie_gate (
+      .clk_i(clk_i),
+      .en_i (wr_mie && !trap_i),
+      .clk_o(clk_mie)
+  );
+
+  always @(posedge clk_mtvec or negedge rst_ni) begin
     if (!rst_ni) begin
-      mtvec_base_q  <= 62'd0;
-      mtvec_vec_q   <= 1'b0;
-      mscratch_q    <= 64'd0;
-      mepc_q        <= 62'd0;
+      mtvec_base_q <= 62'd0;
+      mtvec_vec_q  <= 1'b0;
+    end else begin
+      mtvec_base_q <= wdata[63:2];
+      mtvec_vec_q  <= wdata[0];
+    end
+  end
+
+  always @(posedge clk_mscratch or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mscratch_q <= 64'd0;
+    end else begin
+      mscratch_q <= wdata;
+    end
+  end
+
+  always @(posedge clk_mepc or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mepc_q <= 62'd0;
+    end else begin
+      mepc_q <= trap_i ? trap_pc_i[63:2] : wdata[63:2];
+    end
+  end
+
+  always @(posedge clk_mcause or negedge rst_ni) begin
+    if (!rst_ni) begin
       mcause_intr_q <= 1'b0;
       mcause_code_q <= 5'd0;
-      mtval_q       <= 64'd0;
-      mie_en_q      <= 64'd0;
-    end else if (trap_i) begin
-      mepc_q        <= trap_pc_i[63:2];
-      mcause_intr_q <= trap_intr_i;
-      mcause_code_q <= trap_code_i;
-      mtval_q       <= trap_tval_i;
-    end else if (wb_write_i) begin
-      case (wb_addr_i)
-        CSR_MTVEC: begin
-          mtvec_base_q <= wdata[63:2];
-          mtvec_vec_q  <= wdata[0];
-        end
-        CSR_MSCRATCH: mscratch_q <= wdata;
-        CSR_MEPC:     mepc_q <= wdata[63:2];
-        CSR_MCAUSE: begin
-          mcause_intr_q <= wdata[63];
-          mcause_code_q <= wdata[4:0];
-        end
-        CSR_MTVAL:    mtval_q <= wdata;
-        CSR_MIE:      mie_en_q <= wdata & MIE_MASK;
-        default:      ;
-      endcase
+    end else begin
+      mcause_intr_q <= trap_i ? trap_intr_i : wdata[63];
+      mcause_code_q <= trap_i ? trap_code_i : wdata[4:0];
+    end
+  end
+
+  always @(posedge clk_mtval or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mtval_q <= 64'd0;
+    end else begin
+      mtval_q <= trap_i ? trap_tval_i : wdata;
+    end
+  end
+
+  always @(posedge clk_mie or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mie_en_q <= 64'd0;
+    end else begin
+      mie_en_q <= wdata & MIE_MASK;
     end
   end
 
@@ -423,25 +491,57 @@ module nk_core_csr (
   end
 
   // ---------------------------------------------------------------- PMP registers
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (e_reg = 0; e_reg < ENTRIES; e_reg = e_reg + 1) begin
-        pmp_cfg_q[e_reg]  <= 8'd0;
-        pmp_addr_q[e_reg] <= {PA_W{1'b0}};
+  // A locked entry ignores writes, and so does the address below a locked
+  // TOR entry. Each entry's configuration and address load through clock
+  // gates of their own.
+  genvar g;
+  generate
+    for (g = 0; g < ENTRIES; g = g + 1) begin : g_pmp_reg
+      localparam [11:0] ADDR_CSR = CSR_PMPADDR0 + g;
+      wire            top_locked;
+      wire            clk_cfg;
+      wire            clk_addr;
+      reg  [     7:0] cfg_q;
+      reg  [PA_W-1:0] addr_q;
+
+      if (g < ENTRIES - 1) begin : g_above
+        assign top_locked = pmp_cfg[g+1][7] && (pmp_cfg[g+1][4:3] == A_TOR);
+      end else begin : g_last
+        assign top_locked = 1'b0;
       end
-    end else if (wb_write_i) begin
-      for (e_reg = 0; e_reg < ENTRIES; e_reg = e_reg + 1) begin
-        if ((wb_addr_i == CSR_PMPCFG0) && !pmp_cfg_q[e_reg][7]) begin
-          pmp_cfg_q[e_reg] <= cfg_legal[e_reg];
-        end
-        if ((wb_addr_i == (CSR_PMPADDR0 + e_reg[11:0])) && !pmp_cfg_q[e_reg][7] &&
-            !((e_reg < ENTRIES - 1) && pmp_cfg_q[(e_reg+1)%ENTRIES][7] &&
-              (pmp_cfg_q[(e_reg+1)%ENTRIES][4:3] == A_TOR))) begin
-          pmp_addr_q[e_reg] <= wdata[PA_W-1:0];
+
+      nk_clk_gate u_cfg_gate (
+          .clk_i(clk_i),
+          .en_i (wb_write_i && (wb_addr_i == CSR_PMPCFG0) && !pmp_cfg[g][7]),
+          .clk_o(clk_cfg)
+      );
+
+      nk_clk_gate u_addr_gate (
+          .clk_i(clk_i),
+          .en_i (wb_write_i && (wb_addr_i == ADDR_CSR) && !pmp_cfg[g][7] && !top_locked),
+          .clk_o(clk_addr)
+      );
+
+      always @(posedge clk_cfg or negedge rst_ni) begin
+        if (!rst_ni) begin
+          cfg_q <= 8'd0;
+        end else begin
+          cfg_q <= cfg_legal[g];
         end
       end
+
+      always @(posedge clk_addr or negedge rst_ni) begin
+        if (!rst_ni) begin
+          addr_q <= {PA_W{1'b0}};
+        end else begin
+          addr_q <= wdata[PA_W-1:0];
+        end
+      end
+
+      assign pmp_cfg[g]  = cfg_q;
+      assign pmp_addr[g] = addr_q;
     end
-  end
+  endgenerate
 
   // NAPOT masks: bit k is set while address bits below k are all ones
   reg ones;
@@ -451,16 +551,15 @@ module nk_core_csr (
       ones = 1'b1;
       for (k = 0; k < PA_W; k = k + 1) begin
         pmp_mask_o[e_mask*PA_W+k] = ones;
-        ones                      = ones & pmp_addr_q[e_mask][k];
+        ones                      = ones & pmp_addr[e_mask][k];
       end
     end
   end
 
-  genvar g;
   generate
     for (g = 0; g < ENTRIES; g = g + 1) begin : g_pmp_out
-      assign pmp_cfg_o[g*8+:8]        = pmp_cfg_q[g];
-      assign pmp_addr_o[g*PA_W+:PA_W] = pmp_addr_q[g];
+      assign pmp_cfg_o[g*8+:8]        = pmp_cfg[g];
+      assign pmp_addr_o[g*PA_W+:PA_W] = pmp_addr[g];
     end
   endgenerate
 

@@ -99,9 +99,9 @@ module nk_core_div (
   // A zero divisor needs no case of its own: every digit is 3, so the
   // quotient is all ones and the remainder is the dividend, which takes the
   // dividend's sign back. Only the quotient's sign change is suppressed.
-  wire [63:0] quot_fix = neg_q_q ? (~work_q + 64'd1) : work_q;
-  wire [63:0] rem_fix = neg_r_q ? (~rem_q + 64'd1) : rem_q;
-  wire [63:0] raw = rem_sel_q ? rem_fix : quot_fix;
+  wire [63:0] picked = rem_sel_q ? rem_q : work_q;
+  wire picked_neg = rem_sel_q ? neg_r_q : neg_q_q;
+  wire [63:0] raw = picked_neg ? (~picked + 64'd1) : picked;
 
   // The operand and result registers hold data only and are not reset.
   always @(posedge clk_i or negedge rst_ni) begin

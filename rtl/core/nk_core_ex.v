@@ -84,7 +84,7 @@ module nk_core_ex (
   input wire [63:0] id_rs2_i;
   input wire [1:0] id_src1_i;
   input wire [1:0] id_src2_i;
-  input wire [63:0] id_imm_i;
+  input wire [31:0] id_imm_i;
   input wire [2:0] id_alu_fn_i;
   input wire id_alu_alt_i;
   input wire id_alu_word_i;
@@ -159,7 +159,7 @@ module nk_core_ex (
   reg  [        31:0] ex_insn_q;
   reg  [        63:0] ex_rs1_q;
   reg  [        63:0] ex_rs2_q;
-  reg  [        63:0] ex_imm_q;
+  reg  [        31:0] ex_imm_q;
 
   wire                ex_load = ex_ctl_q[NK_CTL_LOAD];
   wire                ex_store = ex_ctl_q[NK_CTL_STORE];
@@ -198,7 +198,7 @@ module nk_core_ex (
   end
 
   wire [63:0] alu_a = ex_a_zero_q ? 64'd0 : ex_a_pc_q ? ex_pc_q : ex_op1;
-  wire [63:0] alu_b = ex_b_imm_q ? ex_imm_q : ex_op2;
+  wire [63:0] alu_b = ex_b_imm_q ? {{32{ex_imm_q[31]}}, ex_imm_q} : ex_op2;
   wire [63:0] alu_result;
   wire        br_taken;
 
@@ -403,13 +403,24 @@ module nk_core_ex (
   // The operand and PC registers hold data that is valid only with
   // ex_valid_q, so they are not reset. Held in EX, an instruction captures
   // its forwarded operands, because their producers may move on first.
+  wire clk_take;
+
+  nk_clk_gate u_take_gate (
+      .clk_i(clk_i),
+      .en_i (ex_ready),
+      .clk_o(clk_take)
+  );
+
+  always @(posedge clk_take) begin
+    ex_pc_q   <= id_pc_i;
+    ex_insn_q <= id_insn_i;
+    ex_imm_q  <= id_imm_i;
+  end
+
   always @(posedge clk_i) begin
     if (ex_ready) begin
-      ex_pc_q   <= id_pc_i;
-      ex_insn_q <= id_insn_i;
-      ex_rs1_q  <= id_rs1_i;
-      ex_rs2_q  <= id_rs2_i;
-      ex_imm_q  <= id_imm_i;
+      ex_rs1_q <= id_rs1_i;
+      ex_rs2_q <= id_rs2_i;
     end else begin
       ex_rs1_q <= ex_op1;
       ex_rs2_q <= ex_op2;

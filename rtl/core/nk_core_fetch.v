@@ -86,7 +86,7 @@ module nk_core_fetch (
   reg              hold_valid_q;
   reg  [     31:0] hold_insn_q;
   reg              hold_fault_q;
-  reg  [      1:0] bht_q                                                         [0:BHT_ENTRIES-1];
+  wire [2*BHT_ENTRIES-1:0] bht_counts;
 
   wire             ic_busy;
   wire             lk_hit;
@@ -121,7 +121,7 @@ module nk_core_fetch (
   assign if_insn_o  = hold_valid_q ? hold_insn_q : lk_insn;
   assign if_fault_o = hold_valid_q ? hold_fault_q : (lk_fault || pc_fault);
   assign if_pc_o    = if_pc_q;
-  assign if_count_o = bht_q[if_pc_q[BHT_W+1:2]];
+  assign if_count_o = bht_counts[2*if_pc_q[BHT_W+1:2]+:2];
 
   // ---------------------------------------------------------------- fetch address
   // The RAM address does not depend on whether ID takes the instruction in
@@ -195,12 +195,28 @@ module nk_core_fetch (
   );
 
   // ---------------------------------------------------------------- branch history table
-  // The counters only steer prediction, so they are not reset: any start
-  // value gives the same results, only the first branches' costs differ.
-  always @(posedge clk_i) begin
-    if (bht_we_i) begin
-      bht_q[bht_index_i] <= bht_count_i;
+  // Every counter loads through a clock gate of its own. The counters only
+  // steer prediction, so they are not reset: any start value gives the same
+  // results, only the first branches' costs differ.
+  genvar entry;
+  generate
+    for (entry = 0; entry < BHT_ENTRIES; entry = entry + 1) begin : g_bht
+      localparam [BHT_W-1:0] INDEX = entry;
+      wire       clk_entry;
+      reg  [1:0] count_q;
+
+      nk_clk_gate u_gate (
+          .clk_i(clk_i),
+          .en_i (bht_we_i && (bht_index_i == INDEX)),
+          .clk_o(clk_entry)
+      );
+
+      always @(posedge clk_entry) begin
+        count_q <= bht_count_i;
+      end
+
+      assign bht_counts[2*entry+:2] = count_q;
     end
-  end
+  endgenerate
 
 endmodule

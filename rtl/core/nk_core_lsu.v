@@ -260,11 +260,17 @@ module nk_core_lsu (
   end
 
   // The address and data are read only while pd_valid_q is set.
-  always @(posedge clk_i) begin
-    if (!pd_valid_q && m_valid_i && !m_hs_o) begin
-      pd_addr_q  <= m_addr_i;
-      pd_wdata_q <= m_wdata_i;
-    end
+  wire clk_pend;
+
+  nk_clk_gate u_pend_gate (
+      .clk_i(clk_i),
+      .en_i (!pd_valid_q && m_valid_i && !m_hs_o),
+      .clk_o(clk_pend)
+  );
+
+  always @(posedge clk_pend) begin
+    pd_addr_q  <= m_addr_i;
+    pd_wdata_q <= m_wdata_i;
   end
 
   // ---------------------------------------------------------------- response data
@@ -419,10 +425,16 @@ module nk_core_lsu (
   end
 
   // Read only with vb_valid_q, so not reset
-  always @(posedge clk_i) begin
-    if (vr_valid_i && !vb_valid_q) begin
-      vb_data_q <= vr_data_i;
-    end
+  wire clk_vector;
+
+  nk_clk_gate u_vector_gate (
+      .clk_i(clk_i),
+      .en_i (vr_valid_i && !vb_valid_q),
+      .clk_o(clk_vector)
+  );
+
+  always @(posedge clk_vector) begin
+    vb_data_q <= vr_data_i;
   end
 
   assign vr_ready_o = !vb_valid_q;

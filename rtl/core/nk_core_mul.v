@@ -272,19 +272,32 @@ module nk_core_mul (
   endgenerate
 
   // The stage registers hold data that travels with the instruction in MEM
-  // and WB, so they are not reset.
+  // and WB, so they are not reset. Each stage loads through a clock gate.
+  wire clk_s2;
+  wire clk_s3;
+
+  nk_clk_gate u_s2_gate (
+      .clk_i(clk_i),
+      .en_i (s1_en_i),
+      .clk_o(clk_s2)
+  );
+
+  nk_clk_gate u_s3_gate (
+      .clk_i(clk_i),
+      .en_i (s2_en_i),
+      .clk_o(clk_s3)
+  );
+
   reg [PROD_W-1:0] s2_sum_q;
   reg [PROD_W-1:0] s2_carry_q;
   reg [1:0] s2_fn_q;
   reg s2_word_q;
 
-  always @(posedge clk_i) begin
-    if (s1_en_i) begin
-      s2_sum_q   <= tree_sum;
-      s2_carry_q <= tree_carry;
-      s2_fn_q    <= fn_i;
-      s2_word_q  <= word_i;
-    end
+  always @(posedge clk_s2) begin
+    s2_sum_q   <= tree_sum;
+    s2_carry_q <= tree_carry;
+    s2_fn_q    <= fn_i;
+    s2_word_q  <= word_i;
   end
 
   // ---------------------------------------------------------------- stage 2: lower half
@@ -297,15 +310,13 @@ module nk_core_mul (
   reg [1:0] s3_fn_q;
   reg s3_word_q;
 
-  always @(posedge clk_i) begin
-    if (s2_en_i) begin
-      s3_low_q   <= low_sum[HALF-1:0];
-      s3_cin_q   <= low_sum[HALF];
-      s3_sum_q   <= s2_sum_q[PROD_W-1:HALF];
-      s3_carry_q <= s2_carry_q[PROD_W-1:HALF];
-      s3_fn_q    <= s2_fn_q;
-      s3_word_q  <= s2_word_q;
-    end
+  always @(posedge clk_s3) begin
+    s3_low_q   <= low_sum[HALF-1:0];
+    s3_cin_q   <= low_sum[HALF];
+    s3_sum_q   <= s2_sum_q[PROD_W-1:HALF];
+    s3_carry_q <= s2_carry_q[PROD_W-1:HALF];
+    s3_fn_q    <= s2_fn_q;
+    s3_word_q  <= s2_word_q;
   end
 
   // ---------------------------------------------------------------- stage 3: upper half

@@ -41,20 +41,28 @@ module nk_core_pmp (
   // ---------------------------------------------------------------- per-entry match
   // TOR bounds are compared at the 8-byte grain, so bit 0 of pmpaddr is
   // ignored. An aligned access of up to 8 bytes never straddles a grain.
+  // The lower bound of entry e is the upper bound of entry e - 1, so one
+  // comparator per entry serves both.
   wire    [        PA_W-1:0] word_addr = addr_i[39:2];
-  wire    [ENTRIES*PA_W-1:0] lower = {pmpaddr_i[(ENTRIES-1)*PA_W-1:0], {PA_W{1'b0}}};
+  reg     [     ENTRIES-1:0] below;
   reg     [     ENTRIES-1:0] match;
   reg     [     ENTRIES-1:0] perm_ok;
 
+  integer                    e_below;
   integer                    e_match;
   integer                    e_pick;
+
+  always @(*) begin
+    for (e_below = 0; e_below < ENTRIES; e_below = e_below + 1) begin
+      below[e_below] = word_addr[PA_W-1:1] < pmpaddr_i[e_below*PA_W+1+:PA_W-1];
+    end
+  end
 
   always @(*) begin
     for (e_match = 0; e_match < ENTRIES; e_match = e_match + 1) begin
       case (cfg_i[e_match*8+CFG_A_LSB+:2])
         A_TOR: begin
-          match[e_match] = (word_addr[PA_W-1:1] < pmpaddr_i[e_match*PA_W+1+:PA_W-1]) &&
-                     (word_addr[PA_W-1:1] >= lower[e_match*PA_W+1+:PA_W-1]);
+          match[e_match] = below[e_match] && ((e_match == 0) || !below[(e_match+ENTRIES-1)%ENTRIES]);
         end
         A_NAPOT: begin
           match[e_match] = (((word_addr ^ pmpaddr_i[e_match*PA_W+:PA_W]) & ~mask_i[e_match*PA_W+:PA_W]) ==
