@@ -185,32 +185,31 @@ module nk_axi (
   // ID context and in-flight blocks
   // ==========================================================================
 
-  // Written once at issue. The packetizers read the fields of a response,
-  // and the report register reads the rest when it takes a report.
-  reg  [ NK_NODE_Y_W-1:0] ctx_row_q   [0:IDS-1];
-  reg  [ NK_NODE_X_W-1:0] ctx_srcx_q  [0:IDS-1];
-  reg  [    NK_TAG_W-1:0] ctx_tag_q   [0:IDS-1];
-  reg                     ctx_vc_q    [0:IDS-1];
-  reg  [   NK_PART_W-1:0] ctx_part_q  [0:IDS-1];
-  reg  [     NK_OP_W-1:0] ctx_op_q    [0:IDS-1];
-  reg                     ctx_write_q [0:IDS-1];
-  reg  [   NK_SIZE_W-1:0] ctx_size_q  [0:IDS-1];
-  reg  [NK_BLOCK_LSB-1:0] ctx_lo_q    [0:IDS-1];
+  // The static fields are written once at issue, through one clock gate per
+  // ID. The packetizers read the fields of a response, and the report
+  // register reads the rest when it takes a report.
+  localparam CTX_W = NK_NODE_Y_W + NK_NODE_X_W + NK_TAG_W + 1 + NK_PART_W + NK_OP_W + 1 +
+                     NK_SIZE_W + NK_BLOCK_LSB + BLK_W;
+
+  wire [ NK_NODE_Y_W-1:0] ctx_row     [0:IDS-1];
+  wire [ NK_NODE_X_W-1:0] ctx_srcx    [0:IDS-1];
+  wire [    NK_TAG_W-1:0] ctx_tag     [0:IDS-1];
+  wire                    ctx_vc      [0:IDS-1];
+  wire [   NK_PART_W-1:0] ctx_part    [0:IDS-1];
+  wire [     NK_OP_W-1:0] ctx_op      [0:IDS-1];
+  wire                    ctx_write   [0:IDS-1];
+  wire [   NK_SIZE_W-1:0] ctx_size    [0:IDS-1];
+  wire [NK_BLOCK_LSB-1:0] ctx_lo      [0:IDS-1];
+  wire [       BLK_W-1:0] ctx_block   [0:IDS-1];
   reg  [ NK_STATUS_W-1:0] ctx_status_q[0:IDS-1];
   reg                     ctx_beat_q  [0:IDS-1];
-  reg  [       BLK_W-1:0] cam_block_q [0:IDS-1];
   reg  [         IDS-1:0] cam_valid_q;
   reg  [         IDS-1:0] cam_valid_d;
   reg  [         IDS-1:0] done_q;
   reg  [         IDS-1:0] done_d;
   wire [   IDS*BLK_W-1:0] cam_block;
+  wire [       CTX_W-1:0] ctx_in;
 
-  genvar g;
-  generate
-    for (g = 0; g < IDS; g = g + 1) begin : g_cam
-      assign cam_block[g*BLK_W+:BLK_W] = cam_block_q[g];
-    end
-  endgenerate
 
   // ==========================================================================
   // Mesh ports
@@ -234,7 +233,9 @@ module nk_axi (
   wire [        ROWS*ID_W-1:0] take_id;
   wire [             ROWS-1:0] free;
   wire [        ROWS*ID_W-1:0] free_id;
-  reg  [   ROWS*NK_PART_W-1:0] free_part;
+  wire [   ROWS*NK_PART_W-1:0] free_part;
+  wire [ ROWS*NK_NODE_X_W-1:0] free_srcx;
+  wire [ROWS*NK_STATUS_W-1:0] free_status;
   wire [             ROWS-1:0] rd_req;
   wire [   ROWS*RD_ADDR_W-1:0] rd_addr;
   wire [             ROWS-1:0] rd_gnt;
@@ -253,7 +254,7 @@ module nk_axi (
       always @(*) begin : done_split
         integer i;
         for (i = 0; i < IDS; i = i + 1) begin
-          done_row[i] = done_q[i] && (ctx_row_q[i] == r);
+          done_row[i] = done_q[i] && (ctx_row[i] == r);
         end
       end
 
@@ -286,13 +287,13 @@ module nk_axi (
           .done_i            (done_row),
           .take_o            (take[r]),
           .take_id_o         (take_id[r*ID_W+:ID_W]),
-          .ctx_write_i       (ctx_write_q[tid]),
-          .ctx_size_i        (ctx_size_q[tid]),
-          .ctx_part_i        (ctx_part_q[tid]),
-          .ctx_tag_i         (ctx_tag_q[tid]),
-          .ctx_srcx_i        (ctx_srcx_q[tid]),
-          .ctx_vc_i          (ctx_vc_q[tid]),
-          .ctx_word_i        (ctx_lo_q[tid][NK_BLOCK_LSB-1:3]),
+          .ctx_write_i       (ctx_write[tid]),
+          .ctx_size_i        (ctx_size[tid]),
+          .ctx_part_i        (ctx_part[tid]),
+          .ctx_tag_i         (ctx_tag[tid]),
+          .ctx_srcx_i        (ctx_srcx[tid]),
+          .ctx_vc_i          (ctx_vc[tid]),
+          .ctx_word_i        (ctx_lo[tid][NK_BLOCK_LSB-1:3]),
           .ctx_status_i      (ctx_status_q[tid]),
           .rd_req_o          (rd_req[r]),
           .rd_addr_o         (rd_addr[r*RD_ADDR_W+:RD_ADDR_W]),
@@ -300,18 +301,14 @@ module nk_axi (
           .rd_data_i         (rd_data),
           .free_o            (free[r]),
           .free_id_o         (free_id[r*ID_W+:ID_W]),
+          .free_part_o       (free_part[r*NK_PART_W+:NK_PART_W]),
+          .free_srcx_o       (free_srcx[r*NK_NODE_X_W+:NK_NODE_X_W]),
+          .free_status_o     (free_status[r*NK_STATUS_W+:NK_STATUS_W]),
           .rep_valid_o       (rep_valid[r]),
           .rep_ready_i       (rep_ready[r])
       );
     end
   endgenerate
-
-  always @(*) begin : free_lookup
-    integer k;
-    for (k = 0; k < ROWS; k = k + 1) begin
-      free_part[k*NK_PART_W+:NK_PART_W] = ctx_part_q[free_id[k*ID_W+:ID_W]];
-    end
-  end
 
   // ==========================================================================
   // Partition queues and issue
@@ -546,18 +543,44 @@ module nk_axi (
     end
   end
 
+  assign ctx_in = {
+    iss_src[SRC_W-1:1],
+    iss_srcx,
+    iss_tag,
+    iss_src[0],
+    iss_pick,
+    iss_op,
+    iss_write,
+    iss_size,
+    iss_addr[NK_BLOCK_LSB-1:0],
+    iss_block
+  };
+
+  genvar g;
+  generate
+    for (g = 0; g < IDS; g = g + 1) begin : g_ctx
+      localparam [ID_W-1:0] ID = g;
+      wire             clk_ctx;
+      reg  [CTX_W-1:0] ctx_q;
+
+      nk_clk_gate u_gate (
+          .clk_i(clk_i),
+          .en_i (iss_fire && (pool_id == ID)),
+          .clk_o(clk_ctx)
+      );
+
+      always @(posedge clk_ctx) begin
+        ctx_q <= ctx_in;
+      end
+
+      assign {ctx_row[g], ctx_srcx[g], ctx_tag[g], ctx_vc[g], ctx_part[g], ctx_op[g], ctx_write[g],
+              ctx_size[g], ctx_lo[g], ctx_block[g]} = ctx_q;
+      assign cam_block[g*BLK_W+:BLK_W] = ctx_block[g];
+    end
+  endgenerate
+
   always @(posedge clk_i) begin
     if (iss_fire) begin
-      ctx_row_q[pool_id]    <= iss_src[SRC_W-1:1];
-      ctx_srcx_q[pool_id]   <= iss_srcx;
-      ctx_tag_q[pool_id]    <= iss_tag;
-      ctx_vc_q[pool_id]     <= iss_src[0];
-      ctx_part_q[pool_id]   <= iss_pick;
-      ctx_op_q[pool_id]     <= iss_op;
-      ctx_write_q[pool_id]  <= iss_write;
-      ctx_size_q[pool_id]   <= iss_size;
-      ctx_lo_q[pool_id]     <= iss_addr[NK_BLOCK_LSB-1:0];
-      cam_block_q[pool_id]  <= iss_block;
       ctx_beat_q[pool_id]   <= 1'b0;
       ctx_status_q[pool_id] <= iss_blocked ? NK_ST_ACCESS : NK_ST_OK;
     end
@@ -623,11 +646,12 @@ module nk_axi (
 
   always @(posedge clk_i) begin
     if (!err_valid_q && rep_any) begin
-      err_kind_q <= (ctx_status_q[rep_id] == NK_ST_ACCESS) ? NK_ERR_WINDOW : NK_ERR_BUS;
-      err_op_q   <= ctx_op_q[rep_id];
-      err_node_q <= {ctx_row_q[rep_id], ctx_srcx_q[rep_id]};
-      err_part_q <= ctx_part_q[rep_id];
-      err_addr_q <= {cam_block_q[rep_id], ctx_lo_q[rep_id]};
+      err_kind_q <= (free_status[rep_pick*NK_STATUS_W+:NK_STATUS_W] == NK_ST_ACCESS) ?
+                    NK_ERR_WINDOW : NK_ERR_BUS;
+      err_op_q   <= ctx_op[rep_id];
+      err_node_q <= {rep_pick, free_srcx[rep_pick*NK_NODE_X_W+:NK_NODE_X_W]};
+      err_part_q <= free_part[rep_pick*NK_PART_W+:NK_PART_W];
+      err_addr_q <= {ctx_block[rep_id], ctx_lo[rep_id]};
     end
   end
 

@@ -231,12 +231,18 @@ module nk_axi_chan (
     end
   end
 
-  always @(posedge clk_i) begin
-    if (w_free && wq_valid) begin
-      w_data_q <= w_beat_q ? wq_out[2*BEAT_W+STRB_W-1:BEAT_W+STRB_W] : wq_out[BEAT_W-1:0];
-      w_strb_q <= w_beat_q ? wq_out[2*(BEAT_W+STRB_W)-1:2*BEAT_W+STRB_W] :
-                             wq_out[BEAT_W+STRB_W-1:BEAT_W];
-    end
+  wire clk_beat;
+
+  nk_clk_gate u_beat_gate (
+      .clk_i(clk_i),
+      .en_i (w_free && wq_valid),
+      .clk_o(clk_beat)
+  );
+
+  always @(posedge clk_beat) begin
+    w_data_q <= w_beat_q ? wq_out[2*BEAT_W+STRB_W-1:BEAT_W+STRB_W] : wq_out[BEAT_W-1:0];
+    w_strb_q <= w_beat_q ? wq_out[2*(BEAT_W+STRB_W)-1:2*BEAT_W+STRB_W] :
+                           wq_out[BEAT_W+STRB_W-1:BEAT_W];
   end
 
   assign m_axi_wvalid_o = w_valid_q;

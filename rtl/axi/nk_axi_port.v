@@ -43,6 +43,9 @@ module nk_axi_port (
     rd_data_i,
     free_o,
     free_id_o,
+    free_part_o,
+    free_srcx_o,
+    free_status_o,
     rep_valid_o,
     rep_ready_i
 );
@@ -106,6 +109,9 @@ module nk_axi_port (
   input wire [BEAT_W-1:0] rd_data_i;
   output wire free_o;
   output wire [ID_W-1:0] free_id_o;
+  output wire [NK_PART_W-1:0] free_part_o;
+  output wire [NK_NODE_X_W-1:0] free_srcx_o;
+  output wire [NK_STATUS_W-1:0] free_status_o;
   output wire rep_valid_o;
   input wire rep_ready_i;
 
@@ -463,10 +469,13 @@ module nk_axi_port (
   assign take_id_o        = eg_pick;
   assign free_o           = eg_fire_last;
   assign free_id_o        = eg_id_q;
+  assign free_part_o      = eg_part_q;
+  assign free_srcx_o      = eg_dstx_q;
+  assign free_status_o    = eg_status_q;
 
   // ---------------------------------------------------------------- error report
-  // The report fields are read from the ID context by the shared report
-  // register, which takes the ID from free_id_o.
+  // The shared report register takes the partition, source and status from
+  // the free outputs, and the operation and address from the ID context.
   assign rep_valid_o      = eg_active_q && eg_rep_q;
 
 endmodule

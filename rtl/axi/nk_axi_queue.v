@@ -225,6 +225,8 @@ module nk_axi_queue (
   endgenerate
 
   genvar g;
+  genvar slot_index;
+  genvar lane_index;
   generate
     for (g = 0; g < NK_PARTS; g = g + 1) begin : g_check
       wire [NK_PAYLOAD_W-1:0] rq_payload;
@@ -274,7 +276,7 @@ module nk_axi_queue (
   // Partition queues
   // ==========================================================================
 
-  reg  [     S_W-1:0] slot_q    [0:SLOT_ALL-1];
+  wire [     S_W-1:0] slot      [0:SLOT_ALL-1];
   reg  [SLOT_ALL-1:0] valid_q;
   reg  [SLOT_ALL-1:0] blocked_q;
   reg  [     IDS-1:0] hold_q    [0:SLOT_ALL-1];
@@ -304,15 +306,32 @@ module nk_axi_queue (
         end
       end
 
-      always @(posedge clk_i) begin
-        if (push[g]) begin
-          slot_q[wr_slot] <= {
-            offer_i[offer_pick[g]*ENTRY_W+NK_F_TYPE_LSB+:NK_F_TYPE_W] == NK_FT_HEAD,
-            offer_pick[g],
-            offer_vc_i[offer_pick[g]],
-            in_payload[g*NK_PAYLOAD_W+:NK_PAYLOAD_W]
-          };
+      wire [S_W-1:0] slot_in;
+
+      assign slot_in = {
+        offer_i[offer_pick[g]*ENTRY_W+NK_F_TYPE_LSB+:NK_F_TYPE_W] == NK_FT_HEAD,
+        offer_pick[g],
+        offer_vc_i[offer_pick[g]],
+        in_payload[g*NK_PAYLOAD_W+:NK_PAYLOAD_W]
+      };
+
+      // Every slot loads through a clock gate of its own
+      for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin : g_slot
+        localparam [0:0] SLOT = slot_index;
+        wire           clk_slot;
+        reg  [S_W-1:0] entry_q;
+
+        nk_clk_gate u_gate (
+            .clk_i(clk_i),
+            .en_i (push[g] && (wr_q[g] == SLOT)),
+            .clk_o(clk_slot)
+        );
+
+        always @(posedge clk_slot) begin
+          entry_q <= slot_in;
         end
+
+        assign slot[g*SLOTS+slot_index] = entry_q;
       end
     end
   endgenerate
@@ -336,7 +355,7 @@ module nk_axi_queue (
           if (hd_pop[k/SLOTS] && rd_q[k/SLOTS] == k[0]) begin
             valid_q[k] <= 1'b0;
           end
-          if (iss_axi_o && slot_q[k][NK_H_ADDR_LSB+NK_BLOCK_LSB+:BLK_W] == iss_block) begin
+          if (iss_axi_o && slot[k][NK_H_ADDR_LSB+NK_BLOCK_LSB+:BLK_W] == iss_block) begin
             hold_q[k] <= (hold_q[k] | iss_onehot) & cam_valid_next_i;
           end else begin
             hold_q[k] <= hold_q[k] & cam_valid_next_i;
@@ -350,7 +369,7 @@ module nk_axi_queue (
   // Body flits of a write fill the 16-byte lanes of its slot as they arrive.
   // Each partition takes one body flit per cycle, in rotating order among
   // the rows that have one for it, so a slot is written from one bus.
-  reg [NK_BLOCK_W-1:0] data_q     [0:SLOT_ALL-1];
+  wire [NK_BLOCK_W-1:0] data      [0:SLOT_ALL-1];
   reg [  SLOT_ALL-1:0] complete_q;
   reg [     ROW_W-1:0] body_ptr_q [0:NK_PARTS-1];
   reg [     ROW_W-1:0] body_pick  [0:NK_PARTS-1];
@@ -394,15 +413,25 @@ module nk_axi_queue (
       assign body_tail = body_tail_i[body_pick[g]];
       assign body_data = body_i[body_pick[g]*NK_PAYLOAD_W+:NK_PAYLOAD_W];
 
-      always @(posedge clk_i) begin : data_regs
-        integer s;
-        integer l;
-        for (s = 0; s < SLOTS; s = s + 1) begin
-          for (l = 0; l < NK_BLOCK_W / NK_PAYLOAD_W; l = l + 1) begin
-            if (body_any[g] && body_slot == s[0] && body_lane == l[1:0]) begin
-              data_q[g*SLOTS+s][l*NK_PAYLOAD_W+:NK_PAYLOAD_W] <= body_data;
-            end
+      // Every lane of every slot loads through a clock gate of its own
+      for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin : g_data_slot
+        for (lane_index = 0; lane_index < NK_BLOCK_W / NK_PAYLOAD_W; lane_index = lane_index + 1) begin : g_lane
+          localparam [0:0] SLOT = slot_index;
+          localparam [1:0] LANE = lane_index;
+          wire                    clk_lane;
+          reg  [NK_PAYLOAD_W-1:0] lane_q;
+
+          nk_clk_gate u_gate (
+              .clk_i(clk_i),
+              .en_i (body_any[g] && (body_slot == SLOT) && (body_lane == LANE)),
+              .clk_o(clk_lane)
+          );
+
+          always @(posedge clk_lane) begin
+            lane_q <= body_data;
           end
+
+          assign data[g*SLOTS+slot_index][lane_index*NK_PAYLOAD_W+:NK_PAYLOAD_W] = lane_q;
         end
       end
 
@@ -446,7 +475,7 @@ module nk_axi_queue (
     reg                   multi;
     reg                   ready;
     for (p = 0; p < NK_PARTS; p = p + 1) begin
-      hd_entry = slot_q[hd_slot[p]];
+      hd_entry = slot[hd_slot[p]];
       op       = hd_entry[NK_H_OP_LSB+:NK_H_OP_W];
       multi    = hd_entry[S_MULTI];
       if (blocked_q[hd_slot[p]]) begin
@@ -489,7 +518,7 @@ module nk_axi_queue (
   reg  [               7:0] word_bytes;
   reg  [NK_BLOCK_BYTES-1:0] span;
 
-  assign iss_entry     = slot_q[hd_slot[iss_part_o]];
+  assign iss_entry     = slot[hd_slot[iss_part_o]];
   assign size          = iss_entry[NK_H_SIZE_LSB+:NK_H_SIZE_W];
   assign addr          = iss_entry[NK_H_ADDR_LSB+:NK_PADDR_W];
   assign iss_addr_o    = addr;
@@ -501,7 +530,7 @@ module nk_axi_queue (
   assign iss_src_o     = iss_entry[S_SRC_LSB+:SRC_W];
   assign iss_multi     = iss_entry[S_MULTI];
   assign iss_word      = iss_entry[NK_H_DATA_LSB+:NK_WORD_W];
-  assign iss_data_o    = iss_multi ? data_q[hd_slot[iss_part_o]] : {NK_BLOCK_WORDS{iss_word}};
+  assign iss_data_o    = iss_multi ? data[hd_slot[iss_part_o]] : {NK_BLOCK_WORDS{iss_word}};
   assign iss_blocked_o = blocked_q[hd_slot[iss_part_o]];
   assign iss_axi_o     = iss_fire_o && !iss_blocked_o;
   assign iss_write_o   = iss_op_o == NK_OP_WRITE;

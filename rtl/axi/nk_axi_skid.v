@@ -52,16 +52,28 @@ module nk_axi_skid (
   end
 
   // ---------------------------------------------------------------- data
-  always @(posedge clk_i) begin
-    if (out_free) begin
-      if (skid_valid_q) begin
-        out_data_q <= skid_data_q;
-      end else if (push) begin
-        out_data_q <= in_data_i;
-      end
-    end else if (push) begin
-      skid_data_q <= in_data_i;
-    end
+  // Both registers load through clock gates, so neither needs a hold path.
+  wire clk_out;
+  wire clk_skid;
+
+  nk_clk_gate u_out_gate (
+      .clk_i(clk_i),
+      .en_i (out_free && (skid_valid_q || push)),
+      .clk_o(clk_out)
+  );
+
+  nk_clk_gate u_skid_gate (
+      .clk_i(clk_i),
+      .en_i (!out_free && push),
+      .clk_o(clk_skid)
+  );
+
+  always @(posedge clk_out) begin
+    out_data_q <= skid_valid_q ? skid_data_q : in_data_i;
+  end
+
+  always @(posedge clk_skid) begin
+    skid_data_q <= in_data_i;
   end
 
   assign out_valid_o = out_valid_q;

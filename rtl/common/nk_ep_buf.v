@@ -42,9 +42,10 @@ module nk_ep_buf (
   assign in_vc   = in_flit_i[NK_F_VC];
 
   genvar v;
+  genvar e;
   generate
     for (v = 0; v < VCS; v = v + 1) begin : g_vc
-      reg  [ENTRY_W-1:0] mem_q   [0:NK_VC_DEPTH-1];
+      wire [NK_VC_DEPTH*ENTRY_W-1:0] entries;
       reg  [  PTR_W-1:0] wr_q;
       reg  [  PTR_W-1:0] rd_q;
       reg  [COUNT_W-1:0] count_q;
@@ -72,13 +73,26 @@ module nk_ep_buf (
         end
       end
 
-      always @(posedge clk_i) begin
-        if (push) begin
-          mem_q[wr_q] <= in_flit_i[ENTRY_W-1:0];
+      // Every entry loads through a clock gate of its own
+      for (e = 0; e < NK_VC_DEPTH; e = e + 1) begin : g_entry
+        localparam [PTR_W-1:0] INDEX = e;
+        wire               clk_entry;
+        reg  [ENTRY_W-1:0] flit_q;
+
+        nk_clk_gate u_gate (
+            .clk_i(clk_i),
+            .en_i (push && (wr_q == INDEX)),
+            .clk_o(clk_entry)
+        );
+
+        always @(posedge clk_entry) begin
+          flit_q <= in_flit_i[ENTRY_W-1:0];
         end
+
+        assign entries[e*ENTRY_W+:ENTRY_W] = flit_q;
       end
 
-      assign head_o[v*ENTRY_W+:ENTRY_W]  = mem_q[rd_q];
+      assign head_o[v*ENTRY_W+:ENTRY_W]  = entries[rd_q*ENTRY_W+:ENTRY_W];
       assign count_o[v*COUNT_W+:COUNT_W] = count_q;
     end
   endgenerate
