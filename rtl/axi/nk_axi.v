@@ -74,6 +74,7 @@ module nk_axi (
   localparam BEAT_W = 256;
   localparam STRB_W = 32;
   localparam RD_ADDR_W = ID_W + 1;
+  localparam HASH_W = 12;
   localparam BLK_W = NK_PADDR_W - NK_BLOCK_LSB;
   localparam WIN_PART_W = NK_WINDOWS * NK_CFG_WIN_W;
   localparam WIN_ALL_W = NK_PARTS * WIN_PART_W;
@@ -189,7 +190,7 @@ module nk_axi (
   // ID. The packetizers read the fields of a response, and the report
   // register reads the rest when it takes a report.
   localparam CTX_W = NK_NODE_Y_W + NK_NODE_X_W + NK_TAG_W + 1 + NK_PART_W + NK_OP_W + 1 +
-                     NK_SIZE_W + NK_BLOCK_LSB + BLK_W;
+                     NK_SIZE_W + NK_BLOCK_LSB + BLK_W + HASH_W;
 
   wire [ NK_NODE_Y_W-1:0] ctx_row     [0:IDS-1];
   wire [ NK_NODE_X_W-1:0] ctx_srcx    [0:IDS-1];
@@ -201,13 +202,15 @@ module nk_axi (
   wire [   NK_SIZE_W-1:0] ctx_size    [0:IDS-1];
   wire [NK_BLOCK_LSB-1:0] ctx_lo      [0:IDS-1];
   wire [       BLK_W-1:0] ctx_block   [0:IDS-1];
+  wire [      HASH_W-1:0] ctx_hash    [0:IDS-1];
   reg  [ NK_STATUS_W-1:0] ctx_status_q[0:IDS-1];
   reg                     ctx_beat_q  [0:IDS-1];
   reg  [         IDS-1:0] cam_valid_q;
   reg  [         IDS-1:0] cam_valid_d;
   reg  [         IDS-1:0] done_q;
   reg  [         IDS-1:0] done_d;
-  wire [   IDS*BLK_W-1:0] cam_block;
+  wire [  IDS*HASH_W-1:0] cam_hash;
+  wire [      HASH_W-1:0] iss_hash;
   wire [       CTX_W-1:0] ctx_in;
 
 
@@ -358,7 +361,7 @@ module nk_axi (
       .body_i          (body),
       .cam_valid_i     (cam_valid_q),
       .cam_valid_next_i(cam_valid_d),
-      .cam_block_i     (cam_block),
+      .cam_hash_i      (cam_hash),
       .pool_avail_i    (pool_avail),
       .pool_id_i       (pool_id),
       .quota_ok_i      (quota_ok),
@@ -374,6 +377,7 @@ module nk_axi (
       .iss_srcx_o      (iss_srcx),
       .iss_src_o       (iss_src),
       .iss_addr_o      (iss_addr),
+      .iss_hash_o      (iss_hash),
       .iss_blocked_o   (iss_blocked),
       .iss_write_o     (iss_write),
       .iss_long_o      (iss_long),
@@ -553,7 +557,8 @@ module nk_axi (
     iss_write,
     iss_size,
     iss_addr[NK_BLOCK_LSB-1:0],
-    iss_block
+    iss_block,
+    iss_hash
   };
 
   genvar g;
@@ -574,8 +579,8 @@ module nk_axi (
       end
 
       assign {ctx_row[g], ctx_srcx[g], ctx_tag[g], ctx_vc[g], ctx_part[g], ctx_op[g], ctx_write[g],
-              ctx_size[g], ctx_lo[g], ctx_block[g]} = ctx_q;
-      assign cam_block[g*BLK_W+:BLK_W] = ctx_block[g];
+              ctx_size[g], ctx_lo[g], ctx_block[g], ctx_hash[g]} = ctx_q;
+      assign cam_hash[g*HASH_W+:HASH_W] = ctx_hash[g];
     end
   endgenerate
 

@@ -439,28 +439,54 @@ module nk_axi_port (
     end
   end
 
+  // The flit, beat and response registers load through clock gates.
+  wire clk_flit;
+  wire clk_beat;
+  wire clk_take;
+
+  nk_clk_gate u_flit_gate (
+      .clk_i(clk_i),
+      .en_i (eg_fire),
+      .clk_o(clk_flit)
+  );
+
+  nk_clk_gate u_beat_gate (
+      .clk_i(clk_i),
+      .en_i (eg_pend_q),
+      .clk_o(clk_beat)
+  );
+
+  nk_clk_gate u_take_gate (
+      .clk_i(clk_i),
+      .en_i (eg_take),
+      .clk_o(clk_take)
+  );
+
+  always @(posedge clk_flit) begin
+    out_flit_q <= eg_flit;
+  end
+
+  always @(posedge clk_beat) begin
+    eg_buf_q      <= rd_data_i;
+    eg_buf_beat_q <= eg_pend_beat_q;
+  end
+
   always @(posedge clk_i) begin
-    if (eg_fire) begin
-      out_flit_q <= eg_flit;
-    end
-    if (eg_pend_q) begin
-      eg_buf_q      <= rd_data_i;
-      eg_buf_beat_q <= eg_pend_beat_q;
-    end
     if (rd_req_o && rd_gnt_i) begin
       eg_pend_beat_q <= rd_addr_o[0];
     end
-    if (eg_take) begin
-      eg_id_q     <= eg_pick;
-      eg_write_q  <= ctx_write_i;
-      eg_size_q   <= ctx_size_i;
-      eg_part_q   <= ctx_part_i;
-      eg_tag_q    <= ctx_tag_i;
-      eg_dstx_q   <= ctx_srcx_i;
-      eg_vc_q     <= ctx_vc_i;
-      eg_word_q   <= ctx_word_i;
-      eg_status_q <= ctx_status_i;
-    end
+  end
+
+  always @(posedge clk_take) begin
+    eg_id_q     <= eg_pick;
+    eg_write_q  <= ctx_write_i;
+    eg_size_q   <= ctx_size_i;
+    eg_part_q   <= ctx_part_i;
+    eg_tag_q    <= ctx_tag_i;
+    eg_dstx_q   <= ctx_srcx_i;
+    eg_vc_q     <= ctx_vc_i;
+    eg_word_q   <= ctx_word_i;
+    eg_status_q <= ctx_status_i;
   end
 
   assign out_flit_valid_o = out_valid_q;

@@ -21,7 +21,7 @@ module nk_axi_queue (
     body_i,
     cam_valid_i,
     cam_valid_next_i,
-    cam_block_i,
+    cam_hash_i,
     pool_avail_i,
     pool_id_i,
     quota_ok_i,
@@ -37,6 +37,7 @@ module nk_axi_queue (
     iss_srcx_o,
     iss_src_o,
     iss_addr_o,
+    iss_hash_o,
     iss_blocked_o,
     iss_write_o,
     iss_long_o,
@@ -92,7 +93,7 @@ module nk_axi_queue (
   input wire [ROWS*NK_PAYLOAD_W-1:0] body_i;
   input wire [IDS-1:0] cam_valid_i;
   input wire [IDS-1:0] cam_valid_next_i;
-  input wire [IDS*BLK_W-1:0] cam_block_i;
+  input wire [IDS*HASH_W-1:0] cam_hash_i;
   input wire pool_avail_i;
   input wire [ID_W-1:0] pool_id_i;
   input wire [NK_PARTS-1:0] quota_ok_i;
@@ -108,6 +109,7 @@ module nk_axi_queue (
   output wire [NK_NODE_X_W-1:0] iss_srcx_o;
   output wire [SRC_W-1:0] iss_src_o;
   output wire [NK_PADDR_W-1:0] iss_addr_o;
+  output wire [HASH_W-1:0] iss_hash_o;
   output wire iss_blocked_o;
   output wire iss_write_o;
   output wire iss_long_o;
@@ -215,15 +217,6 @@ module nk_axi_queue (
     end
   endfunction
 
-  wire [IDS*HASH_W-1:0] cam_hash;
-
-  genvar h;
-  generate
-    for (h = 0; h < IDS; h = h + 1) begin : g_hash
-      assign cam_hash[h*HASH_W+:HASH_W] = fold(cam_block_i[h*BLK_W+:BLK_W]);
-    end
-  endgenerate
-
   genvar g;
   genvar slot_index;
   genvar lane_index;
@@ -260,7 +253,7 @@ module nk_axi_queue (
       always @(*) begin : hold_search
         integer i;
         for (i = 0; i < IDS; i = i + 1) begin
-          in_hold[g][i] = cam_valid_i[i] && (cam_hash[i*HASH_W+:HASH_W] == rq_hash);
+          in_hold[g][i] = cam_valid_i[i] && (cam_hash_i[i*HASH_W+:HASH_W] == rq_hash);
         end
         if (iss_axi_o && rq_addr[NK_PADDR_W-1:NK_BLOCK_LSB] == iss_block) begin
           in_hold[g] = in_hold[g] | iss_onehot;
@@ -523,6 +516,7 @@ module nk_axi_queue (
   assign addr          = iss_entry[NK_H_ADDR_LSB+:NK_PADDR_W];
   assign iss_addr_o    = addr;
   assign iss_block     = addr[NK_PADDR_W-1:NK_BLOCK_LSB];
+  assign iss_hash_o    = fold(iss_block);
   assign iss_op_o      = iss_entry[NK_H_OP_LSB+:NK_H_OP_W];
   assign iss_size_o    = size;
   assign iss_tag_o     = iss_entry[NK_H_TAG_LSB+:NK_H_TAG_W];
