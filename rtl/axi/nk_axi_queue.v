@@ -123,68 +123,99 @@ module nk_axi_queue (
   // ==========================================================================
 
   // Each row offers one head flit per cycle, only to a partition whose
-  // queue has room, and each partition queue takes one offer per cycle in
-  // rotating order among the rows. All four queues can fill in one cycle,
-  // so the issue arbiter sees every partition's backlog.
-  reg  [   ROW_W-1:0] offer_ptr_q [0:NK_PARTS-1];
-  reg  [   ROW_W-1:0] offer_pick  [0:NK_PARTS-1];
-  reg  [NK_PARTS-1:0] offer_any;
-  reg  [    ROWS-1:0] offer_cand;
-  reg  [    ROWS-1:0] offer_upper;
-  reg  [    ROWS-1:0] offer_pool;
-  wire [NK_PARTS-1:0] push;
-  wire [NK_PARTS-1:0] room;
-  wire [NK_PARTS-1:0] empty;
-  reg  [NK_PARTS-1:0] wr_q;
-  reg  [NK_PARTS-1:0] rd_q;
+  // queue has room. The queues take two offers per cycle in all, for two
+  // different partitions, so two window checks and two burst searches serve
+  // every queue. Issue drains at most one request per cycle, so the queues
+  // of a backlogged cluster stay full and the issue arbiter sees every
+  // partition's backlog. The first input prefers an offer to an empty queue,
+  // and both choices rotate among the rows.
+  localparam INPUTS = 2;
+
+  reg  [     ROW_W-1:0] offer_ptr_q;
+  reg  [     ROW_W-1:0] in_row       [0:INPUTS-1];
+  reg  [    INPUTS-1:0] in_any;
+  reg  [ NK_PART_W-1:0] in_part      [0:INPUTS-1];
+  reg  [ NK_PART_W-1:0] offer_part   [0:ROWS-1];
+  reg  [      ROWS-1:0] offer_urgent;
+  reg  [      ROWS-1:0] offer_cand;
+  reg  [      ROWS-1:0] offer_rest;
+  reg  [  NK_PARTS-1:0] offer_any;
+  reg  [  NK_PARTS-1:0] push;
+  wire [  NK_PARTS-1:0] room;
+  wire [  NK_PARTS-1:0] empty;
+  reg  [  NK_PARTS-1:0] wr_q;
+  reg  [  NK_PARTS-1:0] rd_q;
+
+  // First candidate row at or after the pointer, wrapping around
+  function [ROW_W:0] rotate_pick;
+    input [ROWS-1:0] cand;
+    input [ROW_W-1:0] ptr;
+    reg [ROWS-1:0] upper;
+    reg [ROWS-1:0] pool;
+    integer i;
+    begin
+      for (i = 0; i < ROWS; i = i + 1) begin
+        upper[i] = cand[i] && (i >= ptr);
+      end
+      pool        = (|upper) ? upper : cand;
+      rotate_pick = {|cand, {ROW_W{1'b0}}};
+      for (i = ROWS - 1; i >= 0; i = i - 1) begin
+        if (pool[i]) begin
+          rotate_pick[ROW_W-1:0] = i[ROW_W-1:0];
+        end
+      end
+    end
+  endfunction
 
   always @(*) begin : row_pick
     integer i;
-    integer p;
-    for (p = 0; p < NK_PARTS; p = p + 1) begin
-      for (i = 0; i < ROWS; i = i + 1) begin
-        offer_cand[i] = offer_valid_i[i] &&
-                     (offer_i[i*ENTRY_W+NK_H_PART_LSB+:NK_PART_W] == p[NK_PART_W-1:0]);
-        offer_upper[i] = offer_cand[i] && (i >= offer_ptr_q[p]);
+    offer_any = {NK_PARTS{1'b0}};
+    for (i = 0; i < ROWS; i = i + 1) begin
+      offer_part[i]   = offer_i[i*ENTRY_W+NK_H_PART_LSB+:NK_PART_W];
+      offer_urgent[i] = offer_valid_i[i] && empty[offer_part[i]];
+      if (offer_valid_i[i]) begin
+        offer_any[offer_part[i]] = 1'b1;
       end
-      offer_pool    = (|offer_upper) ? offer_upper : offer_cand;
-      offer_any[p]  = |offer_cand;
-      offer_pick[p] = {ROW_W{1'b0}};
-      for (i = ROWS - 1; i >= 0; i = i - 1) begin
-        if (offer_pool[i]) begin
-          offer_pick[p] = i[ROW_W-1:0];
-        end
+    end
+    offer_cand = (|offer_urgent) ? offer_urgent : offer_valid_i;
+    {in_any[0], in_row[0]} = rotate_pick(offer_cand, offer_ptr_q);
+    in_part[0] = offer_part[in_row[0]];
+
+    for (i = 0; i < ROWS; i = i + 1) begin
+      offer_rest[i] = offer_valid_i[i] && !(in_any[0] && (offer_part[i] == in_part[0]));
+    end
+    {in_any[1], in_row[1]} = rotate_pick(offer_rest, in_row[0] + 1'b1);
+    in_part[1] = offer_part[in_row[1]];
+
+    push = {NK_PARTS{1'b0}};
+    for (i = 0; i < INPUTS; i = i + 1) begin
+      if (in_any[i]) begin
+        push[in_part[i]] = 1'b1;
       end
     end
   end
 
   always @(*) begin : row_takes
-    integer p;
+    integer k;
     take_o      = {ROWS{1'b0}};
     take_slot_o = {(ROWS * SLOT_W) {1'b0}};
-    for (p = 0; p < NK_PARTS; p = p + 1) begin
-      if (push[p]) begin
-        take_o[offer_pick[p]] = 1'b1;
-        take_slot_o[offer_pick[p]*SLOT_W+:SLOT_W] = {p[NK_PART_W-1:0], wr_q[p]};
+    for (k = 0; k < INPUTS; k = k + 1) begin
+      if (in_any[k]) begin
+        take_o[in_row[k]]                     = 1'b1;
+        take_slot_o[in_row[k]*SLOT_W+:SLOT_W] = {in_part[k], wr_q[in_part[k]]};
       end
     end
   end
 
-  assign push   = offer_any & room;
   assign room_o = room;
 
-  always @(posedge clk_i or negedge rst_ni) begin : row_ptrs
-    integer p;
+  always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (p = 0; p < NK_PARTS; p = p + 1) begin
-        offer_ptr_q[p] <= {ROW_W{1'b0}};
-      end
-    end else begin
-      for (p = 0; p < NK_PARTS; p = p + 1) begin
-        if (push[p]) begin
-          offer_ptr_q[p] <= offer_pick[p] + 1'b1;
-        end
-      end
+      offer_ptr_q <= {ROW_W{1'b0}};
+    end else if (in_any[1]) begin
+      offer_ptr_q <= in_row[1] + 1'b1;
+    end else if (in_any[0]) begin
+      offer_ptr_q <= in_row[0] + 1'b1;
     end
   end
 
@@ -195,15 +226,15 @@ module nk_axi_queue (
   // The request entering a queue is checked against its partition's windows
   // and compared with every burst in flight. The comparison uses a 12-bit
   // fold of the block address, so a request may also wait for a burst to
-  // another block with the same fold; that costs time, never order, and
-  // keeps four search ports affordable. The hold set then only shrinks as
-  // bursts complete, or grows when a burst of the same block issues, so the
-  // head never waits for a search.
-  wire [ BLK_W-1:0] iss_block;
-  wire [   IDS-1:0] iss_onehot;
-  wire [NK_PARTS-1:0] in_blocked;
-  reg  [   IDS-1:0] in_hold [0:NK_PARTS-1];
-  wire [ NK_PARTS*NK_PAYLOAD_W-1:0] in_payload;
+  // another block with the same fold; that costs time, never order. The hold
+  // set then only shrinks as bursts complete, or grows when a burst of the
+  // same block issues, so the head never waits for a search.
+  wire [       BLK_W-1:0] iss_block;
+  wire [         IDS-1:0] iss_onehot;
+  wire [NK_PAYLOAD_W-1:0] in_payload [0:INPUTS-1];
+  wire [      INPUTS-1:0] in_multi;
+  wire [      INPUTS-1:0] in_blocked;
+  reg  [         IDS-1:0] in_hold    [0:INPUTS-1];
 
   assign iss_onehot = {{(IDS - 1) {1'b0}}, 1'b1} << pool_id_i;
 
@@ -221,30 +252,29 @@ module nk_axi_queue (
   genvar slot_index;
   genvar lane_index;
   generate
-    for (g = 0; g < NK_PARTS; g = g + 1) begin : g_check
+    for (g = 0; g < INPUTS; g = g + 1) begin : g_check
       wire [NK_PAYLOAD_W-1:0] rq_payload;
       wire [     NK_OP_W-1:0] rq_op;
       wire [   NK_SIZE_W-1:0] rq_size;
       wire [  NK_PADDR_W-1:0] rq_addr;
-      wire                    rq_multi;
       wire                    rq_legal;
       wire                    rq_permitted;
       wire [      HASH_W-1:0] rq_hash;
 
-      assign rq_payload = offer_i[offer_pick[g]*ENTRY_W+NK_F_PAYLOAD_LSB+:NK_PAYLOAD_W];
+      assign rq_payload = offer_i[in_row[g]*ENTRY_W+NK_F_PAYLOAD_LSB+:NK_PAYLOAD_W];
       assign rq_op = rq_payload[NK_H_OP_LSB+:NK_H_OP_W];
       assign rq_size = rq_payload[NK_H_SIZE_LSB+:NK_H_SIZE_W];
       assign rq_addr = rq_payload[NK_H_ADDR_LSB+:NK_PADDR_W];
       assign rq_hash = fold(rq_addr[NK_PADDR_W-1:NK_BLOCK_LSB]);
-      assign rq_multi = offer_i[offer_pick[g]*ENTRY_W+NK_F_TYPE_LSB+:NK_F_TYPE_W] == NK_FT_HEAD;
+      assign in_multi[g] = offer_i[in_row[g]*ENTRY_W+NK_F_TYPE_LSB+:NK_F_TYPE_W] == NK_FT_HEAD;
 
       // A request of several flits must be a write of 16 to 64 bytes.
       assign rq_legal = ((rq_op == NK_OP_READ) || (rq_op == NK_OP_FETCH) || (rq_op == NK_OP_WRITE)) &&
                      (rq_size <= NK_SZ_64) && (rq_addr >= NK_DRAM_BASE) &&
-                     (!rq_multi || ((rq_op == NK_OP_WRITE) && (rq_size >= NK_SZ_16)));
+                     (!in_multi[g] || ((rq_op == NK_OP_WRITE) && (rq_size >= NK_SZ_16)));
 
       nk_win_check u_win (
-          .cfg_part_i ({{(NK_CFG_PART_W - WIN_PART_W) {1'b0}}, win_i[g*WIN_PART_W+:WIN_PART_W]}),
+          .cfg_part_i ({{(NK_CFG_PART_W - WIN_PART_W) {1'b0}}, win_i[in_part[g]*WIN_PART_W+:WIN_PART_W]}),
           .addr_i     (rq_addr),
           .op_i       (rq_op),
           .permitted_o(rq_permitted)
@@ -261,7 +291,7 @@ module nk_axi_queue (
       end
 
       assign in_blocked[g] = !(rq_legal && rq_permitted);
-      assign in_payload[g*NK_PAYLOAD_W+:NK_PAYLOAD_W] = rq_payload;
+      assign in_payload[g] = rq_payload;
     end
   endgenerate
 
@@ -275,6 +305,18 @@ module nk_axi_queue (
   reg  [     IDS-1:0] hold_q    [0:SLOT_ALL-1];
   wire [NK_PARTS-1:0] hd_pop;
   wire [  SLOT_W-1:0] hd_slot   [0:NK_PARTS-1];
+  wire [     S_W-1:0] in_slot   [0:INPUTS-1];
+  wire [NK_PARTS-1:0] from_second;
+
+  // The second input fills a queue only where the first does not
+  generate
+    for (g = 0; g < INPUTS; g = g + 1) begin : g_in_slot
+      assign in_slot[g] = {in_multi[g], in_row[g], offer_vc_i[in_row[g]], in_payload[g]};
+    end
+    for (g = 0; g < NK_PARTS; g = g + 1) begin : g_from
+      assign from_second[g] = !(in_any[0] && (in_part[0] == g));
+    end
+  endgenerate
 
   generate
     for (g = 0; g < NK_PARTS; g = g + 1) begin : g_queue
@@ -299,15 +341,6 @@ module nk_axi_queue (
         end
       end
 
-      wire [S_W-1:0] slot_in;
-
-      assign slot_in = {
-        offer_i[offer_pick[g]*ENTRY_W+NK_F_TYPE_LSB+:NK_F_TYPE_W] == NK_FT_HEAD,
-        offer_pick[g],
-        offer_vc_i[offer_pick[g]],
-        in_payload[g*NK_PAYLOAD_W+:NK_PAYLOAD_W]
-      };
-
       // Every slot loads through a clock gate of its own
       for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin : g_slot
         localparam [0:0] SLOT = slot_index;
@@ -321,7 +354,7 @@ module nk_axi_queue (
         );
 
         always @(posedge clk_slot) begin
-          entry_q <= slot_in;
+          entry_q <= from_second[g] ? in_slot[1] : in_slot[0];
         end
 
         assign slot[g*SLOTS+slot_index] = entry_q;
@@ -342,8 +375,8 @@ module nk_axi_queue (
       for (k = 0; k < SLOT_ALL; k = k + 1) begin
         if (push[k/SLOTS] && wr_q[k/SLOTS] == k[0]) begin
           valid_q[k]   <= 1'b1;
-          blocked_q[k] <= in_blocked[k/SLOTS];
-          hold_q[k]    <= in_hold[k/SLOTS] & cam_valid_next_i;
+          blocked_q[k] <= from_second[k/SLOTS] ? in_blocked[1] : in_blocked[0];
+          hold_q[k]    <= (from_second[k/SLOTS] ? in_hold[1] : in_hold[0]) & cam_valid_next_i;
         end else begin
           if (hd_pop[k/SLOTS] && rd_q[k/SLOTS] == k[0]) begin
             valid_q[k] <= 1'b0;
