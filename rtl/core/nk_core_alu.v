@@ -44,17 +44,35 @@ module nk_core_alu (
   output reg cmp_taken_o;
 
   // ---------------------------------------------------------------- adder and compares
+  // A signed compare of operands with equal signs is the unsigned one.
   wire [63:0] b_add = alt_i ? ~b_i : b_i;
   wire [63:0] sum = a_i + b_add + {63'd0, alt_i};
-  wire        lt_s = ($signed(a_i) < $signed(b_i));
   wire        lt_u = (a_i < b_i);
+  wire        lt_s = (a_i[63] != b_i[63]) ? a_i[63] : lt_u;
 
   // ---------------------------------------------------------------- shifts
+  // One arithmetic right shifter serves all three shifts. A left shift
+  // reverses its operand on the way in and the result on the way out.
+  function [63:0] reverse;
+    input [63:0] value;
+    integer bit_index;
+    begin
+      reverse = 64'd0;
+      for (bit_index = 0; bit_index < 64; bit_index = bit_index + 1) begin
+        reverse[bit_index] = value[63-bit_index];
+      end
+    end
+  endfunction
+
   wire [ 5:0] shamt = word_i ? {1'b0, b_i[4:0]} : b_i[5:0];
   wire [63:0] sr_in = word_i ? (alt_i ? {{32{a_i[31]}}, a_i[31:0]} : {32'd0, a_i[31:0]}) : a_i;
-  wire [63:0] sll_out = a_i << shamt;
-  wire [63:0] srl_out = sr_in >> shamt;
-  wire [63:0] sra_out = $signed(sr_in) >>> shamt;
+  wire        shift_left = (fn_i == FN_SLL);
+  wire [63:0] shift_in = shift_left ? reverse(a_i) : sr_in;
+  wire        fill = !shift_left && alt_i && sr_in[63];
+  wire [63:0] fill_mask = ~({64{1'b1}} >> shamt);
+  wire [63:0] shifted = (shift_in >> shamt) | (fill_mask & {64{fill}});
+  wire [63:0] sll_out = reverse(shifted);
+  wire [63:0] sr_out = shifted;
 
   reg  [63:0] raw;
 
@@ -65,7 +83,7 @@ module nk_core_alu (
       FN_SLT:  raw = {63'd0, lt_s};
       FN_SLTU: raw = {63'd0, lt_u};
       FN_XOR:  raw = a_i ^ b_i;
-      FN_SR:   raw = alt_i ? sra_out : srl_out;
+      FN_SR:   raw = sr_out;
       FN_OR:   raw = a_i | b_i;
       FN_AND:  raw = a_i & b_i;
       default: raw = sum;
@@ -75,8 +93,8 @@ module nk_core_alu (
 
   // ---------------------------------------------------------------- branch condition
   wire br_eq = (cmp_a_i == cmp_b_i);
-  wire br_lt = ($signed(cmp_a_i) < $signed(cmp_b_i));
   wire br_ltu = (cmp_a_i < cmp_b_i);
+  wire br_lt = (cmp_a_i[63] != cmp_b_i[63]) ? cmp_a_i[63] : br_ltu;
 
   always @(*) begin
     case (cmp_fn_i)

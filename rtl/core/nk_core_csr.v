@@ -438,17 +438,27 @@ module nk_core_csr (
   end
 
   // ---------------------------------------------------------------- counters
+  wire clk_minstret;
+
+  nk_clk_gate u_minstret_gate (
+      .clk_i(clk_i),
+      .en_i (wr_minstret || retire_i),
+      .clk_o(clk_minstret)
+  );
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mcycle_q   <= 64'd0;
-      minstret_q <= 64'd0;
+      mcycle_q <= 64'd0;
     end else begin
       mcycle_q <= wr_mcycle ? wdata : (mcycle_q + 64'd1);
-      if (wr_minstret) begin
-        minstret_q <= wdata;
-      end else if (retire_i) begin
-        minstret_q <= minstret_q + 64'd1;
-      end
+    end
+  end
+
+  always @(posedge clk_minstret or negedge rst_ni) begin
+    if (!rst_ni) begin
+      minstret_q <= 64'd0;
+    end else begin
+      minstret_q <= wr_minstret ? wdata : (minstret_q + 64'd1);
     end
   end
 

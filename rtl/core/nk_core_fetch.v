@@ -159,12 +159,21 @@ module nk_core_fetch (
   // The PC takes the boot address in every cycle before the start, and the
   // row and held instruction are read only with their valid bits, so none
   // of them is reset.
+  wire clk_hold;
+
+  nk_clk_gate u_hold_gate (
+      .clk_i(clk_i),
+      .en_i (lk_valid),
+      .clk_o(clk_hold)
+  );
+
   always @(posedge clk_i) begin
     if_pc_q   <= next_pc;
     ram_row_q <= fe_row;
-    if (lk_valid) begin
-      hold_insn_q <= lk_insn;
-    end
+  end
+
+  always @(posedge clk_hold) begin
+    hold_insn_q <= lk_insn;
   end
 
   // ---------------------------------------------------------------- instruction cache

@@ -210,11 +210,17 @@ module nk_core_icache (
   // The line of the last miss also names the line of a fault, because a new
   // miss clears the fault. Both registers are read only while a refill or a
   // fault is valid, so they are not reset.
-  always @(posedge clk_i) begin
-    if (miss_start) begin
-      rf_line_q <= lk_line_i;
-      rf_keep_q <= victim ? tag_rd[0] : tag_rd[1];
-    end
+  wire clk_miss;
+
+  nk_clk_gate u_miss_gate (
+      .clk_i(clk_i),
+      .en_i (miss_start),
+      .clk_o(clk_miss)
+  );
+
+  always @(posedge clk_miss) begin
+    rf_line_q <= lk_line_i;
+    rf_keep_q <= victim ? tag_rd[0] : tag_rd[1];
   end
 
   // ---------------------------------------------------------------- valid and replacement

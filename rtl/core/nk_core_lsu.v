@@ -389,10 +389,16 @@ module nk_core_lsu (
   end
 
   // Read only with resv_valid_o, so not reset
-  always @(posedge clk_i) begin
-    if (hs_entry && (dreq_op_o == NK_OP_LR)) begin
-      resv_addr_o <= dreq_addr_o;
-    end
+  wire clk_resv;
+
+  nk_clk_gate u_resv_gate (
+      .clk_i(clk_i),
+      .en_i (hs_entry && (dreq_op_o == NK_OP_LR)),
+      .clk_o(clk_resv)
+  );
+
+  always @(posedge clk_resv) begin
+    resv_addr_o <= dreq_addr_o;
   end
 
   // ---------------------------------------------------------------- vector scalar results
