@@ -2145,12 +2145,15 @@ Every request flit enters the four-flit ejection buffer of its VC. The
 flits of a request are taken from there without an assembly stage: each row
 offers at most one head or single flit per cycle, alternating between its
 VCs when both have one, and offers it only to a partition whose queue has
-room. Each partition queue holds two requests and takes at most one offer
-per cycle, in rotating order among the rows, so all four queues can fill in
-the same cycle. When the head of a write of several flits is taken, its
-queue entry becomes the destination of the body flits, which follow from
-the ejection buffer one per cycle per row as they arrive. Such a write can
-issue once its tail flit is in the entry.
+room. Each partition queue holds two requests. The queues take at most two
+offers per cycle in all, for two different partitions. The first offer
+taken is one to an empty queue if a row has one, and both are chosen in
+rotating order among the rows, starting after the row taken last. Issue
+takes at most one request per cycle, so under load every queue refills
+before its partition's next turn. When the head of a write of several flits
+is taken, its queue entry becomes the destination of the body flits, which
+follow from the ejection buffer one per cycle per row as they arrive. Such
+a write can issue once its tail flit is in the entry.
 
 A row returns at most one credit per cycle, in rotating order among the
 VCs that are owed one, in the cycle after a flit leaves the ejection buffer
