@@ -192,26 +192,26 @@ module nk_axi (
   localparam CTX_W = NK_NODE_Y_W + NK_NODE_X_W + NK_TAG_W + 1 + NK_PART_W + NK_OP_W + 1 +
                      NK_SIZE_W + NK_BLOCK_LSB + BLK_W + HASH_W;
 
-  wire [ NK_NODE_Y_W-1:0] ctx_row     [0:IDS-1];
-  wire [ NK_NODE_X_W-1:0] ctx_srcx    [0:IDS-1];
-  wire [    NK_TAG_W-1:0] ctx_tag     [0:IDS-1];
-  wire                    ctx_vc      [0:IDS-1];
-  wire [   NK_PART_W-1:0] ctx_part    [0:IDS-1];
-  wire [     NK_OP_W-1:0] ctx_op      [0:IDS-1];
-  wire                    ctx_write   [0:IDS-1];
-  wire [   NK_SIZE_W-1:0] ctx_size    [0:IDS-1];
-  wire [NK_BLOCK_LSB-1:0] ctx_lo      [0:IDS-1];
-  wire [       BLK_W-1:0] ctx_block   [0:IDS-1];
-  wire [      HASH_W-1:0] ctx_hash    [0:IDS-1];
-  reg  [ NK_STATUS_W-1:0] ctx_status_q[0:IDS-1];
-  reg                     ctx_beat_q  [0:IDS-1];
-  reg  [         IDS-1:0] cam_valid_q;
-  reg  [         IDS-1:0] cam_valid_d;
-  reg  [         IDS-1:0] done_q;
-  reg  [         IDS-1:0] done_d;
-  wire [  IDS*HASH_W-1:0] cam_hash;
-  wire [      HASH_W-1:0] iss_hash;
-  wire [       CTX_W-1:0] ctx_in;
+  wire [      NK_NODE_Y_W-1:0] ctx_row     [0:IDS-1];
+  wire [      NK_NODE_X_W-1:0] ctx_srcx    [0:IDS-1];
+  wire [         NK_TAG_W-1:0] ctx_tag     [0:IDS-1];
+  wire                         ctx_vc      [0:IDS-1];
+  wire [        NK_PART_W-1:0] ctx_part    [0:IDS-1];
+  wire [          NK_OP_W-1:0] ctx_op      [0:IDS-1];
+  wire                         ctx_write   [0:IDS-1];
+  wire [        NK_SIZE_W-1:0] ctx_size    [0:IDS-1];
+  wire [     NK_BLOCK_LSB-1:0] ctx_lo      [0:IDS-1];
+  wire [            BLK_W-1:0] ctx_block   [0:IDS-1];
+  wire [           HASH_W-1:0] ctx_hash    [0:IDS-1];
+  reg  [      NK_STATUS_W-1:0] ctx_status_q[0:IDS-1];
+  reg                          ctx_beat_q  [0:IDS-1];
+  reg  [              IDS-1:0] cam_valid_q;
+  reg  [              IDS-1:0] cam_valid_d;
+  reg  [              IDS-1:0] done_q;
+  reg  [              IDS-1:0] done_d;
+  wire [       IDS*HASH_W-1:0] cam_hash;
+  wire [           HASH_W-1:0] iss_hash;
+  wire [            CTX_W-1:0] ctx_in;
 
 
   // ==========================================================================
@@ -238,7 +238,7 @@ module nk_axi (
   wire [        ROWS*ID_W-1:0] free_id;
   wire [   ROWS*NK_PART_W-1:0] free_part;
   wire [ ROWS*NK_NODE_X_W-1:0] free_srcx;
-  wire [ROWS*NK_STATUS_W-1:0] free_status;
+  wire [ ROWS*NK_STATUS_W-1:0] free_status;
   wire [             ROWS-1:0] rd_req;
   wire [   ROWS*RD_ADDR_W-1:0] rd_addr;
   wire [             ROWS-1:0] rd_gnt;
@@ -653,7 +653,7 @@ module nk_axi (
     if (!err_valid_q && rep_any) begin
       err_kind_q <= (free_status[rep_pick*NK_STATUS_W+:NK_STATUS_W] == NK_ST_ACCESS) ?
                     NK_ERR_WINDOW : NK_ERR_BUS;
-      err_op_q   <= ctx_op[rep_id];
+      err_op_q <= ctx_op[rep_id];
       err_node_q <= {rep_pick, free_srcx[rep_pick*NK_NODE_X_W+:NK_NODE_X_W]};
       err_part_q <= free_part[rep_pick*NK_PART_W+:NK_PART_W];
       err_addr_q <= {ctx_block[rep_id], ctx_lo[rep_id]};

@@ -131,20 +131,20 @@ module nk_axi_queue (
   // and both choices rotate among the rows.
   localparam INPUTS = 2;
 
-  reg  [     ROW_W-1:0] offer_ptr_q;
-  reg  [     ROW_W-1:0] in_row       [0:INPUTS-1];
-  reg  [    INPUTS-1:0] in_any;
-  reg  [ NK_PART_W-1:0] in_part      [0:INPUTS-1];
-  reg  [ NK_PART_W-1:0] offer_part   [0:ROWS-1];
-  reg  [      ROWS-1:0] offer_urgent;
-  reg  [      ROWS-1:0] offer_cand;
-  reg  [      ROWS-1:0] offer_rest;
-  reg  [  NK_PARTS-1:0] offer_any;
-  reg  [  NK_PARTS-1:0] push;
-  wire [  NK_PARTS-1:0] room;
-  wire [  NK_PARTS-1:0] empty;
-  reg  [  NK_PARTS-1:0] wr_q;
-  reg  [  NK_PARTS-1:0] rd_q;
+  reg  [    ROW_W-1:0] offer_ptr_q;
+  reg  [    ROW_W-1:0] in_row       [0:INPUTS-1];
+  reg  [   INPUTS-1:0] in_any;
+  reg  [NK_PART_W-1:0] in_part      [0:INPUTS-1];
+  reg  [NK_PART_W-1:0] offer_part   [  0:ROWS-1];
+  reg  [     ROWS-1:0] offer_urgent;
+  reg  [     ROWS-1:0] offer_cand;
+  reg  [     ROWS-1:0] offer_rest;
+  reg  [ NK_PARTS-1:0] offer_any;
+  reg  [ NK_PARTS-1:0] push;
+  wire [ NK_PARTS-1:0] room;
+  wire [ NK_PARTS-1:0] empty;
+  reg  [ NK_PARTS-1:0] wr_q;
+  reg  [ NK_PARTS-1:0] rd_q;
 
   // First candidate row at or after the pointer, wrapping around
   function [ROW_W:0] rotate_pick;
@@ -274,9 +274,11 @@ module nk_axi_queue (
                      (!in_multi[g] || ((rq_op == NK_OP_WRITE) && (rq_size >= NK_SZ_16)));
 
       nk_win_check u_win (
-          .cfg_part_i ({{(NK_CFG_PART_W - WIN_PART_W) {1'b0}}, win_i[in_part[g]*WIN_PART_W+:WIN_PART_W]}),
-          .addr_i     (rq_addr),
-          .op_i       (rq_op),
+          .cfg_part_i({
+            {(NK_CFG_PART_W - WIN_PART_W) {1'b0}}, win_i[in_part[g]*WIN_PART_W+:WIN_PART_W]
+          }),
+          .addr_i(rq_addr),
+          .op_i(rq_op),
           .permitted_o(rq_permitted)
       );
 
@@ -299,13 +301,13 @@ module nk_axi_queue (
   // Partition queues
   // ==========================================================================
 
-  wire [     S_W-1:0] slot      [0:SLOT_ALL-1];
+  wire [     S_W-1:0] slot        [0:SLOT_ALL-1];
   reg  [SLOT_ALL-1:0] valid_q;
   reg  [SLOT_ALL-1:0] blocked_q;
-  reg  [     IDS-1:0] hold_q    [0:SLOT_ALL-1];
+  reg  [     IDS-1:0] hold_q      [0:SLOT_ALL-1];
   wire [NK_PARTS-1:0] hd_pop;
-  wire [  SLOT_W-1:0] hd_slot   [0:NK_PARTS-1];
-  wire [     S_W-1:0] in_slot   [0:INPUTS-1];
+  wire [  SLOT_W-1:0] hd_slot     [0:NK_PARTS-1];
+  wire [     S_W-1:0] in_slot     [  0:INPUTS-1];
   wire [NK_PARTS-1:0] from_second;
 
   // The second input fills a queue only where the first does not
@@ -395,14 +397,14 @@ module nk_axi_queue (
   // Body flits of a write fill the 16-byte lanes of its slot as they arrive.
   // Each partition takes one body flit per cycle, in rotating order among
   // the rows that have one for it, so a slot is written from one bus.
-  wire [NK_BLOCK_W-1:0] data      [0:SLOT_ALL-1];
-  reg [  SLOT_ALL-1:0] complete_q;
-  reg [     ROW_W-1:0] body_ptr_q [0:NK_PARTS-1];
-  reg [     ROW_W-1:0] body_pick  [0:NK_PARTS-1];
-  reg [  NK_PARTS-1:0] body_any;
-  reg [      ROWS-1:0] body_cand;
-  reg [      ROWS-1:0] body_upper;
-  reg [      ROWS-1:0] body_pool;
+  wire [NK_BLOCK_W-1:0] data       [0:SLOT_ALL-1];
+  reg  [  SLOT_ALL-1:0] complete_q;
+  reg  [     ROW_W-1:0] body_ptr_q [0:NK_PARTS-1];
+  reg  [     ROW_W-1:0] body_pick  [0:NK_PARTS-1];
+  reg  [  NK_PARTS-1:0] body_any;
+  reg  [      ROWS-1:0] body_cand;
+  reg  [      ROWS-1:0] body_upper;
+  reg  [      ROWS-1:0] body_pool;
 
   always @(*) begin : body_select
     integer i;
@@ -441,7 +443,9 @@ module nk_axi_queue (
 
       // Every lane of every slot loads through a clock gate of its own
       for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin : g_data_slot
-        for (lane_index = 0; lane_index < NK_BLOCK_W / NK_PAYLOAD_W; lane_index = lane_index + 1) begin : g_lane
+        for (
+            lane_index = 0; lane_index < NK_BLOCK_W / NK_PAYLOAD_W; lane_index = lane_index + 1
+        ) begin : g_lane
           localparam [0:0] SLOT = slot_index;
           localparam [1:0] LANE = lane_index;
           wire                    clk_lane;

@@ -46,10 +46,10 @@ module nk_ep_buf (
   generate
     for (v = 0; v < VCS; v = v + 1) begin : g_vc
       wire [NK_VC_DEPTH*ENTRY_W-1:0] entries;
-      reg  [  PTR_W-1:0] wr_q;
-      reg  [  PTR_W-1:0] rd_q;
-      reg  [COUNT_W-1:0] count_q;
-      wire               push;
+      reg  [              PTR_W-1:0] wr_q;
+      reg  [              PTR_W-1:0] rd_q;
+      reg  [            COUNT_W-1:0] count_q;
+      wire                           push;
 
       assign push = in_flit_valid_i && (in_vnet == NK_VNET_REQ) && (in_vc == v);
 

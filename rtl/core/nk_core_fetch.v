@@ -79,24 +79,24 @@ module nk_core_fetch (
 
   localparam ROW_W = DATA_IDX;
 
-  reg              started_q;
-  reg  [     63:0] if_pc_q;
-  reg              ram_valid_q;
-  reg  [ROW_W-1:0] ram_row_q;
-  reg              hold_valid_q;
-  reg  [     31:0] hold_insn_q;
-  reg              hold_fault_q;
+  reg                      started_q;
+  reg  [             63:0] if_pc_q;
+  reg                      ram_valid_q;
+  reg  [        ROW_W-1:0] ram_row_q;
+  reg                      hold_valid_q;
+  reg  [             31:0] hold_insn_q;
+  reg                      hold_fault_q;
   wire [2*BHT_ENTRIES-1:0] bht_counts;
 
-  wire             ic_busy;
-  wire             lk_hit;
-  wire             lk_fault;
-  wire             pmp_allow;
-  wire [     31:0] lk_insn;
+  wire                     ic_busy;
+  wire                     lk_hit;
+  wire                     lk_fault;
+  wire                     pmp_allow;
+  wire [             31:0] lk_insn;
 
   // ---------------------------------------------------------------- IF checks
-  wire             hole = (if_pc_q[63:NK_PADDR_W] != {(64 - NK_PADDR_W) {1'b0}});
-  wire             pc_fault = hole || !pmp_allow;
+  wire                     hole = (if_pc_q[63:NK_PADDR_W] != {(64 - NK_PADDR_W) {1'b0}});
+  wire                     pc_fault = hole || !pmp_allow;
 
   nk_core_pmp u_pmp (
       .addr_i   (if_pc_q[NK_PADDR_W-1:2]),

@@ -43,14 +43,14 @@ module nk_core_pmp (
   // ignored. An aligned access of up to 8 bytes never straddles a grain.
   // The lower bound of entry e is the upper bound of entry e - 1, so one
   // comparator per entry serves both.
-  wire    [        PA_W-1:0] word_addr = addr_i[39:2];
-  reg     [     ENTRIES-1:0] below;
-  reg     [     ENTRIES-1:0] match;
-  reg     [     ENTRIES-1:0] perm_ok;
+  wire    [   PA_W-1:0] word_addr = addr_i[39:2];
+  reg     [ENTRIES-1:0] below;
+  reg     [ENTRIES-1:0] match;
+  reg     [ENTRIES-1:0] perm_ok;
 
-  integer                    e_below;
-  integer                    e_match;
-  integer                    e_pick;
+  integer               e_below;
+  integer               e_match;
+  integer               e_pick;
 
   always @(*) begin
     for (e_below = 0; e_below < ENTRIES; e_below = e_below + 1) begin
