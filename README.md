@@ -185,6 +185,13 @@ The following are not built, not measured, or built and failing.
   leaves its undisturbed elements in the old layout (DR-18).
 - nk_vlsu ignores the tile port's fault answer and relies on its own element
   check, which a bound assertion watches.
+- An instruction that reads the destination of a remote or DRAM load leaves
+  ID one cycle after the load's response, although the register file already
+  passes the late write through in the response cycle: the load table frees
+  the register only at the next clock edge. A scalar load also waits for
+  every older vector store to be acknowledged, as the ordering rule of
+  interface Section 10.4 requires, so a program that stores vector results to
+  DRAM and reads them back pays a DRAM write round trip per read-back.
 - A partition commit holds instruction refills and invalidates the
   instruction caches of the tiles involved, but instructions already in the
   core's pipeline when the cache is invalidated still retire, although their
