@@ -137,7 +137,7 @@ placement, from `make synth-<unit>` with the area mapping unless noted.
 | nk_smem | 74,439 | -948 ps | 60,000 |
 | nk_axi | 134,550 (123,384 with the speed mapping) | +1,004 ps (speed) | 100,000 |
 | nk_part | 52,322 | +1,151 ps | 60,000 |
-| nk_core | 70,463 | +322 ps | 60,000 |
+| nk_core | 59,678 | +176 ps | 60,000 |
 | nk_vseq | 39,566 | +53 ps | 40,000 |
 | nk_vlsu | 87,492 | +599 ps | 60,000 |
 | nk_xlane | 55,692 | +181 ps | 60,000 |
@@ -211,8 +211,8 @@ The following are not built, not measured, or built and failing.
   123,384 with the speed mapping, after four attempts; about 20,000 bits of
   flip-flop storage in its queues, ID pool and reassembly buffers), nk_lane
   88,468 (after three attempts; its ALU, VRF and MAC take 22,548, 18,350 and
-  17,805 cells of a 92,336-cell hierarchical run), nk_vlsu 87,492, nk_smem
-  74,439 and nk_core 70,463.
+  17,805 cells of a 92,336-cell hierarchical run), nk_vlsu 87,492 and nk_smem
+  74,439.
 - `make synth` (the cluster from the tile's timing model) has not completed:
   its first run stopped on an 8,192-bit NI array, since moved behind a RAM
   wrapper, and its second was stopped before the tile netlist was written.
