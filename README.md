@@ -135,7 +135,7 @@ placement, from `make synth-<unit>` with the area mapping unless noted.
 | nk_rtr | 53,135 (49,431 with the speed mapping) | +506 ps (+472 ps) | 60,000 |
 | nk_ni | 40,581 (41,414 with the speed mapping) | +436 ps (+466 ps) | 60,000 |
 | nk_smem | 74,439 | -948 ps | 60,000 |
-| nk_axi | 91,812 | not yet measured | 100,000 |
+| nk_axi | 91,812 | +340 ps | 100,000 |
 | nk_part | 52,322 | +1,151 ps | 60,000 |
 | nk_core | 59,678 | +176 ps | 60,000 |
 | nk_vseq | 39,566 | +53 ps | 40,000 |
@@ -204,8 +204,6 @@ The following are not built, not measured, or built and failing.
   comes from the program crediting the eight reads of a load at once. At the
   AXI port the harts of partition 0 do not offer reads at its programmed
   rate, with four remote reads in flight per hart.
-- The setup slack of nk_axi at 91,812 cells has not been read: `make
-  synth-axi` had written the flat netlist but not finished its timing step.
 - Timing at 2.5 ns is not met in nk_smem (-948 ps from vlreq_addr_i to the
   ready outputs, `make synth-smem`). The other units meet setup at the slow
   corner before placement, as the table above shows.
