@@ -43,6 +43,9 @@ module nk_axi_port (
     rd_data_i,
     free_o,
     free_id_o,
+    free_part_o,
+    free_srcx_o,
+    free_status_o,
     rep_valid_o,
     rep_ready_i
 );
@@ -106,6 +109,9 @@ module nk_axi_port (
   input wire [BEAT_W-1:0] rd_data_i;
   output wire free_o;
   output wire [ID_W-1:0] free_id_o;
+  output wire [NK_PART_W-1:0] free_part_o;
+  output wire [NK_NODE_X_W-1:0] free_srcx_o;
+  output wire [NK_STATUS_W-1:0] free_status_o;
   output wire rep_valid_o;
   input wire rep_ready_i;
 
@@ -433,28 +439,54 @@ module nk_axi_port (
     end
   end
 
+  // The flit, beat and response registers load through clock gates.
+  wire clk_flit;
+  wire clk_beat;
+  wire clk_take;
+
+  nk_clk_gate u_flit_gate (
+      .clk_i(clk_i),
+      .en_i (eg_fire),
+      .clk_o(clk_flit)
+  );
+
+  nk_clk_gate u_beat_gate (
+      .clk_i(clk_i),
+      .en_i (eg_pend_q),
+      .clk_o(clk_beat)
+  );
+
+  nk_clk_gate u_take_gate (
+      .clk_i(clk_i),
+      .en_i (eg_take),
+      .clk_o(clk_take)
+  );
+
+  always @(posedge clk_flit) begin
+    out_flit_q <= eg_flit;
+  end
+
+  always @(posedge clk_beat) begin
+    eg_buf_q      <= rd_data_i;
+    eg_buf_beat_q <= eg_pend_beat_q;
+  end
+
   always @(posedge clk_i) begin
-    if (eg_fire) begin
-      out_flit_q <= eg_flit;
-    end
-    if (eg_pend_q) begin
-      eg_buf_q      <= rd_data_i;
-      eg_buf_beat_q <= eg_pend_beat_q;
-    end
     if (rd_req_o && rd_gnt_i) begin
       eg_pend_beat_q <= rd_addr_o[0];
     end
-    if (eg_take) begin
-      eg_id_q     <= eg_pick;
-      eg_write_q  <= ctx_write_i;
-      eg_size_q   <= ctx_size_i;
-      eg_part_q   <= ctx_part_i;
-      eg_tag_q    <= ctx_tag_i;
-      eg_dstx_q   <= ctx_srcx_i;
-      eg_vc_q     <= ctx_vc_i;
-      eg_word_q   <= ctx_word_i;
-      eg_status_q <= ctx_status_i;
-    end
+  end
+
+  always @(posedge clk_take) begin
+    eg_id_q     <= eg_pick;
+    eg_write_q  <= ctx_write_i;
+    eg_size_q   <= ctx_size_i;
+    eg_part_q   <= ctx_part_i;
+    eg_tag_q    <= ctx_tag_i;
+    eg_dstx_q   <= ctx_srcx_i;
+    eg_vc_q     <= ctx_vc_i;
+    eg_word_q   <= ctx_word_i;
+    eg_status_q <= ctx_status_i;
   end
 
   assign out_flit_valid_o = out_valid_q;
@@ -463,10 +495,13 @@ module nk_axi_port (
   assign take_id_o        = eg_pick;
   assign free_o           = eg_fire_last;
   assign free_id_o        = eg_id_q;
+  assign free_part_o      = eg_part_q;
+  assign free_srcx_o      = eg_dstx_q;
+  assign free_status_o    = eg_status_q;
 
   // ---------------------------------------------------------------- error report
-  // The report fields are read from the ID context by the shared report
-  // register, which takes the ID from free_id_o.
+  // The shared report register takes the partition, source and status from
+  // the free outputs, and the operation and address from the ID context.
   assign rep_valid_o      = eg_active_q && eg_rep_q;
 
 endmodule

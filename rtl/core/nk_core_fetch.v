@@ -79,24 +79,24 @@ module nk_core_fetch (
 
   localparam ROW_W = DATA_IDX;
 
-  reg              started_q;
-  reg  [     63:0] if_pc_q;
-  reg              ram_valid_q;
-  reg  [ROW_W-1:0] ram_row_q;
-  reg              hold_valid_q;
-  reg  [     31:0] hold_insn_q;
-  reg              hold_fault_q;
-  reg  [      1:0] bht_q                                                         [0:BHT_ENTRIES-1];
+  reg                      started_q;
+  reg  [             63:0] if_pc_q;
+  reg                      ram_valid_q;
+  reg  [        ROW_W-1:0] ram_row_q;
+  reg                      hold_valid_q;
+  reg  [             31:0] hold_insn_q;
+  reg                      hold_fault_q;
+  wire [2*BHT_ENTRIES-1:0] bht_counts;
 
-  wire             ic_busy;
-  wire             lk_hit;
-  wire             lk_fault;
-  wire             pmp_allow;
-  wire [     31:0] lk_insn;
+  wire                     ic_busy;
+  wire                     lk_hit;
+  wire                     lk_fault;
+  wire                     pmp_allow;
+  wire [             31:0] lk_insn;
 
   // ---------------------------------------------------------------- IF checks
-  wire             hole = (if_pc_q[63:NK_PADDR_W] != {(64 - NK_PADDR_W) {1'b0}});
-  wire             pc_fault = hole || !pmp_allow;
+  wire                     hole = (if_pc_q[63:NK_PADDR_W] != {(64 - NK_PADDR_W) {1'b0}});
+  wire                     pc_fault = hole || !pmp_allow;
 
   nk_core_pmp u_pmp (
       .addr_i   (if_pc_q[NK_PADDR_W-1:2]),
@@ -121,7 +121,7 @@ module nk_core_fetch (
   assign if_insn_o  = hold_valid_q ? hold_insn_q : lk_insn;
   assign if_fault_o = hold_valid_q ? hold_fault_q : (lk_fault || pc_fault);
   assign if_pc_o    = if_pc_q;
-  assign if_count_o = bht_q[if_pc_q[BHT_W+1:2]];
+  assign if_count_o = bht_counts[2*if_pc_q[BHT_W+1:2]+:2];
 
   // ---------------------------------------------------------------- fetch address
   // The RAM address does not depend on whether ID takes the instruction in
@@ -159,12 +159,21 @@ module nk_core_fetch (
   // The PC takes the boot address in every cycle before the start, and the
   // row and held instruction are read only with their valid bits, so none
   // of them is reset.
+  wire clk_hold;
+
+  nk_clk_gate u_hold_gate (
+      .clk_i(clk_i),
+      .en_i (lk_valid),
+      .clk_o(clk_hold)
+  );
+
   always @(posedge clk_i) begin
     if_pc_q   <= next_pc;
     ram_row_q <= fe_row;
-    if (lk_valid) begin
-      hold_insn_q <= lk_insn;
-    end
+  end
+
+  always @(posedge clk_hold) begin
+    hold_insn_q <= lk_insn;
   end
 
   // ---------------------------------------------------------------- instruction cache
@@ -195,12 +204,28 @@ module nk_core_fetch (
   );
 
   // ---------------------------------------------------------------- branch history table
-  // The counters only steer prediction, so they are not reset: any start
-  // value gives the same results, only the first branches' costs differ.
-  always @(posedge clk_i) begin
-    if (bht_we_i) begin
-      bht_q[bht_index_i] <= bht_count_i;
+  // Every counter loads through a clock gate of its own. The counters only
+  // steer prediction, so they are not reset: any start value gives the same
+  // results, only the first branches' costs differ.
+  genvar entry;
+  generate
+    for (entry = 0; entry < BHT_ENTRIES; entry = entry + 1) begin : g_bht
+      localparam [BHT_W-1:0] INDEX = entry;
+      wire       clk_entry;
+      reg  [1:0] count_q;
+
+      nk_clk_gate u_gate (
+          .clk_i(clk_i),
+          .en_i (bht_we_i && (bht_index_i == INDEX)),
+          .clk_o(clk_entry)
+      );
+
+      always @(posedge clk_entry) begin
+        count_q <= bht_count_i;
+      end
+
+      assign bht_counts[2*entry+:2] = count_q;
     end
-  end
+  endgenerate
 
 endmodule

@@ -139,9 +139,9 @@ placement, from `make synth-<unit>` with the area mapping unless noted.
 | nk_rtr | 53,135 (49,431 with the speed mapping) | +506 ps (+472 ps) | 60,000 |
 | nk_ni | 40,581 (41,414 with the speed mapping) | +436 ps (+466 ps) | 60,000 |
 | nk_smem | 74,439 (before the tile-port request registers, not rerun since) | -948 ps (same run) | 60,000 |
-| nk_axi | 134,550 (123,384 with the speed mapping) | +1,004 ps (speed) | 100,000 |
+| nk_axi | 91,812 | +340 ps | 100,000 |
 | nk_part | 52,322 | +1,151 ps | 60,000 |
-| nk_core | 70,463 | +322 ps | 60,000 |
+| nk_core | 59,678 | +176 ps | 60,000 |
 | nk_vseq | 39,566 | +53 ps | 40,000 |
 | nk_vlsu | 97,050 | +420 ps | 60,000 |
 | nk_xlane | 55,692 | +181 ps | 60,000 |
@@ -152,9 +152,11 @@ placement, from `make synth-<unit>` with the area mapping unless noted.
 Section 5). Every tile unit and nk_axi, nk_part and nk_lhm is synthesized
 once, the tile units are read as timing models, the sixteen tiles as the
 tile's model, and nk_axi, nk_part and nk_lhm as their netlists. Its cluster
-figures are not measured yet (Known issues). The blocks that it has timed on
-the present RTL are listed in the following table, at the slow corner before
-placement with the area mapping.
+figures are not measured yet (Known issues). The blocks that it timed are
+listed in the following table, at the slow corner before placement with the
+area mapping. They were timed before the latest nk_smem, nk_core, nk_axi,
+nk_vseq and nk_vlsu changes, whose newer `make synth-<unit>` figures are in
+the table above where they were measured.
 
 | Block | Cells | Flip-flops | Macros | Setup slack | Untimed endpoints |
 |---|---|---|---|---|---|
@@ -251,6 +253,13 @@ The following are not built, not measured, or built and failing.
   the signed 41-bit range faults every element after the first, and an
   address that leaves the 40-bit space faults every element after it, even
   where RVV's address modulo 2^64 would come back into the space.
+- An instruction that reads the destination of a remote or DRAM load leaves
+  ID one cycle after the load's response, although the register file already
+  passes the late write through in the response cycle: the load table frees
+  the register only at the next clock edge. A scalar load also waits for
+  every older vector store to be acknowledged, as the ordering rule of
+  interface Section 10.4 requires, so a program that stores vector results to
+  DRAM and reads them back pays a DRAM write round trip per read-back.
 - The program dr_commit_fetch (DR-20) fails its cluster check: the design
   retires the instruction that was at WB during the instruction cache
   invalidate of a commit, as interface Section 11.4 allows, and the model
@@ -269,16 +278,14 @@ The following are not built, not measured, or built and failing.
   unit, but `make synth-smem` has not been rerun on that RTL, so neither the
   slack nor the cell count is measured. The other units meet setup at the
   slow corner before placement, as the table above shows.
-- Over their cell budgets (`make synth-<unit>`): nk_axi 134,550 (best
-  123,384 with the speed mapping, after four attempts; about 20,000 bits of
-  flip-flop storage in its queues, ID pool and reassembly buffers), nk_lane
+- Over their cell budgets (`make synth-<unit>`): nk_lane
   88,468 (after three attempts; its ALU, VRF and MAC take 22,548, 18,350 and
   17,805 cells of a 92,336-cell hierarchical run), nk_vlsu 97,050 (after two
   attempts, 87,492 before its element engine gained the local path, the port
   fault reports and the load range; of a 102,564-cell hierarchical run, the
   remote port with its four-block buffer takes 25,356, the element check
   17,694, the load response path and write FIFO 16,516 and the element engine
-  15,223), nk_smem 74,439 and nk_core 70,463.
+  15,223) and nk_smem 74,439.
 - `make synth` has not completed. On its last run, on a machine shared
   with other builds, the tile and cluster glue were synthesized and all
   eleven blocks were timed (table above), none with an untimed endpoint.
