@@ -59,16 +59,19 @@ case $mode in
   equiv)
     # Tests hold vector instructions back for up to a test length each, so
     # the watchdog is three times the normal one, as in the AXI stress runs.
-    # Programs whose cluster check is a known failure often run to the
-    # watchdog, so they start first and do not lengthen the tail of the run.
+    # A program whose cluster check is a known failure has no passing run
+    # with the monitor off to agree with, so it is not run and is reported
+    # as known.
     max_cycles=$((3 * max_cycles))
     for prog in "$@"; do
+      if listed "$known_list" "cluster:$prog"; then
+        echo "lhm-equiv $prog skip" > "$logs/lhm-equiv.$prog.result"
+        continue
+      fi
       extra=""
       listed "$cases/lhm/equiv_no_drain.txt" "$prog" && extra="+lhm_drain=0"
-      order=1
-      listed "$known_list" "cluster:$prog" && order=0
-      echo "$order lhm-equiv $prog $build/sw/$prog.elf +lhm=aggressive +lhm_repo=$repo $extra"
-    done | sort -s -k1,1n | cut -d' ' -f2- >> "$logs/runs.list"
+      echo "lhm-equiv $prog $build/sw/$prog.elf +lhm=aggressive +lhm_repo=$repo $extra"
+    done >> "$logs/runs.list"
     ;;
   fir)
     echo "lhm-fir off $build/sw/fir.elf +trace" >> "$logs/runs.list"
@@ -113,7 +116,10 @@ failed=0
 known=0
 for result in "$logs"/*.result; do
   read -r kind name status < "$result"
-  if [ "$status" -eq 0 ]; then
+  if [ "$status" = skip ]; then
+    echo "KNOWN $kind $name (not run: its cluster check fails with the monitor off, cluster:$name in dv/tests/cases/known_issues.txt)"
+    known=$((known + 1))
+  elif [ "$status" -eq 0 ]; then
     echo "PASS $kind $name"
     passed=$((passed + 1))
   elif listed "$known_list" "$kind:$name"; then
