@@ -711,12 +711,16 @@ drsp_store_i     1      in    The response is the acknowledgment of a WRITE
 drsp_id_i        2      in    Load table entry of a load, LR, SC or AMO response
 drsp_data_i      64     in    Read data in byte lanes (SC: bit 0)
 drsp_err_i       1      in    Error response from the home or from nk_axi: data is zero
+dgrant_i         1      in    A local load (READ) of the core is granted by its bank now
+dgrant_id_i      2      in    With dgrant_i: the load table entry of that load
 ===============  =====  ====  ==================================================================
 
 A local request is answered exactly two cycles after the bank grants it,
 loads, LR, SC, AMOs and writes alike. The grant comes at the earliest in the
 cycle after the handshake, so a local request is answered at the earliest
 three cycles after its handshake (cycle t + 3 for a handshake in cycle t).
+The core learns the grant of a local load from dgrant_i, two cycles ahead
+of its data, and lets a consumer of the load through on that promise.
 Local requests are answered in the order of their handshakes. A remote
 request is answered at any later time, and responses to different requests
 may come in any order. A blocked request gets no response.
@@ -1731,6 +1735,11 @@ Multiply result used by the next instruction     Two bubbles
 DIV, DIVU, REM, REMU                             36 cycles in EX
 DIVW, DIVUW, REMW, REMUW                         20 cycles in EX
 ===============================================  ================================
+
+The local load costs assume a load granted in its handshake cycle. The
+tile port of Section 8.2 grants a local request at the earliest one cycle
+after its handshake, so in the cluster a local load costs one bubble more
+in both rows, and more while its bank is taken by another source.
 
 A branch is resolved in EX and its redirect reaches the fetch address one
 cycle later, from a register, which gives the third bubble of a misprediction

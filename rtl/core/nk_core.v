@@ -29,6 +29,8 @@ module nk_core (
     drsp_id_i,
     drsp_data_i,
     drsp_err_i,
+    dgrant_i,
+    dgrant_id_i,
     ireq_valid_o,
     ireq_ready_i,
     ireq_addr_o,
@@ -117,6 +119,8 @@ module nk_core (
   input wire [NK_LOAD_ID_W-1:0] drsp_id_i;
   input wire [63:0] drsp_data_i;
   input wire drsp_err_i;
+  input wire dgrant_i;
+  input wire [1:0] dgrant_id_i;
   output wire ireq_valid_o;
   input wire ireq_ready_i;
   output wire [NK_PADDR_W-1:0] ireq_addr_o;
@@ -773,7 +777,6 @@ module nk_core (
   nk_core_lsu u_lsu (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .tile_id_i      (hart_id_i),
       .m_valid_i      (req_valid),
       .m_op_i         (req_op),
       .m_size_i       (req_size),
@@ -807,6 +810,8 @@ module nk_core (
       .drsp_id_i      (drsp_id_i),
       .drsp_data_i    (drsp_data_i),
       .drsp_err_i     (drsp_err_i),
+      .dgrant_i       (dgrant_i),
+      .dgrant_id_i    (dgrant_id_i),
       .vr_valid_i     (vr_valid_i),
       .vr_ready_o     (vr_ready_o),
       .vr_rd_i        (vr_rd_i),

@@ -5,7 +5,6 @@
 module nk_core_lsu (
     clk_i,
     rst_ni,
-    tile_id_i,
     m_valid_i,
     m_op_i,
     m_size_i,
@@ -39,6 +38,8 @@ module nk_core_lsu (
     drsp_id_i,
     drsp_data_i,
     drsp_err_i,
+    dgrant_i,
+    dgrant_id_i,
     vr_valid_i,
     vr_ready_o,
     vr_rd_i,
@@ -69,13 +70,9 @@ module nk_core_lsu (
   localparam LT_ENTRIES = 4;
   localparam ST_CNT_W = 6;
   localparam REGS = 32;
-  localparam LOCAL_W = NK_PADDR_W - NK_TILE_MEM_LOG;
-
-  localparam [LOCAL_W-NK_TILE_ID_W-1:0] SMEM_TAG = NK_SMEM_BASE[NK_PADDR_W-1:NK_SMEM_SIZE_LOG];
 
   input wire clk_i;
   input wire rst_ni;
-  input wire [NK_TILE_ID_W-1:0] tile_id_i;
   input wire m_valid_i;
   input wire [NK_OP_W-1:0] m_op_i;
   input wire [NK_SIZE_W-1:0] m_size_i;
@@ -109,6 +106,8 @@ module nk_core_lsu (
   input wire [NK_LOAD_ID_W-1:0] drsp_id_i;
   input wire [63:0] drsp_data_i;
   input wire drsp_err_i;
+  input wire dgrant_i;
+  input wire [1:0] dgrant_id_i;
   input wire vr_valid_i;
   output wire vr_ready_o;
   input wire [4:0] vr_rd_i;
@@ -218,8 +217,6 @@ module nk_core_lsu (
   wire hs_uns = pd_valid_q ? pd_unsigned_q : m_unsigned_i;
   wire hs_write = (dreq_op_o == NK_OP_WRITE);
   wire hs_entry = hs_ok && !hs_write && !dreq_check_o;
-  wire       hs_local = (dreq_addr_o[NK_PADDR_W-1:NK_SMEM_SIZE_LOG] == SMEM_TAG) &&
-                        (dreq_addr_o[NK_TILE_MEM_LOG+:NK_TILE_ID_W] == tile_id_i);
 
   assign m_hs_o       = m_show && dreq_ready_i;
   assign pend_hs_o    = pd_show && dreq_ready_i;
@@ -350,12 +347,17 @@ module nk_core_lsu (
         lt_valid_q[drsp_id_i] <= 1'b0;
       end
 
+      // A local load is answered exactly two cycles after the tile port
+      // grants it, which may be some cycles after its handshake.
+      if (dgrant_i) begin
+        lt_due_q[dgrant_id_i] <= 1'b1;
+      end
+
       if (hs_entry) begin
         lt_valid_q[dreq_id_o]    <= 1'b1;
         lt_atomic_q[dreq_id_o]   <= (dreq_op_o != NK_OP_READ);
         lt_sc_q[dreq_id_o]       <= (dreq_op_o == NK_OP_SC);
         lt_unsigned_q[dreq_id_o] <= hs_uns;
-        lt_due_q[dreq_id_o]      <= hs_local && (dreq_op_o == NK_OP_READ);
         lt_rd_q[dreq_id_o]       <= hs_rd;
         lt_size_q[dreq_id_o]     <= dreq_size_o[1:0];
         lt_offset_q[dreq_id_o]   <= dreq_addr_o[2:0];

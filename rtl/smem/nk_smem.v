@@ -21,6 +21,8 @@ module nk_smem (
     drsp_id_o,
     drsp_data_o,
     drsp_err_o,
+    dgrant_o,
+    dgrant_id_o,
     ireq_valid_i,
     ireq_ready_o,
     ireq_addr_i,
@@ -138,6 +140,8 @@ module nk_smem (
   output wire [NK_LOAD_ID_W-1:0] drsp_id_o;
   output wire [NK_WORD_W-1:0] drsp_data_o;
   output wire drsp_err_o;
+  output wire dgrant_o;
+  output wire [NK_LOAD_ID_W-1:0] dgrant_id_o;
 
   // ---------------------------------------------------------------- refill port
   input wire ireq_valid_i;
@@ -353,6 +357,8 @@ module nk_smem (
       .drsp_id_o    (drsp_id_o),
       .drsp_data_o  (drsp_data_o),
       .drsp_err_o   (drsp_err_o),
+      .dgrant_o     (dgrant_o),
+      .dgrant_id_o  (dgrant_id_o),
       .ireq_valid_i (ireq_valid_i),
       .ireq_ready_o (ireq_ready_o),
       .ireq_addr_i  (ireq_addr_i),

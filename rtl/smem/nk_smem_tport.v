@@ -23,6 +23,8 @@ module nk_smem_tport (
     drsp_id_o,
     drsp_data_o,
     drsp_err_o,
+    dgrant_o,
+    dgrant_id_o,
     ireq_valid_i,
     ireq_ready_o,
     ireq_addr_i,
@@ -123,6 +125,8 @@ module nk_smem_tport (
   output wire [NK_LOAD_ID_W-1:0] drsp_id_o;
   output wire [NK_WORD_W-1:0] drsp_data_o;
   output wire drsp_err_o;
+  output wire dgrant_o;
+  output wire [NK_LOAD_ID_W-1:0] dgrant_id_o;
 
   input wire ireq_valid_i;
   output wire ireq_ready_o;
@@ -649,6 +653,8 @@ module nk_smem_tport (
   wire remote_vector = remote_fire && (remote_sel == 2'd2);
 
   assign d_leave       = grant_i[0] || remote_core;
+  assign dgrant_o      = grant_i[0] && (d_op_q == NK_OP_READ);
+  assign dgrant_id_o   = d_id_q;
   assign vl_leave      = grant_i[2];
 
   assign dreq_ready_o  = run_i && (!d_full_q || d_leave);

@@ -121,6 +121,8 @@ module nk_tile (
   wire [           NK_LOAD_ID_W-1:0] drsp_id;
   wire [                       63:0] drsp_data;
   wire                               drsp_err;
+  wire                               dgrant;
+  wire [                        1:0] dgrant_id;
 
   // ---------------------------------------------------------------- refill port
   wire                               ireq_valid;
@@ -344,6 +346,8 @@ module nk_tile (
       .drsp_id_i        (drsp_id),
       .drsp_data_i      (drsp_data),
       .drsp_err_i       (drsp_err),
+      .dgrant_i         (dgrant),
+      .dgrant_id_i      (dgrant_id),
       .ireq_valid_o     (ireq_valid),
       .ireq_ready_i     (ireq_ready),
       .ireq_addr_o      (ireq_addr),
@@ -687,6 +691,8 @@ module nk_tile (
       .drsp_id_o         (drsp_id),
       .drsp_data_o       (drsp_data),
       .drsp_err_o        (drsp_err),
+      .dgrant_o          (dgrant),
+      .dgrant_id_o       (dgrant_id),
       .ireq_valid_i      (ireq_valid),
       .ireq_ready_o      (ireq_ready),
       .ireq_addr_i       (ireq_addr),

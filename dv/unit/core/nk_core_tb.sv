@@ -69,6 +69,8 @@ module nk_core_tb;
   logic [63:0] dreq_wdata;
   logic [ 1:0] dreq_id;
   logic drsp_valid, drsp_store, drsp_err;
+  logic dgrant;
+  logic [ 1:0] dgrant_id;
   logic [ 1:0] drsp_id;
   logic [63:0] drsp_data;
   logic ireq_valid, ireq_ready, ireq_fault;
@@ -127,6 +129,8 @@ module nk_core_tb;
       .drsp_id_i        (drsp_id),
       .drsp_data_i      (drsp_data),
       .drsp_err_i       (drsp_err),
+      .dgrant_i         (dgrant),
+      .dgrant_id_i      (dgrant_id),
       .ireq_valid_o     (ireq_valid),
       .ireq_ready_i     (ireq_ready),
       .ireq_addr_o      (ireq_addr),
@@ -200,6 +204,12 @@ module nk_core_tb;
   function automatic bit is_local(input logic [39:0] a);
     return a >= own_base() && a < own_base() + (40'd1 << TILE_LOG);
   endfunction
+
+  // The tile-port model grants a local load in its handshake cycle and
+  // answers it two cycles later.
+  assign dgrant = dreq_valid && dreq_ready && !dreq_fault && !dreq_check && dreq_op == OP_READ &&
+      is_local(dreq_addr);
+  assign dgrant_id = dreq_id;
 
   function automatic bit in_smem(input logic [39:0] a);
     return a >= SMEM_BASE && a < SMEM_END;
