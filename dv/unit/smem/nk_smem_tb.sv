@@ -167,6 +167,10 @@ module nk_smem_tb;
   logic [  63:0] trc_wmask;
   logic [ 511:0] trc_wdata;
   logic          tport_idle;
+  logic          dgrant;
+  logic [   1:0] dgrant_id;
+  logic [   1:0] dgrant_due = 2'd0;
+  logic [   1:0] dgrant_due_id[3];
   logic [  44:0] vlreq_tag = 0;
   logic          vlgrant;
   logic [  44:0] vlgrant_tag;
@@ -190,6 +194,8 @@ module nk_smem_tb;
       .drsp_id_o         (drsp_id),
       .drsp_data_o       (drsp_data),
       .drsp_err_o        (drsp_err),
+      .dgrant_o          (dgrant),
+      .dgrant_id_o       (dgrant_id),
       .ireq_valid_i      (ireq_valid),
       .ireq_ready_o      (ireq_ready),
       .ireq_addr_i       (ireq_addr),
@@ -445,6 +451,18 @@ module nk_smem_tb;
     for (int i = 0; i < 16; i++) if (!vr_id_busy[i]) return i;
     return -1;
   endfunction
+
+  // ---------------------------------------------------------------- load grant
+  // A granted local load is answered exactly two cycles later with its entry.
+  always @(posedge clk) begin
+    dgrant_due       <= {dgrant_due[0], rst_n && dgrant};
+    dgrant_due_id[1] <= dgrant_id;
+    dgrant_due_id[2] <= dgrant_due_id[1];
+    if (rst_n && dgrant_due[1]) begin
+      check(drsp_valid && !drsp_store && drsp_id == dgrant_due_id[2],
+            $sformatf("load granted with entry %0d is answered two cycles later", dgrant_due_id[2]));
+    end
+  end
 
   // ---------------------------------------------------------------- drivers
   // Requests change only after the rising edge, like a flop-driven requester.

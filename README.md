@@ -45,7 +45,7 @@ Every unit below is built in its final microarchitecture and passes `make
 lint` and `make elab`, and every unit is wired into `nk_tile` and
 `nk_cluster`. The test that exercises each one is named beside it. `make
 test` runs every test program on the cluster RTL against the model (`make
-test-top`): 55 of the 82 programs pass there, and the other 27 are listed
+test-top`): 79 of the 90 programs pass there, and the other 11 are listed
 with their causes in the known issues.
 
 | Unit | What is built | Test |
@@ -60,7 +60,7 @@ with their causes in the known issues.
 | nk_vseq, nk_vlsu | Decode and legality, vtype/vl, queue, chaining in elements, EEW record and reshuffle, unit-stride/mask/whole-register accesses with read-ahead of remote loads, strided and indexed accesses through an element engine with local elements on the local port, element check over active elements in element order, tile-port blocks reported precisely, vstart restart | `make test-top` (vector programs on the cluster) |
 | nk_lhm | Pattern repository, per-lane schedule with adaptive interval and depth, clock step and temperature handshakes, visit sequencer with nominal retest, lane maps and fence requests, 256-entry history drained to a ring over its own mesh endpoint; placed on the east port of row 1 with the clock step and temperature ports at the top level | `make test-lhm` (unit testbench with an independent model) |
 
-The C reference model (`dv/model`), 60 written test programs and 22 random
+The C reference model (`dv/model`), 66 written test programs and 24 random
 streams on fixed seeds (`dv/tests/cases`) and the cluster testbench (`dv/tb`,
 with nk_tile as a Verilator hierarchical block) are in place. `make test-top`
 runs every program on the model, with bank reordering and co-simulation
@@ -138,7 +138,7 @@ placement, from `make synth-<unit>` with the area mapping unless noted.
 |---|---|---|---|
 | nk_rtr | 53,135 (49,431 with the speed mapping) | +506 ps (+472 ps) | 60,000 |
 | nk_ni | 40,581 (41,414 with the speed mapping) | +436 ps (+466 ps) | 60,000 |
-| nk_smem | 74,439 (before the tile-port request registers, not rerun since) | -948 ps (same run) | 60,000 |
+| nk_smem | 62,717 (74,439 before the tile-port request registers) | -615 ps (-948 ps) | 60,000 |
 | nk_axi | 91,812 | +340 ps | 100,000 |
 | nk_part | 52,322 | +1,151 ps | 60,000 |
 | nk_core | 59,678 | +176 ps | 60,000 |
@@ -179,14 +179,18 @@ maps to 534 cells and the cluster glue (nk_cluster and nk_rst_sync) to 25.
 
 The following are not built, not measured, or built and failing.
 
-- 27 of the 82 programs fail their cluster check, each listed with its cause
+- 11 of the 90 programs fail their cluster check, each listed with its cause
   in dv/tests/cases/known_issues.txt (`make test-top` reports them as known):
-  strided and indexed vector accesses are not built and raise an
-  illegal-instruction exception (10 programs); the element check faults
-  masked-off elements (2); whole-register moves write the wrong bytes (5);
-  `vmv.s.x` with a nonzero vstart does not write element 0 (1); the DR-18
-  overlap below (1); and eight long vector programs, which store every result
-  to DRAM and read it back, do not end within their 150,000-cycle watchdog.
+  an illegal-instruction exception on a legal `vzext.vf4` (vec_fault_resume),
+  the overlaps and the v0 double read of DR-18 (vec_overlap_layout,
+  vec_mask_data), four programs that read every result back from DRAM and do
+  not end within their 150,000-cycle watchdog (vec_slide, vec_vstart,
+  random_vmem_halibut, random_vmem_lamprey), the model's view of the
+  instruction at WB during a commit's cache invalidate (dr_commit_fetch), AXI
+  ID exhaustion that is not reached (part_axi_ids, 56 of 64 bursts
+  outstanding), and one store of part_block that is never reported by a bank
+  before the run ends. part_block passed before the registered tile port and
+  the nk_vlsu element engine were merged, so it is a regression.
 - The six monitor scenarios of `make lhm-top` pass on the cluster. The
   wear-out model forces a lane's test answer, not its result, so the lane's
   own compare is exercised only by `make test-lane`. `make lhm-equiv` is
@@ -231,11 +235,9 @@ The following are not built, not measured, or built and failing.
   recorded at an element width. No program exercises them yet. A narrowing
   onto its own source and the vwredsum seed inside its vs2 group are
   converted by a deferred reshuffle.
-- The latest nk_vlsu changes (element check over active elements in
-  execution, tile-port blocks of element requests reported, local element
-  path, scalar load range of strided and indexed loads, block read-ahead,
-  four-entry instruction queue) have not run on the cluster: `make
-  test-top` and `make svc` were not run on this RTL.
+- `make svc` has not been run on the present RTL (block read-ahead of
+  nk_vlsu, registered tile port, token keeping in the NI and tile-port
+  buckets), so the share and latency figures above are from the earlier RTL.
 - nk_vlsu reports a tile-port block of an element request precisely, but a
   block of a unit-stride group request is not reported: such a request lies
   in a range that the element check passed whole under the same windows, and
@@ -272,12 +274,15 @@ The following are not built, not measured, or built and failing.
   rate, because the block reads of a hart's next vector load started only
   after the current load had gathered its blocks. They now follow at once
   (interface Section 8.4), and `make svc` has not been run since.
-- Timing at 2.5 ns was not met in nk_smem (-948 ps from vlreq_addr_i to the
-  ready outputs, `make synth-smem`). Every ready of the tile port and the
-  home port now comes from registered state, and the banks share one AMO
-  unit, but `make synth-smem` has not been rerun on that RTL, so neither the
-  slack nor the cell count is measured. The other units meet setup at the
-  slow corner before placement, as the table above shows.
+- Timing at 2.5 ns is not met in nk_smem after two attempts (`make
+  synth-smem`): -615 ps from the op of a home queue head (hreq_op_i) to
+  vlreq_ready_o, hreq_ready_o and dreq_ready_o, and 62,717 cells against
+  60,000. The first attempt gave -948 ps from vlreq_addr_i to the same
+  readies and 74,439 cells. The core and vector local requests now wait in
+  registers, so no ready depends on the address of its own request, but the
+  readies still see the home queue heads through the bank arbiter. The other
+  units meet setup at the slow corner before placement, as the table above
+  shows.
 - Over their cell budgets (`make synth-<unit>`): nk_lane
   88,468 (after three attempts; its ALU, VRF and MAC take 22,548, 18,350 and
   17,805 cells of a 92,336-cell hierarchical run), nk_vlsu 97,050 (after two
@@ -285,7 +290,7 @@ The following are not built, not measured, or built and failing.
   fault reports and the load range; of a 102,564-cell hierarchical run, the
   remote port with its four-block buffer takes 25,356, the element check
   17,694, the load response path and write FIFO 16,516 and the element engine
-  15,223) and nk_smem 74,439.
+  15,223) and nk_smem 62,717.
 - `make synth` has not completed. On its last run, on a machine shared
   with other builds, the tile and cluster glue were synthesized and all
   eleven blocks were timed (table above), none with an untimed endpoint.
