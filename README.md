@@ -45,7 +45,7 @@ Every unit below is built in its final microarchitecture and passes `make
 lint` and `make elab`, and every unit is wired into `nk_tile` and
 `nk_cluster`. The test that exercises each one is named beside it. `make
 test` runs every test program on the cluster RTL against the model (`make
-test-top`): 79 of the 90 programs pass there, and the other 11 are listed
+test-top`): 80 of the 90 programs pass there, and the other 10 are listed
 with their causes in the known issues.
 
 | Unit | What is built | Test |
@@ -179,7 +179,7 @@ maps to 534 cells and the cluster glue (nk_cluster and nk_rst_sync) to 25.
 
 The following are not built, not measured, or built and failing.
 
-- 11 of the 90 programs fail their cluster check, each listed with its cause
+- 10 of the 90 programs fail their cluster check, each listed with its cause
   in dv/tests/cases/known_issues.txt (`make test-top` reports them as known):
   an illegal-instruction exception on a legal `vzext.vf4` (vec_fault_resume),
   the overlaps and the v0 double read of DR-18 (vec_overlap_layout,
