@@ -256,31 +256,31 @@ now takes 1,625 cycles instead of 4,370.
 2.1 Programs on the cluster
 ---------------------------
 
-make test-top runs 86 programs on the cluster (62 written programs and 24
+make test-top runs 90 programs on the cluster (66 written programs and 24
 random streams), each once with its seed, and eight of them a second time
-for the reset, axireset and axistress checks. The figures of this section
-come from the cluster build of the integration RTL at 6cfae1b: its make
-test-top run for the programs of that commit, and dv/tb/run_programs.sh
-with SIM_JOBS=3 for the programs added or changed since, on the same RTL.
-The failing programs are listed in dv/tests/cases/known_issues.txt, where
-make test-top reports them as known. Their causes are listed in the
-following table.
+for the reset, axireset and axistress checks. On the present RTL 80 programs
+and all eight extra runs pass. The run took 1,717 seconds of wall time with
+SIM_JOBS=7, on the eight-core machine with a lint running beside it. The
+failing programs are listed in dv/tests/cases/known_issues.txt, where make
+test-top reports them as known. Their causes are listed in the following
+table.
 
 ==============================================  ========  ============================================
 Cause                                           Programs  Programs affected
 ==============================================  ========  ============================================
-Masked-off element in a closed page faults      4         vec_masked_fault, vec_fault_resume,
-(unit-stride and strided loads and stores)                random_vfault_wolfeel, random_vfault_moray
+Legal vzext.vf4 raises an illegal-instruction   1         vec_fault_resume
+exception in nk_vseq
 Register needed in two layouts in one micro-    2         vec_overlap_layout, vec_mask_data
 operation (widening or extension onto the top
 of its source, mask result onto its source, v0
 as mask and data)
 Program longer than the 150,000-cycle           4         random_vmem_halibut, random_vmem_lamprey,
 watchdog, reading every result back from DRAM             vec_slide, vec_vstart
-Narrowing destination over its source (DR-18)   1         vec_narrow_overlap
-Reduction results differ from the model, not    1         vec_reduce
-yet traced
-Not yet run on the integration RTL              1         random_vtile_grouper
+Model faults the instruction at WB during a     1         dr_commit_fetch
+commit's cache invalidate
+AXI ID exhaustion not reached (56 of 64)        1         part_axi_ids
+One store never reported by a bank before the   1         part_block
+run ends (passed on the earlier RTL)
 ==============================================  ========  ============================================
 
 Vector programs that read every result back with scalar loads from DRAM

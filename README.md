@@ -209,7 +209,7 @@ The following are not built, not measured, or built and failing.
   sites per unit, since all 191,712 faults would take more than ten hours.
   kyupy 0.0.5 is used, because 0.0.6 is not served by the registry.
 - The FIR kernel reaches 66.4% of the 256-MAC peak (`make lhm-fir`, target
-  80%). The monitor at its shortest interval costs 1.00% of it, which meets
+  80%), measured before the registered tile port and not rerun since. The monitor at its shortest interval costs 1.00% of it, which meets
   the 1% target with no margin. Every hart's own span is 3,056 cycles with
   the monitor on and off; the difference is that hart 15, whose tile holds
   the history ring of that run, starts its measured blocks 59 cycles after
@@ -303,10 +303,12 @@ The following are not built, not measured, or built and failing.
   untimed, now has none, with both clocks reaching its ALU and MAC
   flip-flops.
 - `make pnr` has laid out only the clock selector wrapper.
-- `make lint test elab` takes well over ten minutes on eight cores: the
-  cluster part of `make test-top` alone is estimated at about 15 minutes at
-  eight runs at once on an idle machine (doc/verification.rst), after a
-  cluster build of about six minutes with nk_tile as a hierarchical block.
+- `make lint test elab` takes well over ten minutes on eight cores: `make
+  test-top` took 29 minutes with seven runs at once (doc/verification.rst,
+  Section 2.1), after a cluster build of about six minutes with nk_tile as a
+  hierarchical block, and `make lhm-equiv` and `make formal-ci` add to it.
+- nk_vseq has not been synthesized since its deferred reshuffle was added;
+  its figure above (39,566 cells, budget 40,000) is from before.
 - The router's wait bounds (655 and 67 cycles) are derived by hand from the
   allocator lemmas that `make formal-rtr` proves, and asserted in simulation;
   no tool proves them on the whole allocator. A proof of flit order through a
@@ -321,11 +323,12 @@ The following are not built, not measured, or built and failing.
   registers, so a local access is answered three cycles after its handshake
   at the earliest (two before), and a remote vector request takes at most one
   handshake every two cycles. nk_vlsu takes local read data from the grant
-  and the tag that the tile port returns with it. The cluster programs have
-  not been rerun on this tile port.
+  and the tag that the tile port returns with it, and the core starts its
+  load-use promise at the grant (dgrant). The local load costs of interface
+  Section 10.7 assume a grant in the handshake cycle, so on the cluster a
+  local load costs one bubble more than that table gives.
 - The reference models of the nk_smem and nk_ni tests were written by the
   designers of those units, not independently of them.
-- The planted faults of nk_vseq and nk_vlsu name `make test-top`, whose
-  vector programs do not all pass yet, so they are not run in CI. Rows M07,
-  M11, M18, M19 and M24 still name the lines they had before nk_vseq was
-  split, so they would not apply.
+- The planted faults of nk_vseq and nk_vlsu name `make test-top`, for which
+  dv/mutants/run.py has no build target and which takes longer than its
+  900-second limit, so they are not run in CI and were not run.
