@@ -751,17 +751,13 @@ Wall time, two runs at once, load 20-27   46 min              not measured
 ========================================  ==================  ==================
 
 The monitor lengthens the runs by 13% in cycles, because a vector
-operation waits for a test in progress. Under the same load the
-monitor-on runs reached 228 cycles per CPU second against about 285 for
-the monitor-off runs of dr_commit_vector and part_commit_stores, so they
-are about 0.8 times as fast. The whole target is estimated at about 6.1
-million cycles: 1.6 million for the programs that end, and 4.5 million for
-the ten that run to the 450,000-cycle watchdog (the eight of the last row
-of the table in Section 2.1, vec_reduce and vec_slide). At 0.8 times the
-480 cycles per CPU second of an idle machine (Section 2), that is about
-16,000 CPU seconds, or about 33 minutes with eight runs at once
-(SIM_JOBS=8), which make test adds. The figure is an estimate from the
-speeds above, not a measurement of the whole target.
+operation waits for a test in progress.
+
+On the present RTL the whole target ran with SIM_JOBS=6 in 2,058 seconds
+of wall time: 80 programs passed with the aggressive setup, and the 10
+programs whose cluster check is listed in dv/tests/cases/known_issues.txt
+were not run with the monitor, because they have no passing run with the
+monitor off to agree with. They are reported as known.
 
 5 Partition service targets
 ===========================

@@ -193,11 +193,12 @@ The following are not built, not measured, or built and failing.
   the nk_vlsu element engine were merged, so it is a regression.
 - The six monitor scenarios of `make lhm-top` pass on the cluster. The
   wear-out model forces a lane's test answer, not its result, so the lane's
-  own compare is exercised only by `make test-lane`. `make lhm-equiv` is
-  part of `make test`, but it has not run whole on the present build: 13
-  programs passed there with the monitor at its most aggressive setting,
-  and the whole target is estimated to add about 33 minutes at eight runs
-  at once (doc/verification.rst, Section 4). The scenarios load repository images
+  own compare is exercised only by `make test-lane`, although nk_lane now
+  names the capture register a model can force (interface Section 17.4).
+  `make lhm-equiv` (part of `make test`) passes 80 programs with the monitor
+  at its most aggressive setting, in 2,058 seconds with six runs at once. The
+  10 programs whose cluster check is a known failure are not run with the
+  monitor and are reported as known. The scenarios load repository images
   made by their own generator (dv/tests/lhm_patterns.py), not the committed
   image of sw/include/nk_lhm_patterns.h.
 - The committed pattern image misses the 95% stuck-at coverage target
@@ -305,8 +306,9 @@ The following are not built, not measured, or built and failing.
 - `make pnr` has laid out only the clock selector wrapper.
 - `make lint test elab` takes well over ten minutes on eight cores: `make
   test-top` took 29 minutes with seven runs at once (doc/verification.rst,
-  Section 2.1), after a cluster build of about six minutes with nk_tile as a
-  hierarchical block, and `make lhm-equiv` and `make formal-ci` add to it.
+  Section 2.1), `make lhm-equiv` 34 minutes with six and `make formal-ci` 10
+  minutes on the loaded machine, after a cluster build of about six minutes
+  with nk_tile as a hierarchical block.
 - nk_vseq has not been synthesized since its deferred reshuffle was added;
   its figure above (39,566 cells, budget 40,000) is from before.
 - The router's wait bounds (655 and 67 cycles) are derived by hand from the
