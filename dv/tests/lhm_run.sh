@@ -125,9 +125,6 @@ for result in "$logs"/*.result; do
   elif listed "$known_list" "$kind:$name"; then
     echo "KNOWN $kind $name (dv/tests/cases/known_issues.txt)"
     known=$((known + 1))
-  elif [ "$kind" = lhm-equiv ] && listed "$known_list" "cluster:$name"; then
-    echo "KNOWN $kind $name (fails with the monitor off: cluster:$name in dv/tests/cases/known_issues.txt)"
-    known=$((known + 1))
   else
     echo "FAIL $kind $name (see $logs/$name.$kind.out)"
     failed=$((failed + 1))
