@@ -63,14 +63,23 @@ TOP_SIM     := $(if $(and $(wildcard rtl/top/nk_cluster.v),$(wildcard rtl/nk_clu
 TOP_SVA     := $(wildcard dv/sva/*/*.sv)
 TOP_CFLAGS  ?= -O1
 
+# Verilator's hierarchical makefile lists the tile's verilation under two
+# targets and lets the top's build compile the tile library while the outer
+# make compiles it too; under -j the two runs overwrite each other's files
+# (seen as an invalid precompiled header). The build is therefore taken in
+# steps: generate, verilate the tile alone, compile its library, then the rest.
 $(TOP_BUILD)/obj/Vnk_tb_top: $(wildcard rtl/*/*.v rtl/include/*.vh rtl/*.f rtl/units/*.f dv/tb/*.sv dv/tb/*.svh) \
                              dv/tb/nk_tb.f dv/tb/nk_tb_hier.vlt $(TOP_SVA) $(MODEL_BUILD)/libnkmodel.a
 	@mkdir -p $(@D)
-	$(VERILATOR) --binary --hierarchical --timing --no-sched-zero-delay --assert -j $(JOBS) -Wno-fatal \
+	$(VERILATOR) --cc --exe --main --hierarchical --timing --no-sched-zero-delay --assert -j $(JOBS) -Wno-fatal \
 	  --top-module nk_tb_top --timescale 1ns/1ps -CFLAGS "$(TOP_CFLAGS)" dv/tb/nk_tb_hier.vlt \
 	  --x-assign unique --x-initial unique -Mdir $(@D) -o Vnk_tb_top \
 	  -f rtl/sim.f -f rtl/nk_cluster.f $(TOP_SVA) -f dv/tb/nk_tb.f \
 	  $(CURDIR)/$(MODEL_BUILD)/libnkmodel.a
+	$(MAKE) -C $(@D) -f Vnk_tb_top_hier.mk -j1 Vnk_tile/Vnk_tile.mk
+	$(MAKE) -C $(@D) -f Vnk_tb_top_hier.mk -j$(JOBS) Vnk_tile/libnk_tile.a
+	$(MAKE) -C $(@D) -f Vnk_tb_top_hier.mk -j1 Vnk_tb_top.mk
+	$(MAKE) -C $(@D) -f Vnk_tb_top.mk -j$(JOBS) Vnk_tb_top
 
 # ---------------------------------------------------------------- runs
 # Extra cluster runs: a reset in mid-traffic, a reset while AXI bursts are
