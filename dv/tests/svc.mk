@@ -3,8 +3,8 @@
 # ============================================================================
 
 SVC_LOGS    := $(TOP_BUILD)/svc
-SVC_RUNS    := share-bank:svc_share_bank share-axi:svc_share_axi latency:svc_latency \
-               latency:svc_latency_dram
+SVC_RUNS    := share-bank:svc_share_bank share-axi:svc_share_axi share-flits:svc_share_bytes \
+               latency:svc_latency latency:svc_latency_dram commit:part_commit_stores
 SVC_ELFS    := $(addprefix $(TOP_SW)/,$(addsuffix .elf,$(foreach run,$(SVC_RUNS),$(lastword $(subst :, ,$(run))))))
 
 # the AXI and DRAM variants are the same sources with a define
@@ -25,13 +25,13 @@ svc-model: $(SVC_ELFS) $(MODEL_BUILD)/nk_iss
 	done; exit $$status
 
 # The cluster runs compare every retirement with the model and measure the
-# shares and the latency ratio against their targets. The bank scenario's
-# shares are counted from the bank log of tile 5.
+# shares and the latency ratio against their targets. The shares of the bank
+# and byte store scenarios are counted from the bank log of tile 5.
 svc: svc-model $(TOP_SIM)
 	@if [ -z "$(TOP_SIM)" ]; then echo "svc: no cluster build (rtl/nk_cluster.f)"; exit 1; fi
 	@status=0; for run in $(SVC_RUNS); do \
 	  kind=$${run%%:*}; prog=$${run##*:}; extra=""; \
-	  [ $$kind = share-bank ] && extra=+bank_log; \
+	  case $$kind in share-bank|share-flits) extra=+bank_log ;; esac; \
 	  $(TOP_SIM) +elf=$(TOP_SW)/$$prog.elf +seed_name=$$prog +trace $$extra +verilator+rand+reset+2 \
 	    +verilator+seed+1 > $(SVC_LOGS)/$$prog.cluster.log || status=1; \
 	  python3 dv/tests/svc_report.py $$kind cluster $(TOP_SW)/$$prog.elf \

@@ -313,6 +313,14 @@ observer:
         bne     t0, t2, 19b
         fence
 
+        /* latencies of harts 8 and 10, read for svc_report.py */
+        addi    t0, s0, 64
+        li      t1, 8
+25:     ld      t2, 0(t0)
+        addi    t0, t0, 8
+        addi    t1, t1, -1
+        bnez    t1, 25b
+
         /* every vector and posted store landed once */
         li      t2, 0
         li      s1, REGION_R
@@ -369,6 +377,9 @@ observer:
         ret
 lost:
         NK_FAIL 8
+
+        .globl  commit_latency
+        .set    commit_latency, FLAGS + 64
 
         .data
         .balign 64
