@@ -19,7 +19,13 @@
    tile 9 and DRAM throughout, and its worst latency while the commit runs
    must stay within twice its worst before marker 1. The standalone model
    leaves out the run-time writes, so there the waits end after POLLS
-   reads and no fault is expected. */
+   reads and no fault is expected.
+
+   With POSTED_STREAM (part_commit_posted.S) hart 2 sends 48 posted stores,
+   which its regulator spreads over about 770 cycles, so the commit falls
+   inside the stream. The stores shown before the hold land and the later
+   ones fault, so the words written form a prefix and the rest keep the
+   pattern. On the cluster at least one store must fault. */
 
 #define CR_WIN(p, w)    (0x1100 + 0x100 * (p) + 0x10 * (w))
 #define WINDOW(p, w, first, last, perm) \
@@ -37,7 +43,11 @@
 #define READY      0x600df1a6c0ffee23
 #define PATTERN    0x5aa5c33c0ff0e11e
 #define VSTORES    4
+#ifdef POSTED_STREAM
+#define POSTED     48
+#else
 #define POSTED     10
+#endif
 #define AMOS       16
 #define LOADS      64
 #define SAMPLES    32
@@ -69,7 +79,7 @@
         NK_CONFIG_RUN 0, CR_MTIME_HI, 2
 
 /* FLAGS: 0 READY, 8 harts done, 16 loads hart 3 completed, 24 probes that
-   faulted; 64 + 32 x k the worst latencies of hart 8 (k = 0) and hart 10
+   faulted, 32 posted stores that faulted; 64 + 32 x k the worst latencies of hart 8 (k = 0) and hart 10
    (k = 1): tile 9 before, tile 9 during, DRAM before, DRAM during. */
 
         .text
@@ -151,10 +161,18 @@ posted_stores:
         call    wait_marker
         li      s1, REGION_R + 0x1000
         li      t2, POSTED
+        li      s3, 0
 5:      sd      s1, 0(s1)
+#ifdef POSTED_STREAM
+        bltz    s10, 26f
+        li      s10, -1
+        addi    s3, s3, 1
+26:
+#endif
         addi    s1, s1, 8
         addi    t2, t2, -1
         bnez    t2, 5b
+        sd      s3, 32(s0)
         li      s1, REGION_A
         li      t2, AMOS
         li      t1, 1
@@ -293,8 +311,13 @@ unexpected:
          * Hart 0, partition 0: prepares R and A, checks them at the end
          * ================================================================== */
 observer:
+#ifdef POSTED_STREAM
+        li      t0, REGION_R + 0x1000
+        li      t1, 0x1000
+#else
         li      t0, REGION_R + 0x1800
         li      t1, 0x800
+#endif
         li      t2, PATTERN
 18:     sd      t2, 0(t0)
         addi    t0, t0, 8
@@ -305,6 +328,7 @@ observer:
         sd      zero, 8(s0)
         sd      zero, 16(s0)
         sd      zero, 24(s0)
+        sd      zero, 32(s0)
         fence
         li      t0, READY
         sd      t0, 0(s0)
@@ -338,13 +362,38 @@ observer:
         bne     t2, t0, 20b
         li      t2, 0
         li      s1, REGION_R + 0x1000
-21:     slli    t0, t2, 3
+        li      t5, POSTED
+#ifdef POSTED_STREAM
+        /* the stores written are a prefix, the faulting ones left the
+           pattern, and on the cluster the commit fell inside the stream */
+        ld      t3, 32(s0)
+        sub     t5, t5, t3
+        li      t0, MTIME
+        ld      t1, 0(t0)
+        srli    t1, t1, 33
+        beqz    t1, 21f
+        beqz    t3, not_crossed
+#endif
+21:     beq     t2, t5, 27f
+        slli    t0, t2, 3
         add     t0, t0, s1
         ld      t1, 0(t0)
         bne     t1, t0, lost
         addi    t2, t2, 1
-        li      t0, POSTED
-        bne     t2, t0, 21b
+        j       21b
+27:
+#ifdef POSTED_STREAM
+        li      t5, POSTED
+        li      t4, PATTERN
+28:     beq     t2, t5, 29f
+        slli    t0, t2, 3
+        add     t0, t0, s1
+        ld      t1, 0(t0)
+        bne     t1, t4, lost
+        addi    t2, t2, 1
+        j       28b
+29:
+#endif
 
         /* every AMO counted once */
         li      t0, REGION_A
@@ -377,6 +426,8 @@ observer:
         ret
 lost:
         NK_FAIL 8
+not_crossed:
+        NK_FAIL 10
 
         .globl  commit_latency
         .set    commit_latency, FLAGS + 64
