@@ -11,7 +11,14 @@
    testbench fails the run if fewer than 64 bursts were ever outstanding.
    Every hart writes its own DRAM area with vector stores, reads it back
    while the stores are still in flight, and stores and at once loads
-   single words. Every byte must come back as written. */
+   single words. Every byte must come back as written.
+
+   A hart keeps at most seven vector writes outstanding (Section 8.4 of the
+   specification), so the four harts of partition 3 reach its quota of 28
+   only when all of them are at that limit at once. With IDS_SPREAD
+   (part_axi_ids_spread.S) partitions 0 to 3 hold 1, 3, 5 and 7 tiles, so
+   each hart needs only four bursts outstanding for every quota to be
+   full. */
 
 #define CR_PART(p)      (0x1100 + 0x100 * (p))
 #define ROUNDS  1
@@ -28,7 +35,11 @@
         NK_CONFIG CR_PART(\p) + 0x80, \p + 1
         NK_CONFIG CR_PART(\p) + 0x94, 4 + 8 * \p
         .endr
+#ifdef IDS_SPREAD
+        NK_CONFIG NK_CR_TILE_PART, 0xfffeaa54
+#else
         NK_CONFIG NK_CR_TILE_PART, 0xffaa5500
+#endif
         NK_CONFIG NK_CR_COMMIT, 0xf
         NK_CONFIG NK_CR_FETCH_EN, 0xffff
 
