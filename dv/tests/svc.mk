@@ -7,9 +7,11 @@ SVC_RUNS    := share-bank:svc_share_bank share-axi:svc_share_axi share-flits:svc
                latency:svc_latency latency:svc_latency_dram commit:part_commit_stores
 SVC_ELFS    := $(addprefix $(TOP_SW)/,$(addsuffix .elf,$(foreach run,$(SVC_RUNS),$(lastword $(subst :, ,$(run))))))
 
-# the AXI and DRAM variants are the same sources with a define
+# variants that are the same sources with a define
 $(TOP_SW)/svc_share_axi.elf: dv/tests/cases/svc_share_bank.S
 $(TOP_SW)/svc_latency_dram.elf: dv/tests/cases/svc_latency.S
+$(TOP_SW)/part_commit_posted.elf: dv/tests/cases/part_commit_stores.S
+$(TOP_SW)/part_axi_ids_spread.elf: dv/tests/cases/part_axi_ids.S
 
 .PHONY: svc svc-model
 
