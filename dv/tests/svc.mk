@@ -12,6 +12,7 @@ $(TOP_SW)/svc_share_axi.elf: dv/tests/cases/svc_share_bank.S
 $(TOP_SW)/svc_latency_dram.elf: dv/tests/cases/svc_latency.S
 $(TOP_SW)/part_commit_posted.elf: dv/tests/cases/part_commit_stores.S
 $(TOP_SW)/part_axi_ids_spread.elf: dv/tests/cases/part_axi_ids.S
+$(TOP_SW)/part_axi_ids_even.elf: dv/tests/cases/part_axi_ids.S
 
 .PHONY: svc svc-model
 

@@ -18,7 +18,10 @@
    only when all of them are at that limit at once. With IDS_SPREAD
    (part_axi_ids_spread.S) partitions 0 to 3 hold 1, 3, 5 and 7 tiles, so
    each hart needs only four bursts outstanding for every quota to be
-   full. */
+   full, but partitions then share rows and VC level 0 with their buckets
+   disabled, which rule 6 of Section 11.8 does not cover. With IDS_EVEN
+   (part_axi_ids_even.S) each row stays one partition and every quota is
+   16, four bursts a hart. */
 
 #define CR_PART(p)      (0x1100 + 0x100 * (p))
 #define ROUNDS  1
@@ -33,7 +36,11 @@
         .endr
         .irp    p, 0, 1, 2, 3
         NK_CONFIG CR_PART(\p) + 0x80, \p + 1
+#ifdef IDS_EVEN
+        NK_CONFIG CR_PART(\p) + 0x94, 16
+#else
         NK_CONFIG CR_PART(\p) + 0x94, 4 + 8 * \p
+#endif
         .endr
 #ifdef IDS_SPREAD
         NK_CONFIG NK_CR_TILE_PART, 0xfffeaa54
