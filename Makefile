@@ -58,9 +58,10 @@ $(BUILD)/elab/%.ok: rtl/%.f $(wildcard rtl/*/*.v rtl/include/*.vh) syn/elab.tcl
 test:
 	@mkdir -p $(BUILD)/test
 	@status=0; for suite in $(TEST_SUITES); do \
-	  echo "==== $$suite"; \
+	  echo "==== $$suite"; start=$$(date +%s); \
 	  $(MAKE) --no-print-directory $$suite 2>&1 | tee $(BUILD)/test/$$suite.log; \
 	  [ $${PIPESTATUS[0]} -eq 0 ] || { echo "$$suite: FAILED"; status=1; }; \
+	  echo $$(( $$(date +%s) - start )) > $(BUILD)/test/$$suite.seconds; \
 	done; \
 	dv/test_summary.sh $(BUILD)/test $(TEST_SUITES) || status=1; \
 	exit $$status
