@@ -387,6 +387,7 @@ checker:
         fence
         li      t0, 1
         sd      t0, 16(s0)
+        mv      ra, s9
         li      a0, 0
         ret
 changed:
