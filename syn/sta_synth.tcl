@@ -241,6 +241,10 @@ set linked      [option NK_LINKED ""]
 set write_model [option NK_MODEL 0]
 set check_hold  [option NK_HOLD 0]
 
+# Search threads. write_timing_model runs one search per input bit, so it
+# gains most.
+sta::set_thread_count [option NK_THREADS 1]
+
 # ---------------------------------------------------------------- libraries
 
 set corner_libs {

@@ -5,6 +5,7 @@
 SYN_BUILD    := $(BUILD)/syn
 SYN_WORK     := $(CURDIR)/$(SYN_BUILD)/orfs
 SYN_THREADS  ?= 3
+SYN_MODULES  ?= 1
 STA          ?= sta
 OPENROAD     ?= openroad
 
@@ -19,7 +20,13 @@ SYN_UNITS    := $(sort $(filter-out cluster tile,$(patsubst nk_%,%,$(BUILDS))) \
 SYN_BLOCKS   := $(SYN_BUILD)/blocks
 TILE_UNITS   := core vseq lane xlane vlsu smem ni rtr
 EDGE_UNITS   := axi part lhm
-TILE_BOXES   := NK_MODELS="$(foreach unit,$(TILE_UNITS),$(SYN_BLOCKS)/$(unit)/nk_$(unit))" \
+
+# A tile unit named in TILE_LINKED is linked into the tile as its netlist
+# instead of its model, for a block whose model takes too long to extract.
+TILE_LINKED  ?=
+TILE_MODELED  = $(filter-out $(TILE_LINKED),$(TILE_UNITS))
+TILE_BOXES    = NK_MODELS="$(foreach unit,$(TILE_MODELED),$(SYN_BLOCKS)/$(unit)/nk_$(unit))" \
+                NK_LINKED="$(foreach unit,$(TILE_LINKED),$(SYN_BLOCKS)/$(unit)/flow.txt)" \
                 NK_BOXES="$(foreach unit,$(TILE_UNITS),$(SYN_BLOCKS)/$(unit)/count.txt)"
 
 # One tile and its router, laid out unit by unit.
@@ -62,20 +69,23 @@ syn-tools:
 
 # ---------------------------------------------------------------- synthesis
 # Yosys through the flow, then setup at the slow corner before placement. A
-# flat unit gets a second, hierarchical run for its module table.
+# flat unit gets a second, hierarchical run for its module table, which
+# SYN_MODULES=0 leaves out. The flat netlist is the one that the block of
+# make synth uses, so after make synth a unit run only adds its timing.
 synth: synth-cluster
 
 $(addprefix synth-,$(SYN_UNITS)): synth-%: syn-tools
 	@mkdir -p $(SYN_BUILD)/$*
 	$(call syn_flow,$*,,$(SYN_BUILD)/$*/flow.txt)
 	@rm -f $(SYN_BUILD)/$*/modules.txt $(SYN_BUILD)/$*/summary.txt
-	@if grep -q "^SYNTH_HIERARCHICAL: 0" $(SYN_BUILD)/$*/flow.txt; then \
+	@if [ "$(SYN_MODULES)" = 1 ] && grep -q "^SYNTH_HIERARCHICAL: 0" $(SYN_BUILD)/$*/flow.txt; then \
 	  $(MAKE) --no-print-directory syn-modules-$*; \
 	fi
 	NK_UNIT=$* \
 	NK_FLOW=$(SYN_BUILD)/$*/flow.txt \
-	NK_MODULES=$(SYN_BUILD)/$*/modules.txt \
+	$(if $(filter 1,$(SYN_MODULES)),NK_MODULES=$(SYN_BUILD)/$*/modules.txt) \
 	NK_OUT=$(SYN_BUILD)/$* \
+	NK_THREADS=$(SYN_THREADS) \
 	  $(STA) -no_init -no_splash -exit syn/sta_synth.tcl | tee $(SYN_BUILD)/$*/sta.log
 	@grep -q "^result $* PASS$$" $(SYN_BUILD)/$*/summary.txt || \
 	  { echo "synth-$*: negative slack, untimed endpoints or no summary, see $(SYN_BUILD)/$*/summary.txt"; exit 1; }
@@ -102,8 +112,9 @@ define syn_block_sta
     NK_UNIT=$(1) \
     NK_FLOW=$(SYN_BLOCKS)/$(1)/flow.txt \
     NK_CORNERS="WC BC" \
-    NK_MODEL=$(if $(filter $(1),$(TILE_UNITS) tile),1,0) \
+    NK_MODEL=$(if $(filter $(1),$(TILE_MODELED) tile),1,0) \
     NK_OUT=$(SYN_BLOCKS)/$(1) \
+    NK_THREADS=$(SYN_THREADS) \
     $(2) \
       $(STA) -no_init -no_splash -exit syn/sta_synth.tcl > $(SYN_BLOCKS)/$(1)/sta.log 2>&1 || \
       { tail $(SYN_BLOCKS)/$(1)/sta.log; exit 1; }; \
@@ -144,6 +155,7 @@ synth-cluster: syn-tools $(addprefix syn-block-,lane axi vlsu $(EDGE_UNITS) $(TI
 	NK_BOXES="$(foreach unit,tile $(EDGE_UNITS),$(SYN_BLOCKS)/$(unit)/count.txt)" \
 	NK_CORNERS="WC BC" \
 	NK_HOLD=1 \
+	NK_THREADS=$(SYN_THREADS) \
 	NK_OUT=$(SYN_BUILD)/cluster \
 	  $(STA) -no_init -no_splash -exit syn/sta_synth.tcl | tee $(SYN_BUILD)/cluster/sta.log
 	@grep -q "^result cluster PASS$$" $(SYN_BUILD)/cluster/summary.txt || \

@@ -21,11 +21,17 @@ mkdir -p "$out"
 
 # ---------------------------------------------------------------- selection
 selected=()
+costs=()
 for unit in "$@"; do
-  while read -r u file task kind ci expect note; do
+  while read -r u file task kind ci cpu expect note; do
     [ "$u" = "$unit" ] || continue
     [ "$ci_only" = "1" ] && [ "$ci" != "yes" ] && continue
+    if ! [[ "$cpu" =~ ^[0-9]+$ ]]; then
+      echo "formal: no CPU time in the line of $file $task"
+      exit 1
+    fi
     selected+=("$file|$task|$kind|$expect|$note")
+    costs+=("$cpu $file $task")
   done < <(grep -v '^#' "$list" | grep -v '^[[:space:]]*$')
 done
 if [ ${#selected[@]} -eq 0 ]; then
@@ -55,10 +61,9 @@ run_one() {
 export -f run_one name_of
 export OUT=$out LIMIT=$limit
 
-for line in "${selected[@]}"; do
-  IFS='|' read -r file task _ _ _ <<< "$line"
-  echo "$file $task"
-done | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1"'
+# Longest first, so that the short proofs fill in at the end.
+printf '%s\n' "${costs[@]}" | sort -k1,1nr -s | cut -d ' ' -f 2- |
+  xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1"'
 
 # ---------------------------------------------------------------- report
 option() {

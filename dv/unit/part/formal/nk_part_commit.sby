@@ -7,8 +7,10 @@ prove
 reach
 
 [options]
+# The induction closes over four steps, so depth 5 gives the same unbounded
+# proof as a deeper run and keeps the base case short.
 prove: mode prove
-prove: depth 12
+prove: depth 5
 reach: mode cover
 reach: depth 16
 

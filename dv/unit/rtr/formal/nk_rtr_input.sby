@@ -7,8 +7,10 @@ prove
 reach
 
 [options]
+# The induction closes over two steps (one clock cycle), so depth 4 gives
+# the same unbounded proof as a deeper run.
 prove: mode prove
-prove: depth 6
+prove: depth 4
 reach: mode cover
 reach: depth 40
 multiclock on
