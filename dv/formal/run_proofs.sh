@@ -105,12 +105,6 @@ for line in "${selected[@]}"; do
   elif [ "$status" = "UNKNOWN" ] || [ "$status" = "TIMEOUT" ]; then
     result=undecided
     why="the engine returned $status"
-  elif [ "$kind" = "lasso" ] && [ "$status" = "PASS" ]; then
-    result=failed
-    why="starvation lasso reached in step ${step:-?}, trace in $dir/engine_0"
-  elif [ "$kind" = "lasso" ] && [ "$status" = "FAIL" ]; then
-    result=proved
-    why="no lasso within depth $depth"
   elif [ "$kind" = "reach" ] && [ "$status" = "PASS" ]; then
     result=proved
     why="every cover reached, the last in step ${last:-?}"

@@ -14,9 +14,9 @@ lasso_reach
 turns: mode prove
 turn_length: mode prove
 first_source: mode prove
-lasso_withdraw: mode cover
+lasso_withdraw: mode bmc
 lasso_withdraw: depth 12
-lasso_zero_cost: mode cover
+lasso_zero_cost: mode bmc
 lasso_zero_cost: depth 12
 lasso_reach: mode cover
 lasso_reach: depth 12
@@ -25,8 +25,8 @@ lasso_reach: depth 12
 turns: abc pdr
 turn_length: abc pdr
 first_source: abc pdr
-lasso_withdraw: smtbmc yices
-lasso_zero_cost: smtbmc yices
+lasso_withdraw: abc bmc3
+lasso_zero_cost: abc bmc3
 lasso_reach: smtbmc yices
 
 [script]

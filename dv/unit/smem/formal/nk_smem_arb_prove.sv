@@ -311,7 +311,8 @@ module nk_smem_arb_prove #(
   // The state of the arbiter and of everything that constrains the inputs
   // is copied in one cycle of a wait. Reaching the same state again with the
   // victim still waiting repeats forever under the same inputs, which is
-  // starvation.
+  // starvation. It is written as an assertion because abc bmc3, the faster
+  // engine here, checks assertions and not covers.
   if (CHECK == CHECK_LASSO) begin : g_lasso
     localparam int STATE_W = 2 + 2 + 14 + 4 * 8 + SRCS + SRCS * COST_W + 2 + COST_W + 3 * BANKS
                              + SRCS * (2 + 2 * BANKS + COST_W) + 1;
@@ -370,7 +371,7 @@ module nk_smem_arb_prove #(
       // REACH covers a victim that still waits three cycles after the copy,
       // to show that the environment of the search is not empty.
       if (rst_ni && REACH) cover (looped_q && snap_wait_q && victim_wait && wait_count_q == 2'd3);
-      if (rst_ni && !REACH) cover (looped_q && snap_wait_q && victim_wait && state == snap_state_q);
+      if (rst_ni && !REACH) assert (!(looped_q && snap_wait_q && victim_wait && state == snap_state_q));
     end
   end
 
