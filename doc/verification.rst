@@ -346,16 +346,18 @@ solver steps.
 
 make formal runs every line of dv/formal/proofs.txt, three at a time, each
 under a limit of FORMAL_TIMEOUT seconds (1,800 by default), and prints one
-line per proof and a last line with the passed and failed counts. The
-outcomes are listed in the following table.
+line per proof and a last line with the passed and failed counts. The proofs
+start in order of the CPU time that the list gives for each, longest first,
+so that the short ones fill in at the end. The outcomes are listed in the
+following table.
 
 ==========  ====================================================================
 Line        Meaning
 ==========  ====================================================================
-PROVED      Every assertion holds, every cover is reached, or a starvation
-            search found no lasso within its depth
-FAILED      A counterexample or a lasso was found (the line names the trace
-            folder), or the proof did not finish
+PROVED      Every assertion holds, to the stated depth for a bounded run, or
+            every cover is reached
+FAILED      A counterexample was found (the line names the trace folder), a
+            cover was not reached, or the proof did not finish
 UNDECIDED   No result within the time limit, or the engine gave up
 KNOWN       A failure that the list names as known, with its reason
 ==========  ====================================================================
@@ -427,11 +429,15 @@ Age                The flit at the front ages by one in every cycle it waits, sa
                    that left
 =================  ==========================================================================
 
-The properties are proved by k-induction to depth 6 (three clock cycles).
-The task reach shows the second tagged flit gone with VC 0 holding four
-flits. A copy of nk_rtr_input that reads the slot behind the front fails the
-Switch flit property in step 9, and one that routes south-bound flits north
-fails the Route property in step 5.
+The properties are proved by k-induction to depth 4 (two clock cycles). The
+induction closes over two steps, so a deeper run proves nothing more and only
+lengthens the base case. The task reach shows the second tagged flit gone
+with VC 0 holding four flits. At the earlier depth of 6, a copy of
+nk_rtr_input that reads the slot behind the front failed the Switch flit
+property in step 9, and one that routes south-bound flits north failed the
+Route property in step 5. Those copies were not run at depth 4, where a fault
+past the base case makes the induction fail and the proof is reported as
+undecided.
 
 3.3 Router allocation
 ---------------------
@@ -551,9 +557,9 @@ turns            abc pdr       A request that stays a source sees at most four t
                                partition, the one in progress included
 first_source     abc pdr       In a turn, the first source waits at most two cycles in a row
                                for a hazard, and the turn grants it at most 16 x W times
-lasso_withdraw   cover, 12     No reachable state comes back with the victim still waiting,
+lasso_withdraw   abc bmc3, 12  No reachable state comes back with the victim still waiting,
                                with home queues that withdraw and come back
-lasso_zero_cost  cover, 12     The same, with a stream of zero-mask writes from the vector
+lasso_zero_cost  abc bmc3, 12  The same, with a stream of zero-mask writes from the vector
                                port
 lasso_reach      cover, 12     A victim that still waits three cycles after the state copy of
                                the lasso searches is reachable in the environment they share
@@ -575,6 +581,14 @@ reached a lasso in step 5: a turn that never ended while its first source
 changed every cycle and met a hazard left by an uncharged grant of another
 partition, and a turn kept open by grants of zero-mask writes that cost
 nothing. On the present arbiter neither is reached within 12 cycles.
+
+Each search asserts that the copied state does not come back, and abc bmc3
+checks that assertion for 12 cycles. This is the same bound as a cover
+search by smtbmc with yices, which found no lasso either and took about
+three times the CPU time (221 and 249 s against 67 and 64 s). An assertion
+that fires on a victim still waiting three cycles after the copy, put in
+place of the lasso condition in a copy of the harness, failed in step 5 under
+abc bmc3, so the assertion is not vacuous.
 
 nk_smem_arb_bound_chk asserts, for every source, the wait bound of Section
 8.9 for a request that stays a source with the same fields (restarted when
@@ -608,12 +622,15 @@ Release             A hold falls only after the bus has been still for two cycle
                     instruction cache invalidate for that tile in the same commit
 ==================  =========================================================================
 
-The properties are proved by k-induction to depth 12. The task reach shows a
+The properties are proved by k-induction to depth 5. The induction closes
+over four steps, at depth 12 as at depth 5, so the shorter base case proves
+the same. The task reach shows a
 commit that changes the followed bit and releases its holds while the
 followed access of a requester that is not involved stays outstanding, and
-an access issued after hold rose that completes before the copy. With the
-wait for held removed from a copy of nk_part_commit, the proof fails, and
-without the lemmas the Old table property fails in step 5.
+an access issued after hold rose that completes before the copy. At the
+earlier depth of 12, with the wait for held removed from a copy of
+nk_part_commit, the proof failed, and without the lemmas the Old table
+property failed in step 5. Neither copy was run at depth 5.
 nk_part_commit_chk asserts the Release property in test-part and in the
 cluster testbench, and nk_part_chk asserts that the bus changes only during a
 commit and that the copy waits for held.
@@ -622,55 +639,65 @@ commit and that the copy waits for held.
 -----------
 
 The results and run times of every proof are listed in the following table,
-with the checkers that assert the same properties in simulation. The rtr
-lines come from make formal-rtr, and the smem and part lines from the same
-script run on those two units, three proofs at a time. The machine was
-shared with other builds (load average 25 to 31 on eight cores), so the wall
-times are two to four times the CPU times, and the CPU times are the better
-measure.
+with the checkers that assert the same properties in simulation. The lines
+marked for CI come from one run of make formal-ci, and nk_rtr_alloc and
+first_source from an earlier run of make formal-rtr and make formal-smem on
+the same RTL of those modules. The machine was shared with other builds (load
+average 24 to 34 on eight cores), so the wall times are two to four times the
+CPU times, and the CPU times are the better measure.
 
 =============================  ======================  =========  =========  ========  ==================================
 Proof (sby file, task)         Method                  Wall       CPU        Result    SVA in simulation
 =============================  ======================  =========  =========  ========  ==================================
-nk_rtr_arb inputs4             abc pdr                 2 s        1 s        proved    nk_rtr_arb_chk, except the wait in
+nk_rtr_arb inputs4             abc pdr                 4 s        1 s        proved    nk_rtr_arb_chk, except the wait in
                                                                                        a row, which nk_rtr_alloc_chk
                                                                                        bounds for the whole allocator
-nk_rtr_arb ports5              abc pdr                 38 s       33 s       proved    as above
-nk_rtr_arb shared5             abc pdr                 37 s       35 s       proved    as above
+nk_rtr_arb ports5              abc pdr                 84 s       29 s       proved    as above
+nk_rtr_arb shared5             abc pdr                 89 s       32 s       proved    as above
 nk_rtr_alloc                   k-induction, depth 3    759 s      345 s      proved    nk_rtr_alloc_chk (wait bounds),
                                                                                        nk_rtr_chk (ownership),
                                                                                        nk_rtr_order_chk (moves). The age,
                                                                                        input and output stage and
                                                                                        speculative grant lemmas have no
                                                                                        checker of their own
-nk_rtr_input prove             k-induction, depth 6    229 s      146 s      proved    nk_rtr_order_chk (order, route),
+nk_rtr_input prove             k-induction, depth 4    395 s      124 s      proved    nk_rtr_order_chk (order, route),
                                                                                        nk_rtr_input_chk (front, age)
-nk_rtr_input reach             cover, depth 40         45 s       26 s       reached   none needed
-nk_smem_arb turns              abc pdr                 871 s      205 s      proved    nk_smem_arb_bound_chk, for waits
+nk_rtr_input reach             cover, depth 40         54 s       20 s       reached   none needed
+nk_smem_arb turns              abc pdr                 714 s      224 s      proved    nk_smem_arb_bound_chk, for waits
                                                                                        with no other source withdrawing
 nk_smem_arb first_source       abc pdr                 1,356 s    326 s      proved    none, nk_smem_arb_bound_chk
                                                                                        checks the bound it leads to
-nk_smem_arb lasso_withdraw     cover, depth 12         939 s      223 s      no lasso  nk_smem_arb_bound_chk (bound)
-nk_smem_arb lasso_zero_cost    cover, depth 12         889 s      245 s      no lasso  nk_smem_arb_bound_chk (bound)
-nk_smem_arb lasso_reach        cover, depth 12         20 s       7 s        reached   none needed
-nk_part_commit prove           k-induction, depth 12   676 s      233 s      proved    nk_part_commit_chk (release),
+nk_smem_arb lasso_withdraw     abc bmc3, depth 12      241 s      75 s       no lasso  nk_smem_arb_bound_chk (bound)
+nk_smem_arb lasso_zero_cost    abc bmc3, depth 12      225 s      72 s       no lasso  nk_smem_arb_bound_chk (bound)
+nk_smem_arb lasso_reach        cover, depth 12         13 s       5 s        reached   none needed
+nk_part_commit prove           k-induction, depth 5    157 s      86 s       proved    nk_part_commit_chk (release),
                                                                                        nk_part_chk (bus changes, copy
                                                                                        after held). The old table
                                                                                        property needs the tiles and is
                                                                                        not asserted on its own
-nk_part_commit reach           cover, depth 16         243 s      67 s       reached   none needed
+nk_part_commit reach           cover, depth 16         142 s      48 s       reached   none needed
 =============================  ======================  =========  =========  ========  ==================================
 
-The proofs took 32 minutes of CPU time in all, with at most 0.6 GB of
-memory. On a machine with three free cores, each proof takes about its CPU
-time, and the lines run in list order three at a time. make formal then
-takes about 12 minutes, and make formal-ci about 8 minutes (20 minutes of
-CPU time), which is why only the shorter set runs in CI. Neither figure was
-measured on an idle machine. make formal-ci was run once on the shared
-machine at a load average of about 30, where its 11 proofs passed in 41
-minutes of wall time and 21 minutes of CPU time. The proofs that are not run by make formal are
-turn_length (no result in 40 minutes), first_source with weights up to 3 (no
-result in 40 minutes) and nk_rtr_order.sby (Subsection 3.4).
+make formal-ci passed its 11 proofs in 716 s of wall time and 716 s of CPU
+time on that machine. The same set took 41 minutes of wall time and 21
+minutes of CPU time before three changes, none of which proves less:
+
+* The induction depths of nk_rtr_input prove (6 to 4) and nk_part_commit
+  prove (12 to 5) were cut to one step more than the induction needs, which
+  leaves the proofs unbounded and shortens their base cases (155 to 124 s
+  and 241 to 86 s of CPU time).
+* The two lasso searches moved from cover tasks of smtbmc with yices to
+  assertions checked by abc bmc3 to the same depth (221 to 75 s and 249 to
+  72 s, Subsection 3.5).
+* The proofs start longest first, so the 224 s of nk_smem_arb turns no
+  longer starts behind the others. With three free cores make formal-ci
+  should then take about its longest proof plus a share of the rest, about
+  four minutes, which has not been measured on an idle machine.
+
+All proofs together take about 23 minutes of CPU time, with at most 0.6 GB
+of memory. The proofs that are not run by make formal are turn_length (no
+result in 40 minutes), first_source with weights up to 3 (no result in 40
+minutes) and nk_rtr_order.sby (Subsection 3.4).
 
 4 Lane health monitor on the cluster
 ====================================
