@@ -128,8 +128,8 @@ The figures below were measured by the make targets named.
 | Victim's worst remote 64-byte read, loaded against unloaded | Tile memory 99 against 91 cycles (1.09x), DRAM 138 against 138 (1.00x); target at most 2x | `make svc` |
 | Mesh protocol model | 2,155,674 states, no error | `make model` |
 | Bank pipeline model | 4,184,870 states, no error | `make model` |
-| SymbiYosys proofs and covers (Nootka-MC Verification, Section 3) | 13 proved, none failed or undecided, in 32 minutes of CPU time on the shared machine | `make formal-rtr`, `make formal-smem`, `make formal-part` |
-| Proofs run in CI | 11 proved, in 21 minutes of CPU time (41 minutes of wall time at a load average of about 30) | `make formal-ci` |
+| SymbiYosys proofs and covers (Nootka-MC Verification, Section 3) | 13 proved, none failed or undecided, in 23 minutes of CPU time on the shared machine (nk_rtr_alloc and first_source from an earlier run on the same RTL) | `make formal-rtr`, `make formal-smem`, `make formal-part` |
+| Proofs run in CI | 11 proved, in 12 minutes of CPU time (12 minutes of wall time at a load average of about 30) | `make formal-ci` |
 
 Synthesis figures follow, in ASAP7 cells and slow-corner setup slack before
 placement, from `make synth-<unit>` with the area mapping unless noted.
