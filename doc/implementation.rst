@@ -97,7 +97,8 @@ them is part of CI.
 Target                 Action
 =====================  ============================================================================
 make synth-<unit>      Synthesizes one unit (nk_<unit>), times setup at the slow corner before
-                       placement and writes build/syn/<unit>/summary.txt and timing.rpt
+                       placement and writes build/syn/<unit>/summary.txt and timing.rpt.
+                       SYN_MODULES=0 leaves out the module table
 make synth-tile        Synthesizes the tile units and the tile glue, times the tile at both
                        corners with the unit models and writes build/syn/blocks/tile/summary.txt
 make synth             Runs the blocks of make synth-tile and nk_axi, nk_part and nk_lhm,
@@ -111,7 +112,11 @@ NK_MAP=speed, for example make synth-axi NK_MAP=speed. The area script is the
 default because the speed script ran for more than 40 minutes on nk_axi alone
 in make synth-axi.
 Setup slack after synthesis is therefore pessimistic. SYN_THREADS sets the
-threads of a run (3 by default).
+threads of a run (3 by default), in Yosys and in the OpenSTA search.
+
+A unit and its block of make synth share one flat netlist. After make synth,
+make synth-<unit> maps nothing again and only adds the module table and the
+timing of Section 4.
 
 4 Unit summary
 ==============
