@@ -79,8 +79,11 @@
         NK_CONFIG_RUN 0, CR_MTIME_HI, 2
 
 /* FLAGS: 0 READY, 8 harts done, 16 loads hart 3 completed, 24 probes that
-   faulted, 32 posted stores that faulted; 64 + 32 x k the worst latencies of hart 8 (k = 0) and hart 10
-   (k = 1): tile 9 before, tile 9 during, DRAM before, DRAM during. */
+   faulted, 32 posted stores that faulted. commit_latency holds the worst
+   latencies of hart 8 (bytes 0 to 31) and hart 10 (bytes 32 to 63): tile 9
+   before, tile 9 during, DRAM before, DRAM during. It lies in DRAM because
+   the cluster trace shows the value of a DRAM load at retirement, and a
+   tile memory load only as pending. */
 
         .text
         .globl  main
@@ -207,10 +210,10 @@ probe:
          * Harts 8 and 10, partition 2: latency before and during the commit
          * ================================================================== */
 bystander:
-        addi    s1, s11, -8
-        slli    s1, s1, 4
-        addi    s1, s1, 64
-        add     s1, s1, s0
+        addi    t0, s11, -8
+        slli    t0, t0, 4
+        la      s1, commit_latency
+        add     s1, s1, t0
         li      s2, REGION_P2
         la      s3, dram_area
         li      s4, 0
@@ -338,7 +341,7 @@ observer:
         fence
 
         /* latencies of harts 8 and 10, read for svc_report.py */
-        addi    t0, s0, 64
+        la      t0, commit_latency
         li      t1, 8
 25:     ld      t2, 0(t0)
         addi    t0, t0, 8
@@ -429,10 +432,11 @@ lost:
 not_crossed:
         NK_FAIL 10
 
-        .globl  commit_latency
-        .set    commit_latency, FLAGS + 64
-
         .data
         .balign 64
 dram_area:
         .dword  PATTERN
+        .balign 64
+        .globl  commit_latency
+commit_latency:
+        .zero   64
