@@ -789,42 +789,127 @@ monitor off to agree with. They are reported as known.
 5 Partition service targets
 ===========================
 
+5.1 Shares and victim latency
+-----------------------------
+
 The fairness and victim latency targets are measured by make svc with the
 programming of Section 11.8 of the specification, with the DRAM slave at
 its default timing (ready in 70% of cycles, 4 to 60 cycles of latency, 15%
-of response cycles idle). Shares are per 4,096-cycle window, windows 3 to
-10. In the bank scenario the share is counted from the words that tile 5's
-banks read from the target area for each partition (testbench +bank_log),
-and the reads that the program credits are printed beside it. Each run
-also passed its comparison with the model (no mismatch, tohost 1). The
-bank scenario was run on the present build. The AXI scenario and the
-latency runs were last run on the cluster before nk_lhm was placed, and
-their figures are from that run. The figures are listed in the following
-table.
+of response cycles idle). Shares are taken per 4,096-cycle window, in
+windows 3 to 10. In the bank scenario the share is counted from the words
+that tile 5's banks read from the target area for each partition
+(testbench +bank_log), and the reads that the program credits are printed
+beside it. In the AXI scenario the share is counted from the credited
+reads. Every run also passed its comparison with the model (no mismatch,
+tohost 1). All figures in this section come from one make svc run on the
+present RTL, and they are listed in the following table.
 
 ===============================  =====================================================  ==========
 Figure                           Result                                                 Target
 ===============================  =====================================================  ==========
-Shares, bank scenario, bank      Window 3: p3 0.092, worst deviation 7.6%. Windows 4     5%
-words                            to 10: p0 0.397 to 0.400, p1 0.298 to 0.301, p2
-                                 0.200 to 0.202, p3 0.099 to 0.100; worst 1.2%
-Shares, bank scenario, reads     p0 0.393 to 0.407, p1 0.295 to 0.305, p2 0.195 to       not judged
-credited by the program          0.205, p3 0.095 to 0.107; worst deviation 6.7%
-Shares, AXI scenario             p0 0.369 to 0.374, p1 0.301 to 0.308, p2 0.214 to       5%
-                                 0.218, p3 0.109 to 0.110; worst deviation 10.3%
-Victim worst latency, bank       91 cycles unloaded, 99 loaded, ratio 1.09              2
-Victim worst latency, DRAM       138 cycles unloaded, 138 loaded, ratio 1.00            2
+Shares, bank scenario, bank      Window 3: p0 0.403, p1 0.303, p2 0.201, p3 0.093,      5%
+words                            worst deviation 7.4%. Windows 4 to 10: p0 0.396 to
+                                 0.400, p1 0.299 to 0.302, p2 0.200 to 0.202, p3
+                                 0.100; worst 0.9%
+Shares, bank scenario, reads     p0 0.393 to 0.407, p1 0.295 to 0.303, p2 0.195 to       not judged
+credited by the program          0.206, p3 0.095 to 0.107; worst deviation 6.7%
+Shares, AXI scenario             p0 0.389 to 0.395, p1 0.300 to 0.304, p2 0.200 to       5%
+                                 0.205, p3 0.102 to 0.103; worst deviation 3.2%
+Victim worst latency, bank       94 cycles unloaded, 97 loaded, ratio 1.03              2
+Victim worst latency, DRAM       141 cycles unloaded, 141 loaded, ratio 1.00            2
 ===============================  =====================================================  ==========
 
-Both share targets are missed. In the bank scenario the banks serve the
-programmed ratio to within 1.2% in every window from the fourth on, where
-each partition's words are the same from window to window (p3 672 in each).
-The third window is short for p3 (608 words), which got 128 to 144 words
-in some 1,024-cycle quarters of it against 168 later, so the service had
-not settled when the harts had been reading for about 3,400 cycles. The
-credited reads scatter more (p3 78 to 91 reads a window), because a window
-boundary splits the credit of a load in proportion to time, which is off
-by up to one read per hart and window. In the AXI scenario every partition
-is served below its programmed rate (p0 83%, p1 91%, p2 97%, p3 99% of
-it), the same in every window, so the partition with the highest rate
-loses most of its share.
+The AXI share target and both latency targets are met. The bank share
+target is missed in window 3 only. From window 4 on, the banks serve every
+partition within 0.9% of its programmed share, and p3 receives 672 words in
+each window, 98.4% of the 683 that its rate allows. In window 3 p3 receives
+608 words. Counted per 1,024-cycle quarter, p3 got 144, 128, 160 and 176
+words in window 3 against 160 to 176 in every later quarter, although every
+hart had been reading since cycle 4,759 at the latest. The cause has not
+been traced. The credited reads scatter more (p3 78 to 90 reads a window),
+because a window boundary splits the credit of a load in proportion to time,
+which is off by up to one read per hart and window.
+
+In the AXI scenario each partition is served at 94% to 99% of its
+programmed rate (p0 94% to 96%, p1 97% to 98%, p2 96% to 99%, p3 98% to
+99%), so the partition with the highest rate loses most and p3 ends up
+above its share. The mean victim latency is 91.3 cycles unloaded and 91.8
+loaded in tile memory, and 112.4 and 113.7 cycles in DRAM.
+
+5.2 Byte stores against block reads
+-----------------------------------
+
+svc_share_bytes, also run by make svc, checks that the regulators charge
+flits rather than bytes. Partition 2 sends byte stores to tile 5 and
+partition 3 reads 64-byte blocks of it, both with MESH_RATE 0x18 and
+WEIGHT 2. A byte store costs two flits and a block read six (Section 9.10
+of the specification), so the two partitions must each take half of the
+flits. The flits are counted from tile 5's bank log, each access weighted
+by its charge, and the share is judged against the 5% of the fairness
+target. The results are listed in the following table.
+
+=================================  ==========================================  ==========
+Figure                             Result                                      Target
+=================================  ==========================================  ==========
+Flit shares, windows 3 to 10       p2 0.500, p3 0.500 in every window          5%
+Flits served a window              1,536 for each partition, 1.000 of the      not judged
+                                   programmed 1,536
+=================================  ==========================================  ==========
+
+5.3 Commit under traffic
+------------------------
+
+part_commit_stores commits a table that takes a region away from partition
+1 while its vector and posted stores to the region are in flight. Partition
+2 is not involved, and its harts 8 and 10 read tile 9 and DRAM throughout.
+make svc reads their worst latencies before the commit and while it runs,
+and the program itself fails if a latency during the commit exceeds twice
+the one before. The results are listed in the following table.
+
+======================  ================  ================  ==========
+Figure                  Before commit     During commit     Limit
+======================  ================  ================  ==========
+Hart 8, tile 9 read     34 cycles         33 cycles         2x
+Hart 8, DRAM read       102 cycles        81 cycles         2x
+Hart 10, tile 9 read    33 cycles         33 cycles         2x
+Hart 10, DRAM read      96 cycles         99 cycles         2x
+======================  ================  ================  ==========
+
+The worst ratio is 1.03.
+
+5.4 Partition programs on the cluster
+-------------------------------------
+
+The partition programs were run by make test-top on the present RTL. Each
+runs on the model with bank reordering and co-simulation checks and on the
+cluster, and none of them is compared with QEMU. The results are listed in
+the following table. The three part_axi_ids programs run against a DRAM
+slave that answers after 400 to 900 cycles in random order and require 64
+bursts outstanding at some point.
+
+====================  ========  ==========================================================  ======
+Program               Cycles    Content                                                     Result
+====================  ========  ==========================================================  ======
+part_block            18,083    Blocked scalar, AMO, LR/SC, fetch and vector accesses       Pass
+                                trap and leave memory unchanged
+part_lrsc_home        8,676     LR/SC races of a home hart and two remote partitions on a   Pass
+                                shared page
+part_commit_stores    31,974    Commit with vector stores, posted stores and AMOs in        Pass
+                                flight
+part_commit_posted    34,281    Commit inside a stream of 48 regulated posted stores        Pass
+part_axi_ids          87,874    Quotas 4, 12, 20, 28, one partition per row                 Fail
+part_axi_ids_spread   80,480    Quotas 4, 12, 20, 28, partitions of 1, 3, 5 and 7 tiles     Fail
+part_axi_ids_even     76,951    Quota 16 each, one partition per row                        Pass
+====================  ========  ==========================================================  ======
+
+part_axi_ids reaches at most 56 bursts outstanding, and part_axi_ids_spread
+at most 37. Both match the model in every byte, so no data is lost. In
+part_axi_ids the quota of 28 for partition 3 is filled only when its four
+harts hold seven vector writes each at the same time (Section 8.4 of the
+specification), and part_axi_ids_even shows that the pool and all quotas can
+be full at once. part_axi_ids_spread places partitions 0 and 1 in row 0 and
+partitions 2 and 3 in row 2, all on VC level 0. Under Section 12.3 of the
+specification a partition at its quota then stops the other partition of
+its level at the row's ejection buffer, so the 64 bursts that the program
+expects are not promised by the specification. Neither shortfall has been
+traced in the RTL. Both programs are listed as known failures.
