@@ -801,8 +801,8 @@ that tile 5's banks read from the target area for each partition
 (testbench +bank_log), and the reads that the program credits are printed
 beside it. In the AXI scenario the share is counted from the credited
 reads. Every run also passed its comparison with the model (no mismatch,
-tohost 1). All figures in this section come from one make svc run on the
-present RTL, and they are listed in the following table.
+tohost 1). The figures of this subsection and the next come from one make
+svc run on the present RTL, and they are listed in the following table.
 
 ===============================  =====================================================  ==========
 Figure                           Result                                                 Target
@@ -864,7 +864,9 @@ part_commit_stores commits a table that takes a region away from partition
 2 is not involved, and its harts 8 and 10 read tile 9 and DRAM throughout.
 make svc reads their worst latencies before the commit and while it runs,
 and the program itself fails if a latency during the commit exceeds twice
-the one before. The results are listed in the following table.
+the one before. The results were measured by make svc
+SVC_RUNS=commit:part_commit_stores, which runs that scenario alone, after
+the program last changed, and they are listed in the following table.
 
 ======================  ================  ================  ==========
 Figure                  Before commit     During commit     Limit
