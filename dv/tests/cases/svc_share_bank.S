@@ -182,6 +182,18 @@ main:
         li      a4, TARGET_END
         mv      a2, a3
 #endif
+        /* Run window_end once with a zero credit before the loads, so that
+           its code is in the instruction cache. Its first refill would
+           otherwise come from DRAM through the partition's own bucket in
+           the third window and cost p3 a whole read per hart there. */
+        li      s10, 0
+        li      s4, 0
+        li      s7, 0
+        li      s3, 0
+        li      t1, 1 << 12
+        li      t2, 0
+        jal     ra, window_end
+
         li      t0, 64
         vsetvli zero, t0, e64, m8, tu, mu
         vmv.s.x v1, zero
