@@ -807,34 +807,34 @@ svc run on the present RTL, and they are listed in the following table.
 ===============================  =====================================================  ==========
 Figure                           Result                                                 Target
 ===============================  =====================================================  ==========
-Shares, bank scenario, bank      Window 3: p0 0.403, p1 0.303, p2 0.201, p3 0.093,      5%
-words                            worst deviation 7.4%. Windows 4 to 10: p0 0.396 to
-                                 0.400, p1 0.299 to 0.302, p2 0.200 to 0.202, p3
-                                 0.100; worst 0.9%
-Shares, bank scenario, reads     p0 0.393 to 0.407, p1 0.295 to 0.303, p2 0.195 to       not judged
-credited by the program          0.206, p3 0.095 to 0.107; worst deviation 6.7%
-Shares, AXI scenario             p0 0.389 to 0.395, p1 0.300 to 0.304, p2 0.200 to       5%
-                                 0.205, p3 0.102 to 0.103; worst deviation 3.2%
+Shares, bank scenario, bank      p0 0.398 to 0.400, p1 0.300 to 0.302, p2 0.200 to       5%
+words                            0.202, p3 0.099 to 0.100; worst deviation 0.9%
+Shares, bank scenario, reads     p0 0.395 to 0.404, p1 0.299 to 0.304, p2 0.194 to       not judged
+credited by the program          0.206, p3 0.095 to 0.107; worst deviation 7.1%
+Shares, AXI scenario             p0 0.390 to 0.394, p1 0.301 to 0.303, p2 0.201 to       5%
+                                 0.205, p3 0.101 to 0.103; worst deviation 2.6%
 Victim worst latency, bank       94 cycles unloaded, 97 loaded, ratio 1.03              2
 Victim worst latency, DRAM       141 cycles unloaded, 141 loaded, ratio 1.00            2
 ===============================  =====================================================  ==========
 
-The AXI share target and both latency targets are met. The bank share
-target is missed in window 3 only. From window 4 on, the banks serve every
-partition within 0.9% of its programmed share, and p3 receives 672 words in
-each window, 98.4% of the 683 that its rate allows. In window 3 p3 receives
-608 words. Counted per 1,024-cycle quarter, p3 got 144, 128, 160 and 176
-words in window 3 against 160 to 176 in every later quarter, although every
-hart had been reading since cycle 4,759 at the latest. The cause has not
-been traced. The credited reads scatter more (p3 78 to 90 reads a window),
-because a window boundary splits the credit of a load in proportion to time,
-which is off by up to one read per hart and window.
+Both share targets and both latency targets are met. In the bank scenario
+p3 receives 672 words in every window, 98.4% of the 683 that its rate
+allows. The credited reads scatter more (p3 80 to 90 reads a window),
+because a window boundary splits the credit of a load in proportion to
+time, which is off by up to one read per hart and window. In the AXI
+scenario each partition is served at 94% to 99% of its programmed rate (p0
+94% to 96%, p1 97% to 98%, p2 and p3 98% to 99%), so the partition with the
+highest rate loses most and p3 ends up above its share. The mean victim
+latency is 91.3 cycles unloaded and 91.8 loaded in tile memory, and 112.4
+and 113.7 cycles in DRAM.
 
-In the AXI scenario each partition is served at 94% to 99% of its
-programmed rate (p0 94% to 96%, p1 97% to 98%, p2 96% to 99%, p3 98% to
-99%), so the partition with the highest rate loses most and p3 ends up
-above its share. The mean victim latency is 91.3 cycles unloaded and 91.8
-loaded in tile memory, and 112.4 and 113.7 cycles in DRAM.
+The share program of both scenarios (svc_share_bank) runs window_end, the
+routine that closes a window, once before its loads. Without that, its first call at the start of
+window 3 missed the instruction cache, and the refill, a DRAM read charged
+to the partition's own mesh bucket and queued behind the hart's block
+reads, held hart 12 for 817 cycles and took one read's tokens from each
+hart. On the same RTL the bank scenario then gave p3 0.093 in window 3, a
+deviation of 7.4%, with every later window within 0.9%.
 
 5.2 Byte stores against block reads
 -----------------------------------
