@@ -909,7 +909,9 @@ at most 37. Both match the model in every byte, so no data is lost. In
 part_axi_ids the quota of 28 for partition 3 is filled only when its four
 harts hold seven vector writes each at the same time (Section 8.4 of the
 specification), and part_axi_ids_even shows that the pool and all quotas can
-be full at once. part_axi_ids_spread places partitions 0 and 1 in row 0 and
+be full at once. A copy of part_axi_ids with a fence before its read-back
+reached at most 55, so the read-back of blocks whose writes are still in
+flight is not what holds partition 3 below its quota. part_axi_ids_spread places partitions 0 and 1 in row 0 and
 partitions 2 and 3 in row 2, all on VC level 0. Under Section 12.3 of the
 specification a partition at its quota then stops the other partition of
 its level at the row's ejection buffer, so the 64 bursts that the program
