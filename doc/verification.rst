@@ -801,8 +801,10 @@ that tile 5's banks read from the target area for each partition
 (testbench +bank_log), and the reads that the program credits are printed
 beside it. In the AXI scenario the share is counted from the credited
 reads. Every run also passed its comparison with the model (no mismatch,
-tohost 1). The figures of this subsection and the next come from one make
-svc run on the present RTL, and they are listed in the following table.
+tohost 1). The figures of this subsection and the next were measured on
+the present RTL by make svc, the shares by its two share runs alone (make
+svc SVC_RUNS="share-bank:svc_share_bank share-axi:svc_share_axi") after
+svc_share_bank last changed. They are listed in the following table.
 
 ===============================  =====================================================  ==========
 Figure                           Result                                                 Target
