@@ -831,12 +831,13 @@ latency is 91.3 cycles unloaded and 91.8 loaded in tile memory, and 112.4
 and 113.7 cycles in DRAM.
 
 The share program of both scenarios (svc_share_bank) runs window_end, the
-routine that closes a window, once before its loads. Without that, its first call at the start of
-window 3 missed the instruction cache, and the refill, a DRAM read charged
-to the partition's own mesh bucket and queued behind the hart's block
-reads, held hart 12 for 817 cycles and took one read's tokens from each
-hart. On the same RTL the bank scenario then gave p3 0.093 in window 3, a
-deviation of 7.4%, with every later window within 0.9%.
+routine that closes a window, once before its loads. Without that, its
+first call at the start of window 3 missed the instruction cache. The
+refill is a DRAM read, charged to the partition's own mesh bucket and
+queued at the NI behind the hart's block reads, and it held hart 12 for 817
+cycles. On the same RTL the bank scenario then gave p3 608 words in window
+3 against 672 in every later window, a share of 0.093 and a deviation of
+7.4%, while windows 4 to 10 stayed within 0.9%.
 
 5.2 Byte stores against block reads
 -----------------------------------
