@@ -262,11 +262,13 @@ module nk_tb_top;
 
   // ---------------------------------------------------------------- model events and time
   int model_errors = 0;
+  logic commit_pulse_q;
 
   always @(negedge clk_i) begin
     if (rst_ni) begin
       nk_dpi_tick();
       model_errors += nk_dpi_flush(longint'(cycle));
+      if (commit_pulse_q) nk_dpi_commit_copied();
     end
   end
 
@@ -274,9 +276,12 @@ module nk_tb_top;
   // The model takes a committed table when nk_part copies it, which is later
   // than the COMMIT write once traffic has to drain. The involved tiles are
   // held from the copy until the icache_inv pulse five cycles later, so the
-  // pulse marks the copy as far as any hart can tell.
-  always @(posedge clk_i) begin
-    if (rst_ni && u_dut.u_part.icache_inv_o != '0) nk_dpi_commit_copied();
+  // pulse marks the copy as far as any hart can tell. The table is applied
+  // after the flush of the pulse's cycle, because the instruction at WB in
+  // that cycle retires under the old table without being fetched again.
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) commit_pulse_q <= 1'b0;
+    else commit_pulse_q <= u_dut.u_part.icache_inv_o != '0;
   end
 
   // ---------------------------------------------------------------- AXI4-Lite master
