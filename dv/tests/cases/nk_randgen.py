@@ -372,8 +372,10 @@ def generate_vext(name, seed, length):
 # Unit-stride, strided, indexed, fault-only-first, mask and whole-register
 # accesses at random EEW, vtype, masks and start index into an 8 KiB
 # buffer: DRAM for kind vmem, local and remote tile memory for vtile. Loads
-# land in v8 and stores take v16; every loaded group and every stored span
-# is read back into scalar registers.
+# land in v8 and stores take v16. A vtile stream reads every loaded group
+# and every stored span back into scalar registers. A vmem stream copies
+# them into its own result slots instead, which the final memory comparison
+# checks, because scalar loads from DRAM would take most of its run.
 VMEM_BYTES = 8192
 
 
@@ -493,6 +495,9 @@ def generate_vmem(name, seed, kind, length):
     labels = []
     sew, lmul = 8, 1
     vl = 0
+    kept = 0
+    if not tile:
+        lines.append("        la      s11, results")
     for step in range(length):
         if step % 4 == 0:
             sew = rng.choice([8, 16, 32, 64])
@@ -519,26 +524,55 @@ def generate_vmem(name, seed, kind, length):
             lo &= ~31
             hi = (hi + 31) & ~31
             lines += [f"        li      a0, {lo}", f"        add     a0, a0, {base}",
-                      f"        li      a1, {hi - lo}", "        call    show_bytes"]
+                      f"        li      a1, {hi - lo}"]
+            if tile:
+                lines.append("        call    show_bytes")
+            else:
+                lines += ["        call    keep_span",
+                          f"        vsetvli zero, t1, e{sew}, m{lmul}, tu, mu"]
+                kept += hi - lo
         elif op.startswith("vlm"):
-            lines += ["        vsetvli t3, x0, e8, m8, tu, mu", "        la      a0, vdump",
-                      "        vsm.v   v1, (a0)", "        li      a1, 64", "        call    show_bytes",
-                      f"        vsetvli zero, t1, e{sew}, m{lmul}, tu, mu"]
-        else:
+            if tile:
+                lines += ["        vsetvli t3, x0, e8, m8, tu, mu", "        la      a0, vdump",
+                          "        vsm.v   v1, (a0)", "        li      a1, 64", "        call    show_bytes",
+                          f"        vsetvli zero, t1, e{sew}, m{lmul}, tu, mu"]
+            else:
+                lines += ["        vsetvli t3, x0, e8, m8, tu, mu", "        vsm.v   v1, (s11)",
+                          "        addi    s11, s11, 64", f"        vsetvli zero, t1, e{sew}, m{lmul}, tu, mu"]
+                kept += 64
+        elif tile:
             lines += ["        la      a0, vdump", f"        vs{regs}r.v  v8, (a0)", f"        li      a1, {64 * regs}",
                       "        call    show_bytes"]
+        else:
+            lines += [f"        vs{regs}r.v  v8, (s11)", f"        addi    s11, s11, {64 * regs}"]
+            kept += 64 * regs
     lines += ["        ld      ra, 0(sp)", "        addi    sp, sp, 16", "        li      a0, 0",
-              "        ret", "",
-              "show_bytes:",
-              "        ld      t3, 0(a0)",
-              "        ld      t4, 8(a0)",
-              "        ld      t5, 16(a0)",
-              "        ld      t6, 24(a0)",
-              "        addi    a0, a0, 32",
-              "        addi    a1, a1, -32",
-              "        bgtz    a1, show_bytes",
-              "        ret", "",
-              "        .data", "        .balign 64", "vdump:", "        .zero   512"]
+              "        ret", ""]
+    if tile:
+        lines += ["show_bytes:",
+                  "        ld      t3, 0(a0)",
+                  "        ld      t4, 8(a0)",
+                  "        ld      t5, 16(a0)",
+                  "        ld      t6, 24(a0)",
+                  "        addi    a0, a0, 32",
+                  "        addi    a1, a1, -32",
+                  "        bgtz    a1, show_bytes",
+                  "        ret", "",
+                  "        .data", "        .balign 64", "vdump:", "        .zero   512"]
+    else:
+        # The copy goes through v8, whose old contents only the tail and
+        # inactive elements of a later load can show.
+        lines += ["keep_span:",
+                  "        vsetvli t2, a1, e8, m8, tu, mu",
+                  "        vle8.v  v8, (a0)",
+                  "        vse8.v  v8, (s11)",
+                  "        add     a0, a0, t2",
+                  "        add     s11, s11, t2",
+                  "        sub     a1, a1, t2",
+                  "        bnez    a1, keep_span",
+                  "        ret", "",
+                  "        .bss", "        .balign 64", "results:", f"        .zero   {kept}", "",
+                  "        .data"]
     for label, directive, offsets in labels:
         lines += ["        .balign 64", f"{label}:"]
         for first in range(0, len(offsets), 8):

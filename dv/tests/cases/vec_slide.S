@@ -18,7 +18,7 @@
         .macro  OP sew, lmul, text:vararg
         FRESH   \sew, \lmul
         \text
-        SHOW    v24, \lmul
+        KEEP    v24, \lmul
         .endm
 
         .macro  SUITE sew, lmul
@@ -55,7 +55,7 @@
         FRESH   \sew, \lmul
         vmv\lmul\()r.v v24, v8
         vslidedown.vi v24, v24, 2, v0.t
-        SHOW    v24, \lmul
+        KEEP    v24, \lmul
 
         /* a short vl leaves the tail of a full-length source alone */
         mv      s10, s4
@@ -71,6 +71,7 @@ main:
         NK_VECTOR_INIT
         addi    sp, sp, -16
         sd      ra, 0(sp)
+        KEEP_INIT
 
         /* ------------------------------------------------------------ operands */
         la      a2, operands
@@ -116,13 +117,14 @@ main:
         SUITE   \sew, \lmul
         .endr
         .endr
+        KEEP_CHECK
 
         ld      ra, 0(sp)
         addi    sp, sp, 16
         li      a0, 0
         ret
 
-        SHOW_SUPPORT
+        KEEP_AREA 76800
 
         .data
         .balign 64

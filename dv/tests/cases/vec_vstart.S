@@ -23,7 +23,7 @@
         \text
         csrr    a6, vstart
         bnez    a6, vstart_left
-        SHOW    v24, \regs
+        KEEP    v24, \regs
         .endm
 
 /* the same for a mask result in v1, stored with vsm.v so that no mask
@@ -40,10 +40,7 @@
         csrr    a6, vstart
         bnez    a6, vstart_left
         vsetvli t0, x0, e8, m8, tu, mu
-        la      a0, vec_dump
-        vsm.v   v1, (a0)
-        li      a1, 64
-        call    show_bytes
+        KEEP_MASK v1
         vsetvli zero, s4, e\sew, m\lmul, tu, mu
         .endm
 
@@ -128,6 +125,7 @@ main:
         sd      ra, 0(sp)
         la      t0, handler
         csrw    mtvec, t0
+        KEEP_INIT
 
         /* ------------------------------------------------------------ operands */
         la      a2, operands
@@ -181,6 +179,7 @@ main:
         la      a0, stored
         li      a1, 7 * 512
         call    show_bytes
+        KEEP_CHECK
 
         ld      ra, 0(sp)
         addi    sp, sp, 16
@@ -199,7 +198,7 @@ handler:
         csrr    s10, mcause
         li      t6, 2
         bne     s10, t6, 1f
-        csrr    s11, vstart
+        csrr    s9, vstart
         csrw    vstart, zero
         csrr    t6, mepc
         addi    t6, t6, 4
@@ -208,6 +207,7 @@ handler:
 1:      NK_FAIL 4
 
         SHOW_SUPPORT
+        KEEP_AREA 49152
 
         .data
         .balign 64
