@@ -30,7 +30,7 @@ include $(wildcard dv/tests/*.mk)
 TEST_SUITES += test-top
 endif
 
-.PHONY: all lint elab test model mutants mutants-draw clean
+.PHONY: all lint elab test model mutants mutants-vec mutants-draw clean
 all: lint test elab
 
 # ---------------------------------------------------------------- lint
@@ -81,6 +81,11 @@ $(BUILD)/model/%.ok: model/%.m
 # ---------------------------------------------------------------- mutants
 mutants:
 	dv/mutants/run.py
+
+# The nk_vseq and nk_vlsu rows need a cluster build each, which is too long
+# for CI (Nootka-MC Verification, Section 2.2).
+mutants-vec:
+	dv/mutants/run.py --unit vec
 
 mutants-draw:
 	dv/mutants/draw.py

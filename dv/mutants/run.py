@@ -2,7 +2,7 @@
 # ============================================================================
 # run.py : plant each drawn fault in a copy and run its test
 # ============================================================================
-# Usage: run.py [--all] [ID...]
+# Usage: run.py [--all] [--unit NAME] [ID...]
 # Rows of the units listed in ci_units.txt run by default. A row is killed
 # when its test fails; a build failure is reported as such and is no kill.
 import concurrent.futures
@@ -10,11 +10,17 @@ import os
 import shutil
 import subprocess
 import sys
+import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
 WORK = os.path.join(ROOT, "build", "mutants")
 TIMEOUT = 900
+
+# A test-top row gets a cluster build of its own and runs the cluster checks
+# of a short program list (top_programs.txt), which take longer than a unit
+# test. The cycle watchdog of each run still ends a hang.
+TOP_TIMEOUT = 3600
 
 
 def load_rows():
@@ -26,6 +32,16 @@ def load_rows():
             fields = line.rstrip("\n").split("\t")
             rows.append(dict(zip(["id", "unit", "kind", "file", "line", "old", "new", "test", "status"], fields)))
     return rows
+
+
+def load_top_programs():
+    programs = {}
+    with open(os.path.join(HERE, "top_programs.txt")) as handle:
+        for line in handle:
+            fields = line.split()
+            if fields and not fields[0].startswith("#"):
+                programs[fields[0]] = fields[1:]
+    return programs
 
 
 def plant(copy, row):
@@ -44,48 +60,85 @@ def plant(copy, row):
     return None
 
 
-def run(row):
+# ---------------------------------------------------------------- one row
+def commands(row, top_programs):
+    """Build and test command lines of a row, and the test's time limit."""
+    jobs = [f"JOBS={os.environ['JOBS']}"] if "JOBS" in os.environ else []
+    test, _, named = row["test"].partition(":")
+    if test != "test-top":
+        unit = test.replace("test-", "")
+        return [f"build-{unit}"], [test], TIMEOUT
+    programs = named.split("+") if named else top_programs.get(row["unit"], [])
+    if not programs:
+        return None, None, None
+    sim_jobs = [f"SIM_JOBS={os.environ['SIM_JOBS']}"] if "SIM_JOBS" in os.environ else []
+    run = ["test-top", f"TOP_PROGS={' '.join(programs)}", "TOP_KINDS=cluster"] + sim_jobs
+    return ["build-cluster"] + jobs, run, TOP_TIMEOUT
+
+
+def run(row, top_programs):
+    started = time.monotonic()
     copy = os.path.join(WORK, row["id"])
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
     problem = plant(copy, row)
     if problem:
-        return row, problem
-    unit = row["test"].replace("test-", "")
+        return row, problem, time.monotonic() - started
+    build_args, test_args, limit = commands(row, top_programs)
+    if build_args is None:
+        return row, "no program list", time.monotonic() - started
     env = dict(os.environ, MAKEFLAGS="", NK_FIRST_FAIL="1")
-    build = subprocess.run(["make", "-C", copy, f"build-{unit}"], capture_output=True, env=env)
+    build = subprocess.run(["make", "-C", copy] + build_args, capture_output=True, env=env)
     if build.returncode != 0:
-        return row, "no build"
+        return row, "no build", time.monotonic() - started
     try:
-        test = subprocess.run(["make", "-C", copy, row["test"]], capture_output=True,
-                              env=env, timeout=TIMEOUT)
+        test = subprocess.run(["make", "-C", copy] + test_args, capture_output=True, env=env, timeout=limit)
     except subprocess.TimeoutExpired:
-        return row, "wall-clock time-out"
+        return row, "wall-clock time-out", time.monotonic() - started
     shutil.rmtree(copy, ignore_errors=True)
-    return row, "killed" if test.returncode != 0 else "survived"
+    return row, "killed" if test.returncode != 0 else "survived", time.monotonic() - started
 
 
+# ---------------------------------------------------------------- all rows
 def main():
     rows = load_rows()
+    top_programs = load_top_programs()
     with open(os.path.join(HERE, "ci_units.txt")) as handle:
         units = {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
-    ids = [a for a in sys.argv[1:] if not a.startswith("--")]
+    args = sys.argv[1:]
+    chosen_unit = None
+    if "--unit" in args:
+        position = args.index("--unit")
+        chosen_unit = args[position + 1] if position + 1 < len(args) else ""
+        del args[position:position + 2]
+    ids = [a for a in args if not a.startswith("--")]
     if ids:
         rows = [r for r in rows if r["id"] in ids]
-    elif "--all" not in sys.argv:
+    elif chosen_unit is not None:
+        rows = [r for r in rows if r["unit"] == chosen_unit]
+    elif "--all" not in args:
         rows = [r for r in rows if r["unit"] in units]
     if not rows:
         print("mutants: no rows selected")
         print("0 passed, 1 failed")
         return 1
+
+    # Cluster builds take several GB each, so test-top rows run one at a
+    # time beside the pool of unit rows.
+    top_rows = [r for r in rows if r["test"].startswith("test-top")]
+    unit_rows = [r for r in rows if not r["test"].startswith("test-top")]
     jobs = max(1, (os.cpu_count() or 2) // 2)
     passed = failed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for row, result in pool.map(run, rows):
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=1) as top_pool:
+        futures = [pool.submit(run, row, top_programs) for row in unit_rows]
+        futures += [top_pool.submit(run, row, top_programs) for row in top_rows]
+        for future in futures:
+            row, result, seconds = future.result()
             waived = row["status"].startswith("waived")
             ok = result == "killed" or (result == "survived" and waived)
-            print(f"{row['id']} {row['unit']:6} {row['file']}:{row['line']} {result}"
-                  + (" (waived)" if waived and result == "survived" else ""))
+            print(f"{row['id']} {row['unit']:6} {row['file']}:{row['line']} {result} ({seconds:.0f} s)"
+                  + (" (waived)" if waived and result == "survived" else ""), flush=True)
             passed += ok
             failed += not ok
     print(f"mutants: {passed} passed, {failed} failed")

@@ -5,7 +5,8 @@
 # Usage: run_programs.sh BUILD_DIR NK_ISS CLUSTER_SIM PROGRAM...
 # CLUSTER_SIM is empty when the cluster is not built. The program lists of
 # the extra cluster runs come from the environment (NK_RESET_PROGRAMS,
-# NK_AXI_RESET_PROGRAMS, NK_AXI_STRESS_PROGRAMS).
+# NK_AXI_RESET_PROGRAMS, NK_AXI_STRESS_PROGRAMS). NK_KINDS, when set, keeps
+# only the checks of those kinds (cluster for a planted fault's run).
 set -u
 build=$1
 iss=$2
@@ -15,6 +16,7 @@ cases=dv/tests/cases
 logs=$build/log
 jobs=${NK_JOBS:-$(nproc)}
 max_cycles=${NK_MAX_CYCLES:-150000}
+kinds=${NK_KINDS:-axistress axireset reset cluster iss order cosim qemu}
 mkdir -p "$logs"
 rm -f "$logs"/*.result
 
@@ -132,6 +134,7 @@ done
 # do not start last. Among equal watchdogs the AXI and reset runs lead.
 : > "$logs/checks.list"
 for kind in axistress axireset reset cluster; do
+  listed "$kinds" "$kind" || continue
   printf '%s\n' "${checks[@]}" | grep "^$kind " | while read -r kind prog; do
     weight=$(cycle_limit "$prog")
     [ "$kind" = axistress ] && weight=$((3 * weight))
@@ -139,6 +142,7 @@ for kind in axistress axireset reset cluster; do
   done
 done | sort -s -k1,1nr | cut -d' ' -f2- >> "$logs/checks.list"
 for kind in iss order cosim qemu; do
+  listed "$kinds" "$kind" || continue
   printf '%s\n' "${checks[@]}" | grep "^$kind " >> "$logs/checks.list"
 done
 xargs -P "$jobs" -L 1 bash -c 'run_check "$0" "$1"' < "$logs/checks.list"
@@ -171,6 +175,13 @@ while read -r kind prog; do
 done < "$logs/checks.list"
 if [ -z "$sim" ]; then
   echo "cluster runs: not run, the cluster is not built"
+fi
+if [ -n "${NK_KINDS:-}" ]; then
+  echo "checks run: $kinds only"
+fi
+if [ $((passed + failed + known)) -eq 0 ]; then
+  echo "FAIL no check was run"
+  failed=1
 fi
 echo "known issues failing: $known"
 echo "test-top: $passed passed, $failed failed"

@@ -88,6 +88,7 @@ TOP_RESET      := random_mem_harbor amo_share vec_chain_remote
 TOP_AXI_RESET  := random_mem_harbor dram_share
 TOP_AXI_STRESS := bus_error dram_block dram_share
 SIM_JOBS       ?= $(JOBS)
+TOP_KINDS      ?=
 TOP_MAX_CYCLES ?= 150000
 
 .PHONY: test-top test-cluster top-programs build-cluster
@@ -98,7 +99,7 @@ build-cluster: $(TOP_SIM)
 # test-top runs the programs on the model, against QEMU and, when the
 # cluster RTL is present, on the cluster.
 test-top: top-programs $(TOP_SIM)
-	NK_JOBS=$(SIM_JOBS) NK_MAX_CYCLES=$(TOP_MAX_CYCLES) NK_RESET_PROGRAMS="$(TOP_RESET)" \
+	NK_JOBS=$(SIM_JOBS) NK_MAX_CYCLES=$(TOP_MAX_CYCLES) NK_KINDS="$(TOP_KINDS)" NK_RESET_PROGRAMS="$(TOP_RESET)" \
 	  NK_AXI_RESET_PROGRAMS="$(TOP_AXI_RESET)" NK_AXI_STRESS_PROGRAMS="$(TOP_AXI_STRESS)" \
 	  dv/tb/run_programs.sh $(TOP_BUILD) $(MODEL_BUILD)/nk_iss "$(TOP_SIM)" $(TOP_PROGS)
 
