@@ -7,6 +7,7 @@
 # when its test fails; a build failure is reported as such and is no kill.
 import concurrent.futures
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -95,8 +96,38 @@ def run(row, top_programs):
         test = subprocess.run(["make", "-C", copy] + test_args, capture_output=True, env=env, timeout=limit)
     except subprocess.TimeoutExpired:
         return row, "wall-clock time-out", time.monotonic() - started
+    output = test.stdout.decode(errors="replace") + test.stderr.decode(errors="replace")
+    with open(os.path.join(WORK, row["id"] + ".log"), "w") as handle:
+        handle.write(output)
+    result = "survived"
+    if test.returncode != 0:
+        result = "killed by " + ("; ".join(kill_reasons(copy, output)) or "a failing test with no FAIL line")
     shutil.rmtree(copy, ignore_errors=True)
-    return row, "killed" if test.returncode != 0 else "survived", time.monotonic() - started
+    return row, result, time.monotonic() - started
+
+
+# A cluster check that fails names its log; its verdict lines say whether a
+# mismatch, the cycle watchdog, an assertion or the final memory caught it.
+VERDICTS = ("Assertion failed", "%Error", "model mismatches at cycle", "watchdog", "failure code",
+            "differences, ", "never reported", "protocol errors")
+
+
+def kill_reasons(copy, output):
+    reasons = []
+    for line in output.splitlines():
+        if not line.startswith("FAIL "):
+            continue
+        found = re.search(r"\(see (\S+)\)", line)
+        detail = ""
+        if found:
+            log = os.path.join(copy, found.group(1))
+            if os.path.exists(log):
+                with open(log, errors="replace") as handle:
+                    hits = [text.strip() for text in handle if any(v in text for v in VERDICTS)]
+                shutil.copy(log, os.path.join(WORK, os.path.basename(copy) + "." + os.path.basename(log)))
+                detail = " (" + " | ".join(hits[:3])[:300] + ")" if hits else ""
+        reasons.append(" ".join(line.split()[1:3]) + detail)
+    return reasons
 
 
 # ---------------------------------------------------------------- all rows
