@@ -561,7 +561,9 @@ def generate_vmem(name, seed, kind, length):
                   "        .data", "        .balign 64", "vdump:", "        .zero   512"]
     else:
         # The copy goes through v8, whose old contents only the tail and
-        # inactive elements of a later load can show.
+        # inactive elements of a later load can show. The result area starts
+        # filled with 0xa5, so a lost store is seen even where the kept value
+        # is zero.
         lines += ["keep_span:",
                   "        vsetvli t2, a1, e8, m8, tu, mu",
                   "        vle8.v  v8, (a0)",
@@ -571,8 +573,7 @@ def generate_vmem(name, seed, kind, length):
                   "        sub     a1, a1, t2",
                   "        bnez    a1, keep_span",
                   "        ret", "",
-                  "        .bss", "        .balign 64", "results:", f"        .zero   {kept}", "",
-                  "        .data"]
+                  "        .data", "        .balign 64", "results:", f"        .fill   {kept}, 1, 0xa5", ""]
     for label, directive, offsets in labels:
         lines += ["        .balign 64", f"{label}:"]
         for first in range(0, len(offsets), 8):
