@@ -110,6 +110,7 @@ def run(row, top_programs):
 # mismatch, the cycle watchdog, an assertion or the final memory caught it.
 VERDICTS = ("Assertion failed", "%Error", "model mismatches at cycle", "watchdog", "failure code",
             "differences, ", "never reported", "protocol errors")
+GENERIC = ("nk_tb_top: FAIL", "Verilog $stop")
 
 
 def kill_reasons(copy, output):
@@ -123,7 +124,8 @@ def kill_reasons(copy, output):
             log = os.path.join(copy, found.group(1))
             if os.path.exists(log):
                 with open(log, errors="replace") as handle:
-                    hits = [text.strip() for text in handle if any(v in text for v in VERDICTS)]
+                    hits = [text.strip() for text in handle
+                            if any(v in text for v in VERDICTS) and not any(n in text for n in GENERIC)]
                 shutil.copy(log, os.path.join(WORK, os.path.basename(copy) + "." + os.path.basename(log)))
                 detail = " (" + " | ".join(hits[:3])[:300] + ")" if hits else ""
         reasons.append(" ".join(line.split()[1:3]) + detail)
