@@ -169,7 +169,7 @@ def main():
         for future in futures:
             row, result, seconds = future.result()
             waived = row["status"].startswith("waived")
-            ok = result == "killed" or (result == "survived" and waived)
+            ok = result.startswith("killed") or (result == "survived" and waived)
             print(f"{row['id']} {row['unit']:6} {row['file']}:{row['line']} {result} ({seconds:.0f} s)"
                   + (" (waived)" if waived and result == "survived" else ""), flush=True)
             passed += ok
