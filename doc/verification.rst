@@ -240,12 +240,12 @@ run of a program with its make test-top seed, the two builds of each
 comparison run one after the other. The comparisons are listed in the
 following table.
 
-=====================  ===========================  ===========================
-Program                Lane array as block          nk_tile as block
-=====================  ===========================  ===========================
-random_alu_kelp        268 cycles/s                 503 cycles/s
-dram_share             275 cycles/s                 538 cycles/s
-=====================  ===========================  ===========================
+=====================  ============================  ========  ==========================================================
+Program                Lane array as  block          nk_tile as block
+=====  ============================  ========  ==========================================================
+random_alu_kelp        268 cycles/s                  503 cycles/s
+dram_share             275 cycles/s                  538 cycles/s
+=====  ============================  ========  ==========================================================
 
 With nk_tile as block, random_alu_kelp ran at 478 cycles per CPU second
 with the C++ at -O1 and at 480 at -O2, so -O1 is kept. After the program end
@@ -309,7 +309,24 @@ random_vcmp_limpet      over 150,000      22,253        81.2        35,000
 random_vext_manatee     not measured      21,723        81.8        35,000
 random_vext_narwhal     not measured      24,050        91.8        40,000
 random_vext_wrasse      not measured      44,029        163.1       70,000
+vec_slide               429,888           30,958        103.8       150,000
+vec_vstart              over 150,000      77,508        238.3       150,000
+random_vmem_halibut     over 150,000      97,443        not read    150,000
+random_vmem_lamprey     over 150,000      131,320       not read    150,000
 ======================  ================  ============  ==========  ==========
+
+The last four rows were measured later, in a make test-top run of 13
+programs (Subsection 2.3). vec_slide and vec_vstart have no line in
+cycle_limits.txt yet and run under the default watchdog. They pass with no
+mismatch. The two vmem streams now end, but fail the final memory
+comparison with 8 and 18 DRAM differences in their result areas, so their
+CPU time was not printed. In both the first difference lies in the span
+kept after a masked unit-stride store to DRAM that starts inside a 64-byte
+block and crosses into the next (``vse32.v v16, (t3), v0.t`` at e32, vl 3,
+56 bytes into a block, and ``vse8.v v16, (t3), v0.t`` at e8, vl 67, 37
+bytes into a block). An active element keeps the old bytes or other bytes
+in the design. The model's values are those that QEMU loads back from the
+same bytes later in each stream, so the design is at fault.
 
 The time of the cluster part is estimated from these runs. They went at
 275 cycles per CPU second on the loaded machine (62 passing runs on the
@@ -329,6 +346,92 @@ That is about 9,600 CPU seconds, or 20 minutes at SIM_JOBS=8 and
 speeds given at the start of this section, 478 to 538 cycles per CPU
 second on a less loaded machine, would bring these figures down by about
 45%. Runs counted at their watchdog make up about 29% of the total.
+
+2.2 Planted faults of the vector units
+--------------------------------------
+
+nk_vseq and nk_vlsu have no testbench of their own, so their rows of
+dv/mutants/mutants.tsv (unit vec) name make test-top. For each such row,
+dv/mutants/run.py copies the tree, plants the fault in the copy, builds the
+cluster testbench from it and runs the cluster checks of the programs that
+dv/mutants/top_programs.txt lists for the unit, each with its make test-top
+seed. A row may name its own programs instead (test-top:NAME+NAME). The row
+is killed when one of those checks fails, through a model mismatch, a final
+memory difference, a failure code of the program, an assertion or the cycle
+watchdog. A build failure or the wall-clock limit of 3,600 seconds is
+reported as such and is no kill. The output of each row is kept in
+build/mutants. make mutants-vec runs the rows one at a time and is not part
+of make mutants, because every row needs a cluster build. The programs of
+the list must pass on the unmodified cluster.
+
+make mutants-vec ran the eight rows with the six programs vec_arith,
+vec_chain_remote, vec_chain_widen, vec_masked_fault, vec_fault_vstart and
+vec_strided_indexed. M26 and M41, which survived, were then run alone with
+programs written for them added to the list (vec_pmp_tor, then also
+vec_store_edges). Each row took 5 to 9 minutes of wall time with its
+build, and M11 20 minutes, because every program ran to its watchdog. The
+results are listed in the following table.
+
+=====  ============================  ========  ==========================================================
+Row    Line                          Result    Checks that failed
+=====  ============================  ========  ==========================================================
+M07    rtl/vec/nk_vseq_head.v:484    Killed    All six programs: 8 to 82 model mismatches with DRAM
+                                               differences, and failure code 1 of vec_masked_fault
+M11    rtl/vec/nk_vseq.v:293         Killed    All six programs: cycle watchdog
+M18    rtl/vec/nk_vseq_legal.v:78    Killed    Five programs: an unexpected illegal-instruction trap
+                                               (code 258) or failure code 1, and 200 mismatches in
+                                               vec_fault_vstart. vec_strided_indexed passed
+M19    rtl/vec/nk_vseq_legal.v:151   Killed    vec_arith only: an unexpected illegal-instruction trap
+M24    rtl/vec/nk_vseq_head.v:341    Killed    vec_chain_widen (32 model mismatches) and vec_arith
+                                               (cycle watchdog)
+M26    rtl/vec/nk_vlsu_check.v:152   Survived  None, with vec_pmp_tor added
+M29    rtl/vec/nk_vlsu_remote.v:275  Survived  None
+M41    rtl/vec/nk_vlsu_remote.v:372  Killed    vec_store_edges only (68 model mismatches, 68 DRAM
+                                               differences). The six programs and vec_pmp_tor passed
+=====  ============================  ========  ==========================================================
+
+vec_pmp_tor runs unit-stride, masked, strided and indexed accesses in U
+mode against a TOR region whose lower bound is the address of an OFF entry,
+and against entry 0 as a TOR region from address 0, with faults at both
+bounds. The six programs set NAPOT entries only. vec_store_edges fills a
+DRAM target first and then stores into it with unit-stride, masked, vstart
+and mask stores that begin or end inside a 64-byte block, so a byte written
+outside the store's elements differs in the final memory comparison. Both
+programs were written from the specification and pass on the unmodified
+cluster, on the model and against QEMU.
+
+M26 and M29 have neither a killing test nor an equivalence proof. Two rows
+of the table are already waived (M20, M22), so both are open: each needs a
+program that reaches the changed behaviour at the ports or a proof with eqy
+or mcy, which the RTL's owner can give. M29 changes a reset value, and
+whether any port can show it has not been determined.
+
+2.3 Runs of single programs
+---------------------------
+
+make test-top was run for the following 13 programs with SIM_JOBS=3:
+dr_commit_fetch, vec_slide, vec_vstart, random_vmem_halibut,
+random_vmem_lamprey, vec_unit_stride, amo_local, vec_arith,
+vec_chain_remote, vec_chain_widen, vec_masked_fault, vec_fault_vstart and
+vec_strided_indexed, with every check kind (model, ordered model, cosim,
+QEMU where not excluded, cluster, and the reset run of vec_chain_remote).
+The run took 9.5 minutes of wall time and reported 60 checks passed, none
+failed and two known failures. The results that differ from the table of
+Subsection 2.1 are these:
+
+* dr_commit_fetch passes (9,813 cycles). The model now takes a committed
+  table after the retirements of the icache_inv cycle (Nootka-MC
+  Top-Level Verification, Section 4).
+* vec_slide and vec_vstart pass, with their results kept in DRAM slots.
+* random_vmem_halibut and random_vmem_lamprey end within the watchdog and
+  fail the final memory comparison (Subsection 2.1). They are listed in
+  dv/tests/cases/known_issues.txt, so make test-top counts them as known
+  failures.
+
+The other 79 programs were not run again. vec_pmp_tor and
+vec_store_edges were run alone on the cluster with their make test-top
+seeds and passed (8,993 and 9,997 cycles), and on the model and
+against QEMU.
 
 3 Formal proofs
 ===============
