@@ -240,12 +240,12 @@ run of a program with its make test-top seed, the two builds of each
 comparison run one after the other. The comparisons are listed in the
 following table.
 
-=====================  ============================  ========  ==========================================================
-Program                Lane array as  block          nk_tile as block
-=====  ============================  ========  ==========================================================
-random_alu_kelp        268 cycles/s                  503 cycles/s
-dram_share             275 cycles/s                  538 cycles/s
-=====  ============================  ========  ==========================================================
+=====================  ===========================  ===========================
+Program                Lane array as block          nk_tile as block
+=====================  ===========================  ===========================
+random_alu_kelp        268 cycles/s                 503 cycles/s
+dram_share             275 cycles/s                 538 cycles/s
+=====================  ===========================  ===========================
 
 With nk_tile as block, random_alu_kelp ran at 478 cycles per CPU second
 with the C++ at -O1 and at 480 at -O2, so -O1 is kept. After the program end
