@@ -107,7 +107,9 @@ The findings of the first reading are listed in the following table.
        return data up to some point and fault from there on, every later
        store to the region faults, and a partition that is not involved
        keeps its worst remote and DRAM read latency during the commit within
-       twice its worst before it.
+       twice its worst before it (1.03 times, make svc). part_commit_posted
+       commits inside a stream of regulated posted stores: the stores before
+       the commit are written and the rest fault.
    * - DR-08
      - High
      - A test clock step on the only clock stepped the whole cluster and the
@@ -154,16 +156,17 @@ The findings of the first reading are listed in the following table.
        shares (interface Sections 8.6 and 9.4).
      - make svc, bank scenario (svc_share_bank): the home partition through
        its tile-port regulator and three remote partitions share tile 5's
-       banks within 1.2% of the programmed ratio from the fourth window on;
-       the third window misses the 5% target (7.6% for the smallest share),
-       a known issue (Nootka-MC Verification, Section 5).
+       banks within 0.9% of the programmed ratio in every window from the
+       third to the tenth, against the 5% target (Nootka-MC Verification,
+       Section 5).
    * - DR-13
      - High
      - Regulators charged payload bytes while the link costs flits, so a
        partition of byte stores used 64 times its charge.
      - Tokens are flits at the NI and bank words at the tile port.
-     - Not yet written: fairness test with byte stores against 64-byte
-       accesses.
+     - make svc, byte store scenario (svc_share_bytes): a partition of byte
+       stores and one of 64-byte block reads at one home get 0.500 and 0.500
+       of the flits, counted in flits (target 5%).
    * - DR-14
      - High
      - A misaligned vle16 took n + 1 cycles for n groups and back-to-back
@@ -181,9 +184,11 @@ The findings of the first reading are listed in the following table.
        exceeded). At the top level, part_axi_ids (make test-top) runs
        sixteen harts under quotas 4, 12, 20 and 28 against a DRAM slave that
        answers after 400 to 900 cycles in random order, fails unless all 64
-       IDs were in use at once, and checks every byte read back. It runs on
-       the model and on the cluster and passes. The victim latency to DRAM
-       is measured by make svc (svc_latency_dram).
+       IDs were in use at once, and checks every byte read back. It passes
+       on the model and fails on the cluster, where at most 56 bursts are
+       outstanding at once (a known issue). part_axi_ids_even, with quotas of
+       16, reaches all 64 on the cluster and passes. The victim latency to
+       DRAM is measured by make svc (svc_latency_dram).
    * - DR-16
      - Medium
      - VC allocation then switch allocation in series takes about 3.1 ns.
@@ -242,10 +247,10 @@ following table. Each held for the plan as written.
        listed as known issues.
      - The program vec_narrow_overlap (this case, a masked vnsrl at SEW 32
        and a vnclip onto its own source) runs on the model and on the
-       cluster (make test-top). It failed on the cluster before the deferred
-       reshuffle was added and has not been run there since, so it stays a
-       known issue until it passes. The widening and mask-result overlaps
-       have no test yet.
+       cluster (make test-top) and passes. The widening, extension and
+       mask-result overlaps are exercised by vec_overlap_layout and the v0
+       double read by vec_mask_data, which fail on the cluster and are known
+       issues.
    * - DR-19
      - High
      - A vector store whose check passed under the old table waits in the queue
@@ -289,8 +294,9 @@ following table. Each held for the plan as written.
        and faults again at its entry. On the cluster the loops with the load
        and with the refills match the model. The ALU loop retires the
        instruction that was at WB during the icache_inv pulse, which Section
-       11.4 allows and the model does not, so the check fails and is a known
-       issue.
+       11.4 allows, and the model takes the new table only after that
+       cycle's retirements, so all three loops match and the program passes
+       on the cluster.
    * - DR-21
      - High
      - The safety partition's harts take the lane health interrupt but cannot

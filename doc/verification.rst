@@ -256,14 +256,14 @@ now takes 1,625 cycles instead of 4,370.
 2.1 Programs on the cluster
 ---------------------------
 
-make test-top runs 90 programs on the cluster (66 written programs and 24
+make test-top runs 97 programs on the cluster (73 written programs and 24
 random streams), each once with its seed, and eight of them a second time
-for the reset, axireset and axistress checks. On the present RTL 80 programs
-and all eight extra runs pass. The run took 1,717 seconds of wall time with
-SIM_JOBS=7, on the eight-core machine with a lint running beside it. The
-failing programs are listed in dv/tests/cases/known_issues.txt, where make
-test-top reports them as known. Their causes are listed in the following
-table.
+for the reset, axireset and axistress checks. On the present RTL 90 programs
+and all eight extra runs pass. The run took 1,702 seconds of wall time with
+SIM_JOBS=8, inside a full CI run (.ci/run) on the eight-core machine with
+other builds beside it. The failing programs are listed in
+dv/tests/cases/known_issues.txt, where make test-top reports them as known.
+Their causes are listed in the following table.
 
 ==============================================  ========  ============================================
 Cause                                           Programs  Programs affected
@@ -274,13 +274,11 @@ Register needed in two layouts in one micro-    2         vec_overlap_layout, ve
 operation (widening or extension onto the top
 of its source, mask result onto its source, v0
 as mask and data)
-Program longer than the 150,000-cycle           4         random_vmem_halibut, random_vmem_lamprey,
-watchdog, reading every result back from DRAM             vec_slide, vec_vstart
-Model faults the instruction at WB during a     1         dr_commit_fetch
-commit's cache invalidate
-AXI ID exhaustion not reached (56 of 64)        1         part_axi_ids
-One store never reported by a bank before the   1         part_block
-run ends (passed on the earlier RTL)
+Masked unit-stride store to DRAM that starts    2         random_vmem_halibut, random_vmem_lamprey
+inside a 64-byte block and crosses into the
+next leaves wrong bytes
+AXI ID exhaustion not reached (56 and 37 of     2         part_axi_ids, part_axi_ids_spread
+64)
 ==============================================  ========  ============================================
 
 Vector programs that read every result back with scalar loads from DRAM

@@ -45,7 +45,7 @@ Every unit below is built in its final microarchitecture and passes `make
 lint` and `make elab`, and every unit is wired into `nk_tile` and
 `nk_cluster`. The test that exercises each one is named beside it. `make
 test` runs every test program on the cluster RTL against the model (`make
-test-top`): 80 of the 90 programs pass there, and the other 10 are listed
+test-top`): 90 of the 97 programs pass there, and the other 7 are listed
 with their causes in the known issues.
 
 | Unit | What is built | Test |
@@ -60,7 +60,7 @@ with their causes in the known issues.
 | nk_vseq, nk_vlsu | Decode and legality, vtype/vl, queue, chaining in elements, EEW record and reshuffle, unit-stride/mask/whole-register accesses with read-ahead of remote loads, strided and indexed accesses through an element engine with local elements on the local port, element check over active elements in element order, tile-port blocks reported precisely, vstart restart | `make test-top` (vector programs on the cluster) |
 | nk_lhm | Pattern repository, per-lane schedule with adaptive interval and depth, clock step and temperature handshakes, visit sequencer with nominal retest, lane maps and fence requests, 256-entry history drained to a ring over its own mesh endpoint; placed on the east port of row 1 with the clock step and temperature ports at the top level | `make test-lhm` (unit testbench with an independent model) |
 
-The C reference model (`dv/model`), 66 written test programs and 24 random
+The C reference model (`dv/model`), 73 written test programs and 24 random
 streams on fixed seeds (`dv/tests/cases`) and the cluster testbench (`dv/tb`,
 with nk_tile as a Verilator hierarchical block) are in place. `make test-top`
 runs every program on the model, with bank reordering and co-simulation
@@ -123,9 +123,11 @@ The figures below were measured by the make targets named.
 | NI bucket at 0.5 flit per cycle | 0.49 to 0.50 flits per cycle charged | `make test-ni` |
 | NI response shares, weights 2:4 | 0.667 to the heavier partition | `make test-ni` |
 | Core: CPI of ALU code, local load to the third instruction, branch costs | As in interface Section 10.7 (1, no stall, taken 1 and mispredicted 3 bubbles) | `make test-core` |
-| Partition shares of one tile's banks, programmed 0.4/0.3/0.2/0.1, 4,096-cycle windows 3 to 10, bank words | Window 3: p3 0.092 (7.6% from the programmed share); windows 4 to 10: 0.397 to 0.400, 0.298 to 0.301, 0.200 to 0.202, 0.099 to 0.100 (worst 1.2%); target 5% | `make svc` |
-| Partition shares of the AXI port, same programming | 0.369 to 0.374, 0.301 to 0.308, 0.214 to 0.218, 0.109 to 0.110 (worst 10.3%, target 5%) | `make svc` |
-| Victim's worst remote 64-byte read, loaded against unloaded | Tile memory 99 against 91 cycles (1.09x), DRAM 138 against 138 (1.00x); target at most 2x | `make svc` |
+| Partition shares of one tile's banks, programmed 0.4/0.3/0.2/0.1, 4,096-cycle windows 3 to 10, bank words | 0.398 to 0.400, 0.300 to 0.302, 0.200 to 0.202, 0.099 to 0.100 (worst 0.9%); target 5% | `make svc` (bank scenario) |
+| Partition shares of the AXI port, same programming | 0.390 to 0.394, 0.301 to 0.303, 0.201 to 0.205, 0.101 to 0.103 (worst 2.6%); target 5% | `make svc` (AXI scenario) |
+| Byte stores against block reads at one home, flits | 0.500 and 0.500 (0.0%); target 5% | `make svc` |
+| Victim's worst remote 64-byte read, loaded against unloaded | Tile memory 97 against 94 cycles (1.03x), DRAM 141 against 141 (1.00x); target at most 2x | `make svc` |
+| Reads of a partition not involved in a commit under traffic, worst latency against unloaded | 1.03x | `make svc` (commit scenario) |
 | Mesh protocol model | 2,155,674 states, no error | `make model` |
 | Bank pipeline model | 4,184,870 states, no error | `make model` |
 | SymbiYosys proofs and covers (Nootka-MC Verification, Section 3) | 13 proved, none failed or undecided, in 23 minutes of CPU time on the shared machine (nk_rtr_alloc and first_source from an earlier run on the same RTL) | `make formal-rtr`, `make formal-smem`, `make formal-part` |
@@ -179,25 +181,26 @@ maps to 534 cells and the cluster glue (nk_cluster and nk_rst_sync) to 25.
 
 The following are not built, not measured, or built and failing.
 
-- 10 of the 90 programs fail their cluster check, each listed with its cause
+- 7 of the 97 programs fail their cluster check, each listed with its cause
   in dv/tests/cases/known_issues.txt (`make test-top` reports them as known):
   an illegal-instruction exception on a legal `vzext.vf4` (vec_fault_resume),
   the overlaps and the v0 double read of DR-18 (vec_overlap_layout,
-  vec_mask_data), four programs that read every result back from DRAM and do
-  not end within their 150,000-cycle watchdog (vec_slide, vec_vstart,
-  random_vmem_halibut, random_vmem_lamprey), the model's view of the
-  instruction at WB during a commit's cache invalidate (dr_commit_fetch), AXI
-  ID exhaustion that is not reached (part_axi_ids, 56 of 64 bursts
-  outstanding), and one store of part_block that is never reported by a bank
-  before the run ends. part_block passed before the registered tile port and
-  the nk_vlsu element engine were merged, so it is a regression.
+  vec_mask_data), two random vector memory streams whose masked unit-stride
+  stores to DRAM that start inside a 64-byte block and cross into the next
+  leave wrong bytes (random_vmem_halibut, random_vmem_lamprey, 8 and 18 DRAM
+  differences), and AXI ID exhaustion that is not reached (part_axi_ids, 56
+  of 64 bursts outstanding with quotas 4, 12, 20 and 28 and one partition a
+  row; part_axi_ids_spread, 37 of 64 with two partitions sharing a row and a
+  VC level, where interface Section 12.3 lets one at its quota stop the
+  other, so that program may expect more than the specification promises).
+  With equal quotas of 16 the pool fills (part_axi_ids_even).
 - The six monitor scenarios of `make lhm-top` pass on the cluster. The
   wear-out model forces a lane's test answer, not its result, so the lane's
   own compare is exercised only by `make test-lane`, although nk_lane now
   names the capture register a model can force (interface Section 17.4).
-  `make lhm-equiv` (part of `make test`) passes 80 programs with the monitor
-  at its most aggressive setting, in 2,058 seconds with six runs at once. The
-  10 programs whose cluster check is a known failure are not run with the
+  `make lhm-equiv` (part of `make test`) passes 90 programs with the monitor
+  at its most aggressive setting, in 1,858 seconds with eight runs at once.
+  The 7 programs whose cluster check is a known failure are not run with the
   monitor and are reported as known. The scenarios load repository images
   made by their own generator (dv/tests/lhm_patterns.py), not the committed
   image of sw/include/nk_lhm_patterns.h.
@@ -233,12 +236,10 @@ The following are not built, not measured, or built and failing.
   undisturbed elements in its last group; a mask result written onto its own
   source group; vwredsum whose vs1 equals vs2 or whose vd lies in its vs2
   group; and a masked instruction that also reads v0 as data while v0 is
-  recorded at an element width. No program exercises them yet. A narrowing
+  recorded at an element width. vec_overlap_layout and vec_mask_data
+  exercise them and fail (known issues above). A narrowing
   onto its own source and the vwredsum seed inside its vs2 group are
   converted by a deferred reshuffle.
-- `make svc` has not been run on the present RTL (block read-ahead of
-  nk_vlsu, registered tile port, token keeping in the NI and tile-port
-  buckets), so the share and latency figures above are from the earlier RTL.
 - nk_vlsu reports a tile-port block of an element request precisely, but a
   block of a unit-stride group request is not reported: such a request lies
   in a range that the element check passed whole under the same windows, and
@@ -263,18 +264,6 @@ The following are not built, not measured, or built and failing.
   every older vector store to be acknowledged, as the ordering rule of
   interface Section 10.4 requires, so a program that stores vector results to
   DRAM and reads them back pays a DRAM write round trip per read-back.
-- The program dr_commit_fetch (DR-20) fails its cluster check: the design
-  retires the instruction that was at WB during the instruction cache
-  invalidate of a commit, as interface Section 11.4 allows, and the model
-  faults it. The other harts of the program match the model.
-- The partition shares miss the 5% target (`make svc`, table above): 7.6%
-  in tile memory and 10.3% at the AXI port. Counted at the banks, tile
-  memory is within 1.2% of the programmed ratio from window 4 on, and only
-  window 3 misses, with partition 3 short while the service settles. At the
-  AXI port the harts of partition 0 did not offer reads at its programmed
-  rate, because the block reads of a hart's next vector load started only
-  after the current load had gathered its blocks. They now follow at once
-  (interface Section 8.4), and `make svc` has not been run since.
 - Timing at 2.5 ns is not met in nk_smem after two attempts (`make
   synth-smem`): -615 ps from the op of a home queue head (hreq_op_i) to
   vlreq_ready_o, hreq_ready_o and dreq_ready_o, and 62,717 cells against
@@ -304,11 +293,11 @@ The following are not built, not measured, or built and failing.
   untimed, now has none, with both clocks reaching its ALU and MAC
   flip-flops.
 - `make pnr` has laid out only the clock selector wrapper.
-- `make lint test elab` takes well over ten minutes on eight cores: `make
-  test-top` took 29 minutes with seven runs at once (doc/verification.rst,
-  Section 2.1), `make lhm-equiv` 34 minutes with six and `make formal-ci` 10
-  minutes on the loaded machine, after a cluster build of about six minutes
-  with nk_tile as a hierarchical block.
+- `make lint test elab` takes well over ten minutes on eight cores. In a
+  full `.ci/run` on the shared machine `make test-top` took 28 minutes with
+  eight runs at once (doc/verification.rst, Section 2.1), `make lhm-equiv`
+  31 minutes and `make formal-ci` 4 minutes, and `make lhm-top` 10 minutes
+  with the cluster build (nk_tile as a hierarchical block).
 - nk_vseq has not been synthesized since its deferred reshuffle was added;
   its figure above (39,566 cells, budget 40,000) is from before.
 - The router's wait bounds (655 and 67 cycles) are derived by hand from the
@@ -331,6 +320,10 @@ The following are not built, not measured, or built and failing.
   local load costs one bubble more than that table gives.
 - The reference models of the nk_smem and nk_ni tests were written by the
   designers of those units, not independently of them.
-- The planted faults of nk_vseq and nk_vlsu name `make test-top`, for which
-  dv/mutants/run.py has no build target and which takes longer than its
-  900-second limit, so they are not run in CI and were not run.
+- The planted faults of nk_vseq and nk_vlsu name `make test-top` and need a
+  cluster build each, 5 to 20 minutes a row, so they run in `make
+  mutants-vec` and not in CI (Nootka-MC Verification, Section 2.2). Of the
+  eight rows, six are killed. M26 (a PMP lower bound in the nk_vlsu check)
+  and M29 (a reset value in the nk_vlsu remote port) survive every vector
+  program, vec_pmp_tor and vec_store_edges included, and have neither a
+  killing test nor an equivalence proof.
