@@ -324,6 +324,6 @@ The following are not built, not measured, or built and failing.
   cluster build each, 5 to 20 minutes a row, so they run in `make
   mutants-vec` and not in CI (Nootka-MC Verification, Section 2.2). Of the
   eight rows, six are killed. M26 (a PMP lower bound in the nk_vlsu check)
-  and M29 (a reset value in the nk_vlsu remote port) survive every vector
-  program, vec_pmp_tor and vec_store_edges included, and have neither a
-  killing test nor an equivalence proof.
+  survives the six programs of the list and vec_pmp_tor, and M29 (a reset
+  value in the nk_vlsu remote port) the six programs. Neither has a killing
+  test or an equivalence proof.
