@@ -129,7 +129,9 @@ def kill_reasons(copy, output):
                 shutil.copy(log, os.path.join(WORK, os.path.basename(copy) + "." + os.path.basename(log)))
                 detail = " (" + " | ".join(hits[:3])[:300] + ")" if hits else ""
         reasons.append(" ".join(line.split()[1:3]) + detail)
-    return reasons
+
+    # A unit test prints one FAIL line per failing check, often the same one.
+    return list(dict.fromkeys(reasons))
 
 
 # ---------------------------------------------------------------- all rows
