@@ -1523,24 +1523,34 @@ unacknowledged.
 Signal              Width  Dir   Description
 ==================  =====  ====  =============================================================
 vm_ld_pending_i     1      in    An accepted vector load has not completed
-vm_st_pending_i     1      in    An accepted vector store has not completed
+vm_st_pending_i     1      in    An accepted vector store has not completed, acknowledgments
+                                 included
 vm_ld_lo_i          40     in    Lowest byte address of every pending vector load
 vm_ld_hi_i          40     in    Highest byte address of every pending vector load
+vm_st_lo_i          40     in    Lowest byte address of every pending vector store
+vm_st_hi_i          40     in    Highest byte address of every pending vector store
 ==================  =====  ====  =============================================================
 
-A unit-stride load joins the range with its bytes from vstart to its end
-when it is accepted. A strided or indexed load joins it with the lowest
-and the highest byte of the elements it accessed, one cycle before its
-check result is given, and the core holds the load at WB until then.
-While no load of the range has joined it yet, vm_ld_lo_i is zero and
-vm_ld_hi_i is all ones. The rules are these:
+A unit-stride or strided access joins its range with the lowest and the
+highest byte of its elements from vstart to its end, negative strides
+included, no later than the cycle in which the core may release it from WB
+(Section 10.3), so no younger scalar load can be sent before it has joined.
+An indexed access joins it with the whole space (zero to all ones), so a
+scalar load always waits for it. While no access of
+a range has joined it yet, its low end is zero and its high end all ones,
+so the range is never narrower than what is pending. The range of each kind
+returns to that state when its pending signal falls. The rules are these:
 
 * A scalar store, LR, SC or AMO is not sent to the tile port while
   vm_ld_pending_i or vm_st_pending_i is high.
+* FENCE, LR, SC and AMOs do not leave WB while vm_ld_pending_i or
+  vm_st_pending_i is high, so every older vector store has been acknowledged
+  by its home before them.
 * A vector memory instruction does not start while core_st_pending_o is high.
-* A scalar load is not sent while vm_st_pending_i is high, nor while
-  vm_ld_pending_i is high and its bytes overlap the range vm_ld_lo_i to
-  vm_ld_hi_i.
+* A scalar load is not sent while vm_st_pending_i is high and any of its
+  bytes, from its address to its address plus its size less one, lies in
+  vm_st_lo_i to vm_st_hi_i, nor while vm_ld_pending_i is high and any of its
+  bytes lies in vm_ld_lo_i to vm_ld_hi_i.
 
 10.5 FIR kernel
 ---------------

@@ -51,7 +51,7 @@ cycle_limit() {
 run_check() {
   local kind=$1 prog=$2
   local elf=$build/sw/$prog.elf
-  local status=0
+  local status=0 start=$SECONDS
   case $kind in
     iss)
       timeout 1200 "$iss" --log "$logs/$prog.model.log" "$elf" > "$logs/$prog.iss.out" 2>&1 || status=1
@@ -103,7 +103,7 @@ run_check() {
         +verilator+rand+reset+2 +verilator+seed+"$seed" > "$logs/$prog.$kind.out" 2>&1 || status=1
       ;;
   esac
-  echo "$kind $prog $status" > "$logs/$kind.$prog.result"
+  echo "$kind $prog $status $((SECONDS - start))" > "$logs/$kind.$prog.result"
 }
 export -f run_check cycle_limit cluster_plusargs
 export build iss sim logs max_cycles cases
@@ -157,7 +157,7 @@ while read -r kind prog; do
     failed=$((failed + 1))
     continue
   fi
-  read -r _ _ status < "$logs/$kind.$prog.result"
+  read -r _ _ status _ < "$logs/$kind.$prog.result"
   if [ "$status" -eq 0 ]; then
     if awk '!/^#/ {print $1}' "$cases/known_issues.txt" | grep -qx "$kind:$prog"; then
       echo "PASS $kind $prog (listed in dv/tests/cases/known_issues.txt)"
