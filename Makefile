@@ -30,7 +30,7 @@ include $(wildcard dv/tests/*.mk)
 TEST_SUITES += test-top
 endif
 
-.PHONY: all lint elab test model mutants mutants-vec mutants-draw clean
+.PHONY: all ci lint elab test model mutants mutants-vec mutants-draw clean
 all: lint test elab
 
 # ---------------------------------------------------------------- lint
@@ -55,16 +55,67 @@ $(BUILD)/elab/%.ok: rtl/%.f $(wildcard rtl/*/*.v rtl/include/*.vh) syn/elab.tcl
 	@touch $@
 
 # ---------------------------------------------------------------- test
+# The builds that several suites share come first, then every suite runs at
+# once with its own log, and the summary adds up their result lines. Each
+# suite's simulations share the machine, so the longest runs start first
+# inside each suite.
+TEST_BUILDS := $(patsubst test-%,build-%,$(filter-out test-top,$(filter test-%,$(TEST_SUITES))))
+ifneq ($(TOP_SIM),)
+TEST_BUILDS += build-cluster top-programs lhm-programs
+endif
+BUILD_JOBS  ?= 4
+TEST_RUNS   := $(addprefix $(BUILD)/test/,$(addsuffix .run,$(TEST_SUITES)))
+
+.PHONY: test-builds $(TEST_RUNS)
+test-builds:
+	$(MAKE) --no-print-directory -j$(BUILD_JOBS) JOBS=$(BUILD_JOBS) $(TEST_BUILDS)
+
 test:
 	@mkdir -p $(BUILD)/test
-	@status=0; for suite in $(TEST_SUITES); do \
-	  echo "==== $$suite"; start=$$(date +%s); \
-	  $(MAKE) --no-print-directory $$suite 2>&1 | tee $(BUILD)/test/$$suite.log; \
-	  [ $${PIPESTATUS[0]} -eq 0 ] || { echo "$$suite: FAILED"; status=1; }; \
-	  echo $$(( $$(date +%s) - start )) > $(BUILD)/test/$$suite.seconds; \
-	done; \
-	dv/test_summary.sh $(BUILD)/test $(TEST_SUITES) || status=1; \
-	exit $$status
+	@rm -f $(BUILD)/test/*.log $(BUILD)/test/*.seconds
+	@start=$$(date +%s); $(MAKE) --no-print-directory test-builds > $(BUILD)/test/builds.log 2>&1; \
+	  status=$$?; echo "test builds: $$(( $$(date +%s) - start )) s, see $(BUILD)/test/builds.log"; \
+	  [ $$status -eq 0 ] || { tail -n 40 $(BUILD)/test/builds.log; echo "test builds: FAILED"; }
+	@$(MAKE) --no-print-directory -k -j$(words $(TEST_SUITES)) $(TEST_RUNS); \
+	  for suite in $(TEST_SUITES); do echo "==== $$suite"; cat $(BUILD)/test/$$suite.log; done; \
+	  dv/test_summary.sh $(BUILD)/test $(TEST_SUITES)
+
+# test-top holds the longest simulations, so the other suites run at a lower
+# priority and fill the cores around them.
+$(TEST_RUNS): $(BUILD)/test/%.run:
+	@start=$$(date +%s); $(if $(filter test-top,$*),,nice -n 5) \
+	  $(MAKE) --no-print-directory $* > $(BUILD)/test/$*.log 2>&1; \
+	  status=$$?; echo $$(( $$(date +%s) - start )) > $(BUILD)/test/$*.seconds; \
+	  [ $$status -eq 0 ] || echo "$*: FAILED" >> $(BUILD)/test/$*.log; \
+	  echo "$*: exit $$status after $$(cat $(BUILD)/test/$*.seconds) s"
+
+# ---------------------------------------------------------------- release run
+# The checks that only a release run makes: the monitor-equivalence run over
+# every program, the reset and AXI reruns of every listed program, every
+# proof, and the target measurements. Each step keeps its log, and the
+# summary gives each step's verdict and its figure lines.
+RELEASE_STEPS := test-top-reruns lhm-equiv-all formal svc fir lhm-fir lhm-coverage
+RELEASE_RUNS  := $(addprefix $(BUILD)/release/,$(addsuffix .run,$(RELEASE_STEPS)))
+
+.PHONY: release $(RELEASE_RUNS)
+release:
+	@mkdir -p $(BUILD)/release
+	@rm -f $(BUILD)/release/*.log $(BUILD)/release/*.status
+	@$(MAKE) --no-print-directory test-builds > $(BUILD)/release/builds.log 2>&1 || \
+	  { tail -n 40 $(BUILD)/release/builds.log; echo "release: builds FAILED"; exit 1; }
+	@$(MAKE) --no-print-directory -k -j$(words $(RELEASE_STEPS)) $(RELEASE_RUNS)
+	@passed=0; failed=0; for step in $(RELEASE_STEPS); do \
+	  read -r status seconds < $(BUILD)/release/$$step.status; \
+	  verdict=PASS; [ "$$status" -eq 0 ] || verdict=FAIL; \
+	  echo "$$step: $$verdict ($$seconds s)"; \
+	  grep -E '^fir: cluster|^lhm-fir: |largest deviation|times the unloaded|worst ratio|stuck-at coverage|^formal: |^lhm-equiv-all: |^test-top-reruns: |^KNOWN |^FAIL ' \
+	    $(BUILD)/release/$$step.log | sed 's/^/    /'; \
+	  [ "$$status" -eq 0 ] && passed=$$((passed + 1)) || failed=$$((failed + 1)); \
+	done; echo "release: $$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+
+$(RELEASE_RUNS): $(BUILD)/release/%.run:
+	@start=$$(date +%s); $(MAKE) --no-print-directory $* > $(BUILD)/release/$*.log 2>&1; \
+	  echo "$$? $$(( $$(date +%s) - start ))" > $(BUILD)/release/$*.status
 
 # ---------------------------------------------------------------- protocol models
 MODELS := $(wildcard model/*.m)
@@ -80,13 +131,31 @@ $(BUILD)/model/%.ok: model/%.m
 	@touch $@
 
 # ---------------------------------------------------------------- mutants
+# Every row runs in CI. The nk_vseq and nk_vlsu rows build a cluster each
+# and run the programs of dv/mutants/top_programs.txt; mutants-vec runs them
+# alone.
 mutants:
 	dv/mutants/run.py
 
-# The nk_vseq and nk_vlsu rows need a cluster build each, which is too long
-# for CI (Nootka-MC Verification, Section 2.2).
 mutants-vec:
 	dv/mutants/run.py --unit vec
+
+# ---------------------------------------------------------------- CI
+# The README's test command. The planted faults run in copies of the tree
+# beside make test, and the last line adds up both result lines.
+ci:
+	@mkdir -p $(BUILD)
+	@date +%s > $(BUILD)/ci.start
+	$(MAKE) --no-print-directory -j$(JOBS) lint elab
+	@$(MAKE) --no-print-directory -j2 --output-sync=target test mutants 2>&1 | tee $(BUILD)/ci.log; \
+	  status=$${PIPESTATUS[0]}; \
+	  lines=$$(grep -E '^(test|mutants): [0-9]+ passed, [0-9]+ failed' $(BUILD)/ci.log); \
+	  [ $$(grep -c . <<< "$$lines") -eq 2 ] || { echo "ci: a result line is missing"; status=1; }; \
+	  passed=$$(awk '{for (i = 1; i < NF; i++) if ($$(i + 1) ~ /^passed/) s += $$i} END {print s + 0}' <<< "$$lines"); \
+	  failed=$$(awk '{for (i = 1; i < NF; i++) if ($$(i + 1) ~ /^failed/) s += $$i} END {print s + 0}' <<< "$$lines"); \
+	  echo "ci: $$(( $$(date +%s) - $$(cat $(BUILD)/ci.start) )) s on $(JOBS) cores"; \
+	  echo "$$passed passed, $$failed failed"; \
+	  [ $$status -eq 0 ] && [ $$failed -eq 0 ]
 
 mutants-draw:
 	dv/mutants/draw.py

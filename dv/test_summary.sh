@@ -24,5 +24,5 @@ for suite in "$@"; do
   passed=$((passed + p))
   failed=$((failed + f))
 done
-echo "$passed passed, $failed failed"
+echo "test: $passed passed, $failed failed"
 [ "$failed" -eq 0 ]

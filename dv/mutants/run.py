@@ -64,15 +64,15 @@ def plant(copy, row):
 # ---------------------------------------------------------------- one row
 def commands(row, top_programs):
     """Build and test command lines of a row, and the test's time limit."""
-    jobs = [f"JOBS={os.environ['JOBS']}"] if "JOBS" in os.environ else []
+    jobs = [f"JOBS={os.environ.get('JOBS', '3')}"]
     test, _, named = row["test"].partition(":")
     if test != "test-top":
         unit = test.replace("test-", "")
-        return [f"build-{unit}"], [test], TIMEOUT
+        return [f"build-{unit}"] + jobs, [test], TIMEOUT
     programs = named.split("+") if named else top_programs.get(row["unit"], [])
     if not programs:
         return None, None, None
-    sim_jobs = [f"SIM_JOBS={os.environ['SIM_JOBS']}"] if "SIM_JOBS" in os.environ else []
+    sim_jobs = [f"SIM_JOBS={os.environ.get('SIM_JOBS', '3')}"]
     run = ["test-top", f"TOP_PROGS={' '.join(programs)}", "TOP_KINDS=cluster"] + sim_jobs
     return ["build-cluster"] + jobs, run, TOP_TIMEOUT
 
@@ -158,16 +158,18 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    # Cluster builds take several GB each, so test-top rows run one at a
-    # time beside the pool of unit rows.
+    # A test-top row builds a cluster of its own and runs several programs,
+    # so those rows start first, a third of the cores' worth at a time, beside
+    # the pool of unit rows.
     top_rows = [r for r in rows if r["test"].startswith("test-top")]
     unit_rows = [r for r in rows if not r["test"].startswith("test-top")]
-    jobs = max(1, (os.cpu_count() or 2) // 2)
+    cores = os.cpu_count() or 2
+    jobs = max(1, cores // 2)
     passed = failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool, \
-            concurrent.futures.ThreadPoolExecutor(max_workers=1) as top_pool:
-        futures = [pool.submit(run, row, top_programs) for row in unit_rows]
-        futures += [top_pool.submit(run, row, top_programs) for row in top_rows]
+            concurrent.futures.ThreadPoolExecutor(max_workers=max(1, cores // 3)) as top_pool:
+        futures = [top_pool.submit(run, row, top_programs) for row in top_rows]
+        futures += [pool.submit(run, row, top_programs) for row in unit_rows]
         for future in futures:
             row, result, seconds = future.result()
             waived = row["status"].startswith("waived")

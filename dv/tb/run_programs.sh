@@ -6,14 +6,17 @@
 # CLUSTER_SIM is empty when the cluster is not built. The program lists of
 # the extra cluster runs come from the environment (NK_RESET_PROGRAMS,
 # NK_AXI_RESET_PROGRAMS, NK_AXI_STRESS_PROGRAMS). NK_KINDS, when set, keeps
-# only the checks of those kinds (cluster for a planted fault's run).
+# only the checks of those kinds (cluster for a planted fault's run). NK_LOGS
+# and NK_LABEL name the log folder and the result line of a second run
+# beside the first.
 set -u
 build=$1
 iss=$2
 sim=$3
 shift 3
 cases=dv/tests/cases
-logs=$build/log
+logs=${NK_LOGS:-$build/log}
+label=${NK_LABEL:-test-top}
 jobs=${NK_JOBS:-$(nproc)}
 max_cycles=${NK_MAX_CYCLES:-150000}
 kinds=${NK_KINDS:-axistress axireset reset cluster iss order cosim qemu}
@@ -104,6 +107,10 @@ run_check() {
       ;;
   esac
   echo "$kind $prog $status $((SECONDS - start))" > "$logs/$kind.$prog.result"
+  # a planted fault's run stops starting checks after its first failure
+  if [ -n "${NK_FIRST_FAIL:-}" ] && [ "$status" -ne 0 ]; then
+    exit 255
+  fi
 }
 export -f run_check cycle_limit cluster_plusargs
 export build iss sim logs max_cycles cases
@@ -152,7 +159,11 @@ passed=0
 failed=0
 known=0
 while read -r kind prog; do
-  if [ ! -f "$logs/$kind.$prog.result" ]; then
+  if [ ! -f "$logs/$kind.$prog.result" ] && [ -n "${NK_FIRST_FAIL:-}" ]; then
+    echo "NOT RUN $kind $prog (an earlier check failed)"
+    failed=$((failed + 1))
+    continue
+  elif [ ! -f "$logs/$kind.$prog.result" ]; then
     echo "FAIL $kind $prog (no result)"
     failed=$((failed + 1))
     continue
@@ -184,5 +195,5 @@ if [ $((passed + failed + known)) -eq 0 ]; then
   failed=1
 fi
 echo "known issues failing: $known"
-echo "test-top: $passed passed, $failed failed"
+echo "$label: $passed passed, $failed failed"
 [ "$failed" -eq 0 ]

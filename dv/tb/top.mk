@@ -83,15 +83,21 @@ $(TOP_BUILD)/obj/Vnk_tb_top: $(wildcard rtl/*/*.v rtl/include/*.vh rtl/*.f rtl/u
 
 # ---------------------------------------------------------------- runs
 # Extra cluster runs: a reset in mid-traffic, a reset while AXI bursts are
-# outstanding, and heavy AXI backpressure with long stalls.
+# outstanding, and heavy AXI backpressure with long stalls. make test runs
+# one program of each kind, and the release run every program of the lists.
 TOP_RESET      := random_mem_harbor amo_share vec_chain_remote
 TOP_AXI_RESET  := random_mem_harbor dram_share
 TOP_AXI_STRESS := bus_error dram_block dram_share
+CI_RESET       := random_mem_harbor
+CI_AXI_RESET   := random_mem_harbor
+CI_AXI_STRESS  := dram_block
 SIM_JOBS       ?= $(JOBS)
 TOP_KINDS      ?=
 TOP_MAX_CYCLES ?= 150000
 
-.PHONY: test-top test-cluster top-programs build-cluster
+TOP_RUN = NK_JOBS=$(SIM_JOBS) NK_MAX_CYCLES=$(TOP_MAX_CYCLES) dv/tb/run_programs.sh
+
+.PHONY: test-top test-top-reruns test-cluster top-programs build-cluster
 top-programs: $(TOP_ELFS) $(MODEL_BUILD)/nk_iss
 
 build-cluster: $(TOP_SIM)
@@ -99,8 +105,17 @@ build-cluster: $(TOP_SIM)
 # test-top runs the programs on the model, against QEMU and, when the
 # cluster RTL is present, on the cluster.
 test-top: top-programs $(TOP_SIM)
-	NK_JOBS=$(SIM_JOBS) NK_MAX_CYCLES=$(TOP_MAX_CYCLES) NK_KINDS="$(TOP_KINDS)" NK_RESET_PROGRAMS="$(TOP_RESET)" \
+	NK_KINDS="$(TOP_KINDS)" NK_RESET_PROGRAMS="$(CI_RESET)" NK_AXI_RESET_PROGRAMS="$(CI_AXI_RESET)" \
+	  NK_AXI_STRESS_PROGRAMS="$(CI_AXI_STRESS)" \
+	  $(TOP_RUN) $(TOP_BUILD) $(MODEL_BUILD)/nk_iss "$(TOP_SIM)" $(TOP_PROGS)
+
+# The release run's reruns of every listed program, in a log folder of their
+# own so that they can run beside test-top.
+test-top-reruns: top-programs $(TOP_SIM)
+	NK_KINDS="reset axireset axistress" NK_RESET_PROGRAMS="$(TOP_RESET)" \
 	  NK_AXI_RESET_PROGRAMS="$(TOP_AXI_RESET)" NK_AXI_STRESS_PROGRAMS="$(TOP_AXI_STRESS)" \
-	  dv/tb/run_programs.sh $(TOP_BUILD) $(MODEL_BUILD)/nk_iss "$(TOP_SIM)" $(TOP_PROGS)
+	  NK_LOGS=$(TOP_BUILD)/log-reruns NK_LABEL=test-top-reruns \
+	  $(TOP_RUN) $(TOP_BUILD) $(MODEL_BUILD)/nk_iss "$(TOP_SIM)" \
+	  $(sort $(TOP_RESET) $(TOP_AXI_RESET) $(TOP_AXI_STRESS))
 
 test-cluster: test-top

@@ -2,9 +2,10 @@
 # ============================================================================
 # lhm_run.sh : monitor runs of the cluster testbench
 # ============================================================================
-# Usage: lhm_run.sh scenarios|equiv|fir BUILD_DIR CLUSTER_SIM REPO_HEX [PROGRAM...]
+# Usage: lhm_run.sh scenarios|equiv|equiv-all|fir BUILD_DIR CLUSTER_SIM REPO_HEX [PROGRAM...]
 #   scenarios  the runs of dv/tests/cases/lhm/scenarios.txt
 #   equiv      every PROGRAM with nk_lhm at its most aggressive setting
+#   equiv-all  the same, for the release run's list of every program
 #   fir        the FIR program with the monitor off and at its shortest
 #              interval, and the MAC rate lost to the monitor
 set -u
@@ -15,7 +16,7 @@ repo=$4
 shift 4
 cases=dv/tests/cases
 known_list=$cases/known_issues.txt
-logs=$build/lhm
+logs=$build/lhm/$mode
 jobs=${NK_JOBS:-3}
 max_cycles=${NK_MAX_CYCLES:-150000}
 mkdir -p "$logs"
@@ -56,7 +57,7 @@ case $mode in
       echo "lhm $name $build/sw/$program.elf ${args//REPO/$repo}" >> "$logs/runs.list"
     done < "$cases/lhm/scenarios.txt"
     ;;
-  equiv)
+  equiv|equiv-all)
     # Tests hold vector instructions back for up to a test length each, so
     # the watchdog is three times the normal one, as in the AXI stress runs.
     # A program whose cluster check is a known failure has no passing run
