@@ -8,9 +8,24 @@ BUILD       := build
 JOBS        ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
-VERILATOR   ?= verilator
+# Verilator groups its C++ into as many files as it has build jobs unless
+# told otherwise, which leaves a two-job build with two huge files and gives
+# builds with other job counts nothing to share in the compiler cache.
+VERILATOR   ?= verilator --output-groups 16
 SLANG       ?= slang
 YOSYS       ?= yosys
+
+# ---------------------------------------------------------------- compiler cache
+# Verilator's C++ goes through ccache where it is installed. A planted fault
+# changes a few generated files, so a copy's testbench build recompiles only
+# those against the cache that the tree's own build filled.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE          ?= ccache
+export CCACHE_DIR        ?= $(CURDIR)/$(BUILD)/ccache
+export CCACHE_BASEDIR    ?= $(CURDIR)
+export CCACHE_NOHASHDIR  := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
 
 # ---------------------------------------------------------------- shipped builds
 # Every rtl/nk_*.f is one shipped build: a unit with its own test or layout,
@@ -141,12 +156,14 @@ mutants-vec:
 	dv/mutants/run.py --unit vec
 
 # ---------------------------------------------------------------- CI
-# The README's test command. The planted faults run in copies of the tree
-# beside make test, and the last line adds up both result lines.
+# The README's test command. The shared builds come first and fill the
+# compiler cache, then the planted faults run in copies of the tree beside
+# make test, and the last line adds up both result lines.
 ci:
 	@mkdir -p $(BUILD)
 	@date +%s > $(BUILD)/ci.start
 	$(MAKE) --no-print-directory -j$(JOBS) lint elab
+	$(MAKE) --no-print-directory test-builds
 	@$(MAKE) --no-print-directory -j2 --output-sync=target test mutants 2>&1 | tee $(BUILD)/ci.log; \
 	  status=$${PIPESTATUS[0]}; \
 	  lines=$$(grep -E '^(test|mutants): [0-9]+ passed, [0-9]+ failed' $(BUILD)/ci.log); \

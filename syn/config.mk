@@ -93,6 +93,10 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
 
+# The tile units have thousands of ports on a die of about 150 um, more than
+# pins two tracks apart fit around it, so their pins are one track apart.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # Tile memory carries sixteen 2048x39 macros, so its floorplan is set by them.
 ifeq ($(NK_UNIT),smem)
 export CORE_UTILIZATION = 30

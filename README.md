@@ -78,23 +78,43 @@ monitor.
 
 ## Build and test
 
-The test command is:
+The test command, which `.ci/run` calls after installing the tools, is:
 
 ```
-make lint test elab mutants
+make ci
 ```
 
+`make ci` runs `make lint` and `make elab`, then `make test` and `make
+mutants` side by side, and closes with one line that adds up their results.
 `make lint` runs Verilator `-Wall` and slang on every shipped build
-(`rtl/nk_*.f`), `make test` runs every unit and top-level test, `make elab`
-elaborates the design in Yosys and fails on a latch other than the clock
-gate's, a combinational loop, or an undriven or multiply driven net, and
-`make mutants` plants the faults of `dv/mutants/mutants.tsv` in copies of the
-RTL and checks that their tests catch them. `make model` runs the Murphi
-protocol models with rumur (outside CI). `make formal` runs the SymbiYosys
-proofs listed in `dv/formal/proofs.txt` and fails on a proof that fails or
-does not finish within its time limit (Nootka-MC Verification, Section 3).
-`make test` includes `make formal-ci`, which runs the proofs that the list
-marks for CI, every proof but the two longest.
+(`rtl/nk_*.f`), and `make elab` elaborates the design in Yosys and fails on a
+latch other than the clock gate's, a combinational loop, or an undriven or
+multiply driven net. `make test` first builds what several suites share (the
+cluster testbench, the programs and the unit testbenches), then runs every
+suite at once, each with its own log in `build/test`: the unit tests, `make
+formal-ci` (the proofs that `dv/formal/proofs.txt` marks for CI), `make
+test-top` (every program on the model, against QEMU and once on the cluster
+with the monitor off, and one reset, one AXI-reset and one AXI-stress rerun),
+`make lhm-top` (the monitor scenarios) and `make lhm-equiv` (the programs of
+`dv/tests/cases/lhm/equiv_programs.txt` with the monitor at its most
+aggressive setting). `make mutants` plants the faults of
+`dv/mutants/mutants.tsv` in copies of the RTL and checks that their tests
+catch them, the nk_vseq and nk_vlsu rows included, each with a cluster build
+of its own.
+
+The release run is one target:
+
+```
+make release
+```
+
+It makes the checks that CI does not: the monitor-equivalence run over every
+program (`make lhm-equiv-all`), the reset, AXI-reset and AXI-stress reruns of
+every listed program (`make test-top-reruns`), every proof (`make formal`),
+and the target measurements `make svc`, `make fir`, `make lhm-fir` and `make
+lhm-coverage`. It ends with one summary of every step's verdict and
+figures. `make model` runs the Murphi protocol models with rumur, outside
+both runs.
 
 The tools are those of the rtl-flow machine: Verilator 5.052, slang, Yosys
 with read_slang, rumur, gcc-riscv64-unknown-elf and QEMU. `.ci/run` installs
