@@ -108,7 +108,7 @@ typedef struct {
 #define NK_MOP_QUEUE  32
 #define NK_VEXP_QUEUE 512
 #define NK_VRANGES    16
-#define NK_VSNAP      64
+#define NK_VSNAP      256
 
 /* One scalar access stepped before its bank performed it, or one bank
  * access performed before the model stepped its instruction. */
@@ -139,6 +139,18 @@ typedef struct {
   int      matched;       /* its bank access came before the step */
   int      handed;
 } nk_vexp_t;
+
+/* A tile memory word as it was before a vector store of a hart applied to
+ * it, kept until that store's bank write is seen. */
+#define NK_VOLD 256
+
+typedef struct {
+  int      used;
+  int      hart;
+  uint64_t inst;
+  uint64_t word;
+  uint64_t value;
+} nk_vold_t;
 
 /* ------------------------------------------------------------- hart state */
 typedef struct {
@@ -232,6 +244,9 @@ typedef struct {
   nk_page_t    pages[NK_PAGE_SLOTS];
   uint8_t     *smem;
   uint8_t     *smem_written;  /* per 8-byte word, the bytes the model wrote */
+
+  nk_vold_t    vold[NK_VOLD];
+  int          vold_next;
 
   /* home reservations, one per hart, on 8-byte words */
   int          resv_valid[NK_HARTS];
@@ -347,6 +362,7 @@ void nk_vec_expect_word(nk_model_t *m, int hart, uint64_t word, int write);
 void nk_vec_expect_range(nk_model_t *m, int hart, uint64_t first, uint64_t last);
 void nk_model_vector_request(nk_model_t *m, int hart, uint64_t addr, uint64_t bytes, int write);
 void nk_vec_snapshot(nk_model_t *m, int hart, uint64_t addr);
+void nk_vec_store_old(nk_model_t *m, int hart, uint64_t addr);
 int  nk_bus_error(nk_model_t *m, uint64_t addr);
 void nk_bus_error_from_elf(nk_model_t *m, const char *path);
 void nk_model_report(nk_model_t *m, const char *fmt, ...);
@@ -354,6 +370,12 @@ void nk_model_report(nk_model_t *m, const char *fmt, ...);
 int      nk_order_access(nk_model_t *m, int hart, int op, uint64_t addr, int size,
                          uint64_t wdata, int rd, int sign, uint64_t *value);
 uint64_t nk_extend(uint64_t v, int size, int sign);
+
+/* ------------------------------------------------------------- corner-case coverage */
+void nk_cover_clear(void);
+void nk_cover_bank(nk_model_t *m, int hart, int is_hart, int op, uint64_t word, unsigned mask);
+void nk_cover_retire(nk_model_t *m, int hart, uint64_t pc, uint32_t insn, int trap,
+                     uint64_t cycle);
 
 /* ------------------------------------------------------------- ELF loading */
 int nk_elf_load(nk_model_t *m, const char *path, uint64_t *entry);

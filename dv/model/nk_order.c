@@ -227,6 +227,75 @@ void nk_model_vector_request(nk_model_t *m, int hart, uint64_t addr, uint64_t by
   }
 }
 
+/* Keeps the word as it was before the current vector store of the hart
+ * writes it, once per instruction, so that another hart's scalar read that
+ * reaches the bank before the store can be matched with it. */
+void nk_vec_store_old(nk_model_t *m, int hart, uint64_t addr)
+{
+  uint64_t word = addr & ~7ull;
+  uint64_t inst = m->hart[hart].vinst;
+
+  for (int i = 0; i < NK_VOLD; i++) {
+    nk_vold_t *o = &m->vold[i];
+    if (o->used && o->hart == hart && o->word == word && o->inst == inst)
+      return;
+  }
+  nk_vold_t *o = &m->vold[m->vold_next];
+  m->vold_next = (m->vold_next + 1) % NK_VOLD;
+  o->used = 1;
+  o->hart = hart;
+  o->inst = inst;
+  o->word = word;
+  o->value = nk_mem_peek(m, word, 8);
+}
+
+static void vold_release(nk_model_t *m, int hart, uint64_t word)
+{
+  for (int i = 0; i < NK_VOLD; i++) {
+    nk_vold_t *o = &m->vold[i];
+    if (o->used && o->hart == hart && o->word == word)
+      o->used = 0;
+  }
+}
+
+/* A read that found the word as it was before another hart's vector store
+ * that the model applied at retirement but the bank has not yet seen, or
+ * as another hart's write left it that the bank performed before the model
+ * stepped it. Each byte must match the model or one of those values. */
+static int byte_of(uint64_t word, int b) { return (int)((word >> (8 * b)) & 0xff); }
+
+static int vold_explains(nk_model_t *m, int hart, uint64_t word, uint64_t model_old,
+                         uint64_t before)
+{
+  uint64_t candidates[NK_VOLD + NK_HARTS * NK_MOP_QUEUE];
+  int count = 0;
+
+  for (int i = 0; i < NK_VOLD; i++) {
+    nk_vold_t *o = &m->vold[i];
+    if (o->used && o->hart != hart && o->word == word)
+      candidates[count++] = o->value;
+  }
+  for (int other = 0; other < NK_HARTS; other++) {
+    if (other == hart)
+      continue;
+    for (int i = 0; i < NK_MOP_QUEUE; i++) {
+      nk_mop_t *e = &m->hart[other].early[i];
+      if (e->used && e->op == NK_MOP_WRITE && e->word == word)
+        candidates[count++] = e->after;
+    }
+  }
+  if (count == 0)
+    return 0;
+  for (int b = 0; b < 8; b++) {
+    int explained = byte_of(before, b) == byte_of(model_old, b);
+    for (int i = 0; i < count && !explained; i++)
+      explained = byte_of(before, b) == byte_of(candidates[i], b);
+    if (!explained)
+      return 0;
+  }
+  return 1;
+}
+
 /* Records the word a vector load read at its retirement. */
 void nk_vec_snapshot(nk_model_t *m, int hart, uint64_t addr)
 {
@@ -371,6 +440,11 @@ int nk_model_bank_event(nk_model_t *m, int hart, int is_hart, int src, int op, u
     uint64_t model_new = model_old;
     int wrote = 0;
 
+    if (op == NK_MOP_READ && seen_old != before &&
+        vold_explains(m, hart, word, model_old, before)) {
+      v = extract(before, q->offset, q->size);
+      seen_old = before;
+    }
     if (seen_old != before)
       nk_model_report(m, "bank word 0x%010llx held 0x%016llx before hart %d op %d, model 0x%016llx",
                       (unsigned long long)word, (unsigned long long)before, hart, op,
@@ -425,20 +499,30 @@ int nk_model_bank_event(nk_model_t *m, int hart, int is_hart, int src, int op, u
   /* a vector access; the model applied it at the step */
   if (vector) {
     vector->used = 0;
+    if (op == NK_MOP_WRITE)
+      vold_release(m, hart, word);
+    /* A read may belong to an older load of the word than the newest
+       snapshot, when a store of the hart came between the two loads, so
+       it is a race only if no snapshot of the word holds what it read. */
     if (op == NK_MOP_READ) {
+      int newest = -1;
+      int matched = 0;
       for (int k = 1; k <= NK_VSNAP; k++) {
         int i = (h->vsnap_next - k + NK_VSNAP) % NK_VSNAP;
-        if (h->vsnap_word[i] == word) {
-          if (h->vsnap_value[i] != before) {
-            h->vector_races++;
-            if (m->log)
-              fprintf(m->log, "hart %d: vector load read 0x%016llx at 0x%010llx, the model "
-                              "0x%016llx at retirement; another hart wrote it in between\n",
-                      hart, (unsigned long long)before, (unsigned long long)word,
-                      (unsigned long long)h->vsnap_value[i]);
-          }
-          break;
-        }
+        if (h->vsnap_word[i] != word)
+          continue;
+        if (newest < 0)
+          newest = i;
+        if (h->vsnap_value[i] == before)
+          matched = 1;
+      }
+      if (newest >= 0 && !matched) {
+        h->vector_races++;
+        if (m->log)
+          fprintf(m->log, "hart %d: vector load read 0x%016llx at 0x%010llx, the model "
+                          "0x%016llx at retirement; another hart wrote it in between\n",
+                  hart, (unsigned long long)before, (unsigned long long)word,
+                  (unsigned long long)h->vsnap_value[newest]);
       }
     }
     return 0;
