@@ -41,6 +41,7 @@ int nk_dpi_init(const char *elf, int ordered, int trace)
   trace_on = trace;
   memset(retired, 0, sizeof retired);
   tohost_seen = 0;
+  nk_cover_clear();
 
   if (nk_elf_load(model, elf, &entry_pc) || nk_elf_load(dram, elf, &entry_pc))
     return 1;
@@ -232,6 +233,7 @@ int nk_dpi_retire(int hart, long long pc, int insn, int trap, int intr, long lon
     }
   }
   retired[hart]++;
+  nk_cover_retire(model, hart, (uint64_t)pc, (uint32_t)insn, trap, (uint64_t)cycle);
   if (trace_on) {
     printf("%lld ", cycle);
     nk_commit_print(stdout, &c);
@@ -249,6 +251,7 @@ int nk_dpi_bank(int tile, int bank, int src, int op, int row, int hart, int is_h
 {
   uint64_t word = NK_SMEM_BASE + (uint64_t)tile * NK_TILE_MEM_SIZE + ((uint64_t)row << 6) +
                   ((uint64_t)bank << 3);
+  nk_cover_bank(model, hart, is_hart, op, word, (unsigned)wmask & 0xffu);
   if (!model->opt.ordered)
     return 0;
   return nk_model_bank_event(model, hart, is_hart, src, op, word, (uint64_t)before,

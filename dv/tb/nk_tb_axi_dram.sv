@@ -51,6 +51,7 @@ module nk_tb_axi_dram (
   longint unsigned cycle = 0;
   int unsigned protocol_errors = 0;
   int unsigned max_outstanding = 0;
+  longint unsigned exhausted_out_of_order = 0;
   longint unsigned stalled_until = 0;
 
   initial begin
@@ -111,6 +112,46 @@ module nk_tb_axi_dram (
     if (candidates.size() == 0) return -1;
     return candidates[$urandom_range(candidates.size()-1, 0)];
   endfunction
+
+  // ---------------------------------------------------------------- ID pool coverage
+  // An ID is in use from its address handshake to its last response. A
+  // response counts when all 64 IDs are in use and an older burst is still
+  // waiting, so the pool is exhausted with responses out of order.
+  logic [63:0] id_busy;
+  longint unsigned id_order[64];
+  longint unsigned id_issued = 0;
+
+  function automatic bit older_waiting(logic [5:0] id);
+    for (int i = 0; i < 64; i++) begin
+      if (id_busy[i] && id_order[i] < id_order[id]) return 1;
+    end
+    return 0;
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      id_busy <= '0;
+    end else begin
+      automatic logic [63:0] busy = id_busy;
+      if (bvalid_o && bready_i) begin
+        if (&id_busy && older_waiting(bid_o)) exhausted_out_of_order++;
+        busy[bid_o] = 1'b0;
+      end
+      if (rvalid_o && rready_i && rlast_o) begin
+        if (&id_busy && older_waiting(rid_o)) exhausted_out_of_order++;
+        busy[rid_o] = 1'b0;
+      end
+      if (awvalid_i && awready_o) begin
+        busy[awid_i] = 1'b1;
+        id_order[awid_i] = id_issued++;
+      end
+      if (arvalid_i && arready_o) begin
+        busy[arid_i] = 1'b1;
+        id_order[arid_i] = id_issued++;
+      end
+      id_busy <= busy;
+    end
+  end
 
   // ---------------------------------------------------------------- channels
   int read_sel;

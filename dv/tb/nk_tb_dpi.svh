@@ -55,4 +55,11 @@ import "DPI-C" function longint nk_dpi_mismatches();
 import "DPI-C" function longint nk_dpi_retired(input int hart);
 import "DPI-C" function int nk_dpi_unperformed();
 
+
+// ---------------------------------------------------------------- corner-case coverage
+import "DPI-C" function longint nk_dpi_cover_vector_retired(input int hart);
+import "DPI-C" function longint nk_dpi_cover_vector_cycle(input int hart);
+import "DPI-C" function longint nk_dpi_cover_lrsc_races();
+import "DPI-C" function longint nk_dpi_cover_indexed_resumes();
+
 `endif

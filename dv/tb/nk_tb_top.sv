@@ -284,6 +284,58 @@ module nk_tb_top;
     else commit_pulse_q <= u_dut.u_part.icache_inv_o != '0;
   end
 
+  // ---------------------------------------------------------------- corner-case coverage
+  // A fence counts when its map request with copy reaches a tile whose hart
+  // retired a vector instruction in the FENCE_NEAR cycles before it, and
+  // that hart retires another vector instruction after the acknowledge.
+  localparam longint FENCE_NEAR = 100;
+
+  longint unsigned commits_under_traffic = 0;
+  longint unsigned fences_in_kernel = 0;
+  logic [15:0] map_req_q;
+  bit fence_near[16];
+  bit fence_watch[16];
+  longint fence_mark[16];
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      map_req_q <= '0;
+      for (int t = 0; t < 16; t++) begin
+        fence_near[t]  = 0;
+        fence_watch[t] = 0;
+      end
+    end else begin
+      automatic logic [15:0] request = u_dut.u_lhm.map_req_o;
+      map_req_q <= request;
+      for (int t = 0; t < 16; t++) begin
+        automatic longint retired_vector = nk_dpi_cover_vector_retired(t);
+        if (request[t] && !map_req_q[t] && u_dut.u_lhm.map_copy_o) begin
+          fence_near[t]  = retired_vector != 0 &&
+                           longint'(cycle) - nk_dpi_cover_vector_cycle(t) <= FENCE_NEAR;
+          fence_watch[t] = 0;
+        end
+        if (!request[t] && map_req_q[t]) begin
+          fence_watch[t] = fence_near[t];
+          fence_mark[t]  = retired_vector;
+          fence_near[t]  = 0;
+        end
+        if (fence_watch[t] && retired_vector > fence_mark[t]) begin
+          fences_in_kernel++;
+          fence_watch[t] = 0;
+        end
+      end
+    end
+  end
+
+  // One line per corner case, summed over runs by dv/tb/cover_report.py.
+  task automatic cover_print();
+    $display("cover: lrsc_two_partitions %0d", nk_dpi_cover_lrsc_races());
+    $display("cover: indexed_store_vstart_resume %0d", nk_dpi_cover_indexed_resumes());
+    $display("cover: lane_fence_chained_kernel %0d", fences_in_kernel);
+    $display("cover: commit_under_traffic %0d", commits_under_traffic);
+    $display("cover: axi_ids_exhausted_out_of_order %0d", u_dram.exhausted_out_of_order);
+  endtask
+
   // ---------------------------------------------------------------- AXI4-Lite master
   task automatic axil_write(input logic [15:0] addr, input logic [31:0] data);
     int waited = 0;
@@ -344,13 +396,17 @@ module nk_tb_top;
   task automatic configure_write(input logic [15:0] addr, input logic [31:0] data);
     logic [31:0] status;
     int polls = 0;
+    longint events = nk_dpi_memory_events();
+    bit traffic = u_dram.outstanding() != 0;
     axil_write(addr, data);
     nk_dpi_cfg_write(int'(addr), int'(data));
     if (addr == CR_COMMIT) begin
       do begin
         axil_read(CR_STATUS, status);
         polls++;
+        if (u_dram.outstanding() != 0) traffic = 1;
       end while (status[0] && polls < 1000);
+      if (traffic || nk_dpi_memory_events() != events) commits_under_traffic++;
       if (status[0]) begin
         $display("nk_tb_top: partition commit still busy after %0d polls", polls);
         monitor_errors++;
@@ -595,6 +651,7 @@ module nk_tb_top;
     $display(
         "nk_tb_top: %0d model mismatches, %0d monitor errors, %0d DRAM and %0d tile memory differences, %0d cycles",
         nk_dpi_mismatches(), monitor_errors, dram_diffs, smem_diffs, cycle);
+    cover_print();
     if (failures != 0) $fatal(1, "nk_tb_top: FAIL %s", elf);
     $display("nk_tb_top: PASS %s", elf);
     $finish;
