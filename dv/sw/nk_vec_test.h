@@ -55,11 +55,13 @@
 98764:
         .endm
 
+/* The area starts filled with 0xa5, so that a lost store of a zero result
+   still differs from the model. */
         .macro  KEEP_AREA bytes
-        .bss
+        .data
         .balign 64
 vec_results:
-        .zero   \bytes
+        .fill   \bytes, 1, 0xa5
 vec_results_end:
         .text
         .endm
