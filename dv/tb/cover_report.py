@@ -28,6 +28,7 @@ def main(folders):
     totals = {name: 0 for name in CORNER_CASES}
     runs = {name: 0 for name in CORNER_CASES}
     outputs = 0
+    silent = []
     errors = 0
 
     # every run output of the cluster testbench
@@ -42,6 +43,7 @@ def main(folders):
             if not any(line.startswith("nk_tb_top: program ") for line in text):
                 continue
             outputs += 1
+            seen = set()
             for line in text:
                 if not line.startswith("cover:"):
                     continue
@@ -50,9 +52,18 @@ def main(folders):
                     print(f"cover_report: {output}: cannot parse '{line}'")
                     errors += 1
                     continue
+                seen.add(match.group(1))
                 totals[match.group(1)] += int(match.group(2))
                 if int(match.group(2)) != 0:
                     runs[match.group(1)] += 1
+
+            if seen != set(CORNER_CASES):
+                silent.append(str(output))
+
+    # a run that ended without its coverage lines cannot count as zero
+    for output in silent:
+        print(f"cover_report: {output} lacks coverage lines")
+        errors += 1
 
     if outputs == 0:
         print("cover_report: no cluster run output found")
