@@ -15,6 +15,12 @@
 #define STRIDE_TOP    152
 #define STRIDE_COUNT  10
 
+/* A byte store with a stride of -7 from byte 156 writes eight bytes down to
+   byte 107, so that its range ends inside words, halves and half words at
+   both ends. */
+#define BYTE_TOP      156
+#define BYTE_COUNT    8
+
 /* A fresh store, then one scalar load; the loaded value is summed into s4
    and passes the retire comparison itself. */
         .macro  UNIT_THEN load, offset
@@ -27,6 +33,13 @@
         .macro  STRIDED_THEN load, offset
         vadd.vi v6, v6, 1
         vsse32.v v6, (s2), s3
+        \load   t0, \offset(s0)
+        add     s4, s4, t0
+        .endm
+
+        .macro  BYTES_THEN load, offset
+        vadd.vi v10, v10, 1
+        vsse8.v v10, (s5), s6
         \load   t0, \offset(s0)
         add     s4, s4, t0
         .endm
@@ -81,6 +94,27 @@
         STRIDED_THEN lbu, 156
         .endm
 
+/* The same around the byte range (bytes 107 to 156). */
+        .macro  BYTE_LOADS
+        BYTES_THEN ld, 96
+        BYTES_THEN ld, 104
+        BYTES_THEN ld, 152
+        BYTES_THEN ld, 160
+        BYTES_THEN lw, 100
+        BYTES_THEN lwu, 104
+        BYTES_THEN lw, 128
+        BYTES_THEN lw, 156
+        BYTES_THEN lwu, 160
+        BYTES_THEN lh, 104
+        BYTES_THEN lhu, 106
+        BYTES_THEN lh, 156
+        BYTES_THEN lhu, 158
+        BYTES_THEN lb, 106
+        BYTES_THEN lbu, 107
+        BYTES_THEN lb, 156
+        BYTES_THEN lbu, 157
+        .endm
+
         .text
         .globl  main
 main:
@@ -94,6 +128,10 @@ main:
         vsetivli zero, STRIDE_COUNT, e32, m1, tu, mu
         vid.v   v6
         vsll.vi v6, v6, 20
+        vsetivli zero, BYTE_COUNT, e8, m1, tu, mu
+        vid.v   v10
+        vadd.vi v10, v10, 9
+        li      s6, -7
 
         .irp    area, LOCAL, REMOTE, dram_area
         /* ------------------------------------------------------------ known contents */
@@ -107,6 +145,7 @@ main:
         vse8.v  v8, (s0)
         addi    s1, s0, UNIT_FIRST
         addi    s2, s0, STRIDE_TOP
+        addi    s5, s0, BYTE_TOP
 
         /* ------------------------------------------------------------ unit-stride store */
         li      t0, UNIT_BYTES
@@ -116,6 +155,10 @@ main:
         /* ------------------------------------------------------------ strided store, negative stride */
         vsetivli zero, STRIDE_COUNT, e32, m1, tu, mu
         STRIDED_LOADS
+
+        /* ------------------------------------------------------------ byte store, negative stride */
+        vsetivli zero, BYTE_COUNT, e8, m1, tu, mu
+        BYTE_LOADS
         .endr
 
         /* ------------------------------------------------------------ final words pass the retire comparison */
