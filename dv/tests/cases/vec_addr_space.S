@@ -42,6 +42,8 @@ main:
         vse8.v  v16, (t1)
         li      t1, TILE0 + 0x1e00
         vse8.v  v16, (t1)
+        li      t1, TILE0 + 0x3e00
+        vse8.v  v16, (t1)
         li      t1, SPACE_TOP - 512
         vse8.v  v16, (t1)
 
