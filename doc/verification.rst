@@ -431,6 +431,89 @@ vec_store_edges were run alone on the cluster with their make test-top
 seeds and passed (8,993 and 9,997 cycles), and on the model and
 against QEMU.
 
+2.4 Vector ordering and address programs
+----------------------------------------
+
+Five programs check the ordering rules of the vector unit and its address
+arithmetic against the model. make test-top was run for the five with
+SIM_JOBS=2 and every check kind. Their cluster results are listed in the
+following table. Each passes the model, ordered and cosim checks, and
+vec_addr_wrap the QEMU check; the others use tile memory or two harts and
+are not compared with QEMU.
+
+=================  =======  =========================================================  ======
+Program            Cycles   Content                                                    Result
+=================  =======  =========================================================  ======
+vec_order_span     6,646    Unit-stride, strided and indexed stores across the end of  Fail
+                            tile 0, each followed at once by loads of each part; a
+                            load then a store over the same bytes; the same with the
+                            far part in DRAM
+vec_scalar_range   31,837   Scalar loads of every size inside, straddling each end     Pass
+                            of and just outside a pending unit-stride store, a
+                            strided store at e32 with a stride of -12 and one at e8
+                            with a stride of -7, in local, remote and DRAM memory
+fence_vector_flag  14,197   Hart 0 writes vector data, FENCE, then a scalar or         Pass
+                            vector flag; hart 5 checks every element after the
+                            flag; data in a third tile, in DRAM and in the writer's
+                            tile, flag in either hart's tile, FENCE w,w and rw,rw
+vec_addr_wrap      4,640    Strides of -2^40, 2^63 and -2^41, masked strides that      Fail
+                            wrap to the base, indices at EEW 64 with the top bit
+                            set, an indexed store that faults midway, is repaired
+                            and resumes from vstart
+vec_addr_space     4,368    A unit-stride load that runs past 2^40, a strided load     Fail
+                            into a closed window, an indexed store whose faulting
+                            element is not its lowest address, an indexed load
+                            against PMP in U mode
+=================  =======  =========================================================  ======
+
+vec_order_span fails at its first case. The vse64.v that spans the end of
+tile 0 writes its tile-0 blocks through the remote port, and the
+vl2re64.v of the tile-0 half that follows reads them on the local port
+before the writes arrive. Every later case of the program passes. The two
+address programs fail only where the design and the model differ on two
+points. The design reports the low 40 bits of a faulting element address
+above the 40-bit space in mtval, where the model and QEMU give the whole
+address. The design faults at an element of a stride outside the signed
+41-bit range that is the base again modulo 2^64, which RVV 1.0 and QEMU
+permit and Section 10.9 of the specification puts outside the space. The
+programs are listed in dv/tests/cases/known_issues.txt.
+
+The programs that use ``KEEP`` now start with their result area filled
+with 0xa5. They pass the model, ordered and cosim checks with it.
+
+2.5 Corner-case coverage
+------------------------
+
+The cluster testbench counts the corner cases of the requirements in every
+run and prints them at its end (Top-Level Verification, Section 8). The
+runs that reach each case are listed in the following table. All but
+vec_addr_wrap were run alone with the command of Section 2 of that
+document and the program's plusargs, and passed. vec_addr_wrap is its
+cluster check in the make test-top run of Subsection 2.4, a known failure
+whose resumed store comes before the failing case. The lane fence is reached
+in the fence_kernel scenario of make lhm-top, run with its plusargs of
+dv/tests/cases/lhm/scenarios.txt.
+
+==============================  ==================  =======================  =====
+Corner case                     Run                 Seed                     Count
+==============================  ==================  =======================  =====
+lrsc_two_partitions             part_lrsc_home      +verilator+seed+1        33
+indexed_store_vstart_resume     vec_addr_wrap       make test-top            1
+lane_fence_chained_kernel       fence_kernel        +verilator+seed+1        1
+commit_under_traffic            commit_traffic      +verilator+seed+1        3
+axi_ids_exhausted_out_of_order  part_axi_ids_even   make test-top (716204)   16
+==============================  ==================  =======================  =====
+
+``dv/tb/cover_report.py build/top/log build/top/lhm`` sums the counts of a
+make test-top and a make lhm-top run and fails when a case is not reached.
+A full make test-top run with the counting testbench has not been made
+yet, so the report over a whole run has not been seen.
+
+AXI ID exhaustion depends on the run's random timing. part_axi_ids_even
+passes with its make test-top seed (64 bursts outstanding), but with
++verilator+seed+1 it reaches at most 61 and fails its
++axi_expect_outstanding=64 check, with no mismatch.
+
 3 Formal proofs
 ===============
 
