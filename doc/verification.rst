@@ -460,7 +460,7 @@ vec_addr_wrap      4,640    Strides of -2^40, 2^63 and -2^41, masked strides tha
                             wrap to the base, indices at EEW 64 with the top bit
                             set, an indexed store that faults midway, is repaired
                             and resumes from vstart
-vec_addr_space     4,368    A unit-stride load that runs past 2^40, a strided load     Fail
+vec_addr_space     4,527    A unit-stride load that runs past 2^40, a strided load     Fail
                             into a closed window, an indexed store whose faulting
                             element is not its lowest address, an indexed load
                             against PMP in U mode
