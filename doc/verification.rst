@@ -466,6 +466,11 @@ vec_addr_space     4,527    A unit-stride load that runs past 2^40, a strided lo
                             against PMP in U mode
 =================  =======  =========================================================  ======
 
+fence_vector_flag keeps its flag and acknowledgment in tile memory. A
+flag in DRAM would race the reader's polling loads with the writer's store,
+which the model cannot check because it performs the DRAM accesses of two
+harts in program order (Top-Level Verification, Section 6).
+
 vec_order_span fails at its first case. The vse64.v that spans the end of
 tile 0 writes its tile-0 blocks through the remote port, and the
 vl2re64.v of the tile-0 half that follows reads them on the local port
