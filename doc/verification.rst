@@ -484,7 +484,12 @@ permit and Section 10.9 of the specification puts outside the space. The
 programs are listed in dv/tests/cases/known_issues.txt.
 
 The programs that use ``KEEP`` now start with their result area filled
-with 0xa5. They pass the model, ordered and cosim checks with it.
+with 0xa5. They pass the model, ordered and cosim checks with it, and make
+test-top was run for them on the cluster with SIM_JOBS=2. vec_arith
+(18,834 cycles), vec_lmul_int (58,600), vec_lmul_mask (43,465),
+vec_lmul_wide (60,155), vec_slide (30,958) and vec_vstart (77,508) pass with
+no difference. vec_mask_data and vec_overlap_layout fail as before and are
+reported as known (46 and 300 DRAM differences).
 
 2.5 Corner-case coverage
 ------------------------
