@@ -92,8 +92,11 @@ test:
 	  status=$$?; echo "test builds: $$(( $$(date +%s) - start )) s, see $(BUILD)/test/builds.log"; \
 	  [ $$status -eq 0 ] || { tail -n 40 $(BUILD)/test/builds.log; echo "test builds: FAILED"; }
 	@$(MAKE) --no-print-directory -k -j$(words $(TEST_SUITES)) $(TEST_RUNS); \
-	  for suite in $(TEST_SUITES); do echo "==== $$suite"; cat $(BUILD)/test/$$suite.log; done; \
-	  dv/test_summary.sh $(BUILD)/test $(TEST_SUITES)
+	  $(if $(TOP_SIM),python3 dv/tb/cover_report.py $(TOP_BUILD)/log $(TOP_BUILD)/lhm \
+	    > $(BUILD)/test/test-cover.log 2>&1;) \
+	  for suite in $(TEST_SUITES) $(if $(TOP_SIM),test-cover); do \
+	    echo "==== $$suite"; cat $(BUILD)/test/$$suite.log; done; \
+	  dv/test_summary.sh $(BUILD)/test $(TEST_SUITES) $(if $(TOP_SIM),test-cover)
 
 # test-top holds the longest simulations, so the other suites run at a lower
 # priority and fill the cores around them.
