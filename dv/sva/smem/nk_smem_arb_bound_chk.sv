@@ -1,5 +1,5 @@
 // ============================================================================
-// nk_smem_arb_bound_chk.sv : bank arbitration wait and turn bounds
+// nk_smem_arb_bound_chk.sv : bank arbitration bounds and AMO rule
 // ============================================================================
 
 module nk_smem_arb_bound_chk (
@@ -11,8 +11,11 @@ module nk_smem_arb_bound_chk (
     input logic [ 55:0] src_want_i,
     input logic [615:0] src_row_i,
     input logic [ 34:0] src_cost_i,
+    input logic [ 27:0] src_op_i,
     input logic [  6:0] grant_o,
     input logic [  1:0] cur_q,
+    input logic         head_found,
+    input logic         head_wait,
     input logic         rotate,
     input logic         next_found
 );
@@ -22,6 +25,7 @@ module nk_smem_arb_bound_chk (
   localparam int PARTS = 4;
   localparam int ROW_W = 11;
   localparam int COST_W = 5;
+  localparam int OP_W = 4;
   localparam int REQ_W = BANKS + BANKS * ROW_W + COST_W;
 
   // ---------------------------------------------------------------- bound
@@ -34,6 +38,69 @@ module nk_smem_arb_bound_chk (
       wait_bound += 4 * 48 * ((weight_i[p*8+:8] == 8'd0) ? 1 : int'(weight_i[p*8+:8]));
     end
   end
+
+  // ---------------------------------------------------------------- AMO unit
+  logic [SRCS-1:0] amo;
+
+  for (genvar s = 0; s < SRCS; s++) begin : g_amo
+    assign amo[s] = src_op_i[s*OP_W+:OP_W] >= 4'd5 && src_op_i[s*OP_W+:OP_W] <= 4'd13;
+  end
+
+  a_one_amo :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(grant_o & amo) <= 1)
+  else $error("bank arbiter granted %0d AMOs in one cycle", $countones(grant_o & amo));
+
+  // ---------------------------------------------------------------- turn length
+  // A turn runs from one cycle of rotate to the next. Its first source is
+  // granted at most 16 x W times, each after at most two cycles of hazard
+  // wait, so it lasts at most 48 x W cycles. A turn in which the weights
+  // change is not checked, because its credit came from the old weight.
+  logic [31:0] turn_weight_q;
+  logic        turn_clean_q;
+  wire         turn_clean = turn_clean_q && weight_i == turn_weight_q;
+  int cur_weight;
+  int turn_cycles;
+  int head_grants;
+  int head_waits;
+
+  assign cur_weight = (weight_i[cur_q*8+:8] == 8'd0) ? 1 : int'(weight_i[cur_q*8+:8]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_weight_q <= '0;
+      turn_clean_q  <= 1'b0;
+      turn_cycles   <= 0;
+      head_grants   <= 0;
+      head_waits    <= 0;
+    end else if (rotate) begin
+      turn_weight_q <= weight_i;
+      turn_clean_q  <= 1'b1;
+      turn_cycles   <= 0;
+      head_grants   <= 0;
+      head_waits    <= 0;
+    end else begin
+      turn_weight_q <= weight_i;
+      turn_clean_q  <= turn_clean;
+      turn_cycles   <= turn_cycles + 1;
+      if (head_found && !head_wait) head_grants <= head_grants + 1;
+      head_waits <= head_wait ? head_waits + 1 : 0;
+    end
+  end
+
+  a_turn_length :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !turn_clean || turn_cycles < 48 * cur_weight)
+  else $error("bank arbiter turn of partition %0d reached %0d cycles", cur_q, turn_cycles + 1);
+
+  a_turn_grants :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !turn_clean || head_grants < 16 * cur_weight)
+  else $error("bank arbiter turn of partition %0d granted its first source %0d times", cur_q,
+              head_grants + 1);
+
+  a_head_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_wait |-> head_waits < 2)
+  else $error("bank arbiter first source waited %0d cycles in a row", head_waits + 1);
 
   // ---------------------------------------------------------------- turns
   logic turn_start_q;
