@@ -4,7 +4,8 @@
 
 module nk_rtr_alloc_chk #(
     parameter int SA_BOUND = 656,
-    parameter int VA_BOUND = 68
+    parameter int VA_BOUND = 68,
+    parameter int RUN_BOUND = 11
 ) (
     input logic         clk_i,
     input logic         rst_ni,
@@ -12,10 +13,12 @@ module nk_rtr_alloc_chk #(
     input logic [ 19:0] head_first_i,
     input logic [ 99:0] head_route_i,
     input logic [ 19:0] head_active_i,
+    input logic [119:0] head_age_i,
     input logic [ 19:0] credit_ok_i,
     input logic [ 19:0] vc_free_i,
     input logic [  9:0] rd_vc_o,
     input logic [  4:0] pop_o,
+    input logic [  4:0] pick_valid,
     input logic [ 19:0] va_gnt_o
 );
 
@@ -33,6 +36,7 @@ module nk_rtr_alloc_chk #(
     logic            free;
     int              sa_wait;
     int              va_wait;
+    int              run;
 
     always_comb begin
       credit = 1'b0;
@@ -56,6 +60,21 @@ module nk_rtr_alloc_chk #(
     a_switch_wait :
     assert property (@(posedge clk_i) disable iff (!rst_ni) sa_wait < SA_BOUND)
     else $error("input VC %0d waited %0d cycles for the switch with a credit", iv, sa_wait);
+
+    // ---------------------------------------------------------------- picked run
+    // Cycles in a row that a saturated allocated flit with a credit is its
+    // input's pick and does not move
+    wire picked = pick_valid[IN] && rd_vc_o[IN*2+:2] == VC[1:0];
+    wire run_cycle = allocated && credit && picked && !popped && head_age_i[iv*6+:6] == 6'd63;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) run <= 0;
+      else run <= run_cycle ? run + 1 : 0;
+    end
+
+    a_picked_run :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) run_cycle |-> run < RUN_BOUND)
+    else $error("input VC %0d was picked %0d cycles in a row without moving", iv, run + 1);
 
     // ---------------------------------------------------------------- VC allocation
     // Cycles that a head flit finds its output VC free with a credit and is

@@ -53,10 +53,12 @@ bind nk_rtr_alloc nk_rtr_alloc_chk u_nk_rtr_alloc_chk (
     .head_first_i (head_first_i),
     .head_route_i (head_route_i),
     .head_active_i(head_active_i),
+    .head_age_i   (head_age_i),
     .credit_ok_i  (credit_ok_i),
     .vc_free_i    (vc_free_i),
     .rd_vc_o      (rd_vc_o),
     .pop_o        (pop_o),
+    .pick_valid   (pick_valid),
     .va_gnt_o     (va_gnt_o)
 );
 
