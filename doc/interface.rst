@@ -564,8 +564,20 @@ A flit that arrives on a VC whose buffer is full breaks the credit protocol
 of the sender. The router drops it so that its buffer pointers stay
 consistent, and the bound checkers report it.
 
-.. The part below is meant for the verification section of the project
-.. documents, not for Section 6.
+Allocation is starvation-free within the following bounds, counted in the
+cycles in which the flit could use what it waits for.
+
+* A head or single flit whose output VC is free with a credit loses VC
+  allocation at most 67 times: at most 63 times while its age saturates and
+  at most four times at age 63, because the arbiter of that output VC sees
+  every waiting head in every cycle in which it grants and moves its pointer
+  past each winner.
+* An allocated flit waits at most 655 cycles in which its output VC has a
+  credit before it wins the switch: at most 63 while its age saturates, then
+  at most 592 at age 63.
+
+The composition of the switch bound is given in Nootka-MC Verification,
+Section 3.3.
 
 7 Packets
 =========
@@ -980,18 +992,24 @@ credit is carried as overdraw. A home request is a source only while
 hrsp_space_i of its partition is high, and a local request only while the
 tile-port bucket can pay for it.
 
-A request that is a source and stays one is granted within
-4 x sum over p of 48 x W(p) cycles, where W(p) is WEIGHT of partition p with
-0 read as 1. With every weight 1 this is 768 cycles. In a turn of partition
-p the first source is granted in at most 16 x W(p) cycles, since each of
-those grants costs at least one bank cycle, and each follows at most two
-cycles of hazard wait, so the turn lasts at most 48 x W(p) cycles. The own
-partition's rotation reaches any of its four sources within four of its
-turns, and the request therefore sees at most four turns of each
-partition. Sources other than the waiting one may stop and start being
-sources meanwhile. The bound is checked in simulation (make test-smem). The
-four turns, and the two-cycle wait and 16 x W grants behind the turn length,
-are proved for weights 0 and 1 (make formal-smem).
+A request that is a source and stays one waits at most
+
+   B = 192 x (W(0) + W(1) + W(2) + W(3)) cycles
+
+before it is granted, where W(p) is WEIGHT of partition p with 0 read as 1.
+B is 768 cycles with every weight 1 and 195,840 cycles with every weight
+255. The bound holds for every weight value of the register, with other
+sources that stop and start being sources meanwhile and with any operation
+in any source. It is made up as follows.
+
+* A turn of partition p grants its first source at most 16 x W(p) times,
+  because every grant costs at least one bank cycle against a credit of at
+  most 16 x W(p).
+* The first source waits at most two cycles in a row for the rules of
+  Section 8.8, so a turn lasts at most 48 x W(p) cycles.
+* The own partition's rotation reaches any of its four sources within four
+  of its turns, so a waiting request overlaps at most four turns of each
+  partition, and B = 4 x sum over p of 48 x W(p).
 
 8.10 Tile port decisions
 ------------------------

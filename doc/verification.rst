@@ -439,8 +439,8 @@ harness in dv/unit/<unit>/formal. The harness drives every input of the
 module freely, constrained only by the rules of the specification that it
 states, and picks the requester, flit or bit that it follows once at the
 start of the run. Proofs by abc pdr are unbounded. Proofs by k-induction
-(smtbmc with yices) are unbounded as well, and the harness then asserts the
-state invariants that the induction needs. Cover tasks show that the traces
+(smtbmc with yices or bitwuzla) are unbounded as well, and the harness then
+asserts the state invariants that the induction needs. Cover tasks show that the traces
 a property talks about are reachable. Units whose payload registers sit
 behind clock gates run with multiclock on, so one clock cycle there takes two
 solver steps.
@@ -471,10 +471,9 @@ the proofs of one unit.
 
 make formal-ci runs the lines marked for CI in the ci column of proofs.txt,
 and make test runs it as one of its suites. Every proof is marked except
-nk_rtr_alloc and first_source, the two that take more than five minutes of
-CPU time each (Subsection 3.7). Those two run only in make formal. In CI
-their bounds are still checked in simulation, by nk_rtr_alloc_chk and
-nk_smem_arb_bound_chk, but they are not proved there.
+nk_rtr_alloc inputs5, the allocator with flits on all five inputs. The CI set
+still proves every property once, the allocator's on task inputs3 with flits
+on three inputs (Subsection 3.3).
 
 Every property below is also written as concurrent SVA in dv/sva and runs in
 the unit testbench and the cluster testbench, except where the table of
@@ -551,12 +550,19 @@ are otherwise free. An output VC is busy from its VC grant until its tail
 moves, as in nk_rtr_out. Credits are free, except that the credit of the
 output VC that the followed packet holds stays once it has come, because no
 other packet sends on that VC. That credit rule is asserted in the mesh
-testbench, not proved. The lemmas are proved by k-induction to depth 3 and
-are listed in the following table.
+testbench, not proved. Task inputs5 lets flits arrive on every input, and
+task inputs3 on inputs 0 to 2 only, with every output and VC kept. The
+properties are proved by k-induction to depth 3 and are listed in the
+following table.
 
 =====================  =====================================================================
-Lemma                  Statement
+Property               Statement
 =====================  =====================================================================
+VC wait                A head whose output VC is free with a credit loses it at most 67
+                       times. At age 63 each loss goes to a saturated head nearer the
+                       pointer of that output VC's arbiter, which then moves past it, so the
+                       losses at age 63 and the distance from that pointer add up to at
+                       most four
 Age phase              A head that finds its output VC free with a credit and is not granted
                        it, or an allocated flit that has a credit and does not move, waits
                        no more such cycles than its age, plus the cycles it spends at age 63
@@ -570,6 +576,10 @@ Output stage           When picked and not moved, it loses its output only to a 
                        pick nearer the output's pointer, and each move of another input
                        through that output shrinks its distance from the pointer. The
                        output grants someone whenever it is picked
+Picked run             A saturated allocated flit with a credit stays its input's pick
+                       without moving for at most 11 cycles in a row. In every such cycle
+                       twice its distance from the output's pointer, plus the free output
+                       VCs of that output beside its own, falls by at least one
 Speculative grant      An output grant that moves nothing went to an unallocated head that
                        lost its VC in the same cycle, and that output VC is busy in the next
                        cycle
@@ -582,32 +592,28 @@ Ownership              A VC grant marks exactly the output VC of the granted hea
 =====================  =====================================================================
 
 A copy of nk_rtr_alloc whose VC requests ignore whether the output VC is
-free fails the VC eligibility lemma in step 3. The wait bounds follow from
-the lemmas and from the Shared eligibility property of Subsection 3.1.
+free fails the VC eligibility lemma in step 3. The VC bound of interface
+Section 6.8 is the VC wait property. The switch bound is composed from the
+Age phase, Input stage and Picked run properties as follows.
 
-* VC allocation. A head whose output VC is free with a credit loses it at
-  most 67 times: at most one loss per cycle in the 63 cycles its age needs to
-  saturate, then at most four, because the arbiter of that VC sees every
-  waiting head in every cycle in which it grants and moves its pointer on
-  every grant.
-* Switch allocation. An allocated flit waits at most 655 cycles in which its
-  output VC has a credit: at most 63 before its age saturates, then T(3) =
-  592, where T(k) bounds the wait of a saturated flit with k VCs of its input
-  nearer the pointer. While it is picked, its output grants at most four
-  other inputs that move and at most seven speculative heads that lose their
-  VC (three free VCs, and one more for every tail that leaves), so a run of
-  picked cycles lasts at most 11. A VC nearer the pointer takes the pick at
-  most five times as an unallocated head (four VC losses and its win) and
-  once as an allocated flit, which lasts its own wait plus the cycle it
-  moves. Hence T(0) = 11 and T(k) = 11 (1 + 6k) + sum over the nearer VCs of
+* An allocated flit waits at most 63 cycles with a credit before its age
+  saturates (Age phase), then T(3) = 592, where T(k) bounds the wait of a
+  saturated flit with k VCs of its input nearer the pointer.
+* While it is picked it moves within 11 cycles (Picked run). A VC nearer the
+  pointer takes the pick at most five times as an unallocated head (four VC
+  losses at age 63 and its win, VC wait) and once as an allocated flit,
+  which lasts its own wait plus the cycle it moves. After it moves it ranks
+  behind the followed flit (Input stage).
+* Hence T(0) = 11 and T(k) = 11 (1 + 6k) + sum over the nearer VCs of
   (6 + T(j)), with j = 0 to k - 1, which gives 94, 260 and 592.
 
-nk_rtr_alloc_chk asserts both bounds for every input VC of every router in
-the mesh testbench (wait counters below 656 and 68). The derivation is by
-hand from the proved lemmas. A direct proof of a saturated wait bound on the
-whole allocator did not finish: abc pdr ran for more than ten minutes without
-a result, and abc bmc3 found a saturated wait of 12 cycles at depth 15 and
-did not get past depth 18 in four minutes.
+The steps of the last two items other than the Picked run are by hand. A
+direct proof of a saturated switch wait bound on the whole allocator did not
+finish: abc pdr ran for more than ten minutes without a result, and abc bmc3
+found a saturated wait of 12 cycles at depth 15 and did not get past depth 18
+in four minutes. nk_rtr_alloc_chk asserts the VC wait, the Picked run and the
+switch bound for every input VC of every router in the mesh testbench (wait
+counters below 68, 12 and 656).
 
 3.4 Router order and deadlock freedom
 -------------------------------------
@@ -641,47 +647,77 @@ the wait bounds of Subsection 3.3.
 nk_smem_arb.sby checks nk_smem_arb as it is. The harness models each bank's
 pipeline: a granted word may hold its row in the next cycle and take the port
 for its write back in the cycle after. Rows are cut to their low bit, which
-keeps every same-row and different-row case of the hazard check. Weights are
-0 or 1, and the own partition and the followed request (the victim) are
-picked by the solver. A request costs one bank cycle per word and two per
-read-modify-write word, the core names one bank and a refill all eight. The
-vector port and the home queues may send writes with a zero mask, which name
-no bank (Section 8.8). A request keeps its fields from its first cycle as a
-source until it is granted, and, as Section 8.9 allows, any source other than
-the victim may stop being a source and come back. The tasks are listed in the
-following table.
+keeps every same-row and different-row case of the hazard check. The weights,
+the own partition and the followed request (the victim) are registers without
+reset that keep their value, so the solver picks them once per run, every
+weight from 0 to 255 included. A request costs one bank cycle per word and
+two per read-modify-write word, the core names one bank and a refill all
+eight, and every source carries a free operation. The vector port and the
+home queues may send writes with a zero mask, which name no bank (interface
+Section 8.8). A request keeps its fields, operation included, from its first
+cycle as a source until it is granted, and, as interface Section 8.9 allows,
+any source other than the victim may stop being a source and come back. The
+tasks are listed in the following table.
 
-===============  ============  ===============================================================
-Task             Method        Statement
-===============  ============  ===============================================================
-turns            abc pdr       A request that stays a source sees at most four turns of each
-                               partition, the one in progress included
-first_source     abc pdr       In a turn, the first source waits at most two cycles in a row
-                               for a hazard, and the turn grants it at most 16 x W times
-lasso_withdraw   abc bmc3, 12  No reachable state comes back with the victim still waiting,
-                               with home queues that withdraw and come back
-lasso_zero_cost  abc bmc3, 12  The same, with a stream of zero-mask writes from the vector
-                               port
-lasso_reach      cover, 12     A victim that still waits three cycles after the state copy of
-                               the lasso searches is reachable in the environment they share
-turn_length      abc pdr       A turn lasts at most 48 x W cycles (not run by make formal)
-===============  ============  ===============================================================
+===============  =====================  ===========================================================
+Task             Method                 Statement
+===============  =====================  ===========================================================
+turns            abc pdr                A request that stays a source overlaps at most four turns
+                                        of each partition, the one in progress included
+bound_grants     k-induction, depth 1   In a turn the first source waits at most two cycles in a
+                                        row for a hazard and is granted at most 16 x W times
+bound_turn       k-induction, depth 1   A turn lasts at most 48 x W cycles
+bound_wait       k-induction, depth 1   The victim waits at most
+                                        192 x (W(0) + W(1) + W(2) + W(3)) cycles
+amo              abc pdr                At most one granted source carries an AMO in a cycle
+lasso_withdraw   abc bmc3, depth 12     No reachable state comes back with the victim still
+                                        waiting, with home queues that withdraw and come back
+lasso_zero_cost  abc bmc3, depth 12     The same, with a stream of zero-mask writes from the
+                                        vector port
+lasso_reach      cover, depth 12        A victim that still waits three cycles after the state
+                                        copy of the lasso searches is reachable in the
+                                        environment they share
+===============  =====================  ===========================================================
 
-The bound of Section 8.9 follows from turns and first_source. Every cycle of a
-turn either grants the first source or has it wait for a hazard, so a turn
-lasts at most 16 x W grants and 2 x 16 x W waits, which is 48 x W cycles. A
-waiting request overlaps at most four turns of each partition, so it is
-granted within 4 x sum over p of 48 x W(p) cycles (768 with every weight 1).
-The two lemmas are proved without a bound, for weights 0 and 1. The sum is by
-hand. turn_length states the turn length directly and gave no result in 40
-minutes of abc pdr, so it is not part of make formal.
+The bound of interface Section 8.9 is proved in four parts on the same
+harness. Task turns cuts the arbiter's credit (credit_left) to a free value
+in every cycle, so a turn may end at any grant of its first source, and the
+four turns then hold for any credit and so for every weight. A turn runs
+from one cycle of rotate to the next. The three bound tasks prove the
+following invariants in order, with smtbmc and bitwuzla, each task taking
+those of the task before it, and task bound_wait also the four turns, as
+assumptions. An assumption of a property proved on the same harness removes
+no reachable state.
+
+* bound_grants: the credit left, before the charges of the cycle, is at most
+  16 x W of the current partition less the first source's grants in the
+  turn, and never below -2,048, so the turn grants its first source at most
+  16 x W times. The first source waits at most two cycles in a row, because
+  no bank is granted or held after such a wait.
+* bound_turn: the cycles of the turn are at most three times those grants
+  plus the first source's hazard waits in a row, so below 48 x W.
+* bound_wait: each partition starts a wait of the victim with a budget of
+  4 x 48 x W(p) cycles, and every cycle of the wait is taken from the budget
+  of the current partition. A partition that is not current holds at least
+  48 x W(p) for each of its turns still to come, and the current one also
+  the rest of its turn, so the budget of the current partition never runs
+  out and the wait is at most the sum of the budgets. This task cuts rotate
+  and the grants to free values, which the turn length and the four turns
+  constrain, so the arbiter's grant logic drops out of the induction.
+
+The sum is made by the harness, which takes every cycle of the wait from one
+budget, and is not asserted as a count. An assertion of the wait count
+against the sum of 48 x W(p) over the turns that ended, plus the cycles of
+the turn in progress, gave no result in runs of four to nine minutes with
+yices, bitwuzla and abc pdr on the loaded machine, and was replaced by the
+budgets.
 
 The two lasso searches reproduce the starvation found on the arbiter before
-the head-wait and minimum-charge rules of Section 8.9. On that arbiter each
-reached a lasso in step 5: a turn that never ended while its first source
-changed every cycle and met a hazard left by an uncharged grant of another
-partition, and a turn kept open by grants of zero-mask writes that cost
-nothing. On the present arbiter neither is reached within 12 cycles.
+the head-wait and minimum-charge rules of interface Section 8.9. On that
+arbiter each reached a lasso in step 5: a turn that never ended while its
+first source changed every cycle and met a hazard left by an uncharged grant
+of another partition, and a turn kept open by grants of zero-mask writes that
+cost nothing. On the present arbiter neither is reached within 12 cycles.
 
 Each search asserts that the copied state does not come back, and abc bmc3
 checks that assertion for 12 cycles. This is the same bound as a cover
@@ -691,12 +727,13 @@ that fires on a victim still waiting three cycles after the copy, put in
 place of the lasso condition in a copy of the harness, failed in step 5 under
 abc bmc3, so the assertion is not vacuous.
 
-nk_smem_arb_bound_chk asserts, for every source, the wait bound of Section
-8.9 for a request that stays a source with the same fields (restarted when
-the weights or the own partition change), and the four-turn limit for waits
-during which no other source withdraws. Its bind is
-dv/sva/smem/nk_smem_arb_bound_bind.sv. Both run in test-smem and in the
-cluster testbench.
+nk_smem_arb_bound_chk asserts, for every source, the wait bound for a
+request that stays a source with the same fields (restarted when the weights
+or the own partition change), the four-turn limit for waits during which no
+other source withdraws, the turn length, the grants of the first source in a
+turn and its hazard wait in a row (for turns in which the weights do not
+change), and the AMO rule. Its bind is dv/sva/smem/nk_smem_arb_bound_bind.sv.
+All of them run in test-smem and in the cluster testbench.
 
 3.6 Partition table commit
 --------------------------

@@ -1,6 +1,10 @@
 # ============================================================================
-# nk_rtr_alloc.sby : router allocator lemmas behind the wait bounds
+# nk_rtr_alloc.sby : router allocator wait bounds and their lemmas
 # ============================================================================
+
+[tasks]
+inputs5
+inputs3
 
 [options]
 mode prove
@@ -10,7 +14,8 @@ depth 3
 smtbmc yices
 
 [script]
-read_slang -DFORMAL -I include nk_rtr_age.v nk_rtr_arb.v nk_rtr_alloc.v nk_rtr_alloc_prove.sv --top nk_rtr_alloc_prove
+inputs5: read_slang -DFORMAL -I include nk_rtr_age.v nk_rtr_arb.v nk_rtr_alloc.v nk_rtr_alloc_prove.sv --top nk_rtr_alloc_prove -G INPUTS=5
+inputs3: read_slang -DFORMAL -I include nk_rtr_age.v nk_rtr_arb.v nk_rtr_alloc.v nk_rtr_alloc_prove.sv --top nk_rtr_alloc_prove -G INPUTS=3
 prep -top nk_rtr_alloc_prove
 
 [files]

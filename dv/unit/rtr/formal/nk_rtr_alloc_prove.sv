@@ -2,7 +2,9 @@
 // nk_rtr_alloc_prove.sv : proof harness of the router allocators
 // ============================================================================
 
-module nk_rtr_alloc_prove (
+module nk_rtr_alloc_prove #(
+    parameter int INPUTS = 5
+) (
     input logic         clk_i,
     input logic         rst_ni,
     input logic [ 19:0] arrive_i,
@@ -85,8 +87,12 @@ module nk_rtr_alloc_prove (
     assign flit_pop[iv] = pop[IN] && (rd_vc[IN*2+:2] == VC[1:0]);
     assign open_next = flit_pop[iv] ? !head_last[iv] : open_q[iv];
 
+    // INPUTS cuts the run down to the first inputs, which keeps every
+    // output and VC.
     always @(*) begin
       assume (port < PORTS);
+      if (IN >= INPUTS) assume (!arrive_i[iv]);
+      if (rst_ni && IN >= INPUTS) assert (!head_valid[iv]);
     end
 
     always @(posedge clk_i or negedge rst_ni) begin
@@ -282,7 +288,7 @@ module nk_rtr_alloc_prove (
   always @(posedge clk_i) victim <= victim;
 
   always @(*) begin
-    assume (victim < IN_VCS);
+    assume (victim < INPUTS * VCS);
   end
 
   logic [2:0] vin;
@@ -424,6 +430,35 @@ module nk_rtr_alloc_prove (
     end
   end
 
+  // ---------------------------------------------------------------- VC allocation bound
+  // Each loss at the saturated age goes to a saturated head nearer the
+  // pointer of the output VC's arbiter, which then moves past it, so the
+  // victim loses at most its distance from that pointer, four at most.
+  // Together with the age phase, a head loses its output VC at most 67
+  // times.
+  localparam int VA_BOUND = 67;
+
+  logic [        2:0] va_ptr;
+  logic [IN_VCS*3-1:0] va_ptrs;
+
+  for (genvar o = 0; o < PORTS; o++) begin : g_va_ptr
+    for (genvar v = 0; v < VCS; v++) begin : g_vc
+      assign va_ptrs[(o*VCS+v)*3+:3] = u_alloc.g_va_out[o].g_va_vc[v].u_arb.arb_ptr_q;
+    end
+  end
+
+  always @(*) begin
+    va_ptr = '0;
+    for (int ov = 0; ov < IN_VCS; ov++) begin
+      if (vout == 3'(ov / VCS) && vvc == 2'(ov % VCS)) va_ptr = va_ptrs[ov*3+:3];
+    end
+  end
+
+  always @(*) begin
+    if (rst_ni && vhead && vsat) assert (int'(va_sat_q) + int'(rank5(vin, va_ptr)) <= 4);
+    if (rst_ni) assert (int'(va_wait_q) <= VA_BOUND);
+  end
+
   // ---------------------------------------------------------------- VC allocation eligibility
   // A head asks for its output VC exactly when it is free with a credit, the
   // same condition for every head that wants it.
@@ -506,6 +541,37 @@ module nk_rtr_alloc_prove (
 
   always @(*) begin
     if (rst_ni && out_wait_q && out_moved_q) assert (rank5(vin, vout_ptr) < out_rank_q);
+  end
+
+  // ---------------------------------------------------------------- picked run
+  // While the victim stays picked without moving, each cycle either moves
+  // another input through its output, which shrinks its rank there and
+  // frees at most one output VC, or takes a free output VC for a
+  // speculative head that lost its VC. Twice the rank plus the free output
+  // VCs beside its own falls in every such cycle, so a run lasts at most 11.
+  localparam int RUN_BOUND = 11;
+
+  logic [3:0] run_q;
+  int         free_others;
+
+  always @(*) begin
+    free_others = 0;
+    for (int ov = 0; ov < IN_VCS; ov++) begin
+      if (vout == 3'(ov / VCS) && vvc != 2'(ov % VCS) && !busy_q[ov]) free_others++;
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) run_q <= '0;
+    else if (vpicked && !vpop && run_q != 4'hF) run_q <= run_q + 1'b1;
+    else run_q <= '0;
+  end
+
+  always @(*) begin
+    if (rst_ni && vpicked) begin
+      assert (int'(run_q) + 2 * int'(rank5(vin, vout_ptr)) + free_others <= RUN_BOUND);
+      if (!vpop) assert (int'(run_q) < RUN_BOUND);
+    end
   end
 
   // ---------------------------------------------------------------- speculative grants

@@ -4,11 +4,11 @@
 
 module nk_smem_arb_prove #(
     parameter int CHECK      = 0,
-    parameter int WEIGHT_MAX = 1,
     parameter bit ZERO_COST  = 1'b0,
     parameter bit STABLE     = 1'b0,
     parameter bit LOCAL_HOLD = 1'b0,
-    parameter bit REACH      = 1'b0
+    parameter bit REACH      = 1'b0,
+    parameter int PART       = 0
 ) (
     input logic        clk_i,
     input logic        rst_ni,
@@ -16,21 +16,23 @@ module nk_smem_arb_prove #(
     input logic [55:0] src_want_i,
     input logic [55:0] src_row_i,
     input logic [34:0] src_cost_i,
+    input logic [27:0] src_op_i,
     input logic [ 7:0] bank_busy_i,
     input logic [ 7:0] bank_hold_i,
     input logic        snap_i
 );
 
   localparam int CHECK_TURNS = 0;
-  localparam int CHECK_TURN = 1;
+  localparam int CHECK_BOUND = 1;
   localparam int CHECK_LASSO = 2;
-  localparam int CHECK_HEAD = 3;
+  localparam int CHECK_AMO = 3;
 
   localparam int SRCS = 7;
   localparam int BANKS = 8;
   localparam int PARTS = 4;
   localparam int ROW_W = 11;
   localparam int COST_W = 5;
+  localparam int OP_W = 4;
   localparam int SRC_CORE = 0;
   localparam int SRC_REFILL = 1;
   localparam int SRC_VECTOR = 2;
@@ -46,7 +48,8 @@ module nk_smem_arb_prove #(
   end
 
   // ---------------------------------------------------------------- configuration
-  // Registers without reset hold values that the solver picks once.
+  // Registers without reset hold values that the solver picks once, every
+  // weight the register allows (0 to 255) included.
   logic [        1:0] own_part;
   logic [PARTS*8-1:0] weight;
   logic [        2:0] victim;
@@ -59,8 +62,14 @@ module nk_smem_arb_prove #(
 
   always @(*) begin
     assume (victim < SRCS);
-    for (int p = 0; p < PARTS; p++) assume (weight[p*8+:8] <= WEIGHT_MAX);
   end
+
+  // Quantum of a partition in bank cycles, a weight of 0 read as 1
+  function automatic int quantum(logic [1:0] part);
+    logic [7:0] value;
+    value   = weight[part*8+:8];
+    quantum = 16 * ((value == 8'd0) ? 1 : int'(value));
+  endfunction
 
   // ---------------------------------------------------------------- arbiter
   // Rows are cut to their low bit, which keeps every same-row and
@@ -89,7 +98,7 @@ module nk_smem_arb_prove #(
       .src_want_i     (src_want_i),
       .src_row_i      (row_full),
       .src_cost_i     (src_cost_i),
-      .src_op_i       ('0),
+      .src_op_i       (src_op_i),
       .src_mask_i     ('0),
       .src_wdata_i    ('0),
       .src_hart_i     ('0),
@@ -136,7 +145,7 @@ module nk_smem_arb_prove #(
   // One bank cycle per word and two per read-modify-write word. The core
   // names one bank and a refill all eight. ZERO_COST lets the vector port
   // and the home queues send a write whose mask is zero, which names no
-  // word at all.
+  // word at all. Operations are free.
   function automatic int words(logic [BANKS-1:0] want);
     words = 0;
     for (int b = 0; b < BANKS; b++) words += int'(want[b]);
@@ -158,14 +167,14 @@ module nk_smem_arb_prove #(
   // A request keeps its fields from its first cycle as a source until it
   // is granted. Section 8.9 lets it stop being a source meanwhile, when
   // hrsp_space_i falls or the bucket cannot pay. STABLE forbids that for
-  // every source while the victim waits, or at all times for the turn
-  // length and the first source, and LOCAL_HOLD for the three tile port
-  // sources at all times.
+  // every source while the victim waits, and LOCAL_HOLD for the three tile
+  // port sources at all times.
   logic [       SRCS-1:0] pend_q;
   logic [       SRCS-1:0] wait_q;
   logic [ SRCS*BANKS-1:0] want_q;
   logic [ SRCS*BANKS-1:0] row_q;
   logic [SRCS*COST_W-1:0] cost_q;
+  logic [  SRCS*OP_W-1:0] op_q;
   logic                   victim_wait;
   logic                   victim_wait_q;
 
@@ -177,6 +186,7 @@ module nk_smem_arb_prove #(
         want_q[s*BANKS+:BANKS]   <= '0;
         row_q[s*BANKS+:BANKS]    <= '0;
         cost_q[s*COST_W+:COST_W] <= '0;
+        op_q[s*OP_W+:OP_W]       <= '0;
       end else begin
         wait_q[s] <= src_valid_i[s] && !grant[s];
         if (src_valid_i[s]) pend_q[s] <= !grant[s];
@@ -184,6 +194,7 @@ module nk_smem_arb_prove #(
           want_q[s*BANKS+:BANKS]   <= src_want_i[s*BANKS+:BANKS];
           row_q[s*BANKS+:BANKS]    <= src_row_i[s*BANKS+:BANKS];
           cost_q[s*COST_W+:COST_W] <= src_cost_i[s*COST_W+:COST_W];
+          op_q[s*OP_W+:OP_W]       <= src_op_i[s*OP_W+:OP_W];
         end
       end
     end
@@ -193,9 +204,10 @@ module nk_smem_arb_prove #(
         assume (src_want_i[s*BANKS+:BANKS] == want_q[s*BANKS+:BANKS]);
         assume (src_row_i[s*BANKS+:BANKS] == row_q[s*BANKS+:BANKS]);
         assume (src_cost_i[s*COST_W+:COST_W] == cost_q[s*COST_W+:COST_W]);
+        assume (src_op_i[s*OP_W+:OP_W] == op_q[s*OP_W+:OP_W]);
       end
       if (rst_ni && wait_q[s] && (victim == s[2:0] || (LOCAL_HOLD && s < SRC_HOME)
-                                  || (STABLE && (victim_wait_q || CHECK == CHECK_TURN || CHECK == CHECK_HEAD))))
+                                  || (STABLE && victim_wait_q)))
         assume (src_valid_i[s]);
     end
   end
@@ -225,85 +237,161 @@ module nk_smem_arb_prove #(
 
   // ---------------------------------------------------------------- turns during a wait
   // Turns of each partition that overlap one wait of the victim, the one in
-  // progress when the wait begins included
+  // progress included. A turn ends in a cycle of rotate, and while the
+  // victim waits its partition waits, so every such cycle starts a turn.
+  logic [2:0] ended_q[PARTS];
+  logic [2:0] turns  [PARTS];
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int p = 0; p < PARTS; p++) ended_q[p] <= '0;
+    end else begin
+      for (int p = 0; p < PARTS; p++) begin
+        if (!victim_wait) ended_q[p] <= '0;
+        else if (u_arb.rotate && u_arb.cur_q == p[1:0] && ended_q[p] != 3'd7)
+          ended_q[p] <= ended_q[p] + 1'b1;
+      end
+    end
+  end
+
+  always @(*) begin
+    for (int p = 0; p < PARTS; p++) turns[p] = ended_q[p] + 3'((u_arb.cur_q == p[1:0]) && ended_q[p] != 3'd7);
+  end
+
+  // Task turns cuts u_arb.credit_left to a free value in every cycle, so a
+  // turn may end at any grant of its first source. The four turns then hold
+  // for any credit and so for every weight.
   if (CHECK == CHECK_TURNS) begin : g_turns
-    logic       turn_start_q;
-    logic [2:0] turns_q      [PARTS];
+    always @(*) begin
+      if (rst_ni && victim_wait) begin
+        for (int p = 0; p < PARTS; p++) assert (turns[p] <= 3'd4);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- wait bound
+  // A turn is counted from one cycle of rotate to the next. The proof comes
+  // in three parts, each a task that takes the parts before it as proved:
+  // the grants of the first source with the credit and hazard waits behind
+  // them (PART 0), the turn length (PART 1) and the wait (PART 2).
+  if (CHECK == CHECK_BOUND) begin : g_bound
+    wire         head_grant = u_arb.head_found && !u_arb.head_wait;
+    wire  [ 1:0] cur = u_arb.cur_q;
+    logic [15:0] cur_quantum;
+    logic [15:0] head_grants_q;
+    logic [15:0] turn_q;
+    logic [ 1:0] head_wait_q;
+
+    assign cur_quantum = 16'(quantum(cur));
 
     always @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        turn_start_q <= 1'b0;
-        for (int p = 0; p < PARTS; p++) turns_q[p] <= '0;
+        head_grants_q <= '0;
+        turn_q        <= '0;
+        head_wait_q   <= '0;
+      end else if (u_arb.rotate) begin
+        head_grants_q <= '0;
+        turn_q        <= '0;
+        head_wait_q   <= '0;
       end else begin
-        turn_start_q <= u_arb.rotate && u_arb.next_found;
+        if (head_grant) head_grants_q <= head_grants_q + 1'b1;
+        turn_q      <= turn_q + 1'b1;
+        head_wait_q <= u_arb.head_wait ? head_wait_q + 1'b1 : 2'd0;
+      end
+    end
+
+    // Grants of the first source, at 16 bits to keep the solver's adders
+    // short
+    logic signed [15:0] credit_now;
+    logic signed [15:0] credit_reg;
+    logic signed [15:0] credit_limit;
+    logic               grants_ok;
+
+    always @(*) begin
+      credit_now   = 16'(signed'(u_arb.credit_left));
+      credit_reg   = 16'(signed'(u_arb.credit_q));
+      credit_limit = signed'(cur_quantum - head_grants_q);
+      grants_ok = (!u_arb.waiting[cur] || u_arb.head_found)
+                && head_wait_q <= 2'd2 && (!u_arb.head_wait || head_wait_q < 2'd2)
+                && (head_wait_q == 2'd0 || granted_q == '0)
+                && (head_wait_q != 2'd2 || hold_q == '0)
+                && head_grants_q < cur_quantum
+                && credit_now <= credit_limit
+                && credit_reg >= -16'sd2048 && credit_now >= -16'sd2048;
+    end
+
+    // Turn length
+    wire turn_ok = turn_q <= 16'(3 * head_grants_q + 16'(head_wait_q)) && turn_q < 16'(3 * cur_quantum);
+
+    // Wait. Each partition starts a wait with a budget of four turns of 48 x W
+    // cycles, and every cycle of the wait is taken from the budget of the
+    // current partition. The budget of the current partition always holds
+    // the rest of its turn, so it never runs out, and the wait is at most
+    // the sum of the budgets, 192 x (W(0) + W(1) + W(2) + W(3)) cycles.
+    // Task bound_wait cuts rotate and the grants to free values, which the
+    // turn length and the four turns then constrain.
+    function automatic logic [15:0] times(logic [2:0] count, logic [15:0] value);
+      case (count)
+        3'd0: times = '0;
+        3'd1: times = value;
+        3'd2: times = 16'(2 * value);
+        3'd3: times = 16'(3 * value);
+        default: times = 16'(4 * value);
+      endcase
+    endfunction
+
+    logic [15:0] budget_q[PARTS];
+    logic        wait_ok;
+
+    always @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        for (int p = 0; p < PARTS; p++) budget_q[p] <= 16'(12 * quantum(2'(p)));
+      end else begin
         for (int p = 0; p < PARTS; p++) begin
-          if (!victim_wait) turns_q[p] <= '0;
-          else if ((!victim_wait_q || turn_start_q) && u_arb.cur_q == p[1:0] && turns_q[p] != 3'd7)
-            turns_q[p] <= turns_q[p] + 1'b1;
+          if (!victim_wait) budget_q[p] <= 16'(12 * quantum(2'(p)));
+          else if (cur == p[1:0]) budget_q[p] <= budget_q[p] - 1'b1;
         end
       end
     end
 
     always @(*) begin
-      if (rst_ni) begin
-        for (int p = 0; p < PARTS; p++) assert (turns_q[p] <= 3'd4);
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------- turn length
-  // At most 48 x W cycles from the cycle a partition becomes current to the
-  // cycle the arbiter moves on, a weight of 0 read as 1
-  if (CHECK == CHECK_TURN) begin : g_turn
-    logic [ 7:0] cur_weight;
-    logic [15:0] turn_q;
-
-    assign cur_weight = weight[u_arb.cur_q*8+:8];
-
-    always @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) turn_q <= '0;
-      else if (u_arb.rotate) turn_q <= '0;
-      else turn_q <= turn_q + 1'b1;
-    end
-
-    always @(*) begin
-      if (rst_ni) assert (int'(turn_q) < 48 * ((cur_weight == 8'd0) ? 1 : int'(cur_weight)));
-    end
-  end
-
-  // ---------------------------------------------------------------- first source in a turn
-  // The turn length in two steps: the first source of the current partition
-  // waits at most two cycles in a row, and a turn grants it at most 16 x W
-  // times. Every cycle of a turn is one of the two, so a turn lasts at most
-  // 48 x W cycles.
-  if (CHECK == CHECK_HEAD) begin : g_head
-    logic [7:0] cur_weight;
-    logic [1:0] wait_q;
-    logic [8:0] granted_q;
-    wire        head_granted = u_arb.head_found && !u_arb.head_wait;
-
-    assign cur_weight = weight[u_arb.cur_q*8+:8];
-
-    always @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        wait_q    <= '0;
-        granted_q <= '0;
-      end else if (u_arb.rotate) begin
-        wait_q    <= '0;
-        granted_q <= '0;
-      end else begin
-        wait_q <= u_arb.head_wait ? wait_q + 1'b1 : 2'd0;
-        if (head_granted) granted_q <= granted_q + 1'b1;
+      wait_ok = 1'b1;
+      for (int p = 0; p < PARTS; p++) begin
+        logic [15:0] turn_cycles;
+        turn_cycles = 16'(3 * quantum(2'(p)));
+        if (!victim_wait_q && budget_q[p] != 16'(12 * quantum(2'(p)))) wait_ok = 1'b0;
+        if (victim_wait && cur != p[1:0] && budget_q[p] < times(3'd4 - turns[p], turn_cycles)) wait_ok = 1'b0;
+        if (victim_wait && cur == p[1:0]
+            && budget_q[p] < times(3'd4 - turns[p], turn_cycles) + turn_cycles - turn_q) wait_ok = 1'b0;
+        if (victim_wait && cur == p[1:0] && budget_q[p] == '0) wait_ok = 1'b0;
       end
     end
 
     always @(*) begin
-      if (rst_ni) begin
-        if (u_arb.head_wait) assert (wait_q < 2'd2);
-        if (u_arb.waiting[u_arb.cur_q]) assert (u_arb.head_found);
-        if (head_granted)
-          assert (int'(granted_q) < 16 * ((cur_weight == 8'd0) ? 1 : int'(cur_weight)));
+      if (rst_ni && victim_wait && PART == 2) begin
+        for (int p = 0; p < PARTS; p++) assume (turns[p] <= 3'd4);
       end
+      if (rst_ni) begin
+        if (PART == 0) assert (grants_ok);
+        if (PART == 1) assume (grants_ok);
+        if (PART == 1) assert (turn_ok);
+        if (PART == 2) assume (turn_ok);
+        if (PART == 2) assert (wait_ok);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- AMO unit
+  // At most one granted source carries an AMO in a cycle
+  if (CHECK == CHECK_AMO) begin : g_amo
+    int amo_grants;
+
+    always @(*) begin
+      amo_grants = 0;
+      for (int s = 0; s < SRCS; s++) begin
+        if (grant[s] && src_op_i[s*OP_W+:OP_W] >= 4'd5 && src_op_i[s*OP_W+:OP_W] <= 4'd13) amo_grants++;
+      end
+      if (rst_ni) assert (amo_grants <= 1);
     end
   end
 
@@ -315,7 +403,7 @@ module nk_smem_arb_prove #(
   // engine here, checks assertions and not covers.
   if (CHECK == CHECK_LASSO) begin : g_lasso
     localparam int STATE_W = 2 + 2 + 14 + 4 * 8 + SRCS + SRCS * COST_W + 2 + COST_W + 3 * BANKS
-                             + SRCS * (2 + 2 * BANKS + COST_W) + 1;
+                             + SRCS * (2 + 2 * BANKS + COST_W + OP_W) + 1;
 
     logic [STATE_W-1:0] state;
     logic [STATE_W-1:0] snap_state_q;
@@ -344,6 +432,7 @@ module nk_smem_arb_prove #(
       want_q,
       row_q,
       cost_q,
+      op_q,
       victim_wait_q
     };
 
