@@ -576,8 +576,9 @@ cycles in which the flit could use what it waits for.
   credit before it wins the switch: at most 63 while its age saturates, then
   at most 592 at age 63.
 
-The composition of the switch bound is given in Nootka-MC Verification,
-Section 3.3.
+The VC bound is proved by make formal-rtr. The switch bound is composed
+from properties that it proves, as Nootka-MC Verification, Section 3.3 shows.
+Both are checked in simulation by make test-rtr.
 
 7 Packets
 =========
@@ -1010,6 +1011,9 @@ in any source. It is made up as follows.
 * The own partition's rotation reaches any of its four sources within four
   of its turns, so a waiting request overlaps at most four turns of each
   partition, and B = 4 x sum over p of 48 x W(p).
+
+The bound is proved by make formal-smem (Nootka-MC Verification, Section
+3.5) and checked in simulation by make test-smem.
 
 8.10 Tile port decisions
 ------------------------
