@@ -612,8 +612,8 @@ direct proof of a saturated switch wait bound on the whole allocator did not
 finish: abc pdr ran for more than ten minutes without a result, and abc bmc3
 found a saturated wait of 12 cycles at depth 15 and did not get past depth 18
 in four minutes. nk_rtr_alloc_chk asserts the VC wait, the Picked run and the
-switch bound for every input VC of every router in the mesh testbench (wait
-counters below 68, 12 and 656).
+switch bound for every input VC of every router in the mesh testbench and the
+cluster testbench (at most 67, 11 and 655 cycles).
 
 3.4 Router order and deadlock freedom
 -------------------------------------
@@ -669,6 +669,9 @@ bound_grants     k-induction, depth 1   In a turn the first source waits at most
 bound_turn       k-induction, depth 1   A turn lasts at most 48 x W cycles
 bound_wait       k-induction, depth 1   The victim waits at most
                                         192 x (W(0) + W(1) + W(2) + W(3)) cycles
+bound_reach      cover, depth 12        A wait that goes on after a turn of the current
+                                        partition has ended is reachable under the
+                                        assumptions of bound_wait
 amo              abc pdr                At most one granted source carries an AMO in a cycle
 lasso_withdraw   abc bmc3, depth 12     No reachable state comes back with the victim still
                                         waiting, with home queues that withdraw and come back
@@ -777,12 +780,13 @@ commit and that the copy waits for held.
 -----------
 
 The results and run times of every proof are listed in the following table,
-with the checkers that assert the same properties in simulation. The lines
-marked for CI come from one run of make formal-ci, and nk_rtr_alloc and
-first_source from an earlier run of make formal-rtr and make formal-smem on
-the same RTL of those modules. The machine was shared with other builds (load
-average 24 to 34 on eight cores), so the wall times are two to four times the
-CPU times, and the CPU times are the better measure.
+with the checkers that assert the same properties in simulation. The
+nk_rtr_arb, nk_rtr_input and nk_part_commit lines come from an earlier run of
+make formal-ci on the same RTL and harnesses. The other lines come from
+single runs of their sby tasks, as make formal starts them, on the RTL of
+this release. The machine was shared with other builds (load average 24 to
+40 on eight cores), so the wall times are two to seven times the CPU times,
+and the CPU times are the better measure.
 
 =============================  ======================  =========  =========  ========  ==================================
 Proof (sby file, task)         Method                  Wall       CPU        Result    SVA in simulation
@@ -792,22 +796,28 @@ nk_rtr_arb inputs4             abc pdr                 4 s        1 s        pro
                                                                                        bounds for the whole allocator
 nk_rtr_arb ports5              abc pdr                 84 s       29 s       proved    as above
 nk_rtr_arb shared5             abc pdr                 89 s       32 s       proved    as above
-nk_rtr_alloc                   k-induction, depth 3    759 s      345 s      proved    nk_rtr_alloc_chk (wait bounds),
-                                                                                       nk_rtr_chk (ownership),
-                                                                                       nk_rtr_order_chk (moves). The age,
-                                                                                       input and output stage and
-                                                                                       speculative grant lemmas have no
-                                                                                       checker of their own
+nk_rtr_alloc inputs5           k-induction, depth 3    1,497 s    498 s      proved    nk_rtr_alloc_chk (VC wait, picked
+                                                                                       run, switch bound), nk_rtr_chk
+                                                                                       (ownership), nk_rtr_order_chk
+                                                                                       (moves). The age, input and output
+                                                                                       stage and speculative grant lemmas
+                                                                                       have no checker of their own
+nk_rtr_alloc inputs3           k-induction, depth 3    965 s      148 s      proved    as above
 nk_rtr_input prove             k-induction, depth 4    395 s      124 s      proved    nk_rtr_order_chk (order, route),
                                                                                        nk_rtr_input_chk (front, age)
 nk_rtr_input reach             cover, depth 40         54 s       20 s       reached   none needed
-nk_smem_arb turns              abc pdr                 714 s      224 s      proved    nk_smem_arb_bound_chk, for waits
+nk_smem_arb turns              abc pdr                 274 s      53 s       proved    nk_smem_arb_bound_chk, for waits
                                                                                        with no other source withdrawing
-nk_smem_arb first_source       abc pdr                 1,356 s    326 s      proved    none, nk_smem_arb_bound_chk
-                                                                                       checks the bound it leads to
-nk_smem_arb lasso_withdraw     abc bmc3, depth 12      241 s      75 s       no lasso  nk_smem_arb_bound_chk (bound)
-nk_smem_arb lasso_zero_cost    abc bmc3, depth 12      225 s      72 s       no lasso  nk_smem_arb_bound_chk (bound)
-nk_smem_arb lasso_reach        cover, depth 12         13 s       5 s        reached   none needed
+nk_smem_arb bound_grants       k-induction, depth 1    13 s       4 s        proved    nk_smem_arb_bound_chk (grants in a
+                                                                                       turn, hazard wait in a row)
+nk_smem_arb bound_turn         k-induction, depth 1    12 s       4 s        proved    nk_smem_arb_bound_chk (turn
+                                                                                       length)
+nk_smem_arb bound_wait         k-induction, depth 1    22 s       10 s       proved    nk_smem_arb_bound_chk (wait bound)
+nk_smem_arb bound_reach        cover, depth 12         8 s        3 s        reached   none needed
+nk_smem_arb amo                abc pdr                 30 s       8 s        proved    nk_smem_arb_bound_chk (AMO rule)
+nk_smem_arb lasso_withdraw     abc bmc3, depth 12      261 s      118 s      no lasso  nk_smem_arb_bound_chk (wait bound)
+nk_smem_arb lasso_zero_cost    abc bmc3, depth 12      896 s      174 s      no lasso  nk_smem_arb_bound_chk (wait bound)
+nk_smem_arb lasso_reach        cover, depth 12         12 s       5 s        reached   none needed
 nk_part_commit prove           k-induction, depth 5    157 s      86 s       proved    nk_part_commit_chk (release),
                                                                                        nk_part_chk (bus changes, copy
                                                                                        after held). The old table
@@ -816,26 +826,19 @@ nk_part_commit prove           k-induction, depth 5    157 s      86 s       pro
 nk_part_commit reach           cover, depth 16         142 s      48 s       reached   none needed
 =============================  ======================  =========  =========  ========  ==================================
 
-make formal-ci passed its 11 proofs in 716 s of wall time and 716 s of CPU
-time on that machine. The same set took 41 minutes of wall time and 21
-minutes of CPU time before three changes, none of which proves less:
+The CPU times of the proofs that make formal-ci runs add up to 867 s. It
+starts three at a time, longest first, so on eight free cores it should take
+about a third of that, some four to five minutes, with nk_rtr_alloc inputs3
+the longest at 148 s. A whole run of make formal-ci was started on the shared
+machine and stopped during its first proof, so the figure has not been
+measured. make formal adds nk_rtr_alloc inputs5.
 
-* The induction depths of nk_rtr_input prove (6 to 4) and nk_part_commit
-  prove (12 to 5) were cut to one step more than the induction needs, which
-  leaves the proofs unbounded and shortens their base cases (155 to 124 s
-  and 241 to 86 s of CPU time).
-* The two lasso searches moved from cover tasks of smtbmc with yices to
-  assertions checked by abc bmc3 to the same depth (221 to 75 s and 249 to
-  72 s, Subsection 3.5).
-* The proofs start longest first, so the 224 s of nk_smem_arb turns no
-  longer starts behind the others. With three free cores make formal-ci
-  should then take about its longest proof plus a share of the rest, about
-  four minutes, which has not been measured on an idle machine.
-
-All proofs together take about 23 minutes of CPU time, with at most 0.6 GB
-of memory. The proofs that are not run by make formal are turn_length (no
-result in 40 minutes), first_source with weights up to 3 (no result in 40
-minutes) and nk_rtr_order.sby (Subsection 3.4).
+Three tasks of the last release were dropped. first_source is replaced by
+bound_grants, which proves its two statements for every weight by induction
+in 4 s instead of 326 s of abc pdr for weights 0 and 1. turn_length (no
+result in 40 minutes of abc pdr) is replaced by bound_turn. The nk_rtr_alloc
+run of the whole allocator is now task inputs5. nk_rtr_order.sby is not run
+by make formal (Subsection 3.4).
 
 4 Lane health monitor on the cluster
 ====================================

@@ -376,7 +376,12 @@ module nk_smem_arb_prove #(
         if (PART == 1) assume (grants_ok);
         if (PART == 1) assert (turn_ok);
         if (PART == 2) assume (turn_ok);
-        if (PART == 2) assert (wait_ok);
+        if (PART == 2 && !REACH) assert (wait_ok);
+
+        // REACH covers a wait that goes on after a turn of the current
+        // partition has ended, to show that the assumptions leave such
+        // waits in place.
+        if (PART == 2 && REACH) cover (victim_wait && victim_wait_q && turns[cur] == 3'd2);
       end
     end
   end
