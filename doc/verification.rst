@@ -781,12 +781,12 @@ commit and that the copy waits for held.
 
 The results and run times of every proof are listed in the following table,
 with the checkers that assert the same properties in simulation. The
-nk_rtr_arb, nk_rtr_input and nk_part_commit lines come from an earlier run of
-make formal-ci on the same RTL and harnesses. The other lines come from
-single runs of their sby tasks, as make formal starts them, on the RTL of
-this release. The machine was shared with other builds (load average 24 to
-40 on eight cores), so the wall times are two to seven times the CPU times,
-and the CPU times are the better measure.
+nk_smem_arb lines come from one run of make formal-smem, the nk_rtr_alloc
+lines from single runs of their sby tasks as make formal starts them, and the
+nk_rtr_arb, nk_rtr_input and nk_part_commit lines from an earlier run of make
+formal-ci on the same RTL and harnesses. The machine was shared with other
+builds (load average 24 to 40 on eight cores), so the wall times are two to
+seven times the CPU times, and the CPU times are the better measure.
 
 =============================  ======================  =========  =========  ========  ==================================
 Proof (sby file, task)         Method                  Wall       CPU        Result    SVA in simulation
@@ -806,18 +806,18 @@ nk_rtr_alloc inputs3           k-induction, depth 3    965 s      148 s      pro
 nk_rtr_input prove             k-induction, depth 4    395 s      124 s      proved    nk_rtr_order_chk (order, route),
                                                                                        nk_rtr_input_chk (front, age)
 nk_rtr_input reach             cover, depth 40         54 s       20 s       reached   none needed
-nk_smem_arb turns              abc pdr                 274 s      53 s       proved    nk_smem_arb_bound_chk, for waits
+nk_smem_arb turns              abc pdr                 97 s       48 s       proved    nk_smem_arb_bound_chk, for waits
                                                                                        with no other source withdrawing
-nk_smem_arb bound_grants       k-induction, depth 1    13 s       4 s        proved    nk_smem_arb_bound_chk (grants in a
+nk_smem_arb bound_grants       k-induction, depth 1    10 s       4 s        proved    nk_smem_arb_bound_chk (grants in a
                                                                                        turn, hazard wait in a row)
-nk_smem_arb bound_turn         k-induction, depth 1    12 s       4 s        proved    nk_smem_arb_bound_chk (turn
+nk_smem_arb bound_turn         k-induction, depth 1    8 s        4 s        proved    nk_smem_arb_bound_chk (turn
                                                                                        length)
-nk_smem_arb bound_wait         k-induction, depth 1    22 s       10 s       proved    nk_smem_arb_bound_chk (wait bound)
-nk_smem_arb bound_reach        cover, depth 12         8 s        3 s        reached   none needed
-nk_smem_arb amo                abc pdr                 30 s       8 s        proved    nk_smem_arb_bound_chk (AMO rule)
-nk_smem_arb lasso_withdraw     abc bmc3, depth 12      261 s      118 s      no lasso  nk_smem_arb_bound_chk (wait bound)
-nk_smem_arb lasso_zero_cost    abc bmc3, depth 12      896 s      174 s      no lasso  nk_smem_arb_bound_chk (wait bound)
-nk_smem_arb lasso_reach        cover, depth 12         12 s       5 s        reached   none needed
+nk_smem_arb bound_wait         k-induction, depth 1    16 s       8 s        proved    nk_smem_arb_bound_chk (wait bound)
+nk_smem_arb bound_reach        cover, depth 12         6 s        2 s        reached   none needed
+nk_smem_arb amo                abc pdr                 15 s       6 s        proved    nk_smem_arb_bound_chk (AMO rule)
+nk_smem_arb lasso_withdraw     abc bmc3, depth 12      288 s      131 s      no lasso  nk_smem_arb_bound_chk (wait bound)
+nk_smem_arb lasso_zero_cost    abc bmc3, depth 12      155 s      68 s       no lasso  nk_smem_arb_bound_chk (wait bound)
+nk_smem_arb lasso_reach        cover, depth 12         10 s       4 s        reached   none needed
 nk_part_commit prove           k-induction, depth 5    157 s      86 s       proved    nk_part_commit_chk (release),
                                                                                        nk_part_chk (bus changes, copy
                                                                                        after held). The old table
@@ -826,10 +826,10 @@ nk_part_commit prove           k-induction, depth 5    157 s      86 s       pro
 nk_part_commit reach           cover, depth 16         142 s      48 s       reached   none needed
 =============================  ======================  =========  =========  ========  ==================================
 
-The CPU times of the proofs that make formal-ci runs add up to 867 s. It
+The CPU times of the proofs that make formal-ci runs add up to 763 s. It
 starts three at a time, longest first, so on eight free cores it should take
-about a third of that, some four to five minutes, with nk_rtr_alloc inputs3
-the longest at 148 s. A whole run of make formal-ci was started on the shared
+about a third of that, some four minutes, with nk_rtr_alloc inputs3 the
+longest at 148 s. A whole run of make formal-ci was started on the shared
 machine and stopped during its first proof, so the figure has not been
 measured. make formal adds nk_rtr_alloc inputs5.
 
