@@ -708,8 +708,10 @@ no reachable state.
   and the grants to free values, which the turn length and the four turns
   constrain, so the arbiter's grant logic drops out of the induction.
 
-The sum is made by the harness, which takes every cycle of the wait from one
-budget, and is not asserted as a count. An assertion of the wait count
+A copy of nk_smem_arb in which a grant that reaches no word costs nothing,
+the fault behind the second lasso below, fails bound_grants in step 3 when
+the task is run to depth 20. The sum is made by the harness, which takes
+every cycle of the wait from one budget, and is not asserted as a count. An assertion of the wait count
 against the sum of 48 x W(p) over the turns that ended, plus the cycles of
 the turn in progress, gave no result in runs of four to nine minutes with
 yices, bitwuzla and abc pdr on the loaded machine, and was replaced by the
