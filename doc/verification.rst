@@ -689,8 +689,9 @@ four turns then hold for any credit and so for every weight. A turn runs
 from one cycle of rotate to the next. The three bound tasks prove the
 following invariants in order, with smtbmc and bitwuzla, each task taking
 those of the task before it, and task bound_wait also the four turns, as
-assumptions. An assumption of a property proved on the same harness removes
-no reachable state.
+assumptions. A property proved on the same harness, or on one with more
+freedom such as the cut credit of task turns, holds in every reachable state,
+so its assumption removes none.
 
 * bound_grants: the credit left, before the charges of the cycle, is at most
   16 x W of the current partition less the first source's grants in the
