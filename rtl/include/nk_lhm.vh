@@ -40,6 +40,8 @@ localparam [15:0] NK_LR_STEPS        = 16'h8024;
 localparam [15:0] NK_LR_TILE_EN      = 16'h8028;
 localparam [15:0] NK_LR_VISITS       = 16'h802c;
 localparam [15:0] NK_LR_SKIPS        = 16'h8030;
+localparam [15:0] NK_LR_UNTESTED     = 16'h8034;
+localparam [15:0] NK_LR_REPO_STATUS  = 16'h8038;
 localparam [15:0] NK_LR_LANE_CFG     = 16'h8040;
 localparam [15:0] NK_LR_HIST_CTRL    = 16'h8080;
 localparam [15:0] NK_LR_HIST_STATUS  = 16'h8084;
@@ -49,6 +51,7 @@ localparam [15:0] NK_LR_HIST_SIZE    = 16'h8090;
 localparam [15:0] NK_LR_HIST_WRPTR   = 16'h8094;
 localparam [15:0] NK_LR_HIST_RDPTR   = 16'h8098;
 localparam [15:0] NK_LR_HIST_DROP    = 16'h809c;
+localparam [15:0] NK_LR_UT_LANES     = 16'h80a0;
 localparam [15:0] NK_LR_REPO         = 16'h9000;
 localparam [15:0] NK_LR_LANE_INFO    = 16'ha000;
 
@@ -61,6 +64,16 @@ localparam [2:0]  NK_LR_RST_DEP_MAX  = 3'd3;
 localparam [3:0]  NK_LR_RST_CLEAN    = 4'd4;
 localparam [7:0]  NK_LR_RST_IDLE     = 8'd16;
 localparam [15:0] NK_LR_RST_TIMEOUT  = 16'h0400;
+localparam [2:0]  NK_LR_RST_UT_VISITS = 3'd4;
+
+// ---------------------------------------------------------------- CTRL and REPO_STATUS bits
+localparam NK_LCTRL_TEST_EN   = 0;
+localparam NK_LCTRL_UT_IE     = 1;
+localparam NK_RS_CHECKING     = 0;
+localparam NK_RS_OK           = 1;
+localparam NK_RS_MISMATCH     = 2;
+localparam NK_RS_INDEX_LSB    = 8;
+localparam NK_RS_ADDR_LSB     = 16;
 
 // ---------------------------------------------------------------- LANE_CFG fields
 localparam NK_LC_MAP_LSB      = 0;
@@ -75,6 +88,8 @@ localparam NK_LREC_DEP_LSB    = 37;
 localparam NK_LREC_CLEAN_LSB  = 40;
 localparam NK_LREC_PIDX_LSB   = 44;
 localparam NK_LREC_PADDR_LSB  = 52;
+localparam NK_LREC_SKIP_LSB   = 61;
+localparam NK_LREC_SKIP_W     = 3;
 localparam NK_LREC_W          = 64;
 localparam NK_LREC_DEPTH      = 128;
 
@@ -84,6 +99,9 @@ localparam NK_PAT_HAS_B       = 13;
 localparam NK_PAT_HAS_C       = 14;
 localparam NK_PAT_HAS_D       = 15;
 localparam NK_PAT_HAS_E1      = 16;
+localparam NK_PAT_INDEX_LSB   = 32;
+localparam NK_PAT_COUNT_LSB   = 40;
+localparam NK_PAT_ZERO_LSB    = 48;
 
 // ---------------------------------------------------------------- test bus
 localparam NK_TST_CMD_W       = 2;
@@ -112,6 +130,7 @@ localparam NK_HE_FAIL         = 7;
 localparam NK_HE_PIDX_LSB     = 8;
 localparam NK_HE_STEP_LSB     = 16;
 localparam NK_HE_RETEST       = 20;
+localparam NK_HE_UNTESTED     = 21;
 localparam NK_HE_TEMP_LSB     = 24;
 localparam NK_HE_DROP_LSB     = 32;
 localparam NK_HE_DROP_W       = 16;
@@ -128,3 +147,4 @@ localparam NK_LHM_IRQS          = 4;
 localparam [1:0] NK_VO_CLEAN  = 2'd0;
 localparam [1:0] NK_VO_FAIL   = 2'd1;
 localparam [1:0] NK_VO_SKIP   = 2'd2;
+localparam [1:0] NK_VO_RETEST = 2'd3;

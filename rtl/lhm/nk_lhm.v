@@ -190,6 +190,14 @@ module nk_lhm (
   wire [        NK_LREC_W-1:0] li_rdata;
   wire                         pc_valid;
   wire                         pc_ready;
+  wire                         ck_start;
+  wire [                 31:0] repo_status;
+  wire                         repo_ok;
+  wire [   NK_LREC_SKIP_W-1:0] ut_visits;
+  wire [    NK_LREC_DEPTH-1:0] ut_lanes;
+  wire                         ut_set;
+  wire [    NK_LHM_LANE_W-1:0] ut_lane;
+  wire                         pend;
 
   nk_lhm_regs u_regs (
       .clk_i             (clk_i),
@@ -250,7 +258,14 @@ module nk_lhm (
       .li_ready_i        (li_ready),
       .li_rdata_i        (li_rdata),
       .pc_valid_o        (pc_valid),
-      .pc_ready_i        (pc_ready)
+      .pc_ready_i        (pc_ready),
+      .ck_start_o        (ck_start),
+      .repo_status_i     (repo_status),
+      .ut_visits_o       (ut_visits),
+      .ut_lanes_o        (ut_lanes),
+      .ut_set_i          (ut_set),
+      .ut_lane_i         (ut_lane),
+      .pend_i            (pend)
   );
 
   // ==========================================================================
@@ -270,7 +285,11 @@ module nk_lhm (
       .cf_write_i(rp_write),
       .cf_addr_i (rp_addr),
       .cf_wdata_i(rp_wdata),
-      .cf_ready_o(rp_ready)
+      .cf_ready_o(rp_ready),
+      .ck_start_i(ck_start),
+      .ck_count_i(pat_count),
+      .ck_status_o(repo_status),
+      .ck_ok_o(repo_ok)
   );
 
   // ==========================================================================
@@ -289,6 +308,11 @@ module nk_lhm (
   wire [               1:0] ve_outcome;
   wire [ NK_LHM_PIDX_W-1:0] ve_pidx;
   wire [NK_LHM_PADDR_W-1:0] ve_paddr;
+  wire                      vs_retest;
+  wire                      vs_report;
+  wire                      ve_pend;
+  wire [ NK_LHM_PIDX_W-1:0] ve_rt_pidx;
+  wire [NK_LHM_PADDR_W-1:0] ve_rt_paddr;
 
   nk_lhm_sched u_sched (
       .clk_i       (clk_i),
@@ -304,17 +328,26 @@ module nk_lhm (
       .tile_en_i   (tile_en),
       .lane_out_i  (lane_out),
       .hist_space_i(hist_space),
+      .repo_ok_i   (repo_ok),
+      .ut_visits_i (ut_visits),
+      .ut_lanes_i  (ut_lanes),
       .vs_start_o  (vs_start),
       .vs_tile_o   (vs_tile),
       .vs_slot_o   (vs_slot),
       .vs_count_o  (vs_count),
       .vs_pidx_o   (vs_pidx),
       .vs_paddr_o  (vs_paddr),
+      .vs_retest_o (vs_retest),
+      .vs_report_o (vs_report),
       .ve_valid_i  (ve_valid),
       .ve_outcome_i(ve_outcome),
       .ve_pidx_i   (ve_pidx),
       .ve_paddr_i  (ve_paddr),
+      .ve_pend_i   (ve_pend),
+      .ve_rt_pidx_i(ve_rt_pidx),
+      .ve_rt_paddr_i(ve_rt_paddr),
       .busy_o      (sched_busy),
+      .pend_o      (pend),
       .sweep_o     (sweep_busy),
       .li_valid_i  (li_valid),
       .li_addr_i   (li_addr),
@@ -336,6 +369,8 @@ module nk_lhm (
   wire [ NK_TILE_ID_W-1:0] fn_tile;
   wire [NK_LHM_SLOT_W-1:0] fn_slot;
 
+  assign ut_lane = {fn_tile, fn_slot};
+
   nk_lhm_seq u_seq (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -350,10 +385,16 @@ module nk_lhm (
       .vs_count_i    (vs_count),
       .vs_pidx_i     (vs_pidx),
       .vs_paddr_i    (vs_paddr),
+      .vs_retest_i   (vs_retest),
+      .vs_report_i   (vs_report),
       .ve_valid_o    (ve_valid),
       .ve_outcome_o  (ve_outcome),
       .ve_pidx_o     (ve_pidx),
       .ve_paddr_o    (ve_paddr),
+      .ve_pend_o     (ve_pend),
+      .ve_rt_pidx_o  (ve_rt_pidx),
+      .ve_rt_paddr_o (ve_rt_paddr),
+      .ut_set_o      (ut_set),
       .busy_o        (seq_busy),
       .visit_o       (visit_pulse),
       .skip_o        (skip_pulse),

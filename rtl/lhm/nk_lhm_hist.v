@@ -99,7 +99,7 @@ module nk_lhm_hist (
   // ---------------------------------------------------------------- intake
   // A pass is dropped unless more than two entries are free. The RAM write
   // takes the port ahead of the drain read.
-  wire                    in_fail = he_entry_i[64+NK_HE_FAIL];
+  wire                    in_fail = he_entry_i[64+NK_HE_FAIL] || he_entry_i[64+NK_HE_UNTESTED];
   wire                    in_drop = !in_fail && (held >= PASS_LIMIT);
   wire                    ram_wr = in_valid_q;
 

@@ -61,7 +61,14 @@ module nk_lhm_regs (
     li_ready_i,
     li_rdata_i,
     pc_valid_o,
-    pc_ready_i
+    pc_ready_i,
+    ck_start_o,
+    repo_status_i,
+    ut_visits_o,
+    ut_lanes_o,
+    ut_set_i,
+    ut_lane_i,
+    pend_i
 );
 
   `include "nk_addr.vh"
@@ -137,6 +144,13 @@ module nk_lhm_regs (
   input wire [NK_LREC_W-1:0] li_rdata_i;
   output wire pc_valid_o;
   input wire pc_ready_i;
+  output reg ck_start_o;
+  input wire [31:0] repo_status_i;
+  output reg [NK_LREC_SKIP_W-1:0] ut_visits_o;
+  output reg [NK_LREC_DEPTH-1:0] ut_lanes_o;
+  input wire ut_set_i;
+  input wire [NK_LHM_LANE_W-1:0] ut_lane_i;
+  input wire pend_i;
 
   // ==========================================================================
   // Decode
@@ -147,13 +161,17 @@ module nk_lhm_regs (
   };
   wire in_ctrl = reg_addr_i[15:8] == NK_LR_CTRL[15:8];
   wire in_lane = in_ctrl && (reg_addr_i[7:6] == NK_LR_LANE_CFG[7:6]);
+  wire in_ut_lanes = in_ctrl && (reg_addr_i[7:4] == NK_LR_UT_LANES[7:4]);
   wire in_repo = reg_addr_i[15:12] == NK_LR_REPO[15:12];
   wire in_info = reg_addr_i[15:9] == NK_LR_LANE_INFO[15:9];
   wire [7:0] reg_off = {reg_addr_i[7:2], 2'b00};
   wire info_slot_ok = reg_addr_i[4:2] < NK_LHM_SLOTS[2:0];
   wire        repo_refused = reg_write_i && ((pat_count_o != {NK_LHM_PIDX_W{1'b0}}) || (reg_wstrb_i != 4'hf));
   wire unused_addr = ^reg_addr_i[1:0];
-  wire unused_info = ^{li_rdata_i[NK_LREC_W-1:NK_LREC_PADDR_LSB], li_rdata_i[NK_LREC_IVL_LSB-1:0]};
+  wire unused_info = ^{li_rdata_i[NK_LREC_SKIP_LSB-1:NK_LREC_PADDR_LSB], li_rdata_i[NK_LREC_IVL_LSB-1:0]};
+
+  // Slots 5 to 7 of each tile's byte of UT_LANES do not exist
+  localparam [NK_LREC_DEPTH-1:0] UT_SLOTS = {(NK_LREC_DEPTH / 8) {8'h1f}};
 
   function automatic [31:0] merge;
     input [31:0] old_value;
@@ -169,6 +187,8 @@ module nk_lhm_regs (
   reg [31:0] visits_q;
   reg [31:0] drop_q;
   reg [31:0] repo_lo_q;
+  reg        ut_ie_q;
+  wire       ut_irq;
   reg [31:0] cur;
   reg        known;
 
@@ -176,8 +196,8 @@ module nk_lhm_regs (
     known = 1'b1;
     cur   = 32'd0;
     case (reg_off)
-      NK_LR_CTRL[7:0]: cur[0] = test_en_o;
-      NK_LR_STATUS[7:0]: cur = {20'd0, cur_step_i, 5'd0, sweep_busy_i, map_busy_i, visit_busy_i};
+      NK_LR_CTRL[7:0]: cur[1:0] = {ut_ie_q, test_en_o};
+      NK_LR_STATUS[7:0]: cur = {20'd0, cur_step_i, 3'd0, pend_i, ut_irq, sweep_busy_i, map_busy_i, visit_busy_i};
       NK_LR_PAT_COUNT[7:0]: cur[NK_LHM_PIDX_W-1:0] = pat_count_o;
       NK_LR_TICK[7:0]: cur[15:0] = tick_o;
       NK_LR_INTERVAL[7:0]: cur = {19'd0, ivl_max_o, 3'd0, ivl_min_o};
@@ -189,6 +209,12 @@ module nk_lhm_regs (
       NK_LR_TILE_EN[7:0]: cur[NK_TILES-1:0] = tile_en_o;
       NK_LR_VISITS[7:0]: cur = visits_q;
       NK_LR_SKIPS[7:0]: cur = skips_q;
+      NK_LR_UNTESTED[7:0]: cur[NK_LREC_SKIP_W-1:0] = ut_visits_o;
+      NK_LR_REPO_STATUS[7:0]: cur = repo_status_i;
+      NK_LR_UT_LANES[7:0]: cur = ut_lanes_o[31:0];
+      NK_LR_UT_LANES[7:0] + 8'd4: cur = ut_lanes_o[63:32];
+      NK_LR_UT_LANES[7:0] + 8'd8: cur = ut_lanes_o[95:64];
+      NK_LR_UT_LANES[7:0] + 8'd12: cur = ut_lanes_o[127:96];
       NK_LR_HIST_CTRL[7:0]: cur[0] = drain_en_o;
       NK_LR_HIST_STATUS[7:0]:
       cur = {15'd0, hist_err_i, 1'b0, hist_outstanding_i, 3'd0, hist_count_i};
@@ -248,7 +274,8 @@ module nk_lhm_regs (
       SUB_INFO: begin
         sub_done = li_ready_i;
         sub_rdata = {
-          8'd0,
+          5'd0,
+          li_rdata_i[NK_LREC_SKIP_LSB+:NK_LREC_SKIP_W],
           li_rdata_i[NK_LREC_PIDX_LSB+:NK_LHM_PIDX_W],
           li_rdata_i[NK_LREC_CLEAN_LSB+:NK_LHM_CLEAN_W],
           1'b0,
@@ -301,6 +328,31 @@ module nk_lhm_regs (
   assign li_valid_o = sub_q == SUB_INFO;
   assign li_addr_o = {reg_addr_i[8:5], reg_addr_i[4:2]};
   assign pc_valid_o = sub_q == SUB_COUNT;
+  assign ut_irq = ut_ie_q && (ut_lanes_o != {NK_LREC_DEPTH{1'b0}});
+
+  // ---------------------------------------------------------------- untested lanes
+  // A report sets the lane's bit and a one written by software clears it.
+  // A report in the cycle of the clear wins, so no report is lost.
+  wire                     ut_write = wr_ctrl && in_ut_lanes;
+  reg  [NK_LREC_DEPTH-1:0] ut_clear;
+  reg  [NK_LREC_DEPTH-1:0] ut_set;
+
+  always @(*) begin
+    ut_clear = {NK_LREC_DEPTH{1'b0}};
+    if (ut_write) begin
+      ut_clear[reg_addr_i[3:2]*32+:32] = reg_wdata_i & wmask;
+    end
+    ut_set = {NK_LREC_DEPTH{1'b0}};
+    ut_set[ut_lane_i] = ut_set_i;
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ut_lanes_o <= {NK_LREC_DEPTH{1'b0}};
+    end else begin
+      ut_lanes_o <= ((ut_lanes_o & ~ut_clear) | ut_set) & UT_SLOTS;
+    end
+  end
 
   assign hist_err_clr_o = wr_ctrl && (reg_off == NK_LR_HIST_STATUS[7:0]) && reg_wstrb_i[2] &&
                           reg_wdata_i[16];
@@ -332,7 +384,11 @@ module nk_lhm_regs (
       skips_q     <= 32'd0;
       drop_q      <= 32'd0;
       repo_lo_q   <= 32'd0;
+      ut_ie_q     <= 1'b0;
+      ut_visits_o <= NK_LR_RST_UT_VISITS;
+      ck_start_o  <= 1'b0;
     end else begin
+      ck_start_o <= (sub_q == SUB_COUNT) && pc_ready_i;
 
       // Counters
       if (visit_i) begin
@@ -362,7 +418,11 @@ module nk_lhm_regs (
       // Read-write fields
       if (wr_ctrl) begin
         case (reg_off)
-          NK_LR_CTRL[7:0]: test_en_o <= merged[0];
+          NK_LR_CTRL[7:0]: begin
+            test_en_o <= merged[NK_LCTRL_TEST_EN];
+            ut_ie_q   <= merged[NK_LCTRL_UT_IE];
+          end
+          NK_LR_UNTESTED[7:0]: ut_visits_o <= merged[NK_LREC_SKIP_W-1:0];
           NK_LR_TICK[7:0]: tick_o <= merged[15:0];
           NK_LR_INTERVAL[7:0]: begin
             ivl_min_o <= merged[4:0];

@@ -1,5 +1,5 @@
 // ============================================================================
-// nk_lhm_repo.v : pattern repository RAM and its port arbitration
+// nk_lhm_repo.v : pattern repository RAM, image check and port arbitration
 // ============================================================================
 
 module nk_lhm_repo (
@@ -12,10 +12,21 @@ module nk_lhm_repo (
     cf_write_i,
     cf_addr_i,
     cf_wdata_i,
-    cf_ready_o
+    cf_ready_o,
+    ck_start_i,
+    ck_count_i,
+    ck_status_o,
+    ck_ok_o
 );
 
   `include "nk_lhm.vh"
+
+  localparam END_W = NK_LHM_PADDR_W + 1;
+
+  // Image check states
+  localparam [1:0] CK_IDLE = 2'd0;
+  localparam [1:0] CK_READ = 2'd1;
+  localparam [1:0] CK_EVAL = 2'd2;
 
   input wire clk_i;
   input wire rst_ni;
@@ -27,11 +38,90 @@ module nk_lhm_repo (
   input wire [NK_LHM_PADDR_W-1:0] cf_addr_i;
   input wire [63:0] cf_wdata_i;
   output reg cf_ready_o;
+  input wire ck_start_i;
+  input wire [NK_LHM_PIDX_W-1:0] ck_count_i;
+  output wire [31:0] ck_status_o;
+  output wire ck_ok_o;
 
-  // ---------------------------------------------------------------- port
-  // The sequencer owns the port; a register access takes a free cycle and
-  // is answered in the next one, with read data.
-  wire cf_go = cf_valid_i && !sq_re_i && !cf_ready_o;
+  // ==========================================================================
+  // Image check
+  // ==========================================================================
+
+  // Every control word names its own index and the image's pattern count.
+  // The check follows the control words from word 0 for PAT_COUNT patterns,
+  // two cycles each, so a count that differs from the image is found before
+  // any visit reads the repository.
+  reg  [             1:0] ck_q;
+  reg  [NK_LHM_PIDX_W-1:0] ck_index_q;
+  reg  [NK_LHM_PADDR_W-1:0] ck_addr_q;
+  reg                      ck_ok_q;
+  reg                      ck_bad_q;
+
+  wire [             2:0] ck_len = 3'd2 + {2'd0, rdata_o[NK_PAT_HAS_A]} + {2'd0, rdata_o[NK_PAT_HAS_B]} +
+                                   {2'd0, rdata_o[NK_PAT_HAS_C]} + {2'd0, rdata_o[NK_PAT_HAS_D]} +
+                                   {2'd0, rdata_o[NK_PAT_HAS_E1]};
+  wire [       END_W-1:0] ck_end = {1'b0, ck_addr_q} + {{(END_W - 3) {1'b0}}, ck_len};
+  wire                     ck_fits = ck_end <= NK_LHM_REPO_WORDS[END_W-1:0];
+  wire                     ck_match = (rdata_o[NK_PAT_INDEX_LSB+:NK_LHM_PIDX_W] == ck_index_q) &&
+                                      (rdata_o[NK_PAT_COUNT_LSB+:NK_LHM_PIDX_W] == ck_count_i) &&
+                                      (rdata_o[63:NK_PAT_ZERO_LSB] == {(64 - NK_PAT_ZERO_LSB) {1'b0}});
+  wire                     ck_last = ck_index_q == ck_count_i - 1'b1;
+  wire                     ck_re = ck_q == CK_READ;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ck_q       <= CK_IDLE;
+      ck_ok_q    <= 1'b0;
+      ck_bad_q   <= 1'b0;
+      ck_index_q <= {NK_LHM_PIDX_W{1'b0}};
+      ck_addr_q  <= {NK_LHM_PADDR_W{1'b0}};
+    end else if (ck_start_i) begin
+      // A new count restarts the check, also in the middle of one
+      ck_ok_q    <= 1'b0;
+      ck_bad_q   <= 1'b0;
+      ck_index_q <= {NK_LHM_PIDX_W{1'b0}};
+      ck_addr_q  <= {NK_LHM_PADDR_W{1'b0}};
+      ck_q       <= (ck_count_i == {NK_LHM_PIDX_W{1'b0}}) ? CK_IDLE : CK_READ;
+    end else begin
+      case (ck_q)
+        CK_IDLE: begin
+        end
+        CK_READ: ck_q <= CK_EVAL;
+        default: begin
+          if (!ck_match || !ck_fits) begin
+            ck_bad_q <= 1'b1;
+            ck_q     <= CK_IDLE;
+          end else if (ck_last) begin
+            ck_ok_q <= 1'b1;
+            ck_q    <= CK_IDLE;
+          end else begin
+            ck_index_q <= ck_index_q + 1'b1;
+            ck_addr_q  <= ck_end[NK_LHM_PADDR_W-1:0];
+            ck_q       <= CK_READ;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign ck_ok_o = ck_ok_q;
+  assign ck_status_o = {
+    7'd0,
+    ck_bad_q ? ck_addr_q : {NK_LHM_PADDR_W{1'b0}},
+    ck_bad_q ? ck_index_q : {NK_LHM_PIDX_W{1'b0}},
+    5'd0,
+    ck_bad_q,
+    ck_ok_q,
+    ck_q != CK_IDLE
+  };
+
+  // ==========================================================================
+  // Port
+  // ==========================================================================
+
+  // The sequencer and the check own the port; a register access takes a
+  // free cycle and is answered in the next one, with read data.
+  wire cf_go = cf_valid_i && !sq_re_i && !ck_re && !cf_ready_o;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -46,9 +136,9 @@ module nk_lhm_repo (
       .WIDTH(64)
   ) u_ram (
       .clk_i  (clk_i),
-      .en_i   (sq_re_i || cf_go),
+      .en_i   (sq_re_i || ck_re || cf_go),
       .we_i   (cf_go && cf_write_i),
-      .addr_i (sq_re_i ? sq_addr_i : cf_addr_i),
+      .addr_i (sq_re_i ? sq_addr_i : (ck_re ? ck_addr_q : cf_addr_i)),
       .wdata_i(cf_wdata_i),
       .rdata_o(rdata_o)
   );

@@ -16,17 +16,26 @@ module nk_lhm_sched (
     tile_en_i,
     lane_out_i,
     hist_space_i,
+    repo_ok_i,
+    ut_visits_i,
+    ut_lanes_i,
     vs_start_o,
     vs_tile_o,
     vs_slot_o,
     vs_count_o,
     vs_pidx_o,
     vs_paddr_o,
+    vs_retest_o,
+    vs_report_o,
     ve_valid_i,
     ve_outcome_i,
     ve_pidx_i,
     ve_paddr_i,
+    ve_pend_i,
+    ve_rt_pidx_i,
+    ve_rt_paddr_i,
     busy_o,
+    pend_o,
     sweep_o,
     li_valid_i,
     li_addr_i,
@@ -65,17 +74,26 @@ module nk_lhm_sched (
   input wire [NK_TILES-1:0] tile_en_i;
   input wire [LANES-1:0] lane_out_i;
   input wire hist_space_i;
+  input wire repo_ok_i;
+  input wire [NK_LREC_SKIP_W-1:0] ut_visits_i;
+  input wire [NK_LREC_DEPTH-1:0] ut_lanes_i;
   output reg vs_start_o;
   output reg [NK_TILE_ID_W-1:0] vs_tile_o;
   output reg [NK_LHM_SLOT_W-1:0] vs_slot_o;
   output reg [NK_LHM_PIDX_W-1:0] vs_count_o;
   output reg [NK_LHM_PIDX_W-1:0] vs_pidx_o;
   output reg [NK_LHM_PADDR_W-1:0] vs_paddr_o;
+  output reg vs_retest_o;
+  output reg vs_report_o;
   input wire ve_valid_i;
   input wire [1:0] ve_outcome_i;
   input wire [NK_LHM_PIDX_W-1:0] ve_pidx_i;
   input wire [NK_LHM_PADDR_W-1:0] ve_paddr_i;
+  input wire ve_pend_i;
+  input wire [NK_LHM_PIDX_W-1:0] ve_rt_pidx_i;
+  input wire [NK_LHM_PADDR_W-1:0] ve_rt_paddr_i;
   output reg busy_o;
+  output wire pend_o;
   output wire sweep_o;
   input wire li_valid_i;
   input wire [NK_LHM_LANE_W-1:0] li_addr_i;
@@ -171,9 +189,19 @@ module nk_lhm_sched (
   reg [NK_LREC_W-1:0] ev_rec_q;
   reg [NK_LHM_LANE_W-1:0] scan_ptr_q;
 
+  // ---------------------------------------------------------------- pending retest
+  // A retest that was aborted is kept here. The scan then reads only that
+  // lane's record and starts its retest as soon as a visit may start.
+  reg pend_q;
+  reg [NK_LHM_LANE_W-1:0] pend_lane_q;
+  reg [NK_LHM_PIDX_W-1:0] pend_pidx_q;
+  reg [NK_LHM_PADDR_W-1:0] pend_paddr_q;
+  reg rd_pend_q;
+  reg ev_pend_q;
+
   wire reading = (rd_kind_q != RD_NONE) || (ev_kind_q != RD_NONE);
-  wire                     scan_ok = test_en_i && (pat_count_i != {NK_LHM_PIDX_W{1'b0}}) && hist_space_i &&
-                                     !busy_o && (sw_mode_q == SW_NONE) && !pc_valid_i;
+  wire                     scan_ok = test_en_i && (pat_count_i != {NK_LHM_PIDX_W{1'b0}}) && repo_ok_i &&
+                                     hist_space_i && !busy_o && (sw_mode_q == SW_NONE) && !pc_valid_i;
   wire info_go = li_valid_i && !li_ready_o && !reading && (sw_mode_q == SW_NONE);
   wire scan_go = scan_ok && !reading && !info_go;
   wire cursor_go = pc_valid_i && !pc_ready_o && !busy_o && !reading && (sw_mode_q == SW_NONE);
@@ -191,9 +219,17 @@ module nk_lhm_sched (
   wire [NK_TILE_ID_W-1:0] ev_tile = ev_addr_q[6:3];
   wire ev_eligible = tile_en_i[ev_tile] && !lane_out_i[ev_tile*NK_LHM_SLOTS+ev_addr_q[2:0]];
   wire ev_scan = ev_kind_q == RD_SCAN;
-  wire ev_start = ev_scan && ev_eligible && ev_due && scan_ok;
+  wire ev_retest = ev_scan && ev_pend_q && pend_q && ev_eligible && scan_ok;
+  wire ev_start = (ev_scan && !ev_pend_q && ev_eligible && ev_due && scan_ok) || ev_retest;
   wire ev_touch = ev_scan && !ev_eligible;
-  wire ev_keep = ev_scan && ev_eligible && ev_due && !scan_ok;
+  wire ev_keep = ev_scan && (ev_pend_q || (ev_eligible && ev_due && !scan_ok));
+  wire ev_drop_pend = ev_scan && ev_pend_q && !ev_eligible;
+
+  // ---------------------------------------------------------------- untested report
+  wire [NK_LREC_SKIP_W-1:0] ev_skips = ev_rec_q[NK_LREC_SKIP_LSB+:NK_LREC_SKIP_W];
+  wire [NK_LREC_SKIP_W:0] ev_skips_next = {1'b0, ev_skips} + 1'b1;
+  wire ev_report = (ut_visits_i != {NK_LREC_SKIP_W{1'b0}}) && (ev_skips_next >= {1'b0, ut_visits_i}) &&
+                   !ut_lanes_i[ev_addr_q];
 
   // ---------------------------------------------------------------- depth of the visit
   wire [NK_LHM_DEXP_W-1:0] ev_dep_raw = ev_rec_q[NK_LREC_DEP_LSB+:NK_LHM_DEXP_W];
@@ -207,6 +243,7 @@ module nk_lhm_sched (
   reg [NK_LHM_EXP_W-1:0] vs_ivl_q;
   reg [NK_LHM_DEXP_W-1:0] vs_dep_q;
   reg [NK_LHM_CLEAN_W-1:0] vs_clean_q;
+  reg [NK_LREC_SKIP_W-1:0] vs_skips_q;
 
   // ---------------------------------------------------------------- outcome update
   wire [NK_LHM_CLEAN_W:0] up_clean_sum = {1'b0, vs_clean_q} + 1'b1;
@@ -216,11 +253,18 @@ module nk_lhm_sched (
   reg [NK_LHM_EXP_W-1:0] up_ivl;
   reg [NK_LHM_DEXP_W-1:0] up_dep;
   reg [NK_LHM_CLEAN_W-1:0] up_clean;
+  reg [NK_LREC_SKIP_W-1:0] up_skips;
 
   always @(*) begin
     up_ivl   = vs_ivl_q;
     up_dep   = vs_dep_q;
     up_clean = vs_clean_q;
+    up_skips = vs_skips_q;
+    if (ve_outcome_i == NK_VO_SKIP) begin
+      up_skips = (vs_skips_q == {NK_LREC_SKIP_W{1'b1}}) ? vs_skips_q : vs_skips_q + 1'b1;
+    end else if (ve_outcome_i != NK_VO_RETEST) begin
+      up_skips = {NK_LREC_SKIP_W{1'b0}};
+    end
     if (up_fail) begin
       up_ivl   = clamp_exp((vs_ivl_q == 0) ? vs_ivl_q : vs_ivl_q - 1'b1, ivl_min_i, ivl_max_i);
       up_dep   = (vs_dep_q < dep_max_i) ? vs_dep_q + 1'b1 : dep_max_i;
@@ -242,6 +286,7 @@ module nk_lhm_sched (
     input [NK_LHM_CLEAN_W-1:0] clean;
     input [NK_LHM_PIDX_W-1:0] pidx;
     input [NK_LHM_PADDR_W-1:0] paddr;
+    input [NK_LREC_SKIP_W-1:0] skips;
     begin
       record                                    = {NK_LREC_W{1'b0}};
       record[NK_LREC_LAST_LSB+:NK_LHM_TICK_W]   = last;
@@ -250,13 +295,14 @@ module nk_lhm_sched (
       record[NK_LREC_CLEAN_LSB+:NK_LHM_CLEAN_W] = clean;
       record[NK_LREC_PIDX_LSB+:NK_LHM_PIDX_W]   = pidx;
       record[NK_LREC_PADDR_LSB+:NK_LHM_PADDR_W] = paddr;
+      record[NK_LREC_SKIP_LSB+:NK_LREC_SKIP_W]  = skips;
     end
   endfunction
 
   // ---------------------------------------------------------------- port selection
   always @(*) begin
     re    = 1'b0;
-    raddr = scan_ptr_q;
+    raddr = pend_q ? pend_lane_q : scan_ptr_q;
     if (sw_mode_q == SW_CURSOR && !sw_issue_done_q) begin
       re    = 1'b1;
       raddr = sw_ptr_q;
@@ -271,7 +317,7 @@ module nk_lhm_sched (
   always @(*) begin
     we    = 1'b0;
     waddr = vs_lane_q;
-    wdata = record(now_q, up_ivl, up_dep, up_clean, ve_pidx_i, ve_paddr_i);
+    wdata = record(now_q, up_ivl, up_dep, up_clean, ve_pidx_i, ve_paddr_i, up_skips);
     if (sw_mode_q == SW_INIT) begin
       we = 1'b1;
       waddr = sw_ptr_q;
@@ -281,7 +327,8 @@ module nk_lhm_sched (
         {NK_LHM_DEXP_W{1'b0}},
         {NK_LHM_CLEAN_W{1'b0}},
         {NK_LHM_PIDX_W{1'b0}},
-        {NK_LHM_PADDR_W{1'b0}}
+        {NK_LHM_PADDR_W{1'b0}},
+        {NK_LREC_SKIP_W{1'b0}}
       );
     end else if (sw_wr_q) begin
       we    = 1'b1;
@@ -315,6 +362,7 @@ module nk_lhm_sched (
       vs_start_o      <= 1'b0;
       li_ready_o      <= 1'b0;
       pc_ready_o      <= 1'b0;
+      pend_q          <= 1'b0;
     end else begin
       vs_start_o <= ev_start;
       li_ready_o <= ev_kind_q == RD_INFO;
@@ -323,6 +371,14 @@ module nk_lhm_sched (
       // Read pipeline
       rd_kind_q  <= info_go ? RD_INFO : (scan_go ? RD_SCAN : RD_NONE);
       ev_kind_q  <= rd_kind_q;
+      // Pending retest: set by an aborted retest, cleared by any other visit
+      // end, by a new pattern count and when the lane leaves the schedule
+      if (ve_valid_i) begin
+        pend_q <= ve_pend_i;
+      end else if (ev_drop_pend || (sw_mode_q == SW_CURSOR)) begin
+        pend_q <= 1'b0;
+      end
+
       if (ev_scan && !ev_keep) begin
         scan_ptr_q <= (ev_addr_q == LAST_LANE) ? {NK_LHM_LANE_W{1'b0}} : next_lane(ev_addr_q);
       end
@@ -371,6 +427,13 @@ module nk_lhm_sched (
   always @(posedge clk_i) begin
     rd_addr_q <= raddr;
     ev_addr_q <= rd_addr_q;
+    rd_pend_q <= pend_q && (raddr == pend_lane_q);
+    ev_pend_q <= rd_pend_q;
+    if (ve_valid_i) begin
+      pend_lane_q  <= vs_lane_q;
+      pend_pidx_q  <= ve_rt_pidx_i;
+      pend_paddr_q <= ve_rt_paddr_i;
+    end
     if (rd_kind_q != RD_NONE) begin
       ev_rec_q <= rdata;
     end
@@ -392,15 +455,19 @@ module nk_lhm_sched (
       vs_lane_q  <= ev_addr_q;
       vs_ivl_q   <= ev_ivl;
       vs_dep_q   <= ev_dep;
-      vs_clean_q <= ev_rec_q[NK_LREC_CLEAN_LSB+:NK_LHM_CLEAN_W];
-      vs_tile_o  <= ev_tile;
-      vs_slot_o  <= ev_addr_q[2:0];
-      vs_count_o <= ev_count;
-      vs_pidx_o  <= ev_rec_q[NK_LREC_PIDX_LSB+:NK_LHM_PIDX_W];
-      vs_paddr_o <= ev_rec_q[NK_LREC_PADDR_LSB+:NK_LHM_PADDR_W];
+      vs_clean_q  <= ev_rec_q[NK_LREC_CLEAN_LSB+:NK_LHM_CLEAN_W];
+      vs_skips_q  <= ev_skips;
+      vs_tile_o   <= ev_tile;
+      vs_slot_o   <= ev_addr_q[2:0];
+      vs_count_o  <= ev_retest ? {{(NK_LHM_PIDX_W - 1) {1'b0}}, 1'b1} : ev_count;
+      vs_pidx_o   <= ev_retest ? pend_pidx_q : ev_rec_q[NK_LREC_PIDX_LSB+:NK_LHM_PIDX_W];
+      vs_paddr_o  <= ev_retest ? pend_paddr_q : ev_rec_q[NK_LREC_PADDR_LSB+:NK_LHM_PADDR_W];
+      vs_retest_o <= ev_retest;
+      vs_report_o <= ev_report && !ev_retest;
     end
   end
 
   assign sweep_o = sw_mode_q != SW_NONE;
+  assign pend_o  = pend_q;
 
 endmodule

@@ -16,10 +16,16 @@ module nk_lhm_seq (
     vs_count_i,
     vs_pidx_i,
     vs_paddr_i,
+    vs_retest_i,
+    vs_report_i,
     ve_valid_o,
     ve_outcome_o,
     ve_pidx_o,
     ve_paddr_o,
+    ve_pend_o,
+    ve_rt_pidx_o,
+    ve_rt_paddr_o,
+    ut_set_o,
     busy_o,
     visit_o,
     skip_o,
@@ -68,6 +74,7 @@ module nk_lhm_seq (
   localparam [3:0] ST_LOG = 4'd6;
   localparam [3:0] ST_FENCE = 4'd7;
   localparam [3:0] ST_RETURN = 4'd8;
+  localparam [3:0] ST_REPORT = 4'd9;
 
   // Clock step handshake
   localparam [1:0] CK_IDLE = 2'd0;
@@ -87,10 +94,16 @@ module nk_lhm_seq (
   input wire [NK_LHM_PIDX_W-1:0] vs_count_i;
   input wire [NK_LHM_PIDX_W-1:0] vs_pidx_i;
   input wire [NK_LHM_PADDR_W-1:0] vs_paddr_i;
+  input wire vs_retest_i;
+  input wire vs_report_i;
   output reg ve_valid_o;
   output reg [1:0] ve_outcome_o;
   output reg [NK_LHM_PIDX_W-1:0] ve_pidx_o;
   output reg [NK_LHM_PADDR_W-1:0] ve_paddr_o;
+  output reg ve_pend_o;
+  output reg [NK_LHM_PIDX_W-1:0] ve_rt_pidx_o;
+  output reg [NK_LHM_PADDR_W-1:0] ve_rt_paddr_o;
+  output reg ut_set_o;
   output wire busy_o;
   output wire visit_o;
   output wire skip_o;
@@ -166,6 +179,10 @@ module nk_lhm_seq (
   reg                       retest_q;
   reg                       fail_seen_q;
   reg                       skipped_q;
+  reg                       pend_q;
+  reg                       report_q;
+  reg                       retest_visit_q;
+  reg                       log_untested_q;
   reg  [               1:0] step_idx_q;
 
   // ---------------------------------------------------------------- step list
@@ -329,6 +346,12 @@ module nk_lhm_seq (
       retest_q     <= 1'b0;
       fail_seen_q  <= 1'b0;
       skipped_q    <= 1'b0;
+      pend_q       <= 1'b0;
+      report_q     <= 1'b0;
+      retest_visit_q <= 1'b0;
+      log_untested_q <= 1'b0;
+      ut_set_o     <= 1'b0;
+      ve_pend_o    <= 1'b0;
       rd_left_q    <= 3'd0;
       rd_wait_q    <= 1'b0;
       ctrl_next_q  <= 1'b0;
@@ -347,16 +370,24 @@ module nk_lhm_seq (
       tst_valid_o <= 1'b0;
       tst_idle_o  <= idle_i;
       ve_valid_o  <= 1'b0;
+      ut_set_o    <= 1'b0;
       rd_wait_q   <= rd_issue;
 
       case (st_q)
         ST_IDLE: begin
+          // A pending retest keeps the step list where it is
           if (vs_start_i) begin
-            st_q        <= ST_PREP;
-            step_idx_q  <= (step_idx_q >= steps_last) ? 2'd0 : step_idx_q + 2'd1;
-            retest_q    <= 1'b0;
-            fail_seen_q <= 1'b0;
-            skipped_q   <= 1'b0;
+            st_q           <= ST_PREP;
+            retest_q       <= vs_retest_i;
+            retest_visit_q <= vs_retest_i;
+            report_q       <= vs_report_i;
+            fail_seen_q    <= 1'b0;
+            skipped_q      <= 1'b0;
+            pend_q         <= 1'b0;
+            log_untested_q <= 1'b0;
+            if (!vs_retest_i) begin
+              step_idx_q <= (step_idx_q >= steps_last) ? 2'd0 : step_idx_q + 2'd1;
+            end
           end
         end
 
@@ -420,8 +451,14 @@ module nk_lhm_seq (
             if (answer == NK_TST_PASS || answer == NK_TST_FAIL) begin
               st_q       <= ST_LOG;
               he_valid_o <= 1'b1;
+            end else if (!retest_q && report_q) begin
+              skipped_q      <= 1'b1;
+              log_untested_q <= 1'b1;
+              st_q           <= ST_REPORT;
+              he_valid_o     <= 1'b1;
             end else begin
               skipped_q <= !retest_q;
+              pend_q    <= retest_q;
               st_q      <= ST_RETURN;
             end
           end
@@ -444,6 +481,16 @@ module nk_lhm_seq (
           end
         end
 
+        // Untested report, logged as a fail is, so it is never dropped
+        ST_REPORT: begin
+          if (he_ready_i) begin
+            he_valid_o     <= 1'b0;
+            log_untested_q <= 1'b0;
+            ut_set_o       <= 1'b1;
+            st_q           <= ST_RETURN;
+          end
+        end
+
         ST_FENCE: begin
           if (fn_ready_i) begin
             fn_valid_o <= 1'b0;
@@ -456,7 +503,12 @@ module nk_lhm_seq (
           if (ck_at_want) begin
             st_q         <= ST_IDLE;
             ve_valid_o   <= 1'b1;
-            ve_outcome_o <= fail_seen_q ? NK_VO_FAIL : (skipped_q ? NK_VO_SKIP : NK_VO_CLEAN);
+            ve_pend_o    <= pend_q;
+            if (retest_visit_q) begin
+              ve_outcome_o <= NK_VO_RETEST;
+            end else begin
+              ve_outcome_o <= fail_seen_q ? NK_VO_FAIL : (skipped_q ? NK_VO_SKIP : NK_VO_CLEAN);
+            end
           end
         end
 
@@ -494,7 +546,9 @@ module nk_lhm_seq (
       next_paddr_q <= paddr_q + {{(NK_LHM_PADDR_W - 3) {1'b0}}, ctrl_len};
     end
     if (st_q == ST_WAIT && answered) begin
-      stamp_q <= mtime_q;
+      stamp_q       <= mtime_q;
+      ve_rt_pidx_o  <= pidx_q;
+      ve_rt_paddr_o <= paddr_q;
     end
     if (st_q == ST_RETURN && ck_at_want) begin
       ve_pidx_o  <= pidx_q;
@@ -512,6 +566,7 @@ module nk_lhm_seq (
     he_entry_o[TIME_W+NK_HE_PIDX_LSB+:NK_LHM_PIDX_W] = pidx_q;
     he_entry_o[TIME_W+NK_HE_STEP_LSB+:NK_LHM_STEP_W] = cur_q;
     he_entry_o[TIME_W+NK_HE_RETEST]                  = retest_q;
+    he_entry_o[TIME_W+NK_HE_UNTESTED]                = log_untested_q;
     he_entry_o[TIME_W+NK_HE_TEMP_LSB+:NK_LHM_TEMP_W] = temp_q;
   end
 
