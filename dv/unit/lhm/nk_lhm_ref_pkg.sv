@@ -32,6 +32,7 @@ package nk_lhm_ref_pkg;
     int              pidx;
     int              step;
     bit              retest;
+    bit              untested;
     int              temp;
     int              drop;
   } entry_t;
@@ -61,6 +62,7 @@ package nk_lhm_ref_pkg;
     w[15:8]  = 8'(e.pidx);
     w[19:16] = 4'(e.step);
     w[20]    = e.retest;
+    w[21]    = e.untested;
     w[31:24] = 8'(e.temp);
     w[47:32] = 16'(e.drop);
     return w;
@@ -81,6 +83,14 @@ package nk_lhm_ref_pkg;
     int                     pat_count                          = 0;
     bit                     test_en                            = 0;
     int                     step_idx                           = 0;
+    int                     ut_visits                          = 4;
+    bit                     ut_bits          [     LANES];
+    bit                     repo_ok                            = 0;
+    int                     repo_bad_index                     = 0;
+    // ---------------------------------------------------------------- pending retest
+    bit                     pend_valid                         = 0;
+    int                     pend_lane                          = 0;
+    int                     pend_pidx                          = 0;
 
     // ---------------------------------------------------------------- repository
     longint unsigned        repo             [REPO_WORDS];
@@ -91,6 +101,7 @@ package nk_lhm_ref_pkg;
     int                     rec_d            [     LANES];
     int                     rec_clean        [     LANES];
     int                     rec_pidx         [     LANES];
+    int                     rec_skip         [     LANES];
     longint                 last_end         [     LANES];
     bit                     last_known       [     LANES];
 
@@ -118,6 +129,9 @@ package nk_lhm_ref_pkg;
     int                     v_k;
     int                     v_d;
     bit                     v_retest;
+    bit                     v_retest_visit;
+    bit                     v_report;
+    bit                     v_pend;
     bit                     v_fail_seen;
     bit                     v_skip;
     int                     v_temp;
@@ -137,6 +151,9 @@ package nk_lhm_ref_pkg;
     int                     halvings                           = 0;
     int                     doublings                          = 0;
     int                     fails_unconfirmed                  = 0;
+    int                     retests_pending                    = 0;
+    int                     retest_visits                      = 0;
+    int                     untested_reports                   = 0;
     bit                     drain_blocked                      = 0;
 
     // ---------------------------------------------------------------- map decisions
@@ -168,6 +185,9 @@ package nk_lhm_ref_pkg;
       pat_count = 0;
       test_en = 0;
       step_idx = 0;
+      ut_visits = 4;
+      repo_ok = 0;
+      pend_valid = 0;
       ecyc = 0;
       prev_lane = LANES - 1;
       prev_end = 0;
@@ -190,6 +210,8 @@ package nk_lhm_ref_pkg;
         rec_d[l] = 0;
         rec_clean[l] = 0;
         rec_pidx[l] = 0;
+        rec_skip[l] = 0;
+        ut_bits[l] = 0;
         last_end[l] = 0;
         last_known[l] = 1;
       end
@@ -232,16 +254,28 @@ package nk_lhm_ref_pkg;
       return 2 + int'(ctrl[12]) + int'(ctrl[13]) + int'(ctrl[14]) + int'(ctrl[15]) + int'(ctrl[16]);
     endfunction
 
-    // PAT_COUNT write: the patterns are found by walking the lengths
+    // PAT_COUNT write: the patterns are found by walking the lengths, and
+    // every control word must name its index and the count
     function void set_pat_count(int count);
       int addr = 0;
       pat_count = count;
       pat_addr.delete();
-      for (int p = 0; p < count; p++) begin
-        pat_addr.push_back(addr);
-        addr = (addr + pattern_length(repo[addr%REPO_WORDS])) % REPO_WORDS;
+      repo_ok = count != 0;
+      repo_bad_index = 0;
+      for (int p = 0; p < count && repo_ok; p++) begin
+        longint unsigned ctrl = repo[addr];
+        int len = pattern_length(ctrl);
+        if (int'(ctrl[39:32]) != p || int'(ctrl[47:40]) != count || ctrl[63:48] != 0 ||
+            addr + len > REPO_WORDS) begin
+          repo_ok = 0;
+          repo_bad_index = p;
+        end else begin
+          pat_addr.push_back(addr);
+          addr += len;
+        end
       end
       for (int l = 0; l < LANES; l++) rec_pidx[l] = 0;
+      pend_valid = 0;
     endfunction
 
     function bit slot_out(int tile, int slot);
@@ -252,6 +286,10 @@ package nk_lhm_ref_pkg;
       int t = lane / SLOTS;
       int s = lane % SLOTS;
       return tile_en[t] && !slot_out(t, s);
+    endfunction
+    // A pending retest is dropped when its lane leaves the schedule
+    function void check_pending();
+      if (pend_valid && !eligible(pend_lane)) pend_valid = 0;
     endfunction
 
     // ---------------------------------------------------------------- due rule
@@ -274,14 +312,20 @@ package nk_lhm_ref_pkg;
       compares++;
       if (in_visit) err("visit started while another runs");
       if (!test_en || pat_count == 0) err("visit started while tests are off");
+      if (!repo_ok) err("visit started from a repository that does not match PAT_COUNT");
+      check_pending();
       if (stored - acked > TABLE - 2)
         err($sformatf("visit started with %0d entries held", stored - acked));
       in_visit = 1;
       lane_known = 0;
       v_start = ecyc;
-      v_step = steps[(step_idx<steps_len)?step_idx : 0];
-      step_idx = (step_idx + 1 >= steps_len) ? 0 : step_idx + 1;
-      v_retest = 0;
+      v_retest_visit = pend_valid;
+      v_pend = 0;
+      if (!pend_valid) begin
+        v_step   = steps[(step_idx<steps_len)?step_idx : 0];
+        step_idx = (step_idx + 1 >= steps_len) ? 0 : step_idx + 1;
+      end else retest_visits++;
+      v_retest = pend_valid;
       v_fail_seen = 0;
       v_skip = 0;
       v_done = 0;
@@ -298,6 +342,18 @@ package nk_lhm_ref_pkg;
       v_slot = slot;
       if (!eligible(lane))
         err($sformatf("visit of lane %0d.%0d that is out of the schedule", tile, slot));
+      if (v_retest_visit) begin
+        if (lane != pend_lane)
+          err($sformatf("visit of lane %0d.%0d ahead of the pending retest of lane %0d.%0d", tile,
+                        slot, pend_lane / SLOTS, pend_lane % SLOTS));
+        v_k = k_used(lane);
+        v_d = clamp(rec_d[lane], dep_min, dep_max);
+        v_count = 1;
+        v_report = 0;
+        rec_pidx[lane] = pend_pidx;
+        expect_pattern();
+        return;
+      end
       if (last_known[lane] && surely_not_due(lane, v_start)) begin
         err($sformatf(
             "lane %0d.%0d visited %0d cycles after its last visit, interval 2^%0d ticks",
@@ -325,6 +381,7 @@ package nk_lhm_ref_pkg;
       v_k = k_used(lane);
       v_d = clamp(rec_d[lane], dep_min, dep_max);
       v_count = ((1 << v_d) < pat_count) ? (1 << v_d) : pat_count;
+      v_report = ut_visits != 0 && rec_skip[lane] + 1 >= ut_visits && !ut_bits[lane];
       expect_pattern();
     endfunction
 
@@ -408,11 +465,26 @@ package nk_lhm_ref_pkg;
       e.pidx = rec_pidx[v_lane];
       e.step = step;
       e.retest = v_retest;
+      e.untested = 0;
       e.temp = v_temp;
       if (result == RES_ABORTED) begin
         skips++;
-        if (v_retest) advance();
-        else v_skip = 1;
+        if (v_retest) begin
+          // The retest stays pending and is taken next, at step 0
+          v_pend = 1;
+          pend_pidx = rec_pidx[v_lane];
+          retests_pending++;
+          advance();
+        end else begin
+          v_skip = 1;
+          if (v_report) begin
+            e.fail = 0;
+            e.untested = 1;
+            log_entry(e);
+            ut_bits[v_lane] = 1;
+            untested_reports++;
+          end
+        end
         return 1;
       end
       log_entry(e);
@@ -440,7 +512,7 @@ package nk_lhm_ref_pkg;
 
     function void log_entry(entry_t e);
       int held = stored - acked;
-      if (!e.fail && held >= TABLE - 2) begin
+      if (!e.fail && !e.untested && held >= TABLE - 2) begin
         drops++;
         since_drop = (since_drop == 'hffff) ? since_drop : since_drop + 1;
         return;
@@ -460,7 +532,14 @@ package nk_lhm_ref_pkg;
         err("visit ended without a command");
         return;
       end
-      if (v_fail_seen) begin
+      if (v_skip && !v_retest_visit) rec_skip[lane] = (rec_skip[lane] == 7) ? 7 : rec_skip[lane] + 1;
+      else if (!v_retest_visit) rec_skip[lane] = 0;
+      pend_valid = v_pend;
+      pend_lane  = lane;
+      if (v_retest_visit) begin
+        rec_k[lane] = v_k;
+        rec_d[lane] = v_d;
+      end else if (v_fail_seen) begin
         rec_k[lane] = clamp((v_k > 0) ? v_k - 1 : 0, ivl_min, ivl_max);
         if (rec_k[lane] < v_k) halvings++;
         rec_d[lane] = (v_d < dep_max) ? v_d + 1 : dep_max;

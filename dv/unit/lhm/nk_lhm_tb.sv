@@ -261,6 +261,8 @@ module nk_lhm_tb;
   bit wear_all[LANES];
   bit wear_fast[LANES];
   bit never_idle[LANES];
+  int busy_after_fail[LANES];
+  int busy_left[LANES];
   bit ln_armed = 0;
   bit ln_started = 0;
   int ln_count = 0;
@@ -298,11 +300,13 @@ module nk_lhm_tb;
           tst_done[ln_tile]        <= 1'b1;
           tst_result[2*ln_tile+:2] <= NK_TST_ABORTED;
           ln_armed                 <= 0;
+          if (busy_left[lane_of(ln_tile, ln_slot)] != 0)
+            busy_left[lane_of(ln_tile, ln_slot)] <= busy_left[lane_of(ln_tile, ln_slot)] - 1;
           answers                  <= answers + 1;
         end
         ln_abort_wait <= ln_abort_wait - 1;
       end else if (ln_armed && !ln_started) begin
-        if (!never_idle[lane_of(ln_tile, ln_slot)]) begin
+        if (!never_idle[lane_of(ln_tile, ln_slot)] && busy_left[lane_of(ln_tile, ln_slot)] == 0) begin
           if (ln_count <= 1) begin
             ln_started <= 1;
             ln_count   <= int'(rnd_range(4, test_max));
@@ -314,6 +318,11 @@ module nk_lhm_tb;
           tst_result[2*ln_tile+:2] <= lane_fails(
               ln_tile, ln_slot, ln_step
           ) ? NK_TST_FAIL : NK_TST_PASS;
+          // The lane turns busy after its first fail, for that many ARMs
+          if (lane_fails(ln_tile, ln_slot, ln_step) && busy_after_fail[lane_of(ln_tile, ln_slot)] != 0) begin
+            busy_left[lane_of(ln_tile, ln_slot)]       <= busy_after_fail[lane_of(ln_tile, ln_slot)];
+            busy_after_fail[lane_of(ln_tile, ln_slot)] <= 0;
+          end
           ln_armed <= 0;
           answers <= answers + 1;
         end else ln_count <= ln_count - 1;
@@ -795,7 +804,7 @@ module nk_lhm_tb;
     rng_state = seed;
     for (int p = 0; p < count; p++) begin
       longint unsigned ctrl = {
-        32'd0, 8'(rnd()), 6'd0, 1'(rnd()), 1'(rnd()), 4'(rnd()), 4'(rnd()), 8'(rnd())
+        16'd0, 8'(count), 8'(p), 8'(rnd()), 6'd0, 1'(rnd()), 1'(rnd()), 4'(rnd()), 4'(rnd()), 8'(rnd())
       };
       int len = model.pattern_length(ctrl);
       for (int w = 0; w < len; w++) begin
@@ -826,7 +835,7 @@ module nk_lhm_tb;
   function automatic int lane_info(int tile, int slot);
     int lane = lane_of(tile, slot);
     return model.rec_k[lane] | (model.rec_d[lane] << 8) | (model.rec_clean[lane] << 12) |
-           (model.rec_pidx[lane] << 16);
+           (model.rec_pidx[lane] << 16) | (model.rec_skip[lane] << 24);
   endfunction
 
   task automatic check_records(int tiles);
@@ -860,6 +869,7 @@ module nk_lhm_tb;
   bit            e;
   int            loaded;
   int            skips_before_reset = 0;
+  int            reports;
   longint        drops_before_reset = 0;
 
   initial begin
@@ -867,6 +877,8 @@ module nk_lhm_tb;
       wear_all[l]   = 0;
       wear_fast[l]  = 0;
       never_idle[l] = 0;
+      busy_after_fail[l] = 0;
+      busy_left[l] = 0;
     end
 
     // Safety partition 2 on VC level 1 with a mesh bucket of 1 flit per cycle
@@ -900,6 +912,9 @@ module nk_lhm_tb;
     expect_rd(NK_LR_TILE_EN, 32'hffff);
     expect_rd(NK_LR_HIST_STATUS, 0);
     expect_rd(NK_LR_HIST_SIZE, 0);
+    expect_rd(NK_LR_UNTESTED, 4);
+    expect_rd(NK_LR_REPO_STATUS, 0);
+    for (int r = 0; r < 4; r++) expect_rd(NK_LR_UT_LANES + 16'(4 * r), 0);
     reg_access(0, 16'h80fc, 0, 0, d32, e);
     check(e && d32 == 0, "hole in the nk_lhm range answers SLVERR");
     reg_access(0, NK_LR_LANE_INFO + 16'd20, 0, 0, d32, e);
@@ -920,6 +935,8 @@ module nk_lhm_tb;
     wr_refused(NK_LR_REPO + 16'h4, 32'h1234, 4'h3);
     set_pat_count(12);
     expect_rd(NK_LR_PAT_COUNT, 12);
+    run(40);
+    expect_rd(NK_LR_REPO_STATUS, 32'h2);
     wr_refused(NK_LR_REPO, 32'h0, 4'hf);
     phase_end("pattern_load");
 
@@ -1010,6 +1027,88 @@ module nk_lhm_tb;
     wait_drained();
     wr(NK_LR_TIMEOUT, 400);
     phase_end("abort_skip");
+
+    // ------------------------------------------------------------ retest aborted, taken at the next idle slot
+    wr(NK_LR_TIMEOUT, 50);
+    set_tile_en(16'h0007);
+    set_steps('{0, 2});
+    wear_all[lane_of(2, 1)] = 1;
+    busy_after_fail[lane_of(2, 1)] = 2;
+    d32 = fenced_irqs;
+    set_test(1);
+    for (int n = 0; n < 40000 && fenced_irqs == d32; n++) @(posedge clk);
+    check(fenced_irqs == d32 + 1, "FENCED after the pending retest failed");
+    run(2000);
+    set_test(0);
+    wait_quiet();
+    check(model.retests_pending >= 2 && model.retest_visits >= 2, $sformatf(
+          "%0d retests left pending, %0d retest visits", model.retests_pending, model.retest_visits));
+    expect_rd(NK_LR_LANE_CFG + 16'd8, 32'h688 & ~32'h38 | 32'h20 | (1 << 17));
+    expect_rd(NK_LR_STATUS, 0);
+    check_records(16'h0007);
+    wait_drained();
+    wr(NK_LR_TIMEOUT, 400);
+    phase_end("retest_pending");
+
+    // ------------------------------------------------------------ lane kept busy until reported untested
+    // Lanes reported in earlier phases start the phase cleared
+    wr(NK_LR_TIMEOUT, 50);
+    for (int r = 0; r < 4; r++) wr(NK_LR_UT_LANES + 16'(4 * r), 32'hffff_ffff);
+    foreach (model.ut_bits[l]) model.ut_bits[l] = 0;
+    reports = model.untested_reports;
+    wr(NK_LR_UNTESTED, 2);
+    model.ut_visits = 2;
+    never_idle[lane_of(0, 2)] = 1;
+    set_test(1);
+    run(8000);
+    set_test(0);
+    wait_quiet();
+    check(model.untested_reports == reports + 1, $sformatf(
+          "%0d untested reports before the bit was cleared", model.untested_reports - reports));
+    expect_rd(NK_LR_UT_LANES, 32'h4);
+    expect_rd(NK_LR_STATUS, 0);
+    wr(NK_LR_CTRL, 2);
+    expect_rd(NK_LR_STATUS, 32'h8);
+    wr(NK_LR_UT_LANES, 32'h4);
+    model.ut_bits[lane_of(0, 2)] = 0;
+    expect_rd(NK_LR_STATUS, 0);
+    wr(NK_LR_CTRL, 0);
+    set_test(1);
+    run(4000);
+    set_test(0);
+    wait_quiet();
+    check(model.untested_reports == reports + 2, $sformatf(
+          "%0d untested reports after one clear", model.untested_reports - reports));
+    never_idle[lane_of(0, 2)] = 0;
+    check_records(16'h0007);
+    wr(NK_LR_UT_LANES, 32'hffff_ffff);
+    model.ut_bits[lane_of(0, 2)] = 0;
+    expect_rd(NK_LR_UT_LANES, 0);
+    wr(NK_LR_UNTESTED, 4);
+    model.ut_visits = 4;
+    wr(NK_LR_TIMEOUT, 400);
+    wait_drained();
+    phase_end("untested_report");
+
+    // ------------------------------------------------------------ pattern count against the image
+    set_pat_count(11);
+    run(40);
+    expect_rd(NK_LR_REPO_STATUS, 32'h4);
+    d32 = model.visits;
+    set_test(1);
+    run(3000);
+    set_test(0);
+    expect_rd(NK_LR_VISITS, d32);
+    set_pat_count(13);
+    run(60);
+    rd(NK_LR_REPO_STATUS, d32);
+    check(d32[2:0] == 3'b100 && int'(d32[15:8]) == model.repo_bad_index, $sformatf(
+          "REPO_STATUS %h for a count above the image, expected a mismatch at pattern %0d", d32,
+          model.repo_bad_index));
+    set_pat_count(12);
+    run(60);
+    expect_rd(NK_LR_REPO_STATUS, 32'h2);
+    phase_end("repository_check");
 
     // ------------------------------------------------------------ ring wrap, DRAM ring
     wr(NK_LR_HIST_CTRL, 0);
