@@ -36,5 +36,11 @@ bind nk_lhm nk_lhm_chk u_lhm_chk (
     .table_used      (u_hist.used),
     .outstanding     (u_hist.out_q),
     .drop            (u_hist.drop_o),
-    .drop_fail       (u_hist.in_fail)
+    .drop_fail       (u_hist.in_fail),
+    .visit_start     (u_sched.vs_start_o),
+    .visit_retest    (u_sched.vs_retest_o),
+    .visit_lane      ({u_sched.vs_tile_o, u_sched.vs_slot_o}),
+    .pend            (u_sched.pend_q),
+    .pend_lane       (u_sched.pend_lane_q),
+    .image_ok        (u_repo.ck_ok_o)
 );

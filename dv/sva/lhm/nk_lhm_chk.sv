@@ -39,7 +39,13 @@ module nk_lhm_chk #(
     input logic [       8:0] table_used,
     input logic [       2:0] outstanding,
     input logic              drop,
-    input logic              drop_fail
+    input logic              drop_fail,
+    input logic              visit_start,
+    input logic              visit_retest,
+    input logic [       6:0] visit_lane,
+    input logic              pend,
+    input logic [       6:0] pend_lane,
+    input logic              image_ok
 );
 
   localparam int TYPE = 128;
@@ -54,6 +60,17 @@ module nk_lhm_chk #(
   quiet_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !step_req && !temp_req && !tst_valid && map_req == '0 &&
                    !out_flit_valid && !in_credit_valid && !reg_ready && irq_set == '0 && !held);
+
+  // ---------------------------------------------------------------- schedule
+  visit_needs_checked_image :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) visit_start |-> image_ok);
+
+  pending_retest_goes_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   visit_start && pend |-> visit_retest && visit_lane == pend_lane);
+
+  retest_visit_only_when_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) visit_start && visit_retest |-> pend);
 
   // ---------------------------------------------------------------- configuration port
   reg_ready_valid :
