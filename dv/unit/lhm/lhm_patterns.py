@@ -13,9 +13,20 @@ import subprocess
 import sys
 import time
 
-import numpy as np
-from kyupy import bench
-from kyupy.logic_sim import LogicSim
+# The image modes need neither numpy nor kyupy, so they are imported only
+# for the fault simulation.
+np = bench = LogicSim = None
+
+
+def import_simulator():
+    global np, bench, LogicSim
+    try:
+        import numpy
+        from kyupy import bench as kyupy_bench
+        from kyupy.logic_sim import LogicSim as kyupy_sim
+    except ImportError as missing:
+        raise SystemExit(f"lhm_patterns: fault simulation needs numpy and kyupy ({missing})")
+    np, bench, LogicSim = numpy, kyupy_bench, kyupy_sim
 
 REPO_WORDS = 512
 BATCH = 256
@@ -472,7 +483,21 @@ def fault_simulate(unit, sim, good, sites):
 # Image
 # ==========================================================================
 
+def stamp_image(words, count):
+    """Writes each pattern's index and the image's count into its control word."""
+    words = list(words)
+    at = 0
+    for index in range(count):
+        ctrl = words[at] & 0xffffffff
+        words[at] = ctrl | index << 32 | count << 40
+        at += 2 + sum((ctrl >> bit) & 1 for bit in (12, 13, 14, 15, 16))
+    if at != len(words):
+        raise SystemExit(f"lhm_patterns: {count} patterns take {at} words, the image {len(words)}")
+    return words
+
+
 def write_header(path, words, count, coverage_note):
+    words = stamp_image(words, count)
     with open(path, "w") as out:
         out.write("/* ==========================================================================\n")
         out.write(" * nk_lhm_patterns.h : lane test pattern repository image\n")
@@ -486,6 +511,10 @@ def write_header(path, words, count, coverage_note):
         for k in range(0, len(words), 3):
             out.write("    " + ", ".join(f"0x{w:016x}ull" for w in words[k:k + 3]) + ",\n")
         out.write("};\n\n#endif\n")
+
+
+def read_note(path):
+    return re.search(r"\* (.*)\. \*/", open(path).read()).group(1)
 
 
 def read_header(path):
@@ -522,14 +551,35 @@ def read_header(path):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("mode", choices=["generate", "coverage"])
+    parser.add_argument("mode", choices=["generate", "coverage", "stamp", "subset"])
     parser.add_argument("--build", default="build/lhm/patterns")
     parser.add_argument("--image", default="sw/include/nk_lhm_patterns.h")
     parser.add_argument("--seed", default="lane-patterns-one")
     parser.add_argument("--batches", type=int, default=3)
     parser.add_argument("--sample", type=int, default=None,
                         help="fault sites per unit (0 for all); 400 to generate, 1000 for coverage")
+    parser.add_argument("--count", type=int, default=None, help="patterns of a subset image")
+    parser.add_argument("--out", default=None, help="file of a subset image")
     args = parser.parse_args()
+
+    # Image modes: restamp the image, or write its first patterns as an image
+    if args.mode in ("stamp", "subset"):
+        patterns = read_header(args.image)
+        count = len(patterns) if args.mode == "stamp" else args.count
+        if count is None or not 0 < count <= len(patterns):
+            raise SystemExit("lhm_patterns: subset needs --count between 1 and the image's count")
+        words = [int(w, 16) for w in re.findall(r"0x([0-9a-f]{16})ull", open(args.image).read())]
+        at = 0
+        for ctrl, _, _ in patterns[:count]:
+            at += 2 + sum((ctrl >> bit) & 1 for bit in (12, 13, 14, 15, 16))
+        words = words[:at]
+        note = read_note(args.image)
+        if args.mode == "subset":
+            note = f"The first {count} patterns of {os.path.basename(args.image)} ({note})"
+        write_header(args.out or args.image, words, count, note)
+        return 0
+
+    import_simulator()
 
     os.makedirs(args.build, exist_ok=True)
     fields = read_localparams("rtl/include/nk_lane.vh")
