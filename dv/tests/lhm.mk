@@ -11,9 +11,20 @@ LHM_REPO    := $(LHM_GEN)/main.hex
 LHM_RUN     := NK_JOBS=$(SIM_JOBS) NK_MAX_CYCLES=$(TOP_MAX_CYCLES) dv/tests/lhm_run.sh
 
 # ---------------------------------------------------------------- patterns
-# The pattern sets are generated at build time with their expected results.
-$(LHM_GEN)/%.hex $(LHM_GEN)/%.inc: dv/tests/lhm_patterns.py
-	python3 dv/tests/lhm_patterns.py $* $(LHM_GEN)
+# The main set is the committed image and the reload set its first three
+# patterns, restamped by the image generator.
+LHM_IMAGE   := sw/include/nk_lhm_patterns.h
+LHM_SUBSET  := 3
+
+$(LHM_GEN)/main.hex $(LHM_GEN)/main.inc: dv/tests/lhm_patterns.py $(LHM_IMAGE)
+	python3 dv/tests/lhm_patterns.py main $(LHM_IMAGE) $(LHM_GEN)
+
+$(LHM_GEN)/reload.h: dv/unit/lhm/lhm_patterns.py $(LHM_IMAGE)
+	@mkdir -p $(@D)
+	python3 dv/unit/lhm/lhm_patterns.py subset --image $(LHM_IMAGE) --count $(LHM_SUBSET) --out $@
+
+$(LHM_GEN)/reload.hex $(LHM_GEN)/reload.inc: dv/tests/lhm_patterns.py $(LHM_GEN)/reload.h
+	python3 dv/tests/lhm_patterns.py reload $(LHM_GEN)/reload.h $(LHM_GEN)
 
 # ---------------------------------------------------------------- programs
 $(LHM_ELFS): $(LHM_SW)/%.elf: $(LHM_CASES)/%.S $(RV_DEPS) dv/sw/nk_lhm_test.h $(LHM_GEN)/main.inc \

@@ -37,16 +37,16 @@
 
 /* the reload set over the first words, the main set's words after it kept */
         NK_LHM_EXPECT NK_CR_LHM_PAT_COUNT, 0xff, LHM_RELOAD_COUNT, LHM_RELOAD_COUNT
-        .irp    w, 0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11
+        .irp    w, 0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16
         LHM_RELOAD_EXPECT_WORD \w
         .endr
-        .irp    w, 12, 13, 14, 15, 16, 17, 18, 19, 20
+        .irp    w, 17, 18, 19, 20, 21, 22, 23, 24, 25
         LHM_MAIN_EXPECT_WORD \w
         .endr
         NK_LHM_EXPECT NK_CR_LHM_HIST_STATUS, 0x10000, 0, 0
 
-        .if LHM_RELOAD_WORDS != 12
-        .error "lhm_reload.S expects the reload set in twelve words"
+        .if LHM_RELOAD_WORDS != 17
+        .error "lhm_reload.S expects the reload set in seventeen words"
         .endif
         .if LHM_RELOAD_COUNT >= LHM_MAIN_COUNT
         .error "lhm_reload.S needs a reload set smaller than the main set"
