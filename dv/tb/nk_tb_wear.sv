@@ -1,32 +1,26 @@
 // ============================================================================
-// nk_tb_wear.sv : lane wear-out model bound into nk_lane_array
+// nk_tb_wear.sv : lane wear-out model bound into nk_lane
 // ============================================================================
 module nk_tb_wear (
     input logic       clk_i,
+    input logic       clk_test_i,
     input logic       rst_ni,
-    input logic       tst_valid_i,
-    input logic [2:0] tst_slot_i,
-    input logic [1:0] tst_cmd_i,
-    input logic       tst_done_i,
-    input logic [1:0] tst_result_i
+    input logic [3:0] tile_i,
+    input logic [2:0] slot_i,
+    input logic       tst_done_i
 );
   import nk_tb_pkg::*;
 
-  localparam logic [1:0] CMD_ARM = 2'd1;
-  localparam logic [1:0] RESULT_PASS = 2'd0;
-  localparam logic [1:0] RESULT_FAIL = 2'd1;
-  localparam logic [1:0] RESULT_ABORTED = 2'd2;
-  localparam int SLOTS = 5;
   localparam int WEAR_ARGS = 2;
+  localparam int CAPTURE_W = 129;
 
   // ---------------------------------------------------------------- settings
   // +wear0=TILE,SLOT,MODE[,FIRST] and +wear1=... name a worn lane. MODE is
   // "fast" (wrong at fast steps only) or "every" (wrong at every step); the
-  // lane is worn from its FIRST test on (1 by default).
-  int tile;
-  bit worn[SLOTS];
-  bit fast_only[SLOTS];
-  int unsigned first_test[SLOTS];
+  // lane is worn from its FIRST compared test on (1 by default).
+  bit worn = 0;
+  bit fast_only = 0;
+  int unsigned first_test = 1;
 
   function automatic bit parse_wear(string text, output int wear_tile, output int slot,
                                     output bit fast, output int unsigned first);
@@ -47,92 +41,102 @@ module nk_tb_wear (
     if (fields[2] == "fast") fast = 1;
     else if (fields[2] == "every") fast = 0;
     else return 0;
-    return wear_tile >= 0 && wear_tile < 16 && slot >= 0 && slot < SLOTS && first >= 1;
+    return wear_tile >= 0 && wear_tile < 16 && slot >= 0 && slot < 5 && first >= 1;
   endfunction
 
-  // The tile is the generate index of g_tile[t] in the instance path.
+  // tile_i and slot_i are static straps of the lane, read at the first
+  // clock edge because the tile is a block compiled without delays
+  string wear_text[WEAR_ARGS];
+  bit configured = 0;
+
   initial begin
-    string text[WEAR_ARGS];
+    void'($value$plusargs("wear0=%s", wear_text[0]));
+    void'($value$plusargs("wear1=%s", wear_text[1]));
+  end
+
+  task automatic configure();
     int wear_tile;
     int slot;
     bit fast;
     int unsigned first;
-    tile = path_index($sformatf("%m"));
-    void'($value$plusargs("wear0=%s", text[0]));
-    void'($value$plusargs("wear1=%s", text[1]));
+    configured = 1;
     for (int n = 0; n < WEAR_ARGS; n++) begin
-      if (text[n].len() == 0) continue;
-      if (!parse_wear(text[n], wear_tile, slot, fast, first))
-        $fatal(1, "nk_tb_wear: cannot read +wear%0d=%s", n, text[n]);
-      if (tile < 0) $fatal(1, "nk_tb_wear: no tile index in %m");
-      if (wear_tile == tile) begin
-        worn[slot]       = 1;
-        fast_only[slot]  = fast;
-        first_test[slot] = first;
-        $display("nk_tb_wear: tile %0d slot %0d worn %s from test %0d", tile, slot,
+      if (wear_text[n].len() == 0) continue;
+      if (!parse_wear(wear_text[n], wear_tile, slot, fast, first))
+        $fatal(1, "nk_tb_wear: cannot read +wear%0d=%s", n, wear_text[n]);
+      if (wear_tile == int'(tile_i) && slot == int'(slot_i)) begin
+        worn       = 1;
+        fast_only  = fast;
+        first_test = first;
+        $display("nk_tb_wear: tile %0d slot %0d worn %s from test %0d", tile_i, slot_i,
                  fast ? "at fast steps" : "at every step", first);
       end
     end
-  end
+  endtask
 
-  // ---------------------------------------------------------------- tests of each slot
-  // A FAIL is retested once at step 0 before anything else is tested in the
-  // lane, so the answer after a FAIL is the retest. A fast-step lane is
-  // wrong in every test but a retest, which needs a step list without 0.
-  logic [2:0] armed_slot;
-  bit retest_next[SLOTS];
-  int unsigned tests[SLOTS];
-  int unsigned forced[SLOTS];
+  // ---------------------------------------------------------------- capture forced
+  // The lane's own capture register is forced to the result with bit 0
+  // inverted while the lane compares it (u_test.tst_cap_seen_q of Section
+  // 17.4 of the specification), so the lane's compare, its answer path and
+  // nk_lhm see a wrong datapath result. The tile is compiled as a block of
+  // its own and cannot see the clock controller, so a fast step is told by
+  // clk_test_i running faster than clk_i. nk_lhm holds the step still while
+  // a test is armed.
+  logic [CAPTURE_W-1:0] wrong_value;
+  bit forcing = 0;
+  bit seen_d = 0;
+  int unsigned tests = 0;
+  int unsigned forced = 0;
+  realtime clk_period = 0;
+  realtime test_period = 0;
+  realtime clk_last = 0;
+  realtime test_last = 0;
 
   always @(posedge clk_i) begin
-    if (rst_ni && tst_valid_i && tst_cmd_i == CMD_ARM) armed_slot = tst_slot_i;
+    clk_period = $realtime - clk_last;
+    clk_last   = $realtime;
   end
 
-  // ---------------------------------------------------------------- force
-  // The answer is forced to FAIL from the falling edge inside its one-cycle
-  // pulse to the next falling edge, so nk_tile registers the forced value.
-  bit forcing = 0;
+  always @(posedge clk_test_i) begin
+    test_period = $realtime - test_last;
+    test_last   = $realtime;
+  end
+
+  function automatic bit fast_step();
+    return test_period * 1.02 < clk_period;
+  endfunction
 
   always @(negedge clk_i) begin
-    if (forcing) begin
-      release nk_lane_array.tst_result_o;
-      forcing = 0;
-    end
+    if (!configured) configure();
     if (!rst_ni) begin
-      foreach (retest_next[s]) retest_next[s] = 0;
-    end else if (tst_done_i && armed_slot < SLOTS) begin
-      automatic int slot = int'(armed_slot);
-      automatic bit retest = retest_next[slot];
-      if (tst_result_i == RESULT_ABORTED) begin
-        retest_next[slot] = 0;
-      end else begin
-        tests[slot]++;
-        retest_next[slot] = 0;
-        if (worn[slot] && tests[slot] >= first_test[slot] && !(fast_only[slot] && retest)) begin
-          if (tst_result_i == RESULT_PASS) begin
-            force nk_lane_array.tst_result_o = RESULT_FAIL;
-            forcing = 1;
-            forced[slot]++;
-          end
-          if (!retest) retest_next[slot] = 1;
-        end else if (tst_result_i == RESULT_FAIL && !retest) begin
-          retest_next[slot] = 1;
+      seen_d = 0;
+      if (forcing) begin
+        release nk_lane.u_test.tst_cap_q;
+        forcing = 0;
+      end
+    end else begin
+      if (forcing && tst_done_i) begin
+        release nk_lane.u_test.tst_cap_q;
+        forcing = 0;
+      end
+      if (nk_lane.u_test.tst_cap_seen_q && !seen_d) begin
+        tests++;
+        if (worn && tests >= first_test && !(fast_only && !fast_step())) begin
+          wrong_value = nk_lane.u_test.tst_cap_q;
+          wrong_value[0] = !wrong_value[0];
+          force nk_lane.u_test.tst_cap_q = wrong_value;
+          forcing = 1;
+          forced++;
         end
       end
+      seen_d = nk_lane.u_test.tst_cap_seen_q;
     end
   end
 
   final begin
-    for (int s = 0; s < SLOTS; s++) begin
-      if (worn[s])
-        $display(
-            "nk_tb_wear: tile %0d slot %0d: %0d tests answered, %0d forced",
-            tile,
-            s,
-            tests[s],
-            forced[s]
-        );
-    end
+    if (worn)
+      $display("nk_tb_wear: tile %0d slot %0d: %0d tests compared, %0d forced", tile_i, slot_i,
+               tests, forced);
   end
 
 endmodule
