@@ -2530,10 +2530,13 @@ is an access to an offset of the range that is not listed.
 ===================  ==================  ====  ==========  ================================================================
 Offset               Name                Type  Reset       Description
 ===================  ==================  ====  ==========  ================================================================
-0x8000               CTRL                RW    0           Bit 0 TEST_EN: visits start and the tick counter runs
+0x8000               CTRL                RW    0           Bit 0 TEST_EN: visits start and the tick counter runs; bit 1
+                                                           UT_IE: untested reports raise UT_IRQ
 0x8004               STATUS              RO    0           Bit 0 a visit is running; bit 1 a lane map request is with a tile;
-                                                           bit 2 lane records are being written (Section 13.4); bits 11:8
-                                                           the step clk_test_i was last acknowledged at
+                                                           bit 2 lane records are being written (Section 13.4); bit 3
+                                                           UT_IRQ, UT_IE set and a UT_LANES bit set; bit 4 a retest is
+                                                           pending (Section 13.4); bits 11:8 the step clk_test_i was last
+                                                           acknowledged at
 0x8008               PAT_COUNT           RW    0           Bits 7:0 patterns in the repository (Section 13.3)
 0x800C               TICK                RW    0x3FF       Bits 15:0 cycles per scheduler tick minus one
 0x8010               INTERVAL            RW    0x1004      Bits 4:0 IVL_MIN, bits 12:8 IVL_MAX, exponents of the interval in ticks
@@ -2546,6 +2549,11 @@ Offset               Name                Type  Reset       Description
 0x8028               TILE_EN             RW    0xFFFF      Bit t: the lanes of tile t are scheduled
 0x802C               VISITS              RO    0           Visits started, wrapping at 2^32
 0x8030               SKIPS               RW    0           Visits ended by an ABORTED answer, saturating; a write clears it
+0x8034               UNTESTED            RW    4           Bits 2:0 UT_VISITS, visits in a row ended by an ABORTED answer
+                                                           before a lane is reported untested; 0 turns the report off
+0x8038               REPO_STATUS         RO    0           Image check of Section 13.3: bit 0 CHECKING, bit 1 OK, bit 2
+                                                           MISMATCH; with MISMATCH, bits 15:8 the pattern and bits 24:16
+                                                           the word address of its control word
 0x8040+4t            LANE_CFG[t]         RW    0x688       Lane map and slot sets of tile t (Section 13.9)
 0x8080               HIST_CTRL           RW    0           Bit 0 DRAIN_EN: the history table drains into the ring
 0x8084               HIST_STATUS         RO    0           Bits 8:0 entries in the table; bits 14:12 writes outstanding; bit 16
@@ -2556,11 +2564,14 @@ Offset               Name                Type  Reset       Description
 0x8094               HIST_WRPTR          RW    0           Bits 23:0 next ring entry nk_lhm writes; see Section 13.10
 0x8098               HIST_RDPTR          RO    0           HIST_RDPTR of nk_part (Section 5.1)
 0x809C               HIST_DROP           RW    0           Passes dropped from the table, saturating; a write clears it
+0x80A0+4r            UT_LANES[r]         W1C   0           Untested lanes (r = 0 to 3): bit 8j+s is slot s of tile 4r+j;
+                                                           bits 8j+7:8j+5 read zero
 0x9000+8w            REPO_LO[w]          RW    -           Repository word w (0 to 511), bits 31:0
 0x9004+8w            REPO_HI[w]          RW    -           Repository word w, bits 63:32
 0xA000+0x20t+4s      LANE_INFO[t][s]     RO    -           Record of slot s (0 to 4) of tile t: bits 4:0 interval exponent,
                                                            bits 10:8 depth exponent, bits 15:12 clean visits, bits 23:16
-                                                           next pattern index
+                                                           next pattern index, bits 26:24 visits in a row ended by an
+                                                           ABORTED answer
 ===================  ==================  ====  ==========  ================================================================
 
 The register details that the table leaves open are listed in the following
@@ -2571,8 +2582,9 @@ Case                                 Outcome
 ===================================  ==============================================================
 Write of PAT_COUNT                   Waits until no visit runs and the records written after reset
                                      are done, then resets the next pattern of every lane to
-                                     pattern 0 and takes the new count. It is answered at most 90
-                                     cycles after the visit ends
+                                     pattern 0, drops a pending retest and takes the new count. It
+                                     is answered at most 90 cycles after the visit ends. The image
+                                     check of Section 13.3 starts in the next cycle
 Write of REPO_LO[w]                  Held in a staging register; nothing is written to the RAM
 Write of REPO_HI[w]                  Writes word w as REPO_HI data over the staged REPO_LO data
 Repository write while PAT_COUNT     Refused
@@ -2586,6 +2598,8 @@ Write of HIST_WRPTR while DRAIN_EN   Ignored, answered OKAY
 is set or a write is outstanding
 Write of INTERVAL, DEPTH, CLEAN      Takes effect at the next record that is read; stored records
                                      are clamped to the new bounds when used
+Write of UT_LANES[r]                 Clears the bits written as one. A report in the same cycle sets
+                                     its bit, so no report is lost
 ===================================  ==============================================================
 
 Reads of RO registers and writes to them follow Section 4.1. HIST_RDPTR and
@@ -2623,22 +2637,38 @@ Bits   Field     Description
 20:18  PART      Part of the source that a widening, narrowing or extension operation
                  reads, as in the micro-operation (Section 13.8)
 31:24  MASK      Mask bits of the word's elements, element i in bit i
-63:32  -         Zero
+39:32  INDEX     Index of the pattern in the image
+47:40  COUNT     Number of patterns in the image
+63:48  -         Zero
 =====  ========  ======================================================================
 
 A pattern is therefore 2 + HAS_A + HAS_B + HAS_C + HAS_D + HAS_E1 words
 long. Pattern i starts at the word after the end of pattern i - 1, and
 PAT_COUNT patterns are in use, so the repository holds up to 255 patterns.
-An operand that is not named is zero. nk_lhm only reads the HAS fields, and
-every other field is for the lane.
+An operand that is not named is zero. nk_lhm reads the HAS fields, INDEX and
+COUNT, and the fields in bits 31:0 are for the lane.
+
+Once a new PAT_COUNT is taken, nk_lhm checks the image against it. It reads
+the control word of pattern i at the word after the end of pattern i - 1,
+starting with pattern 0 at word 0, two cycles per pattern. Pattern i
+matches when its INDEX is i, its COUNT equals PAT_COUNT, bits 63:48 are zero
+and it ends at or below word 511. The check stops at the first pattern that
+does not match and sets MISMATCH, or sets OK after pattern PAT_COUNT - 1.
+Visits start only while OK is set, so nk_lhm never tests from an image whose
+count differs from PAT_COUNT, whether the count is too small or too large.
+A write of PAT_COUNT zero clears OK and MISMATCH. Repository writes are
+refused while PAT_COUNT is not zero, so the image cannot change under a
+check that has passed. Software that loads the repository polls
+REPO_STATUS after writing PAT_COUNT.
 
 13.4 Scheduling
 ---------------
 
 Every lane (t, s) has a record in a 128 x 64 register file, at address
 8t + s. It holds the tick of the lane's last visit, its interval exponent k,
-its depth exponent d, its count of clean visits and its next pattern (index
-and word address). A lane's interval is 2^k ticks and its depth is 2^d
+its depth exponent d, its count of clean visits, its next pattern (index
+and word address) and its count of visits in a row that ended by an
+ABORTED answer, saturating at 7. A lane's interval is 2^k ticks and its depth is 2^d
 patterns per visit, both clamped to their bounds when used: k to IVL_MIN to
 IVL_MAX and d to DEPTH_MIN to DEPTH_MAX, with the maximum applying if a
 maximum is set below its minimum. A visit tests min(2^d, PAT_COUNT) patterns.
@@ -2654,7 +2684,20 @@ table has at least two free entries, the scan evaluates one record every
 three cycles in the order tile 0 slot 0 to slot 4, tile 1 slot 0 and so on,
 wrapping after tile 15 slot 4. The first lane read that is due and eligible starts a visit,
 and when the visit ends the scan continues with the lane after it. The due
-lanes are therefore tested in round-robin order. A record read for a lane
+lanes are therefore tested in round-robin order, except for a pending
+retest.
+
+A retest whose answer is ABORTED (Section 13.5) stays pending. While it is
+pending the scan reads only that lane's record and starts a retest visit as
+soon as a visit may start, ahead of every other due lane and without
+waiting for the lane's interval. A retest visit takes no entry of the step
+list. It sends the pending pattern at step 0, and its answer is handled as
+the retest of step 4 of Section 13.5, so a FAIL there confirms the fail and
+fences the lane. An ABORTED answer leaves the retest pending, and the lane's
+own test register waits for its next idle period. A pending retest is
+dropped when its lane is found out of the schedule and by a write of
+PAT_COUNT. Note that while a lane with a pending retest stays busy no other
+lane is visited, and the untested report then covers the other lanes. A record read for a lane
 that is not eligible has its last tick set to the current tick, so a lane
 that returns to the schedule waits one interval.
 
@@ -2668,9 +2711,12 @@ Clean: every pattern passed        Clean count plus one. When it reaches CLEAN: 
                                    d - 1 down to DEPTH_MIN, clean count zero
 Fail: any FAIL answer, whether or  k - 1 down to IVL_MIN, d + 1 up to DEPTH_MAX, clean count zero
 not the retest confirms it
-Skip: an ABORTED answer and no     k, d and clean count kept
+Skip: an ABORTED answer and no     k, d and clean count kept, aborted count plus one
 FAIL
+Retest visit                       k, d, clean count and aborted count kept
 =================================  ==================================================================
+
+A clean or fail visit sets the aborted count to zero.
 
 The interval thus halves after a fail and doubles after CLEAN clean visits,
 and the depth moves the other way, so a lane whose margin shrinks is tested
@@ -2679,8 +2725,18 @@ last pattern that was answered PASS or FAIL, wrapping to pattern 0 after
 pattern PAT_COUNT - 1, so an aborted pattern is tried again at the next
 visit.
 
+A lane whose wear is unknown because it has not been idle long enough to
+test is reported to the safety partition as untested. When a visit starts
+while UT_VISITS is not zero, the lane's aborted count plus one is at least
+UT_VISITS and the lane's UT_LANES bit is clear, an ABORTED answer to that
+visit (not to a retest) logs an untested entry (Section 13.10) and sets the
+bit. The lane is reported again only after software has cleared the bit.
+UT_IRQ in STATUS is set while UT_IE and any UT_LANES bit are set. UT_IE is
+clear after reset, so the report changes no state that a program can see
+unless software enables it.
+
 After reset nk_lhm writes every record with last tick 0, k = 16, d = 0, clean
-count 0 and next pattern 0, which takes 80 cycles. A write of PAT_COUNT
+count 0, next pattern 0 and aborted count 0, which takes 80 cycles. A write of PAT_COUNT
 resets the next pattern of every record in the same way and keeps the other
 fields. STATUS bit 2 is set while either runs, and the scan waits for it.
 
@@ -2704,14 +2760,14 @@ A visit runs the following steps.
    retest answer is logged with the retest flag. If it is FAIL the fail is
    confirmed and the lane is fenced (Section 13.9). In both cases the visit
    ends.
-5. An ABORTED answer ends the visit without a log entry and adds one to
-   SKIPS.
+5. An ABORTED answer ends the visit and adds one to SKIPS. It is logged
+   only as an untested report (Section 13.4).
 6. When the visit ends and clk_test_i is not at step 0, nk_lhm requests
    step 0. The record is written once the step is back.
 
 Every entry of a visit carries the temperature sample of that visit. A
-retest is not retested again, and an ABORTED retest ends the visit as a fail
-that was not confirmed.
+retest is not retested again. An ABORTED retest ends the visit as a fail
+and leaves the retest pending (Section 13.4).
 
 13.6 Clock step and temperature handshakes
 ------------------------------------------
@@ -2970,15 +3026,18 @@ Word   Bits     Field
 1      15:8     Pattern index
 1      19:16    Clock step of the test
 1      20       Retest at step 0
+1      21       Untested report: the lane answered ABORTED, bits 7 and 20 are zero
+                and bits 15:8 hold the pattern that was withdrawn
 1      31:24    Temperature code of the visit
 1      47:32    Passes dropped since the previous entry, saturating at 0xFFFF
 1      63:48    Zero
 =====  =======  =========================================================================
 
-A fail entry is never dropped. A pass is logged only while more than two
-entries are free, and is otherwise counted in HIST_DROP and in the next
-entry's dropped count. A visit starts only while two entries are free, and
-a visit logs at most two fails, so a fail always finds room.
+A fail entry and an untested report are never dropped. A pass is logged
+only while more than two entries are free, and is otherwise counted in
+HIST_DROP and in the next entry's dropped count. A visit starts only while
+two entries are free, and a visit logs at most two fails or one report, so
+they always find room.
 
 While DRAIN_EN is set, HIST_SIZE is at least 2 and hold_i is low, nk_lhm
 writes the oldest unsent entry to ring entry P at HIST_BASE + 16 P, where P
@@ -3037,7 +3096,11 @@ generated constant table of NK_LHM_PAT_WORDS words holding NK_LHM_PAT_COUNT
 patterns in the format of Section 13.3. Boot software loads it as Section
 13.3 describes. make lhm-patterns regenerates it with
 dv/unit/lhm/lhm_patterns.py, and make lhm-coverage measures its stuck-at
-coverage with kyupy.
+coverage with kyupy. The generator writes INDEX and COUNT into every
+control word of an image it writes. Its stamp mode rewrites them in an
+existing image, and its subset mode writes the first patterns of an image
+as an image of their own, which the cluster tests use as a second pattern
+set.
 
 The circuit under test is the datapath of one lane's nk_lane_alu and
 nk_lane_mac: the logic that reaches the result word, the saturation flag or

@@ -11,6 +11,7 @@
 #define NK_CR_IRQ_ENABLE        0x0024
 #define NK_CR_SAFE_ENABLE       0x0028
 #define NK_CR_LHM_CTRL          0x8000
+#define NK_CR_LHM_STATUS        0x8004
 #define NK_CR_LHM_PAT_COUNT     0x8008
 #define NK_CR_LHM_TICK          0x800c
 #define NK_CR_LHM_INTERVAL      0x8010
@@ -20,6 +21,9 @@
 #define NK_CR_LHM_TIMEOUT       0x8020
 #define NK_CR_LHM_STEPS         0x8024
 #define NK_CR_LHM_TILE_EN       0x8028
+#define NK_CR_LHM_SKIPS         0x8030
+#define NK_CR_LHM_UNTESTED      0x8034
+#define NK_CR_LHM_REPO_STATUS   0x8038
 #define NK_CR_LHM_LANE_CFG(t)   (0x8040 + 4 * (t))
 #define NK_CR_LHM_HIST_CTRL     0x8080
 #define NK_CR_LHM_HIST_STATUS   0x8084
@@ -28,6 +32,7 @@
 #define NK_CR_LHM_HIST_SIZE     0x8090
 #define NK_CR_LHM_HIST_WRPTR    0x8094
 #define NK_CR_LHM_HIST_DROP     0x809c
+#define NK_CR_LHM_UT_LANES(r)   (0x80a0 + 4 * (r))
 #define NK_CR_LHM_LANE_INFO(t, s) (0xa000 + 0x20 * (t) + 4 * (s))
 
 #define NK_HR_SAFE_CAUSE_OFFSET 0xd000
@@ -53,6 +58,7 @@
 #define HE_PATTERN_SHIFT        8
 #define HE_STEP_SHIFT           16
 #define HE_RETEST_SHIFT         20
+#define HE_UNTESTED_SHIFT       21
 #define HE_TEMP_SHIFT           24
 #define HE_DROPPED_SHIFT        32
 

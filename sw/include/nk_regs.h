@@ -88,6 +88,8 @@
 #define NK_CR_LHM_TILE_EN       0x8028u
 #define NK_CR_LHM_VISITS        0x802cu
 #define NK_CR_LHM_SKIPS         0x8030u
+#define NK_CR_LHM_UNTESTED      0x8034u
+#define NK_CR_LHM_REPO_STATUS   0x8038u
 #define NK_CR_LHM_LANE_CFG(t)   (0x8040u + 4u * (t))
 #define NK_CR_LHM_HIST_CTRL     0x8080u
 #define NK_CR_LHM_HIST_STATUS   0x8084u
@@ -97,11 +99,21 @@
 #define NK_CR_LHM_HIST_WRPTR    0x8094u
 #define NK_CR_LHM_HIST_RDPTR    0x8098u
 #define NK_CR_LHM_HIST_DROP     0x809cu
+#define NK_CR_LHM_UT_LANES(r)   (0x80a0u + 4u * (r))
 #define NK_CR_LHM_REPO_LO(w)    (0x9000u + 8u * (w))
 #define NK_CR_LHM_REPO_HI(w)    (0x9004u + 8u * (w))
 #define NK_CR_LHM_LANE_INFO(t, s) (0xa000u + 0x20u * (t) + 4u * (s))
 
 #define NK_LHM_TEST_EN          0x1u
+#define NK_LHM_UT_IE            0x2u
+#define NK_LHM_STATUS_UT_IRQ    (1u << 3)
+#define NK_LHM_STATUS_PENDING   (1u << 4)
+#define NK_LHM_REPO_CHECKING    0x1u
+#define NK_LHM_REPO_OK          0x2u
+#define NK_LHM_REPO_MISMATCH    0x4u
+#define NK_LHM_REPO_INDEX(v)    (((v) >> 8) & 0xffu)
+#define NK_LHM_REPO_ADDR(v)     (((v) >> 16) & 0x1ffu)
+#define NK_LHM_UT_BIT(t, s)     (1u << (8u * ((t) & 3u) + (s)))
 #define NK_LHM_DRAIN_EN         0x1u
 #define NK_LHM_HIST_ERR         (1u << 16)
 #define NK_LHM_REPO_WORDS       512
@@ -122,6 +134,8 @@
 #define NK_PAT_HAS_D            (1ull << 15)
 #define NK_PAT_HAS_E1           (1ull << 16)
 #define NK_PAT_SAT              (1ull << 17)
+#define NK_PAT_INDEX(i)         ((uint64_t)(i) << 32)
+#define NK_PAT_COUNT(n)         ((uint64_t)(n) << 40)
 
 /* History entry, word 1 */
 #define NK_HE_TILE(w)           ((unsigned)((w) & 0xfu))
@@ -130,6 +144,7 @@
 #define NK_HE_PATTERN(w)        ((unsigned)(((w) >> 8) & 0xffu))
 #define NK_HE_STEP(w)           ((unsigned)(((w) >> 16) & 0xfu))
 #define NK_HE_RETEST(w)         ((unsigned)(((w) >> 20) & 0x1u))
+#define NK_HE_UNTESTED(w)       ((unsigned)(((w) >> 21) & 0x1u))
 #define NK_HE_TEMP(w)           ((unsigned)(((w) >> 24) & 0xffu))
 #define NK_HE_DROPPED(w)        ((unsigned)(((w) >> 32) & 0xffffu))
 
