@@ -27,6 +27,7 @@
 #define RING        (NK_SMEM_BASE + 0x10000)
 #define RING_SIZE   64
 #define SYNC        (NK_SMEM_BASE + 0xf80)
+#define STOP        (NK_SMEM_BASE + NK_SMEM_TILE_SIZE + 0xf80)
 #define RESULT      (NK_SMEM_BASE + NK_SMEM_TILE_SIZE + 0x4000)
 
         LHM_MAIN_LOAD
@@ -60,9 +61,9 @@ main:
         mv      s9, ra
         mv      s8, a0
         li      s7, SYNC
+        li      s6, STOP
         bnez    s8, busy
         sd      zero, 0(s7)
-        sd      zero, 8(s7)
         fence
         LHM_SAFETY_START RING, RING_SIZE
         j       safety
@@ -71,10 +72,11 @@ main:
  * Hart 1: bursts of vector work with idle gaps, until hart 0 is done
  * ========================================================================== */
 busy:
+        sd      zero, 0(s6)
         vsetvli t0, zero, e64, m8, ta, ma
         vid.v   v16
         vadd.vi v8, v16, 3
-        li      s6, 0
+        li      s5, 0
 1:      li      t4, BURST
 2:      vadd.vv v8, v8, v16
         vxor.vv v16, v16, v8
@@ -83,18 +85,18 @@ busy:
 
         /* the scalar result waits for the burst, so the gap starts idle */
         vmv.x.s t0, v8
-        add     s6, s6, t0
+        add     s5, s5, t0
         csrr    t1, mcycle
 3:      csrr    t2, mcycle
         sub     t2, t2, t1
         li      t3, GAP
         bltu    t2, t3, 3b
-        ld      t0, 8(s7)
+        ld      t0, 0(s6)
         beqz    t0, 1b
 
         li      t0, RESULT
         vse64.v v8, (t0)
-        sd      s6, 512(t0)
+        sd      s5, 512(t0)
         fence
         li      t1, 1
         amoadd.d zero, t1, (s7)
@@ -150,7 +152,7 @@ safety:
 
         /* stop hart 1, wait for it and for the FENCED interrupt */
         li      t0, 1
-        sd      t0, 8(s7)
+        sd      t0, 0(s6)
         fence
 7:      ld      t0, 0(s7)
         beqz    t0, 7b

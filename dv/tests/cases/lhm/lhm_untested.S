@@ -23,6 +23,7 @@
 #define RING        (NK_SMEM_BASE + 0x10000)
 #define RING_SIZE   64
 #define SYNC        (NK_SMEM_BASE + 0xf80)
+#define STOP        (NK_SMEM_BASE + NK_SMEM_TILE_SIZE + 0xf80)
 #define RESULT      (NK_SMEM_BASE + NK_SMEM_TILE_SIZE + 0x4000)
 
         LHM_MAIN_LOAD
@@ -56,9 +57,9 @@ main:
         mv      s9, ra
         mv      s8, a0
         li      s7, SYNC
+        li      s6, STOP
         bnez    s8, busy
         sd      zero, 0(s7)
-        sd      zero, 8(s7)
         fence
         LHM_SAFETY_START RING, RING_SIZE
         j       safety
@@ -69,6 +70,7 @@ main:
 /* Each round queues sixteen cycles of work per instruction, far longer than
    the flag load, so the lanes never see IDLE idle cycles. */
 busy:
+        sd      zero, 0(s6)
         vsetvli t0, zero, e64, m8, ta, ma
         vid.v   v16
         vadd.vi v8, v16, 5
@@ -76,7 +78,11 @@ busy:
         vxor.vv v16, v16, v8
         vadd.vv v8, v8, v16
         vxor.vv v16, v16, v8
-        ld      t0, 8(s7)
+        vadd.vv v8, v8, v16
+        vxor.vv v16, v16, v8
+        vadd.vv v8, v8, v16
+        vxor.vv v16, v16, v8
+        ld      t0, 0(s6)
         beqz    t0, 1b
 
         li      t0, RESULT
@@ -135,7 +141,7 @@ safety:
         j       1b
 
 4:      li      t0, 1
-        sd      t0, 8(s7)
+        sd      t0, 0(s6)
         fence
 5:      ld      t0, 0(s7)
         beqz    t0, 5b
