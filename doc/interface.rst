@@ -3076,8 +3076,9 @@ sending, and raises held_o once no write is outstanding.
 While rst_ni is low nk_lhm accepts no register access, flit, answer or
 acknowledge, and its outputs follow Section 13.1. After the release every
 register has its reset value, the history table is empty, every lane map is
-the identity with empty slot sets, no test is armed, clk_test_i is taken to
-be at step 0, and the records are rewritten as Section 13.4 describes.
+the identity with empty slot sets, no test is armed, no retest is pending,
+the image check has neither passed nor failed, clk_test_i is taken to be at
+step 0, and the records are rewritten as Section 13.4 describes.
 Register accesses other than LANE_INFO are answered during that rewrite,
 from the first cycle after the release. The repository and the history RAM
 keep their contents, which are not used until PAT_COUNT is written and new
