@@ -85,6 +85,7 @@ module nk_tb_wear (
   logic [CAPTURE_W-1:0] wrong_value;
   bit forcing = 0;
   bit seen_d = 0;
+  bit reset_seen = 0;
   int unsigned tests = 0;
   int unsigned forced = 0;
   realtime clk_period = 0;
@@ -108,13 +109,21 @@ module nk_tb_wear (
 
   always @(negedge clk_i) begin
     if (!configured) configure();
+    // Tests are counted only after the first reset, because the capture
+    // flags start from random values.
     if (!rst_ni) begin
       seen_d = 0;
+      reset_seen = 1;
       if (forcing) begin
         release nk_lane.u_test.tst_cap_q;
         forcing = 0;
       end
-    end else begin
+    end else if (reset_seen) begin
+      // A worn lane that answers PASS was compared outside the window
+      if (worn && tst_done_i && !forcing && nk_lane.tst_result_o == 2'd0 && tests >= first_test &&
+          !fast_only)
+        $display("nk_tb_wear: tile %0d slot %0d answered PASS with no compare window at %0t",
+                 tile_i, slot_i, $time);
       if (forcing && tst_done_i) begin
         release nk_lane.u_test.tst_cap_q;
         forcing = 0;
