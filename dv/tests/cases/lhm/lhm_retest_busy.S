@@ -111,6 +111,9 @@ busy:
 safety:
 4:      call    ring_next
         call    check_common
+        /* lanes kept busy by the bursts may be reported untested first */
+        HE_FIELD t0, a1, HE_UNTESTED_SHIFT, 1
+        bnez    t0, 4b
         HE_FIELD t0, a1, HE_SLOT_SHIFT, 3
         li      t1, WORN_SLOT
         bne     t0, t1, 5f
