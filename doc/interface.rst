@@ -976,9 +976,17 @@ in a cycle in which its first source is granted while the credit, before
 the charges of that cycle, is no larger than that grant's cost. So every
 turn grants its first request, and a turn never waits out a hazard after its
 credit is gone. What the grants of the last cycle cost beyond the remaining
-credit is carried as overdraw. A home request is a source only while
-hrsp_space_i of its partition is high, and a local request only while the
-tile-port bucket can pay for it.
+credit is carried as overdraw. A local request is a source only while the
+tile-port bucket can pay for it. A home request is a source only while
+hrsp_space_i of its partition is high in this cycle and was high in the
+last. The arbiter sees the registered copy of hrsp_space_i, which keeps the
+port off its grant path, so it can grant a home request in the cycle in
+which its space goes low, normally the cycle after a grant that took the
+last response entry. Such a grant is withdrawn: hreq_ready_o stays low, the
+request stays at the head of its queue, its banks are not accessed and no
+response is given, but the grant is charged and counts in the turn like any
+other. The banks it would have taken are not offered to later sources in
+that cycle.
 
 A request that is a source and stays one is granted within
 4 x sum over p of 48 x W(p) cycles, where W(p) is WEIGHT of partition p with

@@ -433,6 +433,8 @@ module nk_smem (
   wire [     NK_PARTS*NK_BANKS*NK_ROW_W-1:0] home_row;
   wire [                NK_PARTS*COST_W-1:0] home_cost;
   wire [NK_PARTS*NK_BANKS*NK_WORD_BYTES-1:0] home_mask;
+  wire [                NK_PARTS*NK_OP_W-1:0] home_op;
+  wire [                       NK_PARTS-1:0] home_cancel;
 
   generate
     for (part = 0; part < NK_PARTS; part = part + 1) begin : g_home
@@ -484,6 +486,8 @@ module nk_smem (
       reg [NK_BANKS-1:0] want_q;
       reg [NK_ROW_W-1:0] row_q;
       reg [COST_W-1:0] cost_q;
+      reg [NK_OP_W-1:0] op_q;
+      reg space_q;
 
       always @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
@@ -492,26 +496,43 @@ module nk_smem (
           want_q    <= {NK_BANKS{1'b0}};
           row_q     <= {NK_ROW_W{1'b0}};
           cost_q    <= {COST_W{1'b0}};
+          op_q      <= NK_OP_READ;
         end else if (taken) begin
           seen_q    <= hnext_valid_i[part];
           blocked_q <= next_blocked;
           want_q    <= next_want;
           row_q     <= hnext_addr_i[part*NK_PADDR_W+NK_ROW_LSB+:NK_ROW_W];
           cost_q    <= next_cost;
+          op_q      <= hnext_op_i[part*NK_OP_W+:NK_OP_W];
         end else begin
           seen_q    <= hreq_valid_i[part];
           blocked_q <= head_blocked;
           want_q    <= head_want;
           row_q     <= hreq_addr_i[part*NK_PADDR_W+NK_ROW_LSB+:NK_ROW_W];
           cost_q    <= head_cost;
+          op_q      <= hreq_op_i[part*NK_OP_W+:NK_OP_W];
         end
       end
 
+      // The arbiter sees the response space of the last cycle, which keeps
+      // hrsp_space_i off its grant path. A grant made in the cycle the space
+      // runs out is withdrawn below: the head stays, its banks are not
+      // accessed and the arbiter charges it like any other grant.
+      always @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          space_q <= 1'b0;
+        end else begin
+          space_q <= hrsp_space_i[part];
+        end
+      end
+
+      assign home_cancel[part] = grant[TPORT_SRCS+part] && !hrsp_space_i[part];
       assign home_blocked[part] = blocked_q;
-      assign home_valid[part] = run_q && seen_q && hrsp_space_i[part] && !blocked_q;
+      assign home_valid[part] = run_q && seen_q && space_q && !blocked_q;
       assign home_want[part*NK_BANKS+:NK_BANKS] = want_q;
       assign home_row[part*NK_BANKS*NK_ROW_W+:NK_BANKS*NK_ROW_W] = {NK_BANKS{row_q}};
       assign home_cost[part*COST_W+:COST_W] = cost_q;
+      assign home_op[part*NK_OP_W+:NK_OP_W] = op_q;
       assign home_mask[part*NK_BANKS*NK_WORD_BYTES+:NK_BANKS*NK_WORD_BYTES] = head_masks;
 
       // A blocked request is taken at once, changes no memory and is
@@ -543,7 +564,7 @@ module nk_smem (
       .src_want_i     ({home_want, tp_want}),
       .src_row_i      ({home_row, tp_row}),
       .src_cost_i     ({home_cost, tp_cost}),
-      .src_op_i       ({hreq_op_i, tp_op}),
+      .src_op_i       ({home_op, tp_op}),
       .src_mask_i     ({home_mask, tp_mask}),
       .src_wdata_i    ({hreq_wdata_i, tp_wdata}),
       .src_hart_i     ({hreq_hart_i, {TPORT_SRCS{tile_id_i}}}),
@@ -563,6 +584,18 @@ module nk_smem (
   );
 
   // ---------------------------------------------------------------- banks
+  reg [NK_BANKS-1:0] bank_valid;
+
+  always @* begin : withdrawn_grants
+    integer index;
+    bank_valid = g_valid;
+    for (index = 0; index < NK_PARTS; index = index + 1) begin
+      if (home_cancel[index]) begin
+        bank_valid = bank_valid & ~home_want[index*NK_BANKS+:NK_BANKS];
+      end
+    end
+  end
+
   wire [              NK_BANKS-1:0] amo_valid;
   wire [      NK_BANKS*NK_OP_W-1:0] amo_op;
   wire [NK_BANKS*NK_WORD_BYTES-1:0] amo_mask;
@@ -584,7 +617,7 @@ module nk_smem (
       nk_smem_bank u_bank (
           .clk_i        (clk_i),
           .rst_ni       (rst_ni),
-          .g_valid_i    (g_valid[bank]),
+          .g_valid_i    (bank_valid[bank]),
           .g_row_i      (g_row[bank*NK_ROW_W+:NK_ROW_W]),
           .g_op_i       (g_op[bank*NK_OP_W+:NK_OP_W]),
           .g_mask_i     (g_mask[bank*NK_WORD_BYTES+:NK_WORD_BYTES]),

@@ -401,6 +401,7 @@ module nk_smem_tb;
   int                      wait_refill = 0;
   int                      wait_vector = 0;
   int                      wait_home                [PARTS];
+  bit                      space_before             [PARTS];
   int                      wait_worst = 0;
   int                      wait_bound = 0;
   int                      vector_grants = 0;
@@ -1077,8 +1078,12 @@ module nk_smem_tb;
       track_wait(wait_vector, vl_pend.size() > 0 && !u_dut.grant[2] && !regulator_on,
                  "vector request");
       for (int p = 0; p < PARTS; p++) begin
+        // A home request is a source while its space is high in this cycle
+        // and the one before (interface Section 8.9).
         if (!hreq_valid[p] || hreq_ready[p]) wait_home[p] = 0;
-        else if (hrsp_space[p]) track_wait(wait_home[p], 1'b1, $sformatf("home request %0d", p));
+        else if (hrsp_space[p] && space_before[p])
+          track_wait(wait_home[p], 1'b1, $sformatf("home request %0d", p));
+        space_before[p] = hrsp_space[p];
       end
     end
   end
