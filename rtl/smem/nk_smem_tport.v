@@ -374,6 +374,7 @@ module nk_smem_tport (
   reg [NK_BANKS-1:0] vl_want_q;
   reg [NK_BANK_W-1:0] vl_bank_q;
   reg [NK_ROW_W-1:0] vl_row_q;
+  reg [NK_ROW_W-1:0] vl_row_next_q;
   reg [COST_W-1:0] vl_cost_q;
   reg [COST_W-1:0] vl_used_q;
   reg [NK_BANKS*NK_WORD_BYTES-1:0] vl_masks_q;
@@ -406,6 +407,7 @@ module nk_smem_tport (
       vl_want_q  <= {NK_BANKS{1'b0}};
       vl_bank_q  <= {NK_BANK_W{1'b0}};
       vl_row_q   <= {NK_ROW_W{1'b0}};
+      vl_row_next_q <= {NK_ROW_W{1'b0}};
       vl_cost_q  <= {COST_W{1'b0}};
       vl_used_q  <= {COST_W{1'b0}};
       i_seen_q   <= 1'b0;
@@ -436,6 +438,7 @@ module nk_smem_tport (
         vl_want_q <= vl_want;
         vl_bank_q <= vl_bank;
         vl_row_q  <= vlreq_addr_i[NK_ROW_LSB+:NK_ROW_W];
+        vl_row_next_q <= vlreq_addr_i[NK_ROW_LSB+:NK_ROW_W] + 1'b1;
         vl_cost_q <= vl_cost;
         vl_used_q <= vl_words_used;
       end
@@ -504,25 +507,35 @@ module nk_smem_tport (
   wire [             TOKEN_W-1:0] token_level = tokens_q - {{(TOKEN_W - COST_W - NK_RATE_FRAC) {1'b0}},
                                                             token_charge, {NK_RATE_FRAC{1'b0}}};
 
-  // Token level in whole words; the sign bit marks a debt
-  wire [TOKEN_W-NK_RATE_FRAC-1:0] token_words = token_level[TOKEN_W-1:NK_RATE_FRAC];
+  // A request can pay when the register, in whole words, covers the late
+  // charge plus its own cost. The register is compared with that small sum
+  // instead of subtracting the charge first, which keeps one carry chain off
+  // the path to the arbiter. The sign bit of the register marks a debt.
+  wire [TOKEN_W-NK_RATE_FRAC-1:0] token_words = tokens_q[TOKEN_W-1:NK_RATE_FRAC];
 
   function automatic afford;
     input enable;
     input [TOKEN_W-NK_RATE_FRAC-1:0] level;
+    input [COST_W-1:0] charge;
     input [COST_W-1:0] cost;
-    afford = !enable || (!level[TOKEN_W-NK_RATE_FRAC-1]
-                         && (level >= {{(TOKEN_W - NK_RATE_FRAC - COST_W) {1'b0}}, cost}));
+    reg [COST_W:0] need;
+    begin
+      need   = {1'b0, charge} + {1'b0, cost};
+      afford = !enable || (!level[TOKEN_W-NK_RATE_FRAC-1]
+                           && (level >= {{(TOKEN_W - NK_RATE_FRAC - COST_W - 1) {1'b0}}, need}));
+    end
   endfunction
 
-  wire d_afford = afford(port_enable, token_words, 5'd1);
-  wire i_afford = afford(port_enable, token_words, 5'd8);
-  wire vl_afford = afford(port_enable, token_words, vl_used_q);
+  wire d_afford = afford(port_enable, token_words, token_charge, 5'd1);
+  wire i_afford = afford(port_enable, token_words, token_charge, 5'd8);
+  wire vl_afford = afford(port_enable, token_words, token_charge, vl_used_q);
 
   // ---------------------------------------------------------------- arbiter requests
   wire [NK_BANK_W-1:0] d_bank = d_addr_q[NK_BANK_LSB+:NK_BANK_W];
   wire [NK_ROW_W-1:0] d_row = d_addr_q[NK_ROW_LSB+:NK_ROW_W];
-  wire [NK_ROW_W-1:0] vl_row_next = vl_row_q + 1'b1;
+  // The row after the first is registered with it, to keep the increment
+  // off the hazard compare in the arbiter.
+  wire [NK_ROW_W-1:0] vl_row_next = vl_row_next_q;
   wire [NK_OP_W-1:0] vl_op_q = vl_we_q ? NK_OP_WRITE : NK_OP_READ;
   reg [NK_BANKS*NK_ROW_W-1:0] vl_rows;
 
