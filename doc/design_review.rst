@@ -314,3 +314,37 @@ following table. Each held for the plan as written.
        interrupt in a hart of the safety partition, reads SAFE_CAUSE and
        clears it through SAFE_CLEAR, and hist_ring moves HIST_RDPTR over a
        wrapping ring.
+
+4 Amendments
+============
+
+The amendments to the plan were read once more in the same way. The case
+in the following table held for the plan before its amendment.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 7 30 27 30
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-23
+     - High
+     - Reads of one DRAM block passing each other starve a write: a
+       partition polling block B keeps a read of B outstanding, and the
+       safety hart's store to B is held forever, with its FENCE and any
+       commit behind it.
+     - Reads of one block may be in flight together, a request is held by a
+       burst of its block only where one of the two is a write, and a read
+       also waits for every write to its block that was queued before it
+       (interface Sections 12 and 12.2). The write's wait is bounded in
+       interface Section 12.3.
+     - Scenario read_stream of make test-axi: partitions 0 to 2 read one
+       block continuously while partition 3 writes it eight times. Up to 47
+       reads of the block are in flight together, every write is answered
+       within the bound of interface Section 12.3 (worst 134 cycles against
+       240), and the written bytes match the reference. The checker
+       block_hold (dv/sva/axi) fails a burst issued while a conflicting burst
+       of its block is in flight.

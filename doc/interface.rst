@@ -2299,10 +2299,16 @@ drives WSTRB with the enabled bytes. Each burst gets one ID from a pool of 64,
 which returns to the pool when the burst's response completes. A partition
 holding AXI_QUOTA IDs issues nothing more until one returns. While the pool is
 empty every request waits in its queue, and backpressure reaches the mesh
-through credits. A request whose 64-byte block matches a burst in flight,
-read or write, of any partition, waits at the head of its queue until that
-burst completes, so two accesses to one block complete in the order nk_axi
-received them. Requests of one partition are issued in arrival order.
+through credits. A request whose 64-byte block matches a burst in flight of
+any partition waits at the head of its queue until that burst completes,
+unless both are reads. Reads of one block can therefore be in flight
+together, while two accesses to one block of which one is a write are
+never in flight together, and the one that issues first completes before
+the other starts. Of two such requests of different partitions that are
+both still queued, either can issue first. A read also waits for
+every write to its block that was queued before it and has not issued yet,
+so a stream of reads cannot hold a write back. Requests of one partition
+are issued in arrival order.
 
 Read data may arrive interleaved between IDs and in any order. nk_axi
 reassembles each burst and sends its DATA response on the port of the
@@ -2368,11 +2374,16 @@ at the earliest. Flits of the response vnet are never addressed to nk_axi.
 One that arrives is dropped, and its credit is returned in the same way.
 
 A request entering its queue is checked against the windows of its
-partition and compared with every burst in flight. The comparison uses a
-12-bit fold of the block address (address bits 17:6 XOR 29:18 XOR 39:30),
-so a request waits for every burst in flight to its own block and also for
-any burst to another block with the same fold. The wait set then only
-shrinks as bursts complete, or grows when a burst to the same block issues.
+partition and compared with every burst in flight where the request or the
+burst is a write. The comparison uses a 12-bit fold of the block address
+(address bits 17:6 XOR 29:18 XOR 39:30), so a request waits for every such
+burst to its own block and also for any such burst to another block with
+the same fold. A read entering its queue is also compared, by its whole
+block address, with every write that waits in a queue, is not answered
+with ACCESS and does not issue in that cycle. The wait set then only shrinks as bursts complete and queued
+writes issue, or grows when a burst to the same block issues where the
+request or that burst is a write. A queued write that issues turns the
+reads waiting for it into reads waiting for its burst.
 
 The issue arbiter grants at most one request per cycle, read or write. A
 partition can issue when its head waits for no burst, it holds fewer IDs
@@ -2419,6 +2430,17 @@ buffer, a request of p is in its queue, or p holds an ID.
 
 12.3 nk_axi limits
 ------------------
+
+A write to a block that only reads are reaching waits for the bursts that
+were in flight to its block (or its fold) when it entered its queue, and
+for no burst that issues later, because every later read of the block waits
+behind it. Let the AXI slave answer every burst within L cycles of its
+address handshake, with the R channel never idle while a beat is ready, and
+let N be the number of bursts in flight to the block when the write enters
+its queue (at most 64). When nothing else competes at the issue arbiter, the
+write is answered on its row within 2L + 2N + 32 cycles of being sent by
+its requester. make test-axi checks this bound in its read_stream scenario,
+taking N as 64.
 
 The two partitions of one VC level share the ejection buffer of each row. A
 partition that cannot issue (at its quota, behind a held block, or below the

@@ -210,6 +210,7 @@ module nk_axi (
   reg  [              IDS-1:0] done_q;
   reg  [              IDS-1:0] done_d;
   wire [       IDS*HASH_W-1:0] cam_hash;
+  wire [              IDS-1:0] cam_write;
   wire [           HASH_W-1:0] iss_hash;
   wire [            CTX_W-1:0] ctx_in;
 
@@ -362,6 +363,7 @@ module nk_axi (
       .cam_valid_i     (cam_valid_q),
       .cam_valid_next_i(cam_valid_d),
       .cam_hash_i      (cam_hash),
+      .cam_write_i     (cam_write),
       .pool_avail_i    (pool_avail),
       .pool_id_i       (pool_id),
       .quota_ok_i      (quota_ok),
@@ -581,6 +583,7 @@ module nk_axi (
       assign {ctx_row[g], ctx_srcx[g], ctx_tag[g], ctx_vc[g], ctx_part[g], ctx_op[g], ctx_write[g],
               ctx_size[g], ctx_lo[g], ctx_block[g], ctx_hash[g]} = ctx_q;
       assign cam_hash[g*HASH_W+:HASH_W] = ctx_hash[g];
+      assign cam_write[g] = ctx_write[g];
     end
   endgenerate
 

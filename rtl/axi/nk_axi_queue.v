@@ -22,6 +22,7 @@ module nk_axi_queue (
     cam_valid_i,
     cam_valid_next_i,
     cam_hash_i,
+    cam_write_i,
     pool_avail_i,
     pool_id_i,
     quota_ok_i,
@@ -94,6 +95,7 @@ module nk_axi_queue (
   input wire [IDS-1:0] cam_valid_i;
   input wire [IDS-1:0] cam_valid_next_i;
   input wire [IDS*HASH_W-1:0] cam_hash_i;
+  input wire [IDS-1:0] cam_write_i;
   input wire pool_avail_i;
   input wire [ID_W-1:0] pool_id_i;
   input wire [NK_PARTS-1:0] quota_ok_i;
@@ -224,16 +226,19 @@ module nk_axi_queue (
   // ==========================================================================
 
   // The request entering a queue is checked against its partition's windows
-  // and compared with every burst in flight. The comparison uses a 12-bit
-  // fold of the block address, so a request may also wait for a burst to
-  // another block with the same fold; that costs time, never order. The hold
-  // set then only shrinks as bursts complete, or grows when a burst of the
-  // same block issues, so the head never waits for a search.
+  // and compared with every burst in flight where either of the two is a
+  // write. The comparison uses a 12-bit fold of the block address, so a
+  // request may also wait for a burst to another block with the same fold;
+  // that costs time, never order. The hold set then only shrinks as bursts
+  // complete, or grows when a conflicting burst of the same block issues, so
+  // the head never waits for a search.
   wire [       BLK_W-1:0] iss_block;
   wire [         IDS-1:0] iss_onehot;
   wire [NK_PAYLOAD_W-1:0] in_payload [0:INPUTS-1];
   wire [      INPUTS-1:0] in_multi;
   wire [      INPUTS-1:0] in_blocked;
+  wire [      INPUTS-1:0] in_read;
+  wire [       BLK_W-1:0] in_block   [0:INPUTS-1];
   reg  [         IDS-1:0] in_hold    [0:INPUTS-1];
 
   assign iss_onehot = {{(IDS - 1) {1'b0}}, 1'b1} << pool_id_i;
@@ -260,12 +265,14 @@ module nk_axi_queue (
       wire                    rq_legal;
       wire                    rq_permitted;
       wire [      HASH_W-1:0] rq_hash;
+      wire                    rq_write;
 
       assign rq_payload = offer_i[in_row[g]*ENTRY_W+NK_F_PAYLOAD_LSB+:NK_PAYLOAD_W];
       assign rq_op = rq_payload[NK_H_OP_LSB+:NK_H_OP_W];
       assign rq_size = rq_payload[NK_H_SIZE_LSB+:NK_H_SIZE_W];
       assign rq_addr = rq_payload[NK_H_ADDR_LSB+:NK_PADDR_W];
       assign rq_hash = fold(rq_addr[NK_PADDR_W-1:NK_BLOCK_LSB]);
+      assign rq_write = rq_op == NK_OP_WRITE;
       assign in_multi[g] = offer_i[in_row[g]*ENTRY_W+NK_F_TYPE_LSB+:NK_F_TYPE_W] == NK_FT_HEAD;
 
       // A request of several flits must be a write of 16 to 64 bytes.
@@ -285,15 +292,19 @@ module nk_axi_queue (
       always @(*) begin : hold_search
         integer i;
         for (i = 0; i < IDS; i = i + 1) begin
-          in_hold[g][i] = cam_valid_i[i] && (cam_hash_i[i*HASH_W+:HASH_W] == rq_hash);
+          in_hold[g][i] = cam_valid_i[i] && (rq_write || cam_write_i[i]) &&
+                          (cam_hash_i[i*HASH_W+:HASH_W] == rq_hash);
         end
-        if (iss_axi_o && rq_addr[NK_PADDR_W-1:NK_BLOCK_LSB] == iss_block) begin
+        if (iss_axi_o && (rq_write || iss_write_o) &&
+            (rq_addr[NK_PADDR_W-1:NK_BLOCK_LSB] == iss_block)) begin
           in_hold[g] = in_hold[g] | iss_onehot;
         end
       end
 
       assign in_blocked[g] = !(rq_legal && rq_permitted);
       assign in_payload[g] = rq_payload;
+      assign in_read[g] = !rq_write;
+      assign in_block[g] = rq_addr[NK_PADDR_W-1:NK_BLOCK_LSB];
     end
   endgenerate
 
@@ -305,6 +316,10 @@ module nk_axi_queue (
   reg  [SLOT_ALL-1:0] valid_q;
   reg  [SLOT_ALL-1:0] blocked_q;
   reg  [     IDS-1:0] hold_q      [0:SLOT_ALL-1];
+  reg  [SLOT_ALL-1:0] wait_q      [0:SLOT_ALL-1];
+  reg  [SLOT_ALL-1:0] in_wait     [0:INPUTS-1];
+  reg  [SLOT_ALL-1:0] slot_pop;
+  reg  [SLOT_ALL-1:0] slot_write;
   wire [NK_PARTS-1:0] hd_pop;
   wire [  SLOT_W-1:0] hd_slot     [0:NK_PARTS-1];
   wire [     S_W-1:0] in_slot     [  0:INPUTS-1];
@@ -364,6 +379,26 @@ module nk_axi_queue (
     end
   endgenerate
 
+  // ---------------------------------------------------------------- waiting writes
+  // A read entering a queue also waits for every write to its block that is
+  // already queued and not leaving in this cycle, so a stream of reads cannot
+  // hold a write back. The wait turns into a hold on the write's ID in the
+  // cycle the write issues.
+  always @(*) begin : write_search
+    integer k;
+    integer i;
+    for (k = 0; k < SLOT_ALL; k = k + 1) begin
+      slot_pop[k]   = hd_pop[k/SLOTS] && (rd_q[k/SLOTS] == k[0]);
+      slot_write[k] = slot[k][NK_H_OP_LSB+:NK_H_OP_W] == NK_OP_WRITE;
+    end
+    for (i = 0; i < INPUTS; i = i + 1) begin
+      for (k = 0; k < SLOT_ALL; k = k + 1) begin
+        in_wait[i][k] = in_read[i] && valid_q[k] && slot_write[k] && !blocked_q[k] &&
+                        !slot_pop[k] && (slot[k][NK_H_ADDR_LSB+NK_BLOCK_LSB+:BLK_W] == in_block[i]);
+      end
+    end
+  end
+
   // ---------------------------------------------------------------- slot flags
   always @(posedge clk_i or negedge rst_ni) begin : flag_regs
     integer k;
@@ -372,6 +407,7 @@ module nk_axi_queue (
       blocked_q <= {SLOT_ALL{1'b0}};
       for (k = 0; k < SLOT_ALL; k = k + 1) begin
         hold_q[k] <= {IDS{1'b0}};
+        wait_q[k] <= {SLOT_ALL{1'b0}};
       end
     end else begin
       for (k = 0; k < SLOT_ALL; k = k + 1) begin
@@ -379,11 +415,14 @@ module nk_axi_queue (
           valid_q[k]   <= 1'b1;
           blocked_q[k] <= from_second[k/SLOTS] ? in_blocked[1] : in_blocked[0];
           hold_q[k]    <= (from_second[k/SLOTS] ? in_hold[1] : in_hold[0]) & cam_valid_next_i;
+          wait_q[k]    <= from_second[k/SLOTS] ? in_wait[1] : in_wait[0];
         end else begin
-          if (hd_pop[k/SLOTS] && rd_q[k/SLOTS] == k[0]) begin
+          if (slot_pop[k]) begin
             valid_q[k] <= 1'b0;
           end
-          if (iss_axi_o && slot[k][NK_H_ADDR_LSB+NK_BLOCK_LSB+:BLK_W] == iss_block) begin
+          wait_q[k] <= wait_q[k] & ~slot_pop;
+          if (iss_axi_o && (slot_write[k] || iss_write_o) &&
+              (slot[k][NK_H_ADDR_LSB+NK_BLOCK_LSB+:BLK_W] == iss_block)) begin
             hold_q[k] <= (hold_q[k] | iss_onehot) & cam_valid_next_i;
           end else begin
             hold_q[k] <= hold_q[k] & cam_valid_next_i;
@@ -516,6 +555,7 @@ module nk_axi_queue (
         ready = ar_ready_i;
       end
       elig[p] = !empty[p] && (hold_q[hd_slot[p]] == {IDS{1'b0}}) &&
+                (wait_q[hd_slot[p]] == {SLOT_ALL{1'b0}}) &&
                 quota_ok_i[p] && pool_avail_i && ready;
       hd_long[p] = hd_entry[NK_H_SIZE_LSB+:NK_H_SIZE_W] == NK_SZ_64;
       backlog[p] = !empty[p] || offer_any[p];

@@ -48,6 +48,7 @@ bind nk_axi nk_axi_chk u_axi_chk (
     .quota_ok   (quota_ok),
     .cam_valid  (cam_valid_q),
     .cam_block  (ctx_block),
+    .cam_write  (cam_write),
     .id_free    (u_idpool.free_q),
     .err_valid  (err_valid_o),
     .err_ready  (err_ready_i),

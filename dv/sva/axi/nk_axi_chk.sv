@@ -18,6 +18,7 @@ module nk_axi_chk #(
     input logic [PARTS-1:0] quota_ok,
     input logic [  IDS-1:0] cam_valid,
     input logic [BLK_W-1:0] cam_block  [IDS],
+    input logic [  IDS-1:0] cam_write,
     input logic [  IDS-1:0] id_free,
     input logic             err_valid,
     input logic             err_ready,
@@ -39,11 +40,14 @@ module nk_axi_chk #(
   quota_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni) iss_fire |-> quota_ok[iss_pick]);
 
-  // No burst issues while another burst of its 64-byte block is in flight
+  // No burst issues while another burst of its 64-byte block is in flight,
+  // unless both are reads
   logic [IDS-1:0] cam_match;
 
   always_comb begin
-    for (int i = 0; i < IDS; i++) cam_match[i] = cam_block[i] == iss_block;
+    for (int i = 0; i < IDS; i++) begin
+      cam_match[i] = (cam_block[i] == iss_block) && (iss_write || cam_write[i]);
+    end
   end
 
   block_hold :

@@ -38,6 +38,7 @@ module nk_axi_tb;
   localparam int unsigned SEED_ERRORS = 32'h6572_7273;
   localparam int unsigned SEED_FAIRNESS = 32'h6661_6972;
   localparam int unsigned SEED_RESET = 32'h7273_7421;
+  localparam int unsigned SEED_STREAM = 32'h7374_726d;
 
   // ==========================================================================
   // Clock, reset and the design
@@ -216,6 +217,12 @@ module nk_axi_tb;
   int quota                                                           [4];
   int part_vc                                                         [4];
 
+  // Read stream to one block with a write to it now and then
+  bit stream_on;
+  int stream_writer;  // source that sends the writes
+  int stream_write_worst;
+  int stream_writes_done;
+
   // ==========================================================================
   // Reference model of the configuration and the memory
   // ==========================================================================
@@ -357,6 +364,11 @@ module nk_axi_tb;
     int          choice;
     logic [39:0] base;
     int          blk;
+    if (stream_on) begin
+      op   = (s == stream_writer) ? NK_OP_WRITE : NK_OP_READ;
+      size = NK_SZ_64;
+      return REGION_PRIVATE | (40'(stream_writer) << 16);
+    end
     choice = range(0, 99);
     size   = (fixed_size >= 0) ? 3'(fixed_size) : 3'(range(0, 6));
     if (part_size[part_of_source(s)] >= 0) size = 3'(part_size[part_of_source(s)]);
@@ -455,6 +467,9 @@ module nk_axi_tb;
         for (int i = 0; i < 64; i++) r.block[i*8+:8] = ref_rd({addr[39:6], 6'd0} + 40'(i));
       end
     end
+    // Stream reads race the writes of another partition, so their data is
+    // either version of the block and is not compared.
+    if (stream_on && s != stream_writer) r.check_data = 0;
     if (r.status != NK_ST_OK) begin
       expected_reports.push_back('{kind: (r.status == NK_ST_ACCESS) ? NK_ERR_WINDOW : NK_ERR_BUS,
                                  op: op, node: {2'(row), 3'(col + 1)}, part: r.part, addr: addr
@@ -530,6 +545,7 @@ module nk_axi_tb;
       end
       if (traffic_on) begin
         for (int s = 0; s < SOURCES; s++) begin
+          if (stream_on && part_of_source(s) == part_of_source(stream_writer)) continue;
           if (free_tags[s].size() != 0 && chance(p_issue)) send_request(s);
         end
       end
@@ -574,6 +590,10 @@ module nk_axi_tb;
     free_tags[s].push_back(tag);
     done_count++;
     last_done_cycle = cycle;
+    if (stream_on && s == stream_writer) begin
+      stream_writes_done++;
+      if (cycle - r.sent > stream_write_worst) stream_write_worst = cycle - r.sent;
+    end
 
     if (hdr[NK_H_OP_LSB +: 4] != ((r.op == NK_OP_WRITE) ? NK_RSP_ACK : NK_RSP_DATA) ||
         hdr[NK_H_SIZE_LSB +: 3] != r.size || hdr[NK_H_PART_LSB +: 2] != r.part ||
@@ -722,18 +742,23 @@ module nk_axi_tb;
   burst_t         bq           [  $];
   logic   [288:0] wq           [  $];
   bit             id_busy      [IDS];
+  bit             id_write     [IDS];
   logic   [ 33:0] id_block     [IDS];
   int             id_part      [IDS];
   int             part_out     [  4];
   int             part_peak    [  4];
   int             total_out;
   int             total_peak;
+  int             block_out;
+  int             block_peak;
   int             beats_of_part[  4];
   bit             r_active;
   int             r_idx;
 
   function automatic int attributed_part(logic [39:0] a);
     if (in_region(a, REGION_SHARED)) return -1;
+    // Every partition reads the stream block, which lies in the writer's region
+    if (stream_on && a[39:6] == REGION_PRIVATE[39:6] + 34'(stream_writer << 10)) return -1;
     return part_of_source(int'(a[19:16]));
   endfunction
 
@@ -745,11 +770,15 @@ module nk_axi_tb;
   task automatic accept_burst(logic [5:0] id, logic [39:0] a, int beats, string chan);
     int p;
     if (id_busy[id]) fail($sformatf("%s ID %0d reused while outstanding", chan, id));
+    block_out = 0;
     for (int i = 0; i < IDS; i++) begin
       if (id_busy[i] && id_block[i] == a[39:6]) begin
-        fail($sformatf("%s block %h issued while ID %0d holds it", chan, a[39:6], i));
+        block_out++;
+        if (chan == "AW" || id_write[i])
+          fail($sformatf("%s block %h issued while ID %0d holds it", chan, a[39:6], i));
       end
     end
+    if (block_out + 1 > block_peak) block_peak = block_out + 1;
     if (!permitted(
             0, NK_OP_READ, a
         ) && !permitted(
@@ -763,6 +792,7 @@ module nk_axi_tb;
       fail($sformatf("%s address %h misaligned", chan, a));
     p = attributed_part(a);
     id_busy[id] = 1;
+    id_write[id] = chan == "AW";
     id_block[id] = a[39:6];
     id_part[id] = p;
     total_out++;
@@ -890,6 +920,13 @@ module nk_axi_tb;
             if (rbursts[i].ready_at <= cycle) pick = i;
           end
         end
+        // The stream scenario needs an R channel that never idles while a
+        // beat is ready, since its write bound counts R beats.
+        if (stream_on) begin
+          foreach (rbursts[i]) begin
+            if (pick < 0 && rbursts[i].ready_at <= cycle) pick = i;
+          end
+        end
         if (pick >= 0) begin
           burst_t b;
           b = rbursts[pick];
@@ -959,6 +996,7 @@ module nk_axi_tb;
     end
     total_out  = 0;
     total_peak = 0;
+    block_peak = 0;
     expected_reports.delete();
     // The slave model loses its memory with the cluster reset, and the
     // reference follows it.
@@ -981,6 +1019,7 @@ module nk_axi_tb;
     fixed_size = -1;
     stray_flits = 0;
     part_by_row = 0;
+    stream_on = 0;
     for (int p = 0; p < 4; p++) begin
       weight[p] = 1;
       quota[p] = 16;
@@ -1125,6 +1164,48 @@ module nk_axi_tb;
     verdict({name, "_share"}, ok);
   endtask
 
+  // Read stream to one block from partitions 0 to 2, with a 64-byte write
+  // to that block from partition 3 every few hundred cycles. Reads of the
+  // block must be in flight together, and every write must be answered
+  // within the bound of interface Section 12.3, 2L + 2N + 32 cycles for a
+  // slave latency of at most L and N bursts of the block in flight.
+  localparam int STREAM_WRITES = 8;
+
+  task automatic read_stream(string name, int unsigned seed);
+    int bound;
+    reset_cluster(3);
+    defaults();
+    rng_state = seed;
+    lat_min = 10;
+    lat_max = 40;
+    p_issue = 100;
+    p_axi_ready = 100;
+    p_drain = 100;
+    part_vc = '{0, 0, 0, 1};
+    stream_on = 1;
+    stream_writer = 3;
+    stream_write_worst = 0;
+    stream_writes_done = 0;
+    bound = 2 * lat_max + 2 * IDS + 32;
+    fork
+      run({name, "_traffic"}, seed, 4000);
+      begin
+        repeat (500) @(posedge clk);
+        for (int k = 0; k < STREAM_WRITES; k++) begin
+          send_request(stream_writer);
+          while (stream_writes_done <= k && cycle < WATCHDOG) @(posedge clk);
+          repeat (range(50, 150)) @(posedge clk);
+        end
+      end
+    join
+    $display("%s: %0d writes, worst %0d cycles against the bound of %0d, %0d reads of the block in flight at most",
+             name, stream_writes_done, stream_write_worst, bound, block_peak);
+    verdict({name, "_write_bound"},
+            stream_writes_done == STREAM_WRITES && stream_write_worst <= bound);
+    verdict({name, "_reads_together"}, block_peak > 1);
+    stream_on = 0;
+  endtask
+
   initial begin
     int errors_before;
 
@@ -1196,6 +1277,9 @@ module nk_axi_tb;
     // every partition and then with 64-byte and 8-byte partitions mixed
     fairness("fairness", SEED_FAIRNESS, 0);
     fairness("fairness_mixed", SEED_FAIRNESS, 1);
+
+    // Reads of one block together, and a write to it within its bound
+    read_stream("read_stream", SEED_STREAM);
 
     // Reset in mid-traffic, then traffic from the first cycle after release
     reset_cluster(3);
