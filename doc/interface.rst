@@ -2450,6 +2450,19 @@ its level in that row. The safety partition should therefore be alone on its
 VC level, and the NI regulators are expected to keep each partition's
 arrival rate within its share.
 
+Partitions that share a row and a VC level therefore share the ID pool as
+that row's ejection buffer lets them. While one of them waits at its quota,
+the other takes new requests from that row only as fast as the first gets
+IDs back and its waiting heads move on, so each ends up holding IDs in the
+proportion of the requests that it presents on the row. Such partitions can
+expect to reach their quotas together, and the pool to fill, when every
+partition's quota is the same number of IDs for each of its requesting
+tiles and every tile keeps at least that many requests waiting. Otherwise a
+partition can stay below its quota for as long as the other keeps requests
+waiting at its own, and the pool is not guaranteed to fill. The program
+part_axi_ids_spread checks the first case on the cluster (make test-top),
+with four IDs for each tile.
+
 13 Lane health monitor
 ======================
 
