@@ -45,15 +45,16 @@ Every unit below is built in its final microarchitecture and passes `make
 lint` and `make elab`, and every unit is wired into `nk_tile` and
 `nk_cluster`. The test that exercises each one is named beside it. `make
 test` runs every test program on the cluster RTL against the model (`make
-test-top`): 90 of the 97 programs pass there, and the other 7 are listed
-with their causes in the known issues.
+test-top`): 90 of the 97 programs passed there in the last run of every
+program, part_axi_ids and part_axi_ids_spread have passed since, and the
+other 5 are listed with their causes in the known issues.
 
 | Unit | What is built | Test |
 |---|---|---|
 | nk_rtr | Five ports, XY routing with the edge nodes, two virtual networks of two VCs, four-flit buffers with credits, two-stage pipeline with parallel VC and speculative switch allocation by saturating age | `make test-rtr` (4x4 mesh, random traffic, scoreboard), `make formal-rtr` (arbiter, input port, allocator) |
 | nk_ni | 16-entry tracker, response reservation, injection in issue order, per-partition token buckets, home queues, weighted response injection, error reports | `make test-ni` (two-NI loopback) |
 | nk_smem | Tile port with window and address-map checks and a token bucket, eight banks with read-modify-write pipelines, same-word hold, LR/SC reservations, weighted multi-bank arbitration | `make test-smem` (independent reference model), `make formal-smem` (arbitration bound) |
-| nk_axi | Four mesh ports, per-partition queues, 64-ID pool with quotas, weighted issue, same-block hold, interleaved read reassembly, SLVERR/DECERR | `make test-axi` (random AXI slave) |
+| nk_axi | Four mesh ports, per-partition queues, 64-ID pool with quotas, weighted issue, block hold where a write is involved with reads behind queued writes, interleaved read reassembly, SLVERR/DECERR | `make test-axi` (random AXI slave) |
 | nk_part | AXI4-Lite port, partition tables with shadow commit and quiesce, timers, IPIs, barriers, boot control, interrupt routing, error log, mesh endpoint | `make test-part`, `make formal-part` (commit) |
 | nk_core | RV64IMA_Zicsr, M and U modes, PMP, 16 KiB instruction cache, branch history table, four outstanding loads, precise traps, vector dispatch | `make test-core` (harness with a tile-port model) |
 | nk_lane, nk_xlane | VRF slice, SIMD ALU with fixed point, three-stage MAC, divider, reduction tree, slide network, lane map; per lane a test register, input multiplexer, idle counter, test clock selector and compare; whole-slice copy; fence, copy and map switch of a spare takeover (nk_xlane_spare) | `make test-lane` (independent C model over DPI) |
@@ -113,6 +114,7 @@ The figures below were measured by the make targets named.
 | One VC stream on a link | 1 flit per cycle | `make test-rtr` |
 | Widening int16 multiply-accumulate chain in the lanes | 128 micro-operations in 130 cycles | `make test-lane` |
 | nk_axi issue shares, weights 1:2:3:4, 4,096-cycle window | 0.100, 0.200, 0.300, 0.400 | `make test-axi` |
+| nk_axi write to a block under a read stream of three partitions, longest answer | 134 cycles against the bound of 240 of interface Section 12.3, with up to 47 reads of the block in flight | `make test-axi` |
 | Bank arbiter, longest wait of a source that stays one, weights 1, 2, 0, 3 | 98 cycles, against the bound of 1,344 of interface Section 8.9 | `make test-smem` |
 | Lane test, start to answer, longest | 19 cycles (limit 64) | `make test-lane` |
 | Whole-slice copy to the spare, accept to done, longest | 73 cycles | `make test-lane` |
@@ -140,7 +142,7 @@ placement, from `make synth-<unit>` with the area mapping unless noted.
 |---|---|---|---|
 | nk_rtr | 53,135 (49,431 with the speed mapping) | +506 ps (+472 ps) | 60,000 |
 | nk_ni | 40,581 (41,414 with the speed mapping) | +436 ps (+466 ps) | 60,000 |
-| nk_smem | 62,717 (74,439 before the tile-port request registers) | -615 ps (-948 ps) | 60,000 |
+| nk_smem | 62,587 (62,717 before the home requests and the response space were registered) | -261 ps (-615 ps) | 60,000 |
 | nk_axi | 91,812 | +340 ps | 100,000 |
 | nk_part | 52,322 | +1,151 ps | 60,000 |
 | nk_core | 59,678 | +176 ps | 60,000 |
@@ -181,19 +183,14 @@ maps to 534 cells and the cluster glue (nk_cluster and nk_rst_sync) to 25.
 
 The following are not built, not measured, or built and failing.
 
-- 7 of the 97 programs fail their cluster check, each listed with its cause
+- 5 of the 97 programs fail their cluster check, each listed with its cause
   in dv/tests/cases/known_issues.txt (`make test-top` reports them as known):
   an illegal-instruction exception on a legal `vzext.vf4` (vec_fault_resume),
   the overlaps and the v0 double read of DR-18 (vec_overlap_layout,
   vec_mask_data), two random vector memory streams whose masked unit-stride
   stores to DRAM that start inside a 64-byte block and cross into the next
   leave wrong bytes (random_vmem_halibut, random_vmem_lamprey, 8 and 18 DRAM
-  differences), and AXI ID exhaustion that is not reached (part_axi_ids, 56
-  of 64 bursts outstanding with quotas 4, 12, 20 and 28 and one partition a
-  row; part_axi_ids_spread, 37 of 64 with two partitions sharing a row and a
-  VC level, where interface Section 12.3 lets one at its quota stop the
-  other, so that program may expect more than the specification promises).
-  With equal quotas of 16 the pool fills (part_axi_ids_even).
+  differences).
 - The six monitor scenarios of `make lhm-top` pass on the cluster. The
   wear-out model forces a lane's test answer, not its result, so the lane's
   own compare is exercised only by `make test-lane`, although nk_lane now
@@ -264,15 +261,19 @@ The following are not built, not measured, or built and failing.
   every older vector store to be acknowledged, as the ordering rule of
   interface Section 10.4 requires, so a program that stores vector results to
   DRAM and reads them back pays a DRAM write round trip per read-back.
-- Timing at 2.5 ns is not met in nk_smem after two attempts (`make
-  synth-smem`): -615 ps from the op of a home queue head (hreq_op_i) to
-  vlreq_ready_o, hreq_ready_o and dreq_ready_o, and 62,717 cells against
-  60,000. The first attempt gave -948 ps from vlreq_addr_i to the same
-  readies and 74,439 cells. The core and vector local requests now wait in
-  registers, so no ready depends on the address of its own request, but the
-  readies still see the home queue heads through the bank arbiter. The other
-  units meet setup at the slow corner before placement, as the table above
-  shows.
+- Timing at 2.5 ns is not met in nk_smem after three attempts (`make
+  synth-smem`): -261 ps from the tile's own partition (own_part_q) through
+  the bank arbiter's priority order and greedy grant to dgrant_o,
+  vlreq_ready_o and hreq_ready_o, and 62,587 cells against 60,000. The home
+  queue heads and their response space now reach the arbiter from registers,
+  so no ready sees a request head or hrsp_space_i through the arbiter, and
+  the tile-port bucket check no longer subtracts the late charge first. Two
+  runs of almost the same RTL gave -204 ps and 62,782 cells and -253 ps and
+  60,993 cells, so the figure moves by about 60 ps and 1,800 cells from run
+  to run. The remaining path is the arbiter itself, register to output. The
+  second attempt gave -615 ps from hreq_op_i and the first -948 ps from
+  vlreq_addr_i. The other units meet setup at the slow corner before
+  placement, as the table above shows.
 - Over their cell budgets (`make synth-<unit>`): nk_lane
   88,468 (after three attempts; its ALU, VRF and MAC take 22,548, 18,350 and
   17,805 cells of a 92,336-cell hierarchical run), nk_vlsu 97,050 (after two
@@ -280,7 +281,7 @@ The following are not built, not measured, or built and failing.
   fault reports and the load range; of a 102,564-cell hierarchical run, the
   remote port with its four-block buffer takes 25,356, the element check
   17,694, the load response path and write FIFO 16,516 and the element engine
-  15,223) and nk_smem 62,717.
+  15,223) and nk_smem 62,587.
 - `make synth` has not completed. On its last run, on a machine shared
   with other builds, the tile and cluster glue were synthesized and all
   eleven blocks were timed (table above), none with an untimed endpoint.
