@@ -45,7 +45,10 @@ bind nk_smem nk_smem_chk u_nk_smem_chk (
       hreq_op_i, hreq_size_i, hreq_addr_i, hreq_mask_i, hreq_wdata_i, hreq_hart_i, hreq_is_hart_i
     }),
     .hrsp_space_i(hrsp_space_i),
-    .hrsp_valid_o(hrsp_valid_o)
+    .hrsp_valid_o(hrsp_valid_o),
+    .home_cancel(home_cancel),
+    .home_want(home_want),
+    .bank_valid(bank_valid)
 );
 
 bind nk_smem_bank nk_smem_bank_chk u_nk_smem_bank_chk (

@@ -37,7 +37,10 @@ module nk_smem_chk (
     input logic [   3:0] hreq_ready_o,
     input logic [2511:0] hreq_payload,
     input logic [   3:0] hrsp_space_i,
-    input logic [   3:0] hrsp_valid_o
+    input logic [   3:0] hrsp_valid_o,
+    input logic [   3:0] home_cancel,
+    input logic [  31:0] home_want,
+    input logic [   7:0] bank_valid
 );
 
   // ---------------------------------------------------------------- request handshakes
@@ -127,6 +130,22 @@ module nk_smem_chk (
   a_home_space :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ((hreq_ready_o & ~hrsp_space_i) == 4'b0))
   else $error("home request granted without response space");
+
+  // A grant withdrawn for lack of response space reaches no bank
+  logic [7:0] cancel_banks;
+
+  always_comb begin
+    cancel_banks = '0;
+    for (int p = 0; p < 4; p++) if (home_cancel[p]) cancel_banks |= home_want[p*8+:8];
+  end
+
+  a_home_cancel :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((home_cancel & hreq_ready_o) == 4'b0) && ((cancel_banks & bank_valid) == 8'b0))
+  else $error("withdrawn home grant answered or sent to a bank");
+
+  c_home_cancel :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) home_cancel != 4'b0);
 
   a_home_rsp :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
