@@ -125,10 +125,10 @@ The figures below were measured by the make targets named.
 | NI bucket at 0.5 flit per cycle | 0.49 to 0.50 flits per cycle charged | `make test-ni` |
 | NI response shares, weights 2:4 | 0.667 to the heavier partition | `make test-ni` |
 | Core: CPI of ALU code, local load to the third instruction, branch costs | As in interface Section 10.7 (1, no stall, taken 1 and mispredicted 3 bubbles) | `make test-core` |
-| Partition shares of one tile's banks, programmed 0.4/0.3/0.2/0.1, 4,096-cycle windows 3 to 10, bank words | 0.398 to 0.400, 0.300 to 0.302, 0.200 to 0.202, 0.099 to 0.100 (worst 0.9%); target 5% | `make svc` (bank scenario) |
-| Partition shares of the AXI port, same programming | 0.390 to 0.394, 0.301 to 0.303, 0.201 to 0.205, 0.101 to 0.103 (worst 2.6%); target 5% | `make svc` (AXI scenario) |
+| Partition shares of one tile's banks, programmed 0.4/0.3/0.2/0.1, 4,096-cycle windows 2 to 9, bank words | 0.398 to 0.401, 0.299 to 0.302, 0.200 to 0.203, 0.100 (worst 1.5%); target 5% | `make svc` (bank scenario) |
+| Partition shares of the AXI port, same programming | 0.388 to 0.397, 0.299 to 0.305, 0.201 to 0.205, 0.102 to 0.103 (worst 3.0%); target 5% | `make svc` (AXI scenario) |
 | Byte stores against block reads at one home, flits | 0.500 and 0.500 (0.0%); target 5% | `make svc` |
-| Victim's worst remote 64-byte read, loaded against unloaded | Tile memory 97 against 94 cycles (1.03x), DRAM 141 against 141 (1.00x); target at most 2x | `make svc` |
+| Victim's worst remote 64-byte read, loaded against unloaded | Tile memory 95 against 93 cycles (1.02x), DRAM 139 against 142 (0.98x); target at most 2x | `make svc` |
 | Reads of a partition not involved in a commit under traffic, worst latency against unloaded | 1.03x | `make svc` (commit scenario) |
 | Mesh protocol model | 2,155,674 states, no error | `make model` |
 | Bank pipeline model | 4,184,870 states, no error | `make model` |
@@ -143,7 +143,7 @@ placement, from `make synth-<unit>` with the area mapping unless noted.
 | nk_rtr | 53,135 (49,431 with the speed mapping) | +506 ps (+472 ps) | 60,000 |
 | nk_ni | 40,581 (41,414 with the speed mapping) | +436 ps (+466 ps) | 60,000 |
 | nk_smem | 62,587 (62,717 before the home requests and the response space were registered) | -261 ps (-615 ps) | 60,000 |
-| nk_axi | 91,812 | +340 ps | 100,000 |
+| nk_axi | 94,730 (91,812 before reads of one block could be in flight together) | +354 ps | 100,000 |
 | nk_part | 52,322 | +1,151 ps | 60,000 |
 | nk_core | 59,678 | +176 ps | 60,000 |
 | nk_vseq | 39,566 | +53 ps | 40,000 |
