@@ -989,9 +989,17 @@ in a cycle in which its first source is granted while the credit, before
 the charges of that cycle, is no larger than that grant's cost. So every
 turn grants its first request, and a turn never waits out a hazard after its
 credit is gone. What the grants of the last cycle cost beyond the remaining
-credit is carried as overdraw. A home request is a source only while
-hrsp_space_i of its partition is high, and a local request only while the
-tile-port bucket can pay for it.
+credit is carried as overdraw. A local request is a source only while the
+tile-port bucket can pay for it. A home request is a source only while
+hrsp_space_i of its partition is high in this cycle and was high in the
+last. The arbiter sees the registered copy of hrsp_space_i, which keeps the
+port off its grant path, so it can grant a home request in the cycle in
+which its space goes low, normally the cycle after a grant that took the
+last response entry. Such a grant is withdrawn: hreq_ready_o stays low, the
+request stays at the head of its queue, its banks are not accessed and no
+response is given, but the grant is charged and counts in the turn like any
+other. The banks it would have taken are not offered to later sources in
+that cycle.
 
 A request that is a source and stays one waits at most
 
@@ -2313,10 +2321,16 @@ drives WSTRB with the enabled bytes. Each burst gets one ID from a pool of 64,
 which returns to the pool when the burst's response completes. A partition
 holding AXI_QUOTA IDs issues nothing more until one returns. While the pool is
 empty every request waits in its queue, and backpressure reaches the mesh
-through credits. A request whose 64-byte block matches a burst in flight,
-read or write, of any partition, waits at the head of its queue until that
-burst completes, so two accesses to one block complete in the order nk_axi
-received them. Requests of one partition are issued in arrival order.
+through credits. A request whose 64-byte block matches a burst in flight of
+any partition waits at the head of its queue until that burst completes,
+unless both are reads. Reads of one block can therefore be in flight
+together, while two accesses to one block of which one is a write are
+never in flight together, and the one that issues first completes before
+the other starts. Of two such requests of different partitions that are
+both still queued, either can issue first. A read also waits for
+every write to its block that was queued before it and has not issued yet,
+so a stream of reads cannot hold a write back. Requests of one partition
+are issued in arrival order.
 
 Read data may arrive interleaved between IDs and in any order. nk_axi
 reassembles each burst and sends its DATA response on the port of the
@@ -2382,11 +2396,16 @@ at the earliest. Flits of the response vnet are never addressed to nk_axi.
 One that arrives is dropped, and its credit is returned in the same way.
 
 A request entering its queue is checked against the windows of its
-partition and compared with every burst in flight. The comparison uses a
-12-bit fold of the block address (address bits 17:6 XOR 29:18 XOR 39:30),
-so a request waits for every burst in flight to its own block and also for
-any burst to another block with the same fold. The wait set then only
-shrinks as bursts complete, or grows when a burst to the same block issues.
+partition and compared with every burst in flight where the request or the
+burst is a write. The comparison uses a 12-bit fold of the block address
+(address bits 17:6 XOR 29:18 XOR 39:30), so a request waits for every such
+burst to its own block and also for any such burst to another block with
+the same fold. A read entering its queue is also compared, by its whole
+block address, with every write that waits in a queue, is not answered
+with ACCESS and does not issue in that cycle. The wait set then only shrinks as bursts complete and queued
+writes issue, or grows when a burst to the same block issues where the
+request or that burst is a write. A queued write that issues turns the
+reads waiting for it into reads waiting for its burst.
 
 The issue arbiter grants at most one request per cycle, read or write. A
 partition can issue when its head waits for no burst, it holds fewer IDs
@@ -2434,6 +2453,17 @@ buffer, a request of p is in its queue, or p holds an ID.
 12.3 nk_axi limits
 ------------------
 
+A write to a block that only reads are reaching waits for the bursts that
+were in flight to its block (or its fold) when it entered its queue, and
+for no burst that issues later, because every later read of the block waits
+behind it. Let the AXI slave answer every burst within L cycles of its
+address handshake, with the R channel never idle while a beat is ready, and
+let N be the number of bursts in flight to the block when the write enters
+its queue (at most 64). When nothing else competes at the issue arbiter, the
+write is answered on its row within 2L + 2N + 32 cycles of being sent by
+its requester. make test-axi checks this bound in its read_stream scenario,
+taking N as 64.
+
 The two partitions of one VC level share the ejection buffer of each row. A
 partition that cannot issue (at its quota, behind a held block, or below the
 other partitions' share) fills its queue, and its next head then waits at
@@ -2441,6 +2471,19 @@ the front of the ejection buffer, where it also stops the other partition of
 its level in that row. The safety partition should therefore be alone on its
 VC level, and the NI regulators are expected to keep each partition's
 arrival rate within its share.
+
+Partitions that share a row and a VC level therefore share the ID pool as
+that row's ejection buffer lets them. While one of them waits at its quota,
+the other takes new requests from that row only as fast as the first gets
+IDs back and its waiting heads move on, so each ends up holding IDs in the
+proportion of the requests that it presents on the row. Such partitions can
+expect to reach their quotas together, and the pool to fill, when every
+partition's quota is the same number of IDs for each of its requesting
+tiles and every tile keeps at least that many requests waiting. Otherwise a
+partition can stay below its quota for as long as the other keeps requests
+waiting at its own, and the pool is not guaranteed to fill. The program
+part_axi_ids_spread checks the first case on the cluster (make test-top),
+with four IDs for each tile.
 
 13 Lane health monitor
 ======================
