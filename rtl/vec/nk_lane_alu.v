@@ -197,8 +197,7 @@ module nk_lane_alu (
       (e1_op_q == NK_ALU_NSRA) || (e1_op_q == NK_ALU_NCLIP);
   wire e1_shift_round = (e1_op_q == NK_ALU_SSRL) || (e1_op_q == NK_ALU_SSRA) ||
       (e1_op_q == NK_ALU_NCLIPU) || (e1_op_q == NK_ALU_NCLIP);
-  wire [63:0] shr_e2;
-  wire [63:0] shl_e2;
+  wire [63:0] shift_e2;
   wire [7:0] rnd_e2;
 
   nk_lane_shift u_shift (
@@ -206,10 +205,10 @@ module nk_lane_alu (
       .x_i     (e1_x_q),
       .amount_i(e1_y_q),
       .vxrm_i  (e1_vxrm_q),
+      .left_i  (e1_op_q == NK_ALU_SLL),
       .arith_i (e1_shift_arith),
       .round_i (e1_shift_round),
-      .shr_o   (shr_e2),
-      .shl_o   (shl_e2),
+      .word_o  (shift_e2),
       .rnd_o   (rnd_e2)
   );
 
@@ -231,8 +230,7 @@ module nk_lane_alu (
       NK_ALU_MNOR:             word_e2 = ~(e1_x_q | e1_y_q);
       NK_ALU_MORN:             word_e2 = e1_x_q | ~e1_y_q;
       NK_ALU_MXNOR:            word_e2 = ~(e1_x_q ^ e1_y_q);
-      NK_ALU_SLL:              word_e2 = shl_e2;
-      default:                 word_e2 = shr_e2;
+      default:                 word_e2 = shift_e2;
     endcase
 
     for (k = 0; k < 8; k = k + 1) begin
