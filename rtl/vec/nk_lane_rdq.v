@@ -52,7 +52,7 @@ module nk_lane_rdq (
   reg  [                PTR_W:0] rd_ptr_q;
   reg                            ret_valid_q;
   reg  [              PTR_W-1:0] ret_idx_q;
-  reg  [                    2:0] ret_bank_q;
+  reg  [         NK_VRF_BANKS-1:0] ret_bank_q;
 
   wire [              PTR_W-1:0] wr_idx;
   wire [              PTR_W-1:0] req_idx;
@@ -64,10 +64,25 @@ module nk_lane_rdq (
   assign wr_idx = wr_ptr_q[PTR_W-1:0];
   assign req_idx = req_ptr_q[PTR_W-1:0];
   assign rd_idx = rd_ptr_q[PTR_W-1:0];
-  assign ret_data = bank_rdata_i[ret_bank_q*NK_LANE_W+:NK_LANE_W];
 
   // Entries pushed with their data skip the bank; only some queues take them.
   assign push_fill = (FILL != 0) && push_i && push_fill_i;
+
+  // ---------------------------------------------------------------- returned word
+  // The bank of a read is kept one-hot, so the return select is one AND-OR
+  // level instead of a binary multiplexer tree on every bit.
+  reg     [NK_LANE_W-1:0] ret_pick;
+  integer                 bank;
+
+  always @* begin
+    ret_pick = {NK_LANE_W{1'b0}};
+    for (bank = 0; bank < NK_VRF_BANKS; bank = bank + 1) begin
+      ret_pick = ret_pick |
+          (bank_rdata_i[bank*NK_LANE_W+:NK_LANE_W] & {NK_LANE_W{ret_bank_q[bank]}});
+    end
+  end
+
+  assign ret_data = ret_pick;
 
   // ---------------------------------------------------------------- bank request
   // With no older entry waiting, an entry asks for its bank in the cycle it
@@ -93,7 +108,7 @@ module nk_lane_rdq (
       rd_ptr_q    <= {(PTR_W + 1) {1'b0}};
       ret_valid_q <= 1'b0;
       ret_idx_q   <= {PTR_W{1'b0}};
-      ret_bank_q  <= 3'd0;
+      ret_bank_q  <= {NK_VRF_BANKS{1'b0}};
       ready_q     <= {DEPTH{1'b0}};
       filled_q    <= {DEPTH{1'b0}};
     end else begin
@@ -109,7 +124,7 @@ module nk_lane_rdq (
       ret_valid_q <= gnt_i;
       if (gnt_i) begin
         ret_idx_q  <= req_idx;
-        ret_bank_q <= req_addr_o[2:0];
+        ret_bank_q <= {{(NK_VRF_BANKS - 1) {1'b0}}, 1'b1} << req_addr_o[2:0];
       end
       if (ret_valid_q && !(pop_i && ret_at_head)) begin
         ready_q[ret_idx_q] <= 1'b1;
