@@ -113,11 +113,30 @@ module nk_lane_accbuf (
   wire [  TAG_W-1:0] low_tag = rd_addr_i[INDEX_W+:TAG_W];
   wire [  TAG_W-1:0] high_tag = rd_addr_i[NK_VRF_ADDR_W+INDEX_W+:TAG_W];
 
-  assign rd_hit_o[0] = valid_q[low_index] && (tag_all[low_index*TAG_W+:TAG_W] == low_tag);
-  assign rd_hit_o[1] = valid_q[high_index] && (tag_all[high_index*TAG_W+:TAG_W] == high_tag);
-  assign rd_data_o = {
-    data_all[high_index*NK_LANE_W+:NK_LANE_W], data_all[low_index*NK_LANE_W+:NK_LANE_W]
-  };
+  // Both lookups decode their index once and pick the entry with one AND-OR
+  // level, which is far smaller than a binary multiplexer tree per bit.
+  reg [          1:0] hit;
+  reg [NK_LANE_W-1:0] low_data;
+  reg [NK_LANE_W-1:0] high_data;
+
+  always @* begin
+    hit       = 2'b00;
+    low_data  = {NK_LANE_W{1'b0}};
+    high_data = {NK_LANE_W{1'b0}};
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      if (low_index == entry[INDEX_W-1:0]) begin
+        hit[0]   = valid_q[entry] && (tag_all[entry*TAG_W+:TAG_W] == low_tag);
+        low_data = low_data | data_all[entry*NK_LANE_W+:NK_LANE_W];
+      end
+      if (high_index == entry[INDEX_W-1:0]) begin
+        hit[1]    = valid_q[entry] && (tag_all[entry*TAG_W+:TAG_W] == high_tag);
+        high_data = high_data | data_all[entry*NK_LANE_W+:NK_LANE_W];
+      end
+    end
+  end
+
+  assign rd_hit_o  = hit;
+  assign rd_data_o = {high_data, low_data};
 
   wire unused_bits = rd_addr_i[NK_VRF_ADDR_W];
 

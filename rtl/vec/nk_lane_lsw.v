@@ -56,6 +56,7 @@ module nk_lane_lsw (
   reg  [          PTR_W:0] rd_ptr_q;
   reg                      ret_valid_q;
   reg  [        PTR_W-1:0] ret_idx_q;
+  reg  [ NK_VRF_BANKS-1:0] ret_bank_q;
 
   wire [        PTR_W-1:0] wr_idx = wr_ptr_q[PTR_W-1:0];
   wire [        PTR_W-1:0] rd_idx = rd_ptr_q[PTR_W-1:0];
@@ -100,7 +101,19 @@ module nk_lane_lsw (
   assign raddr_o = entry_addr[pick_idx];
 
   // ---------------------------------------------------------------- merge on return
-  wire    [NK_LANE_W-1:0] ret_word = bank_rdata_i[entry_addr[ret_idx_q][2:0]*NK_LANE_W+:NK_LANE_W];
+  // The bank of the merge read is kept one-hot, so the return select is one
+  // AND-OR level.
+  reg     [NK_LANE_W-1:0] ret_word;
+  integer                 bank;
+
+  always @* begin
+    ret_word = {NK_LANE_W{1'b0}};
+    for (bank = 0; bank < NK_VRF_BANKS; bank = bank + 1) begin
+      ret_word = ret_word |
+          (bank_rdata_i[bank*NK_LANE_W+:NK_LANE_W] & {NK_LANE_W{ret_bank_q[bank]}});
+    end
+  end
+
   reg     [NK_LANE_W-1:0] be_mask;
   integer                 byte_idx;
 
@@ -129,12 +142,14 @@ module nk_lane_lsw (
       asked_q     <= {DEPTH{1'b0}};
       ret_valid_q <= 1'b0;
       ret_idx_q   <= {PTR_W{1'b0}};
+      ret_bank_q  <= {NK_VRF_BANKS{1'b0}};
       done_o      <= 1'b0;
     end else begin
       done_o      <= pop;
       ret_valid_q <= rgnt_i;
       if (rgnt_i) begin
         ret_idx_q         <= pick_idx;
+        ret_bank_q        <= {{(NK_VRF_BANKS - 1) {1'b0}}, 1'b1} << raddr_o[2:0];
         asked_q[pick_idx] <= 1'b1;
       end
       if (pop) begin
