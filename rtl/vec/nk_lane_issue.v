@@ -34,6 +34,26 @@ module nk_lane_issue (
   output wire [1:0] mac_need_o;
   output wire [NK_LANE_W-1:0] mac_scalar_word_o;
 
+  // Eight bits of v0 from bit start up, zero past the top. The byte pair
+  // that holds them is picked with a decoded index, which is far smaller
+  // than a 128-bit shift.
+  function automatic [7:0] v0_window;
+    input [NK_LN_MIDX_W-1:0] start;
+    reg [15:0] pair;
+    integer group;
+    begin
+      pair = 16'd0;
+      for (group = 0; group < NK_LN_MASK_BITS / 8; group = group + 1) begin
+        if (start[NK_LN_MIDX_W-1:3] == group[NK_LN_MIDX_W-4:0]) begin
+          pair = pair | {
+            (group == NK_LN_MASK_BITS / 8 - 1) ? 8'd0 : v0_i[8*group+8+:8], v0_i[8*group+:8]
+          };
+        end
+      end
+      v0_window = pair[{1'b0, start[2:0]}+:8];
+    end
+  endfunction
+
   // ==========================================================================
   // ALU
   // ==========================================================================
@@ -64,8 +84,7 @@ module nk_lane_issue (
 
   // ---------------------------------------------------------------- enables
   wire [63:0] alu_body = range_bits(alu_lo, alu_hi);
-  wire [NK_LN_MASK_BITS-1:0] alu_v0_shifted = v0_i >> alu_midx;
-  wire [7:0] alu_v0 = alu_v0_shifted[7:0];
+  wire [7:0] alu_v0 = v0_window(alu_midx);
   wire [7:0] alu_en = alu_body[7:0] & ({8{alu_vm || alu_v0data}} | alu_v0);
   wire alu_full_body = (alu_lo == {NK_LN_BOUND_W{1'b0}}) && (alu_hi >= alu_count);
 
@@ -119,8 +138,7 @@ module nk_lane_issue (
 
   // ---------------------------------------------------------------- enables
   wire [63:0] mac_body = range_bits(mac_lo, mac_hi);
-  wire [NK_LN_MASK_BITS-1:0] mac_v0_shifted = v0_i >> mac_midx;
-  wire [7:0] mac_en = mac_body[7:0] & ({8{mac_vm}} | mac_v0_shifted[7:0]);
+  wire [7:0] mac_en = mac_body[7:0] & ({8{mac_vm}} | v0_window(mac_midx));
   wire mac_full_body = (mac_lo == {NK_LN_BOUND_W{1'b0}}) && (mac_hi >= mac_count);
 
   // ---------------------------------------------------------------- operand needs
@@ -139,8 +157,7 @@ module nk_lane_issue (
 
   assign mac_scalar_word_o                    = replicate(mac_uop_i[NK_LN_U_SCALAR+:64], mac_sew);
 
-  wire unused_bits = ^{alu_body[63:8], mac_body[63:8], alu_v0_shifted[NK_LN_MASK_BITS-1:8],
-      mac_v0_shifted[NK_LN_MASK_BITS-1:8], alu_uop_i[NK_LN_U_TAG+:NK_LN_TAG_W],
+  wire unused_bits = ^{alu_body[63:8], mac_body[63:8], alu_uop_i[NK_LN_U_TAG+:NK_LN_TAG_W],
       alu_uop_i[NK_LN_U_VSTART+:NK_VSTART_W], alu_uop_i[NK_LN_U_VL+:NK_VL_W],
       alu_uop_i[NK_LN_U_VS1+:AW], alu_uop_i[NK_LN_U_VS2+:AW], alu_uop_i[NK_LN_U_ASCALAR],
       mac_uop_i[NK_LN_U_TAG+:NK_LN_TAG_W], mac_uop_i[NK_LN_U_PART+:NK_LN_PART_W],
