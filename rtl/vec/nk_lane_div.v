@@ -105,6 +105,7 @@ module nk_lane_div (
   reg  [        63:0] denominator_q;
   reg  [         7:0] negate_quotient_q;
   reg  [         7:0] negate_remainder_q;
+  reg  [         7:0] divisor_negative_q;
   reg  [         7:0] divisor_zero_q;
   reg  [        63:0] old_q;
   reg  [        63:0] keep_q;
@@ -113,62 +114,51 @@ module nk_lane_div (
   wire [         7:0] sign_num = signed_op ? msbs(dividend_i, sew_i) : 8'd0;
   wire [         7:0] sign_den = signed_op ? msbs(divisor_i, sew_i) : 8'd0;
 
-  // ---------------------------------------------------------------- shared adders
-  // Adder one subtracts in the iterations and negates the dividend or the
-  // quotient. Adder two negates the divisor or the remainder.
-  reg  [        63:0] add1_a;
-  reg  [        63:0] add1_b;
-  reg  [         7:0] add1_cin;
-  reg  [        63:0] add2_a;
-  wire [        63:0] add1_sum;
-  wire [         7:0] add1_cout;
-  wire [        63:0] add2_sum;
-  wire [         7:0] add2_cout;
+  // ---------------------------------------------------------------- shared adder
+  // The adder negates the dividend at the start and the quotient or the
+  // remainder at the end. A negative divisor is kept as it is, and each step
+  // adds it instead of subtracting its magnitude, which gives the same carry.
+  reg  [        63:0] add_a;
+  reg  [        63:0] add_b;
+  reg  [         7:0] add_cin;
+  wire [        63:0] add_sum;
+  wire [         7:0] add_cout;
   reg  [         1:0] add_sew;
-
   wire [        63:0] rem_shifted = shift_in(remainder_q, msbs(numerator_q, sew_q), sew_q);
   wire [         7:0] rem_top = msbs(remainder_q, sew_q);
+  wire [        63:0] divisor_flip = ~spread(divisor_negative_q, sew_q);
 
   always @* begin
-    add_sew  = sew_q;
-    add1_a   = rem_shifted;
-    add1_b   = ~denominator_q;
-    add1_cin = 8'hff;
-    add2_a   = ~remainder_q;
+    add_sew = sew_q;
+    add_a   = rem_shifted;
+    add_b   = denominator_q ^ divisor_flip;
+    add_cin = ~divisor_negative_q;
     case (state_q)
       ST_IDLE: begin
         add_sew = sew_i;
-        add1_a  = ~dividend_i;
-        add1_b  = 64'd0;
-        add2_a  = ~divisor_i;
+        add_a   = ~dividend_i;
+        add_b   = 64'd0;
+        add_cin = 8'hff;
       end
       ST_POST: begin
-        add1_a = ~numerator_q;
-        add1_b = 64'd0;
+        add_a   = rem_q ? ~remainder_q : ~numerator_q;
+        add_b   = 64'd0;
+        add_cin = 8'hff;
       end
       default: ;
     endcase
   end
 
-  nk_lane_add u_add1 (
+  nk_lane_add u_add (
       .ew_i  (add_sew),
-      .a_i   (add1_a),
-      .b_i   (add1_b),
-      .cin_i (add1_cin),
-      .sum_o (add1_sum),
-      .cout_o(add1_cout)
+      .a_i   (add_a),
+      .b_i   (add_b),
+      .cin_i (add_cin),
+      .sum_o (add_sum),
+      .cout_o(add_cout)
   );
 
-  nk_lane_add u_add2 (
-      .ew_i  (add_sew),
-      .a_i   (add2_a),
-      .b_i   (64'd0),
-      .cin_i (8'hff),
-      .sum_o (add2_sum),
-      .cout_o(add2_cout)
-  );
-
-  wire [ 7:0] ge = rem_top | add1_cout;
+  wire [ 7:0] ge = rem_top | add_cout;
   wire [63:0] ge_mask = spread(ge, sew_q);
   reg  [ 5:0] iterations;
 
@@ -188,12 +178,12 @@ module nk_lane_div (
       divisor_zero_q, sew_q
   ) & ((spread(
       negate_quotient_q, sew_q
-  ) & add1_sum) | (~spread(
+  ) & add_sum) | (~spread(
       negate_quotient_q, sew_q
   ) & numerator_q)));
   wire [63:0] rem_final = (spread(
       negate_remainder_q, sew_q
-  ) & add2_sum) | (~spread(
+  ) & add_sum) | (~spread(
       negate_remainder_q, sew_q
   ) & remainder_q);
   wire [63:0] result = rem_q ? rem_final : quo_final;
@@ -257,7 +247,8 @@ module nk_lane_div (
   always @(posedge clk_start) begin
     sew_q <= sew_i;
     rem_q <= (op_i == NK_ALU_REMU) || (op_i == NK_ALU_REM);
-    denominator_q <= (spread(sign_den, sew_i) & add2_sum) | (~spread(sign_den, sew_i) & divisor_i);
+    denominator_q <= divisor_i;
+    divisor_negative_q <= sign_den;
     negate_quotient_q <= sign_num ^ sign_den;
     negate_remainder_q <= sign_num;
     divisor_zero_q <= zero_bits(divisor_i, sew_i);
@@ -269,9 +260,9 @@ module nk_lane_div (
   always @(posedge clk_step) begin
     if (step) begin
       numerator_q <= shift_in(numerator_q, ge, sew_q);
-      remainder_q <= (ge_mask & add1_sum) | (~ge_mask & rem_shifted);
+      remainder_q <= (ge_mask & add_sum) | (~ge_mask & rem_shifted);
     end else begin
-      numerator_q <= (spread(sign_num, sew_i) & add1_sum) | (~spread(sign_num, sew_i) & dividend_i);
+      numerator_q <= (spread(sign_num, sew_i) & add_sum) | (~spread(sign_num, sew_i) & dividend_i);
       remainder_q <= 64'd0;
     end
   end
@@ -298,7 +289,6 @@ module nk_lane_div (
     end
   endfunction
 
-  wire unused_bits = ^add2_cout;
 
   assign busy_o = (state_q != ST_IDLE);
 
