@@ -1723,6 +1723,13 @@ random tests see on about 5% of lane 0's read requests. Deeper queues shorten
 no test: make test-lane, rebuilt with NK_LN_UQ_DEPTH and NK_LN_XQ_DEPTH at
 four, runs the same number of cycles as with two.
 
+At a bank's write port the two MAC write-back ports go ahead of the ALU, the
+VRF write port and the cross-lane writes, which share what is left round
+robin. The MAC write-back queue therefore never waits on a bank, so a load
+that writes the banks of a chained multiply-accumulate delays the load and
+not the MAC. make fir measured 3,041 cycles with this order and 3,081 with
+every writer in one round robin.
+
 10.7 Pipeline costs
 -------------------
 

@@ -170,9 +170,14 @@ module nk_lane (
   wire [     WRITERS*NK_LANE_W-1:0] wdata;
   wire [               WRITERS-1:0] wgnt;
 
+  // The MAC writes first, so a chained multiply-accumulate never loses a
+  // cycle to a load or cross-lane write in the same bank.
+  localparam [WRITERS-1:0] WRITE_FIRST = (1 << WR_MAC0) | (1 << WR_MAC1);
+
   nk_lane_vrf #(
-      .READERS(READERS),
-      .WRITERS(WRITERS)
+      .READERS    (READERS),
+      .WRITERS    (WRITERS),
+      .WRITE_FIRST(WRITE_FIRST)
   ) u_vrf (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

@@ -21,6 +21,7 @@ module nk_lane_vrf (
 
   parameter READERS = 4;
   parameter WRITERS = 2;
+  parameter [WRITERS-1:0] WRITE_FIRST = {WRITERS{1'b0}};
 
   localparam ROW_W = NK_VRF_ADDR_W - 3;
   localparam ROWS = NK_VRF_WORDS / NK_VRF_BANKS;
@@ -52,6 +53,7 @@ module nk_lane_vrf (
     for (bank = 0; bank < NK_VRF_BANKS; bank = bank + 1) begin : g_bank
       wire    [  READERS-1:0] rreq_bank;
       wire    [  WRITERS-1:0] wreq_bank;
+      wire    [  WRITERS-1:0] wreq_first;
       reg     [    ROW_W-1:0] rrow;
       reg     [    ROW_W-1:0] wrow;
       reg     [NK_LANE_W-1:0] wdata;
@@ -74,12 +76,17 @@ module nk_lane_vrf (
           .gnt_o (rgnt_bank[bank])
       );
 
+      // Writers in WRITE_FIRST take a bank ahead of the others, which wait in
+      // their queues. A writer that never waits keeps its unit's credit loop
+      // free of bank conflicts.
+      assign wreq_first = wreq_bank & WRITE_FIRST;
+
       nk_lane_arb #(
           .N(WRITERS)
       ) u_warb (
           .clk_i (clk_i),
           .rst_ni(rst_ni),
-          .req_i (wreq_bank),
+          .req_i ((|wreq_first) ? wreq_first : wreq_bank),
           .gnt_o (wgnt_bank[bank])
       );
 
