@@ -63,6 +63,7 @@ module nk_vseq_legal (
   wire signed [3:0] lmul_log = {vtype_lmul_i[2], vtype_lmul_i};
   wire signed [3:0] wide_log = lmul_log + 4'sd1;
   wire signed [3:0] emul_log = emul_log_i;
+  wire signed [3:0] ext_log = lmul_log - $signed({2'b00, ext_i});
 
   // ==========================================================================
   // Register group checks
@@ -82,20 +83,39 @@ module nk_vseq_legal (
     end
   endfunction
 
-  function automatic [5:0] regs_of;
+  // Groups that are aligned to their size either nest or stay apart, so the
+  // overlap rules below compare register bits instead of adding counts.
+  // Where a group is not aligned the instruction is illegal anyway.
+  function automatic [4:0] high_mask;
     input signed [3:0] group_log;
     begin
-      regs_of = (group_log <= 0) ? 6'd1 : (6'd1 << group_log[1:0]);
+      case (group_log)
+        4'sd1:   high_mask = 5'b11110;
+        4'sd2:   high_mask = 5'b11100;
+        4'sd3:   high_mask = 5'b11000;
+        default: high_mask = 5'b11111;
+      endcase
     end
   endfunction
 
-  function automatic overlap;
+  // b lies in the group of 2^group_log registers that holds a
+  function automatic same_group;
     input [4:0] a;
-    input [5:0] na;
     input [4:0] b;
-    input [5:0] nb;
+    input signed [3:0] group_log;
     begin
-      overlap = ({1'b0, a} < ({1'b0, b} + nb)) && ({1'b0, b} < ({1'b0, a} + na));
+      same_group = ((a ^ b) & high_mask(group_log)) == 5'd0;
+    end
+  endfunction
+
+  // a group of 2^part_log registers at b is the top part of its group of
+  // 2^group_log registers
+  function automatic top_part;
+    input [4:0] b;
+    input signed [3:0] group_log;
+    input signed [3:0] part_log;
+    begin
+      top_part = (part_log >= 0) && ((~b & ~high_mask(group_log) & high_mask(part_log)) == 5'd0);
     end
   endfunction
 
@@ -110,7 +130,8 @@ module nk_vseq_legal (
     if (!is_mem_i && !vset_i && (cls_i != NK_VC_WHOLE) && (cls_i != NK_VC_MASKLOG) && (cls_i != NK_VC_XSCALAR)
         && (cls_i != NK_VC_MVSX)) begin
       legal_o = legal_o && aligned(vd_i[2:0], single_dst ? 4'sd0 : emul_log) &&
-          (mask_src_i || aligned(vs2_i[2:0], (wide_vs2_i || narrow_check_i) ? wide_log : lmul_log));
+          (mask_src_i || aligned(vs2_i[2:0], (wide_vs2_i || narrow_check_i) ? wide_log :
+                                             (cls_i == NK_VC_EXT) ? ext_log : lmul_log));
       if (vs1_vec_i) begin
         legal_o = legal_o &&
             aligned(vs1_i[2:0], ((cls_i == NK_VC_RED) || (cls_i == NK_VC_WRED)) ? 4'sd0 : lmul_log);
@@ -118,17 +139,21 @@ module nk_vseq_legal (
     end
 
     // viota and the set-before-first family may not overlap their mask source
-    if (mask_src_i && overlap(vd_i, dst_mask_i ? 6'd1 : regs_of(lmul_log), vs2_i, 6'd1)) begin
+    if (mask_src_i && same_group(vd_i, vs2_i, dst_mask_i ? 4'sd0 : lmul_log)) begin
       legal_o = 1'b0;
     end
 
     // a slide up may not overlap its source
-    if (slide_up_i && overlap(vd_i, regs_of(lmul_log), vs2_i, regs_of(lmul_log))) begin
+    if (slide_up_i && same_group(vd_i, vs2_i, lmul_log)) begin
       legal_o = 1'b0;
     end
+    // extension: a source of at least one register may overlap only the top
+    // of the destination
     if (cls_i == NK_VC_EXT) begin
-      legal_o = legal_o && aligned(vd_i[2:0], lmul_log) &&
-          !overlap(vd_i, regs_of(lmul_log), vs2_i, regs_of(lmul_log - $signed({2'b00, ext_i})));
+      legal_o = legal_o && aligned(vd_i[2:0], lmul_log);
+      if (same_group(vd_i, vs2_i, lmul_log) && !top_part(vs2_i, lmul_log, ext_log)) begin
+        legal_o = 1'b0;
+      end
     end
     if (cls_i == NK_VC_WHOLE) begin
       legal_o = legal_o && aligned(vd_i[2:0], emul_log) && aligned(vs2_i[2:0], emul_log);
@@ -154,39 +179,25 @@ module nk_vseq_legal (
 
     // widening: a narrow source may overlap only the top of the destination
     if (src_narrow_check_i) begin
-      if (overlap(
-              vd_i, regs_of(wide_log), vs2_i, regs_of(lmul_log)
-          ) && !wide_vs2_i && !((lmul_log >= 0) && (({1'b0, vs2_i} + regs_of(
-              lmul_log
-          )) == ({1'b0, vd_i} + regs_of(
-              wide_log
-          ))))) begin
+      if (!wide_vs2_i && same_group(vd_i, vs2_i, wide_log) && !top_part(vs2_i, wide_log, lmul_log)) begin
         legal_o = 1'b0;
       end
-      if (vs1_vec_i && overlap(
-              vd_i, regs_of(wide_log), vs1_i, regs_of(lmul_log)
-          ) && !((lmul_log >= 0) && (({1'b0, vs1_i} + regs_of(
-              lmul_log
-          )) == ({1'b0, vd_i} + regs_of(
-              wide_log
-          ))))) begin
+      if (vs1_vec_i && same_group(vd_i, vs1_i, wide_log) && !top_part(vs1_i, wide_log, lmul_log)) begin
         legal_o = 1'b0;
       end
     end
 
     // narrowing: the destination may overlap only the bottom of the source
-    if (narrow_check_i && overlap(
-            vd_i, regs_of(lmul_log), vs2_i, regs_of(wide_log)
-        ) && (vd_i != vs2_i)) begin
+    if (narrow_check_i && same_group(vs2_i, vd_i, wide_log) && (vd_i != vs2_i)) begin
       legal_o = 1'b0;
     end
 
     // mask results: the destination may overlap only the bottom of a source
     if ((cls_i == NK_VC_MASKOUT) && (lmul_log > 0)) begin
-      if (overlap(vd_i, 6'd1, vs2_i, regs_of(lmul_log)) && (vd_i != vs2_i)) begin
+      if (same_group(vs2_i, vd_i, lmul_log) && (vd_i != vs2_i)) begin
         legal_o = 1'b0;
       end
-      if (vs1_vec_i && overlap(vd_i, 6'd1, vs1_i, regs_of(lmul_log)) && (vd_i != vs1_i)) begin
+      if (vs1_vec_i && same_group(vs1_i, vd_i, lmul_log) && (vd_i != vs1_i)) begin
         legal_o = 1'b0;
       end
     end
