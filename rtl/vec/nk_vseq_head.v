@@ -136,7 +136,8 @@ module nk_vseq_head (
   reg split;
   reg seed_split;
   reg narrow_onto;
-  reg [4:0] group_reg;
+  reg [2:0] group_reg;
+  reg [8*3-1:0] octet_layouts;
   reg [OFF_W-1:0] offset;
   reg [OFF_W-1:0] offset_groups;
   reg [2:0] elems_log;
@@ -148,6 +149,10 @@ module nk_vseq_head (
   reg indexed;
   reg signed [3:0] index_emul;
   reg [3:0] index_regs;
+  reg [NK_VREGS-1:0] vd_mask;
+  reg [NK_VREGS-1:0] vs1_mask;
+  reg [NK_VREGS-1:0] vs2_mask;
+  reg [NK_VREGS-1:0] index_mask;
 
   function automatic [3:0] group_regs;
     input [2:0] emul;
@@ -174,12 +179,15 @@ module nk_vseq_head (
     end
   endfunction
 
-  function automatic in_group;
-    input [4:0] r;
+  // registers of a group, cut at the last register
+  function automatic [NK_VREGS-1:0] group_mask;
     input [4:0] first;
     input [3:0] count;
+    reg [NK_VREGS+8:0] ones;
     begin
-      in_group = ({1'b0, r} >= {1'b0, first}) && ({1'b0, r} < ({1'b0, first} + {2'd0, count}));
+      ones       = ({{NK_VREGS{1'b0}}, 9'd1} << count) - 1'b1;
+      ones       = ones << first;
+      group_mask = ones[NK_VREGS-1:0];
     end
   endfunction
 
@@ -395,20 +403,21 @@ module nk_vseq_head (
     seed_split = (head_cls_i == NK_VC_WRED) && (head_vstart_i == 0) && (head_vs1_i != head_vs2_i) &&
         (head_vs1_i != head_vd_i);
     narrow_onto = head_cls_i == NK_VC_NARROW;
+    vd_mask = group_mask(head_vd_i, dst_regs_o);
+    vs1_mask = group_mask(head_vs1_i, src1_regs);
+    vs2_mask = group_mask(head_vs2_i, src2_regs_o);
+    index_mask = group_mask(head_vs2_i, index_regs);
     conv_need_o = 1'b0;
     defer_need_o = 1'b0;
     conv_reg_o = 5'd0;
     conv_to = 3'd0;
     for (k = NK_VREGS - 1; k >= 0; k = k - 1) begin
-      in_src2 = in_group(k[4:0], head_vs2_i, src2_regs_o) && (head_cls_i != NK_VC_MVSX);
+      in_src2 = vs2_mask[k] && (head_cls_i != NK_VC_MVSX);
       if (head_cls_i == NK_VC_MEM) begin
-        in_src2 = head_store_i && (head_mode_i != NK_VMODE_WHOLE) &&
-            in_group(k[4:0], head_vd_i, dst_regs_o);
+        in_src2 = head_store_i && (head_mode_i != NK_VMODE_WHOLE) && vd_mask[k];
       end
-      in_src1 = (head_vs1_vec_i && in_group(k[4:0], head_vs1_i, src1_regs)) ||
-          (indexed && in_group(k[4:0], head_vs2_i, index_regs));
-      in_dst = writes && (partial || reads_dst) && in_group(k[4:0], head_vd_i, dst_regs_o) &&
-          (head_cls_i != NK_VC_WHOLE);
+      in_src1 = (head_vs1_vec_i && vs1_mask[k]) || (indexed && index_mask[k]);
+      in_dst = writes && (partial || reads_dst) && vd_mask[k] && (head_cls_i != NK_VC_WHOLE);
       in_mask = !head_vm_i && (k == 0);
       split = seed_split && in_src1 && in_src2;
       if (in_dst && !in_src1 && !in_src2 && needs_conv(layout_q[k], dst_layout)) begin
@@ -442,18 +451,22 @@ module nk_vseq_head (
     // A whole-register store unpacks each register in its recorded layout.
     // The group of 2^n registers starts on a multiple of 2^n, so register k
     // of it keeps the upper bits of vd and takes its lower bits from k.
+    // The eight records of vd's aligned octet are selected once.
+    for (k = 0; k < 8; k = k + 1) begin
+      octet_layouts[3*k+:3] = layout_q[{head_vd_i[4:3], k[2:0]}];
+    end
     for (k = 0; k < 8; k = k + 1) begin
       if (k >= 4) begin
-        group_reg = {head_vd_i[4:3], k[2:0]};
+        group_reg = k[2:0];
       end else if (k >= 2) begin
-        group_reg = {head_vd_i[4:2], k[1:0]};
+        group_reg = {head_vd_i[2], k[1:0]};
       end else if (k == 1) begin
-        group_reg = {head_vd_i[4:1], 1'b1};
+        group_reg = {head_vd_i[2:1], 1'b1};
       end else begin
-        group_reg = head_vd_i;
+        group_reg = head_vd_i[2:0];
       end
       store_layouts_o[3*k+:3] = (head_store_i && (head_mode_i == NK_VMODE_WHOLE)) ?
-          store_layout(layout_q[group_reg]) : dst_layout;
+          store_layout(octet_layouts[3*group_reg+:3]) : dst_layout;
     end
   end
 
@@ -483,7 +496,7 @@ module nk_vseq_head (
       end
       if (head_go_i) begin
         for (k = 0; k < NK_VREGS; k = k + 1) begin
-          if (writes && in_group(k[4:0], head_vd_i, dst_regs_o)) begin
+          if (writes && vd_mask[k]) begin
             layout_q[k] <= dst_layout;
           end
         end

@@ -378,6 +378,52 @@ module nk_vseq_port #(
   wire [WORDS-1:0] read_blocked = read_block_i;
   wire [WORDS-1:0] write_blocked = write_block_i;
 
+  // One verdict a cycle, for the micro-operation being loaded or else for
+  // the one held, so both share the word selects below.
+  reg check_pick;
+  reg [PTR_W-1:0] check_dst;
+  reg [PTR_W-1:0] check_src1;
+  reg [PTR_W-1:0] check_src2;
+  reg [PTR_W-1:0] check_guard_word;
+  reg check_dst_pair;
+  reg check_reads1;
+  reg check_reads2;
+  reg check_reads2_pair;
+  reg check_writes;
+  reg check_guard;
+  reg check_fresh;
+  wire load;
+
+  always @(*) begin
+    if (load) begin
+      check_pick        = feed;
+      check_dst         = next_dst;
+      check_src1        = next_src1;
+      check_src2        = next_src2;
+      check_guard_word  = next_guard_word;
+      check_dst_pair    = next_dst_pair;
+      check_reads1      = next_reads1;
+      check_reads2      = next_reads2;
+      check_reads2_pair = next_reads2_pair;
+      check_writes      = next_writes;
+      check_guard       = next_guard;
+      check_fresh       = next_fresh;
+    end else begin
+      check_pick        = issue_pick_q;
+      check_dst         = issue_dst_q;
+      check_src1        = issue_src1_q;
+      check_src2        = issue_src2_q;
+      check_guard_word  = issue_guard_word_q;
+      check_dst_pair    = issue_dst_pair_q;
+      check_reads1      = issue_reads1_q;
+      check_reads2      = issue_reads2_q;
+      check_reads2_pair = issue_reads2_pair_q;
+      check_writes      = issue_writes_q;
+      check_guard       = issue_guard_q;
+      check_fresh       = issue_fresh_q;
+    end
+  end
+
   // A slot linked to a deferred reshuffle touches no word of the range that
   // the other side of the link has not yet released. Only writes are held,
   // or for a widening reduction the reads after the first step, which
@@ -389,13 +435,32 @@ module nk_vseq_port #(
     end
   endfunction
 
-  wire next_gated = gate_en_i && (feed == gate_pick_i) && ((next_writes && in_gate(
-      next_dst
-  )) || (gate_reads_i && !next_fresh && ((next_reads1 && in_gate(
-      next_src1
-  )) || (next_reads2 && in_gate(
-      next_src2
+  wire check_gated = gate_en_i && (check_pick == gate_pick_i) && ((check_writes && in_gate(
+      check_dst
+  )) || (gate_reads_i && !check_fresh && ((check_reads1 && in_gate(
+      check_src1
+  )) || (check_reads2 && in_gate(
+      check_src2
   )))));
+
+  wire check_ok = !check_gated && !(check_writes ? blocked(
+      write_blocked, check_dst
+  ) : blocked(
+      read_blocked, check_dst
+  )) && !(check_dst_pair && blocked(
+      write_blocked, check_dst + 1'b1
+  )) && !(check_reads1 && blocked(
+      read_blocked, check_src1
+  )) && !(check_reads2 && blocked(
+      read_blocked, check_src2
+  )) && !(check_reads2_pair && blocked(
+      read_blocked, check_src2 + 1'b1
+  )) && (vm_q[check_pick] || (read_blocked[1:0] == 2'b00)) && !(check_guard && blocked(
+      write_blocked, check_guard_word
+  ));
+
+  // The verdict of the held candidate alone feeds only the bound checker,
+  // which confirms that a verdict taken a cycle early still holds at issue.
   wire issue_gated = gate_en_i && (issue_pick_q == gate_pick_i) && ((issue_writes_q && in_gate(
       issue_dst_q
   )) || (gate_reads_i && !issue_fresh_q && ((issue_reads1_q && in_gate(
@@ -403,22 +468,6 @@ module nk_vseq_port #(
   )) || (issue_reads2_q && in_gate(
       issue_src2_q
   )))));
-
-  wire next_ok = !next_gated && !(next_writes ? blocked(
-      write_blocked, next_dst
-  ) : blocked(
-      read_blocked, next_dst
-  )) && !(next_dst_pair && blocked(
-      write_blocked, next_dst + 1'b1
-  )) && !(next_reads1 && blocked(
-      read_blocked, next_src1
-  )) && !(next_reads2 && blocked(
-      read_blocked, next_src2
-  )) && !(next_reads2_pair && blocked(
-      read_blocked, next_src2 + 1'b1
-  )) && (vm_q[feed] || (read_blocked[1:0] == 2'b00)) && !(next_guard && blocked(
-      write_blocked, next_guard_word
-  ));
 
   wire issue_ok = !issue_gated && !(issue_writes_q ? blocked(
       write_blocked, issue_dst_q
@@ -444,7 +493,7 @@ module nk_vseq_port #(
   wire issue_scalar = cls_q[issue_pick_q] == NK_VC_XSCALAR;
   wire issue_held = (UNIT == NK_VU_XL) && issue_scalar && scalar_hold_i;
   wire go = issue_valid_q && issue_ready_q && port_free && done_room && !tail_go_i && !issue_held;
-  wire load = feed_valid && (!issue_valid_q || go);
+  assign load = feed_valid && (!issue_valid_q || go);
   wire feed_reduces = (cls_q[feed] == NK_VC_RED) || (cls_q[feed] == NK_VC_WRED);
 
   assign free_o       = port_free && done_room;
@@ -501,13 +550,10 @@ module nk_vseq_port #(
       if (load) begin
         issue_valid_q <= 1'b1;
         issue_pick_q  <= feed;
-        issue_ready_q <= next_ok;
-      end else begin
-        if (go) begin
-          issue_valid_q <= 1'b0;
-        end
-        issue_ready_q <= issue_ok;
+      end else if (go) begin
+        issue_valid_q <= 1'b0;
       end
+      issue_ready_q <= check_ok;
     end
   end
 
@@ -670,6 +716,7 @@ module nk_vseq_port #(
 
   // every port uses part of the fields
   wire unused_fields = ^{
+    issue_ok,
     mask_from_q,
     mask_to_q,
     vxrm_q[0],
