@@ -1780,6 +1780,10 @@ accumulation steps on the ALU port and its final step on the cross-lane port,
 and a masked instruction keeps v0 from being written by younger instructions
 until its last micro-operation is done.
 
+A vsetvli with rd and rs1 both x0 keeps vl. Where it changes the SEW/LMUL
+ratio, which RVV 1.0 reserves, vl is kept up to the new VLMAX and vill is not
+set.
+
 Element i of a register group at element width EEW sits in logical lane
 i mod 4, at index i / 4 within the lane, and mask bit i sits in lane i mod 4
 at bit i / 4, so the byte layout of a register depends on the width it was

@@ -6,9 +6,6 @@ module nk_vseq_vset (
     insn_i,
     rs1_i,
     rs2_i,
-    vtype_sew_i,
-    vtype_lmul_i,
-    vill_i,
     vl_i,
     vset_vtype_o,
     vset_vill_o,
@@ -20,9 +17,6 @@ module nk_vseq_vset (
   input wire [31:0] insn_i;
   input wire [63:0] rs1_i;
   input wire [63:0] rs2_i;
-  input wire [1:0] vtype_sew_i;
-  input wire [2:0] vtype_lmul_i;
-  input wire vill_i;
   input wire [NK_VL_W-1:0] vl_i;
   output reg [7:0] vset_vtype_o;
   output reg vset_vill_o;
@@ -34,9 +28,6 @@ module nk_vseq_vset (
 
   wire unused_insn = ^{insn_i[14:12], insn_i[6:0]};
 
-  // LMUL as a signed log2, -3 to 3
-  wire signed [3:0] lmul_log = {vtype_lmul_i[2], vtype_lmul_i};
-
   reg [10:0] new_vtype_raw;
   reg [63:0] avl;
   reg avl_keep;
@@ -46,8 +37,7 @@ module nk_vseq_vset (
   reg [3:0] vlmax_log;
   reg [NK_VL_W-1:0] vlmax;
   reg avl_over;
-  reg signed [4:0] old_ratio;
-  reg signed [4:0] new_ratio;
+  reg vl_over;
 
   always @(*) begin
     if (insn_i[31] == 1'b0) begin
@@ -73,20 +63,17 @@ module nk_vseq_vset (
     // is shallower than a 64-bit comparison on the dispatch path.
     avl_over = (avl[63:NK_VL_W] != {(64 - NK_VL_W) {1'b0}})
             || ((avl[NK_VL_W-1:0] & ({NK_VL_W{1'b1}} << vlmax_log)) != {NK_VL_W{1'b0}});
-    old_ratio = $signed({3'b000, vtype_sew_i}) - {lmul_log[3], lmul_log};
-    new_ratio = $signed({3'b000, new_vtype_raw[4:3]}) - {new_lmul_log[3], new_lmul_log};
 
-    // keeping vl under a new SEW/LMUL ratio is reserved, and sets vill
-    if (avl_keep && (vill_i || (old_ratio != new_ratio))) begin
-      new_vill = 1'b1;
-    end
+    // Keeping vl under a new SEW/LMUL ratio is reserved. Here vl is kept up
+    // to the new VLMAX and vill stays clear.
+    vl_over = (vl_i & ({NK_VL_W{1'b1}} << vlmax_log)) != {NK_VL_W{1'b0}};
 
     vset_vill_o  = new_vill;
     vset_vtype_o = new_vill ? 8'd0 : new_vtype_raw[7:0];
     if (new_vill) begin
       vset_vl_o = {NK_VL_W{1'b0}};
     end else if (avl_keep) begin
-      vset_vl_o = vl_i;
+      vset_vl_o = vl_over ? vlmax : vl_i;
     end else if (avl_max || avl_over) begin
       vset_vl_o = vlmax;
     end else begin
