@@ -318,7 +318,7 @@ following table. Each held for the plan as written.
 4 Amendments
 ============
 
-The amendments to the plan were read once more in the same way. The case
+The amendments to the plan were read once more in the same way. The cases
 in the following table held for the plan before its amendment.
 
 .. list-table::
@@ -330,6 +330,18 @@ in the following table held for the plan before its amendment.
      - Failing case
      - Fix
      - Covered by
+   * - DR-22
+     - High
+     - A scalar load compared with a vector range by its address only:
+       vse8.v writing bytes 3 to 6 of a word, then ld of the word at byte 0,
+       does not wait and returns the old bytes.
+     - The load's whole span, from its address to its address plus its size
+       less one, is compared with the range of the pending vector loads and
+       stores, and an indexed access joins the range with the whole space
+       (interface Section 10.4).
+     - Program vec_scalar_range in make test-top: a byte store with a stride
+       of -7, and word, half-word and byte loads inside, straddling each end
+       of and just outside its range, compared with the model.
    * - DR-23
      - High
      - Reads of one DRAM block passing each other starve a write: a
@@ -348,3 +360,32 @@ in the following table held for the plan before its amendment.
        240), and the written bytes match the reference. The checker
        block_hold (dv/sva/axi) fails a burst issued while a conflicting burst
        of its block is in flight.
+   * - DR-24
+     - High
+     - FENCE did not order vector accesses: vse32 of data D to a remote
+       tile, fence w,w, then vse8 of flag F to the local tile lets another
+       hart see F before D.
+     - FENCE, LR, SC and AMOs wait until every older vector memory
+       instruction has completed with its stores acknowledged (interface
+       Section 10.4).
+     - Program fence_vector_flag in make test-top: two harts pass vector
+       data behind a FENCE and a vector or scalar flag across tiles, and the
+       reader checks that it never sees the flag before the data.
+   * - DR-25
+     - High
+     - The untested-lane report raised an interrupt during ordinary busy
+       work (the FIR at the shortest interval), so mip and the retire stream
+       differed with the monitor on and off.
+     - A status bit and a history entry once per lane until cleared, and an
+       interrupt with its own enable, off after reset (interface Section 13).
+     - Scenario untested of make lhm-top, the untested_report phase of make
+       test-lhm, and make lhm-equiv with the enable left off.
+   * - DR-26
+     - Medium
+     - The CI split moved coverage and the vector planted faults out of CI,
+       against the requirements' CI contents and their half-hour aim.
+     - CI runs every planted fault, the formal proofs marked for CI and the
+       monitor-equivalence subset; the release run adds only reruns, the
+       longest proofs and the target measurements (README, Build and test).
+     - bash .ci/run on a clean clone, its time in the README. Line and branch
+       coverage is not yet part of CI (README, Known issues).
