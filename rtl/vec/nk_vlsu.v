@@ -254,16 +254,16 @@ module nk_vlsu (
   reg [1:0] xs_local_q;
   reg [1:0] xs_unmasked_q;
   reg [1:0] xs_stride_q;
-  reg [8*3-1:0] xs_layout_q[0:1];
-  reg [1:0] xs_eew_q[0:1];
-  reg [4:0] xs_vreg_q[0:1];
-  reg [BOFF_W-1:0] xs_lob_q[0:1];
-  reg [BOFF_W-1:0] xs_hib_q[0:1];
+  wire [8*3-1:0] xs_layout_q[0:1];
+  wire [1:0] xs_eew_q[0:1];
+  wire [4:0] xs_vreg_q[0:1];
+  wire [BOFF_W-1:0] xs_lob_q[0:1];
+  wire [BOFF_W-1:0] xs_hib_q[0:1];
   reg [GROUPS_W-1:0] xs_g0_q[0:1];
   reg [GROUPS_W-1:0] xs_gend_q[0:1];
   reg [GROUPS_W-1:0] xs_cnt_q[0:1];
-  reg [WORD_ADDR_W-1:0] xs_lo_w_q[0:1];
-  reg [WORD_ADDR_W-1:0] xs_hi_w_q[0:1];
+  wire [WORD_ADDR_W-1:0] xs_lo_w_q[0:1];
+  wire [WORD_ADDR_W-1:0] xs_hi_w_q[0:1];
   reg [1:0] xs_flushed_q;
   reg xs_old_q;
 
@@ -417,7 +417,7 @@ module nk_vlsu (
   wire gen_avail = gen_g_q < lx_avail_i[gen_slot_q*GROUPS_W+:GROUPS_W];
   wire [WORD_ADDR_W-1:0] gen_wg = gen_ag_q[NK_PADDR_W-1:NK_BANK_LSB];
   wire el_busy;
-  reg [MASK_W-1:0] mask_q;
+  wire [MASK_W-1:0] mask_q;
   wire [3:0] el_group;
   wire [1:0] el_index_eew;
   wire el_st_ready;
@@ -434,7 +434,7 @@ module nk_vlsu (
   wire [NK_SIZE_W-1:0] el_req_size;
   wire [NK_PADDR_W-1:0] el_req_addr;
   wire [NK_BLOCK_BYTES-1:0] el_req_mask;
-  wire [NK_BLOCK_W-1:0] el_req_wdata;
+  wire [NK_WORD_W-1:0] el_req_wdata;
   wire [NK_VLSU_ID_W-1:0] el_req_id;
   wire el_push;
   wire el_checking;
@@ -568,11 +568,11 @@ module nk_vlsu (
   // VRF reads: v0 for masks, then the groups of a store
   // ==========================================================================
 
-  reg [1:0] tf_kind_q[0:TF_DEPTH-1];
-  reg [TF_DEPTH-1:0] tf_slot_q;
-  reg [GROUPS_W-1:0] tf_g_q[0:TF_DEPTH-1];
-  reg [GROUP_BYTES-1:0] tf_en_q[0:TF_DEPTH-1];
-  reg [NK_PADDR_W-1:0] tf_ag_q[0:TF_DEPTH-1];
+  wire [1:0] tf_kind_q[0:TF_DEPTH-1];
+  wire [TF_DEPTH-1:0] tf_slot_q;
+  wire [GROUPS_W-1:0] tf_g_q[0:TF_DEPTH-1];
+  wire [GROUP_BYTES-1:0] tf_en_q[0:TF_DEPTH-1];
+  wire [NK_PADDR_W-1:0] tf_ag_q[0:TF_DEPTH-1];
   reg [TF_W-1:0] tf_rd_q;
   reg [TF_W-1:0] tf_wr_q;
   reg [TF_W:0] tf_count_q;
@@ -594,6 +594,43 @@ module nk_vlsu (
                       : el_rd_go ? el_rd_addr : {gen_vreg_q, 1'b0} + {1'b0, gen_g_q};
 
   wire ls_rd_take = ls_rd_valid_o && ls_rd_ready_i;
+  wire [1:0] tf_kind_d = gen_mask_rd ? ((gen_mask_q == 2'd1) ? TK_MASK0 : TK_MASK1)
+                       : (el_rd_go && el_rd_index) ? TK_INDEX : TK_GROUP;
+  wire [GROUPS_W-1:0] tf_g_d = el_rd_go ? {1'b0, el_group} : gen_g_q;
+
+  // token entries, one clock gate each
+  genvar token;
+  generate
+    for (token = 0; token < TF_DEPTH; token = token + 1) begin : g_token
+      localparam [TF_W-1:0] TOKEN_ID = token;
+      wire clk_token;
+      reg [1:0] kind_q;
+      reg slot_q;
+      reg [GROUPS_W-1:0] group_q;
+      reg [GROUP_BYTES-1:0] en_q;
+      reg [NK_PADDR_W-1:0] addr_q;
+
+      nk_clk_gate u_gate (
+          .clk_i(clk_i),
+          .en_i (ls_rd_take && (tf_wr_q == TOKEN_ID)),
+          .clk_o(clk_token)
+      );
+
+      always @(posedge clk_token) begin
+        kind_q  <= tf_kind_d;
+        slot_q  <= gen_slot_q;
+        group_q <= tf_g_d;
+        en_q    <= gen_en;
+        addr_q  <= gen_ag_q;
+      end
+
+      assign tf_kind_q[token] = kind_q;
+      assign tf_slot_q[token] = slot_q;
+      assign tf_g_q[token]    = group_q;
+      assign tf_en_q[token]   = en_q;
+      assign tf_ag_q[token]   = addr_q;
+    end
+  endgenerate
   wire [1:0] tf_kind = tf_kind_q[tf_rd_q];
   wire tf_slot = tf_slot_q[tf_rd_q];
 
@@ -602,7 +639,6 @@ module nk_vlsu (
   wire st_group_ready;
   assign ls_rd_data_ready_o = (tf_kind != TK_GROUP) || st_group_ready;
   wire ls_rd_data_take = ls_rd_data_valid_i && ls_rd_data_ready_o;
-  wire is_mask_word = (tf_kind == TK_MASK0) || (tf_kind == TK_MASK1);
   wire [NK_GROUP_W-1:0] index_group;
 
   nk_vlsu_unpack u_index_unpack (
@@ -618,16 +654,29 @@ module nk_vlsu (
   // v0 arrives in lane order: word w of logical lane L holds mask bits
   // 4j + L for j = 64w to 64w + 63.
 
-  always @(posedge clk_i) begin : mask_capture
-    integer k;
+  genvar half;
+  generate
+    for (half = 0; half < 2; half = half + 1) begin : g_mask_half
+      wire clk_half;
+      reg [NK_GROUP_W-1:0] bits_q;
 
-    if (ls_rd_data_take && is_mask_word) begin
-      for (k = 0; k < NK_GROUP_W; k = k + 1) begin
-        mask_q[(tf_kind == TK_MASK1 ? NK_GROUP_W : 0) + (k % NK_LANE_W) * NK_LANES + k / NK_LANE_W] <=
-            ls_rd_data_i[k];
+      nk_clk_gate u_gate (
+          .clk_i(clk_i),
+          .en_i (ls_rd_data_take && (tf_kind == (half ? TK_MASK1 : TK_MASK0))),
+          .clk_o(clk_half)
+      );
+
+      always @(posedge clk_half) begin : capture
+        integer k;
+
+        for (k = 0; k < NK_GROUP_W; k = k + 1) begin
+          bits_q[(k%NK_LANE_W)*NK_LANES+k/NK_LANE_W] <= ls_rd_data_i[k];
+        end
       end
+
+      assign mask_q[half*NK_GROUP_W+:NK_GROUP_W] = bits_q;
     end
-  end
+  endgenerate
 
   // ==========================================================================
   // Store and load data paths
@@ -1054,12 +1103,6 @@ module nk_vlsu (
 
       // ---------------------------------------------------------------- read token FIFO
       if (ls_rd_take) begin
-        tf_kind_q[tf_wr_q] <= gen_mask_rd ? ((gen_mask_q == 2'd1) ? TK_MASK0 : TK_MASK1)
-                            : (el_rd_go && el_rd_index) ? TK_INDEX : TK_GROUP;
-        tf_slot_q[tf_wr_q] <= gen_slot_q;
-        tf_g_q[tf_wr_q] <= el_rd_go ? {1'b0, el_group} : gen_g_q;
-        tf_en_q[tf_wr_q] <= gen_en;
-        tf_ag_q[tf_wr_q] <= gen_ag_q;
         tf_wr_q <= tf_wr_q + 1'b1;
       end
       if (ls_rd_data_take) begin
@@ -1083,40 +1126,90 @@ module nk_vlsu (
   // Data registers
   // ==========================================================================
 
-  always @(posedge clk_i) begin : data_state
-    if (lx_take) begin
-      xs_layout_q[new_slot] <= lx_layout_i;
-      xs_eew_q[new_slot]    <= prep_eew;
-      xs_vreg_q[new_slot]   <= lx_vreg_i;
-      xs_lob_q[new_slot]    <= prep_lob;
-      xs_hib_q[new_slot]    <= prep_hib;
-      xs_lo_w_q[new_slot]   <= prep_lo_w;
-      xs_hi_w_q[new_slot]   <= prep_hi_w;
-      gen_ag_q              <= prep_addr;
-    end else if (gen_step) begin
-      gen_ag_q <= gen_ag_q + 40'd32;
-    end
+  // Slot fields, the group address and the local request load through
+  // clock gates of their own.
+  genvar slot;
+  generate
+    for (slot = 0; slot < 2; slot = slot + 1) begin : g_slot
+      wire clk_slot;
+      reg [8*3-1:0] layout_q;
+      reg [1:0] eew_q;
+      reg [4:0] vreg_q;
+      reg [BOFF_W-1:0] lob_q;
+      reg [BOFF_W-1:0] hib_q;
+      reg [WORD_ADDR_W-1:0] lo_w_q;
+      reg [WORD_ADDR_W-1:0] hi_w_q;
 
-    if (ld_local_go && !st_lreq_go) begin
-      lr_addr_q  <= {gen_start_w, 3'd0};
-      lr_mask_q  <= {NK_BLOCK_BYTES{1'b1}};
-      lr_g_q     <= gen_g_q;
-      lr_en_q    <= gen_en;
-      lr_off_q   <= gen_off;
-      lr_shift_q <= gen_ag_q[2:0];
+      nk_clk_gate u_gate (
+          .clk_i(clk_i),
+          .en_i (lx_take && (new_slot == slot)),
+          .clk_o(clk_slot)
+      );
+
+      always @(posedge clk_slot) begin
+        layout_q <= lx_layout_i;
+        eew_q    <= prep_eew;
+        vreg_q   <= lx_vreg_i;
+        lob_q    <= prep_lob;
+        hib_q    <= prep_hib;
+        lo_w_q   <= prep_lo_w;
+        hi_w_q   <= prep_hi_w;
+      end
+
+      assign xs_layout_q[slot] = layout_q;
+      assign xs_eew_q[slot]    = eew_q;
+      assign xs_vreg_q[slot]   = vreg_q;
+      assign xs_lob_q[slot]    = lob_q;
+      assign xs_hib_q[slot]    = hib_q;
+      assign xs_lo_w_q[slot]   = lo_w_q;
+      assign xs_hi_w_q[slot]   = hi_w_q;
     end
+  endgenerate
+
+  wire clk_ag;
+  wire clk_lr;
+
+  nk_clk_gate u_ag_gate (
+      .clk_i(clk_i),
+      .en_i (lx_take || gen_step),
+      .clk_o(clk_ag)
+  );
+
+  always @(posedge clk_ag) begin
+    gen_ag_q <= lx_take ? prep_addr : gen_ag_q + 40'd32;
+  end
+
+  // The three sources of the local request register never load together.
+  nk_clk_gate u_lr_gate (
+      .clk_i(clk_i),
+      .en_i (ld_local_go || st_lreq_go || el_loc_go),
+      .clk_o(clk_lr)
+  );
+
+  always @(posedge clk_lr) begin
     if (st_lreq_go) begin
       lr_addr_q  <= st_lreq_addr;
       lr_wdata_q <= st_lreq_wdata;
       lr_mask_q  <= st_lreq_mask;
-    end else if (el_loc_go && !ld_local_go) begin
+    end else if (el_loc_go) begin
+      lr_addr_q  <= {el_loc_addr[NK_PADDR_W-1:NK_BANK_LSB], {NK_BANK_LSB{1'b0}}};
+      lr_wdata_q <= {{(NK_BLOCK_W - NK_WORD_W) {1'b0}}, el_loc_wdata};
+      lr_mask_q  <= {{(NK_BLOCK_BYTES - NK_WORD_BYTES) {1'b0}}, el_loc_mask};
+    end else begin
+      lr_addr_q  <= {gen_start_w, 3'd0};
+      lr_wdata_q <= {{(NK_BLOCK_W - NK_WORD_W) {1'b0}}, el_loc_wdata};
+      lr_mask_q  <= {NK_BLOCK_BYTES{1'b1}};
+    end
+    if (el_loc_go) begin
       lr_g_q     <= ELEM_GROUP;
       lr_en_q    <= {{(GROUP_BYTES - 8) {1'b0}}, el_loc_addr[2:0], el_loc_offset};
       lr_off_q   <= 3'd0;
       lr_shift_q <= 3'd0;
-      lr_addr_q  <= {el_loc_addr[NK_PADDR_W-1:NK_BANK_LSB], {NK_BANK_LSB{1'b0}}};
-      lr_wdata_q <= {{(NK_BLOCK_W - NK_WORD_W) {1'b0}}, el_loc_wdata};
-      lr_mask_q  <= {{(NK_BLOCK_BYTES - NK_WORD_BYTES) {1'b0}}, el_loc_mask};
+    end else begin
+      lr_g_q     <= gen_g_q;
+      lr_en_q    <= gen_en;
+      lr_off_q   <= gen_off;
+      lr_shift_q <= gen_ag_q[2:0];
     end
   end
 

@@ -43,6 +43,7 @@ module nk_vlsu_check (
   localparam PMP_ENTRIES = 8;
   localparam PMP_ADDR_W = 38;
   localparam PMP_CFG_W = 8;
+  localparam GRAIN_W = PMP_ADDR_W - 1;
   localparam ADDR_X_W = 41;
 
   // pmpcfg fields
@@ -112,17 +113,17 @@ module nk_vlsu_check (
   reg [NK_WINDOWS-1:0] win_rd_q;
   reg [NK_WINDOWS-1:0] win_wr_q;
 
-  reg [PMP_ADDR_W:0] pmp_lo_d[0:PMP_ENTRIES-1];
-  reg [PMP_ADDR_W:0] pmp_top_d[0:PMP_ENTRIES-1];
-  reg [PMP_ENTRIES-1:0] pmp_on;
+  reg [GRAIN_W-1:0] pmp_bound[0:PMP_ENTRIES-1];
+  reg [GRAIN_W-1:0] pmp_care[0:PMP_ENTRIES-1];
+  reg [PMP_ENTRIES-1:0] pmp_tor;
+  reg [PMP_ENTRIES-1:0] pmp_napot;
   reg [PMP_ENTRIES-1:0] pmp_rd;
   reg [PMP_ENTRIES-1:0] pmp_wr;
   reg [PMP_ENTRIES-1:0] pmp_lock;
   reg priv_u_q;
 
   reg [PMP_ADDR_W-1:0] pmp_entry;
-  reg [PMP_ADDR_W-1:0] pmp_prev;
-  reg [PMP_ADDR_W-1:0] napot_mask;
+  reg [PMP_ADDR_W-1:0] pmp_ones;
   reg [1:0] pmp_mode;
 
   always @(*) begin
@@ -130,33 +131,28 @@ module nk_vlsu_check (
     part_cfg  = cfg_i[NK_CFG_PART_W*tile_part+:NK_CFG_PART_W];
   end
 
-  // PMP region bounds in 4-byte units, top exclusive
-  always @(*) begin : pmp_bounds
+  // PMP entries at the 8-byte grain of the core: a TOR bound ignores
+  // pmpaddr bit 0, and NA4 is taken as NAPOT, as the core's pmpcfg rules
+  // make it. A NAPOT region is the grains that agree with pmpaddr in the
+  // bits of pmp_care.
+  always @(*) begin : pmp_fields
     integer k;
+    integer n;
 
     for (k = 0; k < PMP_ENTRIES; k = k + 1) begin
       pmp_entry = pmp_addr_i[k*PMP_ADDR_W+:PMP_ADDR_W];
-      pmp_prev = (k == 0) ? {PMP_ADDR_W{1'b0}} : pmp_addr_i[(k-1)*PMP_ADDR_W+:PMP_ADDR_W];
       pmp_mode = pmp_cfg_i[k*PMP_CFG_W+PMP_A_LSB+:2];
-      napot_mask = pmp_entry ^ (pmp_entry + 1'b1);
-      pmp_on[k] = pmp_mode != PMP_OFF;
+      pmp_ones[0] = 1'b1;
+      for (n = 1; n < PMP_ADDR_W; n = n + 1) begin
+        pmp_ones[n] = pmp_ones[n-1] && pmp_entry[n-1];
+      end
+      pmp_bound[k] = pmp_entry[PMP_ADDR_W-1:1];
+      pmp_care[k] = ~pmp_ones[PMP_ADDR_W-1:1];
+      pmp_tor[k] = pmp_mode == PMP_TOR;
+      pmp_napot[k] = pmp_mode[1];
       pmp_rd[k] = pmp_cfg_i[k*PMP_CFG_W+PMP_R];
       pmp_wr[k] = pmp_cfg_i[k*PMP_CFG_W+PMP_W];
       pmp_lock[k] = pmp_cfg_i[k*PMP_CFG_W+PMP_L];
-      case (pmp_mode)
-        PMP_TOR: begin
-          pmp_lo_d[k]  = {1'b0, pmp_prev};
-          pmp_top_d[k] = {1'b0, pmp_entry};
-        end
-        PMP_NA4: begin
-          pmp_lo_d[k]  = {1'b0, pmp_entry};
-          pmp_top_d[k] = {1'b0, pmp_entry} + 1'b1;
-        end
-        default: begin
-          pmp_lo_d[k]  = {1'b0, pmp_entry & ~napot_mask};
-          pmp_top_d[k] = {1'b0, pmp_entry | napot_mask} + 1'b1;
-        end
-      endcase
     end
   end
 
@@ -231,14 +227,21 @@ module nk_vlsu_check (
   reg pmp_hit_perm;
   reg pmp_hit_lock;
   reg range_ok;
-  reg [PMP_ADDR_W:0] lo4;
-  reg [PMP_ADDR_W:0] hi4;
+  reg [GRAIN_W-1:0] grain_lo;
+  reg [GRAIN_W-1:0] grain_hi;
+  reg [PMP_ENTRIES-1:0] lo_below;
+  reg [PMP_ENTRIES-1:0] hi_below;
+  reg [PMP_ENTRIES-1:0] lo_in;
+  reg [PMP_ENTRIES-1:0] hi_in;
+  reg [PMP_ENTRIES-1:0] split;
+  reg [PMP_ENTRIES-1:0] touch;
+  reg [PMP_ENTRIES-1:0] contain;
 
   always @(*) begin : region_compare
     integer k;
 
-    lo4 = {1'b0, s1_lo_q[ADDR_X_W-2:2]};
-    hi4 = {1'b0, s1_hi_q[ADDR_X_W-2:2]};
+    grain_lo = s1_lo_q[NK_PADDR_W-1:3];
+    grain_hi = s1_hi_q[NK_PADDR_W-1:3];
 
     // address map
     in_smem = (s1_lo_q >= {1'b0, NK_SMEM_BASE})
@@ -258,15 +261,39 @@ module nk_vlsu_check (
       end
     end
 
-    // PMP: the lowest entry touching the range decides, and must hold all of it
+    // Each end of the range is compared once with every TOR bound and NAPOT
+    // region. A NAPOT region that may lie between the ends without holding
+    // either counts as touched, which defers such a range to the element
+    // walk. An element never spans two grains, so its ends agree.
+    for (k = 0; k < PMP_ENTRIES; k = k + 1) begin
+      lo_below[k] = grain_lo < pmp_bound[k];
+      hi_below[k] = grain_hi < pmp_bound[k];
+      lo_in[k] = ((grain_lo ^ pmp_bound[k]) & pmp_care[k]) == {GRAIN_W{1'b0}};
+      hi_in[k] = ((grain_hi ^ pmp_bound[k]) & pmp_care[k]) == {GRAIN_W{1'b0}};
+      split[k] = ((grain_lo ^ grain_hi) & pmp_care[k]) != {GRAIN_W{1'b0}};
+    end
+    for (k = 0; k < PMP_ENTRIES; k = k + 1) begin
+      if (pmp_tor[k]) begin
+        touch[k]   = lo_below[k] && !((k != 0) && hi_below[(k+PMP_ENTRIES-1)%PMP_ENTRIES]);
+        contain[k] = hi_below[k] && !((k != 0) && lo_below[(k+PMP_ENTRIES-1)%PMP_ENTRIES]);
+      end else if (pmp_napot[k]) begin
+        touch[k]   = lo_in[k] || hi_in[k] || split[k];
+        contain[k] = lo_in[k] && hi_in[k];
+      end else begin
+        touch[k]   = 1'b0;
+        contain[k] = 1'b0;
+      end
+    end
+
+    // the lowest entry touching the range decides, and must hold all of it
     pmp_found       = 1'b0;
     pmp_hit_contain = 1'b0;
     pmp_hit_perm    = 1'b0;
     pmp_hit_lock    = 1'b0;
     for (k = PMP_ENTRIES - 1; k >= 0; k = k - 1) begin
-      if (pmp_on[k] && (pmp_lo_d[k] <= hi4) && (lo4 < pmp_top_d[k])) begin
+      if (touch[k]) begin
         pmp_found       = 1'b1;
-        pmp_hit_contain = (pmp_lo_d[k] <= lo4) && (hi4 < pmp_top_d[k]);
+        pmp_hit_contain = contain[k];
         pmp_hit_perm    = ck_store_q ? pmp_wr[k] : pmp_rd[k];
         pmp_hit_lock    = pmp_lock[k];
       end

@@ -161,7 +161,7 @@ module nk_vlsu_elem (
   output wire [NK_SIZE_W-1:0] req_size_o;
   output wire [NK_PADDR_W-1:0] req_addr_o;
   output wire [NK_BLOCK_BYTES-1:0] req_mask_o;
-  output wire [NK_BLOCK_W-1:0] req_wdata_o;
+  output wire [NK_WORD_W-1:0] req_wdata_o;
   output wire [NK_VLSU_ID_W-1:0] req_id_o;
   output wire loc_valid_o;
   input wire loc_ready_i;
@@ -220,7 +220,7 @@ module nk_vlsu_elem (
   reg [GROUPS_W-1:0] g0_q;
   reg [GROUPS_W-1:0] gend_q;
   reg held_q;
-  reg [NK_GROUP_W-1:0] data_q;
+  wire [NK_GROUP_W-1:0] data_q;
   reg [GROUP_BYTES-1:0] en_q;
   reg [GROUP_BYTES-1:0] got_q;  // bytes that arrived or are not wanted
 
@@ -285,15 +285,15 @@ module nk_vlsu_elem (
   wire [8:0] idx_byte = elem_q[8:0] << ieew_q;
   wire [3:0] idx_group = idx_byte[8:5];
   wire idx_ok = !index_q || (idx_have_q && (idx_group_q == idx_group));
-  wire [NK_GROUP_W-1:0] idx_shifted = idx_buf_q >> {idx_byte[4:0], 3'd0};
+  // An index is aligned to its own size within the group.
   reg [63:0] idx_value;
 
   always @(*) begin
     case (ieew_q)
-      2'd0: idx_value = {56'd0, idx_shifted[7:0]};
-      2'd1: idx_value = {48'd0, idx_shifted[15:0]};
-      2'd2: idx_value = {32'd0, idx_shifted[31:0]};
-      default: idx_value = idx_shifted[63:0];
+      2'd0:    idx_value = {56'd0, idx_buf_q[{idx_byte[4:0], 3'd0}+:8]};
+      2'd1:    idx_value = {48'd0, idx_buf_q[{idx_byte[4:1], 4'd0}+:16]};
+      2'd2:    idx_value = {32'd0, idx_buf_q[{idx_byte[4:2], 5'd0}+:32]};
+      default: idx_value = idx_buf_q[{idx_byte[4:3], 6'd0}+:64];
     endcase
   end
 
@@ -326,14 +326,28 @@ module nk_vlsu_elem (
 
   // ---------------------------------------------------------------- elements kept
   // Elements from the first faulting one on are left out of the run.
+  // Element e of the group is kept while e is below limit - first, so one
+  // difference and a thermometer over the 32 element positions serve all
+  // bytes.
   function automatic [GROUP_BYTES-1:0] kept;
     input [NK_VL_W-1:0] first;
     input [1:0] eew;
     input [NK_VL_W-1:0] limit;
+    reg [NK_VL_W:0] room;
+    reg [GROUP_BYTES-1:0] below;
     integer b;
     begin
+      room = {1'b0, limit} - {1'b0, first};
       for (b = 0; b < GROUP_BYTES; b = b + 1) begin
-        kept[b] = (first + ({{(NK_VL_W - 5) {1'b0}}, b[4:0]} >> eew)) < limit;
+        below[b] = !room[NK_VL_W] && (room[NK_VL_W-1:0] > b[NK_VL_W-1:0]);
+      end
+      for (b = 0; b < GROUP_BYTES; b = b + 1) begin
+        case (eew)
+          2'd0:    kept[b] = below[b];
+          2'd1:    kept[b] = below[b/2];
+          2'd2:    kept[b] = below[b/4];
+          default: kept[b] = below[b/8];
+        endcase
       end
     end
   endfunction
@@ -444,7 +458,7 @@ module nk_vlsu_elem (
   assign req_size_o  = {1'b0, eew_q};
   assign req_addr_o  = elem_addr;
   assign req_mask_o  = {{(NK_BLOCK_BYTES - 8) {1'b0}}, size_mask} << elem_addr[5:0];
-  assign req_wdata_o = {(NK_BLOCK_W / 64) {element}};
+  assign req_wdata_o = element;
   assign req_id_o    = ID_BASE | {{(NK_VLSU_ID_W - 2) {1'b0}}, free_id};
 
   assign loc_valid_o = send_local;
@@ -723,24 +737,46 @@ module nk_vlsu_elem (
     rep_elem_o  = fault_elem_q;
   end
 
-  always @(posedge clk_i) begin : group_data
-    integer b;
+  // Group bytes and the index buffer load through clock gates of their own.
+  wire st_take = st_valid_i && st_ready_o;
+  wire clk_index;
+  genvar byte_index;
 
-    if (st_valid_i && st_ready_o) begin
-      data_q <= st_data_i;
-    end
-    for (b = 0; b < GROUP_BYTES; b = b + 1) begin
-      if (rsp_bytes[b]) begin
-        data_q[b*8+:8] <= rsp_group[b*8+:8];
-      end else if (local_bytes[b]) begin
-        data_q[b*8+:8] <= local_group[b*8+:8];
+  generate
+    for (byte_index = 0; byte_index < GROUP_BYTES; byte_index = byte_index + 1) begin : g_byte
+      wire clk_byte;
+      reg [7:0] byte_q;
+
+      nk_clk_gate u_gate (
+          .clk_i(clk_i),
+          .en_i (st_take || rsp_bytes[byte_index] || local_bytes[byte_index]),
+          .clk_o(clk_byte)
+      );
+
+      always @(posedge clk_byte) begin
+        if (rsp_bytes[byte_index]) begin
+          byte_q <= rsp_group[byte_index*8+:8];
+        end else if (local_bytes[byte_index]) begin
+          byte_q <= local_group[byte_index*8+:8];
+        end else begin
+          byte_q <= st_data_i[byte_index*8+:8];
+        end
       end
+
+      assign data_q[byte_index*8+:8] = byte_q;
     end
-    if (idx_valid_i) begin
-      idx_buf_q <= idx_data_i;
-    end
+  endgenerate
+
+  nk_clk_gate u_index_gate (
+      .clk_i(clk_i),
+      .en_i (idx_valid_i),
+      .clk_o(clk_index)
+  );
+
+  always @(posedge clk_index) begin
+    idx_buf_q <= idx_data_i;
   end
 
-  wire unused_rsp = ^{rsp_shifted[BEAT_W-1:64], idx_shifted[NK_GROUP_W-1:64]};
+  wire unused_rsp = ^rsp_shifted[BEAT_W-1:64];
 
 endmodule

@@ -104,9 +104,9 @@ module nk_vlsu_load (
 
   // Lane write FIFO. Six entries keep a group a cycle moving: one being
   // written to the lanes, three in flight behind it and room for the next.
-  reg [NK_VRF_ADDR_W-1:0] fifo_addr_q[0:FIFO_DEPTH-1];
-  reg [NK_GROUP_W-1:0] fifo_data_q[0:FIFO_DEPTH-1];
-  reg [GROUP_BYTES-1:0] fifo_be_q[0:FIFO_DEPTH-1];
+  wire [NK_VRF_ADDR_W-1:0] fifo_addr[0:FIFO_DEPTH-1];
+  wire [NK_GROUP_W-1:0] fifo_data[0:FIFO_DEPTH-1];
+  wire [GROUP_BYTES-1:0] fifo_be[0:FIFO_DEPTH-1];
   reg [FIFO_W-1:0] fifo_rd_q;
   reg [FIFO_W-1:0] fifo_wr_q;
   reg [FIFO_W:0] fifo_count_q;
@@ -155,9 +155,9 @@ module nk_vlsu_load (
   );
 
   assign ls_wr_valid_o = fifo_count_q != 0;
-  assign ls_wr_addr_o  = fifo_addr_q[fifo_rd_q];
-  assign ls_wr_data_o  = fifo_data_q[fifo_rd_q];
-  assign ls_wr_be_o    = fifo_be_q[fifo_rd_q];
+  assign ls_wr_addr_o  = fifo_addr[fifo_rd_q];
+  assign ls_wr_data_o  = fifo_data[fifo_rd_q];
+  assign ls_wr_be_o    = fifo_be[fifo_rd_q];
 
   wire ls_wr_take = ls_wr_valid_o && ls_wr_ready_i;
 
@@ -203,11 +203,38 @@ module nk_vlsu_load (
     rsp2_shift_q  <= elem_i ? 3'd0 : rsp1_shift_q;
     rsp2_window_q <= elem_i ? {{(WIN_W - NK_GROUP_W) {1'b0}}, elem_data_i} : rsp1_window_q;
     if (rsp2_valid_q) begin
-      carry_q                <= window[WIN_W-1-:NK_WORD_W];
-      fifo_addr_q[fifo_wr_q] <= {vregs_i[rsp2_slot_q*5+:5], 1'b0} + {1'b0, rsp2_group_q};
-      fifo_data_q[fifo_wr_q] <= group_lane;
-      fifo_be_q[fifo_wr_q]   <= group_lane_be;
+      carry_q <= window[WIN_W-1-:NK_WORD_W];
     end
   end
+
+  // FIFO entries, one clock gate each
+  wire [NK_VRF_ADDR_W-1:0] fifo_addr_d = {vregs_i[rsp2_slot_q*5+:5], 1'b0} + {1'b0, rsp2_group_q};
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < FIFO_DEPTH; entry = entry + 1) begin : g_fifo
+      localparam [FIFO_W-1:0] ENTRY_ID = entry;
+      wire clk_entry;
+      reg [NK_VRF_ADDR_W-1:0] addr_q;
+      reg [NK_GROUP_W-1:0] data_q;
+      reg [GROUP_BYTES-1:0] be_q;
+
+      nk_clk_gate u_gate (
+          .clk_i(clk_i),
+          .en_i (rsp2_valid_q && (fifo_wr_q == ENTRY_ID)),
+          .clk_o(clk_entry)
+      );
+
+      always @(posedge clk_entry) begin
+        addr_q <= fifo_addr_d;
+        data_q <= group_lane;
+        be_q   <= group_lane_be;
+      end
+
+      assign fifo_addr[entry] = addr_q;
+      assign fifo_data[entry] = data_q;
+      assign fifo_be[entry]   = be_q;
+    end
+  endgenerate
 
 endmodule

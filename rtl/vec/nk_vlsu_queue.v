@@ -169,19 +169,19 @@ module nk_vlsu_queue (
   // ==========================================================================
 
   reg [QD-1:0] q_store;
-  reg [1:0] q_eew[0:QD-1];
-  reg [NK_PADDR_W-1:0] q_base[0:QD-1];
-  reg [NK_VSTART_W-1:0] q_vstart[0:QD-1];
-  reg [NK_VL_W-1:0] q_evl[0:QD-1];
+  wire [1:0] q_eew[0:QD-1];
+  wire [NK_PADDR_W-1:0] q_base[0:QD-1];
+  wire [NK_VSTART_W-1:0] q_vstart[0:QD-1];
+  wire [NK_VL_W-1:0] q_evl[0:QD-1];
   reg [QD-1:0] q_checked;
   reg [QD-1:0] q_local;
   reg [QD-1:0] q_stride;
   reg [QD-1:0] q_defer;
   reg [QD-1:0] q_wild;
-  reg [ADDR_X_W-1:0] q_step[0:QD-1];
+  wire [ADDR_X_W-1:0] q_step[0:QD-1];
   reg [QD-1:0] q_index;
-  reg [6:0] q_index_reg[0:QD-1];
-  reg [63-NK_PADDR_W:0] q_base_high[0:QD-1];
+  wire [6:0] q_index_reg[0:QD-1];
+  wire [63-NK_PADDR_W:0] q_base_high[0:QD-1];
 
   reg [QP_W-1:0] q_tail_q;
   reg [QP_W:0] q_count_q;
@@ -425,29 +425,75 @@ module nk_vlsu_queue (
     end
   end
 
-  always @(posedge clk_i) begin
-    if (ck_take) begin
-      q_eew[q_tail_q] <= ck_eew_i;
-      q_base[q_tail_q] <= ck_base_i[NK_PADDR_W-1:0];
-      q_step[q_tail_q] <= strided ? ck_stride_i[ADDR_X_W-1:0] : {{(ADDR_X_W - 4) {1'b0}}, ck_eb};
-      q_index_reg[q_tail_q] <= ck_index_i;
-      q_base_high[q_tail_q] <= ck_base_i[63:NK_PADDR_W];
-      q_vstart[q_tail_q] <= ck_vstart_i;
-      q_evl[q_tail_q] <= ck_evl_i;
+  // Queue entries, the new load range and the prepared fields load through
+  // clock gates of their own.
+  genvar entry;
+  generate
+    for (entry = 0; entry < QD; entry = entry + 1) begin : g_entry
+      localparam [QP_W-1:0] ENTRY_ID = entry;
+      wire clk_entry;
+      reg [1:0] eew_q;
+      reg [NK_PADDR_W-1:0] base_q;
+      reg [ADDR_X_W-1:0] step_q;
+      reg [6:0] index_reg_q;
+      reg [63-NK_PADDR_W:0] base_high_q;
+      reg [NK_VSTART_W-1:0] vstart_q;
+      reg [NK_VL_W-1:0] evl_q;
+
+      nk_clk_gate u_gate (
+          .clk_i(clk_i),
+          .en_i (ck_take && (q_tail_q == ENTRY_ID)),
+          .clk_o(clk_entry)
+      );
+
+      always @(posedge clk_entry) begin
+        eew_q       <= ck_eew_i;
+        base_q      <= ck_base_i[NK_PADDR_W-1:0];
+        step_q      <= strided ? ck_stride_i[ADDR_X_W-1:0] : {{(ADDR_X_W - 4) {1'b0}}, ck_eb};
+        index_reg_q <= ck_index_i;
+        base_high_q <= ck_base_i[63:NK_PADDR_W];
+        vstart_q    <= ck_vstart_i;
+        evl_q       <= ck_evl_i;
+      end
+
+      assign q_eew[entry]       = eew_q;
+      assign q_base[entry]      = base_q;
+      assign q_step[entry]      = step_q;
+      assign q_index_reg[entry] = index_reg_q;
+      assign q_base_high[entry] = base_high_q;
+      assign q_vstart[entry]    = vstart_q;
+      assign q_evl[entry]       = evl_q;
     end
-    if (ck_take) begin
-      ld_new_lo_q <= ck_lo;
-      ld_new_hi_q <= ck_hi;
-    end
-    if (prep_want) begin
-      prep_lob_o <= pe_lob;
-      prep_hib_o <= pe_hib;
-      prep_g0_o <= pe_g0;
-      prep_gend_o <= pe_gend;
-      prep_addr_o <= q_base[q_exec_q] + {{(NK_PADDR_W - GROUPS_W - GROUP_LSB) {1'b0}}, pe_g0, 5'd0};
-      prep_lo_word_o <= pe_lo_w;
-      prep_hi_word_o <= pe_hi_w;
-    end
+  endgenerate
+
+  wire clk_new;
+  wire clk_prep;
+
+  nk_clk_gate u_new_gate (
+      .clk_i(clk_i),
+      .en_i (ck_take),
+      .clk_o(clk_new)
+  );
+
+  nk_clk_gate u_prep_gate (
+      .clk_i(clk_i),
+      .en_i (prep_want),
+      .clk_o(clk_prep)
+  );
+
+  always @(posedge clk_new) begin
+    ld_new_lo_q <= ck_lo;
+    ld_new_hi_q <= ck_hi;
+  end
+
+  always @(posedge clk_prep) begin
+    prep_lob_o     <= pe_lob;
+    prep_hib_o     <= pe_hib;
+    prep_g0_o      <= pe_g0;
+    prep_gend_o    <= pe_gend;
+    prep_addr_o    <= q_base[q_exec_q] + {{(NK_PADDR_W - GROUPS_W - GROUP_LSB) {1'b0}}, pe_g0, 5'd0};
+    prep_lo_word_o <= pe_lo_w;
+    prep_hi_word_o <= pe_hi_w;
   end
 
 endmodule

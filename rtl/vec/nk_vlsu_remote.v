@@ -84,7 +84,7 @@ module nk_vlsu_remote (
   input wire [NK_SIZE_W-1:0] el_size_i;
   input wire [NK_PADDR_W-1:0] el_addr_i;
   input wire [NK_BLOCK_BYTES-1:0] el_mask_i;
-  input wire [NK_BLOCK_W-1:0] el_wdata_i;
+  input wire [NK_WORD_W-1:0] el_wdata_i;
   input wire [NK_VLSU_ID_W-1:0] el_id_i;
   output wire el_answer_o;
   input wire st_valid_i;
@@ -100,7 +100,7 @@ module nk_vlsu_remote (
   output reg [NK_SIZE_W-1:0] vrreq_size_o;
   output reg [NK_PADDR_W-1:0] vrreq_addr_o;
   output reg [NK_BLOCK_BYTES-1:0] vrreq_mask_o;
-  output reg [NK_BLOCK_W-1:0] vrreq_wdata_o;
+  output wire [NK_BLOCK_W-1:0] vrreq_wdata_o;
   output reg [NK_VLSU_ID_W-1:0] vrreq_id_o;
   input wire vrreq_fault_i;
   input wire vrrsp_valid_i;
@@ -118,6 +118,8 @@ module nk_vlsu_remote (
   // The request register holds an element request of the element engine,
   // which waits for its answer before it sends the next.
   reg  req_elem_q;
+  reg  req_pend_q;
+  reg  [NK_WORD_W-1:0] req_word_q;
 
   assign el_answer_o = req_take && req_elem_q;
 
@@ -131,7 +133,7 @@ module nk_vlsu_remote (
   // keeps a read waiting at its NI. The next load is read ahead only while
   // no store and no element access is in execution, so it passes no older
   // write.
-  reg [NK_BLOCK_W-1:0] ring_data_q[0:RING-1];
+  wire [RING*NK_BLOCK_W-1:0] ring_data;
   reg [RING-1:0] ring_rdy_q;
   reg [SEQ_W-1:0] iss_seq_q;
   reg [SEQ_W-1:0] free_seq_q;
@@ -176,15 +178,40 @@ module nk_vlsu_remote (
   wire [RING_W-1:0] slot1 = base_slot_q + gat_rel1[RING_W-1:0];
   wire have0 = ring_rdy_q[slot0] && (gat_rel0 < iss_rel_q);
   wire have1 = ring_rdy_q[slot1] && (gat_rel1 < iss_rel_q);
-  wire [2*NK_BLOCK_W-1:0] gat_pair = {ring_data_q[slot1], ring_data_q[slot0]};
+  // Bank b of the window comes from the first block when b is at or above
+  // the window's first bank, otherwise from the second, so each bank selects
+  // one slot and the banks are then rotated into window order.
+  wire [NK_BANK_W-1:0] gat_first = gat_word_i[NK_BANK_W-1:0];
+  reg [RING_W-1:0] bank_slot;
+  reg [NK_BLOCK_W-1:0] gat_banks;
+  reg [NK_BANK_W-1:0] gat_bank;
 
   always @(*) begin : gather_window
+    integer b;
     integer k;
 
     gat_ready_o = gat_valid_i && (!need0 || have0) && (!need1 || have1);
+    for (b = 0; b < NK_BLOCK_W / NK_WORD_W; b = b + 1) begin
+      bank_slot = (b >= gat_first) ? slot0 : slot1;
+      case (bank_slot)
+        2'd0:    gat_banks[b*NK_WORD_W+:NK_WORD_W] = ring_data[(0*NK_BLOCK_W+b*NK_WORD_W)+:NK_WORD_W];
+        2'd1:    gat_banks[b*NK_WORD_W+:NK_WORD_W] = ring_data[(1*NK_BLOCK_W+b*NK_WORD_W)+:NK_WORD_W];
+        2'd2:    gat_banks[b*NK_WORD_W+:NK_WORD_W] = ring_data[(2*NK_BLOCK_W+b*NK_WORD_W)+:NK_WORD_W];
+        default: gat_banks[b*NK_WORD_W+:NK_WORD_W] = ring_data[(3*NK_BLOCK_W+b*NK_WORD_W)+:NK_WORD_W];
+      endcase
+    end
     for (k = 0; k < WIN_WORDS; k = k + 1) begin
-      gat_data_o[k*NK_WORD_W+:NK_WORD_W] =
-          gat_pair[({29'd0, gat_word_i[NK_BANK_W-1:0]}+k)*NK_WORD_W+:NK_WORD_W];
+      gat_bank = gat_first + k[NK_BANK_W-1:0];
+      case (gat_bank)
+        3'd0:    gat_data_o[k*NK_WORD_W+:NK_WORD_W] = gat_banks[0*NK_WORD_W+:NK_WORD_W];
+        3'd1:    gat_data_o[k*NK_WORD_W+:NK_WORD_W] = gat_banks[1*NK_WORD_W+:NK_WORD_W];
+        3'd2:    gat_data_o[k*NK_WORD_W+:NK_WORD_W] = gat_banks[2*NK_WORD_W+:NK_WORD_W];
+        3'd3:    gat_data_o[k*NK_WORD_W+:NK_WORD_W] = gat_banks[3*NK_WORD_W+:NK_WORD_W];
+        3'd4:    gat_data_o[k*NK_WORD_W+:NK_WORD_W] = gat_banks[4*NK_WORD_W+:NK_WORD_W];
+        3'd5:    gat_data_o[k*NK_WORD_W+:NK_WORD_W] = gat_banks[5*NK_WORD_W+:NK_WORD_W];
+        3'd6:    gat_data_o[k*NK_WORD_W+:NK_WORD_W] = gat_banks[6*NK_WORD_W+:NK_WORD_W];
+        default: gat_data_o[k*NK_WORD_W+:NK_WORD_W] = gat_banks[7*NK_WORD_W+:NK_WORD_W];
+      endcase
     end
   end
 
@@ -216,11 +243,21 @@ module nk_vlsu_remote (
 
   wire [BLK_ADDR_W-1:0] st_blk = st_word_i[WORD_ADDR_W-1:NK_BANK_W];
   wire [BLK_ADDR_W-1:0] st_blk_next = st_blk + 1'b1;
-  wire [2*NK_BLOCK_W-1:0] st_image = {{(2 * NK_BLOCK_W - WIN_WORDS * NK_WORD_W) {1'b0}}, st_data_i}
-                                   << {st_word_i[NK_BANK_W-1:0], 6'd0};
-  wire [2*NK_BLOCK_BYTES-1:0] st_block_mask = {
-    {(2 * NK_BLOCK_BYTES - WIN_WORDS * NK_WORD_BYTES) {1'b0}}, st_mask_i
-  } << {st_word_i[NK_BANK_W-1:0], 3'd0};
+  reg [2*NK_BLOCK_W-1:0] st_image;
+  reg [2*NK_BLOCK_BYTES-1:0] st_block_mask;
+
+  always @(*) begin : store_image
+    integer k;
+
+    st_image      = {(2 * NK_BLOCK_W) {1'b0}};
+    st_block_mask = {(2 * NK_BLOCK_BYTES) {1'b0}};
+    for (k = 0; k < 8; k = k + 1) begin
+      if (st_word_i[NK_BANK_W-1:0] == k[NK_BANK_W-1:0]) begin
+        st_image[k*NK_WORD_W+:WIN_WORDS*NK_WORD_W]          = st_data_i;
+        st_block_mask[k*NK_WORD_BYTES+:WIN_WORDS*NK_WORD_BYTES] = st_mask_i;
+      end
+    end
+  end
   wire [NK_BLOCK_BYTES-1:0] st_lo_mask = st_block_mask[NK_BLOCK_BYTES-1:0];
   wire [NK_BLOCK_BYTES-1:0] st_hi_mask = st_block_mask[2*NK_BLOCK_BYTES-1:NK_BLOCK_BYTES];
   wire st_lo_any = |st_lo_mask;
@@ -234,14 +271,17 @@ module nk_vlsu_remote (
   // when the window's lower part belongs to another block, its lower part
   // merged, the completed lower block sent and the upper part taken, and at
   // the end of the access the pending block sent.
+  // A sent block stays in the pending register, which is the request's
+  // data, until the port takes it.
+  wire pend_locked = req_pend_q && vrreq_valid_o;
   wire st_other = pend_valid_q && (pend_blk_q != st_blk);
   wire st_want = st_valid_i && pend_valid_q
               && (((st_phase_q == PH_LOW) && st_lo_any && st_other)
                   || (st_phase_q == PH_HIGH) || (st_phase_q == PH_FLUSH));
   wire st_send = st_want && st_room && req_free;
-  wire st_merge = st_valid_i && (st_phase_q == PH_LOW) && st_lo_any && !st_other;
-  wire st_low_done = st_valid_i && (st_phase_q == PH_LOW) && !(st_lo_any && st_other);
-  wire st_take_high = st_valid_i && (st_phase_q == PH_HIGH) && (!pend_valid_q || st_send);
+  wire st_merge = st_valid_i && (st_phase_q == PH_LOW) && st_lo_any && !st_other && !pend_locked;
+  wire st_low_done = st_valid_i && (st_phase_q == PH_LOW) && !(st_lo_any && (st_other || pend_locked));
+  wire st_take_high = st_valid_i && (st_phase_q == PH_HIGH) && !pend_valid_q && !pend_locked;
   wire st_done = (st_low_done && !st_hi_any && !st_last_i)
               || (st_take_high && !st_last_i)
               || (st_valid_i && (st_phase_q == PH_FLUSH) && (!pend_valid_q || st_send));
@@ -269,6 +309,7 @@ module nk_vlsu_remote (
       vrreq_mask_o  <= {NK_BLOCK_BYTES{1'b0}};
       vrreq_id_o    <= {NK_VLSU_ID_W{1'b0}};
       req_elem_q    <= 1'b0;
+      req_pend_q    <= 1'b0;
       blk_lo_q      <= {BLK_ADDR_W{1'b0}};
       blocks_q      <= {REL_W{1'b0}};
       base_slot_q   <= {RING_W{1'b0}};
@@ -294,6 +335,7 @@ module nk_vlsu_remote (
       end
       if (el_send || st_send || (blk_send && !ld_start_i)) begin
         req_elem_q <= el_send;
+        req_pend_q <= st_send;
       end
 
       // load blocks
@@ -392,25 +434,60 @@ module nk_vlsu_remote (
   // Data arrays
   // ==========================================================================
 
-  always @(posedge clk_i) begin
-    // Bytes of different groups in one block do not overlap, and a window
-    // is zero outside its group, so a merge is an OR.
+  // Every array loads through a clock gate of its own, so no stored bit
+  // needs a hold multiplexer.
+  wire clk_pend;
+  wire pend_load = st_merge || (st_take_high && st_hi_any);
+
+  nk_clk_gate u_pend_gate (
+      .clk_i(clk_i),
+      .en_i (pend_load),
+      .clk_o(clk_pend)
+  );
+
+  // Bytes of different groups in one block do not overlap, and a window
+  // is zero outside its group, so a merge is an OR.
+  always @(posedge clk_pend) begin
     if (st_merge) begin
       pend_data_q <= (pend_valid_q ? pend_data_q : {NK_BLOCK_W{1'b0}}) | st_image[NK_BLOCK_W-1:0];
-    end
-    if (st_take_high && st_hi_any) begin
+    end else begin
       pend_data_q <= st_image[2*NK_BLOCK_W-1:NK_BLOCK_W];
     end
+  end
+
+  always @(posedge clk_i) begin
     if (el_send) begin
-      vrreq_wdata_o <= el_wdata_i;
-    end else if (st_send) begin
-      vrreq_wdata_o <= pend_data_q;
-    end else if (blk_send) begin
-      vrreq_wdata_o <= {NK_BLOCK_W{1'b0}};
-    end
-    if (ring_rsp) begin
-      ring_data_q[vrrsp_id_i[RING_W-1:0]][vrrsp_beat_i*BEAT_W+:BEAT_W] <= vrrsp_err_i ? {BEAT_W{1'b0}} : vrrsp_data_i;
+      req_word_q <= el_wdata_i;
     end
   end
+
+  assign vrreq_wdata_o = req_pend_q ? pend_data_q
+                       : req_elem_q ? {(NK_BLOCK_W / NK_WORD_W) {req_word_q}} : {NK_BLOCK_W{1'b0}};
+
+  // ring, one gate per slot and beat
+  genvar slot;
+  genvar beat;
+  generate
+    for (slot = 0; slot < RING; slot = slot + 1) begin : g_ring_slot
+      for (beat = 0; beat < NK_BLOCK_W / BEAT_W; beat = beat + 1) begin : g_ring_beat
+        localparam [RING_W-1:0] SLOT_ID = slot;
+        localparam [1:0] BEAT_ID = beat;
+        wire clk_beat;
+        reg [BEAT_W-1:0] beat_q;
+
+        nk_clk_gate u_gate (
+            .clk_i(clk_i),
+            .en_i (ring_rsp && (vrrsp_id_i[RING_W-1:0] == SLOT_ID) && (vrrsp_beat_i == BEAT_ID)),
+            .clk_o(clk_beat)
+        );
+
+        always @(posedge clk_beat) begin
+          beat_q <= vrrsp_err_i ? {BEAT_W{1'b0}} : vrrsp_data_i;
+        end
+
+        assign ring_data[(slot*NK_BLOCK_W+beat*BEAT_W)+:BEAT_W] = beat_q;
+      end
+    end
+  endgenerate
 
 endmodule

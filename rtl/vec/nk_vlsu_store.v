@@ -160,8 +160,34 @@ module nk_vlsu_store (
   wire [WIN_BYTES-1:0] st2_merged_mask = {
     st2_mask_q[WIN_BYTES-1:NK_WORD_BYTES], st2_mask_q[NK_WORD_BYTES-1:0] | carry_mask_q
   };
-  wire [WIN_W-1:0] st2_selected = st2_merged >> ({3'd0, st2_skip} * NK_WORD_W);
-  wire [WIN_BYTES-1:0] st2_selected_mask = st2_merged_mask >> ({3'd0, st2_skip} * NK_WORD_BYTES);
+  // The first word of an access lies at most four words into its group.
+  reg [WIN_W-1:0] st2_selected;
+  reg [WIN_BYTES-1:0] st2_selected_mask;
+
+  always @(*) begin
+    case (st2_skip)
+      3'd0: begin
+        st2_selected      = st2_merged;
+        st2_selected_mask = st2_merged_mask;
+      end
+      3'd1: begin
+        st2_selected      = {{(1 * NK_WORD_W) {1'b0}}, st2_merged[WIN_W-1:1*NK_WORD_W]};
+        st2_selected_mask = {{(1 * NK_WORD_BYTES) {1'b0}}, st2_merged_mask[WIN_BYTES-1:1*NK_WORD_BYTES]};
+      end
+      3'd2: begin
+        st2_selected      = {{(2 * NK_WORD_W) {1'b0}}, st2_merged[WIN_W-1:2*NK_WORD_W]};
+        st2_selected_mask = {{(2 * NK_WORD_BYTES) {1'b0}}, st2_merged_mask[WIN_BYTES-1:2*NK_WORD_BYTES]};
+      end
+      3'd3: begin
+        st2_selected      = {{(3 * NK_WORD_W) {1'b0}}, st2_merged[WIN_W-1:3*NK_WORD_W]};
+        st2_selected_mask = {{(3 * NK_WORD_BYTES) {1'b0}}, st2_merged_mask[WIN_BYTES-1:3*NK_WORD_BYTES]};
+      end
+      default: begin
+        st2_selected      = {{(4 * NK_WORD_W) {1'b0}}, st2_merged[WIN_W-1:4*NK_WORD_W]};
+        st2_selected_mask = {{(4 * NK_WORD_BYTES) {1'b0}}, st2_merged_mask[WIN_BYTES-1:4*NK_WORD_BYTES]};
+      end
+    endcase
+  end
   wire st2_local = locals_i[st2_slot_q];
 
   wire st2_lreq_go = st2_valid_q && st2_local && lreq_free_i && !flush_q;
@@ -237,21 +263,39 @@ module nk_vlsu_store (
     end
   end
 
+  // Both stages load through clock gates, so neither needs a hold path.
+  wire clk_st1;
+  wire clk_st2;
+
+  nk_clk_gate u_st1_gate (
+      .clk_i(clk_i),
+      .en_i (st1_take),
+      .clk_o(clk_st1)
+  );
+
+  nk_clk_gate u_st2_gate (
+      .clk_i(clk_i),
+      .en_i (st2_free && st1_valid_q),
+      .clk_o(clk_st2)
+  );
+
+  always @(posedge clk_st1) begin
+    st1_slot_q  <= group_slot_i;
+    st1_index_q <= group_index_i;
+    st1_en_q    <= group_en_i;
+    st1_addr_q  <= group_addr_i;
+    st1_data_q  <= group_data_i;
+  end
+
+  always @(posedge clk_st2) begin
+    st2_slot_q   <= st1_slot_q;
+    st2_last_q   <= st1_last;
+    st2_word_q   <= st1_addr_q[NK_PADDR_W-1:NK_BANK_LSB];
+    st2_window_q <= st1_window;
+    st2_mask_q   <= st1_window_mask;
+  end
+
   always @(posedge clk_i) begin
-    if (st1_take) begin
-      st1_slot_q  <= group_slot_i;
-      st1_index_q <= group_index_i;
-      st1_en_q    <= group_en_i;
-      st1_addr_q  <= group_addr_i;
-      st1_data_q  <= group_data_i;
-    end
-    if (st2_free && st1_valid_q) begin
-      st2_slot_q   <= st1_slot_q;
-      st2_last_q   <= st1_last;
-      st2_word_q   <= st1_addr_q[NK_PADDR_W-1:NK_BANK_LSB];
-      st2_window_q <= st1_window;
-      st2_mask_q   <= st1_window_mask;
-    end
     if (st2_lreq_go) begin
       flush_slot_q <= st2_slot_q;
       flush_word_q <= st2_word_q + 37'd4;
