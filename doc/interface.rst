@@ -1480,7 +1480,8 @@ dispatched, and this check of the next instruction overlaps the execution of
 the current one. Every other access is checked element by element, in
 element order, when it reaches execution (Section 10.9): a strided or
 indexed access, and a unit-stride access whose range is not wholly
-permitted or whose base is not aligned to its EEW. An active element whose
+permitted, whose base is not aligned to its EEW, or whose range holds bytes
+both in and outside the tile's own memory. An active element whose
 address is not aligned to its EEW raises an address-misaligned exception,
 and one that is not permitted an access fault. The result goes to the core
 on the signals of the following table, in dispatch order, one per vector
@@ -1877,16 +1878,34 @@ starts. The access paths are listed in the following table.
 =======================  ==================================================================
 Access                   Path
 =======================  ==================================================================
-Unit-stride, local       The local port, up to four words per group in one handshake; a
-                         misaligned group carries its fifth word into the next group
-Unit-stride, remote      Loads read aligned 64-byte blocks into a four-block buffer ahead of
-                         the groups (Section 8.4); each store group is written as the one or
-                         two aligned 64-byte blocks it touches, each with its own byte mask
+Unit-stride, local       Range wholly in the tile's own memory. The local port, up to four
+                         words per group in one handshake; a misaligned group carries its
+                         fifth word into the next group
+Unit-stride, remote      Range wholly outside the tile's own memory. Loads read aligned
+                         64-byte blocks into a four-block buffer ahead of the groups
+                         (Section 8.4); store groups are gathered into aligned 64-byte block
+                         writes, each with its own byte mask
 Strided, indexed and     One single-element request per active element: a one-word request
 deferred unit-stride     on the local port for the tile's own memory, otherwise a request on
                          the remote port, with up to four remote element loads outstanding
 Mask and whole-register  As unit-stride at EEW 8
 =======================  ==================================================================
+
+Every byte is reached through the path of its home: a block in the tile's
+own memory always on the local port, and every other block on the remote
+port, also within one instruction. Two accesses to one byte therefore share
+a path, and each path keeps the issue order of the accesses to one address
+(the tile port per requester, the NI, nk_axi's same-block hold). nk_vlsu
+issues on each path in program order, which the following rules keep:
+
+* A unit-stride range with bytes both in and outside the tile's own memory
+  is deferred to the element engine.
+* While an older store has groups that have not yet left the store stages
+  for their port, a younger load sends no local group and no remote block
+  read.
+* The element engine starts only when no older instruction is in execution
+  other than a local unit-stride load, whose requests are then all ahead of
+  its own on the local port.
 
 These instructions run one at a time in an element engine, and no vector
 memory instruction starts while one is executing. The element loads of such
@@ -1907,12 +1926,9 @@ instruction at WB:
 2. It walks the elements again and sends one request per active element
    before the first faulting one, reading the index groups again. A request
    is sent only once the request before it has been answered by the tile
-   port. An element in the tile's own memory goes to the local port when
-   the instruction started with no older instruction in execution, or with
-   only a local unit-stride load, whose requests are all ahead of it on
-   that port. Otherwise every element goes to the remote port, so no
-   element passes an older access to the same word. A request that the
-   port blocks ends the walk there (Section 8.5).
+   port. An element in the tile's own memory goes to the local port and
+   every other element to the remote port. A request that the port blocks
+   ends the walk there (Section 8.5).
 3. It gives the check result, with the first faulting element of steps 1
    and 2, once every request is answered and, for a load, every element has
    arrived.

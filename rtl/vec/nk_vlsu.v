@@ -556,9 +556,13 @@ module nk_vlsu (
   // Generator step
   // ==========================================================================
 
+  // A store still on its way to a port holds back the reads of a younger
+  // load, which would otherwise pass it on that port.
+  wire store_open = (xs_valid_q & xs_store_q & ~xs_flushed_q) != 2'b00;
+
   wire load_ok = gen_more && !gen_store_q && !gen_stride_q && mask_ready_q && gen_avail && wf_room;
   wire st_wants_lr;
-  wire ld_local_go = load_ok && gen_local_q && lr_free && !st_wants_lr;
+  wire ld_local_go = load_ok && gen_local_q && lr_free && !st_wants_lr && !store_open;
   wire ld_remote_go = load_ok && !gen_local_q && gat_ready && !lr_full_q && !ld_stage1_valid;
   assign el_loc_go = el_loc_valid && lr_free && !st_wants_lr && !ld_local_go;
   wire st_go_rd;
@@ -802,10 +806,29 @@ module nk_vlsu (
   // Issue from nk_vseq
   // ==========================================================================
 
+  // The element engine starts with nothing older in execution but a local
+  // unit-stride load, whose requests are then all ahead of its own on the
+  // local port. Any other older access is let complete first, because the
+  // engine's requests take the path of their own bytes.
+  reg engine_clear;
+
+  always @(*) begin : engine_start
+    integer k;
+
+    engine_clear = 1'b1;
+    for (k = 0; k < 2; k = k + 1) begin
+      if (xs_valid_q[k] && !(q_pop && (xs_old_q == k[0]))
+          && !(xs_local_q[k] && !xs_store_q[k] && !xs_stride_q[k])) begin
+        engine_clear = 1'b0;
+      end
+    end
+  end
+
   wire slot_free = !xs_valid_q[0] || !xs_valid_q[1] || old_done;
   wire gen_last = gen_step && ((gen_g_q + 1'b1) == gen_gend_q);
   wire gen_free = !gen_more || gen_last;
-  assign lx_ready_o = prep_valid && gen_free && slot_free && !core_st_pending_i && !el_busy;
+  assign lx_ready_o = prep_valid && gen_free && slot_free && !core_st_pending_i && !el_busy
+                   && (!prep_stride || engine_clear);
   assign lx_take = lx_valid_i && lx_ready_o;
   wire new_slot = lx_slot_i;
   wire [BLK_ADDR_W-1:0] prep_blk_lo = prep_lo_w[WORD_ADDR_W-1:NK_BANK_W];
@@ -816,11 +839,6 @@ module nk_vlsu (
     rl_start = lx_take && !prep_store && !prep_local && !prep_stride;
   end
 
-  // older instruction in execution, as the element engine starts
-  wire older_slot = !lx_slot_i;
-  wire older_local_load = !xs_valid_q[older_slot] || (q_pop && (xs_old_q == older_slot))
-                       || (xs_local_q[older_slot] && !xs_store_q[older_slot] && !xs_stride_q[older_slot]);
-
   wire read_ahead = prep_valid && !prep_store && !prep_local && !prep_stride
                  && ((xs_valid_q & xs_store_q) == 2'b00) && !el_busy;
 
@@ -828,6 +846,7 @@ module nk_vlsu (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .ld_start_i   (rl_start),
+      .ld_hold_i    (store_open),
       .ld_blk_lo_i  (prep_blk_lo),
       .ld_blocks_i  (prep_empty ? {REL_W{1'b0}} : prep_blk_n),
       .pf_valid_i   (read_ahead),
@@ -904,7 +923,6 @@ module nk_vlsu (
       .gend_i         (prep_gend),
       .mask_ready_i   (mask_ready_q),
       .avail_i        (lx_avail_i[gen_slot_q*GROUPS_W+:GROUPS_W]),
-      .local_ok_i     (older_local_load),
       .busy_o         (el_busy),
       .checking_o     (el_checking),
       .rd_valid_o     (el_rd_valid),

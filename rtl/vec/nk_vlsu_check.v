@@ -220,6 +220,8 @@ module nk_vlsu_check (
   reg in_smem;
   reg in_dram;
   reg in_tile;
+  reg own_lo;
+  reg own_hi;
   reg win_ok;
   reg pmp_ok;
   reg pmp_found;
@@ -247,9 +249,11 @@ module nk_vlsu_check (
     in_smem = (s1_lo_q >= {1'b0, NK_SMEM_BASE})
            && (s1_hi_q < ({1'b0, NK_SMEM_BASE} + (41'd1 << NK_SMEM_SIZE_LOG)));
     in_dram = (s1_lo_q >= {1'b0, NK_DRAM_BASE}) && !s1_hi_q[ADDR_X_W-1];
-    in_tile = in_smem
-           && (s1_lo_q[NK_TILE_MEM_LOG+:NK_TILE_ID_W] == tile_id_i)
-           && (s1_hi_q[NK_TILE_MEM_LOG+:NK_TILE_ID_W] == tile_id_i);
+    own_lo = (s1_lo_q[ADDR_X_W-1:NK_SMEM_SIZE_LOG] == {1'b0, NK_SMEM_BASE[NK_PADDR_W-1:NK_SMEM_SIZE_LOG]})
+          && (s1_lo_q[NK_TILE_MEM_LOG+:NK_TILE_ID_W] == tile_id_i);
+    own_hi = (s1_hi_q[ADDR_X_W-1:NK_SMEM_SIZE_LOG] == {1'b0, NK_SMEM_BASE[NK_PADDR_W-1:NK_SMEM_SIZE_LOG]})
+          && (s1_hi_q[NK_TILE_MEM_LOG+:NK_TILE_ID_W] == tile_id_i);
+    in_tile = own_lo && own_hi;
 
     // partition windows
     win_ok = 1'b0;
@@ -306,7 +310,10 @@ module nk_vlsu_check (
       pmp_ok = pmp_hit_perm || (!priv_u_q && !pmp_hit_lock);
     end
 
-    range_ok = !ck_high_q && !s1_hi_q[ADDR_X_W-1] && (in_smem || in_dram) && win_ok && pmp_ok;
+    // A range with bytes both in and outside the tile's own memory is left
+    // to the element walk, which sends each element on the path of its home.
+    range_ok = !ck_high_q && !s1_hi_q[ADDR_X_W-1] && (in_smem || in_dram) && win_ok && pmp_ok
+            && (own_lo == own_hi);
   end
 
   // stage 2 result

@@ -22,7 +22,6 @@ module nk_vlsu_elem (
     gend_i,
     mask_ready_i,
     avail_i,
-    local_ok_i,
     busy_o,
     checking_o,
     rd_valid_o,
@@ -120,7 +119,6 @@ module nk_vlsu_elem (
   input wire [GROUPS_W-1:0] gend_i;
   input wire mask_ready_i;
   input wire [GROUPS_W-1:0] avail_i;
-  input wire local_ok_i;
   output wire busy_o;
   output wire checking_o;
   output wire rd_valid_o;
@@ -213,7 +211,6 @@ module nk_vlsu_elem (
   reg [ADDR_X_W-1:0] stride_q;
   reg wild_q;
   reg high_q;
-  reg local_ok_q;
   reg out_q;
   reg [NK_VL_W-1:0] elem_q;
   reg [GROUPS_W-1:0] group_q;
@@ -373,15 +370,13 @@ module nk_vlsu_elem (
 
   // ---------------------------------------------------------------- run walk
   // A request is sent only once the one before it has its port answer, so a
-  // blocked element is known before any later element is sent. Elements in
-  // the tile's own memory take the local port only when the access started
-  // with nothing older in execution but a local load, whose requests are
-  // then all ahead of it on that port. Otherwise they take the remote port
-  // like the rest, so they cannot pass an older access to the same word.
+  // blocked element is known before any later element is sent. An element
+  // in the tile's own memory takes the local port and every other element
+  // the remote port, the path of every other access to the same bytes.
   wire answer_fault = ans_valid_i && ans_fault_i;
   wire free_to_send = !flight_q || (ans_valid_i && !ans_fault_i);
   wire sending = running && held_q && in_reach && wanted && idx_ok && free_to_send;
-  wire take_local = elem_local && local_ok_q;
+  wire take_local = elem_local;
   wire send_remote = sending && !take_local && (store_q || any_free);
   wire send_local = sending && take_local;
   wire sent = (send_remote && req_ready_i) || (send_local && loc_ready_i);
@@ -526,7 +521,6 @@ module nk_vlsu_elem (
       stride_q        <= {ADDR_X_W{1'b0}};
       wild_q          <= 1'b0;
       high_q          <= 1'b0;
-      local_ok_q      <= 1'b0;
       out_q           <= 1'b0;
       elem_q          <= {NK_VL_W{1'b0}};
       group_q         <= {GROUPS_W{1'b0}};
@@ -582,7 +576,6 @@ module nk_vlsu_elem (
         stride_q     <= stride_i;
         wild_q       <= wild_i;
         high_q       <= |base_high_i;
-        local_ok_q   <= local_ok_i;
         out_q        <= 1'b0;
         elem_q       <= {NK_VL_W{1'b0}};
         group_q      <= g0_i;

@@ -6,6 +6,7 @@ module nk_vlsu_remote (
     clk_i,
     rst_ni,
     ld_start_i,
+    ld_hold_i,
     ld_blk_lo_i,
     ld_blocks_i,
     pf_valid_i,
@@ -68,6 +69,7 @@ module nk_vlsu_remote (
   input wire clk_i;
   input wire rst_ni;
   input wire ld_start_i;
+  input wire ld_hold_i;
   input wire [BLK_ADDR_W-1:0] ld_blk_lo_i;
   input wire [REL_W-1:0] ld_blocks_i;
   input wire pf_valid_i;
@@ -292,7 +294,7 @@ module nk_vlsu_remote (
   // Element requests of strided accesses go ahead of block reads and behind
   // block writes; an element store takes a store identifier like a block.
   wire el_send = el_valid_i && req_free && !st_want && (!el_store_i || st_room);
-  wire blk_send = blk_want && !st_want && req_free && !el_valid_i;
+  wire blk_send = blk_want && !ld_hold_i && !st_want && req_free && !el_valid_i;
 
   assign el_ready_o = el_send;
 
