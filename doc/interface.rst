@@ -1920,9 +1920,9 @@ instruction at WB:
    check. A strided walk starts at element 0, whose address is the base,
    and adds the stride at each element. An indexed walk reads the index
    register one group at a time and takes each address as the base plus the
-   zero-extended index (modulo 2^64). With a stride outside the signed
-   41-bit range, every element after the first lies outside the address
-   space, and so does every strided element after one that has left it.
+   zero-extended index. Both are formed modulo 2^64 for every stride, base
+   and index, and an element whose address is 2^40 or above raises an
+   access fault with the low 40 bits of its address in mtval.
 2. It walks the elements again and sends one request per active element
    before the first faulting one, reading the index groups again. A request
    is sent only once the request before it has been answered by the tile

@@ -291,8 +291,7 @@ module nk_vlsu (
   wire [NK_VSTART_W-1:0] el_ck_elem;
   wire [1:0] prep_eew;
   wire [NK_PADDR_W-1:0] prep_base;
-  wire [ADDR_X_W-1:0] prep_step;
-  wire prep_wild;
+  wire [63:0] prep_step;
   wire ext_res_valid;
   wire ext_res_fault;
   wire [3:0] ext_res_cause;
@@ -380,7 +379,6 @@ module nk_vlsu (
       .prep_base_o      (prep_base),
       .prep_base_high_o (prep_base_high),
       .prep_step_o      (prep_step),
-      .prep_wild_o      (prep_wild),
       .prep_lob_o       (prep_lob),
       .prep_hib_o       (prep_hib),
       .prep_g0_o        (prep_g0),
@@ -912,7 +910,6 @@ module nk_vlsu (
       .eew_i          (prep_eew),
       .base_i         (prep_base),
       .stride_i       (prep_step),
-      .wild_i         (prep_wild),
       .index_i        (prep_index),
       .index_eew_i    (prep_index_eew),
       .index_vreg_i   (prep_index_vreg),

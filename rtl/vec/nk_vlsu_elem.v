@@ -11,7 +11,6 @@ module nk_vlsu_elem (
     eew_i,
     base_i,
     stride_i,
-    wild_i,
     index_i,
     index_eew_i,
     index_vreg_i,
@@ -107,8 +106,7 @@ module nk_vlsu_elem (
   input wire store_i;
   input wire [1:0] eew_i;
   input wire [NK_PADDR_W-1:0] base_i;
-  input wire [ADDR_X_W-1:0] stride_i;
-  input wire wild_i;
+  input wire [63:0] stride_i;
   input wire index_i;
   input wire [1:0] index_eew_i;
   input wire [4:0] index_vreg_i;
@@ -207,11 +205,8 @@ module nk_vlsu_elem (
   reg store_q;
   reg slot_q;
   reg [1:0] eew_q;
-  reg [ADDR_X_W-1:0] addr_q;
-  reg [ADDR_X_W-1:0] stride_q;
-  reg wild_q;
-  reg high_q;
-  reg out_q;
+  reg [63:0] addr_q;
+  reg [63:0] stride_q;
   reg [NK_VL_W-1:0] elem_q;
   reg [GROUPS_W-1:0] group_q;
   reg [GROUPS_W-1:0] g0_q;
@@ -294,15 +289,11 @@ module nk_vlsu_elem (
     endcase
   end
 
-  // An address at or above 2^40 is marked in bit 40 so that the check
-  // refuses it. A strided address stays marked once it has left the space,
-  // because the sum only moves further away. A base above the space or a
-  // stride outside the signed 41-bit range leaves every element after the
-  // first outside as well.
+  // Element addresses are formed modulo 2^64, and one at or above 2^40 is
+  // marked in bit 40 so that the check refuses it.
   wire [63:0] idx_sum = base_q + idx_value;
-  wire stride_out = out_q || addr_q[NK_PADDR_W] || high_q || (wild_q && (elem_q != {NK_VL_W{1'b0}}));
   wire [ADDR_X_W-1:0] check_addr = index_q ? {|idx_sum[63:NK_PADDR_W], idx_sum[NK_PADDR_W-1:0]}
-                                           : {stride_out, addr_q[NK_PADDR_W-1:0]};
+                                           : {|addr_q[63:NK_PADDR_W], addr_q[NK_PADDR_W-1:0]};
   wire [NK_PADDR_W-1:0] elem_addr = index_q ? idx_sum[NK_PADDR_W-1:0] : addr_q[NK_PADDR_W-1:0];
   wire elem_local = (elem_addr[NK_PADDR_W-1:NK_SMEM_SIZE_LOG] == NK_SMEM_BASE[NK_PADDR_W-1:NK_SMEM_SIZE_LOG])
                  && (elem_addr[NK_TILE_MEM_LOG+:NK_TILE_ID_W] == tile_id_i);
@@ -517,11 +508,8 @@ module nk_vlsu_elem (
       store_q         <= 1'b0;
       slot_q          <= 1'b0;
       eew_q           <= 2'd0;
-      addr_q          <= {ADDR_X_W{1'b0}};
-      stride_q        <= {ADDR_X_W{1'b0}};
-      wild_q          <= 1'b0;
-      high_q          <= 1'b0;
-      out_q           <= 1'b0;
+      addr_q          <= 64'd0;
+      stride_q        <= 64'd0;
       elem_q          <= {NK_VL_W{1'b0}};
       group_q         <= {GROUPS_W{1'b0}};
       g0_q            <= {GROUPS_W{1'b0}};
@@ -572,11 +560,8 @@ module nk_vlsu_elem (
         store_q      <= store_i;
         slot_q       <= slot_i;
         eew_q        <= eew_i;
-        addr_q       <= {1'b0, base_i};
+        addr_q       <= {base_high_i, base_i};
         stride_q     <= stride_i;
-        wild_q       <= wild_i;
-        high_q       <= |base_high_i;
-        out_q        <= 1'b0;
         elem_q       <= {NK_VL_W{1'b0}};
         group_q      <= g0_i;
         g0_q         <= g0_i;
@@ -599,8 +584,7 @@ module nk_vlsu_elem (
         if (ck_start_o) begin
           phase_q <= PH_CHECK;
           elem_q  <= walk_first;
-          addr_q  <= {1'b0, base_q[NK_PADDR_W-1:0]};
-          out_q   <= 1'b0;
+          addr_q  <= base_q;
         end
         if (ck_valid_o && ck_end_o) begin
           phase_q <= PH_END;
@@ -608,8 +592,7 @@ module nk_vlsu_elem (
         if (check_done) begin
           phase_q <= PH_RUN;
           elem_q <= walk_first;
-          addr_q <= {1'b0, base_q[NK_PADDR_W-1:0]};
-          out_q <= 1'b0;
+          addr_q <= base_q;
           limit_q <= ck_res_fault_i ? {1'b0, ck_res_elem_i} : {NK_VL_W{1'b1}};
           fault_q <= ck_res_fault_i;
           fault_cause_q <= ck_res_cause_i;
@@ -624,7 +607,6 @@ module nk_vlsu_elem (
         if (check_step || stepping) begin
           elem_q <= elem_q + 1'b1;
           addr_q <= addr_q + stride_q;
-          out_q  <= out_q || addr_q[NK_PADDR_W];
         end
 
         // a load group opens once the walk reaches it and the sequencer

@@ -65,7 +65,6 @@ module nk_vlsu_queue (
     prep_base_o,
     prep_base_high_o,
     prep_step_o,
-    prep_wild_o,
     prep_lob_o,
     prep_hib_o,
     prep_g0_o,
@@ -152,8 +151,7 @@ module nk_vlsu_queue (
   output wire [1:0] prep_eew_o;
   output wire [NK_PADDR_W-1:0] prep_base_o;
   output wire [63-NK_PADDR_W:0] prep_base_high_o;
-  output wire [ADDR_X_W-1:0] prep_step_o;
-  output wire prep_wild_o;
+  output wire [63:0] prep_step_o;
   output reg [BOFF_W-1:0] prep_lob_o;
   output reg [BOFF_W-1:0] prep_hib_o;
   output reg [GROUPS_W-1:0] prep_g0_o;
@@ -177,8 +175,7 @@ module nk_vlsu_queue (
   reg [QD-1:0] q_local;
   reg [QD-1:0] q_stride;
   reg [QD-1:0] q_defer;
-  reg [QD-1:0] q_wild;
-  wire [ADDR_X_W-1:0] q_step[0:QD-1];
+  wire [63:0] q_step[0:QD-1];
   reg [QD-1:0] q_index;
   wire [6:0] q_index_reg[0:QD-1];
   wire [63-NK_PADDR_W:0] q_base_high[0:QD-1];
@@ -214,8 +211,6 @@ module nk_vlsu_queue (
   // at WB as for any other check. No younger check can start meanwhile.
   wire ck_room = (q_count_q < QD) && !store_wait_i;
   wire [3:0] ck_eb = 4'd1 << ck_eew_i;
-  wire ck_wild = (ck_stride_i[63:ADDR_X_W-1] != {(64 - ADDR_X_W + 1) {1'b0}})
-              && (ck_stride_i[63:ADDR_X_W-1] != {(64 - ADDR_X_W + 1) {1'b1}});
 
   assign ck_ready_o = chk_ready && ck_room;
   wire ck_take = ck_valid_i && ck_ready_o;
@@ -335,7 +330,6 @@ module nk_vlsu_queue (
   assign prep_store_o  = q_store[prep_idx_q];
   assign prep_local_o  = q_local[prep_idx_q];
   assign prep_stride_o = q_stride[prep_idx_q] || q_index[prep_idx_q] || q_defer[prep_idx_q];
-  assign prep_wild_o   = q_wild[prep_idx_q];
   assign prep_index_o = q_index[prep_idx_q];
   assign prep_index_eew_o = q_index_reg[prep_idx_q][6:5];
   assign prep_index_vreg_o = q_index_reg[prep_idx_q][4:0];
@@ -358,7 +352,6 @@ module nk_vlsu_queue (
       q_checked    <= {QD{1'b0}};
       q_stride     <= {QD{1'b0}};
       q_defer      <= {QD{1'b0}};
-      q_wild       <= {QD{1'b0}};
       q_index      <= {QD{1'b0}};
       q_store      <= {QD{1'b0}};
       q_local      <= {QD{1'b0}};
@@ -378,7 +371,6 @@ module nk_vlsu_queue (
         q_local[q_tail_q]   <= 1'b0;
         q_stride[q_tail_q]  <= strided;
         q_defer[q_tail_q]   <= 1'b0;
-        q_wild[q_tail_q]    <= strided && ck_wild;
         q_index[q_tail_q]   <= indexed;
         q_chk_q             <= q_tail_q;
         chk_ff_q            <= ck_mode_i == NK_VMODE_FF;
@@ -434,7 +426,7 @@ module nk_vlsu_queue (
       wire clk_entry;
       reg [1:0] eew_q;
       reg [NK_PADDR_W-1:0] base_q;
-      reg [ADDR_X_W-1:0] step_q;
+      reg [63:0] step_q;
       reg [6:0] index_reg_q;
       reg [63-NK_PADDR_W:0] base_high_q;
       reg [NK_VSTART_W-1:0] vstart_q;
@@ -449,7 +441,7 @@ module nk_vlsu_queue (
       always @(posedge clk_entry) begin
         eew_q       <= ck_eew_i;
         base_q      <= ck_base_i[NK_PADDR_W-1:0];
-        step_q      <= strided ? ck_stride_i[ADDR_X_W-1:0] : {{(ADDR_X_W - 4) {1'b0}}, ck_eb};
+        step_q      <= strided ? ck_stride_i : {60'd0, ck_eb};
         index_reg_q <= ck_index_i;
         base_high_q <= ck_base_i[63:NK_PADDR_W];
         vstart_q    <= ck_vstart_i;
