@@ -1511,7 +1511,12 @@ instruction is held at WB.
 
 The core gives nk_vlsu its PMP state on pmp_cfg_o (eight 8-bit pmpcfg fields,
 64 bits) and pmp_addr_o (eight 38-bit pmpaddr values, 304 bits, address bits
-39:2), and the privilege mode on priv_u_o (high in U mode).
+39:2), and the privilege mode on priv_u_o (high in U mode). nk_vlsu matches
+PMP regions at the core's 8-byte grain: a TOR bound ignores pmpaddr bit 0,
+and an NA4 field is taken as NAPOT. A range check compares each end of the
+range with every region once, so a range that a NAPOT region may split
+without holding either end counts as not wholly permitted and is checked
+element by element.
 
 10.4 Ordering of scalar and vector memory operations
 ----------------------------------------------------
