@@ -11,7 +11,6 @@ module nk_vlsu_elem (
     eew_i,
     base_i,
     stride_i,
-    wild_i,
     index_i,
     index_eew_i,
     index_vreg_i,
@@ -22,7 +21,6 @@ module nk_vlsu_elem (
     gend_i,
     mask_ready_i,
     avail_i,
-    local_ok_i,
     busy_o,
     checking_o,
     rd_valid_o,
@@ -108,8 +106,7 @@ module nk_vlsu_elem (
   input wire store_i;
   input wire [1:0] eew_i;
   input wire [NK_PADDR_W-1:0] base_i;
-  input wire [ADDR_X_W-1:0] stride_i;
-  input wire wild_i;
+  input wire [63:0] stride_i;
   input wire index_i;
   input wire [1:0] index_eew_i;
   input wire [4:0] index_vreg_i;
@@ -120,7 +117,6 @@ module nk_vlsu_elem (
   input wire [GROUPS_W-1:0] gend_i;
   input wire mask_ready_i;
   input wire [GROUPS_W-1:0] avail_i;
-  input wire local_ok_i;
   output wire busy_o;
   output wire checking_o;
   output wire rd_valid_o;
@@ -161,7 +157,7 @@ module nk_vlsu_elem (
   output wire [NK_SIZE_W-1:0] req_size_o;
   output wire [NK_PADDR_W-1:0] req_addr_o;
   output wire [NK_BLOCK_BYTES-1:0] req_mask_o;
-  output wire [NK_BLOCK_W-1:0] req_wdata_o;
+  output wire [NK_WORD_W-1:0] req_wdata_o;
   output wire [NK_VLSU_ID_W-1:0] req_id_o;
   output wire loc_valid_o;
   input wire loc_ready_i;
@@ -209,18 +205,14 @@ module nk_vlsu_elem (
   reg store_q;
   reg slot_q;
   reg [1:0] eew_q;
-  reg [ADDR_X_W-1:0] addr_q;
-  reg [ADDR_X_W-1:0] stride_q;
-  reg wild_q;
-  reg high_q;
-  reg local_ok_q;
-  reg out_q;
+  reg [63:0] addr_q;
+  reg [63:0] stride_q;
   reg [NK_VL_W-1:0] elem_q;
   reg [GROUPS_W-1:0] group_q;
   reg [GROUPS_W-1:0] g0_q;
   reg [GROUPS_W-1:0] gend_q;
   reg held_q;
-  reg [NK_GROUP_W-1:0] data_q;
+  wire [NK_GROUP_W-1:0] data_q;
   reg [GROUP_BYTES-1:0] en_q;
   reg [GROUP_BYTES-1:0] got_q;  // bytes that arrived or are not wanted
 
@@ -285,27 +277,23 @@ module nk_vlsu_elem (
   wire [8:0] idx_byte = elem_q[8:0] << ieew_q;
   wire [3:0] idx_group = idx_byte[8:5];
   wire idx_ok = !index_q || (idx_have_q && (idx_group_q == idx_group));
-  wire [NK_GROUP_W-1:0] idx_shifted = idx_buf_q >> {idx_byte[4:0], 3'd0};
+  // An index is aligned to its own size within the group.
   reg [63:0] idx_value;
 
   always @(*) begin
     case (ieew_q)
-      2'd0: idx_value = {56'd0, idx_shifted[7:0]};
-      2'd1: idx_value = {48'd0, idx_shifted[15:0]};
-      2'd2: idx_value = {32'd0, idx_shifted[31:0]};
-      default: idx_value = idx_shifted[63:0];
+      2'd0:    idx_value = {56'd0, idx_buf_q[{idx_byte[4:0], 3'd0}+:8]};
+      2'd1:    idx_value = {48'd0, idx_buf_q[{idx_byte[4:1], 4'd0}+:16]};
+      2'd2:    idx_value = {32'd0, idx_buf_q[{idx_byte[4:2], 5'd0}+:32]};
+      default: idx_value = idx_buf_q[{idx_byte[4:3], 6'd0}+:64];
     endcase
   end
 
-  // An address at or above 2^40 is marked in bit 40 so that the check
-  // refuses it. A strided address stays marked once it has left the space,
-  // because the sum only moves further away. A base above the space or a
-  // stride outside the signed 41-bit range leaves every element after the
-  // first outside as well.
+  // Element addresses are formed modulo 2^64, and one at or above 2^40 is
+  // marked in bit 40 so that the check refuses it.
   wire [63:0] idx_sum = base_q + idx_value;
-  wire stride_out = out_q || addr_q[NK_PADDR_W] || high_q || (wild_q && (elem_q != {NK_VL_W{1'b0}}));
   wire [ADDR_X_W-1:0] check_addr = index_q ? {|idx_sum[63:NK_PADDR_W], idx_sum[NK_PADDR_W-1:0]}
-                                           : {stride_out, addr_q[NK_PADDR_W-1:0]};
+                                           : {|addr_q[63:NK_PADDR_W], addr_q[NK_PADDR_W-1:0]};
   wire [NK_PADDR_W-1:0] elem_addr = index_q ? idx_sum[NK_PADDR_W-1:0] : addr_q[NK_PADDR_W-1:0];
   wire elem_local = (elem_addr[NK_PADDR_W-1:NK_SMEM_SIZE_LOG] == NK_SMEM_BASE[NK_PADDR_W-1:NK_SMEM_SIZE_LOG])
                  && (elem_addr[NK_TILE_MEM_LOG+:NK_TILE_ID_W] == tile_id_i);
@@ -326,14 +314,28 @@ module nk_vlsu_elem (
 
   // ---------------------------------------------------------------- elements kept
   // Elements from the first faulting one on are left out of the run.
+  // Element e of the group is kept while e is below limit - first, so one
+  // difference and a thermometer over the 32 element positions serve all
+  // bytes.
   function automatic [GROUP_BYTES-1:0] kept;
     input [NK_VL_W-1:0] first;
     input [1:0] eew;
     input [NK_VL_W-1:0] limit;
+    reg [NK_VL_W:0] room;
+    reg [GROUP_BYTES-1:0] below;
     integer b;
     begin
+      room = {1'b0, limit} - {1'b0, first};
       for (b = 0; b < GROUP_BYTES; b = b + 1) begin
-        kept[b] = (first + ({{(NK_VL_W - 5) {1'b0}}, b[4:0]} >> eew)) < limit;
+        below[b] = !room[NK_VL_W] && (room[NK_VL_W-1:0] > b[NK_VL_W-1:0]);
+      end
+      for (b = 0; b < GROUP_BYTES; b = b + 1) begin
+        case (eew)
+          2'd0:    kept[b] = below[b];
+          2'd1:    kept[b] = below[b/2];
+          2'd2:    kept[b] = below[b/4];
+          default: kept[b] = below[b/8];
+        endcase
       end
     end
   endfunction
@@ -359,15 +361,13 @@ module nk_vlsu_elem (
 
   // ---------------------------------------------------------------- run walk
   // A request is sent only once the one before it has its port answer, so a
-  // blocked element is known before any later element is sent. Elements in
-  // the tile's own memory take the local port only when the access started
-  // with nothing older in execution but a local load, whose requests are
-  // then all ahead of it on that port. Otherwise they take the remote port
-  // like the rest, so they cannot pass an older access to the same word.
+  // blocked element is known before any later element is sent. An element
+  // in the tile's own memory takes the local port and every other element
+  // the remote port, the path of every other access to the same bytes.
   wire answer_fault = ans_valid_i && ans_fault_i;
   wire free_to_send = !flight_q || (ans_valid_i && !ans_fault_i);
   wire sending = running && held_q && in_reach && wanted && idx_ok && free_to_send;
-  wire take_local = elem_local && local_ok_q;
+  wire take_local = elem_local;
   wire send_remote = sending && !take_local && (store_q || any_free);
   wire send_local = sending && take_local;
   wire sent = (send_remote && req_ready_i) || (send_local && loc_ready_i);
@@ -444,7 +444,7 @@ module nk_vlsu_elem (
   assign req_size_o  = {1'b0, eew_q};
   assign req_addr_o  = elem_addr;
   assign req_mask_o  = {{(NK_BLOCK_BYTES - 8) {1'b0}}, size_mask} << elem_addr[5:0];
-  assign req_wdata_o = {(NK_BLOCK_W / 64) {element}};
+  assign req_wdata_o = element;
   assign req_id_o    = ID_BASE | {{(NK_VLSU_ID_W - 2) {1'b0}}, free_id};
 
   assign loc_valid_o = send_local;
@@ -508,12 +508,8 @@ module nk_vlsu_elem (
       store_q         <= 1'b0;
       slot_q          <= 1'b0;
       eew_q           <= 2'd0;
-      addr_q          <= {ADDR_X_W{1'b0}};
-      stride_q        <= {ADDR_X_W{1'b0}};
-      wild_q          <= 1'b0;
-      high_q          <= 1'b0;
-      local_ok_q      <= 1'b0;
-      out_q           <= 1'b0;
+      addr_q          <= 64'd0;
+      stride_q        <= 64'd0;
       elem_q          <= {NK_VL_W{1'b0}};
       group_q         <= {GROUPS_W{1'b0}};
       g0_q            <= {GROUPS_W{1'b0}};
@@ -564,12 +560,8 @@ module nk_vlsu_elem (
         store_q      <= store_i;
         slot_q       <= slot_i;
         eew_q        <= eew_i;
-        addr_q       <= {1'b0, base_i};
+        addr_q       <= {base_high_i, base_i};
         stride_q     <= stride_i;
-        wild_q       <= wild_i;
-        high_q       <= |base_high_i;
-        local_ok_q   <= local_ok_i;
-        out_q        <= 1'b0;
         elem_q       <= {NK_VL_W{1'b0}};
         group_q      <= g0_i;
         g0_q         <= g0_i;
@@ -592,8 +584,7 @@ module nk_vlsu_elem (
         if (ck_start_o) begin
           phase_q <= PH_CHECK;
           elem_q  <= walk_first;
-          addr_q  <= {1'b0, base_q[NK_PADDR_W-1:0]};
-          out_q   <= 1'b0;
+          addr_q  <= base_q;
         end
         if (ck_valid_o && ck_end_o) begin
           phase_q <= PH_END;
@@ -601,8 +592,7 @@ module nk_vlsu_elem (
         if (check_done) begin
           phase_q <= PH_RUN;
           elem_q <= walk_first;
-          addr_q <= {1'b0, base_q[NK_PADDR_W-1:0]};
-          out_q <= 1'b0;
+          addr_q <= base_q;
           limit_q <= ck_res_fault_i ? {1'b0, ck_res_elem_i} : {NK_VL_W{1'b1}};
           fault_q <= ck_res_fault_i;
           fault_cause_q <= ck_res_cause_i;
@@ -617,7 +607,6 @@ module nk_vlsu_elem (
         if (check_step || stepping) begin
           elem_q <= elem_q + 1'b1;
           addr_q <= addr_q + stride_q;
-          out_q  <= out_q || addr_q[NK_PADDR_W];
         end
 
         // a load group opens once the walk reaches it and the sequencer
@@ -723,24 +712,46 @@ module nk_vlsu_elem (
     rep_elem_o  = fault_elem_q;
   end
 
-  always @(posedge clk_i) begin : group_data
-    integer b;
+  // Group bytes and the index buffer load through clock gates of their own.
+  wire st_take = st_valid_i && st_ready_o;
+  wire clk_index;
+  genvar byte_index;
 
-    if (st_valid_i && st_ready_o) begin
-      data_q <= st_data_i;
-    end
-    for (b = 0; b < GROUP_BYTES; b = b + 1) begin
-      if (rsp_bytes[b]) begin
-        data_q[b*8+:8] <= rsp_group[b*8+:8];
-      end else if (local_bytes[b]) begin
-        data_q[b*8+:8] <= local_group[b*8+:8];
+  generate
+    for (byte_index = 0; byte_index < GROUP_BYTES; byte_index = byte_index + 1) begin : g_byte
+      wire clk_byte;
+      reg [7:0] byte_q;
+
+      nk_clk_gate u_gate (
+          .clk_i(clk_i),
+          .en_i (st_take || rsp_bytes[byte_index] || local_bytes[byte_index]),
+          .clk_o(clk_byte)
+      );
+
+      always @(posedge clk_byte) begin
+        if (rsp_bytes[byte_index]) begin
+          byte_q <= rsp_group[byte_index*8+:8];
+        end else if (local_bytes[byte_index]) begin
+          byte_q <= local_group[byte_index*8+:8];
+        end else begin
+          byte_q <= st_data_i[byte_index*8+:8];
+        end
       end
+
+      assign data_q[byte_index*8+:8] = byte_q;
     end
-    if (idx_valid_i) begin
-      idx_buf_q <= idx_data_i;
-    end
+  endgenerate
+
+  nk_clk_gate u_index_gate (
+      .clk_i(clk_i),
+      .en_i (idx_valid_i),
+      .clk_o(clk_index)
+  );
+
+  always @(posedge clk_index) begin
+    idx_buf_q <= idx_data_i;
   end
 
-  wire unused_rsp = ^{rsp_shifted[BEAT_W-1:64], idx_shifted[NK_GROUP_W-1:64]};
+  wire unused_rsp = ^rsp_shifted[BEAT_W-1:64];
 
 endmodule
