@@ -1760,8 +1760,9 @@ instruction leaves EX.
 Case                                             Cost
 ===============================================  ================================
 ALU result used by the next instruction          No stall (bypass from MEM or WB)
-Local load used by the next instruction          Two bubbles
-Local load used by the third instruction         No stall
+Local load used by the next instruction          Three bubbles
+Local load used by the third instruction         One bubble
+Local load used by the fourth instruction        No stall
 Branch predicted taken, and JAL                  One bubble
 Branch mispredicted, in either direction         Three bubbles
 JALR (predicted not taken)                       Three bubbles
@@ -1771,10 +1772,11 @@ DIV, DIVU, REM, REMU                             36 cycles in EX
 DIVW, DIVUW, REMW, REMUW                         20 cycles in EX
 ===============================================  ================================
 
-The local load costs assume a load granted in its handshake cycle. The
-tile port of Section 8.2 grants a local request at the earliest one cycle
-after its handshake, so in the cluster a local load costs one bubble more
-in both rows, and more while its bank is taken by another source.
+The local load costs are those of a load granted in the cycle after its
+handshake, the earliest grant of the tile port (Section 8.2), which it gets
+when its bank is free. Each cycle that the bank is taken by another source
+adds one bubble. make test-core measures these costs with a tile port model
+that grants at that earliest cycle.
 
 A branch is resolved in EX and its redirect reaches the fetch address one
 cycle later, from a register, which gives the third bubble of a misprediction

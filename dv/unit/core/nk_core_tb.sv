@@ -209,11 +209,19 @@ module nk_core_tb;
     return a >= own_base() && a < own_base() + (40'd1 << TILE_LOG);
   endfunction
 
-  // The tile-port model grants a local load in its handshake cycle and
-  // answers it two cycles later.
-  assign dgrant = dreq_valid && dreq_ready && !dreq_fault && !dreq_check && dreq_op == OP_READ &&
-      is_local(dreq_addr);
-  assign dgrant_id = dreq_id;
+  // The tile-port model grants a local load in the cycle after its
+  // handshake, the earliest that the tile port allows, and answers it two
+  // cycles after the grant.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dgrant    <= 1'b0;
+      dgrant_id <= 2'd0;
+    end else begin
+      dgrant    <= dreq_valid && dreq_ready && !dreq_fault && !dreq_check && dreq_op == OP_READ &&
+          is_local(dreq_addr);
+      dgrant_id <= dreq_id;
+    end
+  end
 
   function automatic bit in_smem(input logic [39:0] a);
     return a >= SMEM_BASE && a < SMEM_END;
@@ -338,7 +346,7 @@ module nk_core_tb;
     r.err    = (a >= BUSERR);
     r.atomic = (op != OP_READ && op != OP_WRITE);
     r.is_loc = is_local(a);
-    r.due    = r.is_loc ? now + 2 : now + 3 + $urandom_range(remote_max);
+    r.due    = r.is_loc ? now + 3 : now + 3 + $urandom_range(remote_max);
     old_v    = in_ctrl(a) ? ctrl_read(a) : mem.exists(w) ? mem[w] : 64'd0;
     r.data   = r.err ? 64'd0 : (old_v & m);
     if (!r.err) begin

@@ -25,15 +25,23 @@
   MEASURE b_alu_dep
   CHECK a0, 33
 
-  # local load used by the third instruction after it: no stall
-  TEST(3)
-  MEASURE b_ld3
-  CHECK a0, 33
+  # Local loads are granted in the cycle after their handshake, as by the
+  # tile port when the bank is free.
 
-  # local load used by the next instruction: two stall cycles
+  # local load used by the fourth instruction after it: no stall
+  TEST(3)
+  MEASURE b_ld4
+  CHECK a0, 41
+
+  # local load used by the third instruction after it: one stall cycle
+  TEST(13)
+  MEASURE b_ld3
+  CHECK a0, 41
+
+  # local load used by the next instruction: three stall cycles
   TEST(4)
   MEASURE b_ld1
-  CHECK a0, 33
+  CHECK a0, 41
 
   # trained loop: a taken branch costs one bubble, the mispredicted exit three
   TEST(5)
@@ -147,6 +155,53 @@ b_alu_dep:
   addi  t1, t1, 1
   addi  t1, t1, 1
   addi  t1, t1, 1
+  csrr  t6, mcycle
+  sub   a0, t6, t5
+  ret
+
+  .align 6
+b_ld4:
+  csrr  t5, mcycle
+  ld    t0, 0(s0)
+  nop
+  nop
+  nop
+  add   t1, t0, t0
+  ld    t0, 0(s0)
+  nop
+  nop
+  nop
+  add   t1, t0, t0
+  ld    t0, 0(s0)
+  nop
+  nop
+  nop
+  add   t1, t0, t0
+  ld    t0, 0(s0)
+  nop
+  nop
+  nop
+  add   t1, t0, t0
+  ld    t0, 0(s0)
+  nop
+  nop
+  nop
+  add   t1, t0, t0
+  ld    t0, 0(s0)
+  nop
+  nop
+  nop
+  add   t1, t0, t0
+  ld    t0, 0(s0)
+  nop
+  nop
+  nop
+  add   t1, t0, t0
+  ld    t0, 0(s0)
+  nop
+  nop
+  nop
+  add   t1, t0, t0
   csrr  t6, mcycle
   sub   a0, t6, t5
   ret
