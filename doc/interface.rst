@@ -1591,25 +1591,51 @@ Item                   Value
 =====================  ===================================================================
 Taps                   32, held in tile memory and loaded with lh, one per tap
 Block                  128 outputs: vtype e16, m4, vl 128
-Per tap k              vle16.v of the input at byte offset 2k (eight element groups,
-                       misaligned for odd k mod 16), then vwmacc.vx into the accumulator
-                       (vwmul.vx for tap 0)
+Per tap k              lh of tap k, vle16.v of the input of tap k + 1 at byte offset
+                       2(k + 1) (eight element groups), then vwmacc.vx of tap k into the
+                       accumulator (vwmul.vx for tap 0). Tap 31 loads tap 0 of the next
+                       block
+Source groups          v0, v4, v8 and v12 in turn, tap k in group k mod 4
 Accumulator            SEW 32, LMUL 8, two groups (v16 and v24) used by alternate blocks
-Per block              vnclip.wi by 10 with vxrm 0 (round to nearest up), then vse16.v
+Per block              vnclip.wi by 10 with vxrm 0 (round to nearest up) into v4 after
+                       tap 1 of the next block, then vse16.v before tap 4 of the next
+                       block. The last block is narrowed and stored after its taps
 MACs per block         4,096
 Run                    Two warm-up blocks, a barrier of all 16 harts, then eight measured
-                       blocks between two mcycle reads
+                       blocks between two mcycle reads, all by the same code
 MAC rate               Sum of the MACs of all harts divided by the cycles from the earliest
                        start to the latest end; the end is read after a scalar load that
                        waits for the last vector store
 =====================  ===================================================================
 
-At eight cycles per tap the MAC unit is the limit, and a block takes 256
-cycles of multiply-accumulate, so the narrowing and store of one block
-overlap the taps of the next. The expected outputs and the final vxsat of
-every hart are computed by dv/tests/fir_golden.py, independently of the
-model. make fir runs the kernel (dv/tests/cases/fir.S) on the cluster and
-prints the MAC rate, and make fir-model checks its results on the model.
+Each vle16.v is placed ahead of the vwmacc.vx of the tap before it, because
+nk_vseq takes instructions from its queue in order and gives a vector memory
+instruction to nk_vlsu only when one of its two load/store slots is free. A
+source group is loaded again three taps after its last read. The load unit
+is the limit of the kernel, with eight cycles per tap and eight more per
+block for the store, which gives 264 cycles per block (97% of the peak). The
+figures measured by make fir are listed in the following table.
+
+=====================================  ==========================================
+Figure                                 Value
+=====================================  ==========================================
+MAC rate, 16 harts                     197.8 MACs per cycle, 77.3% of the peak
+Eight measured blocks, hart 0          2,628 cycles
+Cycles per tap, steady state           9 to 10
+=====================================  ==========================================
+
+The core holds each vector instruction at WB for one cycle after its
+dispatch handshake, and a vector memory instruction also for one cycle after
+its check result, so it dispatches a tap in no fewer than eight cycles and
+cannot run ahead of the vector unit. In the commit log of make fir each
+vle16.v waits four to six cycles at WB for its check, which nk_vlsu gives only
+once its queue has room, so the vector unit sets the steady state of nine to
+ten cycles per tap and the core adds to it wherever the vector unit runs dry.
+
+The expected outputs and the final vxsat of every hart are computed by
+dv/tests/fir_golden.py, independently of the model. make fir runs the kernel
+(dv/tests/cases/fir.S) on the cluster and prints the MAC rate, and make
+fir-model checks its results on the model.
 
 10.6 Lane array
 ---------------

@@ -18,33 +18,56 @@
 #define OUTPUT_AT  0x2000
 
 /* Register use: s0 tile base, s1 input of the current block, s2 its
-   outputs, s3 taps, s5 MACs performed and s10 MACs per block, s6 and s7
-   mcycle around the measured blocks. */
+   outputs, s3 taps, s4 pairs of blocks left, s5 MACs performed and s10 MACs
+   per block, s6 and s7 mcycle around the measured blocks, s11 set once a
+   block's outputs are waiting to be narrowed. */
 
 /* ==========================================================================
  * One block of 128 outputs into accumulator group \acc (LMUL 8, SEW 32)
  * ========================================================================== */
-        .macro  TAP acc, k, source
+
+/* Tap k multiplies \source, loaded one tap ahead, and loads the input of
+   the next tap into \next. Tap 31 loads tap 0 of the following block. */
+        .macro  TAP acc, k, source, next
         lh      t1, (2 * (\k))(s3)
-        addi    t2, s1, 2 * (\k)
-        vle16.v \source, (t2)
+        .if \k == FIR_TAPS - 1
+        addi    t2, s1, 2 * FIR_BLOCK
+        .else
+        addi    t2, s1, 2 * (\k + 1)
+        .endif
+        vle16.v \next, (t2)
+        .if \k == 0
+        vwmul.vx \acc, \source, t1
+        .else
         vwmacc.vx \acc, t1, \source
+        .endif
         .endm
 
-        .macro  BLOCK acc, out
-        lh      t1, 0(s3)
-        vle16.v v0, (s1)
-        vwmul.vx \acc, v0, t1
-        .irp    k, 1, 3, 5, 7, 9, 11, 13, 15, 17, 19, 21, 23, 25, 27, 29
-        TAP     \acc, \k, v4
-        TAP     \acc, \k + 1, v0
-        .endr
-        TAP     \acc, 31, v4
-        vnclip.wi \out, \acc, FIR_SHIFT
-        vse16.v \out, (s2)
-        addi    s1, s1, 2 * FIR_BLOCK
+/* The sources rotate through four groups, so a load is three taps from the
+   last read of its group. nk_vseq allocates in order and frees a load/store
+   slot only when its load completes, so each load is placed ahead of the
+   previous tap's multiply to keep the load unit busy. The previous block in
+   \last is narrowed into v4 after tap 1 reads it and stored before tap 5
+   loads it again. */
+        .macro  BLOCK acc, last
+        TAP     \acc, 0, v0, v4
+        TAP     \acc, 1, v4, v8
+        beqz    s11, 1f
+        vnclip.wi v4, \last, FIR_SHIFT
+1:      TAP     \acc, 2, v8, v12
+        TAP     \acc, 3, v12, v0
+        beqz    s11, 2f
+        vse16.v v4, (s2)
         addi    s2, s2, 2 * FIR_BLOCK
+2:      .irp    k, 4, 8, 12, 16, 20, 24, 28
+        TAP     \acc, \k, v0, v4
+        TAP     \acc, \k + 1, v4, v8
+        TAP     \acc, \k + 2, v8, v12
+        TAP     \acc, \k + 3, v12, v0
+        .endr
+        addi    s1, s1, 2 * FIR_BLOCK
         add     s5, s5, s10
+        li      s11, 1
         .endm
 
         .macro  BARRIER
@@ -118,22 +141,16 @@ main:
         add     s2, s2, s0
         li      s5, 0
         li      s10, FIR_TAPS * FIR_BLOCK
-        call    block_pair
+        li      s11, 0
+        vle16.v v0, (s1)
+        li      s4, (FIR_BLOCKS - FIR_MEASURED) / 2
+        call    run_blocks
 
         /* ------------------------------------------------------------ measured blocks */
         BARRIER
-        li      s5, 0
-        csrr    s6, mcycle
+        li      s11, 0
         li      s4, FIR_MEASURED / 2
-2:      call    block_pair
-        addi    s4, s4, -1
-        bnez    s4, 2b
-
-        /* a scalar load waits for the last vector store, and its use for
-           the load */
-        ld      t0, -8(s2)
-        mv      t1, t0
-        csrr    s7, mcycle
+        call    run_blocks
 
         /* ------------------------------------------------------------ results against the golden table */
         li      a2, OUTPUT_AT
@@ -189,13 +206,28 @@ bad_saturation:
         ret
 
 /* ==========================================================================
- * Two blocks, one per accumulator, so that one block's narrowing and store
- * overlap the next block's taps
+ * s4 pairs of blocks between two mcycle reads, one block per accumulator,
+ * so that one block's narrowing and store overlap the next block's taps.
+ * The warm-up blocks run the same code, so that every line of it is cached
+ * when it is measured.
  * ========================================================================== */
         .balign 64
-block_pair:
-        BLOCK   v16, v8
-        BLOCK   v24, v12
+run_blocks:
+        li      s5, 0
+        csrr    s6, mcycle
+3:      BLOCK   v16, v24
+        BLOCK   v24, v16
+        addi    s4, s4, -1
+        bnez    s4, 3b
+
+        /* the last block's outputs, then a scalar load that waits for
+           their store, and its use for the load */
+        vnclip.wi v4, v24, FIR_SHIFT
+        vse16.v v4, (s2)
+        addi    s2, s2, 2 * FIR_BLOCK
+        ld      t0, -8(s2)
+        mv      t1, t0
+        csrr    s7, mcycle
         ret
 
         .data
