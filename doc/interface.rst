@@ -1567,26 +1567,51 @@ vm_st_lo_i          40     in    Lowest byte address of every pending vector sto
 vm_st_hi_i          40     in    Highest byte address of every pending vector store
 ==================  =====  ====  =============================================================
 
-A unit-stride or strided access joins its range with the lowest and the
-highest byte of its elements from vstart to its end, negative strides
-included, no later than the cycle in which the core may release it from WB
-(Section 10.3), so no younger scalar load can be sent before it has joined.
-An indexed access joins it with the whole space (zero to all ones), so a
-scalar load always waits for it. While no access of
-a range has joined it yet, its low end is zero and its high end all ones,
-so the range is never narrower than what is pending. The range of each kind
-returns to that state when its pending signal falls. The rules are these:
+Each range is the union of the bytes of the pending accesses of its kind,
+and a scalar load is compared with it by its whole span, from its address to
+its address plus its size less one. The accesses join the ranges as follows:
+
+* A unit-stride load or store joins its kind's range with the lowest and the
+  highest byte of its elements from vstart to its end, masked-off elements
+  included, two cycles after nk_vlsu takes it for its check.
+* A strided or indexed load joins the load range with the lowest and the
+  highest byte of the active elements it accessed, in the cycle before its
+  check result, because those elements are accessed before the result is
+  given (Section 10.3).
+* A strided or indexed store opens the store range to the whole space (zero
+  to all ones) when it is taken for its check, and the range stays open
+  until vm_st_pending_i falls, so a scalar load always waits for it.
+
+Each join takes place before the check result of its access, so no younger
+scalar load can be sent before the access has joined, because the core holds
+a vector memory instruction at WB until its result arrives. While no access
+of a range has joined it yet, its low end is zero and its high end all ones,
+so the range is never narrower than what is pending. A range returns to that
+state when its pending signal falls. The rules are these:
 
 * A scalar store, LR, SC or AMO is not sent to the tile port while
   vm_ld_pending_i or vm_st_pending_i is high.
-* FENCE, LR, SC and AMOs do not leave WB while vm_ld_pending_i or
-  vm_st_pending_i is high, so every older vector store has been acknowledged
-  by its home before them.
+* FENCE does not leave WB while vm_ld_pending_i or vm_st_pending_i is high.
+  LR, SC and AMOs are sent no earlier than the cycle in which the older
+  instruction leaves WB, so the first rule holds them in the same way. Every
+  older vector store has then been acknowledged by its home.
 * A vector memory instruction does not start while core_st_pending_o is high.
 * A scalar load is not sent while vm_st_pending_i is high and any of its
-  bytes, from its address to its address plus its size less one, lies in
-  vm_st_lo_i to vm_st_hi_i, nor while vm_ld_pending_i is high and any of its
-  bytes lies in vm_ld_lo_i to vm_ld_hi_i.
+  bytes lies in vm_st_lo_i to vm_st_hi_i, nor while vm_ld_pending_i is high
+  and any of its bytes lies in vm_ld_lo_i to vm_ld_hi_i.
+
+The examples in the following table show the comparison by span, for a
+vse8.v of eight bytes at 0x1000_0043, which gives the store range
+0x1000_0043 to 0x1000_004A.
+
+==========================  ===================================================
+Scalar load while pending   Outcome
+==========================  ===================================================
+ld at 0x1000_0040           Waits, because bytes 0x43 to 0x47 lie in the range
+ld at 0x1000_0048           Waits, because bytes 0x48 to 0x4A lie in the range
+lw at 0x1000_004C           Sent, because its bytes lie above the range
+ld at 0x1000_0038           Sent, because its bytes lie below the range
+==========================  ===================================================
 
 10.5 FIR kernel
 ---------------
@@ -1602,25 +1627,51 @@ Item                   Value
 =====================  ===================================================================
 Taps                   32, held in tile memory and loaded with lh, one per tap
 Block                  128 outputs: vtype e16, m4, vl 128
-Per tap k              vle16.v of the input at byte offset 2k (eight element groups,
-                       misaligned for odd k mod 16), then vwmacc.vx into the accumulator
-                       (vwmul.vx for tap 0)
+Per tap k              lh of tap k, vle16.v of the input of tap k + 1 at byte offset
+                       2(k + 1) (eight element groups), then vwmacc.vx of tap k into the
+                       accumulator (vwmul.vx for tap 0). Tap 31 loads tap 0 of the next
+                       block
+Source groups          v0, v4, v8 and v12 in turn, tap k in group k mod 4
 Accumulator            SEW 32, LMUL 8, two groups (v16 and v24) used by alternate blocks
-Per block              vnclip.wi by 10 with vxrm 0 (round to nearest up), then vse16.v
+Per block              vnclip.wi by 10 with vxrm 0 (round to nearest up) into v4 after
+                       tap 1 of the next block, then vse16.v before tap 4 of the next
+                       block. The last block is narrowed and stored after its taps
 MACs per block         4,096
 Run                    Two warm-up blocks, a barrier of all 16 harts, then eight measured
-                       blocks between two mcycle reads
+                       blocks between two mcycle reads, all by the same code
 MAC rate               Sum of the MACs of all harts divided by the cycles from the earliest
                        start to the latest end; the end is read after a scalar load that
                        waits for the last vector store
 =====================  ===================================================================
 
-At eight cycles per tap the MAC unit is the limit, and a block takes 256
-cycles of multiply-accumulate, so the narrowing and store of one block
-overlap the taps of the next. The expected outputs and the final vxsat of
-every hart are computed by dv/tests/fir_golden.py, independently of the
-model. make fir runs the kernel (dv/tests/cases/fir.S) on the cluster and
-prints the MAC rate, and make fir-model checks its results on the model.
+Each vle16.v is placed ahead of the vwmacc.vx of the tap before it, because
+nk_vseq takes instructions from its queue in order and gives a vector memory
+instruction to nk_vlsu only when one of its two load/store slots is free. A
+source group is loaded again three taps after its last read. The load unit
+is the limit of the kernel, with eight cycles per tap and eight more per
+block for the store, which gives 264 cycles per block (97% of the peak). The
+figures measured by make fir are listed in the following table.
+
+=====================================  ==========================================
+Figure                                 Value
+=====================================  ==========================================
+MAC rate, 16 harts                     197.8 MACs per cycle, 77.3% of the peak
+Eight measured blocks, hart 0          2,628 cycles
+Cycles per tap, steady state           9 to 10
+=====================================  ==========================================
+
+The core holds each vector instruction at WB for one cycle after its
+dispatch handshake, and a vector memory instruction also for one cycle after
+its check result, so it dispatches a tap in no fewer than eight cycles and
+cannot run ahead of the vector unit. In the commit log of make fir each
+vle16.v waits four to six cycles at WB for its check, which nk_vlsu gives only
+once its queue has room, so the vector unit sets the steady state of nine to
+ten cycles per tap and the core adds to it wherever the vector unit runs dry.
+
+The expected outputs and the final vxsat of every hart are computed by
+dv/tests/fir_golden.py, independently of the model. make fir runs the kernel
+(dv/tests/cases/fir.S) on the cluster and prints the MAC rate, and make
+fir-model checks its results on the model.
 
 10.6 Lane array
 ---------------
@@ -1778,8 +1829,9 @@ instruction leaves EX.
 Case                                             Cost
 ===============================================  ================================
 ALU result used by the next instruction          No stall (bypass from MEM or WB)
-Local load used by the next instruction          Two bubbles
-Local load used by the third instruction         No stall
+Local load used by the next instruction          Three bubbles
+Local load used by the third instruction         One bubble
+Local load used by the fourth instruction        No stall
 Branch predicted taken, and JAL                  One bubble
 Branch mispredicted, in either direction         Three bubbles
 JALR (predicted not taken)                       Three bubbles
@@ -1789,10 +1841,11 @@ DIV, DIVU, REM, REMU                             36 cycles in EX
 DIVW, DIVUW, REMW, REMUW                         20 cycles in EX
 ===============================================  ================================
 
-The local load costs assume a load granted in its handshake cycle. The
-tile port of Section 8.2 grants a local request at the earliest one cycle
-after its handshake, so in the cluster a local load costs one bubble more
-in both rows, and more while its bank is taken by another source.
+The local load costs are those of a load granted in the cycle after its
+handshake, the earliest grant of the tile port (Section 8.2), which it gets
+when its bank is free. Each cycle that the bank is taken by another source
+adds one bubble. make test-core measures these costs with a tile port model
+that grants at that earliest cycle.
 
 A branch is resolved in EX and its redirect reaches the fetch address one
 cycle later, from a register, which gives the third bubble of a misprediction
