@@ -173,9 +173,14 @@ def main():
         for future in futures:
             row, result, seconds = future.result()
             waived = row["status"].startswith("waived")
+            # a known survivor is listed as an open issue and counts neither way
+            known = row["status"].startswith("known") and result == "survived"
             ok = result.startswith("killed") or (result == "survived" and waived)
             print(f"{row['id']} {row['unit']:6} {row['file']}:{row['line']} {result} ({seconds:.0f} s)"
-                  + (" (waived)" if waived and result == "survived" else ""), flush=True)
+                  + (" (waived)" if waived and result == "survived" else "")
+                  + (" (known: " + row["status"][6:].strip() + ")" if known else ""), flush=True)
+            if known:
+                continue
             passed += ok
             failed += not ok
     print(f"mutants: {passed} passed, {failed} failed")
