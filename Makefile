@@ -159,14 +159,15 @@ mutants-vec:
 	dv/mutants/run.py --unit vec
 
 # ---------------------------------------------------------------- CI
-# The README's test command. The shared builds run beside lint and elab and
-# fill the compiler cache, then the planted faults run in copies of the tree
-# beside make test, and the last line adds up both result lines.
+# The README's test command. The shared builds come first and fill the
+# compiler cache. Lint and elab, whose cluster runs take one core for several
+# minutes each, then run beside make test and the planted faults, and the last
+# line adds up the test and planted-fault result lines.
 ci:
 	@mkdir -p $(BUILD)
 	@date +%s > $(BUILD)/ci.start
-	$(MAKE) --no-print-directory -j$(JOBS) lint elab test-builds
-	@$(MAKE) --no-print-directory -j2 --output-sync=target test mutants 2>&1 | tee $(BUILD)/ci.log; \
+	$(MAKE) --no-print-directory test-builds
+	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target lint elab test mutants 2>&1 | tee $(BUILD)/ci.log; \
 	  status=$${PIPESTATUS[0]}; \
 	  lines=$$(grep -E '^(test|mutants): [0-9]+ passed, [0-9]+ failed' $(BUILD)/ci.log); \
 	  [ $$(grep -c . <<< "$$lines") -eq 2 ] || { echo "ci: a result line is missing"; status=1; }; \

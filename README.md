@@ -165,12 +165,12 @@ placement, from `make synth-<unit>` with the area mapping unless noted.
 | nk_smem | 62,587 (62,717 before the home requests and the response space were registered) | -261 ps (-615 ps) | 60,000 |
 | nk_axi | 94,730 (91,812 before reads of one block could be in flight together) | +354 ps | 100,000 |
 | nk_part | 52,322 | +1,151 ps | 60,000 |
-| nk_core | 59,678 | +176 ps | 60,000 |
-| nk_vseq | 39,566 | +53 ps | 40,000 |
-| nk_vlsu | 97,050 | +420 ps | 60,000 |
+| nk_core | 59,848 (59,678 before the vector store range) | +208 ps | 60,000 |
+| nk_vseq | 39,821 (41,248 with the deferred reshuffle before its area rework) | +170 ps | 40,000 |
+| nk_vlsu | 66,915 (97,050 before its area rework) | +436 ps | 60,000 |
 | nk_xlane | 55,692 | +181 ps | 60,000 |
-| nk_lane (one of five) | 88,468 | +542 ps | 70,000 |
-| nk_lhm | 14,935 | +1,025 ps | none given |
+| nk_lane (one of five) | 78,486 (88,378 before its read-path and shifter rework) | +510 ps | 60,000 |
+| nk_lhm | 16,117 (14,935 before the pending retest, untested report and image check) | +1,057 ps | none given |
 
 `make synth` times the cluster from its blocks (Nootka-MC Implementation,
 Section 5). Every tile unit and nk_axi, nk_part and nk_lhm is synthesized
