@@ -167,7 +167,7 @@ ci:
 	@mkdir -p $(BUILD)
 	@date +%s > $(BUILD)/ci.start
 	$(MAKE) --no-print-directory test-builds
-	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target lint elab test mutants 2>&1 | tee $(BUILD)/ci.log; \
+	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target test mutants lint elab 2>&1 | tee $(BUILD)/ci.log; \
 	  status=$${PIPESTATUS[0]}; \
 	  lines=$$(grep -E '^(test|mutants): [0-9]+ passed, [0-9]+ failed' $(BUILD)/ci.log); \
 	  [ $$(grep -c . <<< "$$lines") -eq 2 ] || { echo "ci: a result line is missing"; status=1; }; \
