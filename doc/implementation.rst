@@ -190,3 +190,19 @@ make pnr-<unit> runs the flow to its final stage and then checks the
 layout. It fails on an unrouted signal net, a violation left by the detailed
 router, or a negative setup or hold slack at the slow or fast corner with the
 extracted parasitics. The result is written to build/syn/<unit>/pnr_summary.txt.
+
+The tile units have several thousand ports each on a die of about 150 um, so
+their pins are placed one routing track apart (PLACE_PINS_ARGS in
+syn/config.mk). At two tracks nk_ni's 8,410 pins did not fit around its
+die.
+
+The layout runs so far are listed in the following table.
+
+==========  ====================================  ===============================================
+Unit        Stage reached (make pnr-<unit>)       Result
+==========  ====================================  ===============================================
+nk_ni       Clock tree (4_1_cts)                  Stopped: hold repair inserted 10,395 buffers and
+                                                  reached the resizer's buffer limit with -412 ps
+                                                  hold slack left at the write-data pins of the
+                                                  response buffer's fakeregfile_32x46 macros
+==========  ====================================  ===============================================
