@@ -358,9 +358,14 @@ is killed when one of those checks fails, through a model mismatch, a final
 memory difference, a failure code of the program, an assertion or the cycle
 watchdog. A build failure or the wall-clock limit of 3,600 seconds is
 reported as such and is no kill. The output of each row is kept in
-build/mutants. make mutants-vec runs the rows one at a time and is not part
-of make mutants, because every row needs a cluster build. The programs of
-the list must pass on the unmodified cluster.
+build/mutants. The rows are part of make mutants and so of CI. The cluster
+build of a copy goes through ccache, whose cache the tree's own build has
+filled, and Verilator groups its C++ into a fixed 16 files whatever the job
+count. A one-line fault in nk_vseq then recompiles one of 94 files, and the
+build of a row costs about two CPU minutes, most of it Verilator's own run.
+The runs of a row stop starting new programs after the first failure. make
+mutants-vec runs these rows alone. The programs of the list must pass on
+the unmodified cluster.
 
 make mutants-vec ran the eight rows with the six programs vec_arith,
 vec_chain_remote, vec_chain_widen, vec_masked_fault, vec_fault_vstart and
