@@ -403,11 +403,16 @@ outside the store's elements differs in the final memory comparison. Both
 programs were written from the specification and pass on the unmodified
 cluster, on the model and against QEMU.
 
-M26 and M29 have neither a killing test nor an equivalence proof. Two rows
-of the table are already waived (M20, M22), so both are open: each needs a
-program that reaches the changed behaviour at the ports or a proof with eqy
-or mcy, which the RTL's owner can give. M29 changes a reset value, and
-whether any port can show it has not been determined.
+M26 has left the table: its line went with the PMP rework of the nk_vlsu
+check, which now matches at the core's 8-byte grain and has no line for
+NA4 (the core's pmpcfg rules turn NA4 into NAPOT, so it never reached the
+check). M29 sets the reset value of iss_rel_q in the nk_vlsu remote port.
+blocks_q resets to zero, so iss_rel_q is compared only with a zero count
+until the first load start overwrites it, and neither reset value can reach
+a port. That is an argument, not a proof: M29 is marked known in the table,
+so make mutants reports it and counts it neither way, until an equivalence
+proof with eqy replaces the argument. Two rows of the table are waived (M20,
+M22).
 
 2.3 Runs of single programs
 ---------------------------
