@@ -74,10 +74,9 @@ $(BUILD)/elab/%.ok: rtl/%.f $(wildcard rtl/*/*.v rtl/include/*.vh) syn/elab.tcl
 # once with its own log, and the summary adds up their result lines. Each
 # suite's simulations share the machine, so the longest runs start first
 # inside each suite.
-TEST_BUILDS := $(patsubst test-%,build-%,$(filter-out test-top,$(filter test-%,$(TEST_SUITES))))
-ifneq ($(TOP_SIM),)
-TEST_BUILDS += build-cluster top-programs lhm-programs
-endif
+# The cluster build is the longest, so it starts first.
+TEST_BUILDS := $(if $(TOP_SIM),build-cluster top-programs lhm-programs) \
+               $(patsubst test-%,build-%,$(filter-out test-top,$(filter test-%,$(TEST_SUITES))))
 BUILD_JOBS  ?= 4
 TEST_RUNS   := $(addprefix $(BUILD)/test/,$(addsuffix .run,$(TEST_SUITES)))
 
