@@ -318,7 +318,10 @@ module nk_vlsu_queue (
   reg st_range_q;
   reg st_wide_q;
 
-  wire st_shown = st_range_q && !st_wide_q;
+  // A store that is joining the range shows the whole space for that cycle,
+  // because the core may release it from WB before its bytes are in the
+  // registers.
+  wire st_shown = st_range_q && !st_wide_q && !st_new_q;
 
   assign vm_st_lo_o = st_shown ? st_lo_q : {NK_PADDR_W{1'b0}};
   assign vm_st_hi_o = st_shown ? st_hi_q : {NK_PADDR_W{1'b1}};

@@ -45,9 +45,7 @@ Every unit below is built in its final microarchitecture and passes `make
 lint` and `make elab`, and every unit is wired into `nk_tile` and
 `nk_cluster`. The test that exercises each one is named beside it. `make
 test` runs every test program on the cluster RTL against the model (`make
-test-top`): 90 of the 97 programs passed there in the last run of every
-program, part_axi_ids and part_axi_ids_spread have passed since, and the
-other 5 are listed with their causes in the known issues.
+test-top`): PROGRAMS_LINE
 
 | Unit | What is built | Test |
 |---|---|---|
@@ -56,26 +54,28 @@ other 5 are listed with their causes in the known issues.
 | nk_smem | Tile port with window and address-map checks and a token bucket, eight banks with read-modify-write pipelines, same-word hold, LR/SC reservations, weighted multi-bank arbitration | `make test-smem` (independent reference model), `make formal-smem` (arbitration bound) |
 | nk_axi | Four mesh ports, per-partition queues, 64-ID pool with quotas, weighted issue, block hold where a write is involved with reads behind queued writes, interleaved read reassembly, SLVERR/DECERR | `make test-axi` (random AXI slave) |
 | nk_part | AXI4-Lite port, partition tables with shadow commit and quiesce, timers, IPIs, barriers, boot control, interrupt routing, error log, mesh endpoint | `make test-part`, `make formal-part` (commit) |
-| nk_core | RV64IMA_Zicsr, M and U modes, PMP, 16 KiB instruction cache, branch history table, four outstanding loads, precise traps, vector dispatch | `make test-core` (harness with a tile-port model) |
+| nk_core | RV64IMA_Zicsr, M and U modes, PMP, 16 KiB instruction cache, branch history table, four outstanding loads, precise traps, vector dispatch, scalar loads held only where their bytes meet a pending vector access | `make test-core` (harness with a tile-port model) |
 | nk_lane, nk_xlane | VRF slice, SIMD ALU with fixed point, three-stage MAC, divider, reduction tree, slide network, lane map; per lane a test register, input multiplexer, idle counter, test clock selector and compare; whole-slice copy; fence, copy and map switch of a spare takeover (nk_xlane_spare) | `make test-lane` (independent C model over DPI) |
-| nk_vseq, nk_vlsu | Decode and legality, vtype/vl, queue, chaining in elements, EEW record and reshuffle, unit-stride/mask/whole-register accesses with read-ahead of remote loads, strided and indexed accesses through an element engine with local elements on the local port, element check over active elements in element order, tile-port blocks reported precisely, vstart restart | `make test-top` (vector programs on the cluster) |
-| nk_lhm | Pattern repository, per-lane schedule with adaptive interval and depth, clock step and temperature handshakes, visit sequencer with nominal retest, lane maps and fence requests, 256-entry history drained to a ring over its own mesh endpoint; placed on the east port of row 1 with the clock step and temperature ports at the top level | `make test-lhm` (unit testbench with an independent model) |
+| nk_vseq, nk_vlsu | Decode and legality, vtype/vl, queue, chaining in elements, EEW record and reshuffle, unit-stride/mask/whole-register accesses with read-ahead of remote loads, strided and indexed accesses through an element engine, every byte on the path of its home (own tile local, every other block remote), element addresses modulo 2^64, element check over active elements in element order, tile-port blocks reported precisely, vstart restart, load and store ranges for scalar loads | `make test-top` (vector programs on the cluster) |
+| nk_lhm | Pattern repository with an image check, per-lane schedule with adaptive interval and depth, clock step and temperature handshakes, visit sequencer with nominal retest and a pending retest ahead of due lanes, untested-lane report, lane maps and fence requests, 256-entry history drained to a ring over its own mesh endpoint; placed on the east port of row 1 with the clock step and temperature ports at the top level | `make test-lhm` (unit testbench with an independent model), `make lhm-top` (scenarios on the cluster) |
 
-The C reference model (`dv/model`), 73 written test programs and 24 random
+The C reference model (`dv/model`), 78 written test programs and 24 random
 streams on fixed seeds (`dv/tests/cases`) and the cluster testbench (`dv/tb`,
 with nk_tile as a Verilator hierarchical block) are in place. `make test-top`
 runs every program on the model, with bank reordering and co-simulation
 checks, compares single-hart programs with QEMU, and runs every program on
 the cluster RTL, some of them again with a reset in mid-traffic, a reset
-while AXI bursts are outstanding, or heavy AXI backpressure. `make fir-model`
-and `make svc-model` check the FIR kernel and the partition service programs
-on the model, and `make fir` and `make svc` measure their figures on the
-cluster. `make lhm-top` (part of `make test`) runs the monitor scenarios on
-the cluster with testbench models of the clock controller, the temperature
-sensor and lane wear-out (dv/tb/README.rst, Section 7). `make lhm-equiv`,
-also part of `make test`, runs every program with the monitor at its most
-aggressive setting, and `make lhm-fir` measures the FIR rate lost to the
-monitor.
+while AXI bursts are outstanding, or heavy AXI backpressure. Each cluster run
+prints its counts of the requirements' corner cases, and `make test` fails
+when one of them is never reached (`test-cover`). `make fir-model` and `make
+svc-model` check the FIR kernel and the partition service programs on the
+model, and `make fir` and `make svc` measure their figures on the cluster.
+`make lhm-top` runs the monitor scenarios on the cluster with testbench
+models of the clock controller, the temperature sensor and lane wear-out,
+which forces the capture register of a lane's own compare (dv/tb/README.rst,
+Section 7). `make lhm-equiv` runs a listed set of programs with the monitor
+at its most aggressive setting, `make lhm-equiv-all` every program, and `make
+lhm-fir` measures the FIR rate lost to the monitor.
 
 ## Build and test
 
@@ -85,23 +85,26 @@ The test command, which `.ci/run` calls after installing the tools, is:
 make ci
 ```
 
-`make ci` runs `make lint` and `make elab`, then `make test` and `make
-mutants` side by side, and closes with one line that adds up their results.
+`make ci` builds what several suites share (the cluster testbench, the
+programs and the unit testbenches), then runs `make test`, `make mutants`,
+`make lint` and `make elab` side by side, and closes with one line that adds
+up the results of the tests and the planted faults.
 `make lint` runs Verilator `-Wall` and slang on every shipped build
 (`rtl/nk_*.f`), and `make elab` elaborates the design in Yosys and fails on a
 latch other than the clock gate's, a combinational loop, or an undriven or
-multiply driven net. `make test` first builds what several suites share (the
-cluster testbench, the programs and the unit testbenches), then runs every
-suite at once, each with its own log in `build/test`: the unit tests, `make
+multiply driven net. `make test` runs every suite at once, each with its
+own log in `build/test`: the unit tests, `make
 formal-ci` (the proofs that `dv/formal/proofs.txt` marks for CI), `make
 test-top` (every program on the model, against QEMU and once on the cluster
 with the monitor off, and one reset, one AXI-reset and one AXI-stress rerun),
 `make lhm-top` (the monitor scenarios) and `make lhm-equiv` (the programs of
 `dv/tests/cases/lhm/equiv_programs.txt` with the monitor at its most
-aggressive setting). `make mutants` plants the faults of
+aggressive setting), and then sums the corner-case counts of the cluster
+runs (`test-cover`). `make mutants` plants the faults of
 `dv/mutants/mutants.tsv` in copies of the RTL and checks that their tests
 catch them, the nk_vseq and nk_vlsu rows included, each with a cluster build
-of its own.
+of its own. Verilator's C++ goes through ccache, so the build of a planted
+fault's copy recompiles only the files that its fault changes.
 
 The release run is one target:
 
@@ -118,7 +121,7 @@ figures. `make model` runs the Murphi protocol models with rumur, outside
 both runs.
 
 The tools are those of the rtl-flow machine: Verilator 5.052, slang, Yosys
-with read_slang, rumur, gcc-riscv64-unknown-elf and QEMU. `.ci/run` installs
+with read_slang, rumur, gcc-riscv64-unknown-elf, QEMU and ccache. `.ci/run` installs
 the Debian packages it needs. Spike is not served by the package registries
 here, so single-hart programs are checked against QEMU (qemu-system-misc and
 qemu-user, one instruction per translation block with its execution log),
@@ -140,8 +143,8 @@ The figures below were measured by the make targets named.
 | Whole-slice copy to the spare, accept to done, longest | 73 cycles | `make test-lane` |
 | Lane map request with copy, request to acknowledge, longest (queued micro-operations drained first) | 221 cycles | `make test-lane` |
 | Stuck-at coverage of one lane's ALU and MAC datapath by the committed pattern image (86 patterns, 512 words) | 73.6% +/- 1.3% (ALU 62.0%, MAC 88.4%), target 95% | `make lhm-coverage` |
-| FIR kernel, 16 tiles, monitor off | 170.0 MACs per cycle, 66.4% of the 256 peak (target 80%) | `make lhm-fir` |
-| FIR MAC rate lost with the monitor at its shortest interval | 1.00% (168.3 against 170.0 MACs per cycle), target at most 1% | `make lhm-fir` |
+| FIR kernel, 16 tiles, monitor off | 197.8 MACs per cycle, 77.3% of the 256 peak (target 80%), measured with the present nk_core, FIR schedule and scalar load ranges before the lane, nk_vlsu and nk_vseq reworks were merged | `make fir` |
+| FIR MAC rate lost with the monitor at its shortest interval | 1.00% (168.3 against 170.0 MACs per cycle) with the earlier FIR schedule, target at most 1%; not measured again since | `make lhm-fir` |
 | NI bucket at 0.5 flit per cycle | 0.49 to 0.50 flits per cycle charged | `make test-ni` |
 | NI response shares, weights 2:4 | 0.667 to the heavier partition | `make test-ni` |
 | Core: CPI of ALU code, local load to the third instruction, branch costs | As in interface Section 10.7 (1, no stall, taken 1 and mispredicted 3 bubbles) | `make test-core` |
@@ -152,8 +155,9 @@ The figures below were measured by the make targets named.
 | Reads of a partition not involved in a commit under traffic, worst latency against unloaded | 1.03x | `make svc` (commit scenario) |
 | Mesh protocol model | 2,155,674 states, no error | `make model` |
 | Bank pipeline model | 4,184,870 states, no error | `make model` |
-| SymbiYosys proofs and covers (Nootka-MC Verification, Section 3) | 13 proved, none failed or undecided, in 23 minutes of CPU time on the shared machine (nk_rtr_alloc and first_source from an earlier run on the same RTL) | `make formal-rtr`, `make formal-smem`, `make formal-part` |
-| Proofs run in CI | 11 proved, in 12 minutes of CPU time (12 minutes of wall time at a load average of about 30) | `make formal-ci` |
+| SymbiYosys proofs and covers of the bank arbiter, every weight 0 to 255 (Nootka-MC Verification, Section 3.5) | 9 proved or reached, none failed or undecided: four turns of each partition, grants and turn length by induction, the wait bound 192 x (W(0)+W(1)+W(2)+W(3)) cycles (W = 0 read as 1) as per-partition budgets, one AMO grant a cycle with operations free, two bounded lasso searches at depth 12 | `make formal-smem` |
+| SymbiYosys proofs of the router allocator (Nootka-MC Verification, Section 3.3) | Proved by k-induction at depth 3, inputs on all five ports (498 s of CPU time) and on three ports for CI (148 s): the VC wait of at most 67 cycles and the picked-run lemma; the switch wait of 655 cycles is composed from proved lemmas with two steps by hand | `make formal-rtr` |
+| Proofs run in CI | The proofs that dv/formal/proofs.txt marks for CI, 763 s of CPU time in their last recorded runs | `make formal-ci` |
 
 Synthesis figures follow, in ASAP7 cells and slow-corner setup slack before
 placement, from `make synth-<unit>` with the area mapping unless noted.
