@@ -24,8 +24,6 @@ module nk_core_lsu (
     vm_st_pending_i,
     vm_ld_lo_i,
     vm_ld_hi_i,
-    vm_st_lo_i,
-    vm_st_hi_i,
     dreq_valid_o,
     dreq_ready_i,
     dreq_op_o,
@@ -94,8 +92,6 @@ module nk_core_lsu (
   input wire vm_st_pending_i;
   input wire [NK_PADDR_W-1:0] vm_ld_lo_i;
   input wire [NK_PADDR_W-1:0] vm_ld_hi_i;
-  input wire [NK_PADDR_W-1:0] vm_st_lo_i;
-  input wire [NK_PADDR_W-1:0] vm_st_hi_i;
   output wire dreq_valid_o;
   input wire dreq_ready_i;
   output wire [NK_OP_W-1:0] dreq_op_o;
@@ -186,16 +182,14 @@ module nk_core_lsu (
     input [NK_SIZE_W-1:0] size;
     input [NK_PADDR_W-1:0] addr;
     reg [NK_PADDR_W-1:0] last;
-    reg                  ld_overlap;
-    reg                  st_overlap;
+    reg                  overlap;
     begin
-      last       = addr | ((40'd1 << size) - 40'd1);
-      ld_overlap = vm_ld_pending_i && (addr <= vm_ld_hi_i) && (last >= vm_ld_lo_i);
-      st_overlap = vm_st_pending_i && (addr <= vm_st_hi_i) && (last >= vm_st_lo_i);
+      last    = addr | ((40'd1 << size) - 40'd1);
+      overlap = (addr <= vm_ld_hi_i) && (last >= vm_ld_lo_i);
       if (hold_i || amo_busy) begin
         issue_ok = 1'b0;
       end else if (op == NK_OP_READ) begin
-        issue_ok = !lt_full && !ld_overlap && !st_overlap;
+        issue_ok = !lt_full && !vm_st_pending_i && !(vm_ld_pending_i && overlap);
       end else if (op == NK_OP_WRITE) begin
         issue_ok = !vm_ld_pending_i && !vm_st_pending_i;
       end else begin
