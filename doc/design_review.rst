@@ -336,9 +336,10 @@ in the following table held for the plan before its amendment.
        vse8.v writing bytes 3 to 6 of a word, then ld of the word at byte 0,
        does not wait and returns the old bytes.
      - The load's whole span, from its address to its address plus its size
-       less one, is compared with the range of the pending vector loads and
-       stores, and an indexed access joins the range with the whole space
-       (interface Section 10.4).
+       less one, is compared with the range of the pending vector loads, and
+       a scalar load waits for every pending vector store (interface Section
+       10.4). A store range that would let loads pass a store they do not
+       meet is not built (README, Known issues).
      - Program vec_scalar_range in make test-top: a byte store with a stride
        of -7, and word, half-word and byte loads inside, straddling each end
        of and just outside its range, compared with the model.
