@@ -1627,8 +1627,10 @@ figures measured by make fir are listed in the following table.
 =====================================  ==========================================
 Figure                                 Value
 =====================================  ==========================================
-MAC rate, 16 harts                     197.8 MACs per cycle, 77.3% of the peak
-Eight measured blocks, hart 0          2,628 cycles
+MAC rate, 16 harts                     187.0 MACs per cycle, 73.1% of the peak
+MAC rate with loads passing stores     197.8 MACs per cycle, 77.3% of the peak
+they do not meet (before the store
+range was taken out, Section 10.4)
 Cycles per tap, steady state           9 to 10
 =====================================  ==========================================
 

@@ -256,29 +256,26 @@ now takes 1,625 cycles instead of 4,370.
 2.1 Programs on the cluster
 ---------------------------
 
-make test-top runs 97 programs on the cluster (73 written programs and 24
-random streams), each once with its seed, and eight of them a second time
-for the reset, axireset and axistress checks. On the present RTL 90 programs
-and all eight extra runs pass. The run took 1,702 seconds of wall time with
-SIM_JOBS=8, inside a full CI run (.ci/run) on the eight-core machine with
-other builds beside it. The failing programs are listed in
-dv/tests/cases/known_issues.txt, where make test-top reports them as known.
-Their causes are listed in the following table.
+make test-top runs 102 programs on the cluster (78 written programs and 24
+random streams), each once with its seed, and three of them a second time
+for one reset, one axireset and one axistress check (random_mem_harbor
+twice, dram_block). make test-top-reruns, in the release run, repeats those
+checks for every program of the lists in dv/tb/top.mk. In the clean-clone CI run of the present RTL make test-top took 1,489
+seconds of wall time with SIM_JOBS=8, beside the other suites of make test
+and the planted faults, and passed 454 checks with four known failures. The
+failing programs are listed in dv/tests/cases/known_issues.txt, where make
+test-top reports them as known. Their causes are listed in the following
+table.
 
 ==============================================  ========  ============================================
 Cause                                           Programs  Programs affected
 ==============================================  ========  ============================================
-Legal vzext.vf4 raises an illegal-instruction   1         vec_fault_resume
-exception in nk_vseq
 Register needed in two layouts in one micro-    2         vec_overlap_layout, vec_mask_data
 operation (widening or extension onto the top
 of its source, mask result onto its source, v0
 as mask and data)
-Masked unit-stride store to DRAM that starts    2         random_vmem_halibut, random_vmem_lamprey
-inside a 64-byte block and crosses into the
-next leaves wrong bytes
-AXI ID exhaustion not reached (56 and 37 of     2         part_axi_ids, part_axi_ids_spread
-64)
+mtval of a vector fault above the 40-bit space  2         vec_addr_wrap, vec_addr_space
+holds the low 40 bits of the element address
 ==============================================  ========  ============================================
 
 Vector programs that read every result back with scalar loads from DRAM
@@ -976,7 +973,9 @@ reset_visit    Pass    21,755 cycles, reset at cycle 6,000 at a fast step, 15 vi
                        after it (earlier build)
 =============  ======  =================================================================
 
-The FIR kernel was run by make lhm-fir with the monitor off and with the
+The figures of this section are from an earlier FIR schedule and RTL and
+have not been measured again; make fir now gives 187.0 MACs per cycle
+(73.1%) with the monitor off. The FIR kernel was run by make lhm-fir with the monitor off and with the
 shortest setup (TICK 0, interval bounds 0, the other registers at their
 reset values, step 8), on a build with every bound checker. Both runs
 passed against the model, and the monitor made 353 visits, 3 of them

@@ -45,7 +45,8 @@ Every unit below is built in its final microarchitecture and passes `make
 lint` and `make elab`, and every unit is wired into `nk_tile` and
 `nk_cluster`. The test that exercises each one is named beside it. `make
 test` runs every test program on the cluster RTL against the model (`make
-test-top`): PROGRAMS_LINE
+test-top`): 98 of the 102 programs pass there, and the other 4 are
+listed with their causes in the known issues.
 
 | Unit | What is built | Test |
 |---|---|---|
@@ -106,6 +107,13 @@ catch them, the nk_vseq and nk_vlsu rows included, each with a cluster build
 of its own. Verilator's C++ goes through ccache, so the build of a planted
 fault's copy recompiles only the files that its fault changes.
 
+A clean-clone `.ci/run` with an empty HOME passed on the eight-core machine
+in 29 minutes 41 seconds, of which `make ci` took 1,780 seconds. In that run
+the suites took, from the start of the test phase: test-top 1,489 s, lhm-equiv
+1,355 s, formal-ci 1,293 s and lhm-top 1,256 s, all at once, and the 33
+counted planted faults (M29 reported as known) ran beside them, the longest
+vec row 755 s.
+
 The release run is one target:
 
 ```
@@ -143,7 +151,7 @@ The figures below were measured by the make targets named.
 | Whole-slice copy to the spare, accept to done, longest | 73 cycles | `make test-lane` |
 | Lane map request with copy, request to acknowledge, longest (queued micro-operations drained first) | 221 cycles | `make test-lane` |
 | Stuck-at coverage of one lane's ALU and MAC datapath by the committed pattern image (86 patterns, 512 words) | 73.6% +/- 1.3% (ALU 62.0%, MAC 88.4%), target 95% | `make lhm-coverage` |
-| FIR kernel, 16 tiles, monitor off | 197.8 MACs per cycle, 77.3% of the 256 peak (target 80%), measured with the present nk_core, FIR schedule and scalar load ranges before the lane, nk_vlsu and nk_vseq reworks were merged | `make fir` |
+| FIR kernel, 16 tiles, monitor off | 187.0 MACs per cycle, 73.1% of the 256 peak (target 80%) | `make fir` |
 | FIR MAC rate lost with the monitor at its shortest interval | 1.00% (168.3 against 170.0 MACs per cycle) with the earlier FIR schedule, target at most 1%; not measured again since | `make lhm-fir` |
 | NI bucket at 0.5 flit per cycle | 0.49 to 0.50 flits per cycle charged | `make test-ni` |
 | NI response shares, weights 2:4 | 0.667 to the heavier partition | `make test-ni` |
@@ -207,148 +215,131 @@ maps to 534 cells and the cluster glue (nk_cluster and nk_rst_sync) to 25.
 
 The following are not built, not measured, or built and failing.
 
-- 5 of the 97 programs fail their cluster check, each listed with its cause
+- 4 of the 102 programs fail their cluster check, each listed with its cause
   in dv/tests/cases/known_issues.txt (`make test-top` reports them as known):
-  an illegal-instruction exception on a legal `vzext.vf4` (vec_fault_resume),
-  the overlaps and the v0 double read of DR-18 (vec_overlap_layout,
-  vec_mask_data), two random vector memory streams whose masked unit-stride
-  stores to DRAM that start inside a 64-byte block and cross into the next
-  leave wrong bytes (random_vmem_halibut, random_vmem_lamprey, 8 and 18 DRAM
-  differences).
-- The six monitor scenarios of `make lhm-top` pass on the cluster. The
-  wear-out model forces a lane's test answer, not its result, so the lane's
-  own compare is exercised only by `make test-lane`, although nk_lane now
-  names the capture register a model can force (interface Section 17.4).
-  `make lhm-equiv` (part of `make test`) passes 90 programs with the monitor
-  at its most aggressive setting, in 1,858 seconds with eight runs at once.
-  The 7 programs whose cluster check is a known failure are not run with the
-  monitor and are reported as known. The scenarios load repository images
-  made by their own generator (dv/tests/lhm_patterns.py), not the committed
-  image of sw/include/nk_lhm_patterns.h.
-- The committed pattern image misses the 95% stuck-at coverage target
-  (73.6% +/- 1.3%, `make lhm-coverage`). The undetected faults found in a
-  sample of ALU fault sites lie in fields that the lane holds fixed during a
-  test (element enables, body range, first and last word, mask index,
-  logical lane) and in stage-register clock enables; a pattern format that
-  sets those fields is needed. The figure is estimated on 1,000 random fault
-  sites per unit, since all 191,712 faults would take more than ten hours.
-  kyupy 0.0.5 is used, because 0.0.6 is not served by the registry.
-- The FIR kernel reaches 66.4% of the 256-MAC peak (`make lhm-fir`, target
-  80%), measured before the registered tile port and not rerun since. The monitor at its shortest interval costs 1.00% of it, which meets
-  the 1% target with no margin. Every hart's own span is 3,056 cycles with
-  the monitor on and off; the difference is that hart 15, whose tile holds
-  the history ring of that run, starts its measured blocks 59 cycles after
-  the others instead of 28. The cause of that delay has not been traced.
-  In the commit log of `make fir` a block takes 382 cycles against
-  the 256 of the MAC limit. About 80 of them are spent by the first scalar
-  load of the next block waiting for the block's vector store, because a
-  scalar load waits for every pending vector store whatever its address
-  (interface Section 10.4).
-  In the second half of a block the taps take 9 to 12 cycles instead of 8,
-  because each vle16.v reuses the source register of the vwmacc.vx two taps
-  back and must wait for its reads before its own latency starts.
-- nk_lhm does not fence a lane whose nominal retest is aborted in the same
-  visit (it is logged as an unconfirmed fail), skips a lane that is never
-  idle with only a count, and does not check that the repository's patterns
-  match PAT_COUNT.
+  the DR-18 overlaps below (vec_overlap_layout, vec_mask_data) and mtval of
+  a vector fault above the 40-bit space (vec_addr_wrap, vec_addr_space).
 - Legal overlaps that need one VRF word in two layouts within one
   micro-operation are not converted (DR-18, interface Section 10.8): a
-  widening whose source lies in the top of its destination group, with
-  undisturbed elements in its last group; a mask result written onto its own
-  source group; vwredsum whose vs1 equals vs2 or whose vd lies in its vs2
-  group; and a masked instruction that also reads v0 as data while v0 is
-  recorded at an element width. vec_overlap_layout and vec_mask_data
-  exercise them and fail (known issues above). A narrowing
-  onto its own source and the vwredsum seed inside its vs2 group are
-  converted by a deferred reshuffle.
+  widening or extension whose source lies in the top of its destination
+  group, with undisturbed elements in its last group; a mask result written
+  onto its own source group; vwredsum whose vd lies in its vs2 group; and a
+  masked instruction that also reads v0 as data while v0 is recorded at an
+  element width. vec_overlap_layout and vec_mask_data exercise them and fail.
+  The conversion needs a scratch register in the VRF (two words per lane)
+  with 7-bit word addresses in the micro-operations. A narrowing onto its own
+  source and the vwredsum seed inside its vs2 group are converted by a
+  deferred reshuffle, and vzext.vf4 with its source in the top of its
+  destination now passes (vec_fault_resume).
+- mtval of a vector access fault holds the low 40 bits of the element
+  address, because the check result port (vm_chk_tval_i) is 40 bits wide,
+  where RVV and the model give the whole 64-bit address of an element above
+  the 40-bit space (vec_addr_wrap, vec_addr_space). A masked stride that
+  wraps back to its base modulo 2^64 is checked as RVV defines it since the
+  address rework of nk_vlsu; vec_addr_wrap still fails on its mtval.
+- The untested-lane interrupt of nk_lhm (DR-25) has its enable and its
+  status bit, but no nk_part interrupt source carries it to the safety
+  partition's harts or to irq_o yet. The status bit and the history entry
+  are reported. While a lane with a pending retest stays busy, no other lane
+  is visited (interface Section 13.4). A PAT_COUNT written during an image
+  check restarts the check, which no test exercises.
+- The committed pattern image misses the 95% stuck-at coverage target
+  (73.6% +/- 1.3%, `make lhm-coverage`, estimated on 1,000 random fault sites
+  per unit before the lane's shifter and read-path rework). The undetected
+  faults found in a sample of ALU fault sites lie in fields that the lane
+  holds fixed during a test (element enables, body range, first and last
+  word, mask index, logical lane) and in stage-register clock enables. The
+  image now carries its index and count in every control word; its lane
+  operations are unchanged. kyupy 0.0.5 is used, because 0.0.6 is not served
+  by the registry.
+- The FIR kernel misses the 80% target after two attempts (187.0 MACs per
+  cycle, 73.1% of the peak, `make fir`).
+  A scalar load waits for every pending vector store (below), so the first
+  load of each block waits for the block's vector store. With loads allowed
+  past a store they do not meet, `make fir` gave 197.8 MACs per cycle
+  (77.3%) before the other reworks were merged; there a tap took 9 to 10
+  cycles instead of 8, because each vle16.v waits 4 to 6 cycles at WB for
+  its check, which nk_vlsu gives only when its queue has room, and the core
+  holds each vector instruction at WB one cycle past its dispatch and its
+  check. The loss to the monitor has not been measured with the present
+  schedule.
+- A scalar load waits for every pending vector store, where the architecture
+  lets it pass one whose byte range it does not meet (DR-22 is met by
+  waiting). A store range built for that let vec_scalar_range read old bytes
+  of a remote unit-stride store at both ends of its range, although the
+  bound checker saw the core keep its rule, and was taken out until the
+  cause is found.
 - nk_vlsu reports a tile-port block of an element request precisely, but a
   block of a unit-stride group request is not reported: such a request lies
   in a range that the element check passed whole under the same windows, and
   a bound assertion checks that it is never blocked.
 - Strided and indexed accesses, and unit-stride accesses whose range is not
-  wholly permitted, hold the core at WB until their last element request is
-  answered, and they are checked and run in two walks of at most one element
-  a cycle, so their check does not overlap the instruction before them.
-- Two vector memory instructions in execution at once are not checked
-  against each other for overlapping bytes. A younger load on the local port
-  can therefore read a word before an older store to it on the remote port
-  is performed, for example after a unit-stride store whose range spans two
-  tiles. This follows from the design and has no test yet.
-- A strided access is checked in 41-bit address arithmetic: a stride outside
-  the signed 41-bit range faults every element after the first, and an
-  address that leaves the 40-bit space faults every element after it, even
-  where RVV's address modulo 2^64 would come back into the space.
+  wholly permitted or spans the tile's own memory and another home, hold the
+  core at WB until their last element request is answered, and they are
+  checked and run in two walks of at most one element a cycle.
 - An instruction that reads the destination of a remote or DRAM load leaves
   ID one cycle after the load's response, although the register file already
   passes the late write through in the response cycle: the load table frees
-  the register only at the next clock edge. A scalar load also waits for
-  every older vector store to be acknowledged, as the ordering rule of
-  interface Section 10.4 requires, so a program that stores vector results to
-  DRAM and reads them back pays a DRAM write round trip per read-back.
+  the register only at the next clock edge.
 - Timing at 2.5 ns is not met in nk_smem after three attempts (`make
   synth-smem`): -261 ps from the tile's own partition (own_part_q) through
   the bank arbiter's priority order and greedy grant to dgrant_o,
   vlreq_ready_o and hreq_ready_o, and 62,587 cells against 60,000. The home
-  queue heads and their response space now reach the arbiter from registers,
-  so no ready sees a request head or hrsp_space_i through the arbiter, and
-  the tile-port bucket check no longer subtracts the late charge first. Two
-  runs of almost the same RTL gave -204 ps and 62,782 cells and -253 ps and
-  60,993 cells, so the figure moves by about 60 ps and 1,800 cells from run
-  to run. The remaining path is the arbiter itself, register to output. The
-  second attempt gave -615 ps from hreq_op_i and the first -948 ps from
-  vlreq_addr_i. The other units meet setup at the slow corner before
-  placement, as the table above shows.
-- Over their cell budgets (`make synth-<unit>`): nk_lane
-  88,468 (after three attempts; its ALU, VRF and MAC take 22,548, 18,350 and
-  17,805 cells of a 92,336-cell hierarchical run), nk_vlsu 97,050 (after two
-  attempts, 87,492 before its element engine gained the local path, the port
-  fault reports and the load range; of a 102,564-cell hierarchical run, the
-  remote port with its four-block buffer takes 25,356, the element check
-  17,694, the load response path and write FIFO 16,516 and the element engine
-  15,223) and nk_smem 62,587.
-- `make synth` has not completed. On its last run, on a machine shared
-  with other builds, the tile and cluster glue were synthesized and all
-  eleven blocks were timed (table above), none with an untimed endpoint.
-  The timing model of nk_smem, which the tile needs, was not written in 25
-  minutes at the slow corner, and the run was stopped while it was being
-  made a second time. The tile and the cluster were therefore not timed,
-  and the cluster's cells, flip-flops and macros, and the setup slack of the
-  mesh links and of the paths through nk_axi, nk_part and nk_lhm, are not
-  measured. nk_lane, whose clock selector used to leave 2,903 endpoints
-  untimed, now has none, with both clocks reaching its ALU and MAC
-  flip-flops.
-- `make pnr` has laid out only the clock selector wrapper.
-- `make lint test elab` takes well over ten minutes on eight cores. In a
-  full `.ci/run` on the shared machine `make test-top` took 28 minutes with
-  eight runs at once (doc/verification.rst, Section 2.1), `make lhm-equiv`
-  31 minutes and `make formal-ci` 4 minutes, and `make lhm-top` 10 minutes
-  with the cluster build (nk_tile as a hierarchical block).
-- nk_vseq has not been synthesized since its deferred reshuffle was added;
-  its figure above (39,566 cells, budget 40,000) is from before.
-- The router's wait bounds (655 and 67 cycles) are derived by hand from the
-  allocator lemmas that `make formal-rtr` proves, and asserted in simulation;
-  no tool proves them on the whole allocator. A proof of flit order through a
-  whole router did not finish, so order is proved for the input port and the
-  allocator separately. Deadlock freedom of the mesh is argued, not proved.
-- The bank arbitration bound is proved in two lemmas for weights 0 and 1
-  (`make formal-smem`). The sum that gives the bound is by hand, and no proof
-  covers larger weights. The proof harness ties every source's operation to
-  READ, so the rule of one AMO grant a cycle is checked only by an assertion
-  in `make test-smem`.
-- The tile port takes core and nk_vlsu local requests into request
-  registers, so a local access is answered three cycles after its handshake
-  at the earliest (two before), and a remote vector request takes at most one
-  handshake every two cycles. nk_vlsu takes local read data from the grant
-  and the tag that the tile port returns with it, and the core starts its
-  load-use promise at the grant (dgrant). The local load costs of interface
-  Section 10.7 assume a grant in the handshake cycle, so on the cluster a
-  local load costs one bubble more than that table gives.
+  queue heads and their response space reach the arbiter from registers, so
+  no ready sees a request head or hrsp_space_i through the arbiter. Runs of
+  almost the same RTL moved by about 60 ps and 1,800 cells. The second
+  attempt gave -615 ps and the first -948 ps. The other units meet setup at
+  the slow corner before placement, as the table above shows.
+- Over their cell ceilings (`make synth-<unit>`): nk_lane 78,486 after four
+  attempts (VRF 18,329, ALU 18,616, MAC 17,874 and the read queues about
+  15,500 of a hierarchical run; a decoded row select in the flip-flop RAM
+  wrapper would save about 4,500 cells over the eight VRF banks, measured
+  outside the flow), nk_vlsu 66,915 after three attempts (flip-flops about a
+  sixth, the rest mostly the load window and byte shifter, the remote
+  gather over the four-block buffer and the element engine's selects) and
+  nk_smem 62,587.
+- `make synth` has not completed. On its last run the tile and cluster glue
+  were synthesized and all eleven blocks were timed, none with an untimed
+  endpoint, but the timing model of nk_smem was not written in 25 minutes at
+  the slow corner. The tile and the cluster were therefore not timed, and the
+  cluster's cells, flip-flops and macros and the setup slack of the mesh
+  links and of the paths through nk_axi, nk_part and nk_lhm are not
+  measured.
+- `make pnr` has laid out only the clock selector wrapper. The first run of
+  `make pnr-ni` stopped at clock tree synthesis: hold repair reached the
+  resizer's buffer limit with -412 ps left at the write-data pins of the
+  response buffer's fakeregfile_32x46 macros (doc/implementation.rst,
+  Section 6). The other tile units have not been started.
+- Line and branch coverage of the RTL is not collected, in CI or elsewhere.
+  The requirements' corner cases are counted in every cluster run and
+  checked by `make test` (test-cover).
+- The router's switch wait bound (655 cycles) is composed from proved
+  lemmas with two steps by hand (Nootka-MC Verification, Section 3.3); the
+  VC wait bound (67 cycles) is proved on the allocator. A proof of flit order
+  through a whole router did not finish, so order is proved for the input
+  port and the allocator separately. Deadlock freedom of the mesh is argued,
+  not proved. The bank arbiter's wait bound is proved as per-partition
+  budgets that the harness sums, because a direct assertion of the wait
+  count against the sum gave no result in 4 to 9 minutes.
 - The reference models of the nk_smem and nk_ni tests were written by the
-  designers of those units, not independently of them.
-- The planted faults of nk_vseq and nk_vlsu name `make test-top` and need a
-  cluster build each, 5 to 20 minutes a row, so they run in `make
-  mutants-vec` and not in CI (Nootka-MC Verification, Section 2.2). Of the
-  eight rows, six are killed. M26 (a PMP lower bound in the nk_vlsu check)
-  survives the six programs of the list and vec_pmp_tor, and M29 (a reset
-  value in the nk_vlsu remote port) the six programs. Neither has a killing
-  test or an equivalence proof.
+  designers of those units, not independently of them. The cluster
+  reference model reports false vector-load races where a bank read arrives
+  before its load retires; after such a report it takes the following
+  vcpop.m results from the design, so the programs concerned also check
+  their own loaded values.
+- Planted fault M29 (a reset value in the nk_vlsu remote port) survives
+  every program of its list and is marked known: by argument neither reset
+  value can reach a port, but no equivalence proof has been run. M26 left
+  the table when its line was removed. The lines that the lane rework
+  changed (nk_lane_shift, nk_lane_div, the read queues) have no rows drawn
+  yet.
+- part_axi_ids_even reaches 64 outstanding bursts with its make test-top
+  seed but only 61 with seed 1, so ID exhaustion at the top depends on the
+  seed.
+- `vsetvli x0, x0` with a new SEW/LMUL ratio keeps vl, clamped to the new
+  VLMAX, where RVV 1.0 reserves the case (interface Section 10.8);
+  vec_fault_resume relies on it.
+- The release run (`make release`) has not been run yet, so its checks
+  (the monitor-equivalence run over every program, the reruns of every
+  listed program, the longest proofs and the target measurements) have no
+  results on the present RTL beyond those named in the tables above.
