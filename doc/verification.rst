@@ -975,7 +975,8 @@ reset_visit    Pass    21,755 cycles, reset at cycle 6,000 at a fast step, 15 vi
 
 The figures of this section are from an earlier FIR schedule and RTL and
 have not been measured again; make fir now gives 187.0 MACs per cycle
-(73.1%) with the monitor off. The FIR kernel was run by make lhm-fir with the monitor off and with the
+(73.1%) with the monitor off. The FIR kernel was run by make lhm-fir with
+the monitor off and with the
 shortest setup (TICK 0, interval bounds 0, the other registers at their
 reset values, step 8), on a build with every bound checker. Both runs
 passed against the model, and the monitor made 353 visits, 3 of them

@@ -165,7 +165,7 @@ The figures below were measured by the make targets named.
 | Bank pipeline model | 4,184,870 states, no error | `make model` |
 | SymbiYosys proofs and covers of the bank arbiter, every weight 0 to 255 (Nootka-MC Verification, Section 3.5) | 9 proved or reached, none failed or undecided: four turns of each partition, grants and turn length by induction, the wait bound 192 x (W(0)+W(1)+W(2)+W(3)) cycles (W = 0 read as 1) as per-partition budgets, one AMO grant a cycle with operations free, two bounded lasso searches at depth 12 | `make formal-smem` |
 | SymbiYosys proofs of the router allocator (Nootka-MC Verification, Section 3.3) | Proved by k-induction at depth 3, inputs on all five ports (498 s of CPU time) and on three ports for CI (148 s): the VC wait of at most 67 cycles and the picked-run lemma; the switch wait of 655 cycles is composed from proved lemmas with two steps by hand | `make formal-rtr` |
-| Proofs run in CI | The proofs that dv/formal/proofs.txt marks for CI, 763 s of CPU time in their last recorded runs | `make formal-ci` |
+| Proofs run in CI | 17 proved or reached, none failed or undecided, in 1,293 s of wall time beside the other suites of a clean-clone CI run | `make formal-ci` |
 
 Synthesis figures follow, in ASAP7 cells and slow-corner setup slack before
 placement, from `make synth-<unit>` with the area mapping unless noted.
