@@ -70,11 +70,10 @@ $(BUILD)/elab/%.ok: rtl/%.f $(wildcard rtl/*/*.v rtl/include/*.vh) syn/elab.tcl
 	@touch $@
 
 # ---------------------------------------------------------------- test
-# The builds that several suites share come first, then every suite runs at
-# once with its own log, and the summary adds up their result lines. Each
-# suite's simulations share the machine, so the longest runs start first
-# inside each suite.
-# The cluster build is the longest, so it starts first.
+# The builds that several suites share come first, the cluster's, the
+# longest, at their head. Then every suite runs at once with its own log,
+# and the summary adds up their result lines. Inside each suite the longest
+# runs start first.
 TEST_BUILDS := $(if $(TOP_SIM),build-cluster top-programs lhm-programs) \
                $(patsubst test-%,build-%,$(filter-out test-top,$(filter test-%,$(TEST_SUITES))))
 BUILD_JOBS  ?= 4

@@ -178,7 +178,7 @@ def main():
             ok = result.startswith("killed") or (result == "survived" and waived)
             print(f"{row['id']} {row['unit']:6} {row['file']}:{row['line']} {result} ({seconds:.0f} s)"
                   + (" (waived)" if waived and result == "survived" else "")
-                  + (" (known: " + row["status"][6:].strip() + ")" if known else ""), flush=True)
+                  + (" (known: " + row["status"].partition(":")[2].strip() + ")" if known else ""), flush=True)
             if known:
                 continue
             passed += ok
