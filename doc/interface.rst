@@ -1842,10 +1842,13 @@ which moves one element group per cycle.
 
 A micro-operation issues once no older instruction still has to write a word
 that it reads, or to read or write a word that it writes. A word is released
-when the lanes report done for the micro-operation that covers it, or when
-nk_vlsu reports the group that holds it. The verdict is taken in the cycle
-before issue, so a chained consumer issues its group two cycles after the
-done of the producer's group at the earliest. A reduction runs its
+when the lanes report done for the last micro-operation of the instruction
+that reads or writes it, or for a later one, or when nk_vlsu reports the
+group that holds it. A slide whose offset is not a multiple of the element
+group reads each source word in two consecutive groups, and the word is
+released with the second. The verdict is taken in the cycle before issue,
+so a chained consumer issues its group two cycles after the done of the
+producer's group at the earliest. A reduction runs its
 accumulation steps on the ALU port and its final step on the cross-lane port,
 and a masked instruction keeps v0 from being written by younger instructions
 until its last micro-operation is done.

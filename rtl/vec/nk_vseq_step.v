@@ -296,7 +296,9 @@ module nk_vseq_step #(
             src2_o = base_word(vs2_i, src_b[GROUPS_W-1:0]);
             reads1_o = src1_valid_o;
             reads2_o = src2_valid_o;
-            read2_o = src2_valid_o ? src2_o + 1'b1 : (src1_valid_o ? src1_o + 1'b1 : {PTR_W{1'b0}});
+            // The next group reads src_b again as its src_a, so the done
+            // releases the source words up to src_a only.
+            read2_o = src1_valid_o ? src1_o + 1'b1 : {PTR_W{1'b0}};
             vstart_o = slide_vstart_i;
             if (slide_one) begin
               insert_o     = slide_down ? (group_i == last_group_i) : (group_i == {GROUPS_W{1'b0}});

@@ -76,6 +76,37 @@ bind nk_vseq_port nk_vseq_port_chk u_nk_vseq_port_chk (
     .done_count_q  (done_count_q)
 );
 
+bind nk_vseq_port nk_vseq_release_chk u_nk_vseq_release_chk (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .alloc_i            (alloc_i),
+    .alloc_pick_i       (alloc_pick_i),
+    .alloc_vs1_i        (alloc_vs1_i),
+    .alloc_dst_lo_i     (alloc_dst_lo_i),
+    .alloc_dst_hi_i     (alloc_dst_hi_i),
+    .alloc_src1_hi_i    (alloc_src1_hi_i),
+    .alloc_src2_lo_i    (alloc_src2_lo_i),
+    .alloc_src2_hi_i    (alloc_src2_hi_i),
+    .go                 (go),
+    .issue_pick_q       (issue_pick_q),
+    .issue_dst_q        (issue_dst_q),
+    .issue_src1_q       (issue_src1_q),
+    .issue_src2_q       (issue_src2_q),
+    .issue_guard_word_q (issue_guard_word_q),
+    .issue_dst_pair_q   (issue_dst_pair_q),
+    .issue_reads1_q     (issue_reads1_q),
+    .issue_reads2_q     (issue_reads2_q),
+    .issue_reads2_pair_q(issue_reads2_pair_q),
+    .issue_writes_q     (issue_writes_q),
+    .issue_guard_q      (issue_guard_q),
+    .issue_first_q      (issue_first_q),
+    .issue_reduces      (issue_reduces),
+    .issue_write_en     (!end_write_q[issue_pick_q] || issue_done_last),
+    .issue_written_q    (issue_written_q),
+    .issue_read1_q      (issue_read1_q),
+    .issue_read2_q      (issue_read2_q)
+);
+
 bind nk_vlsu nk_vlsu_chk u_nk_vlsu_chk (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
