@@ -3486,8 +3486,11 @@ PMP                         Eight entries in pmpcfg0, pmpaddr holding address bi
                             bit 0 of pmpaddr reads zero while A is OFF or TOR. W is cleared when R is
                             clear. pmpcfg2 to pmpcfg14 and pmpaddr8 to pmpaddr63 read zero. An AMO needs
                             R and W, LR needs R and SC needs W
-Counters                    mcycle, minstret, cycle and instret, with mcounteren bits 0 and 2 gating U-mode
-                            reads; time (0xC01) and mcountinhibit are illegal (mtime is memory mapped)
+Counters                    mcycle and minstret, also read as cycle and instret, which are read-only.
+                            M mode always reads cycle and instret, and U mode reads each while its
+                            mcounteren bit (bit 0 for cycle, bit 2 for instret) is set. The other
+                            mcounteren bits read zero. time (0xC01) and mcountinhibit are illegal
+                            (mtime is memory mapped)
 mepc                        Bits 1:0 read zero
 LMUL                        1 to 8; a fractional LMUL sets vill
 vsetvli                     vl = min(AVL, VLMAX)

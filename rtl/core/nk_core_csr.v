@@ -67,6 +67,8 @@ module nk_core_csr (
   localparam [11:0] CSR_PMPADDR0 = 12'h3B0;
   localparam [11:0] CSR_MCYCLE = 12'hB00;
   localparam [11:0] CSR_MINSTRET = 12'hB02;
+  localparam [11:0] CSR_CYCLE = 12'hC00;
+  localparam [11:0] CSR_INSTRET = 12'hC02;
   localparam [11:0] CSR_MVENDORID = 12'hF11;
   localparam [11:0] CSR_MHARTID = 12'hF14;
   localparam [11:0] CSR_MCONFIGPTR = 12'hF15;
@@ -80,6 +82,10 @@ module nk_core_csr (
   localparam MS_TW = 21;
   localparam MS_UXL_LSB = 32;
   localparam MS_SD = 63;
+
+  // ---------------------------------------------------------------- mcounteren fields
+  localparam MCE_CY = 0;
+  localparam MCE_IR = 2;
 
   localparam [1:0] VS_OFF = 2'd0;
   localparam [1:0] VS_DIRTY = 2'd3;
@@ -166,6 +172,8 @@ module nk_core_csr (
   reg meip_q;
   reg [63:0] mcycle_q;
   reg [63:0] minstret_q;
+  reg mcounteren_cy_q;
+  reg mcounteren_ir_q;
   wire [7:0] pmp_cfg[0:ENTRIES-1];
   wire [PA_W-1:0] pmp_addr[0:ENTRIES-1];
 
@@ -179,24 +187,29 @@ module nk_core_csr (
   wire id_vec    = (id_addr_i == CSR_VSTART) || (id_addr_i == CSR_VXSAT) || (id_addr_i == CSR_VXRM) ||
                    (id_addr_i == CSR_VCSR) || (id_addr_i == CSR_VL) || (id_addr_i == CSR_VTYPE) ||
                    (id_addr_i == CSR_VLENB);
-  wire id_zero   = (id_addr_i == CSR_MCOUNTEREN) || (id_addr_i == CSR_MENVCFG) ||
-                   (id_addr_i == CSR_MCOUNTINH) ||
+  wire id_zero   = (id_addr_i == CSR_MENVCFG) || (id_addr_i == CSR_MCOUNTINH) ||
                    ((id_addr_i >= 12'h323) && (id_addr_i <= 12'h33F)) ||
                    ((id_addr_i >= 12'hB03) && (id_addr_i <= 12'hB1F)) ||
                    ((id_addr_i >= CSR_MVENDORID) && (id_addr_i <= CSR_MCONFIGPTR));
   wire id_mach   = (id_addr_i == CSR_MSTATUS) || (id_addr_i == CSR_MISA) || (id_addr_i == CSR_MIE) ||
                    (id_addr_i == CSR_MTVEC) || (id_addr_i == CSR_MSCRATCH) || (id_addr_i == CSR_MEPC) ||
                    (id_addr_i == CSR_MCAUSE) || (id_addr_i == CSR_MTVAL) || (id_addr_i == CSR_MIP) ||
-                   (id_addr_i == CSR_MCYCLE) || (id_addr_i == CSR_MINSTRET);
+                   (id_addr_i == CSR_MCYCLE) || (id_addr_i == CSR_MINSTRET) ||
+                   (id_addr_i == CSR_MCOUNTEREN);
+  wire id_cycle = (id_addr_i == CSR_CYCLE);
+  wire id_instret = (id_addr_i == CSR_INSTRET);
+  wire id_user_cnt = id_cycle || id_instret;
   wire id_pmpcfg = (id_addr_i[11:4] == CSR_PMPCFG0[11:4]) && !id_addr_i[0];
   wire id_pmpadr = (id_addr_i >= CSR_PMPADDR0) && (id_addr_i <= 12'h3EF);
-  wire id_known = id_vec || id_zero || id_mach || id_pmpcfg || id_pmpadr;
+  wire id_known = id_vec || id_zero || id_mach || id_pmpcfg || id_pmpadr || id_user_cnt;
 
   always @(*) begin
     id_illegal_o = !id_known ||
                    ((id_addr_i[9:8] != 2'b00) && !priv_m_q) ||
                    ((id_addr_i[11:10] == 2'b11) && id_write_i) ||
-                   (id_vec && (vs_q == VS_OFF));
+                   (id_vec && (vs_q == VS_OFF)) ||
+                   (id_cycle && !priv_m_q && !mcounteren_cy_q) ||
+                   (id_instret && !priv_m_q && !mcounteren_ir_q);
   end
 
   assign wb_vec_o = (wb_addr_i == CSR_VSTART) || (wb_addr_i == CSR_VXSAT) || (wb_addr_i == CSR_VXRM) ||
@@ -211,6 +224,8 @@ module nk_core_csr (
                            ({62'd0, vs_q} << MS_VS_LSB) |
                            ({63'd0, mpie_q} << MS_MPIE) |
                            ({63'd0, mie_q} << MS_MIE);
+  wire [63:0] mcounteren_rd = ({63'd0, mcounteren_ir_q} << MCE_IR) |
+                              ({63'd0, mcounteren_cy_q} << MCE_CY);
   wire [63:0] mip_rd     = ({63'd0, bar_pend_q} << IRQ_BAR) | ({63'd0, meip_q} << IRQ_MEI) |
                            ({63'd0, mtip_q} << IRQ_MTI) | ({63'd0, msip_q} << IRQ_MSI);
 
@@ -230,20 +245,23 @@ module nk_core_csr (
   always @(*) begin
     wb_rdata_o = 64'd0;
     case (wb_addr_i)
-      CSR_VLENB:    wb_rdata_o = VLENB_VALUE;
-      CSR_MSTATUS:  wb_rdata_o = mstatus_rd;
-      CSR_MISA:     wb_rdata_o = MISA_VALUE;
-      CSR_MIE:      wb_rdata_o = mie_en_q;
-      CSR_MTVEC:    wb_rdata_o = {mtvec_base_q, 1'b0, mtvec_vec_q};
-      CSR_MSCRATCH: wb_rdata_o = mscratch_q;
-      CSR_MEPC:     wb_rdata_o = {mepc_q, 2'b00};
-      CSR_MCAUSE:   wb_rdata_o = {mcause_intr_q, 58'd0, mcause_code_q};
-      CSR_MTVAL:    wb_rdata_o = mtval_q;
-      CSR_MIP:      wb_rdata_o = mip_rd;
-      CSR_MCYCLE:   wb_rdata_o = mcycle_q;
-      CSR_MINSTRET: wb_rdata_o = minstret_q;
-      CSR_MHARTID:  wb_rdata_o = {{(64 - NK_HART_W) {1'b0}}, hart_id_i};
-      CSR_PMPCFG0:  wb_rdata_o = pmpcfg_rd;
+      CSR_VLENB:      wb_rdata_o = VLENB_VALUE;
+      CSR_MSTATUS:    wb_rdata_o = mstatus_rd;
+      CSR_MISA:       wb_rdata_o = MISA_VALUE;
+      CSR_MIE:        wb_rdata_o = mie_en_q;
+      CSR_MCOUNTEREN: wb_rdata_o = mcounteren_rd;
+      CSR_MTVEC:      wb_rdata_o = {mtvec_base_q, 1'b0, mtvec_vec_q};
+      CSR_MSCRATCH:   wb_rdata_o = mscratch_q;
+      CSR_MEPC:       wb_rdata_o = {mepc_q, 2'b00};
+      CSR_MCAUSE:     wb_rdata_o = {mcause_intr_q, 58'd0, mcause_code_q};
+      CSR_MTVAL:      wb_rdata_o = mtval_q;
+      CSR_MIP:        wb_rdata_o = mip_rd;
+      CSR_MCYCLE:     wb_rdata_o = mcycle_q;
+      CSR_MINSTRET:   wb_rdata_o = minstret_q;
+      CSR_CYCLE:      wb_rdata_o = mcycle_q;
+      CSR_INSTRET:    wb_rdata_o = minstret_q;
+      CSR_MHARTID:    wb_rdata_o = {{(64 - NK_HART_W) {1'b0}}, hart_id_i};
+      CSR_PMPCFG0:    wb_rdata_o = pmpcfg_rd;
       default: begin
         for (e_rdata = 0; e_rdata < ENTRIES; e_rdata = e_rdata + 1) begin
           if (wb_addr_i == (CSR_PMPADDR0 + e_rdata[11:0])) begin
@@ -285,9 +303,10 @@ module nk_core_csr (
   wire       wr_mcycle = wb_write_i && (wb_addr_i == CSR_MCYCLE);
   wire       wr_minstret = wb_write_i && (wb_addr_i == CSR_MINSTRET);
   wire       wr_mip = wb_write_i && (wb_addr_i == CSR_MIP);
+  wire       wr_mcounteren = wb_write_i && (wb_addr_i == CSR_MCOUNTEREN);
   wire       wr_vec = wb_write_i && wb_vec_o;
 
-  reg  [7:0] cfg_legal                                               [0:ENTRIES-1];
+  reg  [7:0] cfg_legal                                                   [0:ENTRIES-1];
 
   always @(*) begin
     for (e_legal = 0; e_legal < ENTRIES; e_legal = e_legal + 1) begin
@@ -459,6 +478,16 @@ module nk_core_csr (
       minstret_q <= 64'd0;
     end else begin
       minstret_q <= wr_minstret ? wdata : (minstret_q + 64'd1);
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mcounteren_cy_q <= 1'b0;
+      mcounteren_ir_q <= 1'b0;
+    end else if (wr_mcounteren) begin
+      mcounteren_cy_q <= wdata[MCE_CY];
+      mcounteren_ir_q <= wdata[MCE_IR];
     end
   end
 

@@ -22,7 +22,7 @@ runs=()
 for test in t_alu t_branch t_muldiv t_mem t_trap t_csr t_irq t_fencei t_vec kernel; do
   runs+=("$test tile calm" "$test tile backpressure" "$test tile hold" "$test dram remote_fetch")
 done
-for test in t_amo t_pmp; do
+for test in t_amo t_pmp t_counter; do
   runs+=("$test tile calm" "$test tile backpressure" "$test tile hold")
 done
 for test in t_mem t_amo kernel; do
