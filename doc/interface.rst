@@ -126,8 +126,9 @@ irq_o                    out    1      Cluster event and error interrupt, level
 Every output is driven from a flip-flop. Every input is sampled by the first
 rank of flip-flops inside the cluster or, for the AXI ready signals, used in
 at most one level of logic before a flip-flop. The synthesis constraints give
-every port an input or output delay of 30% of the clock period, at both the
-maximum and the minimum corner.
+every input and output a maximum delay of 30% of the clock period (750 ps),
+every input a minimum delay of 0 ps and every output a minimum delay of
+-20 ps. An integrator closes hold against the two minimum figures.
 
 The AXI4 and AXI4-Lite ports follow the AMBA rules: a valid signal, once
 asserted, stays asserted with its payload stable until the handshake. The
@@ -166,7 +167,8 @@ access to the cluster control region.
 The AXI4-Lite port reaches a 64 KiB space of 32-bit registers decoded by
 nk_part. The offsets from 0x8000 up are forwarded to nk_lhm (Section 13).
 Accesses use whole 32-bit words at word-aligned offsets, and the byte strobes
-are honoured for read-write fields. A write to a read-only register has no
+are honoured for read-write fields. Bits outside the listed fields read zero
+and ignore writes. A write to a read-only register has no
 effect and is answered OKAY. An access to an offset that is not listed is
 answered SLVERR, reads returning zero. The port takes one transaction at a
 time: the write address and write data are accepted in the same cycle, once
@@ -185,7 +187,7 @@ Offset     Name               Type  Reset       Description
 0x0000     ID                 RO    0x4E4B0100  Block identifier
 0x0004     STATUS             RO    0           Bit 0: a partition commit is in progress
 0x0010     FETCH_EN           RW    0           Bit h starts hart h at its boot address (Section 11.3)
-0x0014     PRESCALE           RW    0           mtime increments once every PRESCALE + 1 cycles
+0x0014     PRESCALE           RW    0           Bits 31:0: mtime increments once every PRESCALE + 1 cycles
 0x0018     MTIME_LO           RW    0           mtime bits 31:0
 0x001C     MTIME_HI           RW    0           mtime bits 63:32
 0x0020     IRQ_STATUS         W1C   0           Interrupt sources, Section 4.4
@@ -2677,7 +2679,7 @@ Offset               Name                Type  Reset       Description
                                                            before a lane is reported untested; 0 turns the report off
 0x8038               REPO_STATUS         RO    0           Image check of Section 13.3: bit 0 CHECKING, bit 1 OK, bit 2
                                                            MISMATCH; with MISMATCH, bits 15:8 the pattern and bits 24:16
-                                                           the word address of its control word
+                                                           the word address of its control word, modulo 512
 0x8040+4t            LANE_CFG[t]         RW    0x688       Lane map and slot sets of tile t (Section 13.9)
 0x8080               HIST_CTRL           RW    0           Bit 0 DRAIN_EN: the history table drains into the ring
 0x8084               HIST_STATUS         RO    0           Bits 8:0 entries in the table; bits 14:12 writes outstanding; bit 16
@@ -2706,9 +2708,14 @@ Case                                 Outcome
 ===================================  ==============================================================
 Write of PAT_COUNT                   Waits until no visit runs and the records written after reset
                                      are done, then resets the next pattern of every lane to
-                                     pattern 0, drops a pending retest and takes the new count. It
-                                     is answered at most 90 cycles after the visit ends. The image
-                                     check of Section 13.3 starts in the next cycle
+                                     pattern 0, drops a pending retest and takes the new count. Once
+                                     the records written after reset are done, reg_ready_o answers
+                                     it at most 91 cycles after the latest of these events at the
+                                     nk_lhm ports: the write on reg_valid_i, the last tst_done_i of
+                                     a visit that runs, the fall of clk_step_ack_i that returns that
+                                     visit to step 0, and the fall of map_ack_i that ends an earlier
+                                     lane map request when the visit fences a lane. The image check
+                                     of Section 13.3 starts in the next cycle
 Write of REPO_LO[w]                  Held in a staging register; nothing is written to the RAM
 Write of REPO_HI[w]                  Writes word w as REPO_HI data over the staged REPO_LO data
 Repository write while PAT_COUNT     Refused
@@ -2899,11 +2906,16 @@ and leaves the retest pending (Section 13.4).
 nk_lhm sets clk_step_o and then raises clk_step_req_o, and keeps both stable
 until clk_step_ack_i is high. The clock controller switches clk_test_i to the
 step and then raises clk_step_ack_i. nk_lhm then drops clk_step_req_o, two
-cycles after the acknowledge rises, and the controller drops clk_step_ack_i.
-A new request starts only after the acknowledge has dropped. Step 0 is the nominal frequency, and steps 1 to 15
-are faster test frequencies that the clock controller defines. nk_lhm arms a
-test only while no step request is pending and the acknowledge is low, so a
-lane moves to clk_test_i only after the acknowledge. clk_i never changes.
+cycles after the acknowledge rises, and the controller drops clk_step_ack_i. A
+new request starts only after the acknowledge has dropped. Step 0 is the
+nominal frequency, and steps 1 to 15 are faster test frequencies that the
+clock controller defines. nk_lhm arms a test only while no step request is
+pending and the acknowledge is low, so a lane moves to clk_test_i only after
+the acknowledge. clk_i never changes. clk_test_i runs at the last acknowledged
+step, step 0 after reset, while TEST_EN is set or a visit runs, and may stop
+otherwise. After a reset that ends a lane test, clk_test_i must be low once
+before it stops high, because the lane's test clock gate keeps its enable
+until then and holds the lane's clock high.
 
 nk_lhm raises temp_req_o and holds it until temp_valid_i is high for one
 cycle with temp_code_i. It then drops temp_req_o, two cycles after the
@@ -3348,17 +3360,18 @@ Every logged error sets ERR in IRQ_STATUS until the log is emptied.
 16 Reset
 ========
 
-rst_ni resets every unit. While it is low, and until the synchronized release
-two rising edges of clk_i later, s_axil_awready_o, s_axil_wready_o and
-s_axil_arready_o are low, every m_axi valid output is low, clk_step_req_o,
-temp_req_o and irq_o are low, and no unit accepts a transfer from another.
-RAM contents are kept, and every control state and valid bit is cleared. The
-partition tables return to their reset values, the error log is emptied, the
-lane maps return to the identity and every hart is idle until FETCH_EN is
-written. A transaction outstanding on the AXI4 port when rst_ni is asserted is
-abandoned, so the AXI slave must be reset with the cluster. A transfer may be
-presented on any port in the first cycle after the release and is accepted
-normally.
+rst_ni resets every unit. It acts asynchronously, so a low pulse of any length
+resets the cluster, with or without clk_i edges while it is low. While it is
+low, and until the synchronized release two rising edges of clk_i later,
+s_axil_awready_o, s_axil_wready_o and s_axil_arready_o are low, every m_axi
+valid output is low, clk_step_req_o, temp_req_o and irq_o are low, and no unit
+accepts a transfer from another. RAM contents are kept, and every control
+state and valid bit is cleared. The partition tables return to their reset
+values, the error log is emptied, the lane maps return to the identity and
+every hart is idle until FETCH_EN is written. A transaction outstanding on the
+AXI4 port when rst_ni is asserted is abandoned, so the AXI slave must be reset
+with the cluster. A transfer may be presented on any port in the first cycle
+after the release and is accepted normally.
 
 17 Testbench interface
 ======================
@@ -3469,8 +3482,8 @@ Item                        Choice
 ==========================  ==============================================================================
 misa                        0x8000000000101101 (RV64, A, I, M, U); V is clear because the vector unit
                             implements Zve64x only
-mstatus                     MIE, MPIE, MPP (WARL over M and U, a write of 1 or 2 keeps the old value),
-                            MPRV, TW and VS are implemented; UXL reads 2, SXL and FS read 0, SD is set
+mstatus                     MIE, MPIE, MPP (WARL over M and U, a write of 1 or 2 sets U), MPRV, TW and
+                            VS are implemented; UXL reads 2, SXL and FS read 0, SD is set
                             while VS is Dirty; VS is Off after reset
 VS field                    Becomes Dirty on every accepted vector instruction and every vector CSR write
 mie, mip                    Bits 3, 7, 11 and 16 exist. MSIP, MTIP and MEIP in mip are read-only; bit 16
@@ -3489,8 +3502,8 @@ PMP                         Eight entries in pmpcfg0, pmpaddr holding address bi
 Counters                    mcycle and minstret, also read as cycle and instret, which are read-only.
                             M mode always reads cycle and instret, and U mode reads each while its
                             mcounteren bit (bit 0 for cycle, bit 2 for instret) is set. The other
-                            mcounteren bits read zero. time (0xC01) and mcountinhibit are illegal
-                            (mtime is memory mapped)
+                            mcounteren bits read zero. time (0xC01) is illegal (mtime is memory
+                            mapped), and mcountinhibit reads zero and ignores writes
 mepc                        Bits 1:0 read zero
 LMUL                        1 to 8; a fractional LMUL sets vill
 vsetvli                     vl = min(AVL, VLMAX)
