@@ -324,11 +324,27 @@ int nk_dpi_smem_compare(void)
  * Final state
  * ========================================================================== */
 
+typedef struct {
+  uint64_t addr;
+  uint64_t design;
+  uint64_t model;
+} dram_difference_t;
+
+static int by_address(const void *a, const void *b)
+{
+  uint64_t x = ((const dram_difference_t *)a)->addr;
+  uint64_t y = ((const dram_difference_t *)b)->addr;
+  return x < y ? -1 : x > y;
+}
+
+/* The lowest 16 differing words are printed in address order, so the first
+   failing result of a program is among them. */
 int nk_dpi_dram_compare(void)
 {
   uint64_t cursor = 0, page;
   const uint8_t *bytes;
-  int differences = 0;
+  dram_difference_t *list = NULL;
+  size_t count = 0, room = 0;
 
   /* every page either side touched */
   for (int side = 0; side < 2; side++) {
@@ -343,17 +359,33 @@ int nk_dpi_dram_compare(void)
           continue;
         uint64_t a = nk_mem_peek(from, page + i, 8);
         uint64_t b = nk_mem_peek(other, page + i, 8);
-        if (a != b) {
-          if (differences < 16)
-            printf("nk_dpi: DRAM 0x%010llx design 0x%016llx, model 0x%016llx\n",
-                   (unsigned long long)(page + i), (unsigned long long)(side ? a : b),
-                   (unsigned long long)(side ? b : a));
-          differences++;
+        if (a == b)
+          continue;
+        if (count == room) {
+          room = room ? 2 * room : 256;
+          dram_difference_t *grown = realloc(list, room * sizeof *list);
+          if (!grown) {
+            printf("nk_dpi: DRAM comparison out of memory after %zu differences\n", count);
+            free(list);
+            return (int)count + 1;
+          }
+          list = grown;
         }
+        list[count].addr = page + i;
+        list[count].design = side ? a : b;
+        list[count].model = side ? b : a;
+        count++;
       }
     }
   }
-  return differences;
+
+  qsort(list, count, sizeof *list, by_address);
+  for (size_t k = 0; k < count && k < 16; k++)
+    printf("nk_dpi: DRAM 0x%010llx design 0x%016llx, model 0x%016llx\n",
+           (unsigned long long)list[k].addr, (unsigned long long)list[k].design,
+           (unsigned long long)list[k].model);
+  free(list);
+  return (int)count;
 }
 
 long long nk_dpi_mismatches(void) { return (long long)model->mismatches; }

@@ -68,6 +68,8 @@ TOP_CFLAGS  ?= -O1
 # make compiles it too; under -j the two runs overwrite each other's files
 # (seen as an invalid precompiled header). The build is therefore taken in
 # steps: generate, verilate the tile alone, compile its library, then the rest.
+# Verilator's link rule does not name the model library, so the old binary is
+# removed first and a model change alone still reaches the cluster runs.
 $(TOP_BUILD)/obj/Vnk_tb_top: $(wildcard rtl/*/*.v rtl/include/*.vh rtl/*.f rtl/units/*.f dv/tb/*.sv dv/tb/*.svh) \
                              dv/tb/nk_tb.f dv/tb/nk_tb_hier.vlt $(TOP_SVA) $(MODEL_BUILD)/libnkmodel.a
 	@mkdir -p $(@D)
@@ -79,6 +81,7 @@ $(TOP_BUILD)/obj/Vnk_tb_top: $(wildcard rtl/*/*.v rtl/include/*.vh rtl/*.f rtl/u
 	$(MAKE) -C $(@D) -f Vnk_tb_top_hier.mk -j1 Vnk_tile/Vnk_tile.mk
 	$(MAKE) -C $(@D) -f Vnk_tb_top_hier.mk -j$(JOBS) Vnk_tile/libnk_tile.a
 	$(MAKE) -C $(@D) -f Vnk_tb_top_hier.mk -j1 Vnk_tb_top.mk
+	rm -f $@
 	$(MAKE) -C $(@D) -f Vnk_tb_top.mk -j$(JOBS) Vnk_tb_top
 
 # ---------------------------------------------------------------- runs
