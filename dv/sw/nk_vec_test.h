@@ -66,6 +66,41 @@ vec_results_end:
         .text
         .endm
 
+/* Stores all 32 registers into the next four slots, each register in the
+   layout of its last write. */
+        .macro  KEEP_ALL
+        KEEP    v0, 8
+        KEEP    v8, 8
+        KEEP    v16, 8
+        KEEP    v24, 8
+        .endm
+
+/* All 32 registers at EEW 64 with pseudo-random words from vid.v and a
+   chain of shifts and exclusive ors, the same after every use */
+        .macro  RANDOM_VREGS
+        vsetvli t0, x0, e64, m8, tu, mu
+        li      t1, 0x9e3779b97f4a7c15
+        li      t2, 0x2545f4914f6cdd1d
+        vid.v   v0
+        vmul.vx v0, v0, t1
+        vadd.vx v0, v0, t2
+        vsrl.vi v8, v0, 29
+        vxor.vv v0, v0, v8
+        vsll.vi v8, v0, 13
+        vxor.vv v8, v8, v0
+        vsrl.vi v16, v8, 7
+        vxor.vv v16, v16, v8
+        vsll.vi v24, v16, 17
+        vxor.vv v24, v24, v16
+        .endm
+
+/* v0 as a mask of about half its bits, written in the mask layout */
+        .macro  RANDOM_MASK
+        vsetvli t0, x0, e8, m8, tu, mu
+        li      t1, 0x80
+        vmsltu.vx v0, v24, t1
+        .endm
+
 /* Fills a register group with a pattern from vid.v: i * mult + add. */
         .macro  PATTERN vreg, mult, add
         vid.v   \vreg
