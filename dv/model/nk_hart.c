@@ -18,6 +18,7 @@
 #define MIE_WMASK     ((1ull << NK_IRQ_MSI) | (1ull << NK_IRQ_MTI) | (1ull << NK_IRQ_MEI) | \
                        (1ull << NK_IRQ_BARRIER))
 #define MIP_WMASK     (1ull << NK_IRQ_BARRIER)
+#define MCOUNTEREN_WMASK 0x5ull
 
 #define MISA_VALUE    ((2ull << 62) | (1ull << 0) | (1ull << 8) | (1ull << 12) | (1ull << 20))
 
@@ -343,7 +344,7 @@ static int csr_access(nk_model_t *m, int hart, int csr, uint64_t *old, int write
   case 0x306:
     *old = h->mcounteren;
     if (write)
-      h->mcounteren = value & 0xffffffffull;
+      h->mcounteren = value & MCOUNTEREN_WMASK;
     return 0;
   case 0x340:
     *old = h->mscratch;
