@@ -531,6 +531,76 @@ passes with its make test-top seed (64 bursts outstanding), but with
 +verilator+seed+1 it reaches at most 61 and fails its
 +axi_expect_outstanding=64 check, with no mismatch.
 
+2.6 Programs of reported defects
+--------------------------------
+
+Ten programs cover reported defects on the cluster. They were not part of
+the CI run of Subsection 2.1. The vector programs refill all 32 registers
+before each case (RANDOM_VREGS of dv/sw/nk_vec_test.h), write every operand
+at the width at which the instruction reads it, run the instruction with
+tail and mask undisturbed and keep all 32 registers in a DRAM slot, which
+the final memory comparison checks. Each overlap program covers every SEW
+and LMUL at which RVV 1.0 permits its overlap. Forms that read one register
+at two element widths, which RVV 1.0 reserves, are left out (vwmacc and
+vwadd.wv with vs2 equal to vd), except that vec_overlap_v0data reads v0 as
+the mask and as data, which the specification executes. The programs are
+listed in the following table with their cluster results on the present RTL,
+from make test-top runs with SIM_JOBS=2 and 3.
+
+===================  ======  =====================================================  ======  ============
+Program              Cases   Content                                                Cycles  Result
+===================  ======  =====================================================  ======  ============
+vec_overlap_widen    54      vwadd.vv, vwsubu.vv, vwaddu.vx, vwmul.vv, vwmulsu.vx   30,529  Fail, 806
+                             and vwsub.wv with a source in the top of vd, e8 to
+                             e32, LMUL 1 to 4
+vec_overlap_ext      42      vzext and vsext vf2, vf4 and vf8 with the source in    23,185  Fail, 554
+                             the top of vd
+vec_overlap_mask     64      vmseq.vv, vmsltu.vv, vmsgt.vx and vmadc.vvm writing    35,386  Fail, 482
+                             the low register of a source group, e8 to e64, LMUL
+                             1 to 8
+vec_overlap_wredsum  36      vwredsum and vwredsumu with vd on the first or last    19,646  Fail, 276
+                             register of the vs2 group, e8 to e32, LMUL 1 to 8
+vec_overlap_v0data   80      vadd, vsub, vmerge, vmacc and vredsum reading the v0   41,804  Fail, 1,055
+                             group as data under v0.t, e8 to e64, LMUL 1 to 8
+vec_overlap_narrow   36      vnsrl, vnsra, vnclipu and vnclip onto the low part of  21,684  Pass
+                             their source, e8 to e32, LMUL 1 to 4, vxsat read
+vec_slide_war        72      vslideup, vslidedown (.vi and .vx), vslide1up and      50,023  Fail, 201
+                             vslide1down between an older vredxor.vs or vdivu.vx
+                             writing the destination and a younger vmax.vx or
+                             vmul.vx writing the source, at e16 m4, e32 m2, e8 m8
+csr_counters         1       cycle and instret against mcycle and minstret in M     1,137   Fail
+                             mode with mcounteren 0, writes of cycle and instret,
+                             time, mcounteren read back as 5, U-mode reads under
+                             every enable
+part_quota_zero      1       AXI_QUOTA written 0 for partitions 1 and 2, hart 6 in  24,399  Fail
+                             partition 2 booting from DRAM, quota raised and
+                             committed while it runs, then a commit of partition 0
+part_rate_zero       1       The same with enabled MESH_RATE and PORT_RATE of 0     40,371  Fail
+                             and bursts of 0 for partitions 1 and 3, hart 12
+===================  ======  =====================================================  ======  ============
+
+The number after a failure is the count of differing DRAM words. The
+testbench prints the lowest 16 of them in address order, so the first
+failing case of a program is among them. The single-hart vector programs
+other than vec_overlap_v0data also passed the QEMU comparison, which checks
+the model's vector registers after every instruction. vec_overlap_narrow is
+the one overlap that the present RTL converts, and it passes.
+
+csr_counters checks the order of back-to-back reads of mcycle and cycle and
+a difference below 64 cycles itself, because the model takes the design's
+value for cycle reads. instret and minstret are compared with the model.
+The model's mcounteren keeps bits 0 and 2 only, as Section 18 of the
+specification gives. The partition programs check the register values
+stated for a zero quota and a zero enabled rate (a write of 0 reads back as
+1, and an enabled rate of 0 as 0x0001 in bits 15:0) through
+``.nk_expect_cfg``, the commit count in COMMIT_STATUS, and that a later
+commit of partition 0 takes effect. In part_quota_zero hart 6 also checks
+that no store of its loop waited 2,500 cycles or more, which is the commit
+bound of 2,000 cycles plus 500 for refetching the loop from DRAM after the
+icache_inv pulse. The testbench reports a commit whose STATUS bit 0 is still
+set after 1,000 polls. The nine failing programs are listed in
+dv/tests/cases/known_issues.txt.
+
 3 Formal proofs
 ===============
 
