@@ -3506,7 +3506,10 @@ Counters                    mcycle and minstret, also read as cycle and instret,
                             M mode always reads cycle and instret, and U mode reads each while its
                             mcounteren bit (bit 0 for cycle, bit 2 for instret) is set. The other
                             mcounteren bits read zero. time (0xC01) is illegal (mtime is memory
-                            mapped), and mcountinhibit reads zero and ignores writes
+                            mapped), and mcountinhibit reads zero and ignores writes. mhpmcounter3 to
+                            mhpmcounter31 and mhpmevent3 to mhpmevent31 read zero and ignore writes, and
+                            hpmcounter3 to hpmcounter31 are illegal
+menvcfg                     Reads zero and ignores writes
 mepc                        Bits 1:0 read zero
 LMUL                        1 to 8; a fractional LMUL sets vill
 vsetvli                     vl = min(AVL, VLMAX)

@@ -324,8 +324,9 @@ static int csr_access(nk_model_t *m, int hart, int csr, uint64_t *old, int write
     if (write) {
       uint64_t next = (h->mstatus & ~MSTATUS_WMASK) | (value & MSTATUS_WMASK);
       uint64_t mpp = (next & MSTATUS_MPP) >> 11;
+      /* MPP is WARL over M and U: S and the reserved value become U */
       if (mpp == 1 || mpp == 2)
-        next = (next & ~MSTATUS_MPP) | (h->mstatus & MSTATUS_MPP);
+        next &= ~MSTATUS_MPP;
       h->mstatus = next;
     }
     return 0;
@@ -390,6 +391,8 @@ static int csr_access(nk_model_t *m, int hart, int csr, uint64_t *old, int write
     return 0;
   }
   case 0x3a2:
+  case 0x30a:
+  case 0x320:
     *old = 0;
     return 0;
   case 0xb00:
@@ -419,6 +422,12 @@ static int csr_access(nk_model_t *m, int hart, int csr, uint64_t *old, int write
     return 0;
   default:
     break;
+  }
+
+  /* hardware performance counters and their events read zero */
+  if ((csr >= 0x323 && csr <= 0x33f) || (csr >= 0xb03 && csr <= 0xb1f)) {
+    *old = 0;
+    return 0;
   }
 
   if (csr >= 0x3b0 && csr < 0x3b0 + NK_PMP_ENTRIES) {
