@@ -229,11 +229,11 @@ Offset              Name                Type  Reset       Description
 0x1104+0x100p+0x10w WIN_LIMIT[p][w]     RW    note 1      Last 4 KiB page of the window (inclusive), bits 27:0
 0x1108+0x100p+0x10w WIN_PERM[p][w]      RW    note 1      Bit 0 read, bit 1 write, bit 2 execute
 0x1180+0x100p       WEIGHT[p]           RW    1           Bits 7:0: arbitration weight, 0 is treated as 1
-0x1184+0x100p       MESH_RATE[p]        RW    0           Bits 15:0: NI refill in flits per cycle (8.8 fixed point); bit 31 enables the bucket
+0x1184+0x100p       MESH_RATE[p]        RW    0           Bits 15:0: NI refill in flits per cycle (8.8 fixed point); bit 31 enables the bucket (note 2)
 0x1188+0x100p       MESH_BURST[p]       RW    0           Bits 15:0: NI bucket depth in flits
-0x118C+0x100p       PORT_RATE[p]        RW    0           Bits 15:0: tile-port refill in bank words per cycle (8.8); bit 31 enables
+0x118C+0x100p       PORT_RATE[p]        RW    0           Bits 15:0: tile-port refill in bank words per cycle (8.8); bit 31 enables (note 2)
 0x1190+0x100p       PORT_BURST[p]       RW    0           Bits 15:0: tile-port bucket depth in bank words
-0x1194+0x100p       AXI_QUOTA[p]        RW    16          Bits 6:0: AXI IDs partition p may hold (0 to 64)
+0x1194+0x100p       AXI_QUOTA[p]        RW    16          Bits 6:0: AXI IDs partition p may hold (1 to 64, note 2)
 0x1198+0x100p       VC_LEVEL[p]         RW    0           Bit 0: VC level of partition p
 =================== =================== ====  ==========  ==================================================
 
@@ -242,6 +242,15 @@ Note 1: at reset window 0 of partition 0 spans every page (base 0, limit
 partition has base 0, limit 0 and no permission, which disables it. The reset
 values apply to both copies, so after reset every tile is in partition 0 with
 open windows and no regulation.
+
+Note 2: a write that would leave AXI_QUOTA at 0 stores 1, and a write that
+would leave bit 31 of MESH_RATE or PORT_RATE set with bits 15:0 at 0 stores 1
+in bits 15:0 (1/256 flit or bank word per cycle). The check applies to the
+value after the byte strobes are merged, and the register reads back what was
+stored. A zero quota or an enabled bucket that never refills would keep a
+request waiting that only a commit could release, while the commit waits for
+that request (Section 11.4). A partition that must not reach DRAM is kept out
+by its windows, and a disabled bucket never delays a request.
 
 A window matches an access when its permission field is not zero and the
 access's page number (address bits 39:12) lies between base and limit
@@ -2116,6 +2125,16 @@ under the old table, and every later request, instruction fetches from the
 instruction cache included, is checked under the new one. Partitions that are
 not involved keep running throughout.
 
+No register setting keeps a request waiting for a later commit (Section 4.3,
+note 2), so the requests that step 3 waits for always complete. STATUS bit 0
+is clear from the eighth cycle after the first cycle in which step 3 finds
+every involved held high and axi_busy_i low for every partition in M. The
+wait before that depends on what the involved partitions have outstanding
+and on their rates and quotas. When the only traffic of the partitions in M
+is one hart's DRAM accesses under AXI_QUOTA 1, and the DRAM answers every
+burst within 60 cycles, STATUS bit 0 clears within 2,000 cycles of the
+COMMIT write.
+
 Inside a tile, held is formed from the signals listed in the following
 table. Only hold and held cross to nk_part, so these names are internal to
 the tile, and nk_part's port list (Section 11.6) stays the contract.
@@ -2498,8 +2517,8 @@ it has several flits and is not a WRITE of 16 to 64 bytes. Such a request
 takes an ID from the pool and from its partition's quota like any other,
 and returns it when its response has been sent, but it never holds another
 request. Its body flits, if any, are taken from the ejection buffer and
-discarded. A partition whose AXI_QUOTA is 0 never issues, and its requests
-wait.
+discarded. AXI_QUOTA is never 0 (Section 4.3), so every queued request
+issues in turn.
 
 Every ACCESS response is reported as a WINDOW error and every BUS response
 as a BUS error, once. The four rows share one report register, and the last

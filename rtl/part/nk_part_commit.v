@@ -239,6 +239,17 @@ module nk_part_commit (
     end
   end
 
+  // A quota of 0, or an enabled bucket that never refills, would keep a
+  // request waiting that only a commit could release, while the commit waits
+  // for that request. Such values are stored as the smallest that moves.
+  wire [NK_QUOTA_W-1:0] wr_quota;
+  wire [ NK_RATE_W-1:0] wr_rate;
+
+  assign wr_quota = (wr_new[NK_QUOTA_W-1:0] == {NK_QUOTA_W{1'b0}}) ? {{(NK_QUOTA_W - 1) {1'b0}}, 1'b1} :
+                                                                      wr_new[NK_QUOTA_W-1:0];
+  assign wr_rate  = (wr_new[31] && (wr_new[NK_RATE_W-1:0] == {NK_RATE_W{1'b0}})) ?
+                    {{(NK_RATE_W - 1) {1'b0}}, 1'b1} : wr_new[NK_RATE_W-1:0];
+
   // ==========================================================================
   // Tables
   // ==========================================================================
@@ -290,19 +301,18 @@ module nk_part_commit (
             SEL_WEIGHT:
             shadow_q[pi*NK_CFG_PART_W+NK_CFG_P_WEIGHT_LSB+:NK_WEIGHT_W] <= wr_new[NK_WEIGHT_W-1:0];
             SEL_MRATE: begin
-              shadow_q[pi*NK_CFG_PART_W+NK_CFG_P_MRATE_LSB+:NK_RATE_W] <= wr_new[NK_RATE_W-1:0];
+              shadow_q[pi*NK_CFG_PART_W+NK_CFG_P_MRATE_LSB+:NK_RATE_W] <= wr_rate;
               shadow_q[pi*NK_CFG_PART_W+NK_CFG_P_MEN]                  <= wr_new[31];
             end
             SEL_MBURST:
             shadow_q[pi*NK_CFG_PART_W+NK_CFG_P_MBURST_LSB+:NK_BURST_W] <= wr_new[NK_BURST_W-1:0];
             SEL_PRATE: begin
-              shadow_q[pi*NK_CFG_PART_W+NK_CFG_P_PRATE_LSB+:NK_RATE_W] <= wr_new[NK_RATE_W-1:0];
+              shadow_q[pi*NK_CFG_PART_W+NK_CFG_P_PRATE_LSB+:NK_RATE_W] <= wr_rate;
               shadow_q[pi*NK_CFG_PART_W+NK_CFG_P_PEN]                  <= wr_new[31];
             end
             SEL_PBURST:
             shadow_q[pi*NK_CFG_PART_W+NK_CFG_P_PBURST_LSB+:NK_BURST_W] <= wr_new[NK_BURST_W-1:0];
-            SEL_QUOTA:
-            shadow_q[pi*NK_CFG_PART_W+NK_CFG_P_QUOTA_LSB+:NK_QUOTA_W] <= wr_new[NK_QUOTA_W-1:0];
+            SEL_QUOTA: shadow_q[pi*NK_CFG_PART_W+NK_CFG_P_QUOTA_LSB+:NK_QUOTA_W] <= wr_quota;
             SEL_VC: shadow_q[pi*NK_CFG_PART_W+NK_CFG_P_VC] <= wr_new[0];
             default: ;
           endcase

@@ -73,6 +73,8 @@
 #define NK_PERM_W           0x2u
 #define NK_PERM_X           0x4u
 #define NK_RATE_ENABLE      0x80000000u
+#define NK_RATE_MIN         0x0001u     /* stored for an enabled rate of 0 */
+#define NK_AXI_QUOTA_MIN    1u          /* stored for a quota of 0 */
 
 /* ------------------------------------------------------------ lane health monitor */
 #define NK_CR_LHM_CTRL          0x8000u

@@ -79,8 +79,22 @@ module nk_part_tb;
   logic [             3:0] axi_busy;
   logic                    irq;
   logic [            15:0] tile_busy;
+  logic                    dram_wait;
+  int                      dram_left;
 
-  assign held = hold & ~tile_busy;
+  // One DRAM request of partition 1 from tile 6. As nk_axi issues it, it
+  // waits while the active quota of its partition allows no ID, and then
+  // completes after a round trip.
+  localparam int DRAM_TRIP = 30;
+
+  always @(posedge clk) begin
+    if (dram_wait && cfg[NK_CFG_PART_W+NK_CFG_P_QUOTA_LSB+:NK_QUOTA_W] != 0) begin
+      if (dram_left == 0) dram_wait <= 1'b0;
+      else dram_left <= dram_left - 1;
+    end
+  end
+
+  assign held = hold & ~tile_busy & ~(dram_wait ? 16'h0040 : 16'h0000);
 
   nk_part dut (
       .clk_i             (clk),
@@ -142,7 +156,7 @@ module nk_part_tb;
       .err_node_i        (rep_node),
       .err_part_i        (rep_part),
       .err_addr_i        (rep_addr),
-      .axi_busy_i        (axi_busy),
+      .axi_busy_i        (axi_busy | {2'b00, dram_wait, 1'b0}),
       .irq_o             (irq)
   );
 
@@ -367,6 +381,8 @@ module nk_part_tb;
     in_flit = '0;
     out_credit_vc = '0;
     tile_busy = '0;
+    dram_wait = 1'b0;
+    dram_left = 0;
     lhm_irq_set = '0;
     rep_valid = '0;
     rep_kind = '0;
@@ -778,6 +794,66 @@ module nk_part_tb;
       repeat (10) @(posedge clk);
       check(rx_flits.size() == 0 && in_credits[2] == 4, "stray response flit");
     end
+
+    // ------------------------------------------------------------ settings that cannot hold a request
+    wr(NK_CR_PART_SHADOW + 16'h0194, 0);
+    expect_rd(NK_CR_PART_SHADOW + 16'h0194, 1);
+    wr(NK_CR_PART_SHADOW + 16'h0194, 64);
+    expect_rd(NK_CR_PART_SHADOW + 16'h0194, 64);
+    wr(NK_CR_PART_SHADOW + 16'h0194, 32'h0000_0080);
+    expect_rd(NK_CR_PART_SHADOW + 16'h0194, 1);
+    wr(NK_CR_PART_SHADOW + 16'h0184, 32'h8000_0000);
+    expect_rd(NK_CR_PART_SHADOW + 16'h0184, 32'h8000_0001);
+    wr(NK_CR_PART_SHADOW + 16'h0184, 32'h0000_0000);
+    expect_rd(NK_CR_PART_SHADOW + 16'h0184, 32'h0000_0000);
+    axil_write(NK_CR_PART_SHADOW + 16'h0184, 32'h8000_0000, 4'b1000, resp);
+    expect_rd(NK_CR_PART_SHADOW + 16'h0184, 32'h8000_0001);
+    wr(NK_CR_PART_SHADOW + 16'h0184, 32'h8000_0200);
+    axil_write(NK_CR_PART_SHADOW + 16'h0184, 32'h0000_0000, 4'b0011, resp);
+    expect_rd(NK_CR_PART_SHADOW + 16'h0184, 32'h8000_0001);
+    wr(NK_CR_PART_SHADOW + 16'h0184, 32'h0000_0000);
+    wr(NK_CR_PART_SHADOW + 16'h018c, 32'h8000_0000);
+    expect_rd(NK_CR_PART_SHADOW + 16'h018c, 32'h8000_0001);
+    wr(NK_CR_PART_SHADOW + 16'h018c, 32'h0000_0000);
+    expect_rd(NK_CR_PART_SHADOW + 16'h018c, 32'h0000_0000);
+
+    // A quota of 0 committed for partition 1, a DRAM request of its tile 6,
+    // then a commit that raises the quota
+    wr(NK_CR_PART_SHADOW + 16'h0194, 0);
+    wr(NK_CR_COMMIT, 32'h2);
+    repeat (30) @(posedge clk);
+    expect_rd(NK_CR_STATUS, 0);
+    expect_rd(NK_CR_ACTIVE + 16'h0294, 1);
+    dram_left = DRAM_TRIP;
+    dram_wait = 1'b1;
+    wr(NK_CR_PART_SHADOW + 16'h0194, 1);
+    axil_read(NK_CR_COMMIT_STAT, d32, resp);
+    begin
+      int done_before;
+      int start;
+      int waited;
+      done_before = int'(d32[31:16]);
+      wr(NK_CR_COMMIT, 32'h2);
+      start = cycle;
+      do begin
+        axil_read(NK_CR_STATUS, d32, resp);
+        waited = cycle - start;
+      end while (d32[0] && waited < 2000);
+      check(!d32[0] && waited <= DRAM_TRIP + 30, $sformatf(
+            "commit over a waiting DRAM request took %0d cycles", waited));
+      axil_read(NK_CR_COMMIT_STAT, d32, resp);
+      check(d32[0] == 1'b0 && int'(d32[31:16]) == done_before + 1, $sformatf(
+            "COMMIT_STATUS %h after the commit", d32));
+    end
+    expect_rd(NK_CR_ACTIVE + 16'h0294, 1);
+    check(!dram_wait, "DRAM request of partition 1 completed");
+    wr(NK_CR_COMMIT, 32'h1);
+    repeat (30) @(posedge clk);
+    expect_rd(NK_CR_STATUS, 0);
+    wr(NK_CR_PART_SHADOW + 16'h0194, 16);
+    wr(NK_CR_COMMIT, 32'h2);
+    repeat (30) @(posedge clk);
+    expect_rd(NK_CR_ACTIVE + 16'h0294, 16);
 
     // ------------------------------------------------------------ reset during a commit
     tile_busy = 16'hffff;

@@ -234,6 +234,30 @@ module nk_part_commit_prove (
     end
   end
 
+  // ---------------------------------------------------------------- settings that always move
+  // No active or shadow block holds AXI_QUOTA 0 or an enabled bucket whose
+  // rate is 0, so no request of any partition waits for a later commit.
+  localparam int MRATE_LSB = 480;
+  localparam int MEN = 512;
+  localparam int PRATE_LSB = 513;
+  localparam int PEN = 545;
+  localparam int QUOTA_LSB = 546;
+
+  wire [CFG_W-1:0] shadow = u_commit.shadow_q;
+
+  always @(*) begin
+    if (rst_ni) begin
+      for (int p = 0; p < PARTS; p++) begin
+        assert (cfg[p*PART_W+QUOTA_LSB+:7] != '0);
+        assert (!cfg[p*PART_W+MEN] || cfg[p*PART_W+MRATE_LSB+:16] != '0);
+        assert (!cfg[p*PART_W+PEN] || cfg[p*PART_W+PRATE_LSB+:16] != '0);
+        assert (shadow[p*PART_W+QUOTA_LSB+:7] != '0);
+        assert (!shadow[p*PART_W+MEN] || shadow[p*PART_W+MRATE_LSB+:16] != '0);
+        assert (!shadow[p*PART_W+PEN] || shadow[p*PART_W+PRATE_LSB+:16] != '0);
+      end
+    end
+  end
+
   // ---------------------------------------------------------------- reach
   // A commit that moves the chosen bit and releases its holds, with the
   // tracked access of a requester that keeps running across the copy, and
