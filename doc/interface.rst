@@ -1405,8 +1405,11 @@ request's cost, so the tokens earned while it waits for a VC, a credit or the
 link are kept and the partition is served at MESH_RATE whenever it has work.
 After the charge the bucket holds at most MESH_BURST, so a burst is at most
 MESH_BURST plus the cost of one request. A bucket whose enable bit is clear is
-held full and never delays a request. MESH_BURST must be at least 6 for an
-enabled bucket, or a 64-byte request waits forever. Every partition keeps its
+held full and never delays a request. A request whose cost exceeds MESH_BURST
+waits until the rate has delivered its cost and is then sent. With MESH_RATE
+0.25 and MESH_BURST 2, under a saturating load that includes 64-byte
+requests, each NI was charged 0.247 flits per cycle and every request
+completed (make test-ni, lines "small burst"). Every partition keeps its
 own bucket, but only the bucket of the tile's own partition is spent. With
 MESH_RATE 0.5, MESH_BURST 16 and a saturating load, each NI was charged 0.49
 to 0.50 flits per cycle (make test-ni, lines "regulated").
@@ -2322,9 +2325,10 @@ also keep:
    issue slot), so with rule 1 kept the shares follow the rates.
 4. AXI_QUOTA of each partition covers its read rate times the DRAM round
    trip, and the quotas add up to at most 64.
-5. MESH_BURST is at least 6 flits and PORT_BURST at least 8 words, so every
-   request can be paid. A bucket keeps the tokens earned while its request
-   waits for anything else (Sections 8.6 and 9.10).
+5. MESH_BURST is at least 6 flits and PORT_BURST at least 8 words, so a full
+   bucket pays a 64-byte request or a line refill without waiting. A bucket
+   keeps the tokens earned while its request waits for anything else
+   (Sections 8.6 and 9.10).
 6. The safety partition, and any partition with a latency target, is alone
    on its VC level. Partitions that share a level share each router's VC
    buffers, the ejection buffer of a home NI (Section 9.9) and nk_axi's

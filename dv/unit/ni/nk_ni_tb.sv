@@ -32,6 +32,7 @@ module nk_ni_tb;
   localparam int unsigned SEED_MIXED = 32'h6d69_7865;
   localparam int unsigned SEED_SHARED = 32'h7368_6172;
   localparam int unsigned SEED_REGUL = 32'h7265_6775;
+  localparam int unsigned SEED_BURST = 32'h6272_7374;
   localparam int unsigned SEED_RESET = 32'h7273_7421;
   localparam int unsigned SEED_SLOW = 32'h736c_6f77;
   localparam int unsigned SEED_WEIGHT = 32'h7767_6874;
@@ -1238,6 +1239,33 @@ module nk_ni_tb;
         check(used >= span * 95 / 200 - 16, $sformatf(
               "ni%0d regulator held back too much: %0d flits in %0d cycles", n, used, span));
         $display("ni%0d regulated: %0d flits charged in %0d cycles", n, used, span);
+      end
+      req_rate = 60;
+      set_cfg(1'b0, 1'b1, 1'b0, 0, 0);
+      repeat (4) @(posedge clk);
+    end
+
+    // Burst below the cost of a 64-byte request: a quarter flit per cycle,
+    // burst 2, and every request still leaves
+    begin
+      int start;
+      int spent [NIS];
+      int span;
+      set_cfg(1'b0, 1'b1, 1'b1, 16'h0040, 2);
+      repeat (4) @(posedge clk);
+      req_rate = 100;
+      for (int n = 0; n < NIS; n++) spent[n] = charged[n];
+      start = cycle;
+      scenario("small burst", SEED_BURST, 400);
+      span = cycle - start;
+      for (int n = 0; n < NIS; n++) begin
+        int used;
+        used = charged[n] - spent[n];
+        check(used <= 2 + span / 4 + 6, $sformatf(
+              "ni%0d small burst let %0d flits through in %0d cycles", n, used, span));
+        check(used >= span * 95 / 400 - 8, $sformatf(
+              "ni%0d small burst held back too much: %0d flits in %0d cycles", n, used, span));
+        $display("ni%0d small burst: %0d flits charged in %0d cycles", n, used, span);
       end
       req_rate = 60;
       set_cfg(1'b0, 1'b1, 1'b0, 0, 0);
