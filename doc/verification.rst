@@ -864,6 +864,8 @@ Bus changes         A bit of the bus changes only while a commit is in progress
 Release             A hold falls only after the bus has been still for two cycles, so every
                     consumer holds the new table, and a tile's hold only after an
                     instruction cache invalidate for that tile in the same commit
+Settings that move  No block of the active or the shadow table holds AXI_QUOTA 0, or an
+                    enabled mesh or tile-port bucket whose rate is 0
 ==================  =========================================================================
 
 The properties are proved by k-induction to depth 5. The induction closes
@@ -875,8 +877,10 @@ an access issued after hold rose that completes before the copy. At the
 earlier depth of 12, with the wait for held removed from a copy of
 nk_part_commit, the proof failed, and without the lemmas the Old table
 property failed in step 5. Neither copy was run at depth 5.
-nk_part_commit_chk asserts the Release property in test-part and in the
-cluster testbench, and nk_part_chk asserts that the bus changes only during a
+With the write legalization removed from a copy of nk_part_commit, the
+Settings that move property failed in step 2. nk_part_commit_chk asserts
+the Release and Settings that move properties (the latter on the active
+table) in test-part and in the cluster testbench, and nk_part_chk asserts that the bus changes only during a
 commit and that the copy waits for held.
 
 3.7 Results
@@ -886,8 +890,9 @@ The results and run times of every proof are listed in the following table,
 with the checkers that assert the same properties in simulation. The
 nk_smem_arb lines come from one run of make formal-smem, the nk_rtr_alloc
 lines from single runs of their sby tasks as make formal starts them, and the
-nk_rtr_arb, nk_rtr_input and nk_part_commit lines from an earlier run of make
-formal-ci on the same RTL and harnesses. The machine was shared with other
+nk_rtr_arb and nk_rtr_input lines from an earlier run of make formal-ci on
+the same RTL and harnesses, and the nk_part_commit lines from one run of make
+formal-part. The machine was shared with other
 builds (load average 24 to 40 on eight cores), so the wall times are two to
 seven times the CPU times, and the CPU times are the better measure.
 
@@ -921,15 +926,16 @@ nk_smem_arb amo                abc pdr                 15 s       6 s        pro
 nk_smem_arb lasso_withdraw     abc bmc3, depth 12      288 s      131 s      no lasso  nk_smem_arb_bound_chk (wait bound)
 nk_smem_arb lasso_zero_cost    abc bmc3, depth 12      155 s      68 s       no lasso  nk_smem_arb_bound_chk (wait bound)
 nk_smem_arb lasso_reach        cover, depth 12         10 s       4 s        reached   none needed
-nk_part_commit prove           k-induction, depth 5    157 s      86 s       proved    nk_part_commit_chk (release),
+nk_part_commit prove           k-induction, depth 5    31 s       33 s       proved    nk_part_commit_chk (release,
+                                                                                       settings that move),
                                                                                        nk_part_chk (bus changes, copy
                                                                                        after held). The old table
                                                                                        property needs the tiles and is
                                                                                        not asserted on its own
-nk_part_commit reach           cover, depth 16         142 s      48 s       reached   none needed
+nk_part_commit reach           cover, depth 16         22 s       16 s       reached   none needed
 =============================  ======================  =========  =========  ========  ==================================
 
-The CPU times of the proofs that make formal-ci runs add up to 763 s. It
+The CPU times of the proofs that make formal-ci runs add up to 678 s. It
 starts three at a time, longest first, so on eight free cores it should take
 about a third of that, some four minutes, with nk_rtr_alloc inputs3 the
 longest at 148 s. A whole run of make formal-ci was started on the shared
