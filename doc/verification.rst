@@ -572,10 +572,10 @@ csr_counters         1       cycle and instret against mcycle and minstret in M 
                              mode with mcounteren 0, writes of cycle and instret,
                              time, mcounteren read back as 5, U-mode reads under
                              every enable
-part_quota_zero      1       AXI_QUOTA written 0 for partitions 1 and 2, hart 6 in  24,399  Fail
+part_quota_zero      1       AXI_QUOTA written 0 for partitions 1 and 2, hart 6 in  14,584  Pass
                              partition 2 booting from DRAM, quota raised and
                              committed while it runs, then a commit of partition 0
-part_rate_zero       1       The same with enabled MESH_RATE and PORT_RATE of 0     40,371  Fail
+part_rate_zero       1       The same with enabled MESH_RATE and PORT_RATE of 0     4,540   Pass
                              and bursts of 0 for partitions 1 and 3, hart 12
 ===================  ======  =====================================================  ======  ============
 
@@ -598,7 +598,7 @@ commit of partition 0 takes effect. In part_quota_zero hart 6 also checks
 that no store of its loop waited 2,500 cycles or more, which is the commit
 bound of 2,000 cycles plus 500 for refetching the loop from DRAM after the
 icache_inv pulse. The testbench reports a commit whose STATUS bit 0 is still
-set after 1,000 polls. The nine failing programs are listed in
+set after 1,000 polls. The seven failing programs are listed in
 dv/tests/cases/known_issues.txt.
 
 3 Formal proofs
