@@ -231,11 +231,11 @@ Offset              Name                Type  Reset       Description
 0x1104+0x100p+0x10w WIN_LIMIT[p][w]     RW    note 1      Last 4 KiB page of the window (inclusive), bits 27:0
 0x1108+0x100p+0x10w WIN_PERM[p][w]      RW    note 1      Bit 0 read, bit 1 write, bit 2 execute
 0x1180+0x100p       WEIGHT[p]           RW    1           Bits 7:0: arbitration weight, 0 is treated as 1
-0x1184+0x100p       MESH_RATE[p]        RW    0           Bits 15:0: NI refill in flits per cycle (8.8 fixed point); bit 31 enables the bucket
+0x1184+0x100p       MESH_RATE[p]        RW    0           Bits 15:0: NI refill in flits per cycle (8.8 fixed point); bit 31 enables the bucket (note 2)
 0x1188+0x100p       MESH_BURST[p]       RW    0           Bits 15:0: NI bucket depth in flits
-0x118C+0x100p       PORT_RATE[p]        RW    0           Bits 15:0: tile-port refill in bank words per cycle (8.8); bit 31 enables
+0x118C+0x100p       PORT_RATE[p]        RW    0           Bits 15:0: tile-port refill in bank words per cycle (8.8); bit 31 enables (note 2)
 0x1190+0x100p       PORT_BURST[p]       RW    0           Bits 15:0: tile-port bucket depth in bank words
-0x1194+0x100p       AXI_QUOTA[p]        RW    16          Bits 6:0: AXI IDs partition p may hold (0 to 64)
+0x1194+0x100p       AXI_QUOTA[p]        RW    16          Bits 6:0: AXI IDs partition p may hold (1 to 64, note 2)
 0x1198+0x100p       VC_LEVEL[p]         RW    0           Bit 0: VC level of partition p
 =================== =================== ====  ==========  ==================================================
 
@@ -244,6 +244,15 @@ Note 1: at reset window 0 of partition 0 spans every page (base 0, limit
 partition has base 0, limit 0 and no permission, which disables it. The reset
 values apply to both copies, so after reset every tile is in partition 0 with
 open windows and no regulation.
+
+Note 2: a write that would leave AXI_QUOTA at 0 stores 1, and a write that
+would leave bit 31 of MESH_RATE or PORT_RATE set with bits 15:0 at 0 stores 1
+in bits 15:0 (1/256 flit or bank word per cycle). The check applies to the
+value after the byte strobes are merged, and the register reads back what was
+stored. A zero quota or an enabled bucket that never refills would keep a
+request waiting that only a commit could release, while the commit waits for
+that request (Section 11.4). A partition that must not reach DRAM is kept out
+by its windows, and a disabled bucket never delays a request.
 
 A window matches an access when its permission field is not zero and the
 access's page number (address bits 39:12) lies between base and limit
@@ -1398,8 +1407,11 @@ request's cost, so the tokens earned while it waits for a VC, a credit or the
 link are kept and the partition is served at MESH_RATE whenever it has work.
 After the charge the bucket holds at most MESH_BURST, so a burst is at most
 MESH_BURST plus the cost of one request. A bucket whose enable bit is clear is
-held full and never delays a request. MESH_BURST must be at least 6 for an
-enabled bucket, or a 64-byte request waits forever. Every partition keeps its
+held full and never delays a request. A request whose cost exceeds MESH_BURST
+waits until the rate has delivered its cost and is then sent. With MESH_RATE
+0.25 and MESH_BURST 2, under a saturating load that includes 64-byte
+requests, each NI was charged 0.247 flits per cycle and every request
+completed (make test-ni, lines "small burst"). Every partition keeps its
 own bucket, but only the bucket of the tile's own partition is spent. With
 MESH_RATE 0.5, MESH_BURST 16 and a saturating load, each NI was charged 0.49
 to 0.50 flits per cycle (make test-ni, lines "regulated").
@@ -2121,6 +2133,16 @@ under the old table, and every later request, instruction fetches from the
 instruction cache included, is checked under the new one. Partitions that are
 not involved keep running throughout.
 
+No register setting keeps a request waiting for a later commit (Section 4.3,
+note 2), so the requests that step 3 waits for always complete. STATUS bit 0
+is clear from the eighth cycle after the first cycle in which step 3 finds
+every involved held high and axi_busy_i low for every partition in M. The
+wait before that depends on what the involved partitions have outstanding
+and on their rates and quotas. When the only traffic of the partitions in M
+is one hart's DRAM accesses under AXI_QUOTA 1, and the DRAM answers every
+burst within 60 cycles, STATUS bit 0 clears within 2,000 cycles of the
+COMMIT write.
+
 Inside a tile, held is formed from the signals listed in the following
 table. Only hold and held cross to nk_part, so these names are internal to
 the tile, and nk_part's port list (Section 11.6) stays the contract.
@@ -2308,9 +2330,10 @@ also keep:
    issue slot), so with rule 1 kept the shares follow the rates.
 4. AXI_QUOTA of each partition covers its read rate times the DRAM round
    trip, and the quotas add up to at most 64.
-5. MESH_BURST is at least 6 flits and PORT_BURST at least 8 words, so every
-   request can be paid. A bucket keeps the tokens earned while its request
-   waits for anything else (Sections 8.6 and 9.10).
+5. MESH_BURST is at least 6 flits and PORT_BURST at least 8 words, so a full
+   bucket pays a 64-byte request or a line refill without waiting. A bucket
+   keeps the tokens earned while its request waits for anything else
+   (Sections 8.6 and 9.10).
 6. The safety partition, and any partition with a latency target, is alone
    on its VC level. Partitions that share a level share each router's VC
    buffers, the ejection buffer of a home NI (Section 9.9) and nk_axi's
@@ -2503,8 +2526,8 @@ it has several flits and is not a WRITE of 16 to 64 bytes. Such a request
 takes an ID from the pool and from its partition's quota like any other,
 and returns it when its response has been sent, but it never holds another
 request. Its body flits, if any, are taken from the ejection buffer and
-discarded. A partition whose AXI_QUOTA is 0 never issues, and its requests
-wait.
+discarded. AXI_QUOTA is never 0 (Section 4.3), so every queued request
+issues in turn.
 
 Every ACCESS response is reported as a WINDOW error and every BUS response
 as a BUS error, once. The four rows share one report register, and the last
