@@ -77,7 +77,7 @@ module nk_lhm_ep (
   // ==========================================================================
 
   reg [NK_CREDIT_W-1:0] credit_q    [0:VCS-1];
-  reg [   BUCKET_W-1:0] bucket_q;
+  reg [     BUCKET_W:0] bucket_q;
   reg                   tail_q;
   reg                   tail_vc_q;
   reg [NK_NODE_X_W-1:0] tail_dstx_q;
@@ -93,7 +93,7 @@ module nk_lhm_ep (
     end
   endfunction
 
-  wire tokens_ok = !rate_en_i || ({1'b0, bucket_q} >= COST);
+  wire tokens_ok = !rate_en_i || (bucket_q >= COST);
   wire head_credit = has_credit(credit_q[vc_i], vc_i);
   wire tail_credit = has_credit(credit_q[tail_vc_q], tail_vc_q);
   wire send_tail = tail_q && tail_credit;
@@ -136,11 +136,14 @@ module nk_lhm_ep (
   end
 
   // ---------------------------------------------------------------- bucket
-  wire [BUCKET_W-1:0] depth = {burst_i, {NK_RATE_FRAC{1'b0}}};
-  wire [  BUCKET_W:0] filled = {1'b0, bucket_q} + {{(BUCKET_W - NK_RATE_W + 1) {1'b0}}, rate_i};
-  wire [  BUCKET_W:0] spent = filled - COST;
-  wire [BUCKET_W-1:0] keep = (filled > {1'b0, depth}) ? depth : filled[BUCKET_W-1:0];
-  wire [BUCKET_W-1:0] left = (spent > {1'b0, depth}) ? depth : spent[BUCKET_W-1:0];
+  // While a write waits, the bucket may pass MESH_BURST by the write's cost,
+  // so a burst below the cost delays the drain and never stops it.
+  wire [  BUCKET_W:0] depth = {1'b0, burst_i, {NK_RATE_FRAC{1'b0}}};
+  wire [  BUCKET_W:0] limit = rq_valid_i ? depth + COST : depth;
+  wire [BUCKET_W+1:0] filled = {1'b0, bucket_q} + {{(BUCKET_W - NK_RATE_W + 2) {1'b0}}, rate_i};
+  wire [BUCKET_W+1:0] spent = filled - {1'b0, COST};
+  wire [  BUCKET_W:0] keep = (filled > {1'b0, limit}) ? limit : filled[BUCKET_W:0];
+  wire [  BUCKET_W:0] left = (spent > {1'b0, depth}) ? depth : spent[BUCKET_W:0];
 
   always @(posedge clk_i or negedge rst_ni) begin : send_regs
     integer n;
@@ -148,7 +151,7 @@ module nk_lhm_ep (
       tail_q           <= 1'b0;
       tail_vc_q        <= 1'b0;
       out_flit_valid_o <= 1'b0;
-      bucket_q         <= {BUCKET_W{1'b0}};
+      bucket_q         <= {(BUCKET_W + 1) {1'b0}};
       for (n = 0; n < VCS; n = n + 1) begin
         credit_q[n] <= NK_VC_DEPTH[NK_CREDIT_W-1:0];
       end

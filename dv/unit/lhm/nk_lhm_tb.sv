@@ -1132,6 +1132,18 @@ module nk_lhm_tb;
     wait_drained();
     phase_end("hist_ring_wrap");
 
+    // ------------------------------------------------------------ bucket burst below a write's cost
+    cfg[SAFETY*NK_CFG_PART_W+NK_CFG_P_MRATE_LSB+:16]  = 16'h0040;
+    cfg[SAFETY*NK_CFG_PART_W+NK_CFG_P_MBURST_LSB+:16] = 16'd2;
+    set_test(1);
+    run(3000);
+    set_test(0);
+    wait_quiet();
+    wait_drained();
+    cfg[SAFETY*NK_CFG_PART_W+NK_CFG_P_MRATE_LSB+:16]  = 16'h0100;
+    cfg[SAFETY*NK_CFG_PART_W+NK_CFG_P_MBURST_LSB+:16] = 16'd8;
+    phase_end("hist_small_burst");
+
     // ------------------------------------------------------------ table full: passes dropped, fails kept
     consumer_on = 0;
     wr(NK_LR_HIST_CTRL, 0);

@@ -243,12 +243,6 @@ The following are not built, not measured, or built and failing.
   are reported. While a lane with a pending retest stays busy, no other lane
   is visited (interface Section 13.4). A PAT_COUNT written during an image
   check restarts the check, which no test exercises.
-- nk_lhm's mesh bucket stays within MESH_BURST while a history write waits,
-  where Section 13.10 applies the rules of Section 9.10, so with the safety
-  partition's bucket enabled and MESH_BURST below 3 the drain never sends a
-  write. This was found by reading nk_lhm_ep and has not been run. The
-  monitor then holds no request, so a commit does not wait for it, and a
-  commit that raises MESH_BURST lets the drain go on.
 - The committed pattern image misses the 95% stuck-at coverage target
   (73.6% +/- 1.3%, `make lhm-coverage`, estimated on 1,000 random fault sites
   per unit before the lane's shifter and read-path rework). The undetected
