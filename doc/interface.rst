@@ -262,10 +262,11 @@ window of the partition matches it with the permission that the access needs:
 read for READ and LR, write for WRITE and SC, read and write for an AMO, and
 execute for FETCH. Windows of different partitions may overlap.
 
-The AXI quotas should add up to no more than 64. nk_axi enforces each quota
-and the pool of 64 as two separate limits (Section 12), so quotas that add up
-to more than 64 lose the guarantee that each partition can reach its own
-quota.
+The stored AXI quotas, each at least 1, should add up to no more than 64, so
+with four partitions no quota above 61 keeps the guarantee below. nk_axi
+enforces each quota and the pool of 64 as two separate limits (Section 12),
+so quotas that add up to more than 64 lose the guarantee that each partition
+can reach its own quota.
 
 4.4 Interrupt sources
 ---------------------
@@ -2137,11 +2138,17 @@ No register setting keeps a request waiting for a later commit (Section 4.3,
 note 2), so the requests that step 3 waits for always complete. STATUS bit 0
 is clear from the eighth cycle after the first cycle in which step 3 finds
 every involved held high and axi_busy_i low for every partition in M. The
-wait before that depends on what the involved partitions have outstanding
-and on their rates and quotas. When the only traffic of the partitions in M
-is one hart's DRAM accesses under AXI_QUOTA 1, and the DRAM answers every
-burst within 60 cycles, STATUS bit 0 clears within 2,000 cycles of the
-COMMIT write.
+wait before that is the time the involved partitions need to complete what
+they have outstanding: the requests in the NI trackers and the tile-port
+registers, and every element request of a vector memory instruction whose
+check has begun (up to 512). Each request waits for its tokens at most its
+cost divided by its bucket's rate, and N bursts of one partition queued at
+nk_axi need at least N / AXI_QUOTA DRAM round trips one after another. A
+strided DRAM load of 512 elements under AXI_QUOTA 1 therefore holds a commit
+for about 512 round trips. When the only traffic of the partitions in M is
+one hart's scalar DRAM accesses under AXI_QUOTA 1 with disabled buckets, and
+the DRAM answers every burst within 60 cycles, STATUS bit 0 clears within
+2,000 cycles of the COMMIT write.
 
 Inside a tile, held is formed from the signals listed in the following
 table. Only hold and held cross to nk_part, so these names are internal to
