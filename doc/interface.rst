@@ -1525,7 +1525,7 @@ Signal           Width  Dir   Description
 vm_chk_valid_i   1      in    Check result of the oldest unchecked vector memory instruction
 vm_chk_fault_i   1      in    An element faults
 vm_chk_cause_i   4      in    mcause: 4, 5, 6 or 7
-vm_chk_tval_i    40     in    Address of the faulting element
+vm_chk_tval_i    64     in    Address of the faulting element
 ===============  =====  ====  ==============================================================
 
 The core holds a vector memory instruction at WB until its check arrives.
@@ -1997,7 +1997,7 @@ instruction at WB:
    register one group at a time and takes each address as the base plus the
    zero-extended index. Both are formed modulo 2^64 for every stride, base
    and index, and an element whose address is 2^40 or above raises an
-   access fault with the low 40 bits of its address in mtval.
+   access fault with its whole 64-bit address in mtval.
 2. It walks the elements again and sends one request per active element
    before the first faulting one, reading the index groups again. A request
    is sent only once the request before it has been answered by the tile

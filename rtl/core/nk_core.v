@@ -149,7 +149,7 @@ module nk_core (
   input wire vm_chk_valid_i;
   input wire vm_chk_fault_i;
   input wire [3:0] vm_chk_cause_i;
-  input wire [NK_PADDR_W-1:0] vm_chk_tval_i;
+  input wire [63:0] vm_chk_tval_i;
   output wire [PMP_ENTRIES*8-1:0] pmp_cfg_o;
   output wire [PMP_ENTRIES*PA_W-1:0] pmp_addr_o;
   output wire priv_u_o;

@@ -207,7 +207,7 @@ module nk_core_commit (
   input wire vm_chk_valid_i;
   input wire vm_chk_fault_i;
   input wire [3:0] vm_chk_cause_i;
-  input wire [NK_PADDR_W-1:0] vm_chk_tval_i;
+  input wire [63:0] vm_chk_tval_i;
   input wire vm_ld_pending_i;
   input wire vm_st_pending_i;
   output wire trc_valid_o;
@@ -315,60 +315,60 @@ module nk_core_commit (
   // WB: commit, traps, CSRs, vector dispatch
   // ==========================================================================
 
-  reg                   wb_valid_q;
-  reg                   wb_wr_q;
-  reg  [           4:0] wb_rd_q;
-  reg                   wb_late_q;
-  reg                   wb_async_q;
-  reg                   wb_issued_q;
-  reg  [  NK_CTL_W-1:0] wb_ctl_q;
-  reg                   wb_lr_q;
-  reg                   wb_sc_q;
-  reg                   wb_sc_fail_q;
-  reg                   wb_exc_q;
-  reg  [           4:0] wb_cause_q;
-  reg                   wb_dispatch_shown_q;
-  reg                   wb_dispatch_done_q;
-  reg                   wb_dispatch_illegal_q;
-  reg                   wb_vcsr_shown_q;
-  reg                   wb_vcsr_done_q;
-  reg                   wb_check_done_q;
-  reg                   wb_check_fault_q;
-  reg  [           3:0] wb_check_cause_q;
-  reg  [NK_PADDR_W-1:0] wb_check_tval_q;
-  reg  [          63:0] wb_pc_q;
-  reg  [          31:0] wb_insn_q;
-  reg  [          63:0] wb_result_q;
-  reg  [          63:0] wb_data_q;
-  reg  [          63:0] wb_vec_value_q;
+  reg                 wb_valid_q;
+  reg                 wb_wr_q;
+  reg  [         4:0] wb_rd_q;
+  reg                 wb_late_q;
+  reg                 wb_async_q;
+  reg                 wb_issued_q;
+  reg  [NK_CTL_W-1:0] wb_ctl_q;
+  reg                 wb_lr_q;
+  reg                 wb_sc_q;
+  reg                 wb_sc_fail_q;
+  reg                 wb_exc_q;
+  reg  [         4:0] wb_cause_q;
+  reg                 wb_dispatch_shown_q;
+  reg                 wb_dispatch_done_q;
+  reg                 wb_dispatch_illegal_q;
+  reg                 wb_vcsr_shown_q;
+  reg                 wb_vcsr_done_q;
+  reg                 wb_check_done_q;
+  reg                 wb_check_fault_q;
+  reg  [         3:0] wb_check_cause_q;
+  reg  [        63:0] wb_check_tval_q;
+  reg  [        63:0] wb_pc_q;
+  reg  [        31:0] wb_insn_q;
+  reg  [        63:0] wb_result_q;
+  reg  [        63:0] wb_data_q;
+  reg  [        63:0] wb_vec_value_q;
 
-  wire                  wb_load = wb_ctl_q[NK_CTL_LOAD];
-  wire                  wb_csr = wb_ctl_q[NK_CTL_CSR];
-  wire                  wb_csr_write = wb_ctl_q[NK_CTL_CSR_WRITE];
-  wire [           1:0] wb_csr_fn = wb_ctl_q[NK_CTL_CSR_FN_LSB+:2];
-  wire                  wb_mret = wb_ctl_q[NK_CTL_MRET];
-  wire                  wb_wfi = wb_ctl_q[NK_CTL_WFI];
-  wire                  wb_fence = wb_ctl_q[NK_CTL_FENCE];
-  wire                  wb_fence_i = wb_ctl_q[NK_CTL_FENCE_I];
-  wire                  wb_vec = wb_ctl_q[NK_CTL_VEC];
-  wire                  wb_vec_mem = wb_ctl_q[NK_CTL_VEC_MEM];
-  wire                  wb_vec_cfg = wb_ctl_q[NK_CTL_VEC_CFG];
-  wire                  wb_vec_scalar = wb_ctl_q[NK_CTL_VEC_SCALAR];
-  wire                  wb_commit;
+  wire                wb_load = wb_ctl_q[NK_CTL_LOAD];
+  wire                wb_csr = wb_ctl_q[NK_CTL_CSR];
+  wire                wb_csr_write = wb_ctl_q[NK_CTL_CSR_WRITE];
+  wire [         1:0] wb_csr_fn = wb_ctl_q[NK_CTL_CSR_FN_LSB+:2];
+  wire                wb_mret = wb_ctl_q[NK_CTL_MRET];
+  wire                wb_wfi = wb_ctl_q[NK_CTL_WFI];
+  wire                wb_fence = wb_ctl_q[NK_CTL_FENCE];
+  wire                wb_fence_i = wb_ctl_q[NK_CTL_FENCE_I];
+  wire                wb_vec = wb_ctl_q[NK_CTL_VEC];
+  wire                wb_vec_mem = wb_ctl_q[NK_CTL_VEC_MEM];
+  wire                wb_vec_cfg = wb_ctl_q[NK_CTL_VEC_CFG];
+  wire                wb_vec_scalar = wb_ctl_q[NK_CTL_VEC_SCALAR];
+  wire                wb_commit;
 
   // ---------------------------------------------------------------- CSR file
-  wire [          63:0] csr_rdata;
-  wire                  csr_vec;
-  wire                  trap;
-  wire                  trap_intr;
-  wire [           4:0] trap_code;
-  wire [          63:0] trap_tval;
-  wire [          63:0] trap_target;
-  wire [          63:0] mepc;
-  wire                  irq_pending;
-  wire [           4:0] irq_code;
-  wire                  wake;
-  wire                  vec_accept;
+  wire [        63:0] csr_rdata;
+  wire                csr_vec;
+  wire                trap;
+  wire                trap_intr;
+  wire [         4:0] trap_code;
+  wire [        63:0] trap_tval;
+  wire [        63:0] trap_target;
+  wire [        63:0] mepc;
+  wire                irq_pending;
+  wire [         4:0] irq_code;
+  wire                wake;
+  wire                vec_accept;
 
   nk_core_csr u_csr (
       .clk_i        (clk_i),
@@ -457,7 +457,7 @@ module nk_core_commit (
   assign trap_tval = irq_take ? 64'd0 :
                      wb_exc_q ? exc_tval :
                      dispatch_trap ? {32'd0, wb_insn_q} :
-                     {{(64 - NK_PADDR_W) {1'b0}}, wb_check_tval_q};
+                     wb_check_tval_q;
 
   // ---------------------------------------------------------------- WB hold
   wire fence_wait = (wb_fence || wb_fence_i) &&

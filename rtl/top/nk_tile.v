@@ -157,7 +157,7 @@ module nk_tile (
   wire                               vm_chk_valid;
   wire                               vm_chk_fault;
   wire [                        3:0] vm_chk_cause;
-  wire [             NK_PADDR_W-1:0] vm_chk_tval;
+  wire [                       63:0] vm_chk_tval;
   wire [            NK_VSTART_W-1:0] vm_chk_elem;
   wire [          PMP_ENTRIES*8-1:0] pmp_cfg;
   wire [ PMP_ENTRIES*PMP_ADDR_W-1:0] pmp_addr;

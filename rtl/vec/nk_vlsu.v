@@ -109,9 +109,6 @@ module nk_vlsu (
   localparam TF_W = 2;
   localparam REL_W = 5;
 
-  // ---------------------------------------------------------------- access modes
-  localparam ADDR_X_W = NK_PADDR_W + 1;
-
   // ---------------------------------------------------------------- token kinds
   localparam [1:0] TK_GROUP = 2'd0;
   localparam [1:0] TK_MASK0 = 2'd1;
@@ -139,7 +136,7 @@ module nk_vlsu (
   output wire vm_chk_valid_o;
   output wire vm_chk_fault_o;
   output wire [3:0] vm_chk_cause_o;
-  output wire [NK_PADDR_W-1:0] vm_chk_tval_o;
+  output wire [63:0] vm_chk_tval_o;
   output wire [NK_VSTART_W-1:0] vm_chk_elem_o;
   output wire vm_chk_trim_o;
   output wire vm_ld_pending_o;
@@ -287,7 +284,7 @@ module nk_vlsu (
   wire [1:0] el_ck_eew;
   wire el_ck_valid;
   wire el_ck_end;
-  wire [ADDR_X_W-1:0] el_ck_addr;
+  wire [63:0] el_ck_addr;
   wire [NK_VSTART_W-1:0] el_ck_elem;
   wire [1:0] prep_eew;
   wire [NK_PADDR_W-1:0] prep_base;
@@ -295,12 +292,12 @@ module nk_vlsu (
   wire ext_res_valid;
   wire ext_res_fault;
   wire [3:0] ext_res_cause;
-  wire [NK_PADDR_W-1:0] ext_res_tval;
+  wire [63:0] ext_res_tval;
   wire [NK_VSTART_W-1:0] ext_res_elem;
   wire el_rep_valid;
   wire el_rep_fault;
   wire [3:0] el_rep_cause;
-  wire [NK_PADDR_W-1:0] el_rep_tval;
+  wire [63:0] el_rep_tval;
   wire [NK_VSTART_W-1:0] el_rep_elem;
   wire el_range_valid;
   wire [NK_PADDR_W-1:0] el_range_lo;

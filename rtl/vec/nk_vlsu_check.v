@@ -86,7 +86,7 @@ module nk_vlsu_check (
   input wire [1:0] ext_eew_i;
   input wire ext_valid_i;
   input wire ext_end_i;
-  input wire [ADDR_X_W-1:0] ext_addr_i;
+  input wire [63:0] ext_addr_i;
   input wire [NK_VSTART_W-1:0] ext_elem_i;
   output wire busy_o;
   output reg res_valid_o;
@@ -94,7 +94,7 @@ module nk_vlsu_check (
   output reg res_ext_o;
   output reg res_fault_o;
   output reg [3:0] res_cause_o;
-  output reg [NK_PADDR_W-1:0] res_tval_o;
+  output reg [63:0] res_tval_o;
   output reg [NK_VSTART_W-1:0] res_elem_o;
   output reg res_local_o;
 
@@ -199,6 +199,7 @@ module nk_vlsu_check (
   reg [NK_VSTART_W-1:0] s1_elem_q;
   reg [ADDR_X_W-1:0] s1_lo_q;
   reg [ADDR_X_W-1:0] s1_hi_q;
+  reg [63:NK_PADDR_W] s1_high_q;
 
   wire [3:0] req_eb = 4'd1 << req_eew_i;
   wire [12:0] req_lo_off = {4'd0, req_vstart_i} << req_eew_i;
@@ -325,6 +326,7 @@ module nk_vlsu_check (
   reg s2_tile_q;
   reg [NK_VSTART_W-1:0] s2_elem_q;
   reg [NK_PADDR_W-1:0] s2_lo_q;
+  reg [63:NK_PADDR_W] s2_high_q;
 
   // ==========================================================================
   // Sequencing
@@ -340,7 +342,10 @@ module nk_vlsu_check (
   wire ext_fail = s2_valid_q && !s2_fast_q && !s2_ok_q;
   wire ext_done = s2_valid_q && !s2_fast_q && s2_ok_q && s2_end_q;
   wire ext_issue = (ck_state_q == CK_SLOW) && ext_valid_i && !ext_fail && !ext_done;
-  wire [ADDR_X_W-1:0] ext_last = ext_addr_i + {{(ADDR_X_W - 4) {1'b0}}, ck_eb_q} - 1'b1;
+  // An element address at or above 2^40 is marked in bit 40 so that the
+  // range check refuses it. Its upper bits travel beside it to mtval.
+  wire [ADDR_X_W-1:0] ext_addr = {|ext_addr_i[63:NK_PADDR_W], ext_addr_i[NK_PADDR_W-1:0]};
+  wire [ADDR_X_W-1:0] ext_last = ext_addr + {{(ADDR_X_W - 4) {1'b0}}, ck_eb_q} - 1'b1;
 
   always @(*) begin
     res_valid_o = (dr_valid_q && !dr_defer_q) || fast_pass || ext_fail || ext_done;
@@ -349,7 +354,7 @@ module nk_vlsu_check (
     res_fault_o = ext_fail;
     res_cause_o = s2_misalign_q ? (ck_store_q ? CAUSE_ST_MISALIGN : CAUSE_LD_MISALIGN)
                                 : (ck_store_q ? CAUSE_ST_ACCESS : CAUSE_LD_ACCESS);
-    res_tval_o = s2_lo_q;
+    res_tval_o = {s2_high_q, s2_lo_q};
     res_elem_o = s2_elem_q;
     res_local_o = fast_pass && s2_tile_q;
   end
@@ -369,6 +374,7 @@ module nk_vlsu_check (
       s1_elem_q     <= {NK_VSTART_W{1'b0}};
       s1_lo_q       <= {ADDR_X_W{1'b0}};
       s1_hi_q       <= {ADDR_X_W{1'b0}};
+      s1_high_q     <= {(64 - NK_PADDR_W) {1'b0}};
       s2_valid_q    <= 1'b0;
       s2_fast_q     <= 1'b0;
       s2_end_q      <= 1'b0;
@@ -377,6 +383,7 @@ module nk_vlsu_check (
       s2_tile_q     <= 1'b0;
       s2_elem_q     <= {NK_VSTART_W{1'b0}};
       s2_lo_q       <= {NK_PADDR_W{1'b0}};
+      s2_high_q     <= {(64 - NK_PADDR_W) {1'b0}};
     end else begin
       dr_valid_q    <= 1'b0;
       s1_valid_q    <= 1'b0;
@@ -390,6 +397,7 @@ module nk_vlsu_check (
       s2_tile_q     <= in_tile;
       s2_elem_q     <= s1_elem_q;
       s2_lo_q       <= s1_lo_q[NK_PADDR_W-1:0];
+      s2_high_q     <= s1_high_q;
 
       case (ck_state_q)
         CK_IDLE: begin
@@ -406,6 +414,7 @@ module nk_vlsu_check (
             s1_elem_q     <= req_vstart_i;
             s1_lo_q       <= req_lo;
             s1_hi_q       <= req_hi;
+            s1_high_q     <= {(64 - NK_PADDR_W) {1'b0}};
             ck_state_q    <= (req_empty || req_misalign) ? CK_DRAIN : CK_FAST;
           end else if (ext_start_i) begin
             ck_store_q <= ext_store_i;
@@ -428,8 +437,9 @@ module nk_vlsu_check (
             s1_end_q      <= ext_end_i;
             s1_misalign_q <= !ext_end_i && |(ext_addr_i[2:0] & (ck_eb_q[2:0] - 3'd1));
             s1_elem_q     <= ext_elem_i;
-            s1_lo_q       <= ext_addr_i;
-            s1_hi_q       <= ext_addr_i[ADDR_X_W-1] ? {ADDR_X_W{1'b1}} : ext_last;
+            s1_lo_q       <= ext_addr;
+            s1_hi_q       <= ext_addr[ADDR_X_W-1] ? {ADDR_X_W{1'b1}} : ext_last;
+            s1_high_q     <= ext_addr_i[63:NK_PADDR_W];
           end
           if (ext_fail || ext_done) begin
             ck_state_q <= CK_IDLE;

@@ -94,7 +94,6 @@ module nk_vlsu_elem (
 
   localparam GROUP_BYTES = NK_GROUP_W / 8;
   localparam GROUPS_W = 5;
-  localparam ADDR_X_W = NK_PADDR_W + 1;
   localparam IDS = 4;
   localparam [NK_VLSU_ID_W-1:0] ID_BASE = 4'd4;
   localparam BEAT_W = 128;
@@ -129,12 +128,12 @@ module nk_vlsu_elem (
   output wire ck_start_o;
   output wire ck_valid_o;
   output wire ck_end_o;
-  output wire [ADDR_X_W-1:0] ck_addr_o;
+  output wire [63:0] ck_addr_o;
   output wire [NK_VSTART_W-1:0] ck_elem_o;
   input wire ck_res_valid_i;
   input wire ck_res_fault_i;
   input wire [3:0] ck_res_cause_i;
-  input wire [NK_PADDR_W-1:0] ck_res_tval_i;
+  input wire [63:0] ck_res_tval_i;
   input wire [NK_VSTART_W-1:0] ck_res_elem_i;
   output wire [1:0] index_eew_o;
   output wire [3:0] group_o;
@@ -177,7 +176,7 @@ module nk_vlsu_elem (
   output reg rep_valid_o;
   output reg rep_fault_o;
   output reg [3:0] rep_cause_o;
-  output reg [NK_PADDR_W-1:0] rep_tval_o;
+  output reg [63:0] rep_tval_o;
   output reg [NK_VSTART_W-1:0] rep_elem_o;
   output wire range_valid_o;
   output reg [NK_PADDR_W-1:0] range_lo_o;
@@ -233,7 +232,7 @@ module nk_vlsu_elem (
   // first fault of the access
   reg fault_q;
   reg [3:0] fault_cause_q;
-  reg [NK_PADDR_W-1:0] fault_tval_q;
+  reg [63:0] fault_tval_q;
   reg [NK_VSTART_W-1:0] fault_elem_q;
 
   // the one element request waiting for its port answer
@@ -289,11 +288,9 @@ module nk_vlsu_elem (
     endcase
   end
 
-  // Element addresses are formed modulo 2^64, and one at or above 2^40 is
-  // marked in bit 40 so that the check refuses it.
+  // Element addresses are formed modulo 2^64.
   wire [63:0] idx_sum = base_q + idx_value;
-  wire [ADDR_X_W-1:0] check_addr = index_q ? {|idx_sum[63:NK_PADDR_W], idx_sum[NK_PADDR_W-1:0]}
-                                           : {|addr_q[63:NK_PADDR_W], addr_q[NK_PADDR_W-1:0]};
+  wire [63:0] check_addr = index_q ? idx_sum : addr_q;
   wire [NK_PADDR_W-1:0] elem_addr = index_q ? idx_sum[NK_PADDR_W-1:0] : addr_q[NK_PADDR_W-1:0];
   wire elem_local = (elem_addr[NK_PADDR_W-1:NK_SMEM_SIZE_LOG] == NK_SMEM_BASE[NK_PADDR_W-1:NK_SMEM_SIZE_LOG])
                  && (elem_addr[NK_TILE_MEM_LOG+:NK_TILE_ID_W] == tile_id_i);
@@ -530,7 +527,7 @@ module nk_vlsu_elem (
       data_asked_q    <= 1'b0;
       fault_q         <= 1'b0;
       fault_cause_q   <= 4'd0;
-      fault_tval_q    <= {NK_PADDR_W{1'b0}};
+      fault_tval_q    <= 64'd0;
       fault_elem_q    <= {NK_VSTART_W{1'b0}};
       flight_q        <= 1'b0;
       flight_local_q  <= 1'b0;
@@ -628,7 +625,7 @@ module nk_vlsu_elem (
           limit_q       <= {1'b0, flight_elem_q};
           fault_q       <= 1'b1;
           fault_cause_q <= store_q ? CAUSE_ST_ACCESS : CAUSE_LD_ACCESS;
-          fault_tval_q  <= flight_addr_q;
+          fault_tval_q  <= {{(64 - NK_PADDR_W) {1'b0}}, flight_addr_q};
           fault_elem_q  <= flight_elem_q;
           en_q          <= en_q & keep_flight;
         end

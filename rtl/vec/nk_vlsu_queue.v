@@ -82,7 +82,6 @@ module nk_vlsu_queue (
   `include "nk_vec.vh"
 
   localparam WORD_ADDR_W = NK_PADDR_W - NK_BANK_LSB;
-  localparam ADDR_X_W = NK_PADDR_W + 1;
   localparam GROUP_LSB = 5;
   localparam GROUPS_W = 5;
   localparam BOFF_W = 10;
@@ -111,7 +110,7 @@ module nk_vlsu_queue (
   output wire vm_chk_valid_o;
   output wire vm_chk_fault_o;
   output wire [3:0] vm_chk_cause_o;
-  output wire [NK_PADDR_W-1:0] vm_chk_tval_o;
+  output wire [63:0] vm_chk_tval_o;
   output wire [NK_VSTART_W-1:0] vm_chk_elem_o;
   output wire vm_chk_trim_o;
   output wire vm_ld_pending_o;
@@ -124,17 +123,17 @@ module nk_vlsu_queue (
   input wire [1:0] ext_eew_i;
   input wire ext_valid_i;
   input wire ext_end_i;
-  input wire [ADDR_X_W-1:0] ext_addr_i;
+  input wire [63:0] ext_addr_i;
   input wire [NK_VSTART_W-1:0] ext_elem_i;
   output wire ext_res_valid_o;
   output wire ext_res_fault_o;
   output wire [3:0] ext_res_cause_o;
-  output wire [NK_PADDR_W-1:0] ext_res_tval_o;
+  output wire [63:0] ext_res_tval_o;
   output wire [NK_VSTART_W-1:0] ext_res_elem_o;
   input wire rep_valid_i;
   input wire rep_fault_i;
   input wire [3:0] rep_cause_i;
-  input wire [NK_PADDR_W-1:0] rep_tval_i;
+  input wire [63:0] rep_tval_i;
   input wire [NK_VSTART_W-1:0] rep_elem_i;
   input wire range_valid_i;
   input wire [NK_PADDR_W-1:0] range_lo_i;
@@ -196,7 +195,7 @@ module nk_vlsu_queue (
   wire res_ext;
   wire res_fault;
   wire [3:0] res_cause;
-  wire [NK_PADDR_W-1:0] res_tval;
+  wire [63:0] res_tval;
   wire [NK_VSTART_W-1:0] res_elem;
   wire res_local;
   wire strided = ck_mode_i == NK_VMODE_STRIDE;

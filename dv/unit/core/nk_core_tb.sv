@@ -90,7 +90,7 @@ module nk_core_tb;
   logic [63:0] vr_data;
   logic vm_chk_valid, vm_chk_fault;
   logic [  3:0] vm_chk_cause;
-  logic [ 39:0] vm_chk_tval;
+  logic [ 63:0] vm_chk_tval;
   logic [ 63:0] pmp_cfg;
   logic [303:0] pmp_addr;
   logic         priv_u;
@@ -407,7 +407,7 @@ module nk_core_tb;
   logic [63:0] v_vl, v_vtype, v_vstart, v_vxrm, v_vxsat;
   logic [63:0] v_elem0     [32];
   int          chk_wait    [ $];
-  logic [39:0] chk_addr    [ $];
+  logic [63:0] chk_addr    [ $];
   bit          chk_store   [ $];
   int          vr_wait;
   logic [ 4:0] vr_pend_rd  [ $];
@@ -449,7 +449,7 @@ module nk_core_tb;
       vr_pend_data.push_back(v_elem0[insn[24:20]]);
     end else if (insn[6:0] == OPC_VL || insn[6:0] == OPC_VS) begin
       chk_wait.push_back(1 + $urandom_range(6));
-      chk_addr.push_back(rs1[39:0]);
+      chk_addr.push_back(rs1);
       chk_store.push_back(insn[6:0] == OPC_VS);
     end
   endtask
@@ -643,21 +643,23 @@ module nk_core_tb;
       vm_chk_valid <= 1'b0;
       if (chk_wait.size() > 0) begin
         if (chk_wait[0] == 0) begin
-          logic [39:0] ca;
+          logic [63:0] ca;
           bit          st;
-          ca = chk_addr.pop_front();
-          st = chk_store.pop_front();
+          bit          bad;
+          ca  = chk_addr.pop_front();
+          st  = chk_store.pop_front();
+          bad = is_hole(ca[39:0]) || ca >= 64'(BUSERR);
           void'(chk_wait.pop_front());
           vm_chk_valid <= 1'b1;
-          vm_chk_fault <= is_hole(ca) || ca >= BUSERR;
+          vm_chk_fault <= bad;
           vm_chk_cause <= st ? 4'd7 : 4'd5;
           vm_chk_tval  <= ca;
-          if (!(is_hole(ca) || ca >= BUSERR)) begin
+          if (!bad) begin
             vm_busy       <= 4 + $urandom_range(20);
             vm_ld_pending <= !st;
             vm_st_pending <= st;
-            vm_ld_lo      <= ca;
-            vm_ld_hi      <= ca + 40'd63;
+            vm_ld_lo      <= ca[39:0];
+            vm_ld_hi      <= ca[39:0] + 40'd63;
           end
         end else begin
           chk_wait[0]--;

@@ -4,7 +4,8 @@
 
 #include "nk_test.h"
 
-#define HOLE  0x04000000
+#define HOLE         0x04000000
+#define ABOVE_SPACE  0xffffff0080000840
 
   TEST_START
   la    t0, handler
@@ -129,6 +130,12 @@ l1:
 l2:
   vse64.v v1, (a0)
   CHECK s2, 7
+  li    s2, -1
+  # mtval holds every bit of an address above the 40-bit space
+  li    a0, ABOVE_SPACE
+  vse64.v v1, (a0)
+  CHECK s2, 7
+  CHECK s4, ABOVE_SPACE
   li    s2, -1
 
   PASS

@@ -45,8 +45,8 @@ Every unit below is built in its final microarchitecture and passes `make
 lint` and `make elab`, and every unit is wired into `nk_tile` and
 `nk_cluster`. The test that exercises each one is named beside it. `make
 test` runs every test program on the cluster RTL against the model (`make
-test-top`): 98 of the 102 programs pass there, and the other 4 are
-listed with their causes in the known issues.
+test-top`), and the programs that fail there are listed with their causes
+in the known issues.
 
 | Unit | What is built | Test |
 |---|---|---|
@@ -215,10 +215,9 @@ maps to 534 cells and the cluster glue (nk_cluster and nk_rst_sync) to 25.
 
 The following are not built, not measured, or built and failing.
 
-- 4 of the 102 programs fail their cluster check, each listed with its cause
+- 2 of the 102 programs fail their cluster check, each listed with its cause
   in dv/tests/cases/known_issues.txt (`make test-top` reports them as known):
-  the DR-18 overlaps below (vec_overlap_layout, vec_mask_data) and mtval of
-  a vector fault above the 40-bit space (vec_addr_wrap, vec_addr_space).
+  the DR-18 overlaps below (vec_overlap_layout, vec_mask_data).
 - Legal overlaps that need one VRF word in two layouts within one
   micro-operation are not converted (DR-18, interface Section 10.8): a
   widening or extension whose source lies in the top of its destination
@@ -231,12 +230,6 @@ The following are not built, not measured, or built and failing.
   source and the vwredsum seed inside its vs2 group are converted by a
   deferred reshuffle, and vzext.vf4 with its source in the top of its
   destination now passes (vec_fault_resume).
-- mtval of a vector access fault holds the low 40 bits of the element
-  address, because the check result port (vm_chk_tval_i) is 40 bits wide,
-  where RVV and the model give the whole 64-bit address of an element above
-  the 40-bit space (vec_addr_wrap, vec_addr_space). A masked stride that
-  wraps back to its base modulo 2^64 is checked as RVV defines it since the
-  address rework of nk_vlsu; vec_addr_wrap still fails on its mtval.
 - The untested-lane interrupt of nk_lhm (DR-25) has its enable and its
   status bit, but no nk_part interrupt source carries it to the safety
   partition's harts or to irq_o yet. The status bit and the history entry
