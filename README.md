@@ -177,9 +177,9 @@ placement, from `make synth-<unit>` with the area mapping unless noted.
 | nk_smem | 62,587 (62,717 before the home requests and the response space were registered) | -261 ps (-615 ps) | 60,000 |
 | nk_axi | 94,730 (91,812 before reads of one block could be in flight together) | +354 ps | 100,000 |
 | nk_part | 52,322 | +1,151 ps | 60,000 |
-| nk_core | 59,848 (59,678 before the vector store range) | +208 ps | 60,000 |
+| nk_core | 59,509 (59,848 before the user counters and the 64-bit vector fault address) | +304 ps | 60,000 |
 | nk_vseq | 39,821 (41,248 with the deferred reshuffle before its area rework) | +170 ps | 40,000 |
-| nk_vlsu | 66,915 (97,050 before its area rework) | +436 ps | 60,000 |
+| nk_vlsu | 67,186 (66,915 before the 64-bit fault address, 97,050 before its area rework) | +373 ps | 60,000 |
 | nk_xlane | 55,692 | +181 ps | 60,000 |
 | nk_lane (one of five) | 78,486 (88,378 before its read-path and shifter rework) | +510 ps | 60,000 |
 | nk_lhm | 16,117 (14,935 before the pending retest, untested report and image check) | +1,057 ps | none given |
@@ -215,9 +215,10 @@ maps to 534 cells and the cluster glue (nk_cluster and nk_rst_sync) to 25.
 
 The following are not built, not measured, or built and failing.
 
-- 2 of the 102 programs fail their cluster check, each listed with its cause
-  in dv/tests/cases/known_issues.txt (`make test-top` reports them as known):
-  the DR-18 overlaps below (vec_overlap_layout, vec_mask_data).
+- The programs that fail their cluster check are listed, each with its
+  cause, in dv/tests/cases/known_issues.txt (`make test-top` reports them as
+  known), among them the DR-18 overlaps below (vec_overlap_layout,
+  vec_mask_data).
 - Legal overlaps that need one VRF word in two layouts within one
   micro-operation are not converted (DR-18, interface Section 10.8): a
   widening or extension whose source lies in the top of its destination
@@ -287,7 +288,7 @@ The following are not built, not measured, or built and failing.
   attempts (VRF 18,329, ALU 18,616, MAC 17,874 and the read queues about
   15,500 of a hierarchical run; a decoded row select in the flip-flop RAM
   wrapper would save about 4,500 cells over the eight VRF banks, measured
-  outside the flow), nk_vlsu 66,915 after three attempts (flip-flops about a
+  outside the flow), nk_vlsu 67,186 after three attempts (flip-flops about a
   sixth, the rest mostly the load window and byte shifter, the remote
   gather over the four-block buffer and the element engine's selects) and
   nk_smem 62,587.
