@@ -390,3 +390,51 @@ in the following table held for the plan before its amendment.
        longest proofs and the target measurements (README, Build and test).
      - bash .ci/run on a clean clone, its time in the README. Line and branch
        coverage is not yet part of CI (README, Known issues).
+
+5 Regulator settings and vector overlaps
+========================================
+
+The amendments that legalize the regulator settings of a commit, release a
+slide's source words with their last reader, and convert overlapping vector
+operands were read once more by a reader who saw only the requirements and
+the amended specification. The findings are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 7 30 27 30
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-27
+     - Medium
+     - The commit section gave 2,000 cycles as the bound of a commit. A
+       strided DRAM load of 512 elements under AXI_QUOTA 1 holds the
+       involved tile until all 512 reads are answered, one round trip each,
+       and four loads under the least mesh rate wait 512 cycles each for
+       their tokens.
+     - The wait is stated in terms of the outstanding work, its token costs
+       and the quota, and the 2,000-cycle figure is kept for scalar DRAM
+       traffic with disabled buckets (interface Section 11.4).
+     - Program part_quota_zero (scalar case, make test-top). No program
+       times a commit behind a long strided access yet.
+   * - DR-28
+     - Low
+     - Quotas written as 64, 0, 0, 0 add up to 64 but are stored as 64, 1,
+       1, 1, so the safety partition's last three IDs can be held by the
+       other partitions.
+     - The sum rule counts the stored values, each at least 1 (interface
+       Section 4.3).
+     - make test-part reads back 1 after a write of 0. No run of the ID
+       exhaustion test uses 61, 1, 1, 1.
+   * - DR-29
+     - High
+     - An indexed load whose destination group overlaps its index group at
+       another element width, as RVV 1.0 allows (vluxei8.v v8, (a0), v15 at
+       e64 m8), needs the shared register in the index layout for the reads
+       and in the destination layout for its undisturbed bytes, and after a
+       fault in mid-instruction in both at once.
+     - None yet. The case is listed in the README's known issues.
+     - None yet.

@@ -60,7 +60,7 @@ in the known issues.
 | nk_vseq, nk_vlsu | Decode and legality, vtype/vl, queue, chaining in elements, EEW record and reshuffle, unit-stride/mask/whole-register accesses with read-ahead of remote loads, strided and indexed accesses through an element engine, every byte on the path of its home (own tile local, every other block remote), element addresses modulo 2^64, element check over active elements in element order, tile-port blocks reported precisely, vstart restart, load and store ranges for scalar loads | `make test-top` (vector programs on the cluster) |
 | nk_lhm | Pattern repository with an image check, per-lane schedule with adaptive interval and depth, clock step and temperature handshakes, visit sequencer with nominal retest and a pending retest ahead of due lanes, untested-lane report, lane maps and fence requests, 256-entry history drained to a ring over its own mesh endpoint; placed on the east port of row 1 with the clock step and temperature ports at the top level | `make test-lhm` (unit testbench with an independent model), `make lhm-top` (scenarios on the cluster) |
 
-The C reference model (`dv/model`), 78 written test programs and 24 random
+The C reference model (`dv/model`), 89 written test programs and 24 random
 streams on fixed seeds (`dv/tests/cases`) and the cluster testbench (`dv/tb`,
 with nk_tile as a Verilator hierarchical block) are in place. `make test-top`
 runs every program on the model, with bank reordering and co-simulation
@@ -217,20 +217,28 @@ The following are not built, not measured, or built and failing.
 
 - The programs that fail their cluster check are listed, each with its
   cause, in dv/tests/cases/known_issues.txt (`make test-top` reports them as
-  known), among them the DR-18 overlaps below (vec_overlap_layout,
-  vec_mask_data).
+  known): the seven programs of the DR-18 overlaps below.
 - Legal overlaps that need one VRF word in two layouts within one
   micro-operation are not converted (DR-18, interface Section 10.8): a
   widening or extension whose source lies in the top of its destination
   group, with undisturbed elements in its last group; a mask result written
   onto its own source group; vwredsum whose vd lies in its vs2 group; and a
   masked instruction that also reads v0 as data while v0 is recorded at an
-  element width. vec_overlap_layout and vec_mask_data exercise them and fail.
+  element width. vec_overlap_layout, vec_mask_data, vec_overlap_widen,
+  vec_overlap_ext, vec_overlap_mask, vec_overlap_wredsum and
+  vec_overlap_v0data exercise them at every SEW and LMUL where they are legal,
+  and fail. The last of these cases is reserved by RVV 1.0 (one register read
+  at two element widths), but the specification executes it.
   The conversion needs a scratch register in the VRF (two words per lane)
   with 7-bit word addresses in the micro-operations. A narrowing onto its own
   source and the vwredsum seed inside its vs2 group are converted by a
   deferred reshuffle, and vzext.vf4 with its source in the top of its
   destination now passes (vec_fault_resume).
+- An indexed load whose destination group overlaps its index group at
+  another element width, as RVV 1.0 allows (DR-29), is neither converted nor
+  tested: either the undisturbed bytes of the shared register or the indices
+  not yet read are taken in the wrong layout, and a fault in mid-instruction
+  leaves the register needed in two layouts at once.
 - The untested-lane interrupt of nk_lhm (DR-25) has its enable and its
   status bit, but no nk_part interrupt source carries it to the safety
   partition's harts or to irq_o yet. The status bit and the history entry
