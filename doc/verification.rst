@@ -270,12 +270,10 @@ table.
 ==============================================  ========  ============================================
 Cause                                           Programs  Programs affected
 ==============================================  ========  ============================================
-Register needed in two layouts in one micro-    2         vec_overlap_layout, vec_mask_data
-operation (widening or extension onto the top
-of its source, mask result onto its source, v0
-as mask and data)
-mtval of a vector fault above the 40-bit space  2         vec_addr_wrap, vec_addr_space
-holds the low 40 bits of the element address
+Register needed in two layouts in one micro-    7         vec_overlap_layout, vec_mask_data,
+operation (widening or extension onto the top             vec_overlap_widen, vec_overlap_ext,
+of its source, mask result onto its source,               vec_overlap_mask, vec_overlap_wredsum,
+vwredsum with vd in vs2, v0 as mask and data)             vec_overlap_v0data
 ==============================================  ========  ============================================
 
 Vector programs that read every result back with scalar loads from DRAM
@@ -463,11 +461,11 @@ fence_vector_flag  14,197   Hart 0 writes vector data, FENCE, then a scalar or  
                             vector flag; hart 5 checks every element after the
                             flag; data in a third tile, in DRAM and in the writer's
                             tile, flag in either hart's tile, FENCE w,w and rw,rw
-vec_addr_wrap      4,640    Strides of -2^40, 2^63 and -2^41, masked strides that      Fail
+vec_addr_wrap      4,640    Strides of -2^40, 2^63 and -2^41, masked strides that      Pass
                             wrap to the base, indices at EEW 64 with the top bit
                             set, an indexed store that faults midway, is repaired
                             and resumes from vstart
-vec_addr_space     4,527    A unit-stride load that runs past 2^40, a strided load     Fail
+vec_addr_space     4,527    A unit-stride load that runs past 2^40, a strided load     Pass
                             into a closed window, an indexed store whose faulting
                             element is not its lowest address, an indexed load
                             against PMP in U mode
@@ -478,17 +476,9 @@ flag in DRAM would race the reader's polling loads with the writer's store,
 which the model cannot check because it performs the DRAM accesses of two
 harts in program order (Top-Level Verification, Section 6).
 
-vec_order_span fails at its first case. The vse64.v that spans the end of
-tile 0 writes its tile-0 blocks through the remote port, and the
-vl2re64.v of the tile-0 half that follows reads them on the local port
-before the writes arrive. Every later case of the program passes. The two
-address programs fail only where the design and the model differ on two
-points. The design reports the low 40 bits of a faulting element address
-above the 40-bit space in mtval, where the model and QEMU give the whole
-address. The design faults at an element of a stride outside the signed
-41-bit range that is the base again modulo 2^64, which RVV 1.0 and QEMU
-permit and Section 10.9 of the specification puts outside the space. The
-programs are listed in dv/tests/cases/known_issues.txt.
+vec_addr_wrap and vec_addr_space pass: mtval holds the whole 64-bit
+address of a faulting element, and a masked stride that is the base again
+modulo 2^64 is taken.
 
 The programs that use ``KEEP`` now start with their result area filled
 with 0xa5. They pass the model, ordered and cosim checks with it, and make
@@ -503,11 +493,9 @@ reported as known (46 and 300 DRAM differences).
 
 The cluster testbench counts the corner cases of the requirements in every
 run and prints them at its end (Top-Level Verification, Section 8). The
-runs that reach each case are listed in the following table. All but
-vec_addr_wrap were run alone with the command of Section 2 of that
-document and the program's plusargs, and passed. vec_addr_wrap is its
-cluster check in the make test-top run of Subsection 2.4, a known failure
-whose resumed store comes before the failing case. The lane fence is reached
+runs that reach each case are listed in the following table. They were
+run alone with the command of Section 2 of that document and the program's
+plusargs, and passed. The lane fence is reached
 in the fence_kernel scenario of make lhm-top, run with its plusargs of
 dv/tests/cases/lhm/scenarios.txt.
 
