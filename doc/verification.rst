@@ -449,7 +449,7 @@ are not compared with QEMU.
 =================  =======  =========================================================  ======
 Program            Cycles   Content                                                    Result
 =================  =======  =========================================================  ======
-vec_order_span     6,646    Unit-stride, strided and indexed stores across the end of  Fail
+vec_order_span     6,646    Unit-stride, strided and indexed stores across the end of  Pass
                             tile 0, each followed at once by loads of each part; a
                             load then a store over the same bytes; the same with the
                             far part in DRAM
