@@ -112,7 +112,12 @@ in 29 minutes 41 seconds, of which `make ci` took 1,780 seconds. In that run
 the suites took, from the start of the test phase: test-top 1,489 s, lhm-equiv
 1,355 s, formal-ci 1,293 s and lhm-top 1,256 s, all at once, and the 33
 counted planted faults (M29 reported as known) ran beside them, the longest
-vec row 755 s.
+vec row 755 s. That run predates the eleven programs, the unit test phases
+and the release checker added since. A clean-clone run of the present tree on
+a machine shared with other builds (load above 20 on eight cores) passed
+the unit suites and lhm-top, and formal-ci failed there with three proofs
+undecided at their 1,800-second wall-clock limit while they got almost no
+CPU time. The present tree's CI time is not measured.
 
 The release run is one target:
 
