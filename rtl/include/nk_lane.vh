@@ -77,7 +77,9 @@ localparam NK_LN_U_LAST      = 101;
 localparam NK_LN_U_MIDX      = 102;
 localparam NK_LN_U_VSTART    = 109;
 localparam NK_LN_U_VL        = 118;
-localparam NK_LN_UOP_W       = 128;
+localparam NK_LN_U_SCR_OLD   = 128;
+localparam NK_LN_U_SCR_V0    = 129;
+localparam NK_LN_UOP_W       = 130;
 
 // ---------------------------------------------------------------- cross-lane micro-operation
 localparam NK_XL_OP_W        = 5;
@@ -102,7 +104,8 @@ localparam NK_XL_U_VSTART    = 115;
 localparam NK_XL_U_VL        = 124;
 localparam NK_XL_U_MASK      = 134;
 localparam NK_XL_U_MASK_TO   = 135;
-localparam NK_XL_UOP_W       = 136;
+localparam NK_XL_U_SCR       = 136;
+localparam NK_XL_UOP_W       = 137;
 
 // ---------------------------------------------------------------- test pattern, lane fields of the control word
 localparam NK_PAT_OP         = 0;

@@ -23,6 +23,12 @@ localparam NK_VRF_ADDR_W    = 6;
 localparam NK_VRF_BANKS     = 8;
 localparam NK_WORDS_PER_REG = 2;
 
+// Two scratch words above the registers hold one register's words in a
+// second layout while an overlapping instruction runs. Only the lanes and
+// the cross-lane writes address them.
+localparam NK_LN_ADDR_W     = 7;
+localparam NK_LN_VRF_WORDS  = 66;
+
 // ---------------------------------------------------------------- vector queue
 localparam NK_VQ_DEPTH      = 8;
 localparam NK_VSTART_W      = 9;
@@ -58,6 +64,17 @@ localparam       NK_VOP_SLIDE_ONE = 6;
 // ---------------------------------------------------------------- register layouts
 localparam [2:0] NK_VLAY_MASK    = 3'd4;
 localparam [2:0] NK_VLAY_NONE    = 3'd7;
+
+// ---------------------------------------------------------------- overlaps in two layouts
+localparam NK_VOVL_W           = 3;
+localparam [2:0] NK_VOVL_NONE  = 3'd0;
+localparam [2:0] NK_VOVL_WIDE2 = 3'd1;
+localparam [2:0] NK_VOVL_WIDE1 = 3'd2;
+localparam [2:0] NK_VOVL_MASK2 = 3'd3;
+localparam [2:0] NK_VOVL_MASK1 = 3'd4;
+localparam [2:0] NK_VOVL_WRED  = 3'd5;
+localparam [2:0] NK_VOVL_V0S2  = 3'd6;
+localparam [2:0] NK_VOVL_V0S1  = 3'd7;
 
 // ---------------------------------------------------------------- memory access modes
 localparam [2:0] NK_VMODE_UNIT   = 3'd0;

@@ -85,6 +85,7 @@ module nk_lane (
   localparam WR_XW = 4;
 
   localparam AW = NK_VRF_ADDR_W;
+  localparam VA = NK_LN_ADDR_W;
   localparam AWQ_CNT_W = $clog2(NK_LN_AWQ_DEPTH) + 1;
   localparam MWQ_CNT_W = $clog2(NK_LN_MWQ_DEPTH) + 1;
   localparam XW_CNT_W = $clog2(NK_LN_XQ_DEPTH) + 1;
@@ -131,7 +132,7 @@ module nk_lane (
   input wire [XR_PORTS-1:0] xr_data_ready_i;
   input wire xw_valid_i;
   output wire xw_ready_o;
-  input wire [AW-1:0] xw_addr_i;
+  input wire [VA-1:0] xw_addr_i;
   input wire [NK_LANE_W-1:0] xw_data_i;
   output wire xw_done_o;
   output wire [NK_LN_MASK_BITS-1:0] v0_o;
@@ -162,11 +163,11 @@ module nk_lane (
   );
 
   wire [               READERS-1:0] rreq;
-  wire [            READERS*AW-1:0] raddr;
+  wire [            READERS*VA-1:0] raddr;
   wire [               READERS-1:0] rgnt;
   wire [NK_VRF_BANKS*NK_LANE_W-1:0] bank_rdata;
   wire [               WRITERS-1:0] wreq;
-  wire [            WRITERS*AW-1:0] waddr;
+  wire [            WRITERS*VA-1:0] waddr;
   wire [     WRITERS*NK_LANE_W-1:0] wdata;
   wire [               WRITERS-1:0] wgnt;
 
@@ -197,7 +198,7 @@ module nk_lane (
   // ==========================================================================
 
   wire [          READERS-1:0] rq_push;
-  wire [       READERS*AW-1:0] rq_push_addr;
+  wire [       READERS*VA-1:0] rq_push_addr;
   wire [          READERS-1:0] rq_fill;
   wire [READERS*NK_LANE_W-1:0] rq_fill_data;
   wire [          READERS-1:0] rq_head_valid;
@@ -224,6 +225,27 @@ module nk_lane (
     end
   endfunction
 
+  // ---------------------------------------------------------------- scratch redirects
+  // A micro-operation that reads v0 as data while v0 holds the mask layout
+  // takes words 0 and 1 from the scratch words, and one whose old
+  // destination is held in the other layout takes it from the scratch word
+  // of the same parity.
+  function automatic [VA-1:0] scratch_v0;
+    input [NK_LN_UOP_W-1:0] uop;
+    input [AW-1:0] addr;
+    begin
+      scratch_v0 = {uop[NK_LN_U_SCR_V0] && (addr[AW-1:1] == {(AW - 1) {1'b0}}), addr};
+    end
+  endfunction
+
+  function automatic [VA-1:0] scratch_old;
+    input [NK_LN_UOP_W-1:0] uop;
+    input [AW-1:0] addr;
+    begin
+      scratch_old = uop[NK_LN_U_SCR_OLD] ? {1'b1, {(AW - 1) {1'b0}}, addr[0]} : {1'b0, addr};
+    end
+  endfunction
+
   genvar port;
   generate
     for (port = 0; port < READERS; port = port + 1) begin : g_rdq
@@ -240,11 +262,11 @@ module nk_lane (
             .clk_i       (clk_i),
             .rst_ni      (rst_ni),
             .push_i      (rq_push[port]),
-            .push_addr_i (rq_push_addr[port*AW+:AW]),
+            .push_addr_i (rq_push_addr[port*VA+:VA]),
             .push_fill_i (rq_fill[port]),
             .push_data_i (rq_fill_data[port*NK_LANE_W+:NK_LANE_W]),
             .req_o       (rreq[port]),
-            .req_addr_o  (raddr[port*AW+:AW]),
+            .req_addr_o  (raddr[port*VA+:VA]),
             .gnt_i       (rgnt[port]),
             .bank_rdata_i(bank_rdata),
             .head_valid_o(rq_head_valid[port]),
@@ -313,9 +335,9 @@ module nk_lane (
   assign rq_push[RD_ALU_A] = alu_accept && alu_need[0];
   assign rq_push[RD_ALU_B] = alu_accept && alu_need[1];
   assign rq_push[RD_ALU_C] = alu_accept && alu_need[2];
-  assign rq_push_addr[RD_ALU_A*AW+:AW] = alu_uop_i[NK_LN_U_VS1+:AW];
-  assign rq_push_addr[RD_ALU_B*AW+:AW] = alu_uop_i[NK_LN_U_VS2+:AW];
-  assign rq_push_addr[RD_ALU_C*AW+:AW] = alu_uop_i[NK_LN_U_VD+:AW];
+  assign rq_push_addr[RD_ALU_A*VA+:VA] = scratch_v0(alu_uop_i, alu_uop_i[NK_LN_U_VS1+:AW]);
+  assign rq_push_addr[RD_ALU_B*VA+:VA] = scratch_v0(alu_uop_i, alu_uop_i[NK_LN_U_VS2+:AW]);
+  assign rq_push_addr[RD_ALU_C*VA+:VA] = scratch_old(alu_uop_i, alu_uop_i[NK_LN_U_VD+:AW]);
 
   // ---------------------------------------------------------------- ALU fire
   wire [NK_LN_AQ_W-1:0] alu_head_entry = alu_head[NK_LN_AQ_W-1:0];
@@ -385,12 +407,12 @@ module nk_lane (
       .rst_ni     (rst_ni),
       .push_i     (alu_wq_push && !tst_busy),
       .push_we_i  (alu_wq_we),
-      .push_addr_i(alu_wq_addr),
+      .push_addr_i({1'b0, alu_wq_addr}),
       .push_data_i(alu_wq_data),
       .push_sat_i (alu_wq_sat),
       .count_o    (alu_wq_count),
       .wreq_o     (wreq[WR_ALU]),
-      .waddr_o    (waddr[WR_ALU*AW+:AW]),
+      .waddr_o    (waddr[WR_ALU*VA+:VA]),
       .wdata_o    (wdata[WR_ALU*NK_LANE_W+:NK_LANE_W]),
       .wgnt_i     (wgnt[WR_ALU]),
       .done_o     (alu_done_o),
@@ -430,10 +452,11 @@ module nk_lane (
   assign rq_push[RD_MAC_B] = mac_accept;
   assign rq_push[RD_MAC_C] = mac_accept && mac_need[0];
   assign rq_push[RD_MAC_D] = mac_accept && mac_need[1];
-  assign rq_push_addr[RD_MAC_A*AW+:AW] = mac_uop_i[NK_LN_U_VS1+:AW];
-  assign rq_push_addr[RD_MAC_B*AW+:AW] = mac_uop_i[NK_LN_U_VS2+:AW];
-  assign rq_push_addr[RD_MAC_C*AW+:AW] = mac_uop_i[NK_LN_U_VD+:AW];
-  assign rq_push_addr[RD_MAC_D*AW+:AW] = mac_uop_i[NK_LN_U_VD+:AW] | {{(AW - 1) {1'b0}}, 1'b1};
+  assign rq_push_addr[RD_MAC_A*VA+:VA] = scratch_v0(mac_uop_i, mac_uop_i[NK_LN_U_VS1+:AW]);
+  assign rq_push_addr[RD_MAC_B*VA+:VA] = scratch_v0(mac_uop_i, mac_uop_i[NK_LN_U_VS2+:AW]);
+  assign rq_push_addr[RD_MAC_C*VA+:VA] = {1'b0, mac_uop_i[NK_LN_U_VD+:AW]};
+  assign rq_push_addr[RD_MAC_D*VA+:VA] =
+      scratch_old(mac_uop_i, mac_uop_i[NK_LN_U_VD+:AW] | {{(AW - 1) {1'b0}}, 1'b1});
 
   // ---------------------------------------------------------------- accumulator copy
   // A chained multiply-accumulate reads back the words the MAC wrote a few
@@ -449,11 +472,11 @@ module nk_lane (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .mac_valid_i  (written[WR_MAC1:WR_MAC0]),
-      .mac_addr_i   (waddr[WR_MAC0*AW+:2*AW]),
+      .mac_addr_i   ({waddr[WR_MAC1*VA+:AW], waddr[WR_MAC0*VA+:AW]}),
       .mac_data_i   (wdata[WR_MAC0*NK_LANE_W+:2*NK_LANE_W]),
       .other_valid_i({written[WR_XW], written[WR_LSW], written[WR_ALU]}),
-      .other_addr_i ({waddr[WR_XW*AW+:AW], waddr[WR_LSW*AW+:AW], waddr[WR_ALU*AW+:AW]}),
-      .rd_addr_i    ({rq_push_addr[RD_MAC_D*AW+:AW], rq_push_addr[RD_MAC_C*AW+:AW]}),
+      .other_addr_i ({waddr[WR_XW*VA+:AW], waddr[WR_LSW*VA+:AW], waddr[WR_ALU*VA+:AW]}),
+      .rd_addr_i    ({rq_push_addr[RD_MAC_D*VA+:AW], rq_push_addr[RD_MAC_C*VA+:AW]}),
       .rd_hit_o     (acc_hit),
       .rd_data_o    (acc_data)
   );
@@ -472,7 +495,7 @@ module nk_lane (
         assign rq_fill[fill] = acc_hit[0];
         assign rq_fill_data[fill*NK_LANE_W+:NK_LANE_W] = acc_data[0+:NK_LANE_W];
       end else if (fill == RD_MAC_D) begin : g_mac_d
-        assign rq_fill[fill] = acc_hit[1];
+        assign rq_fill[fill] = acc_hit[1] && !mac_uop_i[NK_LN_U_SCR_OLD];
         assign rq_fill_data[fill*NK_LANE_W+:NK_LANE_W] = acc_data[NK_LANE_W+:NK_LANE_W];
       end else begin : g_none
         assign rq_fill[fill] = 1'b0;
@@ -547,12 +570,12 @@ module nk_lane (
       .rst_ni     (rst_ni),
       .push_i     (mac_wq_push && !tst_busy),
       .push_we_i  (mac_wq_we),
-      .push_addr_i(mac_wq_vd),
+      .push_addr_i({1'b0, mac_wq_vd}),
       .push_data_i(mac_wq_data),
       .push_sat_i (mac_wq_sat),
       .count_o    (mac_wq_count),
       .wreq_o     (wreq[WR_MAC1:WR_MAC0]),
-      .waddr_o    (waddr[WR_MAC0*AW+:2*AW]),
+      .waddr_o    (waddr[WR_MAC0*VA+:2*VA]),
       .wdata_o    (wdata[WR_MAC0*NK_LANE_W+:2*NK_LANE_W]),
       .wgnt_i     (wgnt[WR_MAC1:WR_MAC0]),
       .done_o     (mac_done_o),
@@ -564,7 +587,7 @@ module nk_lane (
   // ==========================================================================
 
   assign rq_push[RD_LSR] = lsr_valid_i && lsr_ready_o;
-  assign rq_push_addr[RD_LSR*AW+:AW] = lsr_addr_i;
+  assign rq_push_addr[RD_LSR*VA+:VA] = {1'b0, lsr_addr_i};
   assign rq_pop[RD_LSR] = lsr_data_ready_i && rq_head_valid[RD_LSR];
   assign lsr_ready_o = !rq_full[RD_LSR];
   assign lsr_data_valid_o = rq_head_valid[RD_LSR];
@@ -572,9 +595,14 @@ module nk_lane (
 
   wire lsw_full;
   wire lsw_empty;
+  wire [AW-1:0] lsw_raddr;
+  wire [AW-1:0] lsw_waddr;
+
+  assign raddr[RD_LSM*VA+:VA] = {1'b0, lsw_raddr};
+  assign waddr[WR_LSW*VA+:VA] = {1'b0, lsw_waddr};
 
   assign rq_push[RD_LSM] = 1'b0;
-  assign rq_push_addr[RD_LSM*AW+:AW] = {AW{1'b0}};
+  assign rq_push_addr[RD_LSM*VA+:VA] = {VA{1'b0}};
   assign rq_pop[RD_LSM] = 1'b0;
 
   nk_lane_lsw u_lsw (
@@ -587,11 +615,11 @@ module nk_lane (
       .full_o      (lsw_full),
       .empty_o     (lsw_empty),
       .rreq_o      (rreq[RD_LSM]),
-      .raddr_o     (raddr[RD_LSM*AW+:AW]),
+      .raddr_o     (lsw_raddr),
       .rgnt_i      (rgnt[RD_LSM]),
       .bank_rdata_i(bank_rdata),
       .wreq_o      (wreq[WR_LSW]),
-      .waddr_o     (waddr[WR_LSW*AW+:AW]),
+      .waddr_o     (lsw_waddr),
       .wdata_o     (wdata[WR_LSW*NK_LANE_W+:NK_LANE_W]),
       .wgnt_i      (wgnt[WR_LSW]),
       .done_o      (lsw_done_o)
@@ -606,7 +634,7 @@ module nk_lane (
   generate
     for (port = 0; port < XR_PORTS; port = port + 1) begin : g_xr
       assign rq_push[RD_XR0+port] = xr_valid_i[port] && xr_ready_o[port];
-      assign rq_push_addr[(RD_XR0+port)*AW+:AW] = xr_addr_i[port*AW+:AW];
+      assign rq_push_addr[(RD_XR0+port)*VA+:VA] = {1'b0, xr_addr_i[port*AW+:AW]};
       assign rq_pop[RD_XR0+port] = xr_data_ready_i[port] && rq_head_valid[RD_XR0+port];
       assign xr_ready_o[port] = !rq_full[RD_XR0+port];
       assign xr_data_valid_o[port] = rq_head_valid[RD_XR0+port];
@@ -631,7 +659,7 @@ module nk_lane (
       .push_sat_i (1'b0),
       .count_o    (xw_count),
       .wreq_o     (wreq[WR_XW]),
-      .waddr_o    (waddr[WR_XW*AW+:AW]),
+      .waddr_o    (waddr[WR_XW*VA+:VA]),
       .wdata_o    (wdata[WR_XW*NK_LANE_W+:NK_LANE_W]),
       .wgnt_i     (wgnt[WR_XW]),
       .done_o     (xw_done_o),
@@ -702,7 +730,7 @@ module nk_lane (
       (xw_count == {XW_CNT_W{1'b0}}) && lsw_empty;
 
   // The tile and slot are read only by testbench monitors bound into the lane.
-  wire unused_bits = ^{tile_id_i, slot_i, unused_xw_sat, rq_push[RD_LSM], rq_pop[RD_LSM], rq_push_addr[RD_LSM*AW+:AW],
+  wire unused_bits = ^{tile_id_i, slot_i, unused_xw_sat, rq_push[RD_LSM], rq_pop[RD_LSM], rq_push_addr[RD_LSM*VA+:VA],
       rq_head_data[RD_LSM*NK_LANE_W+:NK_LANE_W], rq_fill[RD_LSM],
       rq_fill_data[RD_LSM*NK_LANE_W+:NK_LANE_W]};
 

@@ -63,6 +63,7 @@ module nk_lane_array (
   localparam SLOTS = NK_LANE_SLOTS;
   localparam XR = 3;
   localparam AW = NK_VRF_ADDR_W;
+  localparam VA = NK_LN_ADDR_W;
   localparam IW = NK_LANE_IDX_W;
 
   input wire clk_i;
@@ -149,7 +150,7 @@ module nk_lane_array (
   wire [             SLOTS*XR-1:0] xr_data_ready;
   wire [                SLOTS-1:0] xw_valid;
   wire [                SLOTS-1:0] xw_ready;
-  wire [             SLOTS*AW-1:0] xw_addr;
+  wire [             SLOTS*VA-1:0] xw_addr;
   wire [      SLOTS*NK_LANE_W-1:0] xw_data;
   wire [                SLOTS-1:0] xw_done;
   wire [SLOTS*NK_LN_MASK_BITS-1:0] v0;
@@ -287,7 +288,7 @@ module nk_lane_array (
           .xr_data_ready_i (xr_data_ready[slot*XR+:XR]),
           .xw_valid_i      (xw_valid[slot]),
           .xw_ready_o      (xw_ready[slot]),
-          .xw_addr_i       (xw_addr[slot*AW+:AW]),
+          .xw_addr_i       (xw_addr[slot*VA+:VA]),
           .xw_data_i       (xw_data[slot*NK_LANE_W+:NK_LANE_W]),
           .xw_done_o       (xw_done[slot]),
           .v0_o            (v0[slot*NK_LN_MASK_BITS+:NK_LN_MASK_BITS]),

@@ -30,11 +30,11 @@ module nk_lane_rdq (
   input wire clk_i;
   input wire rst_ni;
   input wire push_i;
-  input wire [NK_VRF_ADDR_W-1:0] push_addr_i;
+  input wire [NK_LN_ADDR_W-1:0] push_addr_i;
   input wire push_fill_i;
   input wire [NK_LANE_W-1:0] push_data_i;
   output wire req_o;
-  output wire [NK_VRF_ADDR_W-1:0] req_addr_o;
+  output wire [NK_LN_ADDR_W-1:0] req_addr_o;
   input wire gnt_i;
   input wire [NK_VRF_BANKS*NK_LANE_W-1:0] bank_rdata_i;
   output wire head_valid_o;
@@ -43,7 +43,7 @@ module nk_lane_rdq (
   output wire full_o;
   output wire empty_o;
 
-  wire [DEPTH*NK_VRF_ADDR_W-1:0] addr_all;
+  wire [DEPTH*NK_LN_ADDR_W-1:0] addr_all;
   wire [    DEPTH*NK_LANE_W-1:0] data_all;
   reg  [              DEPTH-1:0] ready_q;
   reg  [              DEPTH-1:0] filled_q;
@@ -91,7 +91,7 @@ module nk_lane_rdq (
   wire req_skip = req_pending ? filled_q[req_idx] : push_fill;
 
   assign req_o        = req_pending ? !filled_q[req_idx] : (push_i && !push_fill);
-  assign req_addr_o   = req_pending ? addr_all[req_idx*NK_VRF_ADDR_W+:NK_VRF_ADDR_W] : push_addr_i;
+  assign req_addr_o   = req_pending ? addr_all[req_idx*NK_LN_ADDR_W+:NK_LN_ADDR_W] : push_addr_i;
 
   // ---------------------------------------------------------------- head, bypassed from the bank in the return cycle
   assign ret_at_head  = ret_valid_q && (ret_idx_q == rd_idx);
@@ -150,7 +150,7 @@ module nk_lane_rdq (
       wire                     ret_here = ret_valid_q && (ret_idx_q == entry);
       wire                     clk_addr;
       wire                     clk_data;
-      reg  [NK_VRF_ADDR_W-1:0] addr_q;
+      reg  [NK_LN_ADDR_W-1:0] addr_q;
       reg  [    NK_LANE_W-1:0] data_q;
 
       nk_clk_gate u_addr_gate (
@@ -173,7 +173,7 @@ module nk_lane_rdq (
         data_q <= fill_here ? push_data_i : ret_data;
       end
 
-      assign addr_all[entry*NK_VRF_ADDR_W+:NK_VRF_ADDR_W] = addr_q;
+      assign addr_all[entry*NK_LN_ADDR_W+:NK_LN_ADDR_W] = addr_q;
       assign data_all[entry*NK_LANE_W+:NK_LANE_W] = data_q;
     end
   endgenerate

@@ -23,17 +23,19 @@ module nk_lane_vrf (
   parameter WRITERS = 2;
   parameter [WRITERS-1:0] WRITE_FIRST = {WRITERS{1'b0}};
 
-  localparam ROW_W = NK_VRF_ADDR_W - 3;
+  localparam AW = NK_LN_ADDR_W;
+  localparam ROW_W = AW - 3;
   localparam ROWS = NK_VRF_WORDS / NK_VRF_BANKS;
+  localparam SCRATCH_BANKS = NK_LN_VRF_WORDS - NK_VRF_WORDS;
 
   input wire clk_i;
   input wire rst_ni;
   input wire [READERS-1:0] rreq_i;
-  input wire [READERS*NK_VRF_ADDR_W-1:0] raddr_i;
+  input wire [READERS*AW-1:0] raddr_i;
   output wire [READERS-1:0] rgnt_o;
   output wire [NK_VRF_BANKS*NK_LANE_W-1:0] rdata_o;
   input wire [WRITERS-1:0] wreq_i;
-  input wire [WRITERS*NK_VRF_ADDR_W-1:0] waddr_i;
+  input wire [WRITERS*AW-1:0] waddr_i;
   input wire [WRITERS*NK_LANE_W-1:0] wdata_i;
   output wire [WRITERS-1:0] wgnt_o;
   output wire [NK_LN_MASK_BITS-1:0] v0_o;
@@ -59,12 +61,16 @@ module nk_lane_vrf (
       reg     [NK_LANE_W-1:0] wdata;
       integer                 idx;
 
+      // the scratch words sit one row above the registers in banks 0 and 1
+      localparam BANK_ROWS = (bank < SCRATCH_BANKS) ? ROWS + 1 : ROWS;
+      localparam BANK_ROW_W = $clog2(BANK_ROWS);
+
       // ---------------------------------------------------------------- requests to this bank
       for (port = 0; port < READERS; port = port + 1) begin : g_rreq
-        assign rreq_bank[port] = rreq_i[port] && (raddr_i[port*NK_VRF_ADDR_W+:3] == bank);
+        assign rreq_bank[port] = rreq_i[port] && (raddr_i[port*AW+:3] == bank);
       end
       for (port = 0; port < WRITERS; port = port + 1) begin : g_wreq
-        assign wreq_bank[port] = wreq_i[port] && (waddr_i[port*NK_VRF_ADDR_W+:3] == bank);
+        assign wreq_bank[port] = wreq_i[port] && (waddr_i[port*AW+:3] == bank);
       end
 
       nk_lane_arb #(
@@ -97,12 +103,12 @@ module nk_lane_vrf (
         wdata = {NK_LANE_W{1'b0}};
         for (idx = 0; idx < READERS; idx = idx + 1) begin
           if (rgnt_bank[bank][idx]) begin
-            rrow = rrow | raddr_i[idx*NK_VRF_ADDR_W+3+:ROW_W];
+            rrow = rrow | raddr_i[idx*AW+3+:ROW_W];
           end
         end
         for (idx = 0; idx < WRITERS; idx = idx + 1) begin
           if (wgnt_bank[bank][idx]) begin
-            wrow  = wrow | waddr_i[idx*NK_VRF_ADDR_W+3+:ROW_W];
+            wrow  = wrow | waddr_i[idx*AW+3+:ROW_W];
             wdata = wdata | wdata_i[idx*NK_LANE_W+:NK_LANE_W];
           end
         end
@@ -115,17 +121,21 @@ module nk_lane_vrf (
       assign bank_wrow[bank*ROW_W+:ROW_W]          = wrow;
 
       nk_ram_1r1w #(
-          .DEPTH(ROWS),
+          .DEPTH(BANK_ROWS),
           .WIDTH(NK_LANE_W)
       ) u_bank (
           .clk_i  (clk_i),
           .re_i   (|rgnt_bank[bank]),
-          .raddr_i(rrow),
+          .raddr_i(rrow[BANK_ROW_W-1:0]),
           .rdata_o(rdata_o[bank*NK_LANE_W+:NK_LANE_W]),
           .we_i   (bank_we[bank]),
-          .waddr_i(wrow),
+          .waddr_i(wrow[BANK_ROW_W-1:0]),
           .wdata_i(wdata)
       );
+
+      if (BANK_ROW_W < ROW_W) begin : g_upper
+        wire unused_row = ^{rrow[ROW_W-1:BANK_ROW_W], wrow[ROW_W-1:BANK_ROW_W]};
+      end
     end
   endgenerate
 

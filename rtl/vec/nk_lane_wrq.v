@@ -30,18 +30,18 @@ module nk_lane_wrq (
   input wire rst_ni;
   input wire push_i;
   input wire [WORDS-1:0] push_we_i;
-  input wire [NK_VRF_ADDR_W-1:0] push_addr_i;
+  input wire [NK_LN_ADDR_W-1:0] push_addr_i;
   input wire [WORDS*NK_LANE_W-1:0] push_data_i;
   input wire push_sat_i;
   output wire [PTR_W:0] count_o;
   output wire [WORDS-1:0] wreq_o;
-  output wire [WORDS*NK_VRF_ADDR_W-1:0] waddr_o;
+  output wire [WORDS*NK_LN_ADDR_W-1:0] waddr_o;
   output wire [WORDS*NK_LANE_W-1:0] wdata_o;
   input wire [WORDS-1:0] wgnt_i;
   output reg done_o;
   output reg done_sat_o;
 
-  wire [  DEPTH*NK_VRF_ADDR_W-1:0] addr_all;
+  wire [  DEPTH*NK_LN_ADDR_W-1:0] addr_all;
   wire [DEPTH*WORDS*NK_LANE_W-1:0] data_all;
   reg  [                DEPTH-1:0] sat_q;
   reg  [          DEPTH*WORDS-1:0] left_q;
@@ -65,9 +65,9 @@ module nk_lane_wrq (
   genvar word;
   generate
     for (word = 0; word < WORDS; word = word + 1) begin : g_word
-      localparam [NK_VRF_ADDR_W-1:0] LOW = word;
-      assign waddr_o[word*NK_VRF_ADDR_W+:NK_VRF_ADDR_W] =
-          addr_all[rd_idx*NK_VRF_ADDR_W+:NK_VRF_ADDR_W] | LOW;
+      localparam [NK_LN_ADDR_W-1:0] LOW = word;
+      assign waddr_o[word*NK_LN_ADDR_W+:NK_LN_ADDR_W] =
+          addr_all[rd_idx*NK_LN_ADDR_W+:NK_LN_ADDR_W] | LOW;
     end
   endgenerate
 
@@ -115,7 +115,7 @@ module nk_lane_wrq (
   generate
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_entry
       wire                       clk_entry;
-      reg  [  NK_VRF_ADDR_W-1:0] addr_q;
+      reg  [  NK_LN_ADDR_W-1:0] addr_q;
       reg  [WORDS*NK_LANE_W-1:0] data_q;
 
       nk_clk_gate u_gate (
@@ -129,7 +129,7 @@ module nk_lane_wrq (
         data_q <= push_data_i;
       end
 
-      assign addr_all[entry*NK_VRF_ADDR_W+:NK_VRF_ADDR_W] = addr_q;
+      assign addr_all[entry*NK_LN_ADDR_W+:NK_LN_ADDR_W] = addr_q;
       assign data_all[entry*WORDS*NK_LANE_W+:WORDS*NK_LANE_W] = data_q;
     end
   endgenerate

@@ -230,6 +230,66 @@ module nk_vseq (
   wire is_mem = dec_unit == U_LSU;
 
   // ==========================================================================
+  // Overlaps that need one register in two layouts
+  // ==========================================================================
+
+  // Classified at dispatch, so the queue head only adds the layout record.
+  // A masked instruction that reads v0 as data goes first, and a widening
+  // or mask result takes its overlap with vs2 ahead of one with vs1.
+  function automatic same_group;
+    input [4:0] first;
+    input [4:0] second;
+    input [2:0] emul;
+    begin
+      same_group = emul[2] ? (first == second) : ((first >> emul[1:0]) == (second >> emul[1:0]));
+    end
+  endfunction
+
+  reg [NK_VOVL_W-1:0] dec_overlap;
+  reg dec_wide_fits;
+  reg dec_reads_vs2;
+  reg dec_reads_vs1;
+
+  always @(*) begin
+    dec_reads_vs2 = (dec_cls != NK_VC_MVSX) && !((dec_cls == NK_VC_SINGLE) && (dec_unit == NK_VU_ALU)
+        && ((dec_op == NK_ALU_ID) || (dec_op == NK_ALU_MV)));
+    dec_reads_vs1 = dec_vs1_vec || (dec_cls == NK_VC_RED) || (dec_cls == NK_VC_WRED);
+    dec_wide_fits = !dec_emul[2] && (dec_emul[1:0] >= ((dec_cls == NK_VC_EXT) ? dec_ext : 2'd1));
+    dec_overlap = NK_VOVL_NONE;
+    case (dec_cls)
+      NK_VC_WIDEN, NK_VC_WIDEW, NK_VC_WMAC, NK_VC_EXT: begin
+        if (dec_wide_fits && (dec_cls != NK_VC_WIDEW) && same_group(dec_vs2, dec_vd, dec_emul)) begin
+          dec_overlap = NK_VOVL_WIDE2;
+        end else if (dec_wide_fits && (dec_cls != NK_VC_EXT) && dec_vs1_vec &&
+                     same_group(dec_vs1, dec_vd, dec_emul)) begin
+          dec_overlap = NK_VOVL_WIDE1;
+        end
+      end
+      NK_VC_MASKOUT: begin
+        if (dec_vd == dec_vs2) begin
+          dec_overlap = NK_VOVL_MASK2;
+        end else if (dec_vs1_vec && (dec_vd == dec_vs1)) begin
+          dec_overlap = NK_VOVL_MASK1;
+        end
+      end
+      NK_VC_WRED: begin
+        if (same_group(dec_vd, dec_vs2, dec_emul)) begin
+          dec_overlap = NK_VOVL_WRED;
+        end
+      end
+      default: begin
+      end
+    endcase
+    if (!dec_vm && ((dec_unit == NK_VU_ALU) || (dec_unit == NK_VU_MAC))) begin
+      if (dec_reads_vs2 && (dec_vs2 == 5'd0)) begin
+        dec_overlap = NK_VOVL_V0S2;
+      end else if (dec_reads_vs1 && (dec_vs1 == 5'd0)) begin
+        dec_overlap = NK_VOVL_V0S1;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Dispatch
   // ==========================================================================
 
@@ -281,6 +341,7 @@ module nk_vseq (
   reg [1:0] queue_vxrm[0:QUEUE_DEPTH-1];
   reg [QUEUE_DEPTH-1:0] queue_store;
   reg [2:0] queue_mode[0:QUEUE_DEPTH-1];
+  reg [NK_VOVL_W-1:0] queue_overlap[0:QUEUE_DEPTH-1];
   reg [QUEUE_PTR_W-1:0] queue_head_q;
   reg [QUEUE_PTR_W-1:0] queue_tail_q;
 
@@ -305,6 +366,7 @@ module nk_vseq (
       queue_vstart[queue_tail_q] <= vstart_q;
       queue_vxrm[queue_tail_q]   <= vxrm_q;
       queue_mode[queue_tail_q]   <= dec_mode;
+      queue_overlap[queue_tail_q] <= dec_overlap;
     end
   end
 
@@ -359,6 +421,7 @@ module nk_vseq (
       .head_vxrm_i   (queue_vxrm[queue_head_q]),
       .head_store_i  (queue_store[queue_head_q]),
       .head_mode_i   (queue_mode[queue_head_q]),
+      .head_overlap_i(queue_overlap[queue_head_q]),
       .idle_o        (issue_idle),
       .sr_valid_o    (vr_valid_o),
       .sr_rd_o       (vr_rd_o),

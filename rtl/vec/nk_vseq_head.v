@@ -21,14 +21,26 @@ module nk_vseq_head (
     head_vstart_i,
     head_store_i,
     head_mode_i,
+    head_overlap_i,
     head_go_i,
     conv_go_i,
     deferred_i,
+    staged_i,
     conv_need_o,
+    conv_scratch_o,
     defer_need_o,
     defer_reg_o,
     defer_regs_o,
     defer_reads_o,
+    defer_from_o,
+    defer_from_mask_o,
+    defer_to_o,
+    defer_to_mask_o,
+    defer_first_o,
+    defer_shift_o,
+    defer_scratch_o,
+    defer_scratch_last_o,
+    defer_tail_o,
     conv_reg_o,
     conv_to_sew_o,
     conv_to_mask_o,
@@ -81,14 +93,26 @@ module nk_vseq_head (
   input wire [NK_VSTART_W-1:0] head_vstart_i;
   input wire head_store_i;
   input wire [2:0] head_mode_i;
+  input wire [NK_VOVL_W-1:0] head_overlap_i;
   input wire head_go_i;
   input wire conv_go_i;
   input wire deferred_i;
+  input wire staged_i;
   output reg conv_need_o;
+  output reg conv_scratch_o;
   output reg defer_need_o;
   output wire [4:0] defer_reg_o;
   output wire [3:0] defer_regs_o;
   output wire defer_reads_o;
+  output wire [1:0] defer_from_o;
+  output wire defer_from_mask_o;
+  output wire [1:0] defer_to_o;
+  output wire defer_to_mask_o;
+  output reg [GROUPS_W:0] defer_first_o;
+  output reg [1:0] defer_shift_o;
+  output reg defer_scratch_o;
+  output wire defer_scratch_last_o;
+  output wire defer_tail_o;
   output reg [4:0] conv_reg_o;
   output wire [1:0] conv_to_sew_o;
   output wire conv_to_mask_o;
@@ -153,6 +177,16 @@ module nk_vseq_head (
   reg [NK_VREGS-1:0] vs1_mask;
   reg [NK_VREGS-1:0] vs2_mask;
   reg [NK_VREGS-1:0] index_mask;
+  reg ovl_wide;
+  reg ovl_vs1;
+  reg ovl_mask;
+  reg ovl_red;
+  reg ovl_v0;
+  reg [4:0] link_reg;
+  reg [3:0] link_regs;
+  reg [2:0] link_from;
+  reg [2:0] link_to;
+  reg [GROUPS_W:0] full_groups;
 
   function automatic [3:0] group_regs;
     input [2:0] emul;
@@ -417,6 +451,10 @@ module nk_vseq_head (
         in_src2 = head_store_i && (head_mode_i != NK_VMODE_WHOLE) && vd_mask[k];
       end
       in_src1 = (head_vs1_vec_i && vs1_mask[k]) || (indexed && index_mask[k]);
+      if (staged_i && (k == 0)) begin
+        in_src1 = 1'b0;
+        in_src2 = 1'b0;
+      end
       in_dst = writes && (partial || reads_dst) && vd_mask[k] && (head_cls_i != NK_VC_WHOLE);
       in_mask = !head_vm_i && (k == 0);
       split = seed_split && in_src1 && in_src2;
@@ -448,6 +486,70 @@ module nk_vseq_head (
       end
     end
 
+    // The remaining overlaps of Section 10.8 of the specification. A
+    // widening with its source in the top of vd, a mask result onto its own
+    // source and vwredsum with vd in vs2 take a deferred reshuffle of the
+    // overlapping register, after every conversion above. A masked
+    // instruction that reads v0 as data first copies v0 into the scratch
+    // words in its data layout, and v0 then takes the mask layout.
+    ovl_wide = (head_overlap_i == NK_VOVL_WIDE2) || (head_overlap_i == NK_VOVL_WIDE1);
+    ovl_mask = (head_overlap_i == NK_VOVL_MASK2) || (head_overlap_i == NK_VOVL_MASK1);
+    ovl_red  = (head_overlap_i == NK_VOVL_WRED) && !seed_split;
+    ovl_v0   = (head_overlap_i == NK_VOVL_V0S2) || (head_overlap_i == NK_VOVL_V0S1);
+    ovl_vs1  = (head_overlap_i == NK_VOVL_WIDE1) || (head_overlap_i == NK_VOVL_MASK1) ||
+        (head_overlap_i == NK_VOVL_V0S1);
+    if ((ovl_wide && (partial || reads_dst)) || ovl_mask || ovl_red) begin
+      defer_need_o = 1'b1;
+    end
+    conv_scratch_o = 1'b0;
+    if (ovl_v0 && !staged_i) begin
+      conv_need_o    = 1'b1;
+      conv_scratch_o = 1'b1;
+      conv_reg_o     = 5'd0;
+      conv_to        = ovl_vs1 ? src1_layout : src2_layout;
+    end
+
+    // linked reshuffle: register range, layouts and release schedule
+    link_reg  = head_vd_i;
+    link_regs = dst_regs_o;
+    link_from = src2_layout;
+    link_to   = dst_layout;
+    if (seed_split) begin
+      link_reg  = head_vs1_i;
+      link_regs = 4'd1;
+      link_from = src1_layout;
+      link_to   = src2_layout;
+    end else if (ovl_wide) begin
+      link_reg  = ovl_vs1 ? head_vs1_i : head_vs2_i;
+      link_regs = ovl_vs1 ? src1_regs : src2_regs_o;
+      link_from = ovl_vs1 ? src1_layout : src2_layout;
+    end else if (ovl_mask) begin
+      link_from = ovl_vs1 ? src1_layout : src2_layout;
+    end
+
+    // Word w of the range is released once (first + done) >> shift exceeds
+    // w, where done counts the completed micro-operations of the
+    // instruction. The last word of a widening, or the first mask word,
+    // is read and written by one micro-operation, so it is converted into
+    // a scratch word instead whenever that micro-operation is issued.
+    full_groups = (head_unit_i == NK_VU_MAC) ? {1'b0, src2_regs_o, 1'b0} : {1'b0, dst_regs_o, 1'b0};
+    defer_first_o = {1'b0, group_first_o};
+    defer_shift_o = 2'd0;
+    defer_scratch_o = 1'b0;
+    if (seed_split) begin
+      defer_first_o = {(GROUPS_W + 1) {1'b0}};
+    end else if (narrow_onto) begin
+      defer_first_o = {group_first_o, 1'b0};
+    end else if (ovl_wide) begin
+      if (head_unit_i == NK_VU_ALU) begin
+        defer_shift_o = (head_cls_i == NK_VC_EXT) ? head_ext_i : 2'd1;
+      end
+      defer_scratch_o = (group_first_o < group_end_o) && ({1'b0, group_end_o} == full_groups);
+    end else if (ovl_mask) begin
+      defer_scratch_o = (group_first_o < group_end_o) &&
+          ({2'd0, group_first_o} < (7'd8 << head_sew_i));
+    end
+
     // A whole-register store unpacks each register in its recorded layout.
     // The group of 2^n registers starts on a multiple of 2^n, so register k
     // of it keeps the upper bits of vd and takes its lower bits from k.
@@ -475,9 +577,15 @@ module nk_vseq_head (
   assign conv_to_sew_o = conv_to[1:0];
   assign conv_to_mask_o = conv_to == NK_VLAY_MASK;
   assign dst_layout_sew_o = dst_layout[1:0];
-  assign defer_reg_o = seed_split ? head_vs1_i : head_vd_i;
-  assign defer_regs_o = seed_split ? 4'd1 : dst_regs_o;
+  assign defer_reg_o = link_reg;
+  assign defer_regs_o = link_regs;
   assign defer_reads_o = seed_split;
+  assign defer_from_o = link_from[1:0];
+  assign defer_from_mask_o = link_from == NK_VLAY_MASK;
+  assign defer_to_o = link_to[1:0];
+  assign defer_to_mask_o = link_to == NK_VLAY_MASK;
+  assign defer_scratch_last_o = ovl_wide;
+  assign defer_tail_o = ovl_red;
 
   // ==========================================================================
   // Record updates
@@ -491,7 +599,7 @@ module nk_vseq_head (
         layout_q[k] <= NK_VLAY_NONE;
       end
     end else begin
-      if (conv_go_i) begin
+      if (conv_go_i && !conv_scratch_o) begin
         layout_q[conv_reg_o] <= conv_to;
       end
       if (head_go_i) begin

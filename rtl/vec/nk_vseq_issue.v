@@ -25,6 +25,7 @@ module nk_vseq_issue (
     head_vxrm_i,
     head_store_i,
     head_mode_i,
+    head_overlap_i,
     idle_o,
     sr_valid_o,
     sr_rd_o,
@@ -90,6 +91,7 @@ module nk_vseq_issue (
   input wire [1:0] head_vxrm_i;
   input wire head_store_i;
   input wire [2:0] head_mode_i;
+  input wire [NK_VOVL_W-1:0] head_overlap_i;
   output wire idle_o;
   output reg sr_valid_o;
   output reg [4:0] sr_rd_o;
@@ -123,6 +125,7 @@ module nk_vseq_issue (
   // ==========================================================================
 
   reg defer_q;
+  reg stage_q;
   reg link_q;
   reg link_i_alive_q;
   reg link_r_pick_q;
@@ -131,10 +134,20 @@ module nk_vseq_issue (
   wire [SLOTS-1:0] link_r_slot = {{(SLOTS - 1) {1'b0}}, 1'b1} << link_r_id;
 
   wire conv_need;
+  wire conv_scratch;
   wire defer_need;
   wire [4:0] defer_reg;
   wire [3:0] defer_regs;
   wire defer_reads;
+  wire [1:0] defer_from;
+  wire defer_from_mask;
+  wire [1:0] defer_to;
+  wire defer_to_mask;
+  wire [GROUPS_W:0] defer_first;
+  wire [1:0] defer_shift;
+  wire defer_scratch;
+  wire defer_scratch_last;
+  wire defer_tail;
   wire [4:0] conv_reg;
   wire [1:0] conv_to;
   wire conv_to_mask;
@@ -182,14 +195,26 @@ module nk_vseq_issue (
       .head_vstart_i   (head_vstart_i),
       .head_store_i    (head_store_i),
       .head_mode_i     (head_mode_i),
+      .head_overlap_i  (head_overlap_i),
       .head_go_i       (head_go),
       .conv_go_i       (conv_go),
       .deferred_i      (defer_q),
+      .staged_i        (stage_q),
       .conv_need_o     (conv_need),
+      .conv_scratch_o  (conv_scratch),
       .defer_need_o    (defer_need),
       .defer_reg_o     (defer_reg),
       .defer_regs_o    (defer_regs),
       .defer_reads_o   (defer_reads),
+      .defer_from_o    (defer_from),
+      .defer_from_mask_o(defer_from_mask),
+      .defer_to_o      (defer_to),
+      .defer_to_mask_o (defer_to_mask),
+      .defer_first_o   (defer_first),
+      .defer_shift_o   (defer_shift),
+      .defer_scratch_o (defer_scratch),
+      .defer_scratch_last_o(defer_scratch_last),
+      .defer_tail_o    (defer_tail),
       .conv_reg_o      (conv_reg),
       .conv_to_sew_o   (conv_to),
       .conv_to_mask_o  (conv_to_mask),
@@ -228,6 +253,11 @@ module nk_vseq_issue (
   reg [SLOTS-1:0] issued_q;
   reg [SLOTS-1:0] tail_q;
 
+  // The two scratch words serve one instruction at a time, so a reshuffle
+  // that writes them waits until no slot that uses them is left.
+  reg [SLOTS-1:0] scratch_user_q;
+  wire scratch_busy = |(valid_q & scratch_user_q);
+
   // An instruction that needs one register in two layouts is preceded by a
   // deferred reshuffle of that register, linked to it through the issue
   // gates below instead of the age order.
@@ -238,10 +268,11 @@ module nk_vseq_issue (
   wire alloc_pick = !pair_free_lo;
   wire [SL_W-1:0] alloc_slot = {alloc_unit, alloc_pick};
   wire alloc_ok = (pair_free_lo || pair_free_hi) && !((alloc_unit == NK_VU_LSU) && lx_valid_o);
-  wire defer_go = head_valid_i && alloc_ok && !conv_need && defer_want && !link_q && !link_i_alive_q;
+  wire defer_go = head_valid_i && alloc_ok && !conv_need && defer_want && !link_q && !link_i_alive_q &&
+      !(defer_scratch && scratch_busy);
 
   assign head_ready_o = head_valid_i && alloc_ok && !conv_need && !defer_want;
-  assign conv_go      = head_valid_i && alloc_ok && conv_need;
+  assign conv_go      = head_valid_i && alloc_ok && conv_need && !(conv_scratch && scratch_busy);
   assign head_go      = head_ready_o;
 
   wire alloc = conv_go || defer_go || head_go;
@@ -304,13 +335,13 @@ module nk_vseq_issue (
       new_src1_lo     = {PTR_W{1'b0}};
       new_src1_hi     = {PTR_W{1'b0}};
       if (!conv_need) begin
-        new_sew       = head_sew_i + 1'b1;
-        new_sew_to    = head_sew_i;
+        new_sew       = defer_from;
+        new_sew_to    = defer_to;
         new_vd        = defer_reg;
         new_vs1       = defer_reg;
         new_vs2       = defer_reg;
-        new_mask_from = 1'b0;
-        new_mask_to   = 1'b0;
+        new_mask_from = defer_from_mask;
+        new_mask_to   = defer_to_mask;
         new_group_end = {defer_regs, 1'b0};
         new_src_words = {defer_regs, 1'b0};
         new_dst_lo    = {1'b0, defer_reg, 1'b0};
@@ -432,20 +463,31 @@ module nk_vseq_issue (
   // of its group, and its destination word g is read and written by the
   // micro-operation of group g, part 1.
   reg link_i_pick_q;
+  reg link_i_mac_q;
   reg link_i_on_q;
   reg [PTR_W-1:0] link_base_q;
   reg [PTR_W-1:0] link_end_q;
   reg link_reads_q;
-  reg [GROUPS_W:0] link_first2_q;
-  reg [GROUPS_W:0] link_i_done_q;
+  reg [GROUPS_W:0] link_first_q;
+  reg [1:0] link_shift_q;
+  reg link_tail_q;
+  reg link_scratch_q;
+  reg [PTR_W-1:0] link_scratch_word_q;
+  reg [GROUPS_W+1:0] link_i_done_q;
   reg [GROUPS_W-1:0] link_r_done_q;
 
-  wire [SL_W-1:0] link_i_id = {NK_VU_ALU, link_i_pick_q};
-  wire link_i_step = link_i_alive_q && done[NK_VU_ALU] &&
-      (done_slot[NK_VU_ALU*SL_W+:SL_W] == link_i_id);
+  wire [1:0] link_i_unit = link_i_mac_q ? NK_VU_MAC : NK_VU_ALU;
+  wire [SL_W-1:0] link_i_id = {link_i_unit, link_i_pick_q};
+  wire link_i_step = link_i_alive_q && done[link_i_unit] &&
+      (done_slot[link_i_unit*SL_W+:SL_W] == link_i_id);
   wire link_r_step = link_q && done[NK_VU_XL] && (done_slot[NK_VU_XL*SL_W+:SL_W] == link_r_id);
-  wire [PTR_W:0] link_i_limit = {1'b0, link_base_q} + {{(PTR_W - GROUPS_W) {1'b0}}, link_first2_q}
-                              + {{(PTR_W - GROUPS_W) {1'b0}}, link_i_done_q};
+  wire [GROUPS_W+1:0] link_i_reach = ({1'b0, link_first_q} + link_i_done_q) >> link_shift_q;
+  wire [PTR_W:0] link_i_limit = {1'b0, link_base_q} + {{(PTR_W - GROUPS_W - 1) {1'b0}}, link_i_reach};
+
+  // A vwredsum with vd in its vs2 group converts vd once every
+  // accumulation step is done, and its final step waits for that.
+  wire link_red_done;
+  wire link_tail_hold = link_q && link_tail_q;
 
   reg [PORTS-1:0] gate_en;
   reg [PORTS-1:0] gate_pick;
@@ -455,13 +497,17 @@ module nk_vseq_issue (
     gate_en = {PORTS{1'b0}};
     gate_pick = {PORTS{1'b0}};
     gate_lo = {(PORTS * (PTR_W + 1)) {1'b0}};
-    gate_en[NK_VU_ALU] = link_q && link_i_alive_q;
+    gate_en[NK_VU_ALU] = link_q && link_i_alive_q && !link_i_mac_q;
+    gate_en[NK_VU_MAC] = link_q && link_i_alive_q && link_i_mac_q;
     gate_pick[NK_VU_ALU] = link_i_pick_q;
+    gate_pick[NK_VU_MAC] = link_i_pick_q;
     gate_lo[NK_VU_ALU*(PTR_W+1)+:PTR_W+1] = {1'b0, link_base_q}
                                            + {{(PTR_W - GROUPS_W + 1) {1'b0}}, link_r_done_q};
+    gate_lo[NK_VU_MAC*(PTR_W+1)+:PTR_W+1] = gate_lo[NK_VU_ALU*(PTR_W+1)+:PTR_W+1];
     gate_en[NK_VU_XL] = link_q && (!link_i_on_q || link_i_alive_q);
     gate_pick[NK_VU_XL] = link_r_pick_q;
-    gate_lo[NK_VU_XL*(PTR_W+1)+:PTR_W+1] = link_i_on_q ? link_i_limit : {1'b0, link_base_q};
+    gate_lo[NK_VU_XL*(PTR_W+1)+:PTR_W+1] = !link_i_on_q ? {1'b0, link_base_q} :
+        !link_tail_q ? link_i_limit : link_red_done ? {1'b0, link_end_q} : {1'b0, link_base_q};
   end
 
   always @(posedge clk_i or negedge rst_ni) begin : link_state
@@ -475,10 +521,22 @@ module nk_vseq_issue (
       link_base_q    <= {PTR_W{1'b0}};
       link_end_q     <= {PTR_W{1'b0}};
       link_reads_q   <= 1'b0;
-      link_first2_q  <= {(GROUPS_W + 1) {1'b0}};
-      link_i_done_q  <= {(GROUPS_W + 1) {1'b0}};
+      link_first_q   <= {(GROUPS_W + 1) {1'b0}};
+      link_shift_q   <= 2'd0;
+      link_tail_q    <= 1'b0;
+      link_scratch_q <= 1'b0;
+      link_scratch_word_q <= {PTR_W{1'b0}};
+      link_i_mac_q   <= 1'b0;
+      link_i_done_q  <= {(GROUPS_W + 2) {1'b0}};
       link_r_done_q  <= {GROUPS_W{1'b0}};
+      stage_q        <= 1'b0;
     end else begin
+      if (conv_go && conv_scratch) begin
+        stage_q <= 1'b1;
+      end
+      if (head_go) begin
+        stage_q <= 1'b0;
+      end
       if (link_i_step) begin
         link_i_done_q <= link_i_done_q + 1'b1;
       end
@@ -499,15 +557,20 @@ module nk_vseq_issue (
         link_base_q   <= new_dst_lo;
         link_end_q    <= new_dst_hi;
         link_reads_q  <= defer_reads;
-        link_i_done_q <= {(GROUPS_W + 1) {1'b0}};
+        link_i_done_q <= {(GROUPS_W + 2) {1'b0}};
         link_r_done_q <= {GROUPS_W{1'b0}};
+        link_tail_q   <= defer_tail;
+        link_scratch_q <= defer_scratch;
+        link_scratch_word_q <= defer_scratch_last ? new_dst_hi - 1'b1 : new_dst_lo;
       end
       if (head_go && defer_q) begin
         defer_q        <= 1'b0;
         link_i_on_q    <= 1'b1;
         link_i_alive_q <= 1'b1;
         link_i_pick_q  <= alloc_pick;
-        link_first2_q  <= link_reads_q ? {(GROUPS_W + 1) {1'b0}} : {head_group_first, 1'b0};
+        link_i_mac_q   <= head_unit_i == NK_VU_MAC;
+        link_first_q   <= defer_first;
+        link_shift_q   <= defer_shift;
       end
     end
   end
@@ -617,6 +680,12 @@ module nk_vseq_issue (
           .gate_reads_i        ((port == NK_VU_ALU) && link_reads_q),
           .gate_lo_i           (gate_lo[port*(PTR_W+1)+:PTR_W+1]),
           .gate_hi_i           ({1'b0, link_end_q}),
+          .alloc_scratch_i     (((port == NK_VU_XL) && conv_go && conv_scratch) ||
+                                ((port != NK_VU_XL) && head_go && stage_q)),
+          .scratch_en_i        ((port == NK_VU_XL) ? (link_q && link_scratch_q) :
+                                (link_i_alive_q && link_scratch_q && (link_i_unit == port))),
+          .scratch_pick_i      ((port == NK_VU_XL) ? link_r_pick_q : link_i_pick_q),
+          .scratch_word_i      (link_scratch_word_q),
           .tail_go_i           ((port == 2) && tail_go),
           .tail_slot_i         (tail_slot),
           .tail_uop_i          (port_tail_uop),
@@ -654,6 +723,10 @@ module nk_vseq_issue (
   reg [LANE_SLOTS-1:0] load_event;
   reg [LANE_SLOTS-1:0] done_event;
   reg [OUT_W-1:0] out_q[0:LANE_SLOTS-1];
+
+  wire [SL_W-1:0] link_i_alu_id = {NK_VU_ALU, link_i_pick_q};
+
+  assign link_red_done = tail_q[link_i_alu_id] && (out_q[link_i_alu_id] == {OUT_W{1'b0}});
   reg [OUT_W-1:0] out_next[0:LANE_SLOTS-1];
   reg [1:0] tail_ready_q;
   reg [1:0] tail_ready_d;
@@ -692,7 +765,8 @@ module nk_vseq_issue (
     for (s = 0; s < 2; s = s + 1) begin
       tail_next       = (tail_q[s] || (port_load_tail[0] && (port_load_pick[0] == s[0])))
                      && !(tail_go && (tail_slot == s[SL_W-1:0]));
-      tail_ready_d[s] = tail_next && (out_next[s] == {OUT_W{1'b0}});
+      tail_ready_d[s] = tail_next && (out_next[s] == {OUT_W{1'b0}}) &&
+          !(link_tail_hold && (link_i_pick_q == s[0]));
     end
 
     tail_fields = tail_info[tail_slot[0]*TAIL_INFO_W+:TAIL_INFO_W];
@@ -730,6 +804,7 @@ module nk_vseq_issue (
 
     if (!rst_ni) begin
       valid_q      <= {SLOTS{1'b0}};
+      scratch_user_q <= {SLOTS{1'b0}};
       issued_q     <= {SLOTS{1'b0}};
       tail_q       <= {SLOTS{1'b0}};
       tail_ready_q <= 2'b00;
@@ -782,6 +857,8 @@ module nk_vseq_issue (
       // ---------------------------------------------------------------- allocation
       if (alloc) begin
         valid_q[alloc_slot] <= 1'b1;
+        scratch_user_q[alloc_slot] <= (conv_go && conv_scratch) || (defer_go && defer_scratch) ||
+            (head_go && (stage_q || (defer_q && link_scratch_q)));
         issued_q[alloc_slot] <= (head_go && (head_unit_i == NK_VU_LSU)) || (new_group_end <= new_group_first);
         tail_q[alloc_slot] <= 1'b0;
         if (alloc_unit == NK_VU_XL) begin

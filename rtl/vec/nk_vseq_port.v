@@ -55,6 +55,10 @@ module nk_vseq_port #(
     gate_reads_i,
     gate_lo_i,
     gate_hi_i,
+    alloc_scratch_i,
+    scratch_en_i,
+    scratch_pick_i,
+    scratch_word_i,
     tail_go_i,
     tail_slot_i,
     tail_uop_i,
@@ -140,6 +144,10 @@ module nk_vseq_port #(
   input wire gate_reads_i;
   input wire [PTR_W:0] gate_lo_i;
   input wire [PTR_W:0] gate_hi_i;
+  input wire alloc_scratch_i;
+  input wire scratch_en_i;
+  input wire scratch_pick_i;
+  input wire [PTR_W-1:0] scratch_word_i;
   input wire tail_go_i;
   input wire [SL_W-1:0] tail_slot_i;
   input wire [UOP_W-1:0] tail_uop_i;
@@ -206,6 +214,7 @@ module nk_vseq_port #(
   reg [1:0] mask_from_q;
   reg [1:0] mask_to_q;
   reg [1:0] end_write_q;
+  reg [1:0] scratch_q;
 
   always @(posedge clk_i) begin
     if (alloc_i) begin
@@ -334,6 +343,17 @@ module nk_vseq_port #(
       .read2_o       (next_read2)
   );
 
+  // ---------------------------------------------------------------- scratch words
+  // On the cross-lane port a reshuffle writes the scratch words instead of
+  // its register: every word of a slot that stages v0, or the one word of
+  // a linked reshuffle that its instruction reads and writes in one
+  // micro-operation. On the ALU and MAC ports the slot bit sends reads of
+  // v0 as data to the scratch words, and the match takes the old
+  // destination word from its scratch word.
+  wire next_scratch_word = scratch_en_i && (feed == scratch_pick_i) && next_writes &&
+      ((next_dst == scratch_word_i) || (next_dst_pair && ({next_dst[PTR_W-1:1], 1'b1} == scratch_word_i)));
+  wire next_scratch = (UNIT == NK_VU_XL) ? (scratch_q[feed] || next_scratch_word) : next_scratch_word;
+
   // ==========================================================================
   // Candidate register
   // ==========================================================================
@@ -370,6 +390,7 @@ module nk_vseq_port #(
   reg [PTR_W-1:0] issue_written_q;
   reg [PTR_W-1:0] issue_read1_q;
   reg [PTR_W-1:0] issue_read2_q;
+  reg issue_scratch_q;
 
   // ---------------------------------------------------------------- hazard verdicts
   // The scoreboard returns the blocked words of one slot a cycle: the
@@ -392,6 +413,7 @@ module nk_vseq_port #(
   reg check_writes;
   reg check_guard;
   reg check_fresh;
+  reg check_scratch;
   wire load;
 
   always @(*) begin
@@ -408,6 +430,7 @@ module nk_vseq_port #(
       check_writes      = next_writes;
       check_guard       = next_guard;
       check_fresh       = next_fresh;
+      check_scratch     = next_scratch;
     end else begin
       check_pick        = issue_pick_q;
       check_dst         = issue_dst_q;
@@ -421,6 +444,7 @@ module nk_vseq_port #(
       check_writes      = issue_writes_q;
       check_guard       = issue_guard_q;
       check_fresh       = issue_fresh_q;
+      check_scratch     = issue_scratch_q;
     end
   end
 
@@ -435,9 +459,14 @@ module nk_vseq_port #(
     end
   endfunction
 
-  wire check_gated = gate_en_i && (check_pick == gate_pick_i) && ((check_writes && in_gate(
+  // A reshuffle into a scratch word changes no word of the range, so the
+  // gate leaves it out. The odd word of a widening MAC pair is gated too.
+  wire check_gated = gate_en_i && (check_pick == gate_pick_i) &&
+      !((UNIT == NK_VU_XL) && check_scratch) && ((check_writes && (in_gate(
       check_dst
-  )) || (gate_reads_i && !check_fresh && ((check_reads1 && in_gate(
+  ) || (check_dst_pair && in_gate(
+      {check_dst[PTR_W-1:1], 1'b1}
+  )))) || (gate_reads_i && !check_fresh && ((check_reads1 && in_gate(
       check_src1
   )) || (check_reads2 && in_gate(
       check_src2
@@ -461,9 +490,12 @@ module nk_vseq_port #(
 
   // The verdict of the held candidate alone feeds only the bound checker,
   // which confirms that a verdict taken a cycle early still holds at issue.
-  wire issue_gated = gate_en_i && (issue_pick_q == gate_pick_i) && ((issue_writes_q && in_gate(
+  wire issue_gated = gate_en_i && (issue_pick_q == gate_pick_i) &&
+      !((UNIT == NK_VU_XL) && issue_scratch_q) && ((issue_writes_q && (in_gate(
       issue_dst_q
-  )) || (gate_reads_i && !issue_fresh_q && ((issue_reads1_q && in_gate(
+  ) || (issue_dst_pair_q && in_gate(
+      {issue_dst_q[PTR_W-1:1], 1'b1}
+  )))) || (gate_reads_i && !issue_fresh_q && ((issue_reads1_q && in_gate(
       issue_src1_q
   )) || (issue_reads2_q && in_gate(
       issue_src2_q
@@ -519,6 +551,7 @@ module nk_vseq_port #(
       mask_from_q <= 2'b00;
       mask_to_q   <= 2'b00;
       end_write_q <= 2'b00;
+      scratch_q   <= 2'b00;
     end else begin
       if (load) begin
         started_q[feed] <= 1'b1;
@@ -537,6 +570,7 @@ module nk_vseq_port #(
         mask_from_q[alloc_pick_i] <= alloc_mask_from_i;
         mask_to_q[alloc_pick_i]   <= alloc_mask_to_i;
         end_write_q[alloc_pick_i] <= alloc_end_write_i;
+        scratch_q[alloc_pick_i]   <= alloc_scratch_i;
       end
     end
   end
@@ -584,6 +618,7 @@ module nk_vseq_port #(
       issue_written_q     <= next_written;
       issue_read1_q       <= next_read1;
       issue_read2_q       <= next_read2;
+      issue_scratch_q     <= next_scratch;
     end
   end
 
@@ -617,6 +652,7 @@ module nk_vseq_port #(
         issue_uop[NK_XL_U_VL+:NK_VL_W]            = vl_q[issue_pick_q];
         issue_uop[NK_XL_U_MASK]                   = mask_from_q[issue_pick_q];
         issue_uop[NK_XL_U_MASK_TO]                = mask_to_q[issue_pick_q];
+        issue_uop[NK_XL_U_SCR]                    = issue_scratch_q;
       end
     end else begin : g_lane_format
       always @(*) begin
@@ -637,6 +673,8 @@ module nk_vseq_port #(
         issue_uop[NK_LN_U_MIDX+:NK_LN_MIDX_W]  = issue_mask_index_q;
         issue_uop[NK_LN_U_VSTART+:NK_VSTART_W] = issue_vstart_q;
         issue_uop[NK_LN_U_VL+:NK_VL_W]         = vl_q[issue_pick_q];
+        issue_uop[NK_LN_U_SCR_OLD]             = issue_scratch_q;
+        issue_uop[NK_LN_U_SCR_V0]              = scratch_q[issue_pick_q];
       end
     end
   endgenerate

@@ -87,6 +87,7 @@ module nk_xlane (
   localparam SLOTS = NK_LANE_SLOTS;
   localparam XR = 3;
   localparam AW = NK_VRF_ADDR_W;
+  localparam VA = NK_LN_ADDR_W;
   localparam IW = NK_LANE_IDX_W;
 
   input wire clk_i;
@@ -160,7 +161,7 @@ module nk_xlane (
   output wire [SLOTS*XR-1:0] lane_xr_data_ready_o;
   output wire [SLOTS-1:0] lane_xw_valid_o;
   input wire [SLOTS-1:0] lane_xw_ready_i;
-  output wire [SLOTS*AW-1:0] lane_xw_addr_o;
+  output wire [SLOTS*VA-1:0] lane_xw_addr_o;
   output wire [SLOTS*NK_LANE_W-1:0] lane_xw_data_o;
   input wire [SLOTS-1:0] lane_xw_done_i;
   input wire [SLOTS*NK_LN_MASK_BITS-1:0] lane_v0_i;

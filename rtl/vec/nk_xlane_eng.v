@@ -37,6 +37,7 @@ module nk_xlane_eng (
   localparam SLOTS = NK_LANE_SLOTS;
   localparam XR = 3;
   localparam AW = NK_VRF_ADDR_W;
+  localparam VA = NK_LN_ADDR_W;
   localparam IW = NK_LANE_IDX_W;
   localparam ACCEPT_DEPTH = 2;
   localparam READ_DEPTH = NK_LN_XQ_DEPTH;
@@ -59,7 +60,7 @@ module nk_xlane_eng (
   output reg [SLOTS*XR-1:0] xr_data_ready_o;
   output wire [SLOTS-1:0] xw_valid_o;
   input wire [SLOTS-1:0] xw_ready_i;
-  output wire [SLOTS*AW-1:0] xw_addr_o;
+  output wire [SLOTS*VA-1:0] xw_addr_o;
   output wire [SLOTS*NK_LANE_W-1:0] xw_data_o;
   input wire [SLOTS-1:0] xw_done_i;
   input wire [SLOTS-1:0] red_valid_i;

@@ -37,6 +37,7 @@ module nk_xlane_finish (
 
   localparam SLOTS = NK_LANE_SLOTS;
   localparam AW = NK_VRF_ADDR_W;
+  localparam VA = NK_LN_ADDR_W;
   localparam IW = NK_LANE_IDX_W;
   localparam DONE_DEPTH = 4;
 
@@ -59,7 +60,7 @@ module nk_xlane_finish (
   output wire [SLOTS-1:0] red_ready_o;
   output wire [SLOTS-1:0] xw_valid_o;
   input wire [SLOTS-1:0] xw_ready_i;
-  output wire [SLOTS*AW-1:0] xw_addr_o;
+  output wire [SLOTS*VA-1:0] xw_addr_o;
   output wire [SLOTS*NK_LANE_W-1:0] xw_data_o;
   input wire [SLOTS-1:0] xw_done_i;
   output wire xl_done_o;
@@ -107,6 +108,7 @@ module nk_xlane_finish (
   wire [NK_SEW_W-1:0] y_sew = x1_uop_i[NK_XL_U_SEW+:NK_SEW_W];
   wire [NK_SEW_W-1:0] y_sew_to = x1_uop_i[NK_XL_U_SEW_TO+:NK_SEW_W];
   wire [AW-1:0] y_vd = x1_uop_i[NK_XL_U_VD+:AW];
+  wire y_scratch = x1_uop_i[NK_XL_U_SCR];
   wire y_red = (y_op >= NK_XL_REDSUM) && (y_op <= NK_XL_REDMAX);
   wire y_msf = (y_op == NK_XL_MSBF) || (y_op == NK_XL_MSIF) || (y_op == NK_XL_MSOF);
 
@@ -312,7 +314,7 @@ module nk_xlane_finish (
   // ==========================================================================
 
   reg  [          SLOTS-1:0] write_pending_q;
-  reg  [       SLOTS*AW-1:0] write_addr_q;
+  reg  [       SLOTS*VA-1:0] write_addr_q;
   reg  [SLOTS*NK_LANE_W-1:0] write_data_q;
   wire [          SLOTS-1:0] write_left = write_pending_q & ~xw_ready_i;
   reg  [          SLOTS-1:0] y_slots;
@@ -361,7 +363,8 @@ module nk_xlane_finish (
 
   always @(posedge clk_write) begin
     for (slot_i = 0; slot_i < SLOTS; slot_i = slot_i + 1) begin
-      write_addr_q[slot_i*AW+:AW] <= y_msf ? {y_vd[AW-1:1], x1_last_i} : y_vd;
+      write_addr_q[slot_i*VA+:VA] <= y_msf ? {1'b0, y_vd[AW-1:1], x1_last_i} :
+          y_scratch ? {1'b1, {(AW - 1) {1'b0}}, y_vd[0]} : {1'b0, y_vd};
       write_data_q[slot_i*NK_LANE_W+:NK_LANE_W] <= {NK_LANE_W{1'b0}};
     end
     if ((y_op == NK_XL_COPY) || y_red) begin

@@ -11,10 +11,10 @@ module nk_lane_vrf_chk #(
     input logic                 clk_i,
     input logic                 rst_ni,
     input logic [  READERS-1:0] rreq_i,
-    input logic [READERS*6-1:0] raddr_i,
+    input logic [READERS*7-1:0] raddr_i,
     input logic [  READERS-1:0] rgnt_o,
     input logic [  WRITERS-1:0] wreq_i,
-    input logic [WRITERS*6-1:0] waddr_i,
+    input logic [WRITERS*7-1:0] waddr_i,
     input logic [  WRITERS-1:0] wgnt_o
 );
 
@@ -22,8 +22,8 @@ module nk_lane_vrf_chk #(
     bit [7:0] used = '0;
     for (int p = 0; p < ports; p++) begin
       if (gnt[p]) begin
-        if (used[addr[p*6+:3]]) return 1'b0;
-        used[addr[p*6+:3]] = 1'b1;
+        if (used[addr[p*7+:3]]) return 1'b0;
+        used[addr[p*7+:3]] = 1'b1;
       end
     end
     return 1'b1;

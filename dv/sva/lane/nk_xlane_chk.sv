@@ -7,13 +7,13 @@ module nk_xlane_chk (
     input logic         rst_ni,
     input logic         alu_valid_i,
     input logic         alu_ready_o,
-    input logic [127:0] alu_uop_i,
+    input logic [129:0] alu_uop_i,
     input logic         mac_valid_i,
     input logic         mac_ready_o,
-    input logic [127:0] mac_uop_i,
+    input logic [129:0] mac_uop_i,
     input logic         xl_valid_i,
     input logic         xl_ready_o,
-    input logic [135:0] xl_uop_i,
+    input logic [136:0] xl_uop_i,
     input logic         ls_rd_valid_i,
     input logic         ls_rd_ready_o,
     input logic [  5:0] ls_rd_addr_i,
@@ -27,7 +27,7 @@ module nk_xlane_chk (
     input logic [ 31:0] ls_wr_be_i,
     input logic [  4:0] lane_xw_valid_o,
     input logic [  4:0] lane_xw_ready_i,
-    input logic [ 29:0] lane_xw_addr_o,
+    input logic [ 34:0] lane_xw_addr_o,
     input logic [319:0] lane_xw_data_o
 );
 
@@ -87,7 +87,7 @@ module nk_xlane_chk (
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         (lane_xw_valid_o[s] && !lane_xw_ready_i[s]) |=>
         (lane_xw_valid_o[s] && $stable(
-        lane_xw_addr_o[s*6+:6]
+        lane_xw_addr_o[s*7+:7]
     ) && $stable(
         lane_xw_data_o[s*64+:64]
     )))

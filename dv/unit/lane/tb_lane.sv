@@ -95,11 +95,11 @@ module tb_lane;
   logic [11:0] lane_map;
   logic [ 4:0] lane_idle;
   logic alu_valid = 1'b0, alu_ready;
-  logic [127:0] alu_uop = '0;
+  logic [129:0] alu_uop = '0;
   logic mac_valid = 1'b0, mac_ready;
-  logic [127:0] mac_uop = '0;
+  logic [129:0] mac_uop = '0;
   logic xl_valid = 1'b0, xl_ready;
-  logic [135:0] xl_uop = '0;
+  logic [136:0] xl_uop = '0;
   logic alu_done, alu_done_sat, mac_done, mac_done_sat, xl_done, vxsat;
   logic [1:0] alu_done_tag, mac_done_tag, xl_done_tag;
   logic [63:0] xl_done_data;
@@ -607,12 +607,12 @@ module tb_lane;
           wait_clear(rmask, wmask);
           if (kind == IT_ALU) begin
             alu_valid = 1'b1;
-            alu_uop   = uop[127:0];
+            alu_uop   = {2'b00, uop[127:0]};
             while (!alu_ready) @(negedge clk);
             hold(0, rmask, wmask);
           end else begin
             mac_valid = 1'b1;
-            mac_uop   = uop[127:0];
+            mac_uop   = {2'b00, uop[127:0]};
             while (!mac_ready) @(negedge clk);
             hold(1, rmask, wmask);
             if (in_perf) perf_uops++;
@@ -625,7 +625,7 @@ module tb_lane;
         IT_XL: begin
           wait_clear(rmask, wmask);
           xl_valid = 1'b1;
-          xl_uop   = uop[135:0];
+          xl_uop   = {1'b0, uop[135:0]};
           while (!xl_ready) @(negedge clk);
           hold(2, rmask, wmask);
           @(negedge clk);
