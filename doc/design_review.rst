@@ -232,25 +232,25 @@ following table. Each held for the plan as written.
        undisturbed needs v4 read in the EEW 32 layout and written in the EEW 16
        layout at once.
      - A deferred reshuffle, allocated on the cross-lane port just before the
-       narrowing and linked to it rather than ordered by age, converts the
-       destination group one word at a time: each word after the narrowing
-       micro-operation that reads it as a source, and before the one that
-       writes it (interface Section 10.8). A narrowing spends two
-       micro-operations on each destination group, so the old word is read
-       by the second one after its conversion. The same link brings the vs1
-       of vwredsum inside its vs2 group back to SEW after the first step
-       has taken the seed. Overlaps in which one micro-operation reads and
-       writes the same word at two layouts (a widening whose source lies in
-       the top of its destination, with undisturbed elements in the last
-       group, and a mask result onto its own source) are not converted,
-       because they need a spare word that the VRF does not have; they are
-       listed as known issues.
-     - The program vec_narrow_overlap (this case, a masked vnsrl at SEW 32
-       and a vnclip onto its own source) runs on the model and on the
-       cluster (make test-top) and passes. The widening, extension and
-       mask-result overlaps are exercised by vec_overlap_layout and the v0
-       double read by vec_mask_data, which fail on the cluster and are known
-       issues.
+       instruction and linked to it rather than ordered by age, converts the
+       overlapping register one word at a time, each word after the last
+       micro-operation that reads it in the old layout and before the first
+       that writes it or reads it in the new one (interface Section 10.8).
+       The same link brings the vs1 of vwredsum inside its vs2 group back to
+       SEW after the seed step, converts the source group of a widening or
+       extension onto the top of its destination, the register of a mask
+       result onto its own source, and the vd of vwredsum inside its vs2
+       group. Two scratch words per lane slice take the one word that a
+       single micro-operation reads and writes in two layouts (the last
+       word of such a widening, the first mask word), and the v0 data of a
+       masked instruction that also reads v0 as data.
+     - vec_narrow_overlap (this case, a masked vnsrl at SEW 32 and a vnclip
+       onto its own source), vec_overlap_layout, vec_mask_data and
+       vec_overlap_sweep (the widening, extension, mask-result, vwredsum and
+       narrowing overlaps at every SEW and LMUL where they are legal, with
+       tail and masked-off elements and vstart above 0) run on the model and
+       on the cluster (make test-top) and pass. vec_overlap_sweep leaves 739
+       DRAM differences on the RTL without the scratch words.
    * - DR-19
      - High
      - A vector store whose check passed under the old table waits in the queue

@@ -1665,13 +1665,13 @@ lane_map_i            12     in    Slot of each logical lane, three bits per lan
 lane_idle_o           5      out   Per slot: no work in flight and the lane map settled
 alu_valid_i           1      in    ALU micro-operation offered
 alu_ready_o           1      out   ALU micro-operation taken in this cycle if valid
-alu_uop_i             128    in    ALU micro-operation
+alu_uop_i             130    in    ALU micro-operation
 mac_valid_i           1      in    MAC micro-operation offered
 mac_ready_o           1      out   MAC micro-operation taken if valid
-mac_uop_i             128    in    MAC micro-operation
+mac_uop_i             130    in    MAC micro-operation
 xl_valid_i            1      in    Cross-lane micro-operation offered
 xl_ready_o            1      out   Cross-lane micro-operation taken if valid
-xl_uop_i              136    in    Cross-lane micro-operation
+xl_uop_i              137    in    Cross-lane micro-operation
 alu_done_o            1      out   One ALU micro-operation completed in every lane
 alu_done_tag_o        2      out   Its tag, with alu_done_o
 alu_done_sat_o        1      out   Some lane saturated, with alu_done_o
@@ -1870,8 +1870,8 @@ Register                             Converted to
 Source read at another width         The width the instruction reads it at
 Data register read as a mask, or     The mask layout, or the data width
 mask register read as data
-v0 as the mask of a masked           The mask layout, unless the instruction also reads v0
-instruction                          as data
+v0 as the mask of a masked           The mask layout, unless a slide or a vector store also
+instruction                          reads v0 as data
 Destination written in part          The destination width (masked, tail or prestart
                                      elements, a slide up with a non-zero offset, a scalar
                                      move, a reduction, a mask result)
@@ -1886,29 +1886,39 @@ vlm.v writes its bytes in the EEW 8 layout, because in the mask layout one
 VRF byte holds bits of four memory bytes. A slide up whose offset reaches vl
 writes no element.
 
-A register that one instruction needs in two layouts is converted between
-its micro-operations by a deferred reshuffle. It is allocated on the
-cross-lane port just before the instruction, converts one word at a time,
-and is linked to the instruction instead of being ordered by age: the
-reshuffle converts a word only after the instruction has released it, and
-the instruction uses the word in the new layout only after the reshuffle
-has written it. The two cases are listed in the following table, where w
-counts the words of the converted group from 0 and f is the first element
-group of the instruction.
+A register that one instruction needs in two layouts is converted by a
+deferred reshuffle. It is allocated on the cross-lane port just before the
+instruction, converts one word at a time, and is linked to the instruction
+instead of being ordered by age: the reshuffle converts a word only after
+the instruction has released it, and the instruction writes the word, or
+reads it in the new layout, only after the reshuffle has converted it. The
+cases are listed in the following table. Word w counts the words of the
+converted range from 0, f is the first element group of the instruction,
+and d counts the completed micro-operations of the instruction.
 
-=============================  ==============================================  ===========================================
-Instruction                    Reshuffle converts                              Word w is converted after
-=============================  ==============================================  ===========================================
-Narrowing written in part      The destination group, from the source width    Micro-operation w - 2f of the narrowing,
-onto the low part of its own   to the destination width                        the one that reads word w as a source
-source (vnsrl.wi v4, v4, 0
+=============================  ====================================  =====================================
+Instruction                    Reshuffle converts                    Word w is converted once
+=============================  ====================================  =====================================
+Narrowing written in part      The destination group, from the       2f + d > w
+onto the low part of its own   source width to the destination
+source (vnsrl.wi v4, v4, 0     width
 with v4 at EEW 32, vl below
 VLMAX)
-vwredsum or vwredsumu whose    vs1, from 2 x SEW back to SEW, after it was     Micro-operation w of the reduction (word 0
-vs1 lies inside its vs2        converted to 2 x SEW for the seed               after the first step, which takes the seed)
-group, with vstart 0 and vs1
+vwredsum or vwredsumu whose    vs1, from 2 x SEW back to SEW, after  d > w (word 0 after the first step,
+vs1 lies inside its vs2        it was converted to 2 x SEW for the   which takes the seed)
+group, with vstart 0 and vs1   seed
 differing from vs2 and vd
-=============================  ==============================================  ===========================================
+Widening or extension written  The source group, from the source     (f + d) / k > w, with k the width
+in part with its source in     width to the destination width        ratio on the ALU port (2, 4 or 8) and
+the top of its destination                                           1 on the MAC port
+(vwadd.vv v2, v3, v6 at vl
+below VLMAX)
+Mask result onto the low part  vd, from the source width to the      f + d > w
+of its source group (vmseq.vv  mask layout
+v8, v8, v12)
+vwredsum or vwredsumu whose    vd, from SEW to 2 x SEW               After the last accumulation step. The
+vd lies inside its vs2 group                                         final step waits for the reshuffle
+=============================  ====================================  =====================================
 
 A narrowing issues two micro-operations per destination group, and the
 second one reads and writes the destination word, so the word that the first
@@ -1917,25 +1927,65 @@ writes it. Every destination word of the narrowing therefore waits for its
 conversion, which adds the cross-lane latency to the first group. Only one
 link is open at a time, and the queue head waits while it is.
 
-The overlaps that RVV 1.0 allows and nk_vseq does not convert are listed in
-the following table. Most of them would need one word in two layouts within
-one micro-operation. The undisturbed elements of those words keep the old
-layout, and the vs1 seed is read in the vs2 layout.
+Each lane slice has two scratch words above its 64 register words, at lane
+VRF addresses 64 and 65, which hold one register's words in a second layout
+while one instruction runs. The micro-operations reach them through three
+flags, listed in the following table, and never by address.
+
+=================  ====  ================================================================
+Flag               Port  Effect
+=================  ====  ================================================================
+NK_XL_U_SCR        XL    A reshuffle writes scratch word (VD mod 2) instead of word VD
+NK_LN_U_SCR_OLD    ALU   The old destination word VD is read from scratch word (VD mod 2)
+NK_LN_U_SCR_OLD    MAC   The odd old destination word VD + 1 is read from scratch word 1
+NK_LN_U_SCR_V0     ALU,  A read of word 0 or 1 as vs1 or vs2 data is taken from scratch
+                   MAC   word 0 or 1
+=================  ====  ================================================================
+
+The last word of a widening or extension onto the top of its destination is
+read as a source and written as destination by the same micro-operation, and
+so is the first word of a mask result onto its source. When that
+micro-operation is issued, the linked reshuffle converts this word into its
+scratch word instead of in place and without waiting for the release, and
+the micro-operation reads its old destination from there. When it is not
+issued (vl or vstart leave the word out), the word is converted in place
+like the others.
+
+A masked ALU or MAC instruction that reads v0 as data (vadd.vv v4, v0, v6,
+v0.t, or vmerge.vvm v4, v0, v9, v0) first has v0 rewritten into the scratch
+words in the layout it reads as data. This reshuffle is ordered by age as a
+writer of v0. v0 is then converted to the mask layout in place, unless it
+is in that layout already, and the instruction reads its v0 data from the
+scratch words. RVV 1.0 reserves these encodings, because v0 is read at two
+element widths, and nk_vseq executes them with the result that the
+instruction has when v0 is read once as the mask and once as data.
+
+A reshuffle that writes the scratch words waits at the queue head until no
+instruction or reshuffle that uses them is in flight. The scratch words
+hold nothing between instructions, so the slice copy of Section 10.6 leaves
+them out.
+
+The overlaps that are not converted are listed in the following table. In
+each of them one word is still read in one layout and written or read in
+another.
 
 =========================================  =================================================================
 Instruction                                Word read in one layout and written or read in another
 =========================================  =================================================================
-Widening or extension whose source lies    The last destination group, which reads the last source word and
-in the top of its destination group        writes the same word, when that group has undisturbed elements
-Compare or other mask result onto the low  The first micro-operation of a mask word reads the old mask word
-part of its source group                   and the source group held in the same word
-vwredsum whose vs1 equals vs2, or with     The first step reads vs1 as the seed and the same word as a source
-vstart above 0                             group (with vstart above 0 the seed step is not known to come first)
-vwredsum whose vd lies in its vs2 group    The final step on the cross-lane port merges the sum into vd word 0,
-                                           which stays in the vs2 layout, because that step is not linked
-Masked instruction that also reads v0 as   The lanes form the enables from v0 and read v0 as data within the
-data, with v0 at another layout            same micro-operation, so v0 keeps its data layout
+vwredsum whose vs1 equals vs2, or whose    The first step reads vs1 as the seed and the same word as a source
+vs1 lies in vs2 with vstart above 0        group (with vstart above 0 the seed step is not known to come first)
+vwredsum whose vs1 and vd both lie in its  The vs1 link is taken, and vd stays in the vs2 layout
+vs2 group
+Masked slide, or masked vector store, that The cross-lane engine and nk_vlsu have no scratch path, so v0 keeps
+reads v0 as data with v0 at another        its data layout
+layout
+Masked ALU or MAC instruction that reads   v0 takes the scratch words, and the other overlap is not linked
+v0 as data and has another overlap of this
+section
 =========================================  =================================================================
+
+RVV 1.0 reserves every case of this table, because one register is read at
+two element widths.
 
 10.9 Vector load/store unit
 ---------------------------

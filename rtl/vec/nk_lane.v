@@ -455,8 +455,9 @@ module nk_lane (
   assign rq_push_addr[RD_MAC_A*VA+:VA] = scratch_v0(mac_uop_i, mac_uop_i[NK_LN_U_VS1+:AW]);
   assign rq_push_addr[RD_MAC_B*VA+:VA] = scratch_v0(mac_uop_i, mac_uop_i[NK_LN_U_VS2+:AW]);
   assign rq_push_addr[RD_MAC_C*VA+:VA] = {1'b0, mac_uop_i[NK_LN_U_VD+:AW]};
-  assign rq_push_addr[RD_MAC_D*VA+:VA] =
-      scratch_old(mac_uop_i, mac_uop_i[NK_LN_U_VD+:AW] | {{(AW - 1) {1'b0}}, 1'b1});
+  assign rq_push_addr[RD_MAC_D*VA+:VA] = scratch_old(
+      mac_uop_i, mac_uop_i[NK_LN_U_VD+:AW] | {{(AW - 1) {1'b0}}, 1'b1}
+  );
 
   // ---------------------------------------------------------------- accumulator copy
   // A chained multiply-accumulate reads back the words the MAC wrote a few

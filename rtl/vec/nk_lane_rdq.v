@@ -44,22 +44,22 @@ module nk_lane_rdq (
   output wire empty_o;
 
   wire [DEPTH*NK_LN_ADDR_W-1:0] addr_all;
-  wire [    DEPTH*NK_LANE_W-1:0] data_all;
-  reg  [              DEPTH-1:0] ready_q;
-  reg  [              DEPTH-1:0] filled_q;
-  reg  [                PTR_W:0] wr_ptr_q;
-  reg  [                PTR_W:0] req_ptr_q;
-  reg  [                PTR_W:0] rd_ptr_q;
-  reg                            ret_valid_q;
-  reg  [              PTR_W-1:0] ret_idx_q;
-  reg  [         NK_VRF_BANKS-1:0] ret_bank_q;
+  wire [   DEPTH*NK_LANE_W-1:0] data_all;
+  reg  [             DEPTH-1:0] ready_q;
+  reg  [             DEPTH-1:0] filled_q;
+  reg  [               PTR_W:0] wr_ptr_q;
+  reg  [               PTR_W:0] req_ptr_q;
+  reg  [               PTR_W:0] rd_ptr_q;
+  reg                           ret_valid_q;
+  reg  [             PTR_W-1:0] ret_idx_q;
+  reg  [      NK_VRF_BANKS-1:0] ret_bank_q;
 
-  wire [              PTR_W-1:0] wr_idx;
-  wire [              PTR_W-1:0] req_idx;
-  wire [              PTR_W-1:0] rd_idx;
-  wire [          NK_LANE_W-1:0] ret_data;
-  wire                           ret_at_head;
-  wire                           push_fill;
+  wire [             PTR_W-1:0] wr_idx;
+  wire [             PTR_W-1:0] req_idx;
+  wire [             PTR_W-1:0] rd_idx;
+  wire [         NK_LANE_W-1:0] ret_data;
+  wire                          ret_at_head;
+  wire                          push_fill;
 
   assign wr_idx = wr_ptr_q[PTR_W-1:0];
   assign req_idx = req_ptr_q[PTR_W-1:0];
@@ -145,13 +145,13 @@ module nk_lane_rdq (
   genvar entry;
   generate
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_entry
-      wire                     push_here = push_i && (wr_idx == entry);
-      wire                     fill_here = push_fill && (wr_idx == entry);
-      wire                     ret_here = ret_valid_q && (ret_idx_q == entry);
-      wire                     clk_addr;
-      wire                     clk_data;
+      wire                    push_here = push_i && (wr_idx == entry);
+      wire                    fill_here = push_fill && (wr_idx == entry);
+      wire                    ret_here = ret_valid_q && (ret_idx_q == entry);
+      wire                    clk_addr;
+      wire                    clk_data;
       reg  [NK_LN_ADDR_W-1:0] addr_q;
-      reg  [    NK_LANE_W-1:0] data_q;
+      reg  [   NK_LANE_W-1:0] data_q;
 
       nk_clk_gate u_addr_gate (
           .clk_i(clk_i),

@@ -41,7 +41,7 @@ module nk_lane_wrq (
   output reg done_o;
   output reg done_sat_o;
 
-  wire [  DEPTH*NK_LN_ADDR_W-1:0] addr_all;
+  wire [   DEPTH*NK_LN_ADDR_W-1:0] addr_all;
   wire [DEPTH*WORDS*NK_LANE_W-1:0] data_all;
   reg  [                DEPTH-1:0] sat_q;
   reg  [          DEPTH*WORDS-1:0] left_q;
@@ -115,7 +115,7 @@ module nk_lane_wrq (
   generate
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_entry
       wire                       clk_entry;
-      reg  [  NK_LN_ADDR_W-1:0] addr_q;
+      reg  [   NK_LN_ADDR_W-1:0] addr_q;
       reg  [WORDS*NK_LANE_W-1:0] data_q;
 
       nk_clk_gate u_gate (

@@ -258,10 +258,13 @@ module nk_vseq (
     dec_overlap = NK_VOVL_NONE;
     case (dec_cls)
       NK_VC_WIDEN, NK_VC_WIDEW, NK_VC_WMAC, NK_VC_EXT: begin
-        if (dec_wide_fits && (dec_cls != NK_VC_WIDEW) && same_group(dec_vs2, dec_vd, dec_emul)) begin
+        if (dec_wide_fits && (dec_cls != NK_VC_WIDEW) && same_group(
+                dec_vs2, dec_vd, dec_emul
+            )) begin
           dec_overlap = NK_VOVL_WIDE2;
-        end else if (dec_wide_fits && (dec_cls != NK_VC_EXT) && dec_vs1_vec &&
-                     same_group(dec_vs1, dec_vd, dec_emul)) begin
+        end else if (dec_wide_fits && (dec_cls != NK_VC_EXT) && dec_vs1_vec && same_group(
+                dec_vs1, dec_vd, dec_emul
+            )) begin
           dec_overlap = NK_VOVL_WIDE1;
         end
       end
@@ -352,20 +355,20 @@ module nk_vseq (
 
   always @(posedge clk_i) begin
     if (queue_push) begin
-      queue_unit[queue_tail_q]   <= dec_unit;
-      queue_cls[queue_tail_q]    <= dec_cls;
-      queue_op[queue_tail_q]     <= dec_op;
-      queue_sew[queue_tail_q]    <= dec_sew;
-      queue_emul[queue_tail_q]   <= dec_emul;
-      queue_vd[queue_tail_q]     <= dec_vd;
-      queue_vs1[queue_tail_q]    <= dec_vs1;
-      queue_vs2[queue_tail_q]    <= dec_vs2;
-      queue_scalar[queue_tail_q] <= dec_scalar;
-      queue_ext[queue_tail_q]    <= dec_ext;
-      queue_vl[queue_tail_q]     <= is_mem ? dec_evl : vl_q;
-      queue_vstart[queue_tail_q] <= vstart_q;
-      queue_vxrm[queue_tail_q]   <= vxrm_q;
-      queue_mode[queue_tail_q]   <= dec_mode;
+      queue_unit[queue_tail_q]    <= dec_unit;
+      queue_cls[queue_tail_q]     <= dec_cls;
+      queue_op[queue_tail_q]      <= dec_op;
+      queue_sew[queue_tail_q]     <= dec_sew;
+      queue_emul[queue_tail_q]    <= dec_emul;
+      queue_vd[queue_tail_q]      <= dec_vd;
+      queue_vs1[queue_tail_q]     <= dec_vs1;
+      queue_vs2[queue_tail_q]     <= dec_vs2;
+      queue_scalar[queue_tail_q]  <= dec_scalar;
+      queue_ext[queue_tail_q]     <= dec_ext;
+      queue_vl[queue_tail_q]      <= is_mem ? dec_evl : vl_q;
+      queue_vstart[queue_tail_q]  <= vstart_q;
+      queue_vxrm[queue_tail_q]    <= vxrm_q;
+      queue_mode[queue_tail_q]    <= dec_mode;
       queue_overlap[queue_tail_q] <= dec_overlap;
     end
   end

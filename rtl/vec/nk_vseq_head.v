@@ -177,6 +177,7 @@ module nk_vseq_head (
   reg [NK_VREGS-1:0] vs1_mask;
   reg [NK_VREGS-1:0] vs2_mask;
   reg [NK_VREGS-1:0] index_mask;
+  reg seed_link;
   reg ovl_wide;
   reg ovl_vs1;
   reg ovl_mask;
@@ -455,9 +456,9 @@ module nk_vseq_head (
         in_src1 = 1'b0;
         in_src2 = 1'b0;
       end
-      in_dst = writes && (partial || reads_dst) && vd_mask[k] && (head_cls_i != NK_VC_WHOLE);
+      in_dst  = writes && (partial || reads_dst) && vd_mask[k] && (head_cls_i != NK_VC_WHOLE);
       in_mask = !head_vm_i && (k == 0);
-      split = seed_split && in_src1 && in_src2;
+      split   = seed_split && in_src1 && in_src2;
       if (in_dst && !in_src1 && !in_src2 && needs_conv(layout_q[k], dst_layout)) begin
         conv_need_o = 1'b1;
         conv_reg_o = k[4:0];
@@ -494,8 +495,9 @@ module nk_vseq_head (
     // words in its data layout, and v0 then takes the mask layout.
     ovl_wide = (head_overlap_i == NK_VOVL_WIDE2) || (head_overlap_i == NK_VOVL_WIDE1);
     ovl_mask = (head_overlap_i == NK_VOVL_MASK2) || (head_overlap_i == NK_VOVL_MASK1);
-    ovl_red  = (head_overlap_i == NK_VOVL_WRED) && !seed_split;
-    ovl_v0   = (head_overlap_i == NK_VOVL_V0S2) || (head_overlap_i == NK_VOVL_V0S1);
+    seed_link = seed_split && ((vs1_mask & vs2_mask) != {NK_VREGS{1'b0}});
+    ovl_red = (head_overlap_i == NK_VOVL_WRED) && !seed_link;
+    ovl_v0 = (head_overlap_i == NK_VOVL_V0S2) || (head_overlap_i == NK_VOVL_V0S1);
     ovl_vs1  = (head_overlap_i == NK_VOVL_WIDE1) || (head_overlap_i == NK_VOVL_MASK1) ||
         (head_overlap_i == NK_VOVL_V0S1);
     if ((ovl_wide && (partial || reads_dst)) || ovl_mask || ovl_red) begin
@@ -514,7 +516,7 @@ module nk_vseq_head (
     link_regs = dst_regs_o;
     link_from = src2_layout;
     link_to   = dst_layout;
-    if (seed_split) begin
+    if (seed_link) begin
       link_reg  = head_vs1_i;
       link_regs = 4'd1;
       link_from = src1_layout;
@@ -536,7 +538,7 @@ module nk_vseq_head (
     defer_first_o = {1'b0, group_first_o};
     defer_shift_o = 2'd0;
     defer_scratch_o = 1'b0;
-    if (seed_split) begin
+    if (seed_link) begin
       defer_first_o = {(GROUPS_W + 1) {1'b0}};
     end else if (narrow_onto) begin
       defer_first_o = {group_first_o, 1'b0};
@@ -579,7 +581,7 @@ module nk_vseq_head (
   assign dst_layout_sew_o = dst_layout[1:0];
   assign defer_reg_o = link_reg;
   assign defer_regs_o = link_regs;
-  assign defer_reads_o = seed_split;
+  assign defer_reads_o = seed_link;
   assign defer_from_o = link_from[1:0];
   assign defer_from_mask_o = link_from == NK_VLAY_MASK;
   assign defer_to_o = link_to[1:0];
@@ -608,7 +610,7 @@ module nk_vseq_head (
             layout_q[k] <= dst_layout;
           end
         end
-        if (deferred_i && seed_split) begin
+        if (deferred_i && seed_link) begin
           layout_q[head_vs1_i] <= src2_layout;
         end
       end

@@ -177,69 +177,69 @@ module nk_vseq_issue (
   wire head_go;
 
   nk_vseq_head u_head (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .head_unit_i     (head_unit_i),
-      .head_cls_i      (head_cls_i),
-      .head_op_i       (head_op_i),
-      .head_sew_i      (head_sew_i),
-      .head_emul_i     (head_emul_i),
-      .head_vd_i       (head_vd_i),
-      .head_vs1_i      (head_vs1_i),
-      .head_vs2_i      (head_vs2_i),
-      .head_vm_i       (head_vm_i),
-      .head_vs1_vec_i  (head_vs1_vec_i),
-      .head_scalar_i   (head_scalar_i),
-      .head_ext_i      (head_ext_i),
-      .head_vl_i       (head_vl_i),
-      .head_vstart_i   (head_vstart_i),
-      .head_store_i    (head_store_i),
-      .head_mode_i     (head_mode_i),
-      .head_overlap_i  (head_overlap_i),
-      .head_go_i       (head_go),
-      .conv_go_i       (conv_go),
-      .deferred_i      (defer_q),
-      .staged_i        (stage_q),
-      .conv_need_o     (conv_need),
-      .conv_scratch_o  (conv_scratch),
-      .defer_need_o    (defer_need),
-      .defer_reg_o     (defer_reg),
-      .defer_regs_o    (defer_regs),
-      .defer_reads_o   (defer_reads),
-      .defer_from_o    (defer_from),
-      .defer_from_mask_o(defer_from_mask),
-      .defer_to_o      (defer_to),
-      .defer_to_mask_o (defer_to_mask),
-      .defer_first_o   (defer_first),
-      .defer_shift_o   (defer_shift),
-      .defer_scratch_o (defer_scratch),
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .head_unit_i         (head_unit_i),
+      .head_cls_i          (head_cls_i),
+      .head_op_i           (head_op_i),
+      .head_sew_i          (head_sew_i),
+      .head_emul_i         (head_emul_i),
+      .head_vd_i           (head_vd_i),
+      .head_vs1_i          (head_vs1_i),
+      .head_vs2_i          (head_vs2_i),
+      .head_vm_i           (head_vm_i),
+      .head_vs1_vec_i      (head_vs1_vec_i),
+      .head_scalar_i       (head_scalar_i),
+      .head_ext_i          (head_ext_i),
+      .head_vl_i           (head_vl_i),
+      .head_vstart_i       (head_vstart_i),
+      .head_store_i        (head_store_i),
+      .head_mode_i         (head_mode_i),
+      .head_overlap_i      (head_overlap_i),
+      .head_go_i           (head_go),
+      .conv_go_i           (conv_go),
+      .deferred_i          (defer_q),
+      .staged_i            (stage_q),
+      .conv_need_o         (conv_need),
+      .conv_scratch_o      (conv_scratch),
+      .defer_need_o        (defer_need),
+      .defer_reg_o         (defer_reg),
+      .defer_regs_o        (defer_regs),
+      .defer_reads_o       (defer_reads),
+      .defer_from_o        (defer_from),
+      .defer_from_mask_o   (defer_from_mask),
+      .defer_to_o          (defer_to),
+      .defer_to_mask_o     (defer_to_mask),
+      .defer_first_o       (defer_first),
+      .defer_shift_o       (defer_shift),
+      .defer_scratch_o     (defer_scratch),
       .defer_scratch_last_o(defer_scratch_last),
-      .defer_tail_o    (defer_tail),
-      .conv_reg_o      (conv_reg),
-      .conv_to_sew_o   (conv_to),
-      .conv_to_mask_o  (conv_to_mask),
-      .conv_from_o     (conv_from),
-      .conv_from_mask_o(conv_from_mask),
-      .dst_sew_o       (head_dst_sew),
-      .dst_layout_sew_o(head_layout_sew),
-      .dst_regs_o      (head_dst_regs),
-      .src2_regs_o     (head_src2_regs),
-      .group_first_o   (head_group_first),
-      .group_end_o     (head_group_end),
-      .dst_lo_o        (head_dst_lo),
-      .dst_hi_o        (head_dst_hi),
-      .src1_lo_o       (head_src1_lo),
-      .src1_hi_o       (head_src1_hi),
-      .src2_lo_o       (head_src2_lo),
-      .src2_hi_o       (head_src2_hi),
-      .end_write_o     (head_end_write),
-      .slide_groups_o  (head_slide_groups),
-      .slide_rest_o    (head_slide_rest),
-      .slide_elems_o   (head_slide_elems),
-      .slide_vstart_o  (head_slide_vstart),
-      .last_group_o    (head_last_group),
-      .last_pos_o      (head_last_pos),
-      .store_layouts_o (head_store_layouts)
+      .defer_tail_o        (defer_tail),
+      .conv_reg_o          (conv_reg),
+      .conv_to_sew_o       (conv_to),
+      .conv_to_mask_o      (conv_to_mask),
+      .conv_from_o         (conv_from),
+      .conv_from_mask_o    (conv_from_mask),
+      .dst_sew_o           (head_dst_sew),
+      .dst_layout_sew_o    (head_layout_sew),
+      .dst_regs_o          (head_dst_regs),
+      .src2_regs_o         (head_src2_regs),
+      .group_first_o       (head_group_first),
+      .group_end_o         (head_group_end),
+      .dst_lo_o            (head_dst_lo),
+      .dst_hi_o            (head_dst_hi),
+      .src1_lo_o           (head_src1_lo),
+      .src1_hi_o           (head_src1_hi),
+      .src2_lo_o           (head_src2_lo),
+      .src2_hi_o           (head_src2_hi),
+      .end_write_o         (head_end_write),
+      .slide_groups_o      (head_slide_groups),
+      .slide_rest_o        (head_slide_rest),
+      .slide_elems_o       (head_slide_elems),
+      .slide_vstart_o      (head_slide_vstart),
+      .last_group_o        (head_last_group),
+      .last_pos_o          (head_last_pos),
+      .store_layouts_o     (head_store_layouts)
   );
 
   // ==========================================================================
@@ -512,24 +512,24 @@ module nk_vseq_issue (
 
   always @(posedge clk_i or negedge rst_ni) begin : link_state
     if (!rst_ni) begin
-      defer_q        <= 1'b0;
-      link_q         <= 1'b0;
-      link_r_pick_q  <= 1'b0;
-      link_i_pick_q  <= 1'b0;
-      link_i_on_q    <= 1'b0;
-      link_i_alive_q <= 1'b0;
-      link_base_q    <= {PTR_W{1'b0}};
-      link_end_q     <= {PTR_W{1'b0}};
-      link_reads_q   <= 1'b0;
-      link_first_q   <= {(GROUPS_W + 1) {1'b0}};
-      link_shift_q   <= 2'd0;
-      link_tail_q    <= 1'b0;
-      link_scratch_q <= 1'b0;
+      defer_q             <= 1'b0;
+      link_q              <= 1'b0;
+      link_r_pick_q       <= 1'b0;
+      link_i_pick_q       <= 1'b0;
+      link_i_on_q         <= 1'b0;
+      link_i_alive_q      <= 1'b0;
+      link_base_q         <= {PTR_W{1'b0}};
+      link_end_q          <= {PTR_W{1'b0}};
+      link_reads_q        <= 1'b0;
+      link_first_q        <= {(GROUPS_W + 1) {1'b0}};
+      link_shift_q        <= 2'd0;
+      link_tail_q         <= 1'b0;
+      link_scratch_q      <= 1'b0;
       link_scratch_word_q <= {PTR_W{1'b0}};
-      link_i_mac_q   <= 1'b0;
-      link_i_done_q  <= {(GROUPS_W + 2) {1'b0}};
-      link_r_done_q  <= {GROUPS_W{1'b0}};
-      stage_q        <= 1'b0;
+      link_i_mac_q        <= 1'b0;
+      link_i_done_q       <= {(GROUPS_W + 2) {1'b0}};
+      link_r_done_q       <= {GROUPS_W{1'b0}};
+      stage_q             <= 1'b0;
     end else begin
       if (conv_go && conv_scratch) begin
         stage_q <= 1'b1;
@@ -550,17 +550,17 @@ module nk_vseq_issue (
         link_q <= 1'b0;
       end
       if (defer_go) begin
-        defer_q       <= 1'b1;
-        link_q        <= 1'b1;
-        link_r_pick_q <= alloc_pick;
-        link_i_on_q   <= 1'b0;
-        link_base_q   <= new_dst_lo;
-        link_end_q    <= new_dst_hi;
-        link_reads_q  <= defer_reads;
-        link_i_done_q <= {(GROUPS_W + 2) {1'b0}};
-        link_r_done_q <= {GROUPS_W{1'b0}};
-        link_tail_q   <= defer_tail;
-        link_scratch_q <= defer_scratch;
+        defer_q             <= 1'b1;
+        link_q              <= 1'b1;
+        link_r_pick_q       <= alloc_pick;
+        link_i_on_q         <= 1'b0;
+        link_base_q         <= new_dst_lo;
+        link_end_q          <= new_dst_hi;
+        link_reads_q        <= defer_reads;
+        link_i_done_q       <= {(GROUPS_W + 2) {1'b0}};
+        link_r_done_q       <= {GROUPS_W{1'b0}};
+        link_tail_q         <= defer_tail;
+        link_scratch_q      <= defer_scratch;
         link_scratch_word_q <= defer_scratch_last ? new_dst_hi - 1'b1 : new_dst_lo;
       end
       if (head_go && defer_q) begin
@@ -631,82 +631,82 @@ module nk_vseq_issue (
           .PORT (port),
           .UOP_W(UOP_W)
       ) u_port (
-          .clk_i               (clk_i),
-          .rst_ni              (rst_ni),
-          .alloc_i             (alloc && (alloc_unit == port)),
-          .alloc_pick_i        (alloc_pick),
-          .alloc_cls_i         (new_cls),
-          .alloc_op_i          (new_op),
-          .alloc_sew_i         (new_sew),
-          .alloc_sew_to_i      (new_sew_to),
-          .alloc_vd_i          (new_vd),
-          .alloc_vs1_i         (new_vs1),
-          .alloc_vs2_i         (new_vs2),
-          .alloc_vs1_vec_i     (new_vs1_vec),
-          .alloc_ascalar_i     (new_ascalar),
-          .alloc_vm_i          (new_vm),
-          .alloc_scalar_i      (new_scalar),
-          .alloc_ext_i         (head_ext_i),
-          .alloc_vl_i          (new_vl),
-          .alloc_vstart_i      (new_vstart),
-          .alloc_vxrm_i        (head_vxrm_i),
-          .alloc_mask_from_i   (new_mask_from),
-          .alloc_mask_to_i     (new_mask_to),
-          .alloc_end_write_i   (new_end_write),
-          .alloc_group_first_i (new_group_first),
-          .alloc_group_end_i   (new_group_end),
-          .alloc_src_words_i   (new_src_words),
+          .clk_i(clk_i),
+          .rst_ni(rst_ni),
+          .alloc_i(alloc && (alloc_unit == port)),
+          .alloc_pick_i(alloc_pick),
+          .alloc_cls_i(new_cls),
+          .alloc_op_i(new_op),
+          .alloc_sew_i(new_sew),
+          .alloc_sew_to_i(new_sew_to),
+          .alloc_vd_i(new_vd),
+          .alloc_vs1_i(new_vs1),
+          .alloc_vs2_i(new_vs2),
+          .alloc_vs1_vec_i(new_vs1_vec),
+          .alloc_ascalar_i(new_ascalar),
+          .alloc_vm_i(new_vm),
+          .alloc_scalar_i(new_scalar),
+          .alloc_ext_i(head_ext_i),
+          .alloc_vl_i(new_vl),
+          .alloc_vstart_i(new_vstart),
+          .alloc_vxrm_i(head_vxrm_i),
+          .alloc_mask_from_i(new_mask_from),
+          .alloc_mask_to_i(new_mask_to),
+          .alloc_end_write_i(new_end_write),
+          .alloc_group_first_i(new_group_first),
+          .alloc_group_end_i(new_group_end),
+          .alloc_src_words_i(new_src_words),
           .alloc_slide_groups_i(head_slide_groups),
-          .alloc_slide_rest_i  (head_slide_rest),
-          .alloc_slide_elems_i (head_slide_elems),
+          .alloc_slide_rest_i(head_slide_rest),
+          .alloc_slide_elems_i(head_slide_elems),
           .alloc_slide_vstart_i(head_slide_vstart),
-          .alloc_last_group_i  (head_last_group),
-          .alloc_last_pos_i    (head_last_pos),
-          .alloc_dst_lo_i      (new_dst_lo),
-          .alloc_dst_hi_i      (new_dst_hi),
-          .alloc_src1_hi_i     (new_src1_hi),
-          .alloc_src2_lo_i     (new_src2_lo),
-          .alloc_src2_hi_i     (new_src2_hi),
-          .valid_i             (valid_q[2*port+:2]),
-          .issued_i            (issued_q[2*port+:2]),
-          .tail_i              (tail_q[2*port+:2]),
-          .older_i             (older_pair[2*port]),
-          .check_slot_o        (check_slot[port*SL_W+:SL_W]),
-          .read_block_i        (read_block[port*WORDS+:WORDS]),
-          .write_block_i       (write_block[port*WORDS+:WORDS]),
-          .scalar_hold_i       (sr_valid_o || sr_busy_q),
-          .gate_en_i           (gate_en[port]),
-          .gate_pick_i         (gate_pick[port]),
-          .gate_reads_i        ((port == NK_VU_ALU) && link_reads_q),
-          .gate_lo_i           (gate_lo[port*(PTR_W+1)+:PTR_W+1]),
-          .gate_hi_i           ({1'b0, link_end_q}),
+          .alloc_last_group_i(head_last_group),
+          .alloc_last_pos_i(head_last_pos),
+          .alloc_dst_lo_i(new_dst_lo),
+          .alloc_dst_hi_i(new_dst_hi),
+          .alloc_src1_hi_i(new_src1_hi),
+          .alloc_src2_lo_i(new_src2_lo),
+          .alloc_src2_hi_i(new_src2_hi),
+          .valid_i(valid_q[2*port+:2]),
+          .issued_i(issued_q[2*port+:2]),
+          .tail_i(tail_q[2*port+:2]),
+          .older_i(older_pair[2*port]),
+          .check_slot_o(check_slot[port*SL_W+:SL_W]),
+          .read_block_i(read_block[port*WORDS+:WORDS]),
+          .write_block_i(write_block[port*WORDS+:WORDS]),
+          .scalar_hold_i(sr_valid_o || sr_busy_q),
+          .gate_en_i(gate_en[port]),
+          .gate_pick_i(gate_pick[port]),
+          .gate_reads_i((port == NK_VU_ALU) && link_reads_q),
+          .gate_lo_i(gate_lo[port*(PTR_W+1)+:PTR_W+1]),
+          .gate_hi_i({1'b0, link_end_q}),
           .alloc_scratch_i     (((port == NK_VU_XL) && conv_go && conv_scratch) ||
                                 ((port != NK_VU_XL) && head_go && stage_q)),
           .scratch_en_i        ((port == NK_VU_XL) ? (link_q && link_scratch_q) :
                                 (link_i_alive_q && link_scratch_q && (link_i_unit == port))),
-          .scratch_pick_i      ((port == NK_VU_XL) ? link_r_pick_q : link_i_pick_q),
-          .scratch_word_i      (link_scratch_word_q),
-          .tail_go_i           ((port == 2) && tail_go),
-          .tail_slot_i         (tail_slot),
-          .tail_uop_i          (port_tail_uop),
-          .uop_valid_o         (port_valid),
-          .uop_ready_i         (port_ready),
-          .uop_o               (port_uop),
-          .free_o              (port_free[port]),
-          .load_o              (port_load[port]),
-          .load_pick_o         (port_load_pick[port]),
-          .load_last_o         (port_load_last[port]),
-          .load_tail_o         (port_load_tail[port]),
-          .scalar_go_o         (port_scalar_go[port]),
-          .done_i              (port_done),
-          .done_slot_o         (done_slot[port*SL_W+:SL_W]),
-          .done_write_en_o     (done_write_en[port]),
-          .done_written_o      (done_written[port*PTR_W+:PTR_W]),
-          .done_read1_o        (done_read1[port*PTR_W+:PTR_W]),
-          .done_read2_o        (done_read2[port*PTR_W+:PTR_W]),
-          .done_last_o         (done_last[port]),
-          .done_scalar_o       (done_scalar[port]),
-          .tail_info_o         (port_tail_info)
+          .scratch_pick_i((port == NK_VU_XL) ? link_r_pick_q : link_i_pick_q),
+          .scratch_word_i(link_scratch_word_q),
+          .tail_go_i((port == 2) && tail_go),
+          .tail_slot_i(tail_slot),
+          .tail_uop_i(port_tail_uop),
+          .uop_valid_o(port_valid),
+          .uop_ready_i(port_ready),
+          .uop_o(port_uop),
+          .free_o(port_free[port]),
+          .load_o(port_load[port]),
+          .load_pick_o(port_load_pick[port]),
+          .load_last_o(port_load_last[port]),
+          .load_tail_o(port_load_tail[port]),
+          .scalar_go_o(port_scalar_go[port]),
+          .done_i(port_done),
+          .done_slot_o(done_slot[port*SL_W+:SL_W]),
+          .done_write_en_o(done_write_en[port]),
+          .done_written_o(done_written[port*PTR_W+:PTR_W]),
+          .done_read1_o(done_read1[port*PTR_W+:PTR_W]),
+          .done_read2_o(done_read2[port*PTR_W+:PTR_W]),
+          .done_last_o(done_last[port]),
+          .done_scalar_o(done_scalar[port]),
+          .tail_info_o(port_tail_info)
       );
 
       assign done[port] = port_done;
@@ -803,11 +803,11 @@ module nk_vseq_issue (
     integer k;
 
     if (!rst_ni) begin
-      valid_q      <= {SLOTS{1'b0}};
+      valid_q        <= {SLOTS{1'b0}};
       scratch_user_q <= {SLOTS{1'b0}};
-      issued_q     <= {SLOTS{1'b0}};
-      tail_q       <= {SLOTS{1'b0}};
-      tail_ready_q <= 2'b00;
+      issued_q       <= {SLOTS{1'b0}};
+      tail_q         <= {SLOTS{1'b0}};
+      tail_ready_q   <= 2'b00;
       for (s = 0; s < LANE_SLOTS; s = s + 1) begin
         out_q[s] <= {OUT_W{1'b0}};
       end

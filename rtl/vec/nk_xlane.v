@@ -420,6 +420,7 @@ module nk_xlane (
   // The lanes take the rest of each ALU and MAC micro-operation straight from the ports.
   wire unused_bits = ^{unused_ls_tag, unused_ls_sat, alu_uop_i[NK_LN_U_VSTART-1:NK_LN_U_TAG+NK_LN_TAG_W],
       alu_uop_i[NK_LN_U_TAG-1:0], mac_uop_i[NK_LN_U_VSTART-1:NK_LN_U_TAG+NK_LN_TAG_W],
-      mac_uop_i[NK_LN_U_TAG-1:0]};
+      mac_uop_i[NK_LN_U_TAG-1:0], alu_uop_i[NK_LN_UOP_W-1:NK_LN_U_SCR_OLD],
+      mac_uop_i[NK_LN_UOP_W-1:NK_LN_U_SCR_OLD]};
 
 endmodule

@@ -45,8 +45,8 @@ Every unit below is built in its final microarchitecture and passes `make
 lint` and `make elab`, and every unit is wired into `nk_tile` and
 `nk_cluster`. The test that exercises each one is named beside it. `make
 test` runs every test program on the cluster RTL against the model (`make
-test-top`): 98 of the 102 programs pass there, and the other 4 are
-listed with their causes in the known issues.
+test-top`), and the programs that fail there are listed with their causes
+in the known issues.
 
 | Unit | What is built | Test |
 |---|---|---|
@@ -60,7 +60,7 @@ listed with their causes in the known issues.
 | nk_vseq, nk_vlsu | Decode and legality, vtype/vl, queue, chaining in elements, EEW record and reshuffle, unit-stride/mask/whole-register accesses with read-ahead of remote loads, strided and indexed accesses through an element engine, every byte on the path of its home (own tile local, every other block remote), element addresses modulo 2^64, element check over active elements in element order, tile-port blocks reported precisely, vstart restart, load and store ranges for scalar loads | `make test-top` (vector programs on the cluster) |
 | nk_lhm | Pattern repository with an image check, per-lane schedule with adaptive interval and depth, clock step and temperature handshakes, visit sequencer with nominal retest and a pending retest ahead of due lanes, untested-lane report, lane maps and fence requests, 256-entry history drained to a ring over its own mesh endpoint; placed on the east port of row 1 with the clock step and temperature ports at the top level | `make test-lhm` (unit testbench with an independent model), `make lhm-top` (scenarios on the cluster) |
 
-The C reference model (`dv/model`), 78 written test programs and 24 random
+The C reference model (`dv/model`), 79 written test programs and 24 random
 streams on fixed seeds (`dv/tests/cases`) and the cluster testbench (`dv/tb`,
 with nk_tile as a Verilator hierarchical block) are in place. `make test-top`
 runs every program on the model, with bank reordering and co-simulation
@@ -215,22 +215,15 @@ maps to 534 cells and the cluster glue (nk_cluster and nk_rst_sync) to 25.
 
 The following are not built, not measured, or built and failing.
 
-- 4 of the 102 programs fail their cluster check, each listed with its cause
-  in dv/tests/cases/known_issues.txt (`make test-top` reports them as known):
-  the DR-18 overlaps below (vec_overlap_layout, vec_mask_data) and mtval of
-  a vector fault above the 40-bit space (vec_addr_wrap, vec_addr_space).
-- Legal overlaps that need one VRF word in two layouts within one
-  micro-operation are not converted (DR-18, interface Section 10.8): a
-  widening or extension whose source lies in the top of its destination
-  group, with undisturbed elements in its last group; a mask result written
-  onto its own source group; vwredsum whose vd lies in its vs2 group; and a
-  masked instruction that also reads v0 as data while v0 is recorded at an
-  element width. vec_overlap_layout and vec_mask_data exercise them and fail.
-  The conversion needs a scratch register in the VRF (two words per lane)
-  with 7-bit word addresses in the micro-operations. A narrowing onto its own
-  source and the vwredsum seed inside its vs2 group are converted by a
-  deferred reshuffle, and vzext.vf4 with its source in the top of its
-  destination now passes (vec_fault_resume).
+- vec_addr_wrap and vec_addr_space fail their cluster check on mtval of a
+  vector fault above the 40-bit space, as listed with the cause in
+  dv/tests/cases/known_issues.txt (`make test-top` reports them as known).
+- The overlaps that interface Section 10.8 lists as not converted, all of
+  which RVV 1.0 reserves, can give results other than the model's. They are
+  vwredsum whose vs1 lies inside its vs2 group, when vs1 equals vs2, vstart
+  is above 0 or vd also lies inside vs2, a masked slide or vector store
+  that reads v0 as data, and a masked instruction that reads v0 as data
+  and has another overlap in two layouts. No program exercises them.
 - mtval of a vector access fault holds the low 40 bits of the element
   address, because the check result port (vm_chk_tval_i) is 40 bits wide,
   where RVV and the model give the whole 64-bit address of an element above
