@@ -256,13 +256,15 @@ now takes 1,625 cycles instead of 4,370.
 2.1 Programs on the cluster
 ---------------------------
 
-make test-top runs 102 programs on the cluster (78 written programs and 24
+make test-top runs 103 programs on the cluster (79 written programs and 24
 random streams), each once with its seed, and three of them a second time
 for one reset, one axireset and one axistress check (random_mem_harbor
 twice, dram_block). make test-top-reruns, in the release run, repeats those
-checks for every program of the lists in dv/tb/top.mk. In the clean-clone CI run of the present RTL make test-top took 1,489
+checks for every program of the lists in dv/tb/top.mk. In the last clean-clone CI run make test-top took 1,489
 seconds of wall time with SIM_JOBS=8, beside the other suites of make test
-and the planted faults, and passed 454 checks with four known failures. The
+and the planted faults, and passed 454 checks with four known failures, of
+which vec_overlap_layout and vec_mask_data pass since the scratch-word
+conversion of Section 10.8 of the specification. The
 failing programs are listed in dv/tests/cases/known_issues.txt, where make
 test-top reports them as known. Their causes are listed in the following
 table.
@@ -270,10 +272,6 @@ table.
 ==============================================  ========  ============================================
 Cause                                           Programs  Programs affected
 ==============================================  ========  ============================================
-Register needed in two layouts in one micro-    2         vec_overlap_layout, vec_mask_data
-operation (widening or extension onto the top
-of its source, mask result onto its source, v0
-as mask and data)
 mtval of a vector fault above the 40-bit space  2         vec_addr_wrap, vec_addr_space
 holds the low 40 bits of the element address
 ==============================================  ========  ============================================
@@ -495,8 +493,8 @@ with 0xa5. They pass the model, ordered and cosim checks with it, and make
 test-top was run for them on the cluster with SIM_JOBS=2. vec_arith
 (18,834 cycles), vec_lmul_int (58,600), vec_lmul_mask (43,465),
 vec_lmul_wide (60,155), vec_slide (30,958) and vec_vstart (77,508) pass with
-no difference. vec_mask_data and vec_overlap_layout fail as before and are
-reported as known (46 and 300 DRAM differences).
+no difference. vec_mask_data and vec_overlap_layout pass as well, with
+the scratch-word conversion.
 
 2.5 Corner-case coverage
 ------------------------

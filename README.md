@@ -178,10 +178,10 @@ placement, from `make synth-<unit>` with the area mapping unless noted.
 | nk_axi | 94,730 (91,812 before reads of one block could be in flight together) | +354 ps | 100,000 |
 | nk_part | 52,322 | +1,151 ps | 60,000 |
 | nk_core | 59,848 (59,678 before the vector store range) | +208 ps | 60,000 |
-| nk_vseq | 39,821 (41,248 with the deferred reshuffle before its area rework) | +170 ps | 40,000 |
+| nk_vseq | 40,631 (39,821 before the scratch-word conversion of the overlaps) | +8 ps | 40,000 |
 | nk_vlsu | 66,915 (97,050 before its area rework) | +436 ps | 60,000 |
 | nk_xlane | 55,692 | +181 ps | 60,000 |
-| nk_lane (one of five) | 78,486 (88,378 before its read-path and shifter rework) | +510 ps | 60,000 |
+| nk_lane (one of five) | 79,141 (78,486 before the scratch words) | +509 ps | 60,000 |
 | nk_lhm | 16,117 (14,935 before the pending retest, untested report and image check) | +1,057 ps | none given |
 
 `make synth` times the cluster from its blocks (Nootka-MC Implementation,
@@ -283,9 +283,13 @@ The following are not built, not measured, or built and failing.
   almost the same RTL moved by about 60 ps and 1,800 cells. The second
   attempt gave -615 ps and the first -948 ps. The other units meet setup at
   the slow corner before placement, as the table above shows.
-- Over their cell ceilings (`make synth-<unit>`): nk_lane 78,486 after four
-  attempts (VRF 18,329, ALU 18,616, MAC 17,874 and the read queues about
-  15,500 of a hierarchical run; a decoded row select in the flip-flop RAM
+- Over their cell ceilings (`make synth-<unit>`): nk_vseq 40,631 against
+  40,000, of which about 800 cells are the overlap classes in the queue, the
+  linked reshuffle schedule and the scratch flags (39,821 before them, no
+  area rework attempted since); nk_lane 79,141, 655 of them for the two
+  scratch words and 7-bit VRF addresses inside the lane, 78,486 after four
+  attempts before that (VRF 18,329, ALU 18,616, MAC 17,874 and the read
+  queues about 15,500 of a hierarchical run of that RTL; a decoded row select in the flip-flop RAM
   wrapper would save about 4,500 cells over the eight VRF banks, measured
   outside the flow), nk_vlsu 66,915 after three attempts (flip-flops about a
   sixth, the rest mostly the load window and byte shifter, the remote
