@@ -60,7 +60,7 @@ in the known issues.
 | nk_vseq, nk_vlsu | Decode and legality, vtype/vl, queue, chaining in elements, EEW record and reshuffle, unit-stride/mask/whole-register accesses with read-ahead of remote loads, strided and indexed accesses through an element engine, every byte on the path of its home (own tile local, every other block remote), element addresses modulo 2^64, element check over active elements in element order, tile-port blocks reported precisely, vstart restart, load and store ranges for scalar loads | `make test-top` (vector programs on the cluster) |
 | nk_lhm | Pattern repository with an image check, per-lane schedule with adaptive interval and depth, clock step and temperature handshakes, visit sequencer with nominal retest and a pending retest ahead of due lanes, untested-lane report, lane maps and fence requests, 256-entry history drained to a ring over its own mesh endpoint; placed on the east port of row 1 with the clock step and temperature ports at the top level | `make test-lhm` (unit testbench with an independent model), `make lhm-top` (scenarios on the cluster) |
 
-The C reference model (`dv/model`), 79 written test programs and 24 random
+The C reference model (`dv/model`), 90 written test programs and 24 random
 streams on fixed seeds (`dv/tests/cases`) and the cluster testbench (`dv/tb`,
 with nk_tile as a Verilator hierarchical block) are in place. `make test-top`
 runs every program on the model, with bank reordering and co-simulation
@@ -177,9 +177,9 @@ placement, from `make synth-<unit>` with the area mapping unless noted.
 | nk_smem | 62,587 (62,717 before the home requests and the response space were registered) | -261 ps (-615 ps) | 60,000 |
 | nk_axi | 94,730 (91,812 before reads of one block could be in flight together) | +354 ps | 100,000 |
 | nk_part | 52,322 | +1,151 ps | 60,000 |
-| nk_core | 59,848 (59,678 before the vector store range) | +208 ps | 60,000 |
+| nk_core | 59,509 (59,848 before the user counters and the 64-bit vector fault address) | +304 ps | 60,000 |
 | nk_vseq | 40,631 (39,821 before the scratch-word conversion of the overlaps) | +8 ps | 40,000 |
-| nk_vlsu | 66,915 (97,050 before its area rework) | +436 ps | 60,000 |
+| nk_vlsu | 67,186 (66,915 before the 64-bit fault address, 97,050 before its area rework) | +373 ps | 60,000 |
 | nk_xlane | 55,692 | +181 ps | 60,000 |
 | nk_lane (one of five) | 79,141 (78,486 before the scratch words) | +509 ps | 60,000 |
 | nk_lhm | 16,117 (14,935 before the pending retest, untested report and image check) | +1,057 ps | none given |
@@ -215,21 +215,20 @@ maps to 534 cells and the cluster glue (nk_cluster and nk_rst_sync) to 25.
 
 The following are not built, not measured, or built and failing.
 
-- vec_addr_wrap and vec_addr_space fail their cluster check on mtval of a
-  vector fault above the 40-bit space, as listed with the cause in
-  dv/tests/cases/known_issues.txt (`make test-top` reports them as known).
+- The programs whose cluster check fails are listed, each with its cause,
+  in dv/tests/cases/known_issues.txt (`make test-top` reports them as
+  known).
 - The overlaps that interface Section 10.8 lists as not converted, all of
   which RVV 1.0 reserves, can give results other than the model's. They are
   vwredsum whose vs1 lies inside its vs2 group, when vs1 equals vs2, vstart
   is above 0 or vd also lies inside vs2, a masked slide or vector store
   that reads v0 as data, and a masked instruction that reads v0 as data
   and has another overlap in two layouts. No program exercises them.
-- mtval of a vector access fault holds the low 40 bits of the element
-  address, because the check result port (vm_chk_tval_i) is 40 bits wide,
-  where RVV and the model give the whole 64-bit address of an element above
-  the 40-bit space (vec_addr_wrap, vec_addr_space). A masked stride that
-  wraps back to its base modulo 2^64 is checked as RVV defines it since the
-  address rework of nk_vlsu; vec_addr_wrap still fails on its mtval.
+- An indexed load whose destination group overlaps its index group at
+  another element width, as RVV 1.0 allows (DR-29), is neither converted nor
+  tested: either the undisturbed bytes of the shared register or the indices
+  not yet read are taken in the wrong layout, and a fault in mid-instruction
+  leaves the register needed in two layouts at once.
 - The untested-lane interrupt of nk_lhm (DR-25) has its enable and its
   status bit, but no nk_part interrupt source carries it to the safety
   partition's harts or to irq_o yet. The status bit and the history entry
@@ -291,7 +290,7 @@ The following are not built, not measured, or built and failing.
   attempts before that (VRF 18,329, ALU 18,616, MAC 17,874 and the read
   queues about 15,500 of a hierarchical run of that RTL; a decoded row select in the flip-flop RAM
   wrapper would save about 4,500 cells over the eight VRF banks, measured
-  outside the flow), nk_vlsu 66,915 after three attempts (flip-flops about a
+  outside the flow), nk_vlsu 67,186 after three attempts (flip-flops about a
   sixth, the rest mostly the load window and byte shifter, the remote
   gather over the four-block buffer and the element engine's selects) and
   nk_smem 62,587.
