@@ -245,12 +245,14 @@ following table. Each held for the plan as written.
        word of such a widening, the first mask word), and the v0 data of a
        masked instruction that also reads v0 as data.
      - vec_narrow_overlap (this case, a masked vnsrl at SEW 32 and a vnclip
-       onto its own source), vec_overlap_layout, vec_mask_data and
-       vec_overlap_sweep (the widening, extension, mask-result, vwredsum and
-       narrowing overlaps at every SEW and LMUL where they are legal, with
-       tail and masked-off elements and vstart above 0) run on the model and
-       on the cluster (make test-top) and pass. vec_overlap_sweep leaves 739
-       DRAM differences on the RTL without the scratch words.
+       onto its own source), vec_overlap_layout, vec_mask_data,
+       vec_overlap_widen, vec_overlap_ext, vec_overlap_mask,
+       vec_overlap_wredsum, vec_overlap_v0data and vec_overlap_narrow (each
+       case at every SEW and LMUL where it is legal) and vec_overlap_sweep
+       (the same overlaps with tail and masked-off elements and vstart above
+       0) run on the model and on the cluster (make test-top) and pass.
+       vec_overlap_sweep leaves 739 DRAM differences on the RTL without the
+       scratch words.
    * - DR-19
      - High
      - A vector store whose check passed under the old table waits in the queue
