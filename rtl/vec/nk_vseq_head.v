@@ -487,9 +487,8 @@ module nk_vseq_head (
       end
     end
 
-    // The remaining overlaps of Section 10.8 of the specification. A
-    // widening with its source in the top of vd, a mask result onto its own
-    // source and vwredsum with vd in vs2 take a deferred reshuffle of the
+    // A widening with its source in the top of vd, a mask result onto its
+    // own source and vwredsum with vd in vs2 take a deferred reshuffle of the
     // overlapping register, after every conversion above. A masked
     // instruction that reads v0 as data first copies v0 into the scratch
     // words in its data layout, and v0 then takes the mask layout.
