@@ -256,25 +256,22 @@ now takes 1,625 cycles instead of 4,370.
 2.1 Programs on the cluster
 ---------------------------
 
-make test-top runs 102 programs on the cluster (78 written programs and 24
+make test-top runs 114 programs on the cluster (90 written programs and 24
 random streams), each once with its seed, and three of them a second time
 for one reset, one axireset and one axistress check (random_mem_harbor
 twice, dram_block). make test-top-reruns, in the release run, repeats those
-checks for every program of the lists in dv/tb/top.mk. In the clean-clone CI run of the present RTL make test-top took 1,489
-seconds of wall time with SIM_JOBS=8, beside the other suites of make test
-and the planted faults, and passed 454 checks with four known failures. The
-failing programs are listed in dv/tests/cases/known_issues.txt, where make
-test-top reports them as known. Their causes are listed in the following
-table.
-
-==============================================  ========  ============================================
-Cause                                           Programs  Programs affected
-==============================================  ========  ============================================
-Register needed in two layouts in one micro-    7         vec_overlap_layout, vec_mask_data,
-operation (widening or extension onto the top             vec_overlap_widen, vec_overlap_ext,
-of its source, mask result onto its source,               vec_overlap_mask, vec_overlap_wredsum,
-vwredsum with vd in vs2, v0 as mask and data)             vec_overlap_v0data
-==============================================  ========  ============================================
+checks for every program of the lists in dv/tb/top.mk. In the last
+clean-clone CI run, on 102 programs, make test-top took 1,489 seconds of
+wall time with SIM_JOBS=8, beside the other suites of make test and the
+planted faults, and passed 454 checks with four known failures
+(vec_overlap_layout, vec_mask_data, vec_addr_wrap and vec_addr_space). A
+failing program is listed in dv/tests/cases/known_issues.txt, where make
+test-top reports it as known, and the list holds no cluster program at
+present. The overlap programs (vec_overlap_layout, vec_mask_data,
+vec_overlap_widen, vec_overlap_ext, vec_overlap_mask, vec_overlap_wredsum,
+vec_overlap_v0data, vec_overlap_narrow and vec_overlap_sweep) pass every
+check of make test-top with the scratch-word conversion of Section 10.8 of
+the specification.
 
 Vector programs that read every result back with scalar loads from DRAM
 retire about one instruction every 20 cycles, because the loads wait for
@@ -485,8 +482,8 @@ with 0xa5. They pass the model, ordered and cosim checks with it, and make
 test-top was run for them on the cluster with SIM_JOBS=2. vec_arith
 (18,834 cycles), vec_lmul_int (58,600), vec_lmul_mask (43,465),
 vec_lmul_wide (60,155), vec_slide (30,958) and vec_vstart (77,508) pass with
-no difference. vec_mask_data and vec_overlap_layout fail as before and are
-reported as known (46 and 300 DRAM differences).
+no difference. vec_mask_data and vec_overlap_layout pass as well, with
+the scratch-word conversion.
 
 2.5 Corner-case coverage
 ------------------------

@@ -87,6 +87,7 @@ module nk_xlane (
   localparam SLOTS = NK_LANE_SLOTS;
   localparam XR = 3;
   localparam AW = NK_VRF_ADDR_W;
+  localparam VA = NK_LN_ADDR_W;
   localparam IW = NK_LANE_IDX_W;
 
   input wire clk_i;
@@ -160,7 +161,7 @@ module nk_xlane (
   output wire [SLOTS*XR-1:0] lane_xr_data_ready_o;
   output wire [SLOTS-1:0] lane_xw_valid_o;
   input wire [SLOTS-1:0] lane_xw_ready_i;
-  output wire [SLOTS*AW-1:0] lane_xw_addr_o;
+  output wire [SLOTS*VA-1:0] lane_xw_addr_o;
   output wire [SLOTS*NK_LANE_W-1:0] lane_xw_data_o;
   input wire [SLOTS-1:0] lane_xw_done_i;
   input wire [SLOTS*NK_LN_MASK_BITS-1:0] lane_v0_i;
@@ -419,6 +420,7 @@ module nk_xlane (
   // The lanes take the rest of each ALU and MAC micro-operation straight from the ports.
   wire unused_bits = ^{unused_ls_tag, unused_ls_sat, alu_uop_i[NK_LN_U_VSTART-1:NK_LN_U_TAG+NK_LN_TAG_W],
       alu_uop_i[NK_LN_U_TAG-1:0], mac_uop_i[NK_LN_U_VSTART-1:NK_LN_U_TAG+NK_LN_TAG_W],
-      mac_uop_i[NK_LN_U_TAG-1:0]};
+      mac_uop_i[NK_LN_U_TAG-1:0], alu_uop_i[NK_LN_UOP_W-1:NK_LN_U_SCR_OLD],
+      mac_uop_i[NK_LN_UOP_W-1:NK_LN_U_SCR_OLD]};
 
 endmodule

@@ -60,7 +60,7 @@ in the known issues.
 | nk_vseq, nk_vlsu | Decode and legality, vtype/vl, queue, chaining in elements, EEW record and reshuffle, unit-stride/mask/whole-register accesses with read-ahead of remote loads, strided and indexed accesses through an element engine, every byte on the path of its home (own tile local, every other block remote), element addresses modulo 2^64, element check over active elements in element order, tile-port blocks reported precisely, vstart restart, load and store ranges for scalar loads | `make test-top` (vector programs on the cluster) |
 | nk_lhm | Pattern repository with an image check, per-lane schedule with adaptive interval and depth, clock step and temperature handshakes, visit sequencer with nominal retest and a pending retest ahead of due lanes, untested-lane report, lane maps and fence requests, 256-entry history drained to a ring over its own mesh endpoint; placed on the east port of row 1 with the clock step and temperature ports at the top level | `make test-lhm` (unit testbench with an independent model), `make lhm-top` (scenarios on the cluster) |
 
-The C reference model (`dv/model`), 89 written test programs and 24 random
+The C reference model (`dv/model`), 90 written test programs and 24 random
 streams on fixed seeds (`dv/tests/cases`) and the cluster testbench (`dv/tb`,
 with nk_tile as a Verilator hierarchical block) are in place. `make test-top`
 runs every program on the model, with bank reordering and co-simulation
@@ -183,10 +183,10 @@ placement, from `make synth-<unit>` with the area mapping unless noted.
 | nk_axi | 94,730 (91,812 before reads of one block could be in flight together) | +354 ps | 100,000 |
 | nk_part | 52,322 | +1,151 ps | 60,000 |
 | nk_core | 59,509 (59,848 before the user counters and the 64-bit vector fault address) | +304 ps | 60,000 |
-| nk_vseq | 39,821 (41,248 with the deferred reshuffle before its area rework) | +170 ps | 40,000 |
+| nk_vseq | 40,631 (39,821 before the scratch-word conversion of the overlaps) | +8 ps | 40,000 |
 | nk_vlsu | 67,186 (66,915 before the 64-bit fault address, 97,050 before its area rework) | +373 ps | 60,000 |
 | nk_xlane | 55,692 | +181 ps | 60,000 |
-| nk_lane (one of five) | 78,486 (88,378 before its read-path and shifter rework) | +510 ps | 60,000 |
+| nk_lane (one of five) | 79,141 (78,486 before the scratch words) | +509 ps | 60,000 |
 | nk_lhm | 16,117 (14,935 before the pending retest, untested report and image check) | +1,057 ps | none given |
 
 `make synth` times the cluster from its blocks (Nootka-MC Implementation,
@@ -220,25 +220,15 @@ maps to 534 cells and the cluster glue (nk_cluster and nk_rst_sync) to 25.
 
 The following are not built, not measured, or built and failing.
 
-- The programs that fail their cluster check are listed, each with its
-  cause, in dv/tests/cases/known_issues.txt (`make test-top` reports them as
-  known): the seven programs of the DR-18 overlaps below.
-- Legal overlaps that need one VRF word in two layouts within one
-  micro-operation are not converted (DR-18, interface Section 10.8): a
-  widening or extension whose source lies in the top of its destination
-  group, with undisturbed elements in its last group; a mask result written
-  onto its own source group; vwredsum whose vd lies in its vs2 group; and a
-  masked instruction that also reads v0 as data while v0 is recorded at an
-  element width. vec_overlap_layout, vec_mask_data, vec_overlap_widen,
-  vec_overlap_ext, vec_overlap_mask, vec_overlap_wredsum and
-  vec_overlap_v0data exercise them at every SEW and LMUL where they are legal,
-  and fail. The last of these cases is reserved by RVV 1.0 (one register read
-  at two element widths), but the specification executes it.
-  The conversion needs a scratch register in the VRF (two words per lane)
-  with 7-bit word addresses in the micro-operations. A narrowing onto its own
-  source and the vwredsum seed inside its vs2 group are converted by a
-  deferred reshuffle, and vzext.vf4 with its source in the top of its
-  destination now passes (vec_fault_resume).
+- The programs whose cluster check fails are listed, each with its cause,
+  in dv/tests/cases/known_issues.txt (`make test-top` reports them as
+  known).
+- The overlaps that interface Section 10.8 lists as not converted, all of
+  which RVV 1.0 reserves, can give results other than the model's. They are
+  vwredsum whose vs1 lies inside its vs2 group, when vs1 equals vs2, vstart
+  is above 0 or vd also lies inside vs2, a masked slide or vector store
+  that reads v0 as data, and a masked instruction that reads v0 as data
+  and has another overlap in two layouts. No program exercises them.
 - An indexed load whose destination group overlaps its index group at
   another element width, as RVV 1.0 allows (DR-29), is neither converted nor
   tested: either the undisturbed bytes of the shared register or the indices
@@ -297,9 +287,13 @@ The following are not built, not measured, or built and failing.
   almost the same RTL moved by about 60 ps and 1,800 cells. The second
   attempt gave -615 ps and the first -948 ps. The other units meet setup at
   the slow corner before placement, as the table above shows.
-- Over their cell ceilings (`make synth-<unit>`): nk_lane 78,486 after four
-  attempts (VRF 18,329, ALU 18,616, MAC 17,874 and the read queues about
-  15,500 of a hierarchical run; a decoded row select in the flip-flop RAM
+- Over their cell ceilings (`make synth-<unit>`): nk_vseq 40,631 against
+  40,000, of which about 800 cells are the overlap classes in the queue, the
+  linked reshuffle schedule and the scratch flags (39,821 before them, no
+  area rework attempted since); nk_lane 79,141, 655 of them for the two
+  scratch words and 7-bit VRF addresses inside the lane, 78,486 after four
+  attempts before that (VRF 18,329, ALU 18,616, MAC 17,874 and the read
+  queues about 15,500 of a hierarchical run of that RTL; a decoded row select in the flip-flop RAM
   wrapper would save about 4,500 cells over the eight VRF banks, measured
   outside the flow), nk_vlsu 67,186 after three attempts (flip-flops about a
   sixth, the rest mostly the load window and byte shifter, the remote
