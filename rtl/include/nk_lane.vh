@@ -114,6 +114,15 @@ localparam NK_PAT_PART       = 18;
 localparam NK_PAT_MASK       = 24;
 localparam NK_PAT_CTRL_W     = 32;
 
+// ---------------------------------------------------------------- test pattern, position word F
+localparam NK_PAT_F_EN       = 0;
+localparam NK_PAT_F_VM       = 8;
+localparam NK_PAT_F_MIDX     = 9;
+localparam NK_PAT_F_LANE     = 16;
+localparam NK_PAT_F_LO       = 18;
+localparam NK_PAT_F_HI       = 25;
+localparam NK_PAT_F_W        = 32;
+
 // ---------------------------------------------------------------- lane test
 localparam NK_LN_IDLE_W      = 8;
 localparam NK_LN_CLOCK_WAIT  = 32;

@@ -99,6 +99,7 @@ localparam NK_PAT_HAS_B       = 13;
 localparam NK_PAT_HAS_C       = 14;
 localparam NK_PAT_HAS_D       = 15;
 localparam NK_PAT_HAS_E1      = 16;
+localparam NK_PAT_HAS_F       = 21;
 localparam NK_PAT_INDEX_LSB   = 32;
 localparam NK_PAT_COUNT_LSB   = 40;
 localparam NK_PAT_ZERO_LSB    = 48;
@@ -117,6 +118,7 @@ localparam [2:0] NK_TW_C      = 3'd3;
 localparam [2:0] NK_TW_D      = 3'd4;
 localparam [2:0] NK_TW_E0     = 3'd5;
 localparam [2:0] NK_TW_E1     = 3'd6;
+localparam [2:0] NK_TW_F      = 3'd7;
 
 localparam NK_TST_RES_W       = 2;
 localparam [1:0] NK_TST_PASS  = 2'd0;

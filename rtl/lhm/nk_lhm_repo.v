@@ -57,10 +57,10 @@ module nk_lhm_repo (
   reg                      ck_ok_q;
   reg                      ck_bad_q;
 
-  wire [             2:0] ck_len = 3'd2 + {2'd0, rdata_o[NK_PAT_HAS_A]} + {2'd0, rdata_o[NK_PAT_HAS_B]} +
-                                   {2'd0, rdata_o[NK_PAT_HAS_C]} + {2'd0, rdata_o[NK_PAT_HAS_D]} +
-                                   {2'd0, rdata_o[NK_PAT_HAS_E1]};
-  wire [       END_W-1:0] ck_end = {1'b0, ck_addr_q} + {{(END_W - 3) {1'b0}}, ck_len};
+  wire [             3:0] ck_len = 4'd2 + {3'd0, rdata_o[NK_PAT_HAS_A]} + {3'd0, rdata_o[NK_PAT_HAS_B]} +
+                                   {3'd0, rdata_o[NK_PAT_HAS_C]} + {3'd0, rdata_o[NK_PAT_HAS_D]} +
+                                   {3'd0, rdata_o[NK_PAT_HAS_E1]} + {3'd0, rdata_o[NK_PAT_HAS_F]};
+  wire [       END_W-1:0] ck_end = {1'b0, ck_addr_q} + {{(END_W - 4) {1'b0}}, ck_len};
   wire                     ck_fits = ck_end <= NK_LHM_REPO_WORDS[END_W-1:0];
   wire                     ck_match = (rdata_o[NK_PAT_INDEX_LSB+:NK_LHM_PIDX_W] == ck_index_q) &&
                                       (rdata_o[NK_PAT_COUNT_LSB+:NK_LHM_PIDX_W] == ck_count_i) &&

@@ -62,7 +62,7 @@ module nk_lhm_seq (
 
   localparam STEPS_W = 18;
   localparam TIME_W = 64;
-  localparam OPS = 6;
+  localparam OPS = 7;
 
   // Visit states
   localparam [3:0] ST_IDLE = 4'd0;
@@ -283,6 +283,7 @@ module nk_lhm_seq (
   reg [NK_LHM_PADDR_W-1:0] next_paddr_q;
   wire rd_issue = (st_q == ST_READ) && (rd_left_q != 3'd0);
   wire [OPS-1:0] ctrl_ops = {
+    rp_rdata_i[NK_PAT_HAS_F],
     rp_rdata_i[NK_PAT_HAS_E1],
     1'b1,
     rp_rdata_i[NK_PAT_HAS_D],
@@ -290,8 +291,10 @@ module nk_lhm_seq (
     rp_rdata_i[NK_PAT_HAS_B],
     rp_rdata_i[NK_PAT_HAS_A]
   };
-  wire [               2:0] ctrl_len = 3'd2 + {2'd0, ctrl_ops[0]} + {2'd0, ctrl_ops[1]} +
-                                       {2'd0, ctrl_ops[2]} + {2'd0, ctrl_ops[3]} + {2'd0, ctrl_ops[5]};
+  wire [               2:0] ctrl_left = 3'd1 + {2'd0, ctrl_ops[0]} + {2'd0, ctrl_ops[1]} +
+                                        {2'd0, ctrl_ops[2]} + {2'd0, ctrl_ops[3]} + {2'd0, ctrl_ops[5]} +
+                                        {2'd0, ctrl_ops[6]};
+  wire [               3:0] ctrl_len = {1'b0, ctrl_left} + 4'd1;
   reg [2:0] op_code;
   reg [OPS-1:0] op_low;
   wire word_last = rd_wait_q && !ctrl_next_q && ((ops_q & ~op_low) == {OPS{1'b0}});
@@ -416,7 +419,7 @@ module nk_lhm_seq (
             if (ctrl_next_q) begin
               ctrl_next_q <= 1'b0;
               ops_q       <= ctrl_ops;
-              rd_left_q   <= ctrl_len - 3'd1;
+              rd_left_q   <= ctrl_left;
             end else begin
               ops_q <= ops_q & ~op_low;
             end
@@ -543,7 +546,7 @@ module nk_lhm_seq (
       tst_word_o <= ctrl_next_q ? NK_TW_CTRL : op_code;
     end
     if (rd_wait_q && ctrl_next_q) begin
-      next_paddr_q <= paddr_q + {{(NK_LHM_PADDR_W - 3) {1'b0}}, ctrl_len};
+      next_paddr_q <= paddr_q + {{(NK_LHM_PADDR_W - 4) {1'b0}}, ctrl_len};
     end
     if (st_q == ST_WAIT && answered) begin
       stamp_q       <= mtime_q;

@@ -169,17 +169,41 @@ module nk_lane_test (
   wire [NK_LANE_W-1:0] pat_e0 = operands[4*NK_LANE_W+:NK_LANE_W];
   wire [NK_LANE_W-1:0] pat_e1 = operands[5*NK_LANE_W+:NK_LANE_W];
 
+  // ---------------------------------------------------------------- position word
+  wire clk_position;
+  reg [NK_PAT_F_W-1:0] position_q;
+
+  nk_clk_gate u_position_gate (
+      .clk_i(clk_i),
+      .en_i (word_cmd && ((tst_word_i == NK_TW_F) || (tst_word_i == NK_TW_CTRL))),
+      .clk_o(clk_position)
+  );
+
+  always @(posedge clk_position) begin
+    position_q <= operand_data[NK_PAT_F_W-1:0];
+  end
+
   // ---------------------------------------------------------------- pattern fields
   wire [NK_LN_OP_W-1:0] pat_op = ctrl_q[NK_PAT_OP+:NK_LN_OP_W];
   wire pat_mac = ctrl_q[NK_PAT_UNIT];
+  wire pat_red = !pat_mac && (pat_op >= NK_ALU_REDSUM) && (pat_op <= NK_ALU_WREDSUM);
 
-  // Divides and reductions are never run, because their result would depend
-  // on state outside the pattern or take longer than a test may.
+  // Divides are never run, because they can take longer than a test may.
   wire pat_runs = pat_mac ? (pat_op <= NK_MAC_SMUL) :
-      ((pat_op < NK_ALU_DIVU) || ((pat_op >= NK_ALU_MAND) && (pat_op <= NK_ALU_MXNOR)));
+      ((pat_op < NK_ALU_DIVU) || ((pat_op >= NK_ALU_MAND) && (pat_op <= NK_ALU_MXNOR)) || pat_red);
 
-  // One word with every element active: the first and last of its
-  // instruction, mask index 0 and a body that covers the whole word.
+  // Without a position word the test runs word 0 of lane 0 with every
+  // element in the body and active.
+  wire [NK_PAT_F_W-1:0] position = ctrl_q[NK_PAT_HAS_F] ? position_q : {
+    7'd64, 7'd0, 2'd0, 7'd0, 1'b0, 8'hff
+  };
+  wire [1:0] pat_lane = position[NK_PAT_F_LANE+:2];
+
+  // A test word is always the first of its instruction, so it never reads
+  // what an earlier word left in the ALU. A reduction runs a second word
+  // with FIRST clear, which reads the partial result of the first, and is
+  // never the last, so no partial result reaches the cross-lane network.
+  wire started;
   reg [NK_LN_AQ_W-1:0] test_alu_entry;
   reg [NK_LN_MQ_W-1:0] test_mac_entry;
 
@@ -188,18 +212,21 @@ module nk_lane_test (
     test_alu_entry[NK_LN_A_OP+:NK_LN_OP_W] = pat_op;
     test_alu_entry[NK_LN_A_SEW+:NK_SEW_W] = ctrl_q[NK_PAT_SEW+:NK_SEW_W];
     test_alu_entry[NK_LN_A_VXRM+:NK_VXRM_W] = ctrl_q[NK_PAT_VXRM+:NK_VXRM_W];
+    test_alu_entry[NK_LN_A_VM] = position[NK_PAT_F_VM];
     test_alu_entry[NK_LN_A_PART+:NK_LN_PART_W] = ctrl_q[NK_PAT_PART+:NK_LN_PART_W];
-    test_alu_entry[NK_LN_A_FIRST] = 1'b1;
-    test_alu_entry[NK_LN_A_LAST] = 1'b1;
-    test_alu_entry[NK_LN_A_EN+:8] = 8'hff;
+    test_alu_entry[NK_LN_A_FIRST] = !started;
+    test_alu_entry[NK_LN_A_LAST] = !pat_red;
+    test_alu_entry[NK_LN_A_MIDX+:NK_LN_MIDX_W] = position[NK_PAT_F_MIDX+:NK_LN_MIDX_W];
+    test_alu_entry[NK_LN_A_EN+:8] = position[NK_PAT_F_EN+:8];
     test_alu_entry[NK_LN_A_V0+:8] = ctrl_q[NK_PAT_MASK+:8];
-    test_alu_entry[NK_LN_A_RANGE+NK_LN_R_HI+:NK_LN_BOUND_W] = 7'd64;
+    test_alu_entry[NK_LN_A_RANGE+NK_LN_R_LO+:NK_LN_BOUND_W] = position[NK_PAT_F_LO+:NK_LN_BOUND_W];
+    test_alu_entry[NK_LN_A_RANGE+NK_LN_R_HI+:NK_LN_BOUND_W] = position[NK_PAT_F_HI+:NK_LN_BOUND_W];
 
     test_mac_entry = {NK_LN_MQ_W{1'b0}};
     test_mac_entry[NK_LN_M_OP+:NK_LN_OP_W] = pat_op;
     test_mac_entry[NK_LN_M_SEW+:NK_SEW_W] = ctrl_q[NK_PAT_SEW+:NK_SEW_W];
     test_mac_entry[NK_LN_M_VXRM+:NK_VXRM_W] = ctrl_q[NK_PAT_VXRM+:NK_VXRM_W];
-    test_mac_entry[NK_LN_M_EN+:8] = 8'hff;
+    test_mac_entry[NK_LN_M_EN+:8] = position[NK_PAT_F_EN+:8];
   end
 
   // ==========================================================================
@@ -209,9 +236,10 @@ module nk_lane_test (
   // The ALU and MAC get no functional fire while busy_o is high, because
   // their queues were empty at the start and stay closed, so the test
   // fire is simply added.
-  wire started;
+  wire repeated;
   wire test_first = busy_o && on_test_i && !started;
-  wire test_fire = test_first && !pat_mac;
+  wire test_second = busy_o && on_test_i && started && pat_red && !repeated;
+  wire test_fire = (test_first && !pat_mac) || test_second;
   wire test_go = pat_mac && (test_first || (started && mac_busy_i));
 
   assign alu_fire_o  = alu_fire_i || test_fire;
@@ -219,7 +247,7 @@ module nk_lane_test (
   assign alu_a_o     = busy_o ? pat_b : alu_a_i;
   assign alu_b_o     = busy_o ? pat_a : alu_b_i;
   assign alu_c_o     = busy_o ? pat_c : alu_c_i;
-  assign lane_idx_o  = lane_idx_i & {2{!busy_o}};
+  assign lane_idx_o  = busy_o ? pat_lane : lane_idx_i;
 
   assign mac_go_o    = mac_go_i || test_go;
   assign mac_entry_o = busy_o ? test_mac_entry : mac_entry_i;
@@ -236,22 +264,37 @@ module nk_lane_test (
   // busy_o changes only while that is clk_i, so it is safe to read here.
   // Once fired, a multi-pass multiply keeps its passes going on either
   // clock, so a late switch back can never leave it half done.
+  // The first push of a reduction is that of its first word and is skipped.
   reg  started_q;
+  reg  repeated_q;
+  reg  skipped_q;
   reg  captured_q;
-  wire capture = started_q && !captured_q && (pat_mac ? mac_push_i : alu_push_i);
+  wire push = pat_mac ? mac_push_i : alu_push_i;
+  wire capture = started_q && !captured_q && push && (skipped_q || !pat_red);
 
-  assign started = started_q;
+  assign started  = started_q;
+  assign repeated = repeated_q;
 
   always @(posedge clk_unit_i or negedge rst_ni) begin
     if (!rst_ni) begin
       started_q  <= 1'b0;
+      repeated_q <= 1'b0;
+      skipped_q  <= 1'b0;
       captured_q <= 1'b0;
     end else if (!busy_o) begin
       started_q  <= 1'b0;
+      repeated_q <= 1'b0;
+      skipped_q  <= 1'b0;
       captured_q <= 1'b0;
     end else begin
       if (test_first) begin
         started_q <= 1'b1;
+      end
+      if (test_second) begin
+        repeated_q <= 1'b1;
+      end
+      if (started_q && push) begin
+        skipped_q <= 1'b1;
       end
       if (capture) begin
         captured_q <= 1'b1;
@@ -454,7 +497,7 @@ module nk_lane_test (
   end
 
   // tst_cap_seen_q is read only by testbench wear-out models.
-  wire unused_bits = ^{ctrl_q[NK_PAT_MASK-1:NK_PAT_PART+NK_LN_PART_W],
-      ctrl_q[NK_PAT_HAS_D:NK_PAT_HAS_A], tst_cap_seen_q};
+  wire unused_bits = ^{ctrl_q[NK_PAT_MASK-1:NK_PAT_HAS_F+1], ctrl_q[NK_PAT_HAS_D:NK_PAT_HAS_A],
+      tst_cap_seen_q};
 
 endmodule

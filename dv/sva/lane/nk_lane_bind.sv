@@ -112,6 +112,7 @@ bind nk_lane nk_lane_test_chk #(
     .idle_i        (idle_o),
     .alu_wq_count_i(alu_wq_count),
     .mac_wq_count_i(mac_wq_count),
+    .red_valid_i   (red_valid_o),
     .tst_done_i    (tst_done_o)
 );
 

@@ -3,7 +3,8 @@
 // ============================================================================
 
 // Lane test: starts only in an idle cycle with nothing offered, holds the
-// readies low, writes nothing back and answers within the test limit.
+// readies low, writes nothing back, offers no reduction result and answers
+// within the test limit.
 module nk_lane_test_chk #(
     parameter int AWQ_CNT_W = 4,
     parameter int MWQ_CNT_W = 3,
@@ -21,6 +22,7 @@ module nk_lane_test_chk #(
     input logic                 idle_i,
     input logic [AWQ_CNT_W-1:0] alu_wq_count_i,
     input logic [MWQ_CNT_W-1:0] mac_wq_count_i,
+    input logic                 red_valid_i,
     input logic                 tst_done_i
 );
 
@@ -62,6 +64,10 @@ module nk_lane_test_chk #(
       mac_wq_count_i
   ))))
   else $error("a write-back queue grew during a test");
+
+  a_test_no_partial :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_i |-> !red_valid_i)
+  else $error("reduction partial result offered during a test");
 
   a_test_length :
   assert property (@(posedge clk_i) disable iff (!rst_ni) busy_cycles <= LIMIT)

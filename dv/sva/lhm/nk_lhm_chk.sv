@@ -110,14 +110,19 @@ module nk_lhm_chk #(
   logic armed;
   logic answered;
   int   aborts;
+  logic [2:0] last_word;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      armed    <= 1'b0;
-      answered <= 1'b0;
-      aborts   <= 0;
+      armed     <= 1'b0;
+      answered  <= 1'b0;
+      aborts    <= 0;
+      last_word <= 3'd0;
     end else begin
       answered <= tst_done != '0;
+      if (tst_valid && tst_cmd == 2'd0) begin
+        last_word <= tst_word;
+      end
       if (tst_valid && tst_cmd == ARM) begin
         armed  <= 1'b1;
         aborts <= 0;
@@ -132,8 +137,9 @@ module nk_lhm_chk #(
 
   tst_cmd_code :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tst_valid |-> tst_cmd != 2'd3);
-  tst_word_code :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tst_valid && tst_cmd == 2'd0 |-> tst_word <= 3'd6);
+  tst_word_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tst_valid && tst_cmd == 2'd0 && tst_word != 3'd0 |->
+      tst_word > last_word);
   tst_slot_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tst_valid |-> tst_slot <= 3'd4);
   tst_arm_settled :

@@ -39,11 +39,11 @@ typedef struct {
 #define MAX_PATTERNS 4096
 
 /* One test on the test bus: the pattern words in word-code order (CTRL, A,
- * B, C, D, E0, E1), which of them are sent, the slot, IDLE_CYCLES and the
+ * B, C, D, E0, E1, F), which of them are sent, the slot, IDLE_CYCLES and the
  * answer the lane must give. abort_after sends ABORT that many cycles after
  * the ARM; reset_after resets the array that many cycles after it instead. */
 typedef struct {
-  uint64_t word[7];
+  uint64_t word[8];
   int sent, slot, idle, expect, abort_after, reset_after, answered;
 } pattern_t;
 
@@ -807,11 +807,43 @@ static uint64_t pattern_ctrl(int mac, int op, int sew, int vxrm, int part, int m
          ((uint64_t)part << 18) | ((uint64_t)(mask & 0xff) << 24);
 }
 
-/* Completes a pattern from its control word and operands: the expected
- * words and flag from the model, and the HAS fields of the operands that
- * are not zero (and, at random, of some that are). */
+/* A position word for one word of a micro-operation as nk_vseq issues it:
+ * a lane, a mask index at a word boundary, a body and the element enables
+ * that follow from the body, vm and the mask field. */
+static uint64_t random_position(uint64_t ctrl) {
+  int mac = (int)((ctrl >> 7) & 1), op = (int)(ctrl & 0x7f), sew = (int)((ctrl >> 8) & 3);
+  int widened = !mac && ((op >= ALU_WADDU && op <= ALU_WSUBW) || op == ALU_NSRL ||
+                         op == ALU_NSRA || op == ALU_NCLIPU || op == ALU_NCLIP ||
+                         op == ALU_WREDSUMU || op == ALU_WREDSUM);
+  int mask_logic = !mac && op >= ALU_MAND && op <= ALU_MXNOR;
+  int v0_data = !mac && (op == ALU_ADC || op == ALU_SBC || op == ALU_MADC || op == ALU_MSBC ||
+                         op == ALU_MERGE);
+  int slots = mask_logic ? 64 : 8 >> (sew + widened);
+  int lane = rand_below(4), vm = rand_below(2), low, high, k, body = 0, enables;
+  int midx = slots * rand_below(mask_logic ? 2 : 128 / slots - 1);
+  if (rand_below(3) == 0) {
+    low = 0;
+    high = 64;
+  } else {
+    low = rand_below(slots + 1);
+    high = low + rand_below((rand_below(2) ? 64 : slots) - low + 1);
+  }
+  for (k = 0; k < 8; k++) {
+    if (k >= low && k < high) {
+      body |= 1 << k;
+    }
+  }
+  enables = (vm || v0_data) ? body : body & (int)((ctrl >> 24) & 0xff);
+  return (uint64_t)enables | ((uint64_t)vm << 8) | ((uint64_t)midx << 9) |
+         ((uint64_t)lane << 16) | ((uint64_t)low << 18) | ((uint64_t)high << 25);
+}
+
+/* Completes a pattern from its control word and operands: a position word
+ * at random, the expected words and flag from the model, and the HAS
+ * fields of the operands that are not zero (and, at random, of some that
+ * are). */
 static void finish_pattern(pattern_t *p, uint64_t ctrl, uint64_t operand[4]) {
-  uint64_t result[2];
+  uint64_t result[2], position = 0;
   int k, sat, mac = (int)((ctrl >> 7) & 1), op = (int)(ctrl & 0x7f);
   int wide = mac && op >= MAC_WMULU && op <= MAC_WMACCUS;
   for (k = 0; k < 4; k++) {
@@ -819,9 +851,17 @@ static void finish_pattern(pattern_t *p, uint64_t ctrl, uint64_t operand[4]) {
       operand[k] = 0;
     }
   }
-  sat = ref_test(ctrl, operand, result);
+  if (rand_below(2)) {
+    position = random_position(ctrl);
+    ctrl |= 1ull << 21;
+  }
+  sat = ref_test_at(ctrl, position, operand, result);
   memset(p, 0, sizeof(*p));
   p->sent = 1 | (1 << 5);
+  if ((ctrl >> 21) & 1) {
+    p->word[7] = position;
+    p->sent |= 1 << 7;
+  }
   for (k = 0; k < 4; k++) {
     p->word[1 + k] = operand[k];
     if (operand[k] != 0 || rand_below(2)) {
@@ -841,7 +881,7 @@ static void finish_pattern(pattern_t *p, uint64_t ctrl, uint64_t operand[4]) {
 
 static void random_pattern(pattern_t *p, int mac) {
   uint64_t operand[4];
-  int k, op, sew = rand_below(4), part = 0, vxrm = rand_below(4), kind = rand_below(6);
+  int k, op, sew = rand_below(4), part = 0, vxrm = rand_below(4), kind = rand_below(7);
   for (k = 0; k < 4; k++) {
     operand[k] = random_word();
   }
@@ -867,6 +907,12 @@ static void random_pattern(pattern_t *p, int mac) {
     op = alu_cmp_ops[rand_below(10)];
   } else if (kind == 4) {
     op = ALU_MAND + rand_below(8);
+  } else if (kind == 5) {
+    op = ALU_REDSUM + rand_below(10);
+    if (op >= ALU_WREDSUMU) {
+      sew = rand_below(3);
+      part = rand_below(2);
+    }
   } else {
     op = alu_single_ops[rand_below(28)];
   }
@@ -950,8 +996,8 @@ static void random_traffic(int count) {
 
 /* Patterns on an idle array, on every slot, spare included: each passes
  * with its expected values and fails with a corrupted copy of them. A
- * divide or reduction is answered FAIL without running, and an ARM that
- * cannot start is withdrawn with ABORT. The VRF is checked untouched. */
+ * divide is answered FAIL without running, and an ARM that cannot start is
+ * withdrawn with ABORT. The VRF is checked untouched. */
 static void test_lhm_idle(void) {
   int slot, rep;
   pattern_t p;
@@ -969,8 +1015,7 @@ static void test_lhm_idle(void) {
       }
     }
     random_pattern(&p, 0);
-    p.word[0] = (p.word[0] & ~0xffull) | (uint64_t)(rand_below(2) ? ALU_DIVU + rand_below(4)
-                                                                  : ALU_REDSUM + rand_below(10));
+    p.word[0] = (p.word[0] & ~0xffull) | (uint64_t)(ALU_DIVU + rand_below(4));
     p.slot = slot;
     p.expect = TST_FAIL;
     emit_test(&p);
@@ -1228,6 +1273,10 @@ static void test_lhm_image(void) {
     if ((ctrl >> 16) & 1) {
       p.word[6] = nk_lhm_patterns[at++];
       p.sent |= 1 << 6;
+    }
+    if ((ctrl >> 21) & 1) {
+      p.word[7] = nk_lhm_patterns[at++];
+      p.sent |= 1 << 7;
     }
     p.slot = index % 5;
     p.idle = rand_below(3);
@@ -1498,7 +1547,7 @@ void lt_pattern(int index, svBitVecVal *words, int *sent, int *slot, int *idle, 
                 int *reset_after) {
   const pattern_t *p = &patterns[index];
   int w;
-  for (w = 0; w < 7; w++) {
+  for (w = 0; w < 8; w++) {
     words[2 * w] = (uint32_t)p->word[w];
     words[2 * w + 1] = (uint32_t)(p->word[w] >> 32);
   }

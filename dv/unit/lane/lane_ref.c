@@ -628,14 +628,82 @@ void ref_copy(int from, int to) { memcpy(slice[to], slice[from], sizeof(slice[to
  * body, the first and last word of its instruction at mask index 0. The
  * lane state is set aside meanwhile, because a test leaves no trace in it.
  * Returns the saturation flag. */
-int ref_test(uint64_t ctrl, const uint64_t operand[4], uint64_t result[2]) {
+/* A reduction test runs two words of one reduction with the same operands,
+ * the first with the seed. The compared word holds, per element slot at the
+ * accumulator width, the second word's masked operand plus the partial
+ * result after the first (sums), minus it (minimum and maximum), or minus
+ * it and one (AND, OR, XOR); slots that are not enabled keep C. */
+static uint64_t red_identity(int op, int width) {
+  switch (op) {
+    case ALU_REDAND:
+    case ALU_REDMINU: return ones(width);
+    case ALU_REDMIN: return (uint64_t)smax(width);
+    case ALU_REDMAX: return (uint64_t)smin(width) & ones(width);
+    default: return 0;
+  }
+}
+
+static uint64_t red_test(int op, int sew, int part, int lane, int en, const uint64_t operand[4]) {
+  int wide = (op == ALU_WREDSUMU || op == ALU_WREDSUM), width = bits_of(sew);
+  int rw = wide ? 2 * width : width, n = 64 / rw, rop = wide ? ALU_REDSUM : op, k;
+  uint64_t out = operand[2];
+  for (k = 0; k < n; k++) {
+    uint64_t x, base, acc, push;
+    if (wide) {
+      x = get(operand[0], width, part * n + k);
+      if (op == ALU_WREDSUM) {
+        x = (uint64_t)sext(x, width) & ones(rw);
+      }
+    } else {
+      x = get(operand[0], rw, k);
+    }
+    if (!((en >> k) & 1)) {
+      x = red_identity(rop, rw);
+    }
+    base = (k == 0 && lane == 0) ? get(operand[1], rw, 0) : red_identity(rop, rw);
+    acc = red_step(rop, rw, base, x);
+    if (rop == ALU_REDSUM) {
+      push = x + acc;
+    } else if (rop >= ALU_REDMINU) {
+      push = x - acc;
+    } else {
+      push = x - acc - 1;
+    }
+    if ((en >> k) & 1) {
+      out = put(out, rw, k, push & ones(rw));
+    }
+  }
+  return out;
+}
+
+/* A pattern runs as one word of a micro-operation at lane LANE and mask
+ * index MIDX, with the body LO to HI of the position word, or word 0 of
+ * lane 0 with the whole body when the pattern has none. EN holds the
+ * element enables, which lie in the body and equal it where v0 is data. */
+int ref_test_at(uint64_t ctrl, uint64_t position, const uint64_t operand[4], uint64_t result[2]) {
   static uint64_t saved[5][64];
-  int saved_map[4], lane, sat;
+  int saved_map[4], lane, sat, k;
   uint64_t saved_red = red_total, saved_iota = iota_count;
   int op = (int)(ctrl & 0x7f), mac = (int)((ctrl >> 7) & 1);
+  int has_f = (int)((ctrl >> 21) & 1);
+  int en = has_f ? (int)(position & 0xff) : 0xff;
+  int vm = has_f ? (int)((position >> 8) & 1) : 0;
+  int midx = has_f ? (int)((position >> 9) & 0x7f) : 0;
+  int at = has_f ? (int)((position >> 16) & 3) : 0;
+  int lo = has_f ? (int)((position >> 18) & 0x7f) : 0;
+  int hi = has_f ? (int)((position >> 25) & 0x7f) : 64;
   int narrow = !mac && (op == ALU_NSRL || op == ALU_NSRA || op == ALU_NCLIPU || op == ALU_NCLIP);
   int wide = mac && op >= MAC_WMULU && op <= MAC_WMACCUS;
+  int v0_data = !mac && (op == ALU_ADC || op == ALU_SBC || op == ALU_MADC || op == ALU_MSBC ||
+                         op == ALU_MERGE);
+  uint64_t v0_window = v0_data ? (ctrl >> 24) & 0xff : (uint64_t)en;
   lane_uop_t u;
+
+  if (!mac && op >= ALU_REDSUM && op <= ALU_WREDSUM) {
+    result[0] = red_test(op, (int)((ctrl >> 8) & 3), (int)((ctrl >> 18) & 1), at, en, operand);
+    result[1] = 0;
+    return 0;
+  }
 
   memcpy(saved, slice, sizeof(saved));
   memcpy(saved_map, lane_map, sizeof(saved_map));
@@ -643,11 +711,27 @@ int ref_test(uint64_t ctrl, const uint64_t operand[4], uint64_t result[2]) {
   for (lane = 0; lane < 4; lane++) {
     lane_map[lane] = lane;
   }
-  slice[0][0] = (ctrl >> 24) & 0xff;
-  slice[0][2] = operand[0];
-  slice[0][4] = operand[1];
-  slice[0][6] = operand[2];
-  slice[0][7] = operand[3];
+
+  /* v0 holds the window at the mask index; an operation that does not read
+   * v0 as data takes its enables from it. */
+  for (k = 0; k < 8; k++) {
+    int j = midx + k;
+    if (j < 128 && ((v0_window >> k) & 1)) {
+      slice[at][j >> 6] |= 1ull << (j & 63);
+    }
+  }
+  slice[at][2] = operand[0];
+  slice[at][4] = operand[1];
+  slice[at][6] = operand[2];
+  slice[at][7] = operand[3];
+
+  /* A narrowing test puts its narrow elements in the upper half of the word
+   * whatever its part, and keeps the low half of C. An element that is not
+   * enabled keeps its place in the upper half of C, so an even part runs on
+   * C with its halves swapped. */
+  if (narrow && (((ctrl >> 18) & 1) == 0)) {
+    slice[at][6] = (operand[2] >> 32) | (operand[2] << 32);
+  }
 
   memset(&u, 0, sizeof(u));
   u.op = op;
@@ -659,15 +743,16 @@ int ref_test(uint64_t ctrl, const uint64_t operand[4], uint64_t result[2]) {
   u.vd = 6;
   u.first = 1;
   u.last = 1;
-  u.vl = 512;
-  u.vm = mac || !(op == ALU_ADC || op == ALU_SBC || op == ALU_MADC || op == ALU_MSBC ||
-                  op == ALU_MERGE);
+  u.midx = midx;
+  u.vm = v0_data ? vm : 0;
+  if (hi > lo) {
+    u.vstart = 4 * (midx + lo) + at;
+    u.vl = 4 * (midx + hi - 1) + at + 1;
+  }
   sat = mac ? ref_mac(&u) : ref_alu(&u);
-  result[0] = slice[0][6];
-  result[1] = wide ? slice[0][7] : 0;
+  result[0] = slice[at][6];
+  result[1] = wide ? slice[at][7] : 0;
 
-  /* A narrowing test puts its narrow elements in the upper half of the word
-   * whatever its part, and keeps the low half of C. */
   if (narrow && (u.part & 1) == 0) {
     result[0] = (result[0] << 32) | (operand[2] & 0xffffffffull);
   }
@@ -677,4 +762,8 @@ int ref_test(uint64_t ctrl, const uint64_t operand[4], uint64_t result[2]) {
   red_total = saved_red;
   iota_count = saved_iota;
   return sat;
+}
+
+int ref_test(uint64_t ctrl, const uint64_t operand[4], uint64_t result[2]) {
+  return ref_test_at(ctrl & ~(1ull << 21), 0, operand, result);
 }

@@ -65,5 +65,6 @@ int ref_mac(const lane_uop_t *u);
 int ref_xl(const xl_uop_t *u, uint64_t *result);
 void ref_copy(int from, int to);
 int ref_test(uint64_t ctrl, const uint64_t operand[4], uint64_t result[2]);
+int ref_test_at(uint64_t ctrl, uint64_t position, const uint64_t operand[4], uint64_t result[2]);
 
 #endif

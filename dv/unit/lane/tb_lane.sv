@@ -35,7 +35,7 @@ module tb_lane;
   import "DPI-C" function int lt_report();
   import "DPI-C" function void lt_pattern(
     input int index,
-    output bit [447:0] words,
+    output bit [511:0] words,
     output int sent,
     output int slot,
     output int idle,
@@ -478,14 +478,14 @@ module tb_lane;
   // cycle, and waits for the answer, sending ABORT or resetting the array
   // on the way when the pattern asks for it.
   task automatic run_test();
-    bit [447:0] words;
+    bit [511:0] words;
     int index, sent, slot, idle, abort_after, reset_after, waited;
     index = test_index;
     lt_pattern(index, words, sent, slot, idle, abort_after, reset_after);
     tst_slot    = slot[2:0];
     tst_idle    = idle[7:0];
     answer_seen = 1'b0;
-    for (int w = 0; w < 7; w++) begin
+    for (int w = 0; w < 8; w++) begin
       if (sent[w]) send_command(TST_WORD, w, words[64*w+:64]);
     end
     send_command(TST_ARM, 0, 0);
@@ -664,7 +664,7 @@ module tb_lane;
           in_perf = 1'b0;
         end
         IT_TEST: begin
-          bit [447:0] words;
+          bit [511:0] words;
           int sent, slot, idle, abort_after, reset_after;
           while (test_running) @(negedge clk);
           lt_pattern(addr, words, sent, slot, idle, abort_after, reset_after);

@@ -32,8 +32,16 @@ REPO_WORDS = 512
 BATCH = 256
 MAC_OPS = 16
 
-# ALU codes a pattern may carry: no divide, remainder or reduction
-ALU_OPS = [op for op in range(56)] + [op for op in range(64, 72)]
+# ALU codes a pattern may carry: every code but the divides
+ALU_OPS = [op for op in range(56)] + [op for op in range(64, 72)] + [op for op in range(80, 90)]
+REDUCTIONS = range(80, 90)
+V0_DATA = (3, 4, 5, 6, 17)
+HAS_BITS = (12, 13, 14, 15, 16, 21)
+HAS_F = 21
+
+# Position word of a pattern that names none: word 0 of lane 0, the whole
+# body and every element enabled
+DEFAULT_POSITION = 0xFF | 64 << 25
 
 # Cycles simulated until the fault-free push is known: the ALU takes three
 # stages, the MAC up to four passes and three stages
@@ -231,14 +239,14 @@ class Model:
         subprocess.run(["cc", "-O2", "-shared", "-fPIC", "-Idv/unit/lane", "-o", library,
                         "dv/unit/lane/lane_ref.c"], check=True)
         self.lib = ctypes.CDLL(library)
-        self.lib.ref_test.restype = ctypes.c_int
-        self.lib.ref_test.argtypes = [ctypes.c_uint64, ctypes.POINTER(ctypes.c_uint64),
-                                      ctypes.POINTER(ctypes.c_uint64)]
+        self.lib.ref_test_at.restype = ctypes.c_int
+        self.lib.ref_test_at.argtypes = [ctypes.c_uint64, ctypes.c_uint64, ctypes.POINTER(ctypes.c_uint64),
+                                         ctypes.POINTER(ctypes.c_uint64)]
 
-    def expect(self, ctrl, operands):
+    def expect(self, ctrl, position, operands):
         ops = (ctypes.c_uint64 * 4)(*operands)
         result = (ctypes.c_uint64 * 2)()
-        sat = self.lib.ref_test(ctrl, ops, result)
+        sat = self.lib.ref_test_at(ctrl, position or 0, ops, result)
         return result[0], result[1], sat
 
 
@@ -264,6 +272,25 @@ def operand(rng):
     return word
 
 
+def position_word(rng, mac, op, sew, mask):
+    """A position word as nk_vseq would issue the word: a lane, a mask index
+    at a word boundary, a body and the enables that follow from them."""
+    widened = not mac and (28 <= op <= 35 or 42 <= op <= 43 or 54 <= op <= 55 or op in (88, 89))
+    mask_logic = not mac and 64 <= op <= 71
+    slots = 64 if mask_logic else 8 >> (sew + widened)
+    lane = rng.randrange(4)
+    midx = slots * rng.randrange(128 // slots - (0 if mask_logic else 1))
+    if rng.random() < 0.3:
+        low, high = 0, 64
+    else:
+        low = rng.randrange(min(slots, 64) + 1)
+        high = rng.randrange(low, 65) if rng.random() < 0.5 else rng.randrange(low, min(slots, 64) + 1)
+    vm = rng.randrange(2)
+    body = sum(1 << k for k in range(8) if low <= k < high)
+    enables = body if (vm or (not mac and op in V0_DATA)) else body & mask
+    return enables | vm << 8 | midx << 9 | lane << 16 | low << 18 | high << 25
+
+
 def candidate(rng, mac):
     sew = rng.randrange(4)
     part = 0
@@ -273,19 +300,23 @@ def candidate(rng, mac):
             sew = rng.randrange(3)
     else:
         op = rng.choice(ALU_OPS)
-        if 28 <= op <= 35 or 42 <= op <= 43 or 54 <= op <= 55:
+        if 28 <= op <= 35 or 42 <= op <= 43 or 54 <= op <= 55 or op in (88, 89):
             sew = rng.randrange(3)
             part = rng.randrange(2)
         elif 36 <= op <= 41:
             factor = 1 + (op - 36) % 3
             sew = factor + rng.randrange(4 - factor)
             part = rng.randrange(1 << factor)
-    ctrl = op | (mac << 7) | (sew << 8) | (rng.randrange(4) << 10) | (part << 18)
-    ctrl |= rng.getrandbits(8) << 24
-    return ctrl, [operand(rng) for _ in range(4)]
+    mask = rng.getrandbits(8)
+    ctrl = op | (mac << 7) | (sew << 8) | (rng.randrange(4) << 10) | (part << 18) | (mask << 24)
+    position = None
+    if rng.random() < 0.6:
+        position = position_word(rng, mac, op, sew, mask)
+        ctrl |= 1 << HAS_F
+    return ctrl, [operand(rng) for _ in range(4)], position
 
 
-def pattern_words(ctrl, operands, expected):
+def pattern_words(ctrl, operands, expected, position):
     """The repository words of one pattern, in the format of the specification."""
     e0, e1, sat = expected
     is_wide = wide(ctrl)
@@ -297,7 +328,7 @@ def pattern_words(ctrl, operands, expected):
     if is_wide:
         ctrl |= 1 << 16
     ctrl |= sat << 17
-    return [ctrl] + words + [e0] + ([e1] if is_wide else [])
+    return [ctrl] + words + [e0] + ([e1] if is_wide else []) + ([position] if position is not None else [])
 
 
 # ==========================================================================
@@ -334,8 +365,10 @@ class Unit:
             raise SystemExit(f"lhm_patterns: no port {port} in {self.name}")
         return bits
 
-    def inputs(self, sims, patterns, rst, start):
-        """Packed input values of one cycle, one row per input bit."""
+    def inputs(self, sims, patterns, rst, step):
+        """Packed input values of one cycle, one row per input bit. Step 0 is
+        the start cycle, step 1 the next, in which a reduction fires its
+        second word, and step 2 every later cycle."""
         count = len(patterns)
         values = {}
 
@@ -349,9 +382,12 @@ class Unit:
         put("rst_ni", [rst] * count)
         ctrls = [p[0] for p in patterns]
         ops = [p[1] for p in patterns]
+        positions = [p[3] if p[3] is not None else DEFAULT_POSITION for p in patterns]
         op = [(c >> f["NK_PAT_OP"]) & 0x7F for c in ctrls]
         sew = [(c >> f["NK_PAT_SEW"]) & 3 for c in ctrls]
         vxrm = [(c >> f["NK_PAT_VXRM"]) & 3 for c in ctrls]
+        enables = [(w >> f["NK_PAT_F_EN"]) & 0xFF for w in positions]
+        start = 1 if (rst and step == 0) else 0
 
         # Operands as nk_lane_test presents them: A to the unit's b_i, B to a_i
         if self.mac:
@@ -360,31 +396,38 @@ class Unit:
             put("sew_i", sew)
             put("vxrm_i", vxrm)
             put("vd_i", [0] * count)
-            put("en_i", [0xFF] * count)
+            put("en_i", enables)
             put("a_i", [o[1] for o in ops])
             put("b_i", [o[0] for o in ops])
             put("c_i", [o[2] for o in ops])
             put("d_i", [o[3] for o in ops])
         else:
             entry = []
-            for c in ctrls:
-                e = ((c >> f["NK_PAT_OP"]) & 0x7F) << f["NK_LN_A_OP"]
+            fire = []
+            for c, w in zip(ctrls, positions):
+                code = (c >> f["NK_PAT_OP"]) & 0x7F
+                reduction = code in REDUCTIONS
+                e = code << f["NK_LN_A_OP"]
                 e |= ((c >> f["NK_PAT_SEW"]) & 3) << f["NK_LN_A_SEW"]
                 e |= ((c >> f["NK_PAT_VXRM"]) & 3) << f["NK_LN_A_VXRM"]
+                e |= ((w >> f["NK_PAT_F_VM"]) & 1) << f["NK_LN_A_VM"]
                 e |= ((c >> f["NK_PAT_PART"]) & 7) << f["NK_LN_A_PART"]
-                e |= 1 << f["NK_LN_A_FIRST"]
-                e |= 1 << f["NK_LN_A_LAST"]
-                e |= 0xFF << f["NK_LN_A_EN"]
+                e |= (1 if step == 0 else 0) << f["NK_LN_A_FIRST"]
+                e |= (0 if reduction else 1) << f["NK_LN_A_LAST"]
+                e |= ((w >> f["NK_PAT_F_MIDX"]) & 0x7F) << f["NK_LN_A_MIDX"]
+                e |= ((w >> f["NK_PAT_F_EN"]) & 0xFF) << f["NK_LN_A_EN"]
                 e |= ((c >> f["NK_PAT_MASK"]) & 0xFF) << f["NK_LN_A_V0"]
-                e |= 64 << (f["NK_LN_A_RANGE"] + f["NK_LN_R_HI"])
+                e |= ((w >> f["NK_PAT_F_LO"]) & 0x7F) << (f["NK_LN_A_RANGE"] + f["NK_LN_R_LO"])
+                e |= ((w >> f["NK_PAT_F_HI"]) & 0x7F) << (f["NK_LN_A_RANGE"] + f["NK_LN_R_HI"])
                 entry.append(e)
+                fire.append(1 if rst and (step == 0 or (step == 1 and reduction)) else 0)
             put("test_i", [1] * count)
-            put("fire_i", [start] * count)
+            put("fire_i", fire)
             put("entry_i", entry)
             put("a_i", [o[1] for o in ops])
             put("b_i", [o[0] for o in ops])
             put("c_i", [o[2] for o in ops])
-            put("lane_idx_i", [0] * count)
+            put("lane_idx_i", [(w >> f["NK_PAT_F_LANE"]) & 3 for w in positions])
             put("red_ready_i", [1] * count)
 
         slots = sorted(values)
@@ -394,27 +437,29 @@ class Unit:
         return np.array(slots), np.packbits(rows, axis=1, bitorder="little")
 
     def prepare(self, sim, patterns):
-        """Inputs of the reset cycle, the start cycle and the cycles after it."""
+        """Inputs of the reset cycle and of the cycles from the start."""
         self.count = len(patterns)
         self.cycles = MAC_CYCLES if self.mac else ALU_CYCLES
-        self.stimulus = [self.inputs(sim.sims, patterns, 0, 0),
-                         self.inputs(sim.sims, patterns, 1, 1),
-                         self.inputs(sim.sims, patterns, 1, 0)]
+        self.stimulus = [self.inputs(sim.sims, patterns, 0, 0)] + \
+            [self.inputs(sim.sims, patterns, 1, step) for step in range(3)]
         self.out_slots = np.array([slot for port in self.outputs for slot in self.bus(port)])
 
-        # The lane compares the upper result word only for a widening
-        # multiply, which names E1
+        # A reduction is captured at its second push. The lane compares the
+        # upper result word only for a widening multiply, which names E1.
+        self.needed = np.array([2 if (not self.mac and (p[0] & 0x7F) in REDUCTIONS) else 1
+                                for p in patterns])
         width = len(self.out_slots) - 2
         self.compared = np.ones((self.count, width + 1), dtype=bool)
         for k, p in enumerate(patterns):
             if self.mac and not wide(p[0]):
                 self.compared[k, 64:width] = False
+
     def run(self, sim, fault_line=-1, fault_model=2):
         """Output bits of every cycle after a reset cycle, under one fault or none."""
         trace = []
         sim.s[0, :, 0, :] = 0
         for cycle in range(-1, self.cycles):
-            slots, packed = self.stimulus[min(cycle + 1, 2)]
+            slots, packed = self.stimulus[min(cycle + 1, 3)]
             sim.s[0, slots, 0, :] = packed
             sim.s_to_c()
             sim.c_prop(fault_line=fault_line, fault_model=fault_model)
@@ -425,20 +470,25 @@ class Unit:
             sim.s_ppo_to_ppi()
         return np.array(trace)
 
+    def capture_cycles(self, trace):
+        """Per pattern: the cycle of the push that the lane captures, -1 if none."""
+        counts = np.cumsum(trace[:, 0, :], axis=0)
+        reached = counts >= self.needed[np.newaxis, :]
+        return np.where(reached.any(axis=0), reached.argmax(axis=0), -1)
+
     def fit_cycles(self, trace):
-        """Stops later runs a few cycles after the last good push, so that a
-        fault that only delays the push is still seen as the lane sees it."""
-        pushes = trace[:, 0, :]
-        if pushes.any(axis=0).all():
-            self.cycles = min(int(pushes.argmax(axis=0).max()) + 1 + PUSH_MARGIN, len(trace))
+        """Stops later runs a few cycles after the last good capture, so that
+        a fault that only delays the push is still seen as the lane sees it."""
+        at = self.capture_cycles(trace)
+        if (at >= 0).all():
+            self.cycles = min(int(at.max()) + 1 + PUSH_MARGIN, len(trace))
         return trace
 
     def answers(self, trace):
-        """Per pattern: whether it pushed a result, and the bits at its first push."""
-        pushes = trace[:, 0, :]
-        pushed = pushes.any(axis=0)
-        first = pushes.argmax(axis=0)
-        captured = trace[first, 1:, np.arange(trace.shape[2])] & self.compared
+        """Per pattern: whether it pushed a result, and the bits it captured."""
+        at = self.capture_cycles(trace)
+        pushed = at >= 0
+        captured = trace[np.maximum(at, 0), 1:, np.arange(trace.shape[2])] & self.compared
         return pushed, captured
 
     def detected(self, good, faulty):
@@ -490,7 +540,7 @@ def stamp_image(words, count):
     for index in range(count):
         ctrl = words[at] & 0xffffffff
         words[at] = ctrl | index << 32 | count << 40
-        at += 2 + sum((ctrl >> bit) & 1 for bit in (12, 13, 14, 15, 16))
+        at += 2 + sum((ctrl >> bit) & 1 for bit in HAS_BITS)
     if at != len(words):
         raise SystemExit(f"lhm_patterns: {count} patterns take {at} words, the image {len(words)}")
     return words
@@ -539,7 +589,11 @@ def read_header(path):
         if (ctrl >> 16) & 1:
             e1 = words[at]
             at += 1
-        patterns.append((ctrl, operands, (e0, e1, (ctrl >> 17) & 1)))
+        position = None
+        if (ctrl >> HAS_F) & 1:
+            position = words[at]
+            at += 1
+        patterns.append((ctrl, operands, (e0, e1, (ctrl >> 17) & 1), position))
     if at != len(words):
         raise SystemExit(f"lhm_patterns: {path} holds {len(words)} words, its patterns {at}")
     return patterns
@@ -551,7 +605,7 @@ def read_header(path):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("mode", choices=["generate", "coverage", "stamp", "subset"])
+    parser.add_argument("mode", choices=["generate", "coverage", "undetected", "stamp", "subset"])
     parser.add_argument("--build", default="build/lhm/patterns")
     parser.add_argument("--image", default="sw/include/nk_lhm_patterns.h")
     parser.add_argument("--seed", default="lane-patterns-one")
@@ -570,8 +624,8 @@ def main():
             raise SystemExit("lhm_patterns: subset needs --count between 1 and the image's count")
         words = [int(w, 16) for w in re.findall(r"0x([0-9a-f]{16})ull", open(args.image).read())]
         at = 0
-        for ctrl, _, _ in patterns[:count]:
-            at += 2 + sum((ctrl >> bit) & 1 for bit in (12, 13, 14, 15, 16))
+        for ctrl, _, _, _ in patterns[:count]:
+            at += 2 + sum((ctrl >> bit) & 1 for bit in HAS_BITS)
         words = words[:at]
         note = read_note(args.image)
         if args.mode == "subset":
@@ -596,6 +650,9 @@ def main():
     if args.mode == "coverage":
         sample = 1000 if args.sample is None else args.sample
         return report(units, model, read_header(args.image), sample, "lane-coverage-sample")
+    if args.mode == "undetected":
+        sample = 1000 if args.sample is None else args.sample
+        return undetected(units, read_header(args.image), sample, "lane-coverage-sample", args.build)
     if args.sample is None:
         args.sample = 400
     return generate(units, model, args)
@@ -662,6 +719,71 @@ def report(units, model, patterns, sample, seed):
     return status
 
 
+def signal_names(json_path, unit):
+    """Bench net names of the unit's named RTL signals, bit by bit."""
+    module = json.load(open(json_path))["modules"][UNITS[unit]["top"]]
+    names = {}
+    for signal, info in sorted(module["netnames"].items(), key=lambda item: (item[0].count("."), item[0])):
+        if info["hide_name"]:
+            continue
+        for index, bit in enumerate(info["bits"]):
+            if isinstance(bit, int):
+                names.setdefault(f"n{bit}", f"{signal}[{index}]")
+    return names
+
+
+def fault_label(line, names):
+    """The named signal a fault line lies on, or the first register or
+    output that it reaches."""
+    node = line.driver
+    if node.name in names:
+        return names[node.name]
+    seen = set()
+    work = [line.reader]
+    while work:
+        node = work.pop(0)
+        if node.index in seen:
+            continue
+        seen.add(node.index)
+        if node.kind == "DFF":
+            return "D of " + names.get(node.name, node.name)
+        if node.kind == "__fork__" and node.name in names:
+            return "cone of " + names[node.name]
+        if not node.outs and node.name:
+            return "cone of " + node.name
+        work.extend(out.reader for out in node.outs if out is not None)
+    return "unreached"
+
+
+def undetected(units, patterns, sample, seed, build):
+    """Lists the undetected faults of a sample by the signal they lie on."""
+    for name, unit in units.items():
+        names = signal_names(os.path.join(build, f"{name}.json"), name)
+        mine = [p for p in patterns if ((p[0] >> 7) & 1) == unit.mac]
+        sim = LogicSim(unit.circuit, sims=max(len(mine), 1), m=2)
+        unit.prepare(sim, mine)
+        good = unit.answers(unit.fit_cycles(unit.run(sim)))
+        sites = list(unit.sites)
+        if sample:
+            sites = random.Random(seed + name).sample(sites, min(sample, len(sites)))
+        groups = {}
+        missed = 0
+        for site in sites:
+            for fault in (0, 1):
+                if unit.detected(good, unit.answers(unit.run(sim, site, fault))).any():
+                    continue
+                missed += 1
+                line = unit.circuit.lines[site]
+                label = re.sub(r"\[\d+\]", "", fault_label(line, names))
+                if line.driver.name.startswith("hold") or line.reader.name.startswith("hold"):
+                    label += " (register hold)"
+                groups.setdefault(label, [0, 0])[fault] += 1
+        print(f"{name}: {missed} of {2 * len(sites)} sampled faults undetected")
+        for label, (zero, one) in sorted(groups.items(), key=lambda item: -sum(item[1])):
+            print(f"  {zero + one:5d}  sa0 {zero:4d}  sa1 {one:4d}  {label}")
+    return 0
+
+
 def generate(units, model, args):
     """Fault-simulates batches of random candidates on a sample of fault
     sites per unit, then fills the repository greedily with the candidate
@@ -678,8 +800,8 @@ def generate(units, model, args):
         for batch in range(args.batches):
             candidates = []
             for _ in range(BATCH):
-                ctrl, operands = candidate(rng, unit.mac)
-                candidates.append((ctrl, operands, model.expect(ctrl, operands)))
+                ctrl, operands, position = candidate(rng, unit.mac)
+                candidates.append((ctrl, operands, model.expect(ctrl, position, operands), position))
             sim = LogicSim(unit.circuit, sims=BATCH, m=2)
             unit.prepare(sim, candidates)
             good = unit.answers(unit.fit_cycles(unit.run(sim)))
@@ -699,7 +821,7 @@ def generate(units, model, args):
 
     covered = {name: np.zeros(2 * min(args.sample or len(u.sites), len(u.sites)), dtype=bool)
                for name, u in units.items()}
-    sizes = [len(pattern_words(c[0], c[1], c[2])) for c in pool]
+    sizes = [len(pattern_words(*c)) for c in pool]
     chosen = []
     spent = 0
     taken = set()
@@ -722,8 +844,8 @@ def generate(units, model, args):
         print(f"{name}: {int(hit.sum())} of {len(hit)} sampled faults detected by the image")
 
     words = []
-    for ctrl, operands, expected in chosen:
-        words += pattern_words(ctrl, operands, expected)
+    for chosen_pattern in chosen:
+        words += pattern_words(*chosen_pattern)
     note = (f"{len(chosen)} patterns in {len(words)} of {REPO_WORDS} words, from seed "
             f"{args.seed}")
     write_header(args.image, words, len(chosen), note)

@@ -251,7 +251,8 @@ package nk_lhm_ref_pkg;
     endfunction
 
     function int pattern_length(longint unsigned ctrl);
-      return 2 + int'(ctrl[12]) + int'(ctrl[13]) + int'(ctrl[14]) + int'(ctrl[15]) + int'(ctrl[16]);
+      return 2 + int'(ctrl[12]) + int'(ctrl[13]) + int'(ctrl[14]) + int'(ctrl[15]) + int'(ctrl[16]) +
+          int'(ctrl[21]);
     endfunction
 
     // PAT_COUNT write: the patterns are found by walking the lengths, and
@@ -395,6 +396,7 @@ package nk_lhm_ref_pkg;
       for (int b = 0; b < 4; b++) if (ctrl[12+b]) codes.push_back(1 + b);
       codes.push_back(5);
       if (ctrl[16]) codes.push_back(6);
+      if (ctrl[21]) codes.push_back(7);
       foreach (codes[n]) begin
         exp_words.push_back(codes[n]);
         exp_data.push_back(repo[(addr+n)%REPO_WORDS]);
