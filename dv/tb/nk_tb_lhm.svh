@@ -67,8 +67,8 @@ initial begin
 end
 
 // Patterns lie back to back, each 2 + HAS_A + HAS_B + HAS_C + HAS_D + HAS_E1
-// words long, so the count follows from the control words. A control word
-// has zero in its upper half, so the all-ones fill ends the list.
+// + HAS_F words long, so the count follows from the control words. A
+// control word has bits 23:22 clear, so the all-ones fill ends the list.
 task automatic lhm_read_repository();
   int word = 0;
   foreach (lhm_repo[i]) lhm_repo[i] = '1;
@@ -77,7 +77,7 @@ task automatic lhm_read_repository();
   while (word < LHM_REPO_WORDS && lhm_repo[word] != '1) begin
     logic [63:0] control = lhm_repo[word];
     word += 2 + int'(control[12]) + int'(control[13]) + int'(control[14]) + int'(control[15]) +
-        int'(control[16]);
+        int'(control[16]) + int'(control[21]);
     lhm_pat_count++;
   end
   lhm_repo_words = word;

@@ -102,7 +102,8 @@ localparam NK_PAT_HAS_E1      = 16;
 localparam NK_PAT_HAS_F       = 21;
 localparam NK_PAT_INDEX_LSB   = 32;
 localparam NK_PAT_COUNT_LSB   = 40;
-localparam NK_PAT_ZERO_LSB    = 48;
+localparam NK_PAT_SEED_LSB    = 48;
+localparam NK_PAT_SEED_W      = 16;
 
 // ---------------------------------------------------------------- test bus
 localparam NK_TST_CMD_W       = 2;

@@ -63,8 +63,7 @@ module nk_lhm_repo (
   wire [       END_W-1:0] ck_end = {1'b0, ck_addr_q} + {{(END_W - 4) {1'b0}}, ck_len};
   wire                     ck_fits = ck_end <= NK_LHM_REPO_WORDS[END_W-1:0];
   wire                     ck_match = (rdata_o[NK_PAT_INDEX_LSB+:NK_LHM_PIDX_W] == ck_index_q) &&
-                                      (rdata_o[NK_PAT_COUNT_LSB+:NK_LHM_PIDX_W] == ck_count_i) &&
-                                      (rdata_o[63:NK_PAT_ZERO_LSB] == {(64 - NK_PAT_ZERO_LSB) {1'b0}});
+                                      (rdata_o[NK_PAT_COUNT_LSB+:NK_LHM_PIDX_W] == ck_count_i);
   wire                     ck_last = ck_index_q == ck_count_i - 1'b1;
   wire                     ck_re = ck_q == CK_READ;
 

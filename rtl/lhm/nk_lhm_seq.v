@@ -75,6 +75,7 @@ module nk_lhm_seq (
   localparam [3:0] ST_FENCE = 4'd7;
   localparam [3:0] ST_RETURN = 4'd8;
   localparam [3:0] ST_REPORT = 4'd9;
+  localparam [3:0] ST_SEED = 4'd10;
 
   // Clock step handshake
   localparam [1:0] CK_IDLE = 2'd0;
@@ -316,6 +317,28 @@ module nk_lhm_seq (
   assign rp_re_o   = rd_issue;
   assign rp_addr_o = rd_addr_q;
 
+  // ---------------------------------------------------------------- seeded operands
+  // A control word with a SEED names the operands it leaves out: after the
+  // stored words, operand k gets the (k + 1)th xorshift step of the seed.
+  function automatic [63:0] seed_step;
+    input [63:0] value;
+    reg [63:0] mixed;
+    begin
+      mixed     = value ^ (value << 13);
+      mixed     = mixed ^ (mixed >> 7);
+      seed_step = mixed ^ (mixed << 17);
+    end
+  endfunction
+
+  reg  [NK_PAT_SEED_W-1:0] seed_q;
+  reg  [              3:0] named_q;
+  reg  [             63:0] seed_word_q;
+  reg  [              1:0] seed_op_q;
+  wire [             63:0] seed_next = seed_step(seed_word_q);
+  wire [             63:0] seed_start = {
+    seed_q, seed_q ^ 16'h9e37, ~seed_q, seed_q ^ 16'h79b9
+  };
+
   // ---------------------------------------------------------------- next pattern
   wire [NK_LHM_PIDX_W-1:0] pidx_inc = pidx_q + 1'b1;
   wire                     pidx_wrap = pidx_inc >= pat_count_i;
@@ -356,6 +379,7 @@ module nk_lhm_seq (
       ut_set_o     <= 1'b0;
       ve_pend_o    <= 1'b0;
       rd_left_q    <= 3'd0;
+      seed_op_q    <= 2'd0;
       rd_wait_q    <= 1'b0;
       ctrl_next_q  <= 1'b0;
       ops_q        <= {OPS{1'b0}};
@@ -425,6 +449,16 @@ module nk_lhm_seq (
             end
           end
           if (word_last) begin
+            st_q      <= (seed_q != {NK_PAT_SEED_W{1'b0}}) ? ST_SEED : ST_ARM;
+            seed_op_q <= 2'd0;
+          end
+        end
+
+        ST_SEED: begin
+          tst_valid_o <= !named_q[seed_op_q];
+          tst_cmd_o   <= NK_TST_WORD;
+          seed_op_q   <= seed_op_q + 2'd1;
+          if (seed_op_q == 2'd3) begin
             st_q <= ST_ARM;
           end
         end
@@ -544,6 +578,17 @@ module nk_lhm_seq (
     if (rd_wait_q) begin
       tst_data_o <= rp_rdata_i;
       tst_word_o <= ctrl_next_q ? NK_TW_CTRL : op_code;
+    end
+    if (rd_wait_q && ctrl_next_q) begin
+      seed_q  <= rp_rdata_i[NK_PAT_SEED_LSB+:NK_PAT_SEED_W];
+      named_q <= ctrl_ops[3:0];
+    end
+    if (st_q == ST_READ) begin
+      seed_word_q <= seed_start;
+    end else if (st_q == ST_SEED) begin
+      seed_word_q <= seed_next;
+      tst_data_o  <= seed_next;
+      tst_word_o  <= {1'b0, seed_op_q} + 3'd1;
     end
     if (rd_wait_q && ctrl_next_q) begin
       next_paddr_q <= paddr_q + {{(NK_LHM_PADDR_W - 4) {1'b0}}, ctrl_len};

@@ -134,8 +134,18 @@
 #define NK_PAT_HAS_D            (1ull << 15)
 #define NK_PAT_HAS_E1           (1ull << 16)
 #define NK_PAT_SAT              (1ull << 17)
+#define NK_PAT_HAS_F            (1ull << 21)
 #define NK_PAT_INDEX(i)         ((uint64_t)(i) << 32)
 #define NK_PAT_COUNT(n)         ((uint64_t)(n) << 40)
+#define NK_PAT_SEED(s)          ((uint64_t)(s) << 48)
+
+/* Pattern position word */
+#define NK_PAT_F_EN(e)          ((uint64_t)(e) & 0xffu)
+#define NK_PAT_F_VM             (1ull << 8)
+#define NK_PAT_F_MIDX(m)        ((uint64_t)(m) << 9)
+#define NK_PAT_F_LANE(l)        ((uint64_t)(l) << 16)
+#define NK_PAT_F_LO(b)          ((uint64_t)(b) << 18)
+#define NK_PAT_F_HI(b)          ((uint64_t)(b) << 25)
 
 /* History entry, word 1 */
 #define NK_HE_TILE(w)           ((unsigned)((w) & 0xfu))

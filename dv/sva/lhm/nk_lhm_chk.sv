@@ -107,21 +107,21 @@ module nk_lhm_chk #(
 
   // ---------------------------------------------------------------- test bus
   // armed runs from an ARM to the cycle after its answer, when nk_lhm has seen it.
-  logic armed;
-  logic answered;
-  int   aborts;
-  logic [2:0] last_word;
+  logic       armed;
+  logic       answered;
+  int         aborts;
+  logic [7:0] words_sent;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      armed     <= 1'b0;
-      answered  <= 1'b0;
-      aborts    <= 0;
-      last_word <= 3'd0;
+      armed      <= 1'b0;
+      answered   <= 1'b0;
+      aborts     <= 0;
+      words_sent <= 8'd0;
     end else begin
       answered <= tst_done != '0;
       if (tst_valid && tst_cmd == 2'd0) begin
-        last_word <= tst_word;
+        words_sent <= ((tst_word == 3'd0) ? 8'd0 : words_sent) | (8'd1 << tst_word);
       end
       if (tst_valid && tst_cmd == ARM) begin
         armed  <= 1'b1;
@@ -137,9 +137,9 @@ module nk_lhm_chk #(
 
   tst_cmd_code :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tst_valid |-> tst_cmd != 2'd3);
-  tst_word_order :
+  tst_word_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tst_valid && tst_cmd == 2'd0 && tst_word != 3'd0 |->
-      tst_word > last_word);
+      !words_sent[tst_word]);
   tst_slot_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tst_valid |-> tst_slot <= 3'd4);
   tst_arm_settled :

@@ -1252,19 +1252,30 @@ static void test_lane_fence(void) {
 }
 
 /* Every pattern of the committed repository image on every slot: each
- * passes as stored, and a copy with one expected bit flipped fails. */
+ * passes as stored, and a copy with one expected bit flipped fails. The
+ * operands that a seeded pattern leaves out are sent as nk_lhm generates
+ * them, each the next xorshift step from the seed's start word. */
 static void test_lhm_image(void) {
   int index, at = 0, k;
   pattern_t p;
   fill_all();
   for (index = 0; index < NK_LHM_PAT_COUNT; index++) {
     uint64_t ctrl = nk_lhm_patterns[at++];
+    uint64_t seed = ctrl >> 48;
+    uint64_t value = (seed << 48) | ((seed ^ 0x9e37) << 32) | ((~seed & 0xffff) << 16) |
+                     (seed ^ 0x79b9);
     memset(&p, 0, sizeof(p));
     p.word[0] = ctrl;
     p.sent = 1;
     for (k = 0; k < 4; k++) {
+      value ^= value << 13;
+      value ^= value >> 7;
+      value ^= value << 17;
       if ((ctrl >> (12 + k)) & 1) {
         p.word[1 + k] = nk_lhm_patterns[at++];
+        p.sent |= 1 << (1 + k);
+      } else if (seed != 0) {
+        p.word[1 + k] = value;
         p.sent |= 1 << (1 + k);
       }
     }

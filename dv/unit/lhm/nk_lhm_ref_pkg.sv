@@ -266,8 +266,7 @@ package nk_lhm_ref_pkg;
       for (int p = 0; p < count && repo_ok; p++) begin
         longint unsigned ctrl = repo[addr];
         int len = pattern_length(ctrl);
-        if (int'(ctrl[39:32]) != p || int'(ctrl[47:40]) != count || ctrl[63:48] != 0 ||
-            addr + len > REPO_WORDS) begin
+        if (int'(ctrl[39:32]) != p || int'(ctrl[47:40]) != count || addr + len > REPO_WORDS) begin
           repo_ok = 0;
           repo_bad_index = p;
         end else begin
@@ -400,6 +399,19 @@ package nk_lhm_ref_pkg;
       foreach (codes[n]) begin
         exp_words.push_back(codes[n]);
         exp_data.push_back(repo[(addr+n)%REPO_WORDS]);
+      end
+      // Operands left out of a seeded pattern follow, from the seed
+      if (ctrl[63:48] != 0) begin
+        longint unsigned value = {ctrl[63:48], ctrl[63:48] ^ 16'h9e37, ~ctrl[63:48], ctrl[63:48] ^ 16'h79b9};
+        for (int b = 0; b < 4; b++) begin
+          value = value ^ (value << 13);
+          value = value ^ (value >> 7);
+          value = value ^ (value << 17);
+          if (!ctrl[12+b]) begin
+            exp_words.push_back(1 + b);
+            exp_data.push_back(value);
+          end
+        end
       end
     endfunction
 

@@ -804,8 +804,8 @@ module nk_lhm_tb;
     rng_state = seed;
     for (int p = 0; p < count; p++) begin
       longint unsigned ctrl = {
-        16'd0, 8'(count), 8'(p), 8'(rnd()), 2'd0, 1'(rnd()), 3'd0, 1'(rnd()), 1'(rnd()), 4'(rnd()), 4'(rnd()),
-        8'(rnd())
+        16'(rnd() & ((rnd() & 1) ? 32'hffff : 32'h0)), 8'(count), 8'(p), 8'(rnd()), 2'd0, 1'(rnd()), 3'd0,
+        1'(rnd()), 1'(rnd()), 4'(rnd()), 4'(rnd()), 8'(rnd())
       };
       int len = model.pattern_length(ctrl);
       for (int w = 0; w < len; w++) begin
