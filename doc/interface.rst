@@ -1770,8 +1770,8 @@ Shortest latency, cross-lane               4 cycles
 Shortest latency, VRF write                2 cycles
 Chained vwmacc.vx, 128 micro-operations    130 cycles
 Slice copy, accept to copy_done_o          73 cycles
-Lane test, start to answer                 19 cycles
-Lane map request, map_req_o to map_ack_i   221 cycles, with the drain of up to 13 queued
+Lane test, start to answer                 21 cycles
+Lane map request, map_req_o to map_ack_i   223 cycles, with the drain of up to 13 queued
                                            micro-operations and a 24-cycle stall
 Operand and micro-operation queues         2 entries per unit and stream
 ALU and MAC write-back queues              8 and 4 entries
@@ -2739,11 +2739,11 @@ PAT_COUNT is zero after reset, so no visit starts until software writes the
 count again. To load it, software writes PAT_COUNT zero, writes every word as
 REPO_LO then REPO_HI, and writes PAT_COUNT last.
 
-Patterns lie back to back from word 0, each two to seven words long. The
+Patterns lie back to back from word 0, each two to eight words long. The
 first word of a pattern is its control word. It is followed by the operands
 that its control word names, in the order A, B, C, D, then by the expected
-result E0 and, if named, a second expected result E1. The control word is
-listed in the following table.
+result E0, a second expected result E1 if named, and a position word F if
+named. The control word is listed in the following table.
 
 =====  ========  ======================================================================
 Bits   Field     Description
@@ -2758,25 +2758,61 @@ Bits   Field     Description
 15     HAS_D     Word D follows (second accumulator word of a widening operation)
 16     HAS_E1    A second expected result word follows E0
 17     SAT       Expected saturation flag
-20:18  PART      Part of the source that a widening, narrowing or extension operation
-                 reads, as in the micro-operation (Section 13.8)
-31:24  MASK      Mask bits of the word's elements, element i in bit i
+20:18  PART      Part of the source that a widening, narrowing, extension or widening
+                 reduction operation reads, as in the micro-operation (Section 13.8)
+21     HAS_F     A position word F follows the expected results
+23:22  -         Zero
+31:24  MASK      v0 bits of the word's elements, element i in bit i
 39:32  INDEX     Index of the pattern in the image
 47:40  COUNT     Number of patterns in the image
-63:48  -         Zero
+63:48  SEED      Seed of the operands that the pattern does not store, or zero
 =====  ========  ======================================================================
 
-A pattern is therefore 2 + HAS_A + HAS_B + HAS_C + HAS_D + HAS_E1 words
-long. Pattern i starts at the word after the end of pattern i - 1, and
-PAT_COUNT patterns are in use, so the repository holds up to 255 patterns.
-An operand that is not named is zero. nk_lhm reads the HAS fields, INDEX and
-COUNT, and the fields in bits 31:0 are for the lane.
+A pattern is therefore 2 + HAS_A + HAS_B + HAS_C + HAS_D + HAS_E1 + HAS_F
+words long. Pattern i starts at the word after the end of pattern i - 1,
+and PAT_COUNT patterns are in use, so the repository holds up to 255
+patterns. nk_lhm reads the HAS fields, INDEX, COUNT and SEED, and the fields
+in bits 31:0 and the position word are for the lane.
+
+An operand that is not named is zero when SEED is zero. Otherwise nk_lhm
+generates it, so that a pattern of random operands takes only its control
+word and expected results. The generator starts from the word {SEED, SEED
+XOR 0x9E37, NOT SEED, SEED XOR 0x79B9} (16 bits each, SEED in bits 63:48)
+and takes one xorshift step per operand in the order A, B, C, D, named or
+not: x = x XOR (x << 13), then x = x XOR (x >> 7), then x = x XOR (x << 17),
+on 64 bits. Operand k (A is 0) that is not named is the value after step
+k + 1.
+
+The position word places the test word in a micro-operation as nk_vseq
+would issue it. Without one, the test runs word 0 of logical lane 0 with
+every element in the body and enabled and vm clear. Its fields are listed
+in the following table.
+
+=====  ========  ======================================================================
+Bits   Field     Description
+=====  ========  ======================================================================
+7:0    EN        Element enables of the word, element i in bit i
+8      VM        vm of the micro-operation
+15:9   MIDX      Mask index, the lane-local element index of element 0 of the word
+17:16  LANE      Logical lane, which vid.v and the reduction seed see
+24:18  LO        First element of the body (0 to 64)
+31:25  HI        Element after the last of the body (0 to 64)
+63:32  -         Zero
+=====  ========  ======================================================================
+
+The fields must be those that nk_lane_issue forms for a real micro-operation,
+because the expected results are computed from the architectural body,
+mask and lane. EN holds the body elements LO to HI - 1 of the word, ANDed
+with MASK unless VM is set or the operation reads v0 as data (ADC, SBC,
+MADC, MSBC, MERGE). MIDX is a multiple of the word's element count (64 for a
+mask logical operation) and stays below 128 minus that count, so the v0
+window and the mask bits of a compare lie inside one mask register.
 
 Once a new PAT_COUNT is taken, nk_lhm checks the image against it. It reads
 the control word of pattern i at the word after the end of pattern i - 1,
 starting with pattern 0 at word 0, two cycles per pattern. Pattern i
-matches when its INDEX is i, its COUNT equals PAT_COUNT, bits 63:48 are zero
-and it ends at or below word 511. The check stops at the first pattern that
+matches when its INDEX is i, its COUNT equals PAT_COUNT and it ends at or
+below word 511. The check stops at the first pattern that
 does not match and sets MISMATCH, or sets OK after pattern PAT_COUNT - 1.
 Visits start only while OK is set, so nk_lhm never tests from an image whose
 count differs from PAT_COUNT, whether the count is too small or too large.
@@ -2939,11 +2975,14 @@ Code  Word  Content
 4     D     Operand D
 5     E0    Expected result
 6     E1    Second expected result
+7     F     Position word
 ====  ====  ===============================
 
-A command is valid for one cycle. nk_lhm sends the words of a pattern
-before its ARM, addresses one lane between an ARM and its answer, and sends
-at most one ABORT per ARM. Every ARM gets exactly one answer from the tile, a
+A command is valid for one cycle. nk_lhm sends every word of a pattern
+once before its ARM, first the stored words in repository order and then
+the generated operands of a seeded pattern in the order A to D. It
+addresses one lane between an ARM and its answer and sends at most one
+ABORT per ARM. Every ARM gets exactly one answer from the tile, a
 one-cycle pulse on tst_done_i[t] with tst_result_i: PASS or FAIL for a test
 that ran, ABORTED for one withdrawn before it started or after it yielded
 (Section 13.8). An ABORT that reaches a running test is answered ABORTED if
@@ -3006,9 +3045,11 @@ and compares its result as usual.
 
 The answer, or the return to the armed state after a yield, must come at
 most 64 cycles of clk_i after the start.
-The unit's micro-operation is formed from the control word as listed in the
-following table. It is the micro-operation that nk_vseq would issue for the
-first word of an element group with every element active.
+
+The unit's micro-operation is formed from the control word and the
+position word as listed in the following table. It is the micro-operation
+that nk_vseq would issue for one word of an instruction, and always the
+first word of it.
 
 =========================  =====================================================================
 Field                      Value
@@ -3016,25 +3057,46 @@ Field                      Value
 Operation                  OP, SEW and VXRM of the control word, to the unit named by UNIT
 Operands                   vs2 = A, vs1 or the scalar = B, old vd = C, the odd accumulator word
                            of a widening multiply-accumulate = D
-v0                         MASK, element i of the word in bit i, with vm = 0
-Element enables            Every element of the word is in the body and active
+v0                         MASK, element i of the word in bit i
+vm, element enables, body  VM, EN, LO and HI of the position word (0, 0xFF, 0 and 64 without one)
+Mask index                 MIDX of the position word (0 without one)
+Logical lane               LANE of the position word (0 without one)
 Part                       PART of the control word
-Position                   First and last word of its instruction, mask index 0
-Logical lane               0, which vid.v shows
+First and last             First set; last set except for a reduction
 =========================  =====================================================================
 
 A narrowing operation places its narrow elements in the upper half of the
-result word whatever its part, and the lower half is that of C. A real
+result word whatever its part, and the lower half is that of C. An element
+that is not enabled keeps the upper half of C in its place. A real
 narrowing instruction keeps its first half in the ALU between its two
-words, and a test that falls between them leaves that half untouched, as it
-leaves the mask word of a compare that is being assembled.
+words, and a test leaves that half untouched, as it leaves the mask word of
+a compare that is being assembled. Because a test word is always the first
+of its instruction, neither is read.
 
-A pattern whose OP is a divide or remainder (NK_ALU_DIVU to NK_ALU_REM), a
-reduction (NK_ALU_REDSUM to NK_ALU_WREDSUM) or a code that nk_lane.vh does
-not define for its unit is not run. The lane answers FAIL on its ARM at
-once, because a divide can run longer than a test may and a reduction's
-result depends on words outside the pattern. The repository must not hold
-such patterns.
+A reduction pattern runs as two words of one reduction instruction with the
+same operands and fields, the first with FIRST set, which seeds the
+partial result, and the second with FIRST clear, which reads it. Neither is
+the last word, so no partial result is offered to the cross-lane network,
+and the partial result register holds nothing live during a test, because
+a test starts only while no vector instruction is in flight. The lane
+captures the second push. Per element slot at the reduction's accumulator
+width (twice SEW for vwredsum and vwredsumu), with x the slot's operand from
+A (its PART half for a widening reduction, sign-extended for vwredsum), or
+the operation's identity where EN is clear, and p the slot's partial result
+after the first word, the captured word holds:
+
+- x + p for vredsum, vwredsumu and vwredsum,
+- x - p for vredminu, vredmin, vredmaxu and vredmax,
+- x - p - 1 for vredand, vredor and vredxor,
+
+where slots with EN clear keep C. The partial result after the first word is
+the reduction of the seed and x, and the seed is element 0 of B in slot 0 of
+logical lane 0 and the identity elsewhere.
+
+A pattern whose OP is a divide or remainder (NK_ALU_DIVU to NK_ALU_REM) or a
+code that nk_lane.vh does not define for its unit is not run. The lane
+answers FAIL on its ARM at once, because a divide can run longer than a test
+may. The repository must not hold such patterns.
 
 A test never writes the VRF, never raises a done signal, never sets vxsat
 and never changes any other state that software can see. The test register
@@ -3233,43 +3295,70 @@ the push that captures them, synthesized by Yosys into two-input gates and
 multiplexers. The divider is left out, because a divide pattern is never
 run (Section 13.8). A flip-flop behind a clock gate is simulated as a
 flip-flop with the gate's enable. A pattern is applied as the lane applies
-it: the unit starts from its reset state, the test fields of Section 13.8
-are driven and held, and the MAC takes its passes from its own busy output.
-A fault counts as detected when the lane's compare would fail, that is when
-no result is pushed within three cycles of the fault-free push, or when the
-first pushed result or flag differs (the upper word only for a widening
-multiply). Expected values come from the lane reference model of
-dv/unit/lane, and the fault-free netlist must agree with it on every
-candidate.
+it: the unit starts from its reset state, the fields of Section 13.8 are
+driven and held, a reduction fires its second word in the next cycle with
+FIRST clear, and the MAC takes its passes from its own busy output. A fault
+counts as detected when the lane's compare would fail, that is when the
+captured push (the second of a reduction, the first otherwise) does not
+come within three cycles of the fault-free one, or when its result or flag
+differs (the upper word only for a widening multiply). Expected values
+come from the lane reference model of dv/unit/lane, and the fault-free
+netlist must agree with it on every candidate.
 
-The generator draws random candidates of every operation, element width,
-rounding mode, part and mask, with corner elements in the operands, in
-three batches of 256 per unit. It fault-simulates them on a random sample of
-400 fault sites (800 faults) per unit and fills the 512 words greedily with
-the candidate that detects the most faults not yet detected per word, each
-sampled fault weighted by the number of its unit's faults it stands for.
-make lhm-coverage simulates the image on another random sample of 1,000
-fault sites per unit and combines the units by their fault counts, with a
-95% confidence interval. The results are listed in the following table.
+The generator draws random candidates of every operation but the divides,
+at every element width, rounding mode, part and mask, with corner elements
+in the operands. Six in ten carry a position word with a random lane, mask
+index, body and vm, and seven in ten are seeded, storing each operand only
+with a chance of 0.15. It fault-simulates four batches of 256 per unit on a
+random sample of 1,200 fault sites (2,400 faults) per unit and fills the
+512 words greedily with the candidate that detects the most faults not yet
+detected per word, each sampled fault weighted by the number of its unit's
+faults it stands for. make lhm-coverage simulates the image on another
+random sample of 1,000 fault sites per unit and combines the units by
+their fault counts, with a 95% confidence interval. The results are listed
+in the following table.
 
 =================================  ============  ============  =========================
 Figure                             ALU           MAC           Lane datapath
 =================================  ============  ============  =========================
-Patterns in the image              69            17            86 (512 words)
-Stuck-at faults                    107,240       84,472        191,712
-Sampled faults detected            1,240/2,000   1,767/2,000
-Stuck-at coverage                  62.0%         88.4%         73.6% (+/- 1.3%)
+Patterns in the image              146           42            188 (510 words)
+Stuck-at faults                    88,312        84,472        172,784
+Sampled faults detected            1,631/2,000   1,877/2,000
+Stuck-at coverage                  81.6%         93.9%         87.6% (+/- 1.0%)
 Target                                                         95%
 =================================  ============  ============  =========================
 
-The target is missed. The undetected faults of a sample of 150 ALU fault
-sites lie in logic that the lane drives with fixed values during a test
-(element enables, body range, first and last word, mask index, logical
-lane, and the state that narrowing and compare instructions keep between
-words) and in the clock enables of stage registers, whose faults change
-nothing while the operands are held still. This was read from that sample
-only, not shown fault by fault. A pattern format that also sets those
-fields would be needed to reach the target.
+The target is missed. make lhm-undetected lists the undetected faults of
+the coverage sample by the RTL signal they lie on, or by the first
+register or named signal they reach. The largest groups are listed in the
+following table, as a share of each unit's sampled faults.
+
+=====================================================================  ======  ======
+Where the undetected faults lie                                        ALU     MAC
+=====================================================================  ======  ======
+Hold multiplexers of clock-gated registers                             4.4%    2.8%
+Operand preparation (vid index, extension, widening, reduction seed)   3.5%
+Result selection, saturation and write-back merge                      2.9%
+Narrowing half, compare mask word and its offset                       2.8%
+Rounding increment of the shifter                                      2.0%
+Logic, shift and equality results                                      1.9%
+Reduction step                                                         1.2%
+Accumulation, merge over passes and saturation                                 1.9%
+Multipliers and product assembly                                               1.5%
+Total                                                                  18.5%   6.2%
+=====================================================================  ======  ======
+
+A fault on the hold multiplexer of a clock-gated flip-flop (its fed-back
+output, or the gate's enable stuck at one) changes a register only after
+its value has been used, wherever a stage is read in the cycle after it is
+loaded. The ALU stages never stall, so most of the ALU's faults of this
+kind are expected to be undetectable by any pattern. This is argued, not
+proven, and the faults are counted as undetected. The narrowing half and
+the compare mask word are not loaded during a test (Section 13.8), so that
+logic is not tested. The remaining groups hold faults that no random
+candidate of the generator reached. On the generator's own sample, some
+candidate detected 87.2% of the ALU's faults and 95.2% of the MAC's, 1.0
+and 0.0 points more than after three of the four batches.
 
 14 Where requests meet
 ======================

@@ -209,7 +209,7 @@ the lane model in make test-lane (the lane_lhm tests, lane_copy and
 lane_fence). In lane_lhm_yield, vec_busy_i of the lane array rises at
 random points of 160 tests. Every answer must be the pattern's own, a test
 whose ARM and ABORT both fall inside vector work must be answered ABORTED,
-and the run fails if no test yielded (38 tests yielded in the last make
+and the run fails if no test yielded (49 tests yielded in the last make
 test-lane). nk_lhm and the lanes run together only on the cluster
 (Section 4).
 

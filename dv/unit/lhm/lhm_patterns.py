@@ -38,6 +38,8 @@ REDUCTIONS = range(80, 90)
 V0_DATA = (3, 4, 5, 6, 17)
 HAS_BITS = (12, 13, 14, 15, 16, 21)
 HAS_F = 21
+SEED_LSB = 48
+MASK64 = (1 << 64) - 1
 
 # Position word of a pattern that names none: word 0 of lane 0, the whole
 # body and every element enabled
@@ -291,6 +293,19 @@ def position_word(rng, mac, op, sew, mask):
     return enables | vm << 8 | midx << 9 | lane << 16 | low << 18 | high << 25
 
 
+def seeded_operands(seed):
+    """The operands that nk_lhm generates for a seeded pattern: operand k is
+    the (k + 1)th xorshift step from the seed's start word."""
+    value = seed << 48 | (seed ^ 0x9E37) << 32 | (~seed & 0xFFFF) << 16 | (seed ^ 0x79B9)
+    words = []
+    for _ in range(4):
+        value ^= (value << 13) & MASK64
+        value ^= value >> 7
+        value ^= (value << 17) & MASK64
+        words.append(value)
+    return words
+
+
 def candidate(rng, mac):
     sew = rng.randrange(4)
     part = 0
@@ -313,16 +328,29 @@ def candidate(rng, mac):
     if rng.random() < 0.6:
         position = position_word(rng, mac, op, sew, mask)
         ctrl |= 1 << HAS_F
-    return ctrl, [operand(rng) for _ in range(4)], position
+    operands = [operand(rng) for _ in range(4)]
+
+    # Seeded candidates store only the operands they name
+    if rng.random() < 0.7:
+        seed = 1 + rng.randrange(0xFFFF)
+        ctrl |= seed << SEED_LSB
+        generated = seeded_operands(seed)
+        for k in range(4):
+            if rng.random() < 0.15:
+                ctrl |= 1 << (12 + k)
+            else:
+                operands[k] = generated[k]
+    return ctrl, operands, position
 
 
 def pattern_words(ctrl, operands, expected, position):
     """The repository words of one pattern, in the format of the specification."""
     e0, e1, sat = expected
     is_wide = wide(ctrl)
+    seeded = (ctrl >> SEED_LSB) != 0
     words = []
     for k, value in enumerate(operands):
-        if value != 0:
+        if (ctrl >> (12 + k)) & 1 if seeded else value != 0:
             ctrl |= 1 << (12 + k)
             words.append(value)
     if is_wide:
@@ -538,7 +566,7 @@ def stamp_image(words, count):
     words = list(words)
     at = 0
     for index in range(count):
-        ctrl = words[at] & 0xffffffff
+        ctrl = words[at] & ~(0xFFFF << 32)
         words[at] = ctrl | index << 32 | count << 40
         at += 2 + sum((ctrl >> bit) & 1 for bit in HAS_BITS)
     if at != len(words):
@@ -575,6 +603,8 @@ def read_header(path):
     at = 0
     for _ in range(count):
         ctrl = words[at]
+        seed = ctrl >> SEED_LSB
+        generated = seeded_operands(seed) if seed else [0] * 4
         operands = []
         at += 1
         for k in range(4):
@@ -582,7 +612,7 @@ def read_header(path):
                 operands.append(words[at])
                 at += 1
             else:
-                operands.append(0)
+                operands.append(generated[k])
         e0 = words[at]
         at += 1
         e1 = 0
@@ -609,9 +639,9 @@ def main():
     parser.add_argument("--build", default="build/lhm/patterns")
     parser.add_argument("--image", default="sw/include/nk_lhm_patterns.h")
     parser.add_argument("--seed", default="lane-patterns-one")
-    parser.add_argument("--batches", type=int, default=3)
+    parser.add_argument("--batches", type=int, default=4)
     parser.add_argument("--sample", type=int, default=None,
-                        help="fault sites per unit (0 for all); 400 to generate, 1000 for coverage")
+                        help="fault sites per unit (0 for all); 1200 to generate, 1000 for coverage")
     parser.add_argument("--count", type=int, default=None, help="patterns of a subset image")
     parser.add_argument("--out", default=None, help="file of a subset image")
     args = parser.parse_args()
@@ -654,7 +684,7 @@ def main():
         sample = 1000 if args.sample is None else args.sample
         return undetected(units, read_header(args.image), sample, "lane-coverage-sample", args.build)
     if args.sample is None:
-        args.sample = 400
+        args.sample = 1200
     return generate(units, model, args)
 
 

@@ -23,12 +23,13 @@ test-lhm: build-lhm
 # lhm-patterns synthesizes one lane's ALU and MAC, fault-simulates random
 # candidates with kyupy and rewrites the committed image. lhm-coverage
 # fault-simulates the committed image on a sample of stuck-at faults and
-# fails below the specification's 95%. Neither runs in make test, because
-# each runs for tens of minutes.
+# fails below the requirements' 95%, and lhm-undetected lists the
+# undetected faults of that sample by the signal they lie on. None of them
+# runs in make test, because each runs for minutes to tens of minutes.
 LHM_PAT_TOOL  := dv/unit/lhm/lhm_patterns.py
 LHM_PAT_IMAGE := sw/include/nk_lhm_patterns.h
 
-.PHONY: lhm-patterns lhm-coverage lhm-tools
+.PHONY: lhm-patterns lhm-coverage lhm-undetected lhm-tools
 lhm-tools:
 	@python3 -c "import kyupy, numba" 2>/dev/null || python3 -m pip install kyupy==0.0.5 numba
 
@@ -39,3 +40,8 @@ lhm-coverage: lhm-tools
 	@mkdir -p $(BUILD)/lhm/patterns
 	python3 $(LHM_PAT_TOOL) coverage --build $(BUILD)/lhm/patterns --image $(LHM_PAT_IMAGE) \
 	  | tee $(BUILD)/lhm/patterns/coverage.txt; exit $${PIPESTATUS[0]}
+
+lhm-undetected: lhm-tools
+	@mkdir -p $(BUILD)/lhm/patterns
+	python3 $(LHM_PAT_TOOL) undetected --build $(BUILD)/lhm/patterns --image $(LHM_PAT_IMAGE) \
+	  | tee $(BUILD)/lhm/patterns/undetected.txt; exit $${PIPESTATUS[0]}

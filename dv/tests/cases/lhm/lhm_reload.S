@@ -35,18 +35,21 @@
         NK_CONFIG NK_CR_FETCH_EN, 1
         LHM_RELOAD_RELOAD RELOAD_AT
 
-/* the reload set over the first words, the main set's words after it kept */
+/* the reload set over the first words, nine words of the main set after it kept */
         NK_LHM_EXPECT NK_CR_LHM_PAT_COUNT, 0xff, LHM_RELOAD_COUNT, LHM_RELOAD_COUNT
-        .irp    w, 0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16
-        LHM_RELOAD_EXPECT_WORD \w
+        .set    word, 0
+        .rept   LHM_RELOAD_WORDS
+        LHM_RELOAD_EXPECT_WORD word
+        .set    word, word + 1
         .endr
-        .irp    w, 17, 18, 19, 20, 21, 22, 23, 24, 25
-        LHM_MAIN_EXPECT_WORD \w
+        .rept   9
+        LHM_MAIN_EXPECT_WORD word
+        .set    word, word + 1
         .endr
         NK_LHM_EXPECT NK_CR_LHM_HIST_STATUS, 0x10000, 0, 0
 
-        .if LHM_RELOAD_WORDS != 17
-        .error "lhm_reload.S expects the reload set in seventeen words"
+        .if LHM_RELOAD_WORDS + 9 > LHM_MAIN_WORDS
+        .error "lhm_reload.S needs nine main set words after the reload set"
         .endif
         .if LHM_RELOAD_COUNT >= LHM_MAIN_COUNT
         .error "lhm_reload.S needs a reload set smaller than the main set"

@@ -56,9 +56,9 @@ listed with their causes in the known issues.
 | nk_axi | Four mesh ports, per-partition queues, 64-ID pool with quotas, weighted issue, block hold where a write is involved with reads behind queued writes, interleaved read reassembly, SLVERR/DECERR | `make test-axi` (random AXI slave) |
 | nk_part | AXI4-Lite port, partition tables with shadow commit and quiesce, timers, IPIs, barriers, boot control, interrupt routing, error log, mesh endpoint | `make test-part`, `make formal-part` (commit) |
 | nk_core | RV64IMA_Zicsr, M and U modes, PMP, 16 KiB instruction cache, branch history table, four outstanding loads, precise traps, vector dispatch, scalar loads held only where their bytes meet a pending vector access | `make test-core` (harness with a tile-port model) |
-| nk_lane, nk_xlane | VRF slice, SIMD ALU with fixed point, three-stage MAC, divider, reduction tree, slide network, lane map; per lane a test register, input multiplexer, idle counter, test clock selector and compare; whole-slice copy; fence, copy and map switch of a spare takeover (nk_xlane_spare) | `make test-lane` (independent C model over DPI) |
+| nk_lane, nk_xlane | VRF slice, SIMD ALU with fixed point, three-stage MAC, divider, reduction tree, slide network, lane map; per lane a test register with a position word, input multiplexer, idle counter, test clock selector and compare; whole-slice copy; fence, copy and map switch of a spare takeover (nk_xlane_spare) | `make test-lane` (independent C model over DPI) |
 | nk_vseq, nk_vlsu | Decode and legality, vtype/vl, queue, chaining in elements, EEW record and reshuffle, unit-stride/mask/whole-register accesses with read-ahead of remote loads, strided and indexed accesses through an element engine, every byte on the path of its home (own tile local, every other block remote), element addresses modulo 2^64, element check over active elements in element order, tile-port blocks reported precisely, vstart restart, load and store ranges for scalar loads | `make test-top` (vector programs on the cluster) |
-| nk_lhm | Pattern repository with an image check, per-lane schedule with adaptive interval and depth, clock step and temperature handshakes, visit sequencer with nominal retest and a pending retest ahead of due lanes, untested-lane report, lane maps and fence requests, 256-entry history drained to a ring over its own mesh endpoint; placed on the east port of row 1 with the clock step and temperature ports at the top level | `make test-lhm` (unit testbench with an independent model), `make lhm-top` (scenarios on the cluster) |
+| nk_lhm | Pattern repository with an image check and seeded operands, per-lane schedule with adaptive interval and depth, clock step and temperature handshakes, visit sequencer with nominal retest and a pending retest ahead of due lanes, untested-lane report, lane maps and fence requests, 256-entry history drained to a ring over its own mesh endpoint; placed on the east port of row 1 with the clock step and temperature ports at the top level | `make test-lhm` (unit testbench with an independent model), `make lhm-top` (scenarios on the cluster) |
 
 The C reference model (`dv/model`), 78 written test programs and 24 random
 streams on fixed seeds (`dv/tests/cases`) and the cluster testbench (`dv/tb`,
@@ -147,10 +147,10 @@ The figures below were measured by the make targets named.
 | nk_axi issue shares, weights 1:2:3:4, 4,096-cycle window | 0.100, 0.200, 0.300, 0.400 | `make test-axi` |
 | nk_axi write to a block under a read stream of three partitions, longest answer | 134 cycles against the bound of 240 of interface Section 12.3, with up to 47 reads of the block in flight | `make test-axi` |
 | Bank arbiter, longest wait of a source that stays one, weights 1, 2, 0, 3 | 98 cycles, against the bound of 1,344 of interface Section 8.9 | `make test-smem` |
-| Lane test, start to answer, longest | 19 cycles (limit 64) | `make test-lane` |
+| Lane test, start to answer, longest | 21 cycles (limit 64) | `make test-lane` |
 | Whole-slice copy to the spare, accept to done, longest | 73 cycles | `make test-lane` |
-| Lane map request with copy, request to acknowledge, longest (queued micro-operations drained first) | 221 cycles | `make test-lane` |
-| Stuck-at coverage of one lane's ALU and MAC datapath by the committed pattern image (86 patterns, 512 words) | 73.6% +/- 1.3% (ALU 62.0%, MAC 88.4%), target 95% | `make lhm-coverage` |
+| Lane map request with copy, request to acknowledge, longest (queued micro-operations drained first) | 223 cycles | `make test-lane` |
+| Stuck-at coverage of one lane's ALU and MAC datapath by the committed pattern image (188 patterns, 510 words), 1,000 random fault sites per unit | 87.6% +/- 1.0% at 95% confidence (ALU 81.6%, MAC 93.9%), target 95% | `make lhm-coverage` |
 | FIR kernel, 16 tiles, monitor off | 187.0 MACs per cycle, 73.1% of the 256 peak (target 80%) | `make fir` |
 | FIR MAC rate lost with the monitor at its shortest interval | 1.00% (168.3 against 170.0 MACs per cycle) with the earlier FIR schedule, target at most 1%; not measured again since | `make lhm-fir` |
 | NI bucket at 0.5 flit per cycle | 0.49 to 0.50 flits per cycle charged | `make test-ni` |
@@ -181,7 +181,7 @@ placement, from `make synth-<unit>` with the area mapping unless noted.
 | nk_vseq | 39,821 (41,248 with the deferred reshuffle before its area rework) | +170 ps | 40,000 |
 | nk_vlsu | 66,915 (97,050 before its area rework) | +436 ps | 60,000 |
 | nk_xlane | 55,692 | +181 ps | 60,000 |
-| nk_lane (one of five) | 78,486 (88,378 before its read-path and shifter rework) | +510 ps | 60,000 |
+| nk_lane (one of five) | 78,914 (78,486 before the test position word and reduction tests, 88,378 before its read-path and shifter rework) | +521 ps | 60,000 |
 | nk_lhm | 16,117 (14,935 before the pending retest, untested report and image check) | +1,057 ps | none given |
 
 `make synth` times the cluster from its blocks (Nootka-MC Implementation,
@@ -244,14 +244,17 @@ The following are not built, not measured, or built and failing.
   is visited (interface Section 13.4). A PAT_COUNT written during an image
   check restarts the check, which no test exercises.
 - The committed pattern image misses the 95% stuck-at coverage target
-  (73.6% +/- 1.3%, `make lhm-coverage`, estimated on 1,000 random fault sites
-  per unit before the lane's shifter and read-path rework). The undetected
-  faults found in a sample of ALU fault sites lie in fields that the lane
-  holds fixed during a test (element enables, body range, first and last
-  word, mask index, logical lane) and in stage-register clock enables. The
-  image now carries its index and count in every control word; its lane
-  operations are unchanged. kyupy 0.0.5 is used, because 0.0.6 is not served
-  by the registry.
+  (87.6% +/- 1.0%, ALU 81.6%, MAC 93.9%, `make lhm-coverage`, estimated on
+  1,000 random fault sites per unit). `make lhm-undetected` lists the
+  undetected faults by signal, and interface Section 13.12 groups them: the
+  hold multiplexers of clock-gated registers (4.4% of the ALU's and 2.8% of
+  the MAC's faults, most of them expected to be undetectable, not proven),
+  the narrowing half and compare mask word that a test never loads (2.8%),
+  and logic that no random candidate reached, mostly operand preparation,
+  result selection and the shifter's rounding increment in the ALU. The
+  reduction test of Section 13.8 and the seeded operands of Section 13.3
+  changed the design and have not been through a plan review. kyupy 0.0.5
+  is used, because 0.0.6 is not served by the registry.
 - The FIR kernel misses the 80% target after two attempts (187.0 MACs per
   cycle, 73.1% of the peak, `make fir`).
   A scalar load waits for every pending vector store (below), so the first
@@ -290,11 +293,11 @@ The following are not built, not measured, or built and failing.
   almost the same RTL moved by about 60 ps and 1,800 cells. The second
   attempt gave -615 ps and the first -948 ps. The other units meet setup at
   the slow corner before placement, as the table above shows.
-- Over their cell ceilings (`make synth-<unit>`): nk_lane 78,486 after four
-  attempts (VRF 18,329, ALU 18,616, MAC 17,874 and the read queues about
-  15,500 of a hierarchical run; a decoded row select in the flip-flop RAM
-  wrapper would save about 4,500 cells over the eight VRF banks, measured
-  outside the flow), nk_vlsu 66,915 after three attempts (flip-flops about a
+- Over their cell ceilings (`make synth-<unit>`): nk_lane 78,914 after four
+  attempts and the test position word (VRF 18,329, ALU 18,616, MAC 17,874
+  and the read queues about 15,500 of a hierarchical run; a decoded row
+  select in the flip-flop RAM wrapper would save about 4,500 cells over the
+  eight VRF banks, measured outside the flow), nk_vlsu 66,915 after three attempts (flip-flops about a
   sixth, the rest mostly the load window and byte shifter, the remote
   gather over the four-block buffer and the element engine's selects) and
   nk_smem 62,587.
