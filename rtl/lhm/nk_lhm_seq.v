@@ -62,7 +62,7 @@ module nk_lhm_seq (
 
   localparam STEPS_W = 18;
   localparam TIME_W = 64;
-  localparam OPS = 6;
+  localparam OPS = 7;
 
   // Visit states
   localparam [3:0] ST_IDLE = 4'd0;
@@ -75,6 +75,7 @@ module nk_lhm_seq (
   localparam [3:0] ST_FENCE = 4'd7;
   localparam [3:0] ST_RETURN = 4'd8;
   localparam [3:0] ST_REPORT = 4'd9;
+  localparam [3:0] ST_SEED = 4'd10;
 
   // Clock step handshake
   localparam [1:0] CK_IDLE = 2'd0;
@@ -283,6 +284,7 @@ module nk_lhm_seq (
   reg [NK_LHM_PADDR_W-1:0] next_paddr_q;
   wire rd_issue = (st_q == ST_READ) && (rd_left_q != 3'd0);
   wire [OPS-1:0] ctrl_ops = {
+    rp_rdata_i[NK_PAT_HAS_F],
     rp_rdata_i[NK_PAT_HAS_E1],
     1'b1,
     rp_rdata_i[NK_PAT_HAS_D],
@@ -290,8 +292,10 @@ module nk_lhm_seq (
     rp_rdata_i[NK_PAT_HAS_B],
     rp_rdata_i[NK_PAT_HAS_A]
   };
-  wire [               2:0] ctrl_len = 3'd2 + {2'd0, ctrl_ops[0]} + {2'd0, ctrl_ops[1]} +
-                                       {2'd0, ctrl_ops[2]} + {2'd0, ctrl_ops[3]} + {2'd0, ctrl_ops[5]};
+  wire [               2:0] ctrl_left = 3'd1 + {2'd0, ctrl_ops[0]} + {2'd0, ctrl_ops[1]} +
+                                        {2'd0, ctrl_ops[2]} + {2'd0, ctrl_ops[3]} + {2'd0, ctrl_ops[5]} +
+                                        {2'd0, ctrl_ops[6]};
+  wire [               3:0] ctrl_len = {1'b0, ctrl_left} + 4'd1;
   reg [2:0] op_code;
   reg [OPS-1:0] op_low;
   wire word_last = rd_wait_q && !ctrl_next_q && ((ops_q & ~op_low) == {OPS{1'b0}});
@@ -312,6 +316,28 @@ module nk_lhm_seq (
 
   assign rp_re_o   = rd_issue;
   assign rp_addr_o = rd_addr_q;
+
+  // ---------------------------------------------------------------- seeded operands
+  // A control word with a SEED names the operands it leaves out: after the
+  // stored words, operand k gets the (k + 1)th xorshift step of the seed.
+  function automatic [63:0] seed_step;
+    input [63:0] value;
+    reg [63:0] mixed;
+    begin
+      mixed     = value ^ (value << 13);
+      mixed     = mixed ^ (mixed >> 7);
+      seed_step = mixed ^ (mixed << 17);
+    end
+  endfunction
+
+  reg  [NK_PAT_SEED_W-1:0] seed_q;
+  reg  [              3:0] named_q;
+  reg  [             63:0] seed_word_q;
+  reg  [              1:0] seed_op_q;
+  wire [             63:0] seed_next = seed_step(seed_word_q);
+  wire [             63:0] seed_start = {
+    seed_q, seed_q ^ 16'h9e37, ~seed_q, seed_q ^ 16'h79b9
+  };
 
   // ---------------------------------------------------------------- next pattern
   wire [NK_LHM_PIDX_W-1:0] pidx_inc = pidx_q + 1'b1;
@@ -353,6 +379,7 @@ module nk_lhm_seq (
       ut_set_o     <= 1'b0;
       ve_pend_o    <= 1'b0;
       rd_left_q    <= 3'd0;
+      seed_op_q    <= 2'd0;
       rd_wait_q    <= 1'b0;
       ctrl_next_q  <= 1'b0;
       ops_q        <= {OPS{1'b0}};
@@ -416,12 +443,22 @@ module nk_lhm_seq (
             if (ctrl_next_q) begin
               ctrl_next_q <= 1'b0;
               ops_q       <= ctrl_ops;
-              rd_left_q   <= ctrl_len - 3'd1;
+              rd_left_q   <= ctrl_left;
             end else begin
               ops_q <= ops_q & ~op_low;
             end
           end
           if (word_last) begin
+            st_q      <= (seed_q != {NK_PAT_SEED_W{1'b0}}) ? ST_SEED : ST_ARM;
+            seed_op_q <= 2'd0;
+          end
+        end
+
+        ST_SEED: begin
+          tst_valid_o <= !named_q[seed_op_q];
+          tst_cmd_o   <= NK_TST_WORD;
+          seed_op_q   <= seed_op_q + 2'd1;
+          if (seed_op_q == 2'd3) begin
             st_q <= ST_ARM;
           end
         end
@@ -543,7 +580,18 @@ module nk_lhm_seq (
       tst_word_o <= ctrl_next_q ? NK_TW_CTRL : op_code;
     end
     if (rd_wait_q && ctrl_next_q) begin
-      next_paddr_q <= paddr_q + {{(NK_LHM_PADDR_W - 3) {1'b0}}, ctrl_len};
+      seed_q  <= rp_rdata_i[NK_PAT_SEED_LSB+:NK_PAT_SEED_W];
+      named_q <= ctrl_ops[3:0];
+    end
+    if (st_q == ST_READ) begin
+      seed_word_q <= seed_start;
+    end else if (st_q == ST_SEED) begin
+      seed_word_q <= seed_next;
+      tst_data_o  <= seed_next;
+      tst_word_o  <= {1'b0, seed_op_q} + 3'd1;
+    end
+    if (rd_wait_q && ctrl_next_q) begin
+      next_paddr_q <= paddr_q + {{(NK_LHM_PADDR_W - 4) {1'b0}}, ctrl_len};
     end
     if (st_q == ST_WAIT && answered) begin
       stamp_q       <= mtime_q;

@@ -251,7 +251,8 @@ package nk_lhm_ref_pkg;
     endfunction
 
     function int pattern_length(longint unsigned ctrl);
-      return 2 + int'(ctrl[12]) + int'(ctrl[13]) + int'(ctrl[14]) + int'(ctrl[15]) + int'(ctrl[16]);
+      return 2 + int'(ctrl[12]) + int'(ctrl[13]) + int'(ctrl[14]) + int'(ctrl[15]) + int'(ctrl[16]) +
+          int'(ctrl[21]);
     endfunction
 
     // PAT_COUNT write: the patterns are found by walking the lengths, and
@@ -265,8 +266,7 @@ package nk_lhm_ref_pkg;
       for (int p = 0; p < count && repo_ok; p++) begin
         longint unsigned ctrl = repo[addr];
         int len = pattern_length(ctrl);
-        if (int'(ctrl[39:32]) != p || int'(ctrl[47:40]) != count || ctrl[63:48] != 0 ||
-            addr + len > REPO_WORDS) begin
+        if (int'(ctrl[39:32]) != p || int'(ctrl[47:40]) != count || addr + len > REPO_WORDS) begin
           repo_ok = 0;
           repo_bad_index = p;
         end else begin
@@ -395,9 +395,23 @@ package nk_lhm_ref_pkg;
       for (int b = 0; b < 4; b++) if (ctrl[12+b]) codes.push_back(1 + b);
       codes.push_back(5);
       if (ctrl[16]) codes.push_back(6);
+      if (ctrl[21]) codes.push_back(7);
       foreach (codes[n]) begin
         exp_words.push_back(codes[n]);
         exp_data.push_back(repo[(addr+n)%REPO_WORDS]);
+      end
+      // Operands left out of a seeded pattern follow, from the seed
+      if (ctrl[63:48] != 0) begin
+        longint unsigned value = {ctrl[63:48], ctrl[63:48] ^ 16'h9e37, ~ctrl[63:48], ctrl[63:48] ^ 16'h79b9};
+        for (int b = 0; b < 4; b++) begin
+          value = value ^ (value << 13);
+          value = value ^ (value >> 7);
+          value = value ^ (value << 17);
+          if (!ctrl[12+b]) begin
+            exp_words.push_back(1 + b);
+            exp_data.push_back(value);
+          end
+        end
       end
     endfunction
 
