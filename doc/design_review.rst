@@ -397,9 +397,11 @@ in the following table held for the plan before its amendment.
 ========================================
 
 The amendments that legalize the regulator settings of a commit, release a
-slide's source words with their last reader, and convert overlapping vector
-operands were read once more by a reader who saw only the requirements and
-the amended specification. The findings are listed in the following table.
+slide's source words with their last reader, convert overlapping vector
+operands, and extend the lane test with a position word, reductions and
+seeded operands were read once more by readers who saw only the requirements
+and the amended specification. The findings are listed in the following
+table.
 
 .. list-table::
    :header-rows: 1
@@ -439,4 +441,47 @@ the amended specification. The findings are listed in the following table.
        and in the destination layout for its undisturbed bytes, and after a
        fault in mid-instruction in both at once.
      - None yet. The case is listed in the README's known issues.
+     - None yet.
+   * - DR-30
+     - Medium
+     - A linked conversion converts word w once enough micro-operations of
+       its instruction are done. When vl leaves out the last
+       micro-operations (vwadd.vv v2, v3, v6 at e16 m1, vl 20, tail
+       undisturbed) or the instruction issues none (vl 0, vstart at or above
+       vl), the condition as written never holds, so either the link stays
+       open and the queue stops, or the word keeps its old layout.
+     - None yet.
+     - None yet.
+   * - DR-31
+     - Low
+     - The first element group f of the conversion table counts destination
+       groups in the ALU rows and source groups in the MAC row, so with
+       vstart above 0 a MAC widening (vwmul.vv v8, v12, v20 at e32 m4,
+       vstart 16) can read words converted too early, and a widening
+       extension (vzext.vf4 v8, v14 at e64 m8, vstart 32) can wait for itself.
+     - None yet.
+     - None yet.
+   * - DR-32
+     - Low
+     - The position word of a lane test keeps its mask index below 128 less
+       the word's element count, so the top v0 window at SEW 8 (mask index
+       120) and the second word of a mask logical operation (64) are never
+       tested, although functional micro-operations use them.
+     - None yet.
+     - None yet.
+   * - DR-33
+     - Low
+     - The element width at which a position word's enables, body range and
+       mask index count is not given for widening reductions, narrowing and
+       mask logical operations, so a model written from the specification
+       cannot compute their expected results.
+     - None yet.
+     - None yet.
+   * - DR-34
+     - Low
+     - A pattern can name an operation, element width and part that nk_vseq
+       never issues (vwredsum at SEW 64, a part above 1 of a widening
+       reduction). Its expected result is defined only by the lane model,
+       and the image check accepts it.
+     - None yet.
      - None yet.

@@ -234,6 +234,15 @@ The following are not built, not measured, or built and failing.
   tested: either the undisturbed bytes of the shared register or the indices
   not yet read are taken in the wrong layout, and a fault in mid-instruction
   leaves the register needed in two layouts at once.
+- Findings DR-30 to DR-34 of the design review (doc/design_review.rst,
+  Section 5) have neither a fix nor a test: a linked overlap conversion
+  whose instruction issues fewer micro-operations than its range, or none,
+  may never close or may leave a word in its old layout (DR-30); the first
+  group of a conversion counts in different units on the ALU and the MAC
+  with vstart above 0 (DR-31); and the lane test's position word leaves two
+  mask windows untested, leaves the element width of some fields unstated,
+  and the image check accepts patterns that nk_vseq never issues (DR-32 to
+  DR-34).
 - The untested-lane interrupt of nk_lhm (DR-25) has its enable and its
   status bit, but no nk_part interrupt source carries it to the safety
   partition's harts or to irq_o yet. The status bit and the history entry
