@@ -105,6 +105,10 @@ if {$drc != 0} {
 }
 
 # ---------------------------------------------------------------- timing
+# The worst slacks include recovery and removal at the clear and set pins,
+# timed from rst_ni with its port budget. They are also given on their own.
+set sta_recovery_removal_checks_enabled 1
+
 foreach corner {WC BC} {
   foreach {check min_max} {setup max hold min} {
     set slack [sta::worst_slack -corner $corner -$min_max]
@@ -115,11 +119,46 @@ foreach corner {WC BC} {
   }
 }
 
+foreach {corner check min_max} {WC recovery max BC removal min} {
+  set paths [find_timing_paths -path_delay $min_max -scenes $corner -path_group asynchronous \
+               -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
+  if {[llength $paths] == 0} {
+    note "slack $corner ${check}_ps none"
+    set failed 1
+  } else {
+    note [format "slack %s %s_ps %.1f" $corner $check [get_property [lindex $paths 0] slack]]
+  }
+}
+
+# ---------------------------------------------------------------- unconstrained endpoints
+# OpenSTA words its count as "There is 1 unconstrained endpoint." or "There
+# are N unconstrained endpoints.", and lists each one after it.
+proc unconstrained_count {} {
+  set errors [sta::check_timing_cmd 0 0 0 0 1 0 0]
+  if {[llength $errors] == 0} {
+    return 0
+  }
+  set message [lindex $errors 0 0]
+  if {[llength $errors] != 1 ||
+      ![regexp {There (is|are) (\d+) unconstrained endpoints?\.} $message -> verb count] ||
+      $count != [llength [lrange [lindex $errors 0] 1 end]]} {
+    puts "pnr_check: unparsed unconstrained endpoint check: $errors"
+    exit 1
+  }
+  return $count
+}
+set unconstrained [unconstrained_count]
+note "unconstrained_endpoints $unconstrained"
+if {$unconstrained != 0} {
+  set failed 1
+}
+
 report_checks -path_delay max -scenes WC -group_path_count 5 -endpoint_path_count 1 \
   -digits 1 > $out/pnr_timing.rpt
 report_checks -path_delay min -scenes BC -group_path_count 5 -endpoint_path_count 1 \
   -digits 1 >> $out/pnr_timing.rpt
 report_check_types -max_slew -max_capacitance -violators >> $out/pnr_timing.rpt
+check_setup -verbose >> $out/pnr_timing.rpt
 
 # ---------------------------------------------------------------- verdict
 set fh [open $out/pnr_summary.txt w]
