@@ -18,6 +18,10 @@ export DESIGN_NAME     = nk_$(NK_UNIT)
 export DESIGN_NICKNAME = nk_$(NK_UNIT)
 export SDC_FILE        = $(NK_ROOT)/syn/nk.sdc
 
+# The flow reads a copy of nk.sdc, which finds the port budgets through these.
+export NK_SYN_DIR      = $(NK_ROOT)/syn
+export NK_BUDGET      ?=
+
 # ---------------------------------------------------------------- sources
 # A file list holds source lines, +incdir+ lines and nested -f lines. The flow
 # expands every variable once without arguments, hence the guard on $(1).

@@ -313,12 +313,28 @@ check_setup -verbose >> $out/timing.rpt
 set worst [sta::worst_slack -corner WC -max]
 set tns   [sta::total_negative_slack -corner WC -max]
 
-# Unconstrained endpoints are logic that this report does not time.
+# Unconstrained endpoints are logic that this report does not time. OpenSTA
+# words its count as "There is 1 unconstrained endpoint." or "There are N
+# unconstrained endpoints.", and lists each one after it.
+proc unconstrained_count {} {
+  set errors [sta::check_timing_cmd 0 0 0 0 1 0 0]
+  if {[llength $errors] == 0} {
+    return 0
+  }
+  set message [lindex $errors 0 0]
+  if {[llength $errors] != 1 ||
+      ![regexp {There (is|are) (\d+) unconstrained endpoints?\.} $message -> verb count] ||
+      $count != [llength [lrange [lindex $errors 0] 1 end]]} {
+    puts "sta_synth: unparsed unconstrained endpoint check: $errors"
+    exit 1
+  }
+  return $count
+}
+set unconstrained [unconstrained_count]
+
 set fh [open $out/timing.rpt r]
 set text [read $fh]
 close $fh
-set unconstrained 0
-regexp {There are (\d+) unconstrained endpoints} $text -> unconstrained
 
 set sum [open $out/summary.txt w]
 puts $sum [format "summary %s cells %s area_um2 %.1f wns_ps %.1f tns_ps %.1f unconstrained %d" \
@@ -326,6 +342,11 @@ puts $sum [format "summary %s cells %s area_um2 %.1f wns_ps %.1f tns_ps %.1f unc
 puts $sum [format "netlist %s mapping %s flip_flops %d macros %d" \
   [expr {[dict get $flow SYNTH_HIERARCHICAL] ? "hierarchical" : "flat"}] \
   [expr {[dict get $flow ABC_AREA] ? "area" : "speed"}] $flops $macros]
+if {[option NK_BUDGET ""] ne ""} {
+  puts $sum "budget table $::env(NK_BUDGET)"
+} else {
+  puts $sum "budget even split"
+}
 foreach {box count} [box_count $design_stat $design] {
   if {[dict exists $boxes $box]} {
     set kind [expr {[lsearch -glob $models "*/$box"] >= 0 ? "timing model" : "netlist"}]
@@ -360,6 +381,7 @@ proc worst_path {args} {
   }
   return [format "%.1f" [get_property [lindex $paths 0] slack]]
 }
+set box_pins {}
 foreach {box count} [box_count $design_stat $design] {
   if {![dict exists $boxes $box]} {
     continue
@@ -376,14 +398,16 @@ foreach {box count} [box_count $design_stat $design] {
     set name [get_full_name $instance]
     foreach pin [get_pins -quiet $name/*] {
       lappend boundary $pin
+      set port [string range [get_full_name $pin] [expr {[string length $name] + 1}] end]
       if {[get_property $pin direction] ne "input"} {
+        dict lappend box_pins [list $box out] [list $pin $port $name]
         continue
       }
-      set port [file tail [get_full_name $pin]]
       if {$port eq "clk_i" || $port eq "clk_test_i"} {
         lappend clocks $pin
       } elseif {$port ne "rst_ni"} {
         lappend data_in $pin
+        dict lappend box_pins [list $box in] [list $pin $port $name]
       }
     }
   }
@@ -391,6 +415,146 @@ foreach {box count} [box_count $design_stat $design] {
     puts $sum "paths $box to $box worst_setup_ps [worst_path -from $clocks -to $data_in]"
   }
   puts $sum "paths through $box worst_setup_ps [worst_path -through $boundary]"
+}
+
+# ---------------------------------------------------------------- links between blocks
+# Worst setup slack at the slow corner from every black box into every other
+# one, and between the black boxes and the ports of this netlist.
+proc pin_list {box kind} {
+  global box_pins
+  set pins {}
+  if {[dict exists $box_pins [list $box $kind]]} {
+    foreach item [dict get $box_pins [list $box $kind]] {
+      lappend pins [lindex $item 0]
+    }
+  }
+  return $pins
+}
+set port_in {}
+foreach port [all_inputs -no_clocks] {
+  if {[get_name $port] ne "rst_ni"} {
+    lappend port_in $port
+  }
+}
+set box_names [lsort -unique [lmap key [dict keys $box_pins] {lindex $key 0}]]
+foreach from $box_names {
+  set from_pins [pin_list $from out]
+  if {[llength $from_pins] == 0} {
+    continue
+  }
+  foreach to $box_names {
+    set to_pins [pin_list $to in]
+    if {[llength $to_pins] > 0} {
+      set slack [worst_path -through $from_pins -through $to_pins]
+      if {$slack ne "none"} {
+        puts $sum "link $from to $to worst_setup_ps $slack"
+      }
+    }
+  }
+  set slack [worst_path -through $from_pins -to [all_outputs]]
+  if {$slack ne "none"} {
+    puts $sum "link $from to ports worst_setup_ps $slack"
+  }
+}
+foreach to $box_names {
+  set to_pins [pin_list $to in]
+  if {[llength $to_pins] > 0 && [llength $port_in] > 0} {
+    set slack [worst_path -from $port_in -through $to_pins]
+    if {$slack ne "none"} {
+      puts $sum "link ports to $to worst_setup_ps $slack"
+    }
+  }
+}
+
+# ---------------------------------------------------------------- port budgets
+# With NK_BUDGET_OUT set, the boundary of every black box is placed midway
+# between the latest arrival and the earliest required time at each of its
+# pins at the slow corner. A net's driver then keeps its own delay and half of
+# the slack, its receivers the rest, and the two sides of every net add up to
+# at most the period. Each block's delay is the largest over its instances.
+proc pin_window {pin} {
+  set arrival  -1e30
+  set required 1e30
+  foreach edge {rise fall} {
+    set time  [get_property $pin arrival_max_$edge]
+    set slack [get_property $pin slack_max_$edge]
+    if {![string is double -strict $time] || ![string is double -strict $slack] ||
+        abs($time) > 1e20 || abs($slack) > 1e20} {
+      continue
+    }
+    set arrival  [expr {max($arrival, $time)}]
+    set required [expr {min($required, $time + $slack)}]
+  }
+  if {$arrival < -1e20 || $required > 1e20} {
+    return {}
+  }
+  return [list $arrival $required]
+}
+
+# A block linked as a netlist has hierarchical pins, which hold no timing.
+# The net inside carries the pin's name. An input is read at its loads there
+# and an output at its driver, whose other loads can only narrow the window.
+proc boundary_window {pin instance} {
+  if {![get_property $pin is_hierarchical]} {
+    return [pin_window $pin]
+  }
+  set direction [get_property $pin direction]
+  set arrival  -1e30
+  set required 1e30
+  foreach net [get_nets -quiet [get_full_name $pin]] {
+    foreach leaf [get_pins -quiet -of_objects $net] {
+      if {[get_property $leaf is_hierarchical] ||
+          [string first "$instance/" [get_full_name $leaf]] != 0 ||
+          [get_property $leaf direction] ne $direction} {
+        continue
+      }
+      set window [pin_window $leaf]
+      if {[llength $window] == 2} {
+        set arrival  [expr {max($arrival, [lindex $window 0])}]
+        set required [expr {min($required, [lindex $window 1])}]
+      }
+    }
+  }
+  if {$arrival < -1e20 || $required > 1e20} {
+    return {}
+  }
+  return [list $arrival $required]
+}
+
+if {[info exists ::env(NK_BUDGET_OUT)] && $::env(NK_BUDGET_OUT) ne ""} {
+  set period [get_property [get_clocks clk_i] period]
+  set budget {}
+  set budget_pins 0
+  foreach box $box_names {
+    foreach kind {in out} {
+      if {![dict exists $box_pins [list $box $kind]]} {
+        continue
+      }
+      foreach item [dict get $box_pins [list $box $kind]] {
+        lassign $item pin port instance
+        set window [boundary_window $pin $instance]
+        if {[llength $window] == 0} {
+          continue
+        }
+        set middle [expr {([lindex $window 0] + [lindex $window 1]) / 2.0}]
+        set delay  [expr {$kind eq "in" ? $middle : $period - $middle}]
+        set key    [list $box $kind $port]
+        if {![dict exists $budget $key] || [dict get $budget $key] < $delay} {
+          dict set budget $key $delay
+        }
+        incr budget_pins
+      }
+    }
+  }
+  set fh [open $::env(NK_BUDGET_OUT).part w]
+  puts $fh "# Port budgets written by syn/sta_synth.tcl from the timing of $design."
+  foreach key [lsort [dict keys $budget]] {
+    lassign $key box kind port
+    puts $fh [format "dict lappend nk_budget %s %s {%s} %.1f" $box $kind $port [dict get $budget $key]]
+  }
+  close $fh
+  file rename -force $::env(NK_BUDGET_OUT).part $::env(NK_BUDGET_OUT)
+  puts $sum "budget pins $budget_pins ports [dict size $budget]"
 }
 
 # Five worst setup paths over every path group, read back from the report.

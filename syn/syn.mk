@@ -24,6 +24,10 @@ EDGE_UNITS   := axi part lhm
 # A tile unit named in TILE_LINKED is linked into the tile as its netlist
 # instead of its model, for a block whose model takes too long to extract.
 TILE_LINKED  ?=
+
+# The tile's own model is read by make synth only. TILE_MODEL=0 leaves it out
+# of make synth-tile, because with a linked unit it takes longer than the run.
+TILE_MODEL   ?= 1
 TILE_MODELED  = $(filter-out $(TILE_LINKED),$(TILE_UNITS))
 TILE_BOXES    = NK_MODELS="$(foreach unit,$(TILE_MODELED),$(SYN_BLOCKS)/$(unit)/nk_$(unit))" \
                 NK_LINKED="$(foreach unit,$(TILE_LINKED),$(SYN_BLOCKS)/$(unit)/flow.txt)" \
@@ -31,6 +35,12 @@ TILE_BOXES    = NK_MODELS="$(foreach unit,$(TILE_MODELED),$(SYN_BLOCKS)/$(unit)/
 
 # One tile and its router, laid out unit by unit.
 PNR_UNITS    ?= rtr ni smem core vseq vlsu xlane lane
+
+# Port budgets of a unit run. make synth-tile writes the table measured on the
+# tile, and a unit run uses it where it exists. Without it every net between
+# blocks is split evenly (syn/nk_ports.sdc). SYN_BUDGET= forces the even split.
+SYN_BUDGET_TABLE := $(CURDIR)/$(SYN_BLOCKS)/tile/budget.tcl
+SYN_BUDGET   ?= $(wildcard $(SYN_BUDGET_TABLE))
 
 ORFS_MAKE     = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
                 DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
@@ -57,7 +67,7 @@ TMPDIR=/tmp $(ORFS_MAKE) NK_UNIT=$(1) $(2) \
   $(if $(4),$$(sed -n 's/^RESULTS_DIR: //p' $(3))/1_2_yosys.v,synth)
 endef
 
-.PHONY: synth pnr syn-tools $(addprefix synth-,$(SYN_UNITS) tile cluster) \
+.PHONY: synth pnr syn-tools $(addprefix synth-,$(SYN_UNITS) tile cluster) $(addprefix syn-netlist-,$(SYN_UNITS)) \
         $(addprefix syn-block-,$(TILE_UNITS) $(EDGE_UNITS) tile) $(addprefix pnr-,$(PNR_UNITS))
 
 # ---------------------------------------------------------------- tools
@@ -83,6 +93,7 @@ $(addprefix synth-,$(SYN_UNITS)): synth-%: syn-tools
 	fi
 	NK_UNIT=$* \
 	NK_FLOW=$(SYN_BUILD)/$*/flow.txt \
+	NK_BUDGET=$(SYN_BUDGET) \
 	$(if $(filter 1,$(SYN_MODULES)),NK_MODULES=$(SYN_BUILD)/$*/modules.txt) \
 	NK_OUT=$(SYN_BUILD)/$* \
 	NK_THREADS=$(SYN_THREADS) \
@@ -93,6 +104,11 @@ $(addprefix synth-,$(SYN_UNITS)): synth-%: syn-tools
 syn-modules-%:
 	$(call syn_flow,$*,NK_MODULES=1,$(SYN_BUILD)/$*/modules.txt)
 
+# The flat netlist alone, for the gate-level run (dv/gls).
+$(addprefix syn-netlist-,$(SYN_UNITS)): syn-netlist-%: syn-tools
+	@mkdir -p $(SYN_BUILD)/$*
+	$(call syn_flow,$*,,$(SYN_BUILD)/$*/flow.txt,netlist)
+
 # ---------------------------------------------------------------- blocks
 # A block run stops at the Yosys netlist, times it at both corners and writes
 # its count, and its timing model where a parent reads one. The timing is
@@ -102,9 +118,11 @@ syn-modules-%:
 define syn_block_sta
 @count=$(SYN_BLOCKS)/$(1)/count.txt; \
   netlist=$$(sed -n 's/^RESULTS_DIR: //p' $(SYN_BLOCKS)/$(1)/flow.txt)/1_2_yosys.v; \
-  for input in $$netlist syn/sta_synth.tcl syn/nk.sdc $(3); do \
+  for input in $$netlist syn/sta_synth.tcl syn/nk.sdc syn/nk_ports.sdc $(3); do \
     [ $$count -nt $$input ] || stale=1; \
   done; \
+  model=$(if $(filter $(1),$(TILE_MODELED) $(if $(filter 1,$(TILE_MODEL)),tile)),$(SYN_BLOCKS)/$(1)/nk_$(1)_WC.lib); \
+  [ -z "$$model" ] || [ -f "$$model" ] || stale=1; \
   [ -z "$$stale" ] && echo "syn-block-$(1): timing up to date"; \
   [ -z "$$stale" ] || { \
     echo "syn-block-$(1): timing at WC and BC"; \
@@ -112,7 +130,7 @@ define syn_block_sta
     NK_UNIT=$(1) \
     NK_FLOW=$(SYN_BLOCKS)/$(1)/flow.txt \
     NK_CORNERS="WC BC" \
-    NK_MODEL=$(if $(filter $(1),$(TILE_MODELED) tile),1,0) \
+    NK_MODEL=$(if $(filter $(1),$(TILE_MODELED) $(if $(filter 1,$(TILE_MODEL)),tile)),1,0) \
     NK_OUT=$(SYN_BLOCKS)/$(1) \
     NK_THREADS=$(SYN_THREADS) \
     $(2) \
@@ -133,7 +151,7 @@ $(addprefix syn-block-,$(TILE_UNITS) $(EDGE_UNITS)): syn-block-%: syn-tools
 syn-block-tile: syn-tools $(addprefix syn-block-,$(TILE_UNITS))
 	@mkdir -p $(SYN_BLOCKS)/tile
 	$(call syn_flow,tile,,$(SYN_BLOCKS)/tile/flow.txt,netlist)
-	$(call syn_block_sta,tile,$(TILE_BOXES),$(foreach unit,$(TILE_UNITS),$(SYN_BLOCKS)/$(unit)/count.txt))
+	$(call syn_block_sta,tile,$(TILE_BOXES) NK_BUDGET_OUT=$(SYN_BUDGET_TABLE),$(foreach unit,$(TILE_UNITS),$(SYN_BLOCKS)/$(unit)/count.txt))
 
 synth-tile: syn-block-tile
 	@cat $(SYN_BLOCKS)/tile/summary.txt
@@ -168,10 +186,16 @@ pnr: syn-tools
 	  $(MAKE) --no-print-directory pnr-$$unit || exit 1; \
 	done
 
+# The flow fixes the port delays when it writes 1_synth.sdc, so a layout whose
+# constraints are older than the budget table starts again from there.
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%: syn-tools
 	@mkdir -p $(SYN_BUILD)/$*
 	$(ORFS_MAKE) NK_UNIT=$* $(addprefix print-,$(SYN_FLOW_VARS)) > $(SYN_BUILD)/$*/flow.txt
-	TMPDIR=/tmp $(ORFS_MAKE) NK_UNIT=$* finish
+	@results=$$(sed -n 's/^RESULTS_DIR: //p' $(SYN_BUILD)/$*/flow.txt); \
+	  for input in syn/nk_ports.sdc $(SYN_BUDGET); do \
+	    [ $$input -nt $$results/1_synth.sdc ] && rm -f $$results/1_synth.sdc $$results/1_synth.odb; \
+	  done; true
+	TMPDIR=/tmp $(ORFS_MAKE) NK_UNIT=$* NK_BUDGET=$(SYN_BUDGET) finish
 	NK_FLOW=$(SYN_BUILD)/$*/flow.txt \
 	NK_OUT=$(SYN_BUILD)/$* \
 	  $(OPENROAD) -no_init -no_splash -exit syn/pnr_check.tcl | tee $(SYN_BUILD)/$*/pnr.log
