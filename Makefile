@@ -38,6 +38,7 @@ UNIT_MK     := $(sort $(wildcard dv/unit/*/test.mk))
 TEST_SUITES := $(patsubst dv/unit/%/test.mk,test-%,$(UNIT_MK))
 include $(UNIT_MK)
 include syn/syn.mk
+include dv/gls/gls.mk
 include dv/formal/formal.mk
 ifneq ($(wildcard dv/tb/top.mk),)
 include dv/tb/top.mk
@@ -108,9 +109,9 @@ $(TEST_RUNS): $(BUILD)/test/%.run:
 # ---------------------------------------------------------------- release run
 # The checks that only a release run makes: the monitor-equivalence run over
 # every program, the reset and AXI reruns of every listed program, every
-# proof, and the target measurements. Each step keeps its log, and the
-# summary gives each step's verdict and its figure lines.
-RELEASE_STEPS := test-top-reruns lhm-equiv-all formal svc fir lhm-fir lhm-coverage
+# proof, the target measurements and the gate-level boot run. Each step keeps
+# its log, and the summary gives each step's verdict and its figure lines.
+RELEASE_STEPS := test-top-reruns lhm-equiv-all formal svc fir lhm-fir lhm-coverage gls
 RELEASE_RUNS  := $(addprefix $(BUILD)/release/,$(addsuffix .run,$(RELEASE_STEPS)))
 
 .PHONY: release $(RELEASE_RUNS)
@@ -124,7 +125,7 @@ release:
 	  read -r status seconds < $(BUILD)/release/$$step.status; \
 	  verdict=PASS; [ "$$status" -eq 0 ] || verdict=FAIL; \
 	  echo "$$step: $$verdict ($$seconds s)"; \
-	  grep -E '^fir: cluster|^lhm-fir: |largest deviation|times the unloaded|worst ratio|stuck-at coverage|^formal: |^lhm-equiv-all: |^test-top-reruns: |^KNOWN |^FAIL ' \
+	  grep -E '^fir: cluster|^lhm-fir: |largest deviation|times the unloaded|worst ratio|stuck-at coverage|^formal: |^lhm-equiv-all: |^test-top-reruns: |^gls: |^KNOWN |^FAIL ' \
 	    $(BUILD)/release/$$step.log | sed 's/^/    /'; \
 	  [ "$$status" -eq 0 ] && passed=$$((passed + 1)) || failed=$$((failed + 1)); \
 	done; echo "release: $$passed passed, $$failed failed"; [ $$failed -eq 0 ]
