@@ -292,6 +292,15 @@ read_sdc $root/syn/nk.sdc
 # Resets are unbuffered until placement, so only data pins are timed here.
 set sta_recovery_removal_checks_enabled 0
 
+# An extracted model carries its clock insertion, and with an ideal clock
+# OpenSTA takes that insertion off the model's output arcs (nk_ni's
+# clk_i to tprsp_id_o gave -1,559 ps instead of its 287 ps table). A parent
+# that reads models therefore propagates its clocks. Its own netlist and any
+# linked block then see their clock nets unbuffered, as before placement.
+if {[llength $models] > 0} {
+  set_propagated_clock [all_clocks]
+}
+
 # ---------------------------------------------------------------- reports
 set full [open $out/timing.rpt w]
 puts $full "Setup at the slow corner (SS, 0.63 V, 100 C), before placement"
@@ -343,7 +352,13 @@ puts $sum [format "netlist %s mapping %s flip_flops %d macros %d" \
   [expr {[dict get $flow SYNTH_HIERARCHICAL] ? "hierarchical" : "flat"}] \
   [expr {[dict get $flow ABC_AREA] ? "area" : "speed"}] $flops $macros]
 if {[option NK_BUDGET ""] ne ""} {
-  puts $sum "budget table $::env(NK_BUDGET)"
+  set nk_budget {}
+  source $::env(NK_BUDGET)
+  set listed 0
+  if {[dict exists $nk_budget $design]} {
+    set listed [expr {[llength [dict get $nk_budget $design]] / 3}]
+  }
+  puts $sum "budget table $::env(NK_BUDGET) port_bits $listed, even split elsewhere"
 } else {
   puts $sum "budget even split"
 }
@@ -414,147 +429,26 @@ foreach {box count} [box_count $design_stat $design] {
   if {$count > 1} {
     puts $sum "paths $box to $box worst_setup_ps [worst_path -from $clocks -to $data_in]"
   }
-  puts $sum "paths through $box worst_setup_ps [worst_path -through $boundary]"
+  # A path that ends at a model's input pin is not matched by -through.
+  set through [worst_path -through $boundary]
+  set leaf_in {}
+  foreach pin $data_in {
+    if {![get_property $pin is_hierarchical]} {
+      lappend leaf_in $pin
+    }
+  }
+  if {[llength $leaf_in] > 0} {
+    set ending [worst_path -to $leaf_in]
+    if {$through eq "none" || ($ending ne "none" && $ending < $through)} {
+      set through $ending
+    }
+  }
+  puts $sum "paths through $box worst_setup_ps $through"
 }
 
-# ---------------------------------------------------------------- links between blocks
-# Worst setup slack at the slow corner from every black box into every other
-# one, and between the black boxes and the ports of this netlist.
-proc pin_list {box kind} {
-  global box_pins
-  set pins {}
-  if {[dict exists $box_pins [list $box $kind]]} {
-    foreach item [dict get $box_pins [list $box $kind]] {
-      lappend pins [lindex $item 0]
-    }
-  }
-  return $pins
-}
-set port_in {}
-foreach port [all_inputs -no_clocks] {
-  if {[get_name $port] ne "rst_ni"} {
-    lappend port_in $port
-  }
-}
-set box_names [lsort -unique [lmap key [dict keys $box_pins] {lindex $key 0}]]
-foreach from $box_names {
-  set from_pins [pin_list $from out]
-  if {[llength $from_pins] == 0} {
-    continue
-  }
-  foreach to $box_names {
-    set to_pins [pin_list $to in]
-    if {[llength $to_pins] > 0} {
-      set slack [worst_path -through $from_pins -through $to_pins]
-      if {$slack ne "none"} {
-        puts $sum "link $from to $to worst_setup_ps $slack"
-      }
-    }
-  }
-  set slack [worst_path -through $from_pins -to [all_outputs]]
-  if {$slack ne "none"} {
-    puts $sum "link $from to ports worst_setup_ps $slack"
-  }
-}
-foreach to $box_names {
-  set to_pins [pin_list $to in]
-  if {[llength $to_pins] > 0 && [llength $port_in] > 0} {
-    set slack [worst_path -from $port_in -through $to_pins]
-    if {$slack ne "none"} {
-      puts $sum "link ports to $to worst_setup_ps $slack"
-    }
-  }
-}
-
-# ---------------------------------------------------------------- port budgets
-# With NK_BUDGET_OUT set, the boundary of every black box is placed midway
-# between the latest arrival and the earliest required time at each of its
-# pins at the slow corner. A net's driver then keeps its own delay and half of
-# the slack, its receivers the rest, and the two sides of every net add up to
-# at most the period. Each block's delay is the largest over its instances.
-proc pin_window {pin} {
-  set arrival  -1e30
-  set required 1e30
-  foreach edge {rise fall} {
-    set time  [get_property $pin arrival_max_$edge]
-    set slack [get_property $pin slack_max_$edge]
-    if {![string is double -strict $time] || ![string is double -strict $slack] ||
-        abs($time) > 1e20 || abs($slack) > 1e20} {
-      continue
-    }
-    set arrival  [expr {max($arrival, $time)}]
-    set required [expr {min($required, $time + $slack)}]
-  }
-  if {$arrival < -1e20 || $required > 1e20} {
-    return {}
-  }
-  return [list $arrival $required]
-}
-
-# A block linked as a netlist has hierarchical pins, which hold no timing.
-# The net inside carries the pin's name. An input is read at its loads there
-# and an output at its driver, whose other loads can only narrow the window.
-proc boundary_window {pin instance} {
-  if {![get_property $pin is_hierarchical]} {
-    return [pin_window $pin]
-  }
-  set direction [get_property $pin direction]
-  set arrival  -1e30
-  set required 1e30
-  foreach net [get_nets -quiet [get_full_name $pin]] {
-    foreach leaf [get_pins -quiet -of_objects $net] {
-      if {[get_property $leaf is_hierarchical] ||
-          [string first "$instance/" [get_full_name $leaf]] != 0 ||
-          [get_property $leaf direction] ne $direction} {
-        continue
-      }
-      set window [pin_window $leaf]
-      if {[llength $window] == 2} {
-        set arrival  [expr {max($arrival, [lindex $window 0])}]
-        set required [expr {min($required, [lindex $window 1])}]
-      }
-    }
-  }
-  if {$arrival < -1e20 || $required > 1e20} {
-    return {}
-  }
-  return [list $arrival $required]
-}
-
-if {[info exists ::env(NK_BUDGET_OUT)] && $::env(NK_BUDGET_OUT) ne ""} {
-  set period [get_property [get_clocks clk_i] period]
-  set budget {}
-  set budget_pins 0
-  foreach box $box_names {
-    foreach kind {in out} {
-      if {![dict exists $box_pins [list $box $kind]]} {
-        continue
-      }
-      foreach item [dict get $box_pins [list $box $kind]] {
-        lassign $item pin port instance
-        set window [boundary_window $pin $instance]
-        if {[llength $window] == 0} {
-          continue
-        }
-        set middle [expr {([lindex $window 0] + [lindex $window 1]) / 2.0}]
-        set delay  [expr {$kind eq "in" ? $middle : $period - $middle}]
-        set key    [list $box $kind $port]
-        if {![dict exists $budget $key] || [dict get $budget $key] < $delay} {
-          dict set budget $key $delay
-        }
-        incr budget_pins
-      }
-    }
-  }
-  set fh [open $::env(NK_BUDGET_OUT).part w]
-  puts $fh "# Port budgets written by syn/sta_synth.tcl from the timing of $design."
-  foreach key [lsort [dict keys $budget]] {
-    lassign $key box kind port
-    puts $fh [format "dict lappend nk_budget %s %s {%s} %.1f" $box $kind $port [dict get $budget $key]]
-  }
-  close $fh
-  file rename -force $::env(NK_BUDGET_OUT).part $::env(NK_BUDGET_OUT)
-  puts $sum "budget pins $budget_pins ports [dict size $budget]"
+# Links between the black boxes and the port budget table.
+if {[dict size $box_pins] > 0} {
+  source [file join $root syn sta_links.tcl]
 }
 
 # Five worst setup paths over every path group, read back from the report.

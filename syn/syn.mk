@@ -151,7 +151,7 @@ $(addprefix syn-block-,$(TILE_UNITS) $(EDGE_UNITS)): syn-block-%: syn-tools
 syn-block-tile: syn-tools $(addprefix syn-block-,$(TILE_UNITS))
 	@mkdir -p $(SYN_BLOCKS)/tile
 	$(call syn_flow,tile,,$(SYN_BLOCKS)/tile/flow.txt,netlist)
-	$(call syn_block_sta,tile,$(TILE_BOXES) NK_BUDGET_OUT=$(SYN_BUDGET_TABLE),$(foreach unit,$(TILE_UNITS),$(SYN_BLOCKS)/$(unit)/count.txt))
+	$(call syn_block_sta,tile,$(TILE_BOXES) NK_BUDGET_OUT=$(SYN_BUDGET_TABLE),syn/sta_links.tcl $(foreach unit,$(TILE_UNITS),$(SYN_BLOCKS)/$(unit)/count.txt))
 
 synth-tile: syn-block-tile
 	@cat $(SYN_BLOCKS)/tile/summary.txt
