@@ -52,19 +52,39 @@ register pins with two clocks.
 2.2 Ports
 ---------
 
-Every data port of a block carries the delays of the following table,
-relative to clk_i.
+The port constraints are in syn/nk_ports.sdc, which syn/nk.sdc reads. The
+flow resynthesizes every block when nk.sdc changes, so the values that follow
+the budgets are kept in the second file. Every data port carries the delays
+of the following table, relative to clk_i.
 
-================  =======  ==========================================================
-Delay             Value    Reason
-================  =======  ==========================================================
-Maximum           750 ps   30% of the period is left to the neighbouring block
-Minimum, inputs   0 ps     A neighbour can launch from a flip-flop at its port with
-                           no logic, and its clock-to-output time is not counted
-Minimum, outputs  -20 ps   A neighbour can capture in a flip-flop at its port with
-                           no logic, and ASAP7 flip-flops need their data held up to
-                           19.4 ps after the edge (DFFHQNx2, slow corner)
-================  =======  ==========================================================
+====================  ===========  ===================================================
+Delay                 Value        Reason
+====================  ===========  ===================================================
+Maximum, cluster      750 ps       30% of the period is left outside the cluster
+ports                              (m_axi_*, s_axil_*, clk_step_*, temp_*, irq_o)
+Maximum, between      1,250 ps     The driving and the receiving block share the
+blocks                             period, half each, unless the budget table of
+                                   Section 5.2 gives the split
+Minimum, inputs       0 ps         A neighbour can launch from a flip-flop at its port
+                                   with no logic, and its clock-to-output time is not
+                                   counted
+Minimum, outputs      -20 ps       A neighbour can capture in a flip-flop at its port
+                                   with no logic, and ASAP7 flip-flops need their data
+                                   held up to 19.4 ps after the edge (DFFHQNx2, slow
+                                   corner)
+====================  ===========  ===================================================
+
+Every output drives 10 fF, about 50 um of wire and four BUFx2 inputs, and
+every input except rst_ni is driven by a BUFx2. rst_ni reaches every
+flip-flop of a block and is buffered only in layout, so before placement it
+keeps an ideal driver.
+
+A path from a flip-flop in one block to a flip-flop in the next may use the
+driving block's part of the period and the receiving block's part, which add
+up to at most the period on every net, so blocks that meet their own
+constraints also meet the path between them. A path that passes through a
+block from an input to an output gets only what is left between the two
+port delays (zero with the even split).
 
 2.3 Exceptions
 --------------
@@ -79,33 +99,45 @@ clk_i and clk_test_i asynchronous      No data crosses between the running clock
 False path from rst_ni of nk_cluster   It reaches only the clear pins of nk_rst_sync. Inside
                                        the cluster every rst_ni is the synchronizer output and
                                        is timed as data
-No recovery and removal checks         Resets are unbuffered until placement, so they are
-before placement                       checked in layout only
+No recovery and removal checks         Resets are unbuffered until placement. The layout check
+before placement                       times them from rst_ni with its port budget (Section 6)
 nk_clk_sel kept as a module            With its select tied to clk_i, a flattened selector
                                        folds its gate enables to constants, and OpenSTA then
                                        passes only the falling clock edge through the ASAP7
                                        clock gate
 =====================================  ========================================================
 
+The release of the cluster reset is timed in part. Each block's own reset
+net, from its rst_ni port to the clear and set pins, is timed for recovery
+and removal in that block's layout, with the release arriving at its port
+budget (1,250 ps). The net from nk_rst_sync to the rst_ni ports of the
+sixteen tiles, nk_axi, nk_part and nk_lhm, and inside the tile to its units,
+is not timed by any run. Interface Section 16 (release on the second rising
+edge of clk_i) therefore rests on that net meeting the half period left to it.
+
 3 Make targets
 ==============
 
-The synthesis and layout targets are listed in the following table. None of
-them is part of CI.
+The synthesis, layout and gate-level targets are listed in the following
+table. None of them is part of CI.
 
-=====================  ============================================================================
-Target                 Action
-=====================  ============================================================================
-make synth-<unit>      Synthesizes one unit (nk_<unit>), times setup at the slow corner before
-                       placement and writes build/syn/<unit>/summary.txt and timing.rpt.
-                       SYN_MODULES=0 leaves out the module table
-make synth-tile        Synthesizes the tile units and the tile glue, times the tile at both
-                       corners with the unit models and writes build/syn/blocks/tile/summary.txt
-make synth             Runs the blocks of make synth-tile and nk_axi, nk_part and nk_lhm,
-                       times the cluster at both corners and writes build/syn/cluster/summary.txt
-make pnr-<unit>        Lays out one unit to the end of the flow and checks it (Section 6)
-make pnr               Runs make pnr-<unit> for the units of one tile and its router in turn
-=====================  ============================================================================
+=======================  ============================================================================
+Target                   Action
+=======================  ============================================================================
+make synth-<unit>        Synthesizes one unit (nk_<unit>), times setup at the slow corner before
+                         placement with the port budgets of Section 2.2 and writes
+                         build/syn/<unit>/summary.txt and timing.rpt. SYN_MODULES=0 leaves out the
+                         module table
+make synth-tile          Synthesizes the tile units and the tile glue, times the tile at both
+                         corners with the unit models, writes build/syn/blocks/tile/summary.txt and
+                         the budget table (Section 5.2)
+make synth               Runs the blocks of make synth-tile and nk_axi, nk_part and nk_lhm,
+                         times the cluster at both corners and writes build/syn/cluster/summary.txt
+make syn-netlist-<unit>  Synthesizes one unit to its netlist without timing
+make pnr-<unit>          Lays out one unit to the end of the flow and checks it (Section 6)
+make pnr                 Runs make pnr-<unit> for the units of one tile and its router in turn
+make gls                 Simulates the gate-level boot run in Icarus Verilog (Section 7)
+=======================  ============================================================================
 
 The ABC mapping script is chosen per run with NK_MAP=area (the default) or
 NK_MAP=speed, for example make synth-axi NK_MAP=speed. The area script is the
@@ -113,6 +145,21 @@ default because the speed script ran for more than 40 minutes on nk_axi alone
 in make synth-axi.
 Setup slack after synthesis is therefore pessimistic. SYN_THREADS sets the
 threads of a run (3 by default), in Yosys and in the OpenSTA search.
+
+The settings of the tile run and the unit runs are listed in the following
+table.
+
+=============  =======  ===========================================================================
+Setting        Default  Effect
+=============  =======  ===========================================================================
+TILE_LINKED    empty    Tile units linked into the tile as netlists instead of models. The model of
+                        nk_smem was not written within 25 minutes, so TILE_LINKED=smem is used
+TILE_MODEL     1        0 leaves out the tile's own model, which only make synth reads and which
+                        takes longer than the run with a linked unit
+SYN_BUDGET     table    The budget table that a unit run and a layout use. It is
+                        build/syn/blocks/tile/budget.tcl where that exists. SYN_BUDGET= forces the
+                        even split
+=============  =======  ===========================================================================
 
 A unit and its block of make synth share one flat netlist. After make synth,
 make synth-<unit> maps nothing again and only adds the module table and the
@@ -123,17 +170,23 @@ timing of Section 4.
 
 A target passes when the worst setup slack at the slow corner is not
 negative, no endpoint is left unconstrained, and the netlist has cells. The
-lines of summary.txt are listed in the following table.
+count of unconstrained endpoints is taken from OpenSTA's own check, which
+words a single one as "There is 1 unconstrained endpoint." and several as
+"There are N unconstrained endpoints.", and a check result in any other form
+fails the run. The lines of summary.txt are listed in the following table.
 
 ==========  ====================================================================================
 Line        Content
 ==========  ====================================================================================
 summary     Cells, area, worst and total negative setup slack, unconstrained endpoints
 netlist     Flat or hierarchical, mapping script, flip-flops, macros
+budget      The port budgets used, the even split or the table named
 block       Instances, cells, flip-flops and macros of each black box (Section 5)
 corner      Worst setup slack per corner, and worst hold slack where both corners are timed
 paths       Worst setup slack from one instance of a black box into another, and through
             the boundary of each black box (Section 5)
+link        Worst setup slack from the outputs of one black box to the inputs of another,
+            and between the black boxes and the ports (Section 5.1)
 path        The five worst setup paths over every path group
 modules     Cells and flip-flops under each kept instance, one line per instance
 result      PASS or FAIL
@@ -183,13 +236,137 @@ another (the mesh links), and of the paths through the boundary of the tile
 model, nk_axi, nk_part and nk_lhm. The cluster passes when no setup or hold
 slack is negative at either corner and no endpoint is left unconstrained.
 
+An extracted model carries the insertion delay of its own clock net, which
+is unbuffered before placement (1,846 ps in nk_ni). With an ideal clock,
+OpenSTA takes that insertion off the model's output arcs, so nk_ni's clk_i to
+tprsp_id_o[0] arc of 287 ps was timed as -1,559 ps. A parent that reads
+models therefore propagates its clocks. The clock nets of its own netlist and
+of a linked block are then unbuffered as well, which makes the hold slack of
+such a run and the setup slack inside a linked block meaningless before
+placement.
+
+5.1 Links between the tile's units
+----------------------------------
+
+make synth-tile reports, for every pair of black boxes, the worst setup
+slack at the slow corner of the paths from the outputs of one into the
+inputs of the other, whether they end at those inputs or run on through the
+receiving unit. The tile's ports take the even split of Section 2.2. The
+run measured with TILE_LINKED=smem and TILE_MODEL=0 is listed in the
+following table, in ps, with nk_smem linked as its netlist and every other
+unit read as its model.
+
+==========  =========================================================================
+From        To, worst setup slack (ps)
+==========  =========================================================================
+nk_core     nk_core +1,094, nk_lane +1,380, nk_ni +2,054, nk_smem +708, nk_vlsu +954,
+            nk_vseq +954, nk_xlane +1,380
+nk_lane     nk_core +1,119, nk_lane +741, nk_vlsu +810, nk_vseq +810, nk_xlane +741
+nk_ni       nk_core +724, nk_lane +1,488, nk_ni +1,611, nk_rtr +1,172, nk_smem +724,
+            nk_vlsu +1,426, nk_xlane +1,488, ports +1,042
+nk_rtr      nk_ni +2,102, ports +1,076
+nk_smem     nk_core +283, nk_lane +70, nk_ni +215, nk_vlsu -242, nk_vseq -858,
+            nk_xlane +70
+nk_vlsu     nk_core +1,260, nk_lane +70, nk_ni +1,998, nk_smem +1,050, nk_vlsu
+            +1,050, nk_vseq -858, nk_xlane +70
+nk_vseq     nk_core +840, nk_lane +432, nk_vlsu +804, nk_vseq +867, nk_xlane +432
+nk_xlane    nk_core +898, nk_lane +5, nk_vlsu -143, nk_vseq -171, nk_xlane +1,077
+ports       nk_core +708, nk_ni -83, nk_rtr -10, nk_smem +341, nk_vlsu +341, nk_vseq
+            +727
+==========  =========================================================================
+
+Seven links are negative. The worst, -858 ps, starts at own_part_q in
+nk_smem, passes the bank arbiter to vlreq_ready_o (1,949 ps), runs through
+nk_vlsu to lx_ready_o (456 ps) and ends in nk_vseq, whose lx_ready_i needs
+953 ps before its flip-flops, so it is also the worst link from nk_vlsu to
+nk_vseq. The same ready reaches nk_vlsu's own state at -242 ps. The links
+from nk_xlane into nk_vlsu and nk_vseq (-143 ps and -171 ps) and from the
+tile's ports into nk_ni and nk_rtr (-83 ps and -10 ps) are the other misses,
+and their paths have not been analysed further. The tile also has 118
+unconstrained endpoints. Each is an input bit whose driver in the
+neighbouring unit is a tie cell (107 bits of vd_vl_i and vc_rdata_i of
+nk_core, six of rtr_in_flit_i, three uop inputs of nk_xlane and
+vm_chk_cause_i) or the tile output err_kind_o[1], so make synth-tile fails on
+them as well as on its slack. The hold slack and the paths inside nk_smem
+(-322 ps into its RAM macros) come from its unbuffered clock gates
+(Section 5).
+
+5.2 Budget table
+----------------
+
+make synth-tile also writes build/syn/blocks/tile/budget.tcl. At every pin
+of a black box it takes the latest arrival and the earliest required time at
+the slow corner, and places the boundary midway between them. An input pin
+gets that point as its input delay, and an output pin the rest of the period
+as its output delay. A net's driver therefore keeps its own delay and half of
+the slack, its receivers keep the other half, and the two parts add up to at
+most the period on every net, glue logic included. Where the slack is
+negative both sides lose half of it, so both units' own runs show the miss.
+Each unit takes the largest delay over its instances (the five lanes). An
+output that nothing in the tile receives (the trace ports of nk_core) gets an
+output delay of zero, and a pin without an arrival keeps the even split. A
+pin of a linked block is read at its driver or its loads inside the block.
+The table is written at build time and is not part of the repository.
+
+The port delays of Section 2.2 and the budget table apply to make
+synth-<unit> and to make pnr-<unit>. nk_axi, nk_part and nk_lhm sit between
+the tiles and the cluster's ports and keep the even split. make synth has not
+timed the cluster, so the nets between the tiles and the edge nodes have no
+measured budget.
+
+5.3 Units under the budgets
+---------------------------
+
+The worst setup slack of every unit at the slow corner before placement is
+listed in the following table, in ps. The even split was measured by the
+unit's block run inside make synth-tile (build/syn/blocks/<unit>), and the
+measured budgets by make synth-<unit> SYN_MODULES=0 with the table of that
+make synth-tile run.
+
+==========  ==========  ========  ===========================================================
+Unit        Even split  Budgets   Worst path under the budgets
+==========  ==========  ========  ===========================================================
+nk_core     -850        -63       hold_i to dreq_valid_o
+nk_vseq     -901        -444      lx_ready_i to the lx_avail state of the issue stage
+nk_lane     -15         -14       mac_valid_i to VRF bank 5 read data
+nk_xlane    -904        -161      rst_ni to xl_ready_o
+nk_vlsu     -602        -121      vlgrant_tag_i to the load response enables
+nk_smem     -826        -454      own_part_q to vlreq_ready_o
+nk_ni       -49         -41       tile_id_i to the home response row
+nk_rtr      -5          -6        rtr_out_credit_vc_i to an input buffer age
+nk_axi      +354        +354      cfg weight to the queue hold state (even split, no table
+                                  entries)
+nk_part     +640        +640      in_flit_valid_i to the ejection count (even split)
+nk_lhm      +533        +533      reg_addr_i to the history ring (even split)
+==========  ==========  ========  ===========================================================
+
+With the even split a path that passes through a unit from input to output
+has no time at all, which is why nk_core, nk_vseq, nk_xlane, nk_vlsu and
+nk_smem fail by up to 904 ps there. Under the measured budgets nk_vseq,
+nk_smem and nk_vlsu carry their halves of the negative links of Section 5.1,
+and nk_ni and nk_rtr their halves of the misses from the tile's ports. The
+tile run applies no BUFx2 driver and no 10 fF load at the units' pins, which
+is the expected cause of the misses of nk_core (-63 ps) and nk_lane (-14 ps)
+on links with positive slack in the tile. Those two paths have not been
+analysed further. nk_xlane's ready outputs depend on rst_ni, which keeps the
+even split, so its miss is on the reset's share.
+
 6 Layout
 ========
 
 make pnr-<unit> runs the flow to its final stage and then checks the
 layout. It fails on an unrouted signal net, a violation left by the detailed
-router, or a negative setup or hold slack at the slow or fast corner with the
-extracted parasitics. The result is written to build/syn/<unit>/pnr_summary.txt.
+router, a negative setup or hold slack at the slow or fast corner with the
+extracted parasitics, or an unconstrained endpoint, counted as in Section 4.
+The setup and hold slacks include recovery and removal at the clear and set
+pins, which are also given on their own lines (recovery at the slow corner,
+removal at the fast corner). The result is written to
+build/syn/<unit>/pnr_summary.txt. No layout has been checked with these
+lines yet.
+
+The flow fixes the port delays when it writes 1_synth.sdc, so a layout whose
+constraints are older than nk_ports.sdc or the budget table starts again
+from that step.
 
 The tile units have several thousand ports each on a die of about 150 um, so
 their pins are placed one routing track apart (PLACE_PINS_ARGS in
@@ -206,3 +383,68 @@ nk_ni       Clock tree (4_1_cts)                  Stopped: hold repair inserted 
                                                   hold slack left at the write-data pins of the
                                                   response buffer's fakeregfile_32x46 macros
 ==========  ====================================  ===============================================
+
+7 Gate-level run
+================
+
+make gls simulates synthesized netlists in Icarus Verilog 13 from unknown
+state and boots one hart. The whole cluster is too large for this, because
+Icarus took 16 min 55 s to compile its RTL alone, so the run uses a reduced
+top level (dv/gls/nk_gls_row0.v). It holds tile 0, nk_axi, nk_part, nk_lhm
+and nk_rst_sync, wired as in nk_cluster. Tile 0 keeps its west link to row 0
+of nk_axi. The links toward tiles 1 to 15 and the mesh ports of nk_part and
+nk_lhm are idle, and the absent tiles report as held with no errors.
+
+The units named in GLS_UNITS (core, axi, part and lhm by default) are read
+from their netlists, the routed netlist where a layout exists and the Yosys
+netlist otherwise, with the ASAP7 cell models of the platform (the RVT files
+and empty.v). Icarus does not apply the cells' specify blocks, so the run has
+zero delay. nk_axi, nk_part and nk_lhm drive every control output of the
+cluster. A lane netlist keeps nk_clk_sel as a module of its own, which clashes
+with the RTL selector, so nk_lane cannot be named.
+
+The testbench (dv/gls/nk_gls_tb.v) holds an AXI4-Lite master and an AXI4
+DRAM model of 64 KiB at 0x80000000 that serves one read and one write burst
+at a time. rst_ni is unknown for two clock edges, low for eight cycles and
+released between edges. The checks are listed in the following table.
+
+=================================  ================================================================
+Check                              Passes when
+=================================  ================================================================
+Control outputs in reset           The m_axi valid and ready outputs, the s_axil ready and valid
+                                   outputs, clk_step_req_o, temp_req_o and irq_o are low at every
+                                   falling edge from rst_ni low to the release (Interface
+                                   Section 16)
+Control outputs after the release  The same outputs are neither X nor Z at every falling edge
+                                   from the second rising edge after rst_ni rises to the end, and
+                                   the AXI address, ID, length, strobes and read data are known
+                                   while their valid is high
+First cycle after the release      A read of ID presented in that cycle returns 0x4E4B0100 with
+                                   OKAY (Interface Section 4.2)
+Program                            After FETCH_EN = 1, hart 0 runs dv/gls/gls_boot.S from DRAM and
+                                   writes 1 to tohost within 3,000 cycles. Its sum of the squares
+                                   of 1 to 8, the old value that amoadd.d returns from tile memory
+                                   and the word loaded after it (the sum plus 130) match the values
+                                   the testbench computes itself
+=================================  ================================================================
+
+The program takes no conditional branch and its loop is unrolled, because
+the branch history counters of nk_core are not reset and an unknown
+prediction cannot be resolved in simulation from X. The measured run is
+listed in the following table.
+
+==================================  ==============================================================
+Run                                 Result
+==================================  ==============================================================
+make gls (netlists of nk_core,      PASS. Program end 207 cycles after the release. Compile 45 s,
+nk_axi, nk_part and nk_lhm)         simulation 42 s
+==================================  ==============================================================
+
+The RTL of nk_core cannot take part in this run. Its operand check
+(src_check in nk_core.v) and its issue check (issue_ok in nk_core_lsu.v) are
+functions that read module signals other than their arguments, inside
+continuous assignments. Icarus evaluates such an assignment again only when
+an argument changes, so the RTL core stalls in ID after its first
+instruction. in_gate (nk_vseq_port.v), v0_window (nk_lane_issue.v) and
+has_credit (nk_lhm_ep.v) have the same form. Verilator and synthesis
+evaluate all of them on every change of the signals they read.
