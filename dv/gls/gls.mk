@@ -38,9 +38,9 @@ gls_flist = $(foreach word,$(shell sed -e 's|//.*||' -e 's|^-f  *|-f:|' $(1)), \
               $(if $(filter -f:%,$(word)),$(call gls_flist,$(patsubst -f:%,%,$(word))),$(word)))
 
 GLS_CELLS      := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GLS_REPLACED   := $(filter-out %/nk_lane_array.v, \
+GLS_REPLACED    = $(filter-out %/nk_lane_array.v, \
                     $(foreach unit,$(GLS_UNITS),$(wildcard rtl/*/nk_$(unit).v rtl/*/nk_$(unit)_*.v)))
-GLS_RTL        := $(filter-out rtl/top/nk_cluster.v $(GLS_REPLACED), \
+GLS_RTL         = $(filter-out rtl/top/nk_cluster.v $(GLS_REPLACED), \
                     $(call gls_flist,rtl/sim.f) $(call gls_flist,rtl/nk_cluster.f))
 
 # ---------------------------------------------------------------- run
