@@ -292,6 +292,15 @@ read_sdc $root/syn/nk.sdc
 # Resets are unbuffered until placement, so only data pins are timed here.
 set sta_recovery_removal_checks_enabled 0
 
+# An extracted model carries its clock insertion, and with an ideal clock
+# OpenSTA takes that insertion off the model's output arcs (nk_ni's
+# clk_i to tprsp_id_o gave -1,559 ps instead of its 287 ps table). A parent
+# that reads models therefore propagates its clocks. Its own netlist and any
+# linked block then see their clock nets unbuffered, as before placement.
+if {[llength $models] > 0} {
+  set_propagated_clock [all_clocks]
+}
+
 # ---------------------------------------------------------------- reports
 set full [open $out/timing.rpt w]
 puts $full "Setup at the slow corner (SS, 0.63 V, 100 C), before placement"
@@ -313,12 +322,28 @@ check_setup -verbose >> $out/timing.rpt
 set worst [sta::worst_slack -corner WC -max]
 set tns   [sta::total_negative_slack -corner WC -max]
 
-# Unconstrained endpoints are logic that this report does not time.
+# Unconstrained endpoints are logic that this report does not time. OpenSTA
+# words its count as "There is 1 unconstrained endpoint." or "There are N
+# unconstrained endpoints.", and lists each one after it.
+proc unconstrained_count {} {
+  set errors [sta::check_timing_cmd 0 0 0 0 1 0 0]
+  if {[llength $errors] == 0} {
+    return 0
+  }
+  set message [lindex $errors 0 0]
+  if {[llength $errors] != 1 ||
+      ![regexp {There (is|are) (\d+) unconstrained endpoints?\.} $message -> verb count] ||
+      $count != [llength [lrange [lindex $errors 0] 1 end]]} {
+    puts "sta_synth: unparsed unconstrained endpoint check: $errors"
+    exit 1
+  }
+  return $count
+}
+set unconstrained [unconstrained_count]
+
 set fh [open $out/timing.rpt r]
 set text [read $fh]
 close $fh
-set unconstrained 0
-regexp {There are (\d+) unconstrained endpoints} $text -> unconstrained
 
 set sum [open $out/summary.txt w]
 puts $sum [format "summary %s cells %s area_um2 %.1f wns_ps %.1f tns_ps %.1f unconstrained %d" \
@@ -326,6 +351,17 @@ puts $sum [format "summary %s cells %s area_um2 %.1f wns_ps %.1f tns_ps %.1f unc
 puts $sum [format "netlist %s mapping %s flip_flops %d macros %d" \
   [expr {[dict get $flow SYNTH_HIERARCHICAL] ? "hierarchical" : "flat"}] \
   [expr {[dict get $flow ABC_AREA] ? "area" : "speed"}] $flops $macros]
+if {[option NK_BUDGET ""] ne ""} {
+  set nk_budget {}
+  source $::env(NK_BUDGET)
+  set listed 0
+  if {[dict exists $nk_budget $design]} {
+    set listed [expr {[llength [dict get $nk_budget $design]] / 3}]
+  }
+  puts $sum "budget table $::env(NK_BUDGET) port_bits $listed, even split elsewhere"
+} else {
+  puts $sum "budget even split"
+}
 foreach {box count} [box_count $design_stat $design] {
   if {[dict exists $boxes $box]} {
     set kind [expr {[lsearch -glob $models "*/$box"] >= 0 ? "timing model" : "netlist"}]
@@ -360,6 +396,7 @@ proc worst_path {args} {
   }
   return [format "%.1f" [get_property [lindex $paths 0] slack]]
 }
+set box_pins {}
 foreach {box count} [box_count $design_stat $design] {
   if {![dict exists $boxes $box]} {
     continue
@@ -376,21 +413,42 @@ foreach {box count} [box_count $design_stat $design] {
     set name [get_full_name $instance]
     foreach pin [get_pins -quiet $name/*] {
       lappend boundary $pin
+      set port [string range [get_full_name $pin] [expr {[string length $name] + 1}] end]
       if {[get_property $pin direction] ne "input"} {
+        dict lappend box_pins [list $box out] [list $pin $port $name]
         continue
       }
-      set port [file tail [get_full_name $pin]]
       if {$port eq "clk_i" || $port eq "clk_test_i"} {
         lappend clocks $pin
       } elseif {$port ne "rst_ni"} {
         lappend data_in $pin
+        dict lappend box_pins [list $box in] [list $pin $port $name]
       }
     }
   }
   if {$count > 1} {
     puts $sum "paths $box to $box worst_setup_ps [worst_path -from $clocks -to $data_in]"
   }
-  puts $sum "paths through $box worst_setup_ps [worst_path -through $boundary]"
+  # A path that ends at a model's input pin is not matched by -through.
+  set through [worst_path -through $boundary]
+  set leaf_in {}
+  foreach pin $data_in {
+    if {![get_property $pin is_hierarchical]} {
+      lappend leaf_in $pin
+    }
+  }
+  if {[llength $leaf_in] > 0} {
+    set ending [worst_path -to $leaf_in]
+    if {$through eq "none" || ($ending ne "none" && $ending < $through)} {
+      set through $ending
+    }
+  }
+  puts $sum "paths through $box worst_setup_ps $through"
+}
+
+# Links between the black boxes and the port budget table.
+if {[dict size $box_pins] > 0} {
+  source [file join $root syn sta_links.tcl]
 }
 
 # Five worst setup paths over every path group, read back from the report.
