@@ -11,9 +11,9 @@ set io_top_delay        [expr {$clk_period * 0.30}]
 set io_share            [expr {$clk_period * 0.50}]
 
 # A neighbouring block can launch an input from a flip-flop right behind the
-# port with no logic between. Its clock-to-output time is left out, so the
-# minimum input delay is zero.
-set io_min_input_delay  0
+# port with no logic between. The fastest ASAP7 flip-flop switches 22.5 ps
+# after its clock (DFFASRHQNx1, fast corner), so 20 ps is left to it.
+set io_min_input_delay  20
 
 # A neighbouring flip-flop can also capture an output with no logic between.
 # ASAP7 flip-flops need their data held up to 19.4 ps after the edge
@@ -45,17 +45,26 @@ proc nk_top_port {design port} {
   return 0
 }
 
-set data_inputs [all_inputs -no_clocks]
+# Port delays count from the clock at one of the block's own flip-flops, not
+# at its clock port. The neighbouring blocks hang on the same balanced tree,
+# so after clock tree synthesis their flip-flops see about this block's
+# insertion delay (390 to 480 ps in nk_rtr at the slow corner). Counted from
+# the port, every input would need that much hold padding, which stopped the
+# first nk_rtr and nk_ni layouts at the resizer's buffer limit. Before clock
+# tree synthesis the reference pin is ideal and nothing changes.
+set data_inputs  [all_inputs -no_clocks]
+set io_reference [lindex [all_registers -clock clk_i -clock_pins] 0]
+set io_anchor    [expr {$io_reference eq "" ? {} : [list -reference_pin $io_reference]}]
 
 foreach port $data_inputs {
   set delay [expr {[nk_top_port $design $port] ? $io_top_delay : $io_share}]
-  set_input_delay -clock clk_i -max $delay $port
-  set_input_delay -clock clk_i -min $io_min_input_delay $port
+  set_input_delay -clock clk_i -max $delay {*}$io_anchor $port
+  set_input_delay -clock clk_i -min $io_min_input_delay {*}$io_anchor $port
 }
 foreach port [all_outputs] {
   set delay [expr {[nk_top_port $design $port] ? $io_top_delay : $io_share}]
-  set_output_delay -clock clk_i -max $delay $port
-  set_output_delay -clock clk_i -min $io_min_output_delay $port
+  set_output_delay -clock clk_i -max $delay {*}$io_anchor $port
+  set_output_delay -clock clk_i -min $io_min_output_delay {*}$io_anchor $port
 }
 
 # rst_ni reaches every flip-flop of a block and is buffered only in layout,
@@ -86,9 +95,9 @@ if {[info exists ::env(NK_BUDGET)] && $::env(NK_BUDGET) ne ""} {
         error "nk_ports.sdc: budget port $bit not found on $design"
       }
       if {$kind eq "in"} {
-        set_input_delay -clock clk_i -max $delay $port
+        set_input_delay -clock clk_i -max $delay {*}$io_anchor $port
       } else {
-        set_output_delay -clock clk_i -max $delay $port
+        set_output_delay -clock clk_i -max $delay {*}$io_anchor $port
       }
     }
   }
