@@ -129,8 +129,8 @@ It makes the checks that CI does not: the monitor-equivalence run over every
 program (`make lhm-equiv-all`), the reset, AXI-reset and AXI-stress reruns of
 every listed program (`make test-top-reruns`), every proof (`make formal`),
 and the target measurements `make svc`, `make fir`, `make lhm-fir` and `make
-lhm-coverage`. It ends with one summary of every step's verdict and
-figures. `make model` runs the Murphi protocol models with rumur, outside
+lhm-coverage`, and the gate-level boot run in Icarus (`make gls`). It ends
+with one summary of every step's verdict and figures. `make model` runs the Murphi protocol models with rumur, outside
 both runs.
 
 The tools are those of the rtl-flow machine: Verilator 5.052, slang, Yosys
@@ -173,7 +173,11 @@ The figures below were measured by the make targets named.
 | Proofs run in CI | 17 proved or reached, none failed or undecided, in 1,293 s of wall time beside the other suites of a clean-clone CI run | `make formal-ci` |
 
 Synthesis figures follow, in ASAP7 cells and slow-corner setup slack before
-placement, from `make synth-<unit>` with the area mapping unless noted.
+placement, from `make synth-<unit>` with the area mapping unless noted. The
+slack was measured with the earlier port budget of 30% of the period on
+each side of a net between blocks, which let a path between two units spend
+1,750 ps in each. The present budgets add up to the period on every such
+net, and the units' slack under them is listed in the known issues.
 
 | Unit | Cells | Setup slack | Budget (cells) |
 |---|---|---|---|
@@ -319,11 +323,41 @@ The following are not built, not measured, or built and failing.
   cluster's cells, flip-flops and macros and the setup slack of the mesh
   links and of the paths through nk_axi, nk_part and nk_lhm are not
   measured.
-- `make pnr` has laid out only the clock selector wrapper. The first run of
-  `make pnr-ni` stopped at clock tree synthesis: hold repair reached the
-  resizer's buffer limit with -412 ps left at the write-data pins of the
-  response buffer's fakeregfile_32x46 macros (doc/implementation.rst,
-  Section 6). The other tile units have not been started.
+- `make pnr` has laid out only the clock selector wrapper. The first runs of
+  `make pnr-ni` and `make pnr-rtr` stopped at clock tree synthesis: hold
+  repair reached the resizer's buffer limit, because the port delays
+  counted from the ideal clock at the port while the flip-flops saw 390 to
+  480 ps of tree. The port delays now count from a flip-flop's clock. With
+  that, and the earlier 30% budgets, nk_rtr passed clock tree synthesis
+  (648 hold buffers) and global routing with no setup or hold violation,
+  and its detailed routing was stopped by the machine's memory (17.3 GB
+  peak while other builds ran). No unit has been routed to the end, and no
+  layout has run under the present budgets, under which the placed nk_rtr
+  of that run shows -394 ps of setup slack.
+- Timing between the tile's units misses 2.5 ns (`make synth-tile
+  TILE_LINKED=smem TILE_MODEL=0`, slow corner before placement): nk_smem to
+  nk_vseq -858 ps (vlreq_ready_o of nk_smem through nk_vlsu's lx_ready_o
+  into nk_vseq), nk_smem to nk_vlsu -242 ps, nk_xlane to nk_vseq and nk_vlsu
+  -171 and -143 ps, and the tile ports to nk_ni and nk_rtr -83 and -10 ps.
+  118 tile endpoints are untimed because their drivers are tie cells, and
+  err_kind_o[1] of the tile is one of them. Under the budgets that run
+  measures, nk_core, nk_vseq, nk_lane, nk_xlane, nk_vlsu, nk_smem, nk_ni and
+  nk_rtr each fail their own `make synth-<unit>` by 6 to 454 ps
+  (Nootka-MC Implementation, Section 5.3). The nets between the tiles and
+  nk_axi, nk_part and nk_lhm keep the even split, because `make synth` of
+  the cluster has not run.
+- The release of the cluster reset from nk_rst_sync to the blocks' rst_ni
+  ports is not timed. Each block's own reset net is checked for recovery
+  and removal in its layout only.
+- The gate-level run (`make gls`) uses a reduced top level (tile 0 with
+  nk_axi, nk_part and nk_lhm; nk_core, nk_axi, nk_part and nk_lhm from their
+  netlists), because the full cluster's RTL took 16 minutes 55 seconds to
+  compile in Icarus. The RTL core cannot run in Icarus: the functions
+  src_check (nk_core) and issue_ok (nk_core_lsu) read module signals that
+  are not their arguments, which Icarus does not re-evaluate, and in_gate,
+  v0_window and has_credit have the same form. The unreset branch history
+  keeps conditional branches unknown in a simulation from X, so the boot
+  program has none. nk_lane netlists cannot be used in it.
 - Line and branch coverage of the RTL is not collected, in CI or elsewhere.
   The requirements' corner cases are counted in every cluster run and
   checked by `make test` (test-cover).
