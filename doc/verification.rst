@@ -1288,6 +1288,12 @@ Line coverage, clock gate instrumented           4.4 min             305 s
 Line and expression coverage (--coverage-expr)   stopped at 59 min   not recorded
 ===============================================  ==================  ============
 
+The unit testbenches are built with coverage as well. The largest, the
+router mesh of make build-rtr, was built both ways at the same time with
+JOBS=1 on the same loaded machine (load average about 40): 571 s of wall
+time and 439 s of CPU time without coverage, 1,028 s and 894 s with it.
+The other unit builds were not measured without coverage.
+
 The expression coverage build was stopped while gcc had spent 54 minutes on
 one file. Expression coverage adds about 60,000 points per tile, about four
 times the line and branch points, so it is not collected. The committed
