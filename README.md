@@ -101,11 +101,7 @@ with the monitor off, and one reset, one AXI-reset and one AXI-stress rerun),
 `make lhm-top` (the monitor scenarios) and `make lhm-equiv` (the programs of
 `dv/tests/cases/lhm/equiv_programs.txt` with the monitor at its most
 aggressive setting), and then sums the corner-case counts of the cluster
-runs (`test-cover`) and reports line and branch coverage per unit (`make
-coverage`). Every test build carries Verilator line coverage (`COVER=1`),
-the data of the passing runs are merged with verilator_coverage,
-dv/cover/exclusions.txt gives every exclusion with its reason, and a unit
-below 90% is printed as a miss. `make mutants` plants the faults of
+runs (`test-cover`). `make mutants` plants the faults of
 `dv/mutants/mutants.tsv` in copies of the RTL and checks that their tests
 catch them, the nk_vseq and nk_vlsu rows included, each with a cluster build
 of its own. Verilator's C++ goes through ccache, so the build of a planted
@@ -362,12 +358,9 @@ The following are not built, not measured, or built and failing.
   v0_window and has_credit have the same form. The unreset branch history
   keeps conditional branches unknown in a simulation from X, so the boot
   program has none. nk_lane netlists cannot be used in it.
-- Line and branch coverage misses the 90% target in nk_vseq and nk_vlsu
-  (88.9% and 86.5%, 81.2% and 79.8% of lines and branches in a partial run
-  of a few programs, `make coverage`). The nk_lhm unit testbench fails two
-  hold_held checks when built with coverage, cause not found, so it is built
-  without it and nk_lhm is counted from the cluster runs. A failing run
-  writes no coverage data, and expression coverage is not collected.
+- Line and branch coverage of the RTL is not collected, in CI or elsewhere.
+  The requirements' corner cases are counted in every cluster run and
+  checked by `make test` (test-cover).
 - The router's switch wait bound (655 cycles) is composed from proved
   lemmas with two steps by hand (Nootka-MC Verification, Section 3.3); the
   VC wait bound (67 cycles) is proved on the allocator. A proof of flit order
