@@ -358,9 +358,17 @@ The following are not built, not measured, or built and failing.
   v0_window and has_credit have the same form. The unreset branch history
   keeps conditional branches unknown in a simulation from X, so the boot
   program has none. nk_lane netlists cannot be used in it.
-- Line and branch coverage of the RTL is not collected, in CI or elsewhere.
-  The requirements' corner cases are counted in every cluster run and
-  checked by `make test` (test-cover).
+- Line and branch coverage of the RTL is not collected in CI. A coverage
+  step with Verilator line coverage in every test build was built, and a
+  partial run gave 94.3% of lines and 94.0% of branches over the RTL, with
+  nk_vseq and nk_vlsu below 90%. It is not in the tree, because built with
+  coverage the cluster fails the fence_kernel scenario of make lhm-top (a
+  lane fenced during a chained kernel, 32 tile memory words wrong) and the
+  nk_lhm unit testbench fails two hold_held checks, while the same RTL built
+  without coverage passes both. The cause (a race that the instrumented
+  build exposes, or a defect of that build) is not found. The
+  requirements' corner cases are counted in every cluster run and checked
+  by `make test` (test-cover).
 - The router's switch wait bound (655 cycles) is composed from proved
   lemmas with two steps by hand (Nootka-MC Verification, Section 3.3); the
   VC wait bound (67 cycles) is proved on the allocator. A proof of flit order
