@@ -65,14 +65,23 @@ ports                              (m_axi_*, s_axil_*, clk_step_*, temp_*, irq_o
 Maximum, between      1,250 ps     The driving and the receiving block share the
 blocks                             period, half each, unless the budget table of
                                    Section 5.2 gives the split
-Minimum, inputs       0 ps         A neighbour can launch from a flip-flop at its port
-                                   with no logic, and its clock-to-output time is not
-                                   counted
+Minimum, inputs       20 ps        A neighbour can launch from a flip-flop at its port
+                                   with no logic; the fastest ASAP7 flip-flop switches
+                                   22.5 ps after its clock (DFFASRHQNx1, fast corner)
 Minimum, outputs      -20 ps       A neighbour can capture in a flip-flop at its port
                                    with no logic, and ASAP7 flip-flops need their data
                                    held up to 19.4 ps after the edge (DFFHQNx2, slow
                                    corner)
 ====================  ===========  ===================================================
+
+Every delay counts from the clock at one of the block's own flip-flops
+(-reference_pin), not from its clock port. The neighbouring blocks hang on
+the same balanced tree, so after clock tree synthesis their flip-flops see
+about this block's insertion delay (390 to 480 ps in nk_rtr at the slow
+corner). Counted from the port, every input needed that much hold padding,
+which stopped the first nk_ni and nk_rtr layouts at the resizer's buffer
+limit. Before clock tree synthesis the reference pin is ideal and the
+delays are the same as from the port.
 
 Every output drives 10 fF, about 50 um of wire and four BUFx2 inputs, and
 every input except rst_ni is driven by a BUFx2. rst_ni reaches every

@@ -127,8 +127,10 @@ Every output is driven from a flip-flop. Every input is sampled by the first
 rank of flip-flops inside the cluster or, for the AXI ready signals, used in
 at most one level of logic before a flip-flop. The synthesis constraints give
 every input and output a maximum delay of 30% of the clock period (750 ps),
-every input a minimum delay of 0 ps and every output a minimum delay of
--20 ps. An integrator closes hold against the two minimum figures.
+every input a minimum delay of 20 ps and every output a minimum delay of
+-20 ps. The delays count from the clock at a flip-flop of the block, so the
+SoC's flip-flops at these ports are taken to see the same clock insertion
+delay. An integrator closes hold against the two minimum figures.
 
 The AXI4 and AXI4-Lite ports follow the AMBA rules: a valid signal, once
 asserted, stays asserted with its payload stable until the handshake. The
