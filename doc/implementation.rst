@@ -391,7 +391,22 @@ nk_ni       Clock tree (4_1_cts)                  Stopped: hold repair inserted 
                                                   reached the resizer's buffer limit with -412 ps
                                                   hold slack left at the write-data pins of the
                                                   response buffer's fakeregfile_32x46 macros
+nk_rtr      Clock tree (4_1_cts), 30% port        Stopped the same way: 14,620 endpoints, every
+            delays from the clock port            one an input or rst_ni, failed hold by up to
+                                                  420 ps, and hold repair reached the buffer
+                                                  limit after 11,922 buffers
+nk_rtr      Global routing (5_1_grt), 30% port    Clock tree with 648 hold buffers, no setup or
+            delays from a flip-flop's clock,      hold violation after clock tree synthesis or
+            20 ps minimum input delay             global routing (setup +116 ps after clock
+                                                  tree synthesis). Detailed routing was killed
+                                                  at 17.3 GB by the machine's memory limit while
+                                                  other builds ran
 ==========  ====================================  ===============================================
+
+Both nk_rtr runs used the earlier budget of 30% of the period on each side
+of every port, not the budgets of Section 2.2. On the placed nk_rtr of the
+second run, the present budgets give -394 ps of setup slack after clock tree
+synthesis and no hold violation.
 
 7 Gate-level run
 ================
