@@ -284,6 +284,8 @@ Bit  Name            Kind         Set when
 2    EXHAUSTED       Sticky       A confirmed fail found no usable spare in the tile
 3    HIST            Sticky       nk_lhm wrote history entries to the ring buffer
 4    SPARE_BAD       Sticky       A confirmed fail of an unused spare marked it unusable
+5    UNTESTED        Sticky       nk_lhm reported an untested lane while UT_IE was set, or
+                                  UT_IE was set with a lane reported (Section 13.4)
 ===  ==============  ===========  =======================================================
 
 A sticky bit is cleared by writing one to it in IRQ_STATUS or in the
@@ -2279,7 +2281,7 @@ held_i                 in     16       Tile is held and has nothing outstanding
 mtime_o                out    64       mtime, from flip-flops, for the time stamps of nk_lhm
 lhm_hold_o             out    1        Partition hold to nk_lhm
 lhm_held_i             in     1        nk_lhm is held and its tracker is empty
-lhm_irq_set_i          in     4        One-cycle pulses setting IRQ_STATUS bits 4:1
+lhm_irq_set_i          in     5        One-cycle pulses setting IRQ_STATUS bits 5:1
 hist_rdptr_o           out    32       HIST_RDPTR
 hist_wrptr_i           in     32       HIST_WRPTR
 lhm_reg_valid_o        out    1        Register access to nk_lhm, held until lhm_reg_ready_i
@@ -2688,8 +2690,8 @@ cfg_i                  in     2250   Configuration bus (Section 11.1), registere
 mtime_i                in     64     mtime of nk_part
 hold_i                 in     1      Partition hold (lhm_hold_o of nk_part)
 held_o                 out    1      Held, with no history write outstanding
-irq_set_o              out    4      One-cycle pulses setting IRQ_STATUS bits 4:1 (bit 0 FENCED, 1 EXHAUSTED,
-                                     2 HIST, 3 SPARE_BAD)
+irq_set_o              out    5      One-cycle pulses setting IRQ_STATUS bits 5:1 (bit 0 FENCED, 1 EXHAUSTED,
+                                     2 HIST, 3 SPARE_BAD, 4 UNTESTED)
 hist_rdptr_i           in     32     HIST_RDPTR of nk_part
 hist_wrptr_o           out    32     HIST_WRPTR, to nk_part
 in_flit_valid_i        in     1      Flit from the router east port of row 1
@@ -2742,7 +2744,7 @@ is an access to an offset of the range that is not listed.
 Offset               Name                Type  Reset       Description
 ===================  ==================  ====  ==========  ================================================================
 0x8000               CTRL                RW    0           Bit 0 TEST_EN: visits start and the tick counter runs; bit 1
-                                                           UT_IE: untested reports raise UT_IRQ
+                                                           UT_IE: untested reports raise UT_IRQ and UNTESTED
 0x8004               STATUS              RO    0           Bit 0 a visit is running; bit 1 a lane map request is with a tile;
                                                            bit 2 lane records are being written (Section 13.4); bit 3
                                                            UT_IRQ, UT_IE set and a UT_LANES bit set; bit 4 a retest is
@@ -2983,9 +2985,14 @@ while UT_VISITS is not zero, the lane's aborted count plus one is at least
 UT_VISITS and the lane's UT_LANES bit is clear, an ABORTED answer to that
 visit (not to a retest) logs an untested entry (Section 13.10) and sets the
 bit. The lane is reported again only after software has cleared the bit.
-UT_IRQ in STATUS is set while UT_IE and any UT_LANES bit are set. UT_IE is
-clear after reset, so the report changes no state that a program can see
-unless software enables it.
+UT_IRQ in STATUS is set while UT_IE and any UT_LANES bit are set. UNTESTED
+pulses on irq_set_o in the cycle after UT_IRQ rises, and in the cycle after
+every later report sets a UT_LANES bit while UT_IRQ stays set. Every
+report made while UT_IE is set therefore sets UNTESTED in IRQ_STATUS
+(Section 4.4), and so does setting UT_IE while a UT_LANES bit is set. The
+safety partition's handler clears UNTESTED through SAFE_CLEAR and learns the
+lane from the history entry. UT_IE is clear after reset, so the report
+changes no state that a program can see unless software enables it.
 
 After reset nk_lhm writes every record with last tick 0, k = 16, d = 0, clean
 count 0, next pattern 0 and aborted count 0, which takes 80 cycles. A write of PAT_COUNT

@@ -314,7 +314,7 @@ void nk_ctrl_write(nk_model_t *m, int hart, uint64_t offset, int size, uint64_t 
   } else if ((offset == NK_HR_SAFE_CLEAR || offset == NK_HR_HIST_RDPTR) && size == 4 &&
              m->tile_part[hart] == m->safety_part) {
     if (offset == NK_HR_SAFE_CLEAR)
-      m->irq_sticky &= ~((uint32_t)value & 0x1eu);
+      m->irq_sticky &= ~((uint32_t)value & 0x3eu);
     else
       m->hist_rdptr = (uint32_t)value;
     return;
@@ -393,9 +393,9 @@ void nk_cfg_write(nk_model_t *m, uint32_t offset, uint32_t value)
     }
     m->fetch_en = value & 0xffffu;
   } else if (offset == CR_IRQ_ENABLE) {
-    m->irq_enable = value & 0x1fu;
+    m->irq_enable = value & 0x3fu;
   } else if (offset == CR_SAFE_ENABLE) {
-    m->safe_enable = value & 0x1fu;
+    m->safe_enable = value & 0x3fu;
   } else if (offset == CR_ERR_POP) {
     if (m->err_count)
       m->err_count--;

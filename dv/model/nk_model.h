@@ -269,7 +269,7 @@ typedef struct {
   uint32_t     err_dropped;
   uint32_t     err_hart_reg;
   uint32_t     safe_enable;
-  uint32_t     irq_sticky;      /* IRQ_STATUS bits 4:1, set by nk_lhm */
+  uint32_t     irq_sticky;      /* IRQ_STATUS bits 5:1, set by nk_lhm */
   uint32_t     hist_rdptr;
   uint32_t     irq_enable;
   uint8_t      safety_part;

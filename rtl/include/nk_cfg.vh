@@ -104,12 +104,13 @@ localparam [15:0] NK_HR_HIST_RDPTR = 16'hd008;
 localparam [15:0] NK_HR_HIST_WRPTR = 16'hd00c;
 
 // ---------------------------------------------------------------- interrupt sources
-localparam NK_IRQ_SRCS            = 5;
+localparam NK_IRQ_SRCS            = 6;
 localparam NK_IRQ_ERR             = 0;
 localparam NK_IRQ_FENCED          = 1;
 localparam NK_IRQ_EXHAUSTED       = 2;
 localparam NK_IRQ_HIST            = 3;
 localparam NK_IRQ_SPARE_BAD       = 4;
+localparam NK_IRQ_UNTESTED        = 5;
 
 // ---------------------------------------------------------------- barriers and error log
 localparam NK_BARRIERS            = 8;

@@ -144,7 +144,8 @@ localparam NK_LHM_IRQ_FENCED    = 0;
 localparam NK_LHM_IRQ_EXHAUSTED = 1;
 localparam NK_LHM_IRQ_HIST      = 2;
 localparam NK_LHM_IRQ_SPARE_BAD = 3;
-localparam NK_LHM_IRQS          = 4;
+localparam NK_LHM_IRQ_UNTESTED  = 4;
+localparam NK_LHM_IRQS          = 5;
 
 // ---------------------------------------------------------------- visit outcomes
 localparam [1:0] NK_VO_CLEAN  = 2'd0;

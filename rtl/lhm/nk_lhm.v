@@ -198,6 +198,7 @@ module nk_lhm (
   wire                         ut_set;
   wire [    NK_LHM_LANE_W-1:0] ut_lane;
   wire                         pend;
+  wire                         ut_irq;
 
   nk_lhm_regs u_regs (
       .clk_i             (clk_i),
@@ -265,7 +266,8 @@ module nk_lhm (
       .ut_lanes_o        (ut_lanes),
       .ut_set_i          (ut_set),
       .ut_lane_i         (ut_lane),
-      .pend_i            (pend)
+      .pend_i            (pend),
+      .ut_irq_o          (ut_irq)
   );
 
   // ==========================================================================
@@ -544,16 +546,27 @@ module nk_lhm (
   // Cluster services
   // ==========================================================================
 
+  // UNTESTED fires when UT_IRQ rises and again for every later report while
+  // it stays set. A report's UT_LANES bit is in one cycle after ut_set, so
+  // the report is taken from ut_set_q.
+  reg ut_irq_q;
+  reg ut_set_q;
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_o    <= 1'b0;
       irq_set_o <= {NK_LHM_IRQS{1'b0}};
+      ut_irq_q  <= 1'b0;
+      ut_set_q  <= 1'b0;
     end else begin
       held_o                          <= hold_i && hist_idle;
       irq_set_o[NK_LHM_IRQ_FENCED]    <= irq_fenced;
       irq_set_o[NK_LHM_IRQ_EXHAUSTED] <= irq_exhausted;
       irq_set_o[NK_LHM_IRQ_HIST]      <= irq_hist;
       irq_set_o[NK_LHM_IRQ_SPARE_BAD] <= irq_spare_bad;
+      irq_set_o[NK_LHM_IRQ_UNTESTED]  <= ut_irq && (!ut_irq_q || ut_set_q);
+      ut_irq_q                        <= ut_irq;
+      ut_set_q                        <= ut_set;
     end
   end
 

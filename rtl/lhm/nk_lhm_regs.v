@@ -68,7 +68,8 @@ module nk_lhm_regs (
     ut_lanes_o,
     ut_set_i,
     ut_lane_i,
-    pend_i
+    pend_i,
+    ut_irq_o
 );
 
   `include "nk_addr.vh"
@@ -151,6 +152,7 @@ module nk_lhm_regs (
   input wire ut_set_i;
   input wire [NK_LHM_LANE_W-1:0] ut_lane_i;
   input wire pend_i;
+  output wire ut_irq_o;
 
   // ==========================================================================
   // Decode
@@ -188,7 +190,6 @@ module nk_lhm_regs (
   reg [31:0] drop_q;
   reg [31:0] repo_lo_q;
   reg        ut_ie_q;
-  wire       ut_irq;
   reg [31:0] cur;
   reg        known;
 
@@ -197,7 +198,7 @@ module nk_lhm_regs (
     cur   = 32'd0;
     case (reg_off)
       NK_LR_CTRL[7:0]: cur[1:0] = {ut_ie_q, test_en_o};
-      NK_LR_STATUS[7:0]: cur = {20'd0, cur_step_i, 3'd0, pend_i, ut_irq, sweep_busy_i, map_busy_i, visit_busy_i};
+      NK_LR_STATUS[7:0]: cur = {20'd0, cur_step_i, 3'd0, pend_i, ut_irq_o, sweep_busy_i, map_busy_i, visit_busy_i};
       NK_LR_PAT_COUNT[7:0]: cur[NK_LHM_PIDX_W-1:0] = pat_count_o;
       NK_LR_TICK[7:0]: cur[15:0] = tick_o;
       NK_LR_INTERVAL[7:0]: cur = {19'd0, ivl_max_o, 3'd0, ivl_min_o};
@@ -328,7 +329,7 @@ module nk_lhm_regs (
   assign li_valid_o = sub_q == SUB_INFO;
   assign li_addr_o = {reg_addr_i[8:5], reg_addr_i[4:2]};
   assign pc_valid_o = sub_q == SUB_COUNT;
-  assign ut_irq = ut_ie_q && (ut_lanes_o != {NK_LREC_DEPTH{1'b0}});
+  assign ut_irq_o = ut_ie_q && (ut_lanes_o != {NK_LREC_DEPTH{1'b0}});
 
   // ---------------------------------------------------------------- untested lanes
   // A report sets the lane's bit and a one written by software clears it.

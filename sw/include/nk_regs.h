@@ -166,6 +166,7 @@
 #define NK_IRQ_EXHAUSTED    (1u << 2)
 #define NK_IRQ_HIST         (1u << 3)
 #define NK_IRQ_SPARE_BAD    (1u << 4)
+#define NK_IRQ_UNTESTED     (1u << 5)
 
 /* ------------------------------------------------------------ error log */
 #define NK_ERR_WINDOW       1u

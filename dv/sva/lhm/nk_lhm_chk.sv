@@ -27,7 +27,7 @@ module nk_lhm_chk #(
     input logic [      15:0] map_req,
     input logic [      18:0] map_payload,
     input logic [      15:0] map_ack,
-    input logic [       3:0] irq_set,
+    input logic [       4:0] irq_set,
     input logic              in_flit_valid,
     input logic [FLIT_W-1:0] in_flit,
     input logic              in_credit_valid,

@@ -85,6 +85,8 @@ package nk_lhm_ref_pkg;
     int                     step_idx                           = 0;
     int                     ut_visits                          = 4;
     bit                     ut_bits          [     LANES];
+    bit                     ut_ie                              = 0;
+    int                     ut_irqs                            = 0;
     bit                     repo_ok                            = 0;
     int                     repo_bad_index                     = 0;
     // ---------------------------------------------------------------- pending retest
@@ -186,6 +188,7 @@ package nk_lhm_ref_pkg;
       test_en = 0;
       step_idx = 0;
       ut_visits = 4;
+      ut_ie = 0;
       repo_ok = 0;
       pend_valid = 0;
       ecyc = 0;
@@ -497,6 +500,7 @@ package nk_lhm_ref_pkg;
             log_entry(e);
             ut_bits[v_lane] = 1;
             untested_reports++;
+            if (ut_ie) ut_irqs++;
           end
         end
         return 1;

@@ -49,7 +49,7 @@ module nk_lhm_tb;
   logic [        63:0] mtime = 64'h0000_0100_0000_0000;
   logic                hold = 1'b0;
   logic                held;
-  logic [         3:0] irq_set;
+  logic [         4:0] irq_set;
   logic [        31:0] hist_rdptr;
   logic [        31:0] hist_wrptr;
   logic                in_flit_valid = 1'b0;
@@ -534,8 +534,9 @@ module nk_lhm_tb;
 
   bit       temp_req_d = 0;
   bit       end_pending = 0;
-  bit [3:0] irq_seen = '0;
+  bit [4:0] irq_seen = '0;
   int       hist_irqs = 0;
+  int       ut_irqs = 0;
   int       fenced_irqs = 0;
   int       visits_seen = 0;
   int       ring_size = 0;
@@ -623,6 +624,7 @@ module nk_lhm_tb;
         end
       end
       if (irq_set[NK_LHM_IRQ_HIST]) hist_irqs++;
+      if (irq_set[NK_LHM_IRQ_UNTESTED]) ut_irqs++;
 
       // Entries that left the table
       if (wrptr_epoch != ring_epoch) begin
@@ -728,6 +730,7 @@ module nk_lhm_tb;
   task automatic set_test(bit on);
     wr(NK_LR_CTRL, {31'd0, on});
     model.test_en = on;
+    model.ut_ie = 0;
   endtask
 
   task automatic set_tick(int value);
@@ -1066,24 +1069,43 @@ module nk_lhm_tb;
     wait_quiet();
     check(model.untested_reports == reports + 1, $sformatf(
           "%0d untested reports before the bit was cleared", model.untested_reports - reports));
+    check(ut_irqs == 0, $sformatf("%0d UNTESTED pulses with UT_IE clear", ut_irqs));
     expect_rd(NK_LR_UT_LANES, 32'h4);
     expect_rd(NK_LR_STATUS, 0);
+
+    // UT_IE set over a reported lane raises UNTESTED once
     wr(NK_LR_CTRL, 2);
+    model.ut_ie = 1;
+    model.ut_irqs++;
     expect_rd(NK_LR_STATUS, 32'h8);
+    check(ut_irqs == model.ut_irqs, $sformatf(
+          "%0d UNTESTED pulses after UT_IE was set, model %0d", ut_irqs, model.ut_irqs));
     wr(NK_LR_UT_LANES, 32'h4);
     model.ut_bits[lane_of(0, 2)] = 0;
     expect_rd(NK_LR_STATUS, 0);
     wr(NK_LR_CTRL, 0);
-    set_test(1);
-    run(4000);
+    model.ut_ie = 0;
+
+    // With UT_IE set, each report pulses: slot 2 raises UT_IRQ again and
+    // slot 3 is reported while it stays set
+    never_idle[lane_of(0, 3)] = 1;
+    wr(NK_LR_CTRL, 3);
+    model.test_en = 1;
+    model.ut_ie = 1;
+    run(8000);
     set_test(0);
     wait_quiet();
-    check(model.untested_reports == reports + 2, $sformatf(
+    check(model.untested_reports == reports + 3, $sformatf(
           "%0d untested reports after one clear", model.untested_reports - reports));
+    check(ut_irqs == model.ut_irqs && ut_irqs == 3, $sformatf(
+          "%0d UNTESTED pulses, model %0d", ut_irqs, model.ut_irqs));
+    expect_rd(NK_LR_UT_LANES, 32'hc);
     never_idle[lane_of(0, 2)] = 0;
+    never_idle[lane_of(0, 3)] = 0;
     check_records(16'h0007);
     wr(NK_LR_UT_LANES, 32'hffff_ffff);
     model.ut_bits[lane_of(0, 2)] = 0;
+    model.ut_bits[lane_of(0, 3)] = 0;
     expect_rd(NK_LR_UT_LANES, 0);
     wr(NK_LR_UNTESTED, 4);
     model.ut_visits = 4;

@@ -62,7 +62,7 @@ module nk_part_tb;
   logic [            15:0] icache_inv;
   logic [            15:0] held;
   logic                    lhm_hold;
-  logic [             3:0] lhm_irq_set;
+  logic [             4:0] lhm_irq_set;
   logic [            31:0] hist_rdptr;
   logic                    lhm_reg_valid;
   logic                    lhm_reg_write;
@@ -670,9 +670,9 @@ module nk_part_tb;
     // Sticky sources, the safety partition's interrupt and both clears
     wr(NK_CR_SAFE_ENABLE, 32'h2);
     @(posedge clk);
-    lhm_irq_set <= 4'b0001;
+    lhm_irq_set <= 5'b00001;
     @(posedge clk);
-    lhm_irq_set <= 4'b0000;
+    lhm_irq_set <= 5'b00000;
     repeat (3) @(posedge clk);
     check(meip == 16'hff9f, $sformatf("meip %h for the safety partition", meip));
     hart_access(0, NK_OP_READ, NK_SZ_4, NK_HR_SAFE_CAUSE, 0, d64);
@@ -681,9 +681,9 @@ module nk_part_tb;
     repeat (3) @(posedge clk);
     check(meip == 0, "meip after SAFE_CLEAR");
     @(posedge clk);
-    lhm_irq_set <= 4'b1000;
+    lhm_irq_set <= 5'b01000;
     @(posedge clk);
-    lhm_irq_set <= 4'b0000;
+    lhm_irq_set <= 5'b00000;
     expect_rd(NK_CR_IRQ_STATUS, 32'h10);
     axil_write(NK_CR_IRQ_STATUS, 32'h10, 4'h1, resp);
     expect_rd(NK_CR_IRQ_STATUS, 0);
@@ -691,9 +691,9 @@ module nk_part_tb;
     // Lane health interrupt: only the safety partition (0 here) reads its
     // cause, clears it and moves the history read pointer
     @(posedge clk);
-    lhm_irq_set <= 4'b0001;
+    lhm_irq_set <= 5'b00001;
     @(posedge clk);
-    lhm_irq_set <= 4'b0000;
+    lhm_irq_set <= 5'b00000;
     repeat (3) @(posedge clk);
     check(meip == 16'hff9f, $sformatf("meip %h for FENCED", meip));
     disallowed(5, NK_OP_WRITE, NK_SZ_4, NK_HR_SAFE_CLEAR, 64'h2 << 32);
@@ -721,6 +721,50 @@ module nk_part_tb;
     expect_rd(NK_CR_IRQ_STATUS, 0);
     expect_rd(NK_CR_ERR_STATUS, 0);
     check(meip == 0, "meip after hart 12 cleared FENCED");
+
+    // Untested-lane interrupt: sticky, enabled apart for the safety harts
+    // and irq_o, cleared through either port
+    wr(NK_CR_SAFE_ENABLE, 32'h20);
+    wr(NK_CR_IRQ_ENABLE, 32'h20);
+    @(posedge clk);
+    lhm_irq_set <= 5'b10000;
+    @(posedge clk);
+    lhm_irq_set <= 5'b00000;
+    repeat (3) @(posedge clk);
+    check(meip == 16'hff9f && irq == 1, $sformatf("meip %h irq_o %b for UNTESTED", meip, irq));
+    expect_rd(NK_CR_IRQ_STATUS, 32'h20);
+    hart_access(0, NK_OP_READ, NK_SZ_4, NK_HR_SAFE_CAUSE, 0, d64);
+    check(d64 == 64'h20, $sformatf("SAFE_CAUSE %h for UNTESTED", d64));
+    hart_access(7, NK_OP_WRITE, NK_SZ_4, NK_HR_SAFE_CLEAR, 64'h20 << 32, d64);
+    repeat (3) @(posedge clk);
+    check(meip == 0 && irq == 0, $sformatf("meip %h irq_o %b after SAFE_CLEAR of UNTESTED", meip, irq));
+    expect_rd(NK_CR_IRQ_STATUS, 0);
+    @(posedge clk);
+    lhm_irq_set <= 5'b10000;
+    @(posedge clk);
+    lhm_irq_set <= 5'b00000;
+    repeat (3) @(posedge clk);
+    check(irq == 1, "irq_o for UNTESTED set again");
+    axil_write(NK_CR_IRQ_STATUS, 32'h20, 4'h1, resp);
+    repeat (3) @(posedge clk);
+    check(meip == 0 && irq == 0, "meip and irq_o after IRQ_STATUS cleared UNTESTED");
+    expect_rd(NK_CR_IRQ_STATUS, 0);
+
+    // The other sources' enables leave UNTESTED out
+    wr(NK_CR_SAFE_ENABLE, 32'h1e);
+    wr(NK_CR_IRQ_ENABLE, 32'h1f);
+    @(posedge clk);
+    lhm_irq_set <= 5'b10000;
+    @(posedge clk);
+    lhm_irq_set <= 5'b00000;
+    repeat (3) @(posedge clk);
+    check(meip == 0 && irq == 0, $sformatf("meip %h irq_o %b for UNTESTED not enabled", meip, irq));
+    expect_rd(NK_CR_IRQ_STATUS, 32'h20);
+    hart_access(12, NK_OP_WRITE, NK_SZ_4, NK_HR_SAFE_CLEAR, 64'h3f << 32, d64);
+    repeat (2) @(posedge clk);
+    expect_rd(NK_CR_IRQ_STATUS, 0);
+    wr(NK_CR_IRQ_ENABLE, 32'h1);
+    wr(NK_CR_SAFE_ENABLE, 32'h2);
 
     // ------------------------------------------------------------ prescaler
     wr(NK_CR_PRESCALE, 3);
@@ -775,9 +819,9 @@ module nk_part_tb;
     hart_access(5, NK_OP_READ, NK_SZ_4, NK_HR_SAFE_CAUSE, 0, d64);
     disallowed(0, NK_OP_READ, NK_SZ_4, NK_HR_SAFE_CAUSE, 0);
     @(posedge clk);
-    lhm_irq_set <= 4'b0010;
+    lhm_irq_set <= 5'b00010;
     @(posedge clk);
-    lhm_irq_set <= 4'b0000;
+    lhm_irq_set <= 5'b00000;
     wr(NK_CR_SAFE_ENABLE, 32'h4);
     repeat (3) @(posedge clk);
     check(meip == 16'h0020, $sformatf("meip %h with partition 2 as the safety partition", meip));
