@@ -44,6 +44,7 @@
 #define NK_IRQ_EXHAUSTED        0x04
 #define NK_IRQ_HIST             0x08
 #define NK_IRQ_SPARE_BAD        0x10
+#define NK_IRQ_UNTESTED         0x20
 
 #define NK_LHM_MAP_IDENTITY     0x688
 #define NK_LHM_FENCED(s)        (1 << (16 + (s)))
@@ -121,7 +122,7 @@ nk_handle_trap:
         li      t2, NK_HR_SAFE_CAUSE_OFFSET
         add     t1, t1, t2
         lw      t3, 0(t1)
-        andi    t3, t3, 0x1e
+        andi    t3, t3, 0x3e
         la      t4, lhm_causes
         ld      t5, 0(t4)
         li      t6, 15

@@ -31,6 +31,11 @@ localparam logic [31:0] LHM_MAP_IDENTITY = 32'h0000_0688;
 localparam logic [31:0] LHM_SPARE_IRQS = 32'h0000_0016;
 localparam logic [31:0] LHM_FIRST_TICK = 32'h0000_0123;
 localparam int LHM_REPO_WORDS = 512;
+
+// Offsets past the configuration space that .nk_lhm_expect may name: the
+// rises of irq_o since the last reset, and irq_o at the end.
+localparam int unsigned LHM_IRQ_RISES = 32'h0001_0000;
+localparam int unsigned LHM_IRQ_LEVEL = 32'h0001_0004;
 localparam int LHM_WAIT_LIMIT = 2000;
 
 // The generic setups keep their history ring in the upper 64 KiB of tile
@@ -172,6 +177,20 @@ task automatic lhm_expect(input logic [15:0] addr, input logic [31:0] mask,
   end
 endtask
 
+// ---------------------------------------------------------------- irq_o
+int unsigned lhm_irq_rises = 0;
+logic lhm_irq_q = 1'b0;
+
+always @(posedge clk_i or negedge rst_ni) begin
+  if (!rst_ni) begin
+    lhm_irq_rises <= 0;
+    lhm_irq_q     <= 1'b0;
+  end else begin
+    lhm_irq_q <= irq;
+    if (irq && !lhm_irq_q) lhm_irq_rises <= lhm_irq_rises + 1;
+  end
+end
+
 // ---------------------------------------------------------------- first cycle after a release
 // Every release of rst_ni is followed by a write of TICK in the first cycle
 // in which the port may take a transfer, on the write channel, while the
@@ -310,7 +329,9 @@ task automatic lhm_expect_section();
   end
   foreach (offsets[i]) begin
     logic [31:0] data;
-    lhm_read(16'(offsets[i]), data);
+    if (offsets[i] == LHM_IRQ_RISES) data = lhm_irq_rises;
+    else if (offsets[i] == LHM_IRQ_LEVEL) data = {31'd0, irq};
+    else lhm_read(16'(offsets[i]), data);
     if ((data & masks[i]) < lows[i] || (data & masks[i]) > highs[i]) begin
       $display(
           "nk_tb_lhm: register 0x%04h reads 0x%08h, program expects 0x%08h to 0x%08h in mask 0x%08h",
