@@ -2202,7 +2202,11 @@ strided DRAM load of 512 elements under AXI_QUOTA 1 therefore holds a commit
 for about 512 round trips. When the only traffic of the partitions in M is
 one hart's scalar DRAM accesses under AXI_QUOTA 1 with disabled buckets, and
 the DRAM answers every burst within 60 cycles, STATUS bit 0 clears within
-2,000 cycles of the COMMIT write.
+2,000 cycles of the COMMIT write. When it is instead one strided or indexed
+DRAM access of n elements, each in its own 64-byte block, under the same
+conditions with every burst answered within L cycles of its address
+handshake, STATUS bit 0 clears within n x (L + 16) + 2,000 cycles of the
+COMMIT write.
 
 Inside a tile, held is formed from the signals listed in the following
 table. Only hold and held cross to nk_part, so these names are internal to

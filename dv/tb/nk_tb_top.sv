@@ -405,7 +405,7 @@ module nk_tb_top;
         axil_read(CR_STATUS, status);
         polls++;
         if (u_dram.outstanding() != 0) traffic = 1;
-      end while (status[0] && polls < 1000);
+      end while (status[0] && polls < 20000);
       if (traffic || nk_dpi_memory_events() != events) commits_under_traffic++;
       if (status[0]) begin
         $display("nk_tb_top: partition commit still busy after %0d polls", polls);
