@@ -21,7 +21,14 @@
    full, but partitions then share rows and VC level 0 with their buckets
    disabled, which rule 6 of Section 11.8 does not cover. With IDS_EVEN
    (part_axi_ids_even.S) each row stays one partition and every quota is
-   16, four bursts a hart. */
+   16, four bursts a hart. With IDS_61 (part_axi_ids_61.S) the quotas are
+   61, 1, 1 and 1, the largest the sum rule of Section 4.3 allows for one
+   partition, and only the harts of partition 0 and the first hart of each
+   other row run. Each of them reads its own area, zero since load, with
+   strided loads of 64 elements, one element in each 64-byte block, so that
+   up to sixteen reads of a hart are in flight (a unit-stride load keeps
+   fewer). Partitions 1 to 3 each hold their one ID and keep reads waiting,
+   so the pool is full only when partition 0 holds all 61 of its IDs. */
 
 #define CR_PART(p)      (0x1100 + 0x100 * (p))
 #define ROUNDS  1
@@ -36,8 +43,14 @@
         .endr
         .irp    p, 0, 1, 2, 3
         NK_CONFIG CR_PART(\p) + 0x80, \p + 1
-#ifdef IDS_EVEN
+#if defined(IDS_EVEN)
         NK_CONFIG CR_PART(\p) + 0x94, 16
+#elif defined(IDS_61)
+        .if \p == 0
+        NK_CONFIG CR_PART(\p) + 0x94, 61
+        .else
+        NK_CONFIG CR_PART(\p) + 0x94, 1
+        .endif
 #else
         NK_CONFIG CR_PART(\p) + 0x94, 4 + 8 * \p
 #endif
@@ -48,7 +61,14 @@
         NK_CONFIG NK_CR_TILE_PART, 0xffaa5500
 #endif
         NK_CONFIG NK_CR_COMMIT, 0xf
+#ifdef IDS_61
+#define HARTS   7
+#define LOADS_P0 4
+        NK_CONFIG NK_CR_FETCH_EN, 0x111f
+#else
+#define HARTS   16
         NK_CONFIG NK_CR_FETCH_EN, 0xffff
+#endif
 
         .text
         .globl  main
@@ -71,6 +91,9 @@ main:
         sd      t2, 0(s2)
 1:      ld      t1, 0(s2)
         bne     t1, t2, 1b
+#ifdef IDS_61
+        j       reads
+#endif
 
         li      s1, ROUNDS
 2:
@@ -117,12 +140,13 @@ main:
         bnez    t2, lost
 
         /* ------------------------------------------------------------ hart 0 ends after every hart */
+finish:
         fence
         addi    t0, s2, 8
         li      t1, 1
         amoadd.d zero, t1, (t0)
         bnez    s11, 5f
-        li      t1, 16
+        li      t1, HARTS
 4:      ld      t0, 8(s2)
         bne     t0, t1, 4b
         sd      zero, 0(s2)
@@ -131,6 +155,25 @@ main:
 lost:
         li      a0, 1
         ret
+
+#ifdef IDS_61
+        /* ------------------------------------------------------------ reads only */
+        /* Partition 0 repeats its loads, so that it reaches its quota while
+           the single harts of the other rows still wait at theirs. */
+reads:
+        li      s1, 1
+        li      t0, 4
+        bgeu    s11, t0, 6f
+        li      s1, LOADS_P0
+6:      li      t1, 64
+        vlse64.v v24, (s0), t1
+        vmsne.vi v0, v24, 0
+        vcpop.m t2, v0
+        bnez    t2, lost
+        addi    s1, s1, -1
+        bnez    s1, 6b
+        j       finish
+#endif
 
         .bss
         .balign 4096
