@@ -381,8 +381,15 @@ in the following table held for the plan before its amendment.
        differed with the monitor on and off.
      - A status bit and a history entry once per lane until cleared, and an
        interrupt with its own enable, off after reset (interface Section 13).
-     - Scenario untested of make lhm-top, the untested_report phase of make
-       test-lhm, and make lhm-equiv with the enable left off.
+       The interrupt is IRQ_STATUS bit UNTESTED, routed like the other
+       monitor sources to the safety partition's harts and irq_o (interface
+       Sections 4.4 and 13.4).
+     - Scenarios untested (no interrupt with UT_IE clear) and untested_irq
+       (the interrupt at the safety hart and on irq_o, cleared through
+       SAFE_CLEAR) of make lhm-top; the untested_report phase of make
+       test-lhm, which counts the UNTESTED pulses against its model; the
+       UNTESTED source of make test-part with both enables and both clears;
+       make lhm-equiv with the enable left off.
    * - DR-26
      - Medium
      - The CI split moved coverage and the vector planted faults out of CI,
@@ -422,8 +429,10 @@ table.
      - The wait is stated in terms of the outstanding work, its token costs
        and the quota, and the 2,000-cycle figure is kept for scalar DRAM
        traffic with disabled buckets (interface Section 11.4).
-     - Program part_quota_zero (scalar case, make test-top). No program
-       times a commit behind a long strided access yet.
+     - Program part_quota_zero (scalar case) and program
+       part_commit_strided (a 512-element strided DRAM load, checked against
+       the bound 512 x (60 + 16) + 2,000 cycles), both passing on the
+       cluster (make test-top).
    * - DR-28
      - Low
      - Quotas written as 64, 0, 0, 0 add up to 64 but are stored as 64, 1,
@@ -431,8 +440,10 @@ table.
        other partitions.
      - The sum rule counts the stored values, each at least 1 (interface
        Section 4.3).
-     - make test-part reads back 1 after a write of 0. No run of the ID
-       exhaustion test uses 61, 1, 1, 1.
+     - make test-part reads back 1 after a write of 0. Program
+       part_axi_ids_61 runs the ID exhaustion test with 61, 1, 1, 1 and
+       fails: at most 22 bursts are outstanding, so the quota of 61 is never
+       reached (README, Known issues).
    * - DR-29
      - High
      - An indexed load whose destination group overlaps its index group at

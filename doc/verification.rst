@@ -165,7 +165,8 @@ over since the previous visit was due then, within two ticks. It predicts
 the words and word codes of every pattern, the step at every ARM, the
 retest at step 0, every history entry with its time stamp, temperature,
 step and dropped count, the drops themselves, every lane map request with
-its copy and map, every interrupt pulse other than HIST, and the records
+its copy and map, every interrupt pulse other than HIST and UNTESTED in
+order, the number of UNTESTED pulses, and the records
 read through LANE_INFO. The entries read from the ring must equal the
 predicted ones in order. The bound checker in dv/sva/lhm is active and
 stops the run on a failed assertion. The phases are listed in the following
@@ -187,6 +188,9 @@ confirmed_fail         Lane 0.1 worn: copy to the spare, map 0x6A0, FENCED, neve
 spare_bad_exhausted    Spare 1.4 worn (UNUSABLE, SPARE_BAD), then lane 1.0 (WORN,
                        EXHAUSTED), no map request
 abort_skip             Lane 0.3 never idle: ABORT after TIMEOUT, SKIPS, record kept
+untested_report        Lanes 0.2 and 0.3 never idle: one report per lane until its bit is
+                       cleared, no UNTESTED pulse with UT_IE clear, one when UT_IE is set
+                       over a reported lane, one per report while UT_IE is set
 hist_ring_wrap         An 8-entry ring read slowly in tile memory, then a ring in DRAM
 hist_overflow          Ring full and not read: table filled, passes dropped and counted,
                        fails kept, then everything drained in order
@@ -582,8 +586,15 @@ stated for a zero quota and a zero enabled rate (a write of 0 reads back as
 commit of partition 0 takes effect. In part_quota_zero hart 6 also checks
 that no store of its loop waited 2,500 cycles or more, which is the commit
 bound of 2,000 cycles plus 500 for refetching the loop from DRAM after the
-icache_inv pulse. The testbench reports a commit whose STATUS bit 0 is still
-set after 1,000 polls. The seven failing programs are listed in
+icache_inv pulse. part_commit_strided commits partition 2 while a vlse8.v of
+512 elements, each in its own DRAM block, runs under AXI_QUOTA 1 against a
+DRAM that answers in 40 to 60 cycles. It checks that the load takes at least
+512 x 40 cycles, that hart 7's longest gap between stores starts after the
+load starts and ends after it ends, and that the gap stays within the bound
+of Section 11.4 of the specification, 512 x (60 + 16) + 2,000 cycles, plus
+500 cycles of refetch. It passed on the cluster in 52,848 cycles. The
+measured gap is kept in tile memory and was not printed. The testbench
+reports a commit whose STATUS bit 0 is still set after 20,000 polls. The seven failing programs are listed in
 dv/tests/cases/known_issues.txt.
 
 3 Formal proofs
@@ -1032,7 +1043,19 @@ hist_ring      Pass    49,935 cycles, overflow and 400 entries read
 reload         Pass    47,801 cycles, register expectations and the refused writes
 reset_visit    Pass    21,755 cycles, reset at cycle 6,000 at a fast step, 15 visits
                        after it (earlier build)
+untested_irq   Pass    20,485 cycles, five reports with UT_IE set, UNTESTED taken by the
+                       safety hart and cleared, irq_o raised two to five times and low
+                       at the end
+count_restart  Pass    12,206 cycles, PAT_COUNT one less written during the check,
+                       REPO_STATUS MISMATCH at pattern 0, no visit
+count_again    Pass    11,473 cycles, the image count written again during the check,
+                       REPO_STATUS OK, 20 passes read from the ring
 =============  ======  =================================================================
+
+The three scenarios added last were run alone on the present build. On the
+build before the UNTESTED interrupt, untested_irq fails with code 4 (no
+interrupt taken). The other scenarios were not run again after the safety
+handler of dv/sw/nk_lhm_test.h began to clear bit 5 as well.
 
 The figures of this section are from an earlier FIR schedule and RTL and
 have not been measured again; make fir now gives 187.0 MACs per cycle
@@ -1213,6 +1236,7 @@ part_commit_posted    34,281    Commit inside a stream of 48 regulated posted st
 part_axi_ids          87,874    Quotas 4, 12, 20, 28, one partition per row                 Fail
 part_axi_ids_spread   80,480    Quotas 4, 12, 20, 28, partitions of 1, 3, 5 and 7 tiles     Fail
 part_axi_ids_even     76,951    Quota 16 each, one partition per row                        Pass
+part_axi_ids_61       62,957    Quotas 61, 1, 1, 1, one partition per row, strided reads    Fail
 ====================  ========  ==========================================================  ======
 
 part_axi_ids reaches at most 56 bursts outstanding, and part_axi_ids_spread
@@ -1228,3 +1252,10 @@ specification a partition at its quota then stops the other partition of
 its level at the row's ejection buffer, so the 64 bursts that the program
 expects are not promised by the specification. Neither shortfall has been
 traced in the RTL. Both programs are listed as known failures.
+
+part_axi_ids_61 runs the four harts of partition 0 and one hart of each
+other row, each reading its own area with strided loads of 64 elements,
+one per 64-byte block. It reaches at most 22 bursts outstanding (21 in an
+earlier version with unit-stride loads), so partition 0 never holds its 61
+IDs, and every byte matches the model. It was run once, with the make
+test-top seed, and is listed as a known failure.

@@ -58,9 +58,9 @@ in the known issues.
 | nk_core | RV64IMA_Zicsr, M and U modes, PMP, 16 KiB instruction cache, branch history table, four outstanding loads, precise traps, vector dispatch, scalar loads held only where their bytes meet a pending vector access | `make test-core` (harness with a tile-port model) |
 | nk_lane, nk_xlane | VRF slice, SIMD ALU with fixed point, three-stage MAC, divider, reduction tree, slide network, lane map; per lane a test register with a position word, input multiplexer, idle counter, test clock selector and compare; whole-slice copy; fence, copy and map switch of a spare takeover (nk_xlane_spare) | `make test-lane` (independent C model over DPI) |
 | nk_vseq, nk_vlsu | Decode and legality, vtype/vl, queue, chaining in elements, EEW record and reshuffle, unit-stride/mask/whole-register accesses with read-ahead of remote loads, strided and indexed accesses through an element engine, every byte on the path of its home (own tile local, every other block remote), element addresses modulo 2^64, element check over active elements in element order, tile-port blocks reported precisely, vstart restart, load and store ranges for scalar loads | `make test-top` (vector programs on the cluster) |
-| nk_lhm | Pattern repository with an image check and seeded operands, per-lane schedule with adaptive interval and depth, clock step and temperature handshakes, visit sequencer with nominal retest and a pending retest ahead of due lanes, untested-lane report, lane maps and fence requests, 256-entry history drained to a ring over its own mesh endpoint; placed on the east port of row 1 with the clock step and temperature ports at the top level | `make test-lhm` (unit testbench with an independent model), `make lhm-top` (scenarios on the cluster) |
+| nk_lhm | Pattern repository with an image check and seeded operands, per-lane schedule with adaptive interval and depth, clock step and temperature handshakes, visit sequencer with nominal retest and a pending retest ahead of due lanes, untested-lane report with its interrupt, lane maps and fence requests, 256-entry history drained to a ring over its own mesh endpoint; placed on the east port of row 1 with the clock step and temperature ports at the top level | `make test-lhm` (unit testbench with an independent model), `make lhm-top` (scenarios on the cluster) |
 
-The C reference model (`dv/model`), 90 written test programs and 24 random
+The C reference model (`dv/model`), 92 written test programs and 24 random
 streams on fixed seeds (`dv/tests/cases`) and the cluster testbench (`dv/tb`,
 with nk_tile as a Verilator hierarchical block) are in place. `make test-top`
 runs every program on the model, with bank reordering and co-simulation
@@ -247,12 +247,8 @@ The following are not built, not measured, or built and failing.
   mask windows untested, leaves the element width of some fields unstated,
   and the image check accepts patterns that nk_vseq never issues (DR-32 to
   DR-34).
-- The untested-lane interrupt of nk_lhm (DR-25) has its enable and its
-  status bit, but no nk_part interrupt source carries it to the safety
-  partition's harts or to irq_o yet. The status bit and the history entry
-  are reported. While a lane with a pending retest stays busy, no other lane
-  is visited (interface Section 13.4). A PAT_COUNT written during an image
-  check restarts the check, which no test exercises.
+- While a lane with a pending retest stays busy, no other lane is visited
+  (interface Section 13.4).
 - The committed pattern image misses the 95% stuck-at coverage target
   (87.6% +/- 1.0%, ALU 81.6%, MAC 93.9%, `make lhm-coverage`, estimated on
   1,000 random fault sites per unit). `make lhm-undetected` lists the
@@ -391,7 +387,10 @@ The following are not built, not measured, or built and failing.
   yet.
 - part_axi_ids_even reaches 64 outstanding bursts with its make test-top
   seed but only 61 with seed 1, so ID exhaustion at the top depends on the
-  seed.
+  seed. part_axi_ids_61 (quotas 61, 1, 1, 1, DR-28) fails: at most 22
+  bursts are outstanding, because the harts of partition 0 keep too few
+  reads in flight to fill its quota. Its data match the model. The cause
+  is not traced.
 - `vsetvli x0, x0` with a new SEW/LMUL ratio keeps vl, clamped to the new
   VLMAX, where RVV 1.0 reserves the case (interface Section 10.8);
   vec_fault_resume relies on it.
