@@ -65,7 +65,7 @@ module nk_vseq_head (
     slide_vstart_o,
     last_group_o,
     last_pos_o,
-    store_layouts_o
+    mem_layouts_o
 );
 
   `include "nk_vec.vh"
@@ -137,7 +137,7 @@ module nk_vseq_head (
   output reg [NK_VSTART_W-1:0] slide_vstart_o;
   output reg [GROUPS_W-1:0] last_group_o;
   output reg [GROUPS_W-1:0] last_pos_o;
-  output reg [8*3-1:0] store_layouts_o;
+  output reg [8*3-1:0] mem_layouts_o;
 
   // layout_q holds the layout each register was last written in (NK_VLAY_NONE
   // after reset, when any layout may be assumed).
@@ -177,6 +177,8 @@ module nk_vseq_head (
   reg [NK_VREGS-1:0] vs1_mask;
   reg [NK_VREGS-1:0] vs2_mask;
   reg [NK_VREGS-1:0] index_mask;
+  reg [NK_VREGS-1:0] index_shared;
+  reg [4:0] mem_reg;
   reg seed_link;
   reg ovl_wide;
   reg ovl_vs1;
@@ -442,6 +444,12 @@ module nk_vseq_head (
     vs1_mask = group_mask(head_vs1_i, src1_regs);
     vs2_mask = group_mask(head_vs2_i, src2_regs_o);
     index_mask = group_mask(head_vs2_i, index_regs);
+
+    // An indexed load may share registers with its index group at another
+    // EEW. Those registers keep the index layout, and nk_vlsu places the
+    // loaded bytes in it, so the unread indices and the undisturbed bytes
+    // never move and a restart from vstart finds both as they were.
+    index_shared = (indexed && !head_store_i) ? (vd_mask & index_mask) : {NK_VREGS{1'b0}};
     conv_need_o = 1'b0;
     defer_need_o = 1'b0;
     conv_reg_o = 5'd0;
@@ -568,8 +576,14 @@ module nk_vseq_head (
       end else begin
         group_reg = head_vd_i[2:0];
       end
-      store_layouts_o[3*k+:3] = (head_store_i && (head_mode_i == NK_VMODE_WHOLE)) ?
-          store_layout(octet_layouts[3*group_reg+:3]) : dst_layout;
+      mem_reg = head_vd_i + k[4:0];
+      if (head_store_i && (head_mode_i == NK_VMODE_WHOLE)) begin
+        mem_layouts_o[3*k+:3] = store_layout(octet_layouts[3*group_reg+:3]);
+      end else if (index_shared[mem_reg]) begin
+        mem_layouts_o[3*k+:3] = src1_layout;
+      end else begin
+        mem_layouts_o[3*k+:3] = dst_layout;
+      end
     end
   end
 
@@ -606,7 +620,7 @@ module nk_vseq_head (
       if (head_go_i) begin
         for (k = 0; k < NK_VREGS; k = k + 1) begin
           if (writes && vd_mask[k]) begin
-            layout_q[k] <= dst_layout;
+            layout_q[k] <= index_shared[k] ? src1_layout : dst_layout;
           end
         end
         if (deferred_i && seed_link) begin

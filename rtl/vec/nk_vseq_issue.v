@@ -172,7 +172,7 @@ module nk_vseq_issue (
   wire [NK_VSTART_W-1:0] head_slide_vstart;
   wire [GROUPS_W-1:0] head_last_group;
   wire [GROUPS_W-1:0] head_last_pos;
-  wire [8*3-1:0] head_store_layouts;
+  wire [8*3-1:0] head_mem_layouts;
   wire conv_go;
   wire head_go;
 
@@ -239,7 +239,7 @@ module nk_vseq_issue (
       .slide_vstart_o      (head_slide_vstart),
       .last_group_o        (head_last_group),
       .last_pos_o          (head_last_pos),
-      .store_layouts_o     (head_store_layouts)
+      .mem_layouts_o       (head_mem_layouts)
   );
 
   // ==========================================================================
@@ -871,7 +871,7 @@ module nk_vseq_issue (
         lx_valid_o <= 1'b1;
         lx_vreg_o <= head_vd_i;
         lx_vm_o <= head_vm_i;
-        lx_layout_o <= head_store_layouts;
+        lx_layout_o <= head_mem_layouts;
         mem_pend_q <= alloc_pick;
         mem_vreg_q[alloc_pick] <= head_vd_i;
         mem_store_q[alloc_pick] <= head_store_i;
