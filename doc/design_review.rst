@@ -438,5 +438,47 @@ the amended specification. The findings are listed in the following table.
        e64 m8), needs the shared register in the index layout for the reads
        and in the destination layout for its undisturbed bytes, and after a
        fault in mid-instruction in both at once.
-     - None yet. The case is listed in the README's known issues.
-     - None yet.
+     - A shared register keeps the index layout as its record, and nk_vlsu
+       writes the loaded elements into it in that layout, so the unread
+       indices and the undisturbed bytes never move (interface Sections
+       10.8 and 10.9). A masked indexed access whose index group includes
+       v0, which RVV 1.0 reserves, is listed as not converted.
+     - Programs vec_overlap_index (vluxei8, vluxei16 and vluxei32 at e64 m8
+       with the index in the top of vd, vluxei64 with vd on the base of the
+       index group at e8 to e32, with tail, masked-off and prestart
+       elements) and vec_overlap_index_fault (a fault inside the shared
+       register and a restart from vstart, three cases), make test-top
+       with the model and QEMU.
+   * - DR-30
+     - Medium
+     - Every condition of the linked conversion table depends on the count
+       of completed micro-operations, so words that vl or vstart leave out
+       (vwadd.vv v2, v3, v6 at e16 m1 and vl 20, vzext.vf8 v8, v15 at e64
+       m8 and vl 60, vmseq.vv v8, v8, v12 at e8 m2 and vl 20, vnsrl.wi v4,
+       v4, 0 at e16 m2 and vl 10, vwredsum with vd in vs2 at vl 0) were
+       never converted as written, and the link never closed.
+     - The RTL already ungates the reshuffle once its instruction's last
+       micro-operation is done, or at once when none issues. The
+       specification now states this, what is recorded for an instruction
+       that issues none, and that only an instruction needing a link waits
+       for the open one (interface Section 10.8).
+     - Program vec_overlap_linkend (each case with a short vl, vl 0 and
+       vstart equal to vl, then a younger reader) and vec_overlap_v0empty
+       (v0 read as data with no element written), make test-top.
+       Assertion a_link_closes of nk_vseq_link_chk bounds the close of a
+       link after its instruction when nothing else is in flight.
+   * - DR-31
+     - Low
+     - f of the conversion table was defined once as the first element
+       group, while the MAC row needs source groups and the ALU rows
+       destination groups. Read one way, vwmul.vv v8, v12, v20 at e32 m4
+       and vstart 16 converts words that the MAC still reads; read the
+       other, vzext.vf4 v8, v14 at e64 m8 and vstart 32 deadlocks.
+     - The RTL counts f in the unit of the port's micro-operations. The
+       specification now defines f that way, with both examples
+       (interface Section 10.8).
+     - Program vec_overlap_vstart (vwmul, vwmulu and vwmulsu on the MAC,
+       vwadd, vzext and vsext vf2 to vf8, vmseq and vnsrl on the ALU, each
+       with vstart above 0), make test-top. Assertions a_link_readers_done
+       and a_link_no_late_reader of nk_vseq_link_chk check that no word is
+       rewritten before its last linked reader is done.

@@ -1911,8 +1911,13 @@ instead of being ordered by age: the reshuffle converts a word only after
 the instruction has released it, and the instruction writes the word, or
 reads it in the new layout, only after the reshuffle has converted it. The
 cases are listed in the following table. Word w counts the words of the
-converted range from 0, f is the first element group of the instruction,
-and d counts the completed micro-operations of the instruction.
+converted range from 0, and d counts the completed micro-operations of the
+instruction. f is the group of the element at vstart, counted in the unit
+of the instruction's micro-operations on its port: destination groups for
+the narrowing and the ALU widening and extension, source groups on the MAC
+port and for a mask result. For vwmul.vv v8, v12, v20 at e32, m4 and
+vstart 16, f is 2 on the MAC port, and for vzext.vf4 v8, v14 at e64, m8
+and vstart 32, f is 8 on the ALU port.
 
 =============================  ====================================  =====================================
 Instruction                    Reshuffle converts                    Word w is converted once
@@ -1942,8 +1947,24 @@ A narrowing issues two micro-operations per destination group, and the
 second one reads and writes the destination word, so the word that the first
 micro-operation of a group reads as a source is converted before the second
 writes it. Every destination word of the narrowing therefore waits for its
-conversion, which adds the cross-lane latency to the first group. Only one
-link is open at a time, and the queue head waits while it is.
+conversion, which adds the cross-lane latency to the first group.
+
+The conditions of the table hold only while the instruction still has
+micro-operations to issue. When vl or vstart leave out the last
+micro-operations (vwadd.vv v2, v3, v6 at e16, m1 and vl 20 reaches d = 3,
+and word 1 would need d = 4), every word not yet converted is converted in
+place once the instruction's last micro-operation is done. An instruction
+that issues no micro-operation (vl 0, or vstart at or above vl) completes
+at once and its reshuffle converts the whole range. Such an instruction
+records its destination layout like any other, so the register and its
+record agree afterwards. From then on the remaining words wait only for
+the cross-lane port and for older instructions that still write or read
+them, and the link closes with the done of its last word.
+
+Only one link is open at a time. An instruction that needs a link waits at
+the queue head until the previous link has closed. Any other instruction is
+allocated as usual and waits for the reshuffle's words as for those of any
+older writer.
 
 Each lane slice has two scratch words above its 64 register words, at lane
 VRF addresses 64 and 65, which hold one register's words in a second layout
@@ -1967,7 +1988,7 @@ micro-operation is issued, the linked reshuffle converts this word into its
 scratch word instead of in place and without waiting for the release, and
 the micro-operation reads its old destination from there. When it is not
 issued (vl or vstart leave the word out), the word is converted in place
-like the others.
+after the instruction, like the other words it leaves out.
 
 A masked ALU or MAC instruction that reads v0 as data (vadd.vv v4, v0, v6,
 v0.t, or vmerge.vvm v4, v0, v9, v0) first has v0 rewritten into the scratch
@@ -1982,6 +2003,18 @@ A reshuffle that writes the scratch words waits at the queue head until no
 instruction or reshuffle that uses them is in flight. The scratch words
 hold nothing between instructions, so the slice copy of Section 10.6 leaves
 them out.
+
+An indexed load may share registers between its destination group and its
+index group at another EEW, as RVV 1.0 allows (vluxei8.v v8, (a0), v15 at
+e64, m8 with the index in the top register of the destination, or
+vluxei64.v v8, (a0), v8 at e8, m1 with the destination on the lowest
+register of the index group). A shared register is not converted to the
+destination width. It is converted to the index width first if it is
+recorded at another layout, keeps that record, and nk_vlsu writes the
+loaded elements into it in the index layout (Section 10.9). The indices not
+yet read and the tail, masked-off and prestart bytes therefore never move,
+and a restart from vstart after a fault finds the elements written before
+the fault and the remaining indices in one layout.
 
 The overlaps that are not converted are listed in the following table. In
 each of them one word is still read in one layout and written or read in
@@ -2000,6 +2033,8 @@ layout
 Masked ALU or MAC instruction that reads   v0 takes the scratch words, and the other overlap is not linked
 v0 as data and has another overlap of this
 section
+Masked indexed access whose index group    v0 is converted to the index width, and nk_vlsu still reads the
+includes v0                                mask bits from it as if it were in the mask layout
 =========================================  =================================================================
 
 RVV 1.0 reserves every case of this table, because one register is read at
@@ -2031,6 +2066,11 @@ deferred unit-stride     on the local port for the tile's own memory, otherwise 
                          the remote port, with up to four remote element loads outstanding
 Mask and whole-register  As unit-stride at EEW 8
 =======================  ==================================================================
+
+nk_vlsu receives a layout for each register of the destination group and
+packs every loaded group in the layout of its register. That layout is the
+destination width, except in a register that an indexed load shares with
+its index group, which keeps the index layout (Section 10.8).
 
 Every byte is reached through the path of its home: a block in the tile's
 own memory always on the local port, and every other block on the remote

@@ -256,7 +256,7 @@ now takes 1,625 cycles instead of 4,370.
 2.1 Programs on the cluster
 ---------------------------
 
-make test-top runs 114 programs on the cluster (90 written programs and 24
+make test-top runs 119 programs on the cluster (95 written programs and 24
 random streams), each once with its seed, and three of them a second time
 for one reset, one axireset and one axistress check (random_mem_harbor
 twice, dram_block). make test-top-reruns, in the release run, repeats those

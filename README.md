@@ -60,7 +60,7 @@ in the known issues.
 | nk_vseq, nk_vlsu | Decode and legality, vtype/vl, queue, chaining in elements, EEW record and reshuffle, unit-stride/mask/whole-register accesses with read-ahead of remote loads, strided and indexed accesses through an element engine, every byte on the path of its home (own tile local, every other block remote), element addresses modulo 2^64, element check over active elements in element order, tile-port blocks reported precisely, vstart restart, load and store ranges for scalar loads | `make test-top` (vector programs on the cluster) |
 | nk_lhm | Pattern repository with an image check and seeded operands, per-lane schedule with adaptive interval and depth, clock step and temperature handshakes, visit sequencer with nominal retest and a pending retest ahead of due lanes, untested-lane report, lane maps and fence requests, 256-entry history drained to a ring over its own mesh endpoint; placed on the east port of row 1 with the clock step and temperature ports at the top level | `make test-lhm` (unit testbench with an independent model), `make lhm-top` (scenarios on the cluster) |
 
-The C reference model (`dv/model`), 90 written test programs and 24 random
+The C reference model (`dv/model`), 95 written test programs and 24 random
 streams on fixed seeds (`dv/tests/cases`) and the cluster testbench (`dv/tb`,
 with nk_tile as a Verilator hierarchical block) are in place. `make test-top`
 runs every program on the model, with bank reordering and co-simulation
@@ -227,13 +227,9 @@ The following are not built, not measured, or built and failing.
   which RVV 1.0 reserves, can give results other than the model's. They are
   vwredsum whose vs1 lies inside its vs2 group, when vs1 equals vs2, vstart
   is above 0 or vd also lies inside vs2, a masked slide or vector store
-  that reads v0 as data, and a masked instruction that reads v0 as data
-  and has another overlap in two layouts. No program exercises them.
-- An indexed load whose destination group overlaps its index group at
-  another element width, as RVV 1.0 allows (DR-29), is neither converted nor
-  tested: either the undisturbed bytes of the shared register or the indices
-  not yet read are taken in the wrong layout, and a fault in mid-instruction
-  leaves the register needed in two layouts at once.
+  that reads v0 as data, a masked instruction that reads v0 as data and has
+  another overlap in two layouts, and a masked indexed access whose index
+  group includes v0. No program exercises them.
 - The untested-lane interrupt of nk_lhm (DR-25) has its enable and its
   status bit, but no nk_part interrupt source carries it to the safety
   partition's harts or to irq_o yet. The status bit and the history entry
