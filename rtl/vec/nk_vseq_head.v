@@ -179,6 +179,7 @@ module nk_vseq_head (
   reg [NK_VREGS-1:0] index_mask;
   reg [NK_VREGS-1:0] index_shared;
   reg [4:0] mem_reg;
+  reg [4:0] index_align;
   reg seed_link;
   reg ovl_wide;
   reg ovl_vs1;
@@ -446,10 +447,13 @@ module nk_vseq_head (
     index_mask = group_mask(head_vs2_i, index_regs);
 
     // An indexed load may share registers with its index group at another
-    // EEW. Those registers keep the index layout, and nk_vlsu places the
-    // loaded bytes in it, so the unread indices and the undisturbed bytes
-    // never move and a restart from vstart finds both as they were.
+    // EEW. Those registers keep their record, which is the index layout,
+    // and nk_vlsu places the loaded bytes in it, so the unread indices and
+    // the undisturbed bytes never move and a restart from vstart finds both
+    // as they were. Register k of the destination group is vd | k, because
+    // the group is aligned.
     index_shared = (indexed && !head_store_i) ? (vd_mask & index_mask) : {NK_VREGS{1'b0}};
+    index_align = ~({1'b0, index_regs} - 5'd1);
     conv_need_o = 1'b0;
     defer_need_o = 1'b0;
     conv_reg_o = 5'd0;
@@ -576,10 +580,10 @@ module nk_vseq_head (
       end else begin
         group_reg = head_vd_i[2:0];
       end
-      mem_reg = head_vd_i + k[4:0];
+      mem_reg = {head_vd_i[4:3], head_vd_i[2:0] | k[2:0]};
       if (head_store_i && (head_mode_i == NK_VMODE_WHOLE)) begin
         mem_layouts_o[3*k+:3] = store_layout(octet_layouts[3*group_reg+:3]);
-      end else if (index_shared[mem_reg]) begin
+      end else if (indexed && !head_store_i && (((mem_reg ^ head_vs2_i) & index_align) == 5'd0)) begin
         mem_layouts_o[3*k+:3] = src1_layout;
       end else begin
         mem_layouts_o[3*k+:3] = dst_layout;
@@ -619,8 +623,8 @@ module nk_vseq_head (
       end
       if (head_go_i) begin
         for (k = 0; k < NK_VREGS; k = k + 1) begin
-          if (writes && vd_mask[k]) begin
-            layout_q[k] <= index_shared[k] ? src1_layout : dst_layout;
+          if (writes && vd_mask[k] && !index_shared[k]) begin
+            layout_q[k] <= dst_layout;
           end
         end
         if (deferred_i && seed_link) begin
