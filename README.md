@@ -183,7 +183,7 @@ placement, from `make synth-<unit>` with the area mapping unless noted.
 | nk_axi | 94,730 (91,812 before reads of one block could be in flight together) | +354 ps | 100,000 |
 | nk_part | 52,322 | +1,151 ps | 60,000 |
 | nk_core | 59,509 (59,848 before the user counters and the 64-bit vector fault address) | +304 ps | 60,000 |
-| nk_vseq | 40,631 (39,821 before the scratch-word conversion of the overlaps) | +8 ps | 40,000 |
+| nk_vseq | 40,953 (40,631 before the indexed loads onto their index group, 39,821 before the scratch-word conversion of the overlaps) | +89 ps (+8 ps) | 40,000 |
 | nk_vlsu | 67,186 (66,915 before the 64-bit fault address, 97,050 before its area rework) | +373 ps | 60,000 |
 | nk_xlane | 55,692 | +181 ps | 60,000 |
 | nk_lane (one of five) | 79,141 with the scratch words, 78,914 with the test position word (each alone; 78,486 before both) | +509 ps (+521 ps) | 60,000 |
@@ -286,12 +286,14 @@ The following are not built, not measured, or built and failing.
   almost the same RTL moved by about 60 ps and 1,800 cells. The second
   attempt gave -615 ps and the first -948 ps. The other units meet setup at
   the slow corner before placement, as the table above shows.
-- Over their cell ceilings (`make synth-<unit>`): nk_vseq 40,631 against
+- Over their cell ceilings (`make synth-<unit>`): nk_vseq 40,953 against
   40,000, of which about 800 cells are the overlap classes in the queue, the
-  linked reshuffle schedule and the scratch flags (39,821 before them, no
-  area rework attempted since); nk_lane 79,141 with the two scratch words and
-  7-bit VRF addresses inside the lane and 78,914 with the test position word,
-  each measured without the other (78,486 after four attempts before both:
+  linked reshuffle schedule and the scratch flags (39,821 before them) and
+  about 320 the index layout of registers that an indexed load shares with
+  its index group (40,631 before it), with no area rework of the unit
+  attempted; nk_lane 79,141 with the two scratch words and 7-bit VRF
+  addresses inside the lane and 78,914 with the test position word, each
+  measured without the other (78,486 after four attempts before both:
   VRF 18,329, ALU 18,616, MAC 17,874 and the read queues about 15,500 of a
   hierarchical run of that RTL; a decoded row select in the flip-flop RAM
   wrapper would save about 4,500 cells over the eight VRF banks, measured
