@@ -457,10 +457,10 @@ the amended specification. The findings are listed in the following table.
        m8 and vl 60, vmseq.vv v8, v8, v12 at e8 m2 and vl 20, vnsrl.wi v4,
        v4, 0 at e16 m2 and vl 10, vwredsum with vd in vs2 at vl 0) were
        never converted as written, and the link never closed.
-     - The RTL already ungates the reshuffle once its instruction's last
-       micro-operation is done, or at once when none issues. The
-       specification now states this, what is recorded for an instruction
-       that issues none, and that only an instruction needing a link waits
+     - The reshuffle converts every word not yet converted once the last
+       micro-operation of its instruction is done, or at once when none
+       issues. An instruction that issues none records its destination
+       layout like any other, and only an instruction needing a link waits
        for the open one (interface Section 10.8).
      - Program vec_overlap_linkend (each case with a short vl, vl 0 and
        vstart equal to vl, then a younger reader) and vec_overlap_v0empty
@@ -474,9 +474,9 @@ the amended specification. The findings are listed in the following table.
        destination groups. Read one way, vwmul.vv v8, v12, v20 at e32 m4
        and vstart 16 converts words that the MAC still reads; read the
        other, vzext.vf4 v8, v14 at e64 m8 and vstart 32 deadlocks.
-     - The RTL counts f in the unit of the port's micro-operations. The
-       specification now defines f that way, with both examples
-       (interface Section 10.8).
+     - f counts groups in the unit of the port's micro-operations:
+       destination groups on the ALU, source groups on the MAC and for a
+       mask result, with both examples given (interface Section 10.8).
      - Program vec_overlap_vstart (vwmul, vwmulu and vwmulsu on the MAC,
        vwadd, vzext and vsext vf2 to vf8, vmseq and vnsrl on the ALU, each
        with vstart above 0), make test-top. Assertions a_link_readers_done
