@@ -269,9 +269,10 @@ failing program is listed in dv/tests/cases/known_issues.txt, where make
 test-top reports it as known, and the list holds no cluster program at
 present. The overlap programs (vec_overlap_layout, vec_mask_data,
 vec_overlap_widen, vec_overlap_ext, vec_overlap_mask, vec_overlap_wredsum,
-vec_overlap_v0data, vec_overlap_narrow and vec_overlap_sweep) pass every
-check of make test-top with the scratch-word conversion of Section 10.8 of
-the specification.
+vec_overlap_v0data, vec_overlap_narrow, vec_overlap_sweep,
+vec_overlap_linkend, vec_overlap_vstart, vec_overlap_v0empty,
+vec_overlap_index and vec_overlap_index_fault) pass every check of make
+test-top with the conversions of Section 10.8 of the specification.
 
 Vector programs that read every result back with scalar loads from DRAM
 retire about one instruction every 20 cycles, because the loads wait for
@@ -370,20 +371,27 @@ results are listed in the following table.
 =====  ============================  ========  ==========================================================
 Row    Line                          Result    Checks that failed
 =====  ============================  ========  ==========================================================
-M07    rtl/vec/nk_vseq_head.v:484    Killed    All six programs: 8 to 82 model mismatches with DRAM
+M07    rtl/vec/nk_vseq_head.v:624    Killed    All six programs: 8 to 82 model mismatches with DRAM
                                                differences, and failure code 1 of vec_masked_fault
-M11    rtl/vec/nk_vseq.v:293         Killed    All six programs: cycle watchdog
-M18    rtl/vec/nk_vseq_legal.v:78    Killed    Five programs: an unexpected illegal-instruction trap
+M11    rtl/vec/nk_vseq.v:357         Killed    All six programs: cycle watchdog
+M18    rtl/vec/nk_vseq_legal.v:79    Killed    Five programs: an unexpected illegal-instruction trap
                                                (code 258) or failure code 1, and 200 mismatches in
                                                vec_fault_vstart. vec_strided_indexed passed
-M19    rtl/vec/nk_vseq_legal.v:151   Killed    vec_arith only: an unexpected illegal-instruction trap
-M24    rtl/vec/nk_vseq_head.v:341    Killed    vec_chain_widen (32 model mismatches) and vec_arith
+M19    rtl/vec/nk_vseq_legal.v:176   Killed    vec_arith only: an unexpected illegal-instruction trap
+M24    rtl/vec/nk_vseq_head.v:387    Killed    vec_chain_widen (32 model mismatches) and vec_arith
                                                (cycle watchdog)
 M26    rtl/vec/nk_vlsu_check.v:152   Survived  None, with vec_pmp_tor added
 M29    rtl/vec/nk_vlsu_remote.v:275  Survived  None
 M41    rtl/vec/nk_vlsu_remote.v:372  Killed    vec_store_edges only (68 model mismatches, 68 DRAM
                                                differences). The six programs and vec_pmp_tor passed
 =====  ============================  ========  ==========================================================
+
+The five nk_vseq rows were run again on the present RTL, one at a time
+with dv/mutants/run.py, JOBS=1 and SIM_JOBS=1, at the lines of the table.
+Each was killed by vec_arith, the first program of its list: M07 by 8 model
+mismatches, M11 by the cycle watchdog, M18 and M19 by failure code 258,
+and M24 by assertion a_writes_still_held of nk_vseq_release_chk. Each row
+took 2 to 5 minutes with its build.
 
 vec_pmp_tor runs unit-stride, masked, strided and indexed accesses in U
 mode against a TOR region whose lower bound is the address of an OFF entry,
@@ -519,57 +527,84 @@ passes with its make test-top seed (64 bursts outstanding), but with
 2.6 Programs of reported defects
 --------------------------------
 
-Ten programs cover reported defects on the cluster. They were not part of
-the CI run of Subsection 2.1. The vector programs refill all 32 registers
+Fifteen programs cover reported defects on the cluster. They were not part
+of the CI run of Subsection 2.1. The vector programs refill all 32 registers
 before each case (RANDOM_VREGS of dv/sw/nk_vec_test.h), write every operand
 at the width at which the instruction reads it, run the instruction with
 tail and mask undisturbed and keep all 32 registers in a DRAM slot, which
-the final memory comparison checks. Each overlap program covers every SEW
-and LMUL at which RVV 1.0 permits its overlap. Forms that read one register
-at two element widths, which RVV 1.0 reserves, are left out (vwmacc and
-vwadd.wv with vs2 equal to vd), except that vec_overlap_v0data reads v0 as
-the mask and as data, which the specification executes. The programs are
-listed in the following table with their cluster results on the present RTL,
-from make test-top runs with SIM_JOBS=2 and 3.
+the final memory comparison checks. Each of the first six overlap programs
+of the table covers every SEW and LMUL at which RVV 1.0 permits its
+overlap. Forms that read one register at two element widths, which RVV 1.0
+reserves, are left out (vwmacc and vwadd.wv with vs2 equal to vd), except
+that vec_overlap_v0data and vec_overlap_v0empty read v0 as the mask and as
+data, which the specification executes. The programs are
+listed in the following table with their cluster results. The vec_overlap
+rows come from one make test-top run of the overlap programs with SIM_JOBS=2
+on the present RTL, the other rows from earlier runs with SIM_JOBS=2 and 3.
 
-===================  ======  =====================================================  ======  ============
-Program              Cases   Content                                                Cycles  Result
-===================  ======  =====================================================  ======  ============
-vec_overlap_widen    54      vwadd.vv, vwsubu.vv, vwaddu.vx, vwmul.vv, vwmulsu.vx   30,529  Fail, 806
-                             and vwsub.wv with a source in the top of vd, e8 to
-                             e32, LMUL 1 to 4
-vec_overlap_ext      42      vzext and vsext vf2, vf4 and vf8 with the source in    23,185  Fail, 554
-                             the top of vd
-vec_overlap_mask     64      vmseq.vv, vmsltu.vv, vmsgt.vx and vmadc.vvm writing    35,386  Fail, 482
-                             the low register of a source group, e8 to e64, LMUL
-                             1 to 8
-vec_overlap_wredsum  36      vwredsum and vwredsumu with vd on the first or last    19,646  Fail, 276
-                             register of the vs2 group, e8 to e32, LMUL 1 to 8
-vec_overlap_v0data   80      vadd, vsub, vmerge, vmacc and vredsum reading the v0   41,804  Fail, 1,055
-                             group as data under v0.t, e8 to e64, LMUL 1 to 8
-vec_overlap_narrow   36      vnsrl, vnsra, vnclipu and vnclip onto the low part of  21,684  Pass
-                             their source, e8 to e32, LMUL 1 to 4, vxsat read
-vec_slide_war        72      vslideup, vslidedown (.vi and .vx), vslide1up and      50,023  Fail, 201
-                             vslide1down between an older vredxor.vs or vdivu.vx
-                             writing the destination and a younger vmax.vx or
-                             vmul.vx writing the source, at e16 m4, e32 m2, e8 m8
-csr_counters         1       cycle and instret against mcycle and minstret in M     1,137   Fail
-                             mode with mcounteren 0, writes of cycle and instret,
-                             time, mcounteren read back as 5, U-mode reads under
-                             every enable
-part_quota_zero      1       AXI_QUOTA written 0 for partitions 1 and 2, hart 6 in  14,584  Pass
-                             partition 2 booting from DRAM, quota raised and
-                             committed while it runs, then a commit of partition 0
-part_rate_zero       1       The same with enabled MESH_RATE and PORT_RATE of 0     4,540   Pass
-                             and bursts of 0 for partitions 1 and 3, hart 12
-===================  ======  =====================================================  ======  ============
+=======================  ======  =====================================================  ======  ============
+Program                  Cases   Content                                                Cycles  Result
+=======================  ======  =====================================================  ======  ============
+vec_overlap_widen        54      vwadd.vv, vwsubu.vv, vwaddu.vx, vwmul.vv, vwmulsu.vx   30,974  Pass
+                                 and vwsub.wv with a source in the top of vd, e8 to
+                                 e32, LMUL 1 to 4
+vec_overlap_ext          42      vzext and vsext vf2, vf4 and vf8 with the source in    23,312  Pass
+                                 the top of vd
+vec_overlap_mask         64      vmseq.vv, vmsltu.vv, vmsgt.vx and vmadc.vvm writing    35,147  Pass
+                                 the low register of a source group, e8 to e64, LMUL
+                                 1 to 8
+vec_overlap_wredsum      36      vwredsum and vwredsumu with vd on the first or last    19,646  Pass
+                                 register of the vs2 group, e8 to e32, LMUL 1 to 8
+vec_overlap_v0data       80      vadd, vsub, vmerge, vmacc and vredsum reading the v0   42,616  Pass
+                                 group as data under v0.t, e8 to e64, LMUL 1 to 8
+vec_overlap_narrow       36      vnsrl, vnsra, vnclipu and vnclip onto the low part of  21,684  Pass
+                                 their source, e8 to e32, LMUL 1 to 4, vxsat read
+vec_overlap_linkend      22      The widening, extension, mask, narrowing and           13,796  Pass
+                                 vwredsum overlaps with vl ending before the last
+                                 converted group, with vl 0 and with vstart equal to
+                                 vl, each followed by a reader at the new width
+vec_overlap_vstart       19      vwmul, vwmulu and vwmulsu on the MAC port, vwadd,      11,947  Pass
+                                 vzext and vsext vf2 to vf8, vmseq and vnsrl on the
+                                 ALU port, each with vstart above 0
+vec_overlap_v0empty      8       vadd and vmacc reading v0 as data under v0.t with vl   5,422   Pass
+                                 0, vstart equal to vl and vl ending in the first
+                                 group
+vec_overlap_index        19      vluxei8, vluxei16 and vluxei32 at e64 m8 with the      38,479  Pass
+                                 index in the top of vd, vluxei64 with vd on the base
+                                 of the index group at e8 to e32, with tail,
+                                 masked-off and prestart elements
+vec_overlap_index_fault  3       Indexed loads onto their index group whose first       8,733   Pass
+                                 faulting element lies in the shared register, and
+                                 their restart from vstart
+vec_slide_war            72      vslideup, vslidedown (.vi and .vx), vslide1up and      50,023  Fail, 201
+                                 vslide1down between an older vredxor.vs or vdivu.vx
+                                 writing the destination and a younger vmax.vx or
+                                 vmul.vx writing the source, at e16 m4, e32 m2, e8 m8
+csr_counters             1       cycle and instret against mcycle and minstret in M     1,137   Fail
+                                 mode with mcounteren 0, writes of cycle and instret,
+                                 time, mcounteren read back as 5, U-mode reads under
+                                 every enable
+part_quota_zero          1       AXI_QUOTA written 0 for partitions 1 and 2, hart 6 in  14,584  Pass
+                                 partition 2 booting from DRAM, quota raised and
+                                 committed while it runs, then a commit of partition 0
+part_rate_zero           1       The same with enabled MESH_RATE and PORT_RATE of 0     4,540   Pass
+                                 and bursts of 0 for partitions 1 and 3, hart 12
+=======================  ======  =====================================================  ======  ============
 
 The number after a failure is the count of differing DRAM words. The
 testbench prints the lowest 16 of them in address order, so the first
-failing case of a program is among them. The single-hart vector programs
-other than vec_overlap_v0data also passed the QEMU comparison, which checks
-the model's vector registers after every instruction. vec_overlap_narrow is
-the one overlap that the present RTL converts, and it passes.
+failing case of a program is among them. In the same run every overlap
+program also passed the model, ordered-model and co-simulation checks, and
+every one not listed in dv/tests/cases/qemu_excluded.txt (vec_overlap_v0data
+and vec_overlap_v0empty are) passed the QEMU comparison, which checks the
+model's vector registers after every instruction.
+
+The cluster testbench binds nk_vseq_link_chk into nk_vseq for every program.
+It checks that a linked reshuffle rewrites a word in place only after every
+micro-operation of its instruction that reads the word in the old layout is
+done, that no such micro-operation issues afterwards (the vwredsum seed
+excepted, which is converted back), and that a link closes within 256
+cycles of its instruction's last done while nothing else is in flight.
 
 csr_counters checks the order of back-to-back reads of mcycle and cycle and
 a difference below 64 cycles itself, because the model takes the design's
