@@ -60,7 +60,7 @@ in the known issues.
 | nk_vseq, nk_vlsu | Decode and legality, vtype/vl, queue, chaining in elements, EEW record and reshuffle, unit-stride/mask/whole-register accesses with read-ahead of remote loads, strided and indexed accesses through an element engine, every byte on the path of its home (own tile local, every other block remote), element addresses modulo 2^64, element check over active elements in element order, tile-port blocks reported precisely, vstart restart, load and store ranges for scalar loads | `make test-top` (vector programs on the cluster) |
 | nk_lhm | Pattern repository with an image check and seeded operands, per-lane schedule with adaptive interval and depth, clock step and temperature handshakes, visit sequencer with nominal retest and a pending retest ahead of due lanes, untested-lane report with its interrupt, lane maps and fence requests, 256-entry history drained to a ring over its own mesh endpoint; placed on the east port of row 1 with the clock step and temperature ports at the top level | `make test-lhm` (unit testbench with an independent model), `make lhm-top` (scenarios on the cluster) |
 
-The C reference model (`dv/model`), 92 written test programs and 24 random
+The C reference model (`dv/model`), 97 written test programs and 24 random
 streams on fixed seeds (`dv/tests/cases`) and the cluster testbench (`dv/tb`,
 with nk_tile as a Verilator hierarchical block) are in place. `make test-top`
 runs every program on the model, with bank reordering and co-simulation
@@ -187,7 +187,7 @@ net, and the units' slack under them is listed in the known issues.
 | nk_axi | 94,730 (91,812 before reads of one block could be in flight together) | +354 ps | 100,000 |
 | nk_part | 52,322 | +1,151 ps | 60,000 |
 | nk_core | 59,509 (59,848 before the user counters and the 64-bit vector fault address) | +304 ps | 60,000 |
-| nk_vseq | 40,631 (39,821 before the scratch-word conversion of the overlaps) | +8 ps | 40,000 |
+| nk_vseq | 40,953 (40,631 before the indexed loads onto their index group, 39,821 before the scratch-word conversion of the overlaps) | +89 ps (+8 ps) | 40,000 |
 | nk_vlsu | 67,186 (66,915 before the 64-bit fault address, 97,050 before its area rework) | +373 ps | 60,000 |
 | nk_xlane | 55,692 | +181 ps | 60,000 |
 | nk_lane (one of five) | 79,141 with the scratch words, 78,914 with the test position word (each alone; 78,486 before both) | +509 ps (+521 ps) | 60,000 |
@@ -231,22 +231,13 @@ The following are not built, not measured, or built and failing.
   which RVV 1.0 reserves, can give results other than the model's. They are
   vwredsum whose vs1 lies inside its vs2 group, when vs1 equals vs2, vstart
   is above 0 or vd also lies inside vs2, a masked slide or vector store
-  that reads v0 as data, and a masked instruction that reads v0 as data
-  and has another overlap in two layouts. No program exercises them.
-- An indexed load whose destination group overlaps its index group at
-  another element width, as RVV 1.0 allows (DR-29), is neither converted nor
-  tested: either the undisturbed bytes of the shared register or the indices
-  not yet read are taken in the wrong layout, and a fault in mid-instruction
-  leaves the register needed in two layouts at once.
-- Findings DR-30 to DR-34 of the design review (doc/design_review.rst,
-  Section 5) have neither a fix nor a test: a linked overlap conversion
-  whose instruction issues fewer micro-operations than its range, or none,
-  may never close or may leave a word in its old layout (DR-30); the first
-  group of a conversion counts in different units on the ALU and the MAC
-  with vstart above 0 (DR-31); and the lane test's position word leaves two
-  mask windows untested, leaves the element width of some fields unstated,
-  and the image check accepts patterns that nk_vseq never issues (DR-32 to
-  DR-34).
+  that reads v0 as data, a masked instruction that reads v0 as data and has
+  another overlap in two layouts, and a masked indexed access whose index
+  group includes v0. No program exercises them.
+- Findings DR-32 to DR-34 of the design review (doc/design_review.rst,
+  Section 5) have neither a fix nor a test: the lane test's position word
+  leaves two mask windows untested, leaves the element width of some fields
+  unstated, and the image check accepts patterns that nk_vseq never issues.
 - While a lane with a pending retest stays busy, no other lane is visited
   (interface Section 13.4).
 - The committed pattern image misses the 95% stuck-at coverage target
@@ -299,12 +290,14 @@ The following are not built, not measured, or built and failing.
   almost the same RTL moved by about 60 ps and 1,800 cells. The second
   attempt gave -615 ps and the first -948 ps. The other units meet setup at
   the slow corner before placement, as the table above shows.
-- Over their cell ceilings (`make synth-<unit>`): nk_vseq 40,631 against
+- Over their cell ceilings (`make synth-<unit>`): nk_vseq 40,953 against
   40,000, of which about 800 cells are the overlap classes in the queue, the
-  linked reshuffle schedule and the scratch flags (39,821 before them, no
-  area rework attempted since); nk_lane 79,141 with the two scratch words and
-  7-bit VRF addresses inside the lane and 78,914 with the test position word,
-  each measured without the other (78,486 after four attempts before both:
+  linked reshuffle schedule and the scratch flags (39,821 before them) and
+  about 320 the index layout of registers that an indexed load shares with
+  its index group (40,631 before it), with no area rework of the unit
+  attempted; nk_lane 79,141 with the two scratch words and 7-bit VRF
+  addresses inside the lane and 78,914 with the test position word, each
+  measured without the other (78,486 after four attempts before both:
   VRF 18,329, ALU 18,616, MAC 17,874 and the read queues about 15,500 of a
   hierarchical run of that RTL; a decoded row select in the flip-flop RAM
   wrapper would save about 4,500 cells over the eight VRF banks, measured
