@@ -128,6 +128,8 @@ typedef struct {
   int      handed;        /* given to the bank emulator of the standalone run */
   int      applied;       /* store applied before its bank event (vector order) */
   uint8_t  known;         /* bytes of before that the model knew when applied */
+  int      passed;        /* a younger vector store was applied before its bank event */
+  uint64_t passed_word;   /* the word as it was before that store */
 } nk_mop_t;
 
 /* A word that a vector instruction of the hart touches at its home. */

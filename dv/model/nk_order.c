@@ -232,6 +232,18 @@ void nk_model_vector_request(nk_model_t *m, int hart, uint64_t addr, uint64_t by
  * reaches the bank before the store can be matched with it. */
 void nk_vec_store_old(nk_model_t *m, int hart, uint64_t addr)
 {
+  /* An older load of the hart that its bank has not performed yet still
+     reads the word as it was before this store. */
+  nk_hart_t *h = &m->hart[hart];
+  for (int i = 0; i < NK_MOP_QUEUE; i++) {
+    nk_mop_t *q = &h->ops[i];
+    if (q->used && !q->passed && q->word == (addr & ~7ull) &&
+        (q->op == NK_MOP_READ || q->op == NK_MOP_LR)) {
+      q->passed = 1;
+      q->passed_word = nk_mem_peek(m, q->word, 8);
+    }
+  }
+
   uint64_t word = addr & ~7ull;
   uint64_t inst = m->hart[hart].vinst;
 
@@ -440,6 +452,10 @@ int nk_model_bank_event(nk_model_t *m, int hart, int is_hart, int src, int op, u
     uint64_t model_new = model_old;
     int wrote = 0;
 
+    if (q->passed) {
+      v = extract(q->passed_word, q->offset, q->size);
+      seen_old = q->passed_word;
+    }
     if (op == NK_MOP_READ && seen_old != before &&
         vold_explains(m, hart, word, model_old, before)) {
       v = extract(before, q->offset, q->size);
