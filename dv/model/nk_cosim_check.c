@@ -46,6 +46,7 @@ typedef struct {
   nk_commit_t commit;
   int       rd_we;
   int       rd_late;
+  int       vstore;     /* bank access or retirement of a vector store */
 } event_t;
 
 static event_t  events[EVENTS];
@@ -211,6 +212,16 @@ static void step_hart(nk_model_t *design, int hart, uint64_t cycle)
   if (vector_memory && stores_pending[hart])
     return;
 
+  /* A scalar load, store or atomic is not sent while a vector store of the
+     hart is pending, and that store has left WB by then, so its retirement
+     and bank accesses all come before the scalar access. */
+  uint32_t opcode = insn & 0x7f;
+  if (opcode == 0x03 || opcode == 0x23 || opcode == 0x2f)
+    for (int i = 0; i < EVENTS; i++)
+      if (events[i].used && events[i].vstore && events[i].hart == hart)
+        return;
+  int vector_store = opcode == 0x27 && (((insn >> 12) & 7) == 0 || ((insn >> 12) & 7) >= 5);
+
   step_bank_count = 0;
   step_vector = (insn & 0x7f) == 0x07 || (insn & 0x7f) == 0x27;
   nk_hart_step(design, hart, &c);
@@ -236,6 +247,7 @@ static void step_hart(nk_model_t *design, int hart, uint64_t cycle)
     if (b->op == NK_MOP_WRITE && b->mask == 0xffu)
       b->before = 0;
     b->rd_we = step_vector;
+    b->vstore = vector_store;
     if (!step_vector && b->op != NK_MOP_READ && b->op != NK_MOP_LR)
       stores_pending[b->hart]++;
   }
@@ -247,6 +259,7 @@ static void step_hart(nk_model_t *design, int hart, uint64_t cycle)
   event_t *r = new_event(EV_RETIRE, retire_due);
   r->hart = hart;
   r->commit = c;
+  r->vstore = vector_store;
 
   /* nk_vlsu's requests come before their bank accesses and before any
      younger instruction of the hart retires */
