@@ -47,6 +47,8 @@ typedef struct {
   int       rd_we;
   int       rd_late;
   int       vstore;     /* bank access or retirement of a vector store */
+  int       vmem;       /* the same of any vector memory instruction */
+  int       atomic;     /* bank access of an LR, SC or AMO */
 } event_t;
 
 static event_t  events[EVENTS];
@@ -212,13 +214,22 @@ static void step_hart(nk_model_t *design, int hart, uint64_t cycle)
   if (vector_memory && stores_pending[hart])
     return;
 
-  /* A scalar load, store or atomic is not sent while a vector store of the
-     hart is pending, and that store has left WB by then, so its retirement
-     and bank accesses all come before the scalar access. */
+  /* A scalar load is not sent while a vector store of the hart is pending,
+     nor a scalar store or atomic while any vector memory instruction is,
+     and that instruction has left WB by then, so its retirement and bank
+     accesses all come before the scalar access. */
   uint32_t opcode = insn & 0x7f;
   if (opcode == 0x03 || opcode == 0x23 || opcode == 0x2f)
     for (int i = 0; i < EVENTS; i++)
-      if (events[i].used && events[i].vstore && events[i].hart == hart)
+      if (events[i].used && events[i].hart == hart &&
+          (events[i].vstore || (events[i].vmem && opcode != 0x03)))
+        return;
+
+  /* The core holds every younger memory instruction until an LR, SC or
+     AMO has its response. */
+  if (opcode == 0x03 || opcode == 0x23 || opcode == 0x2f || vector_memory)
+    for (int i = 0; i < EVENTS; i++)
+      if (events[i].used && events[i].atomic && events[i].hart == hart)
         return;
   int vector_store = opcode == 0x27 && (((insn >> 12) & 7) == 0 || ((insn >> 12) & 7) >= 5);
 
@@ -248,6 +259,8 @@ static void step_hart(nk_model_t *design, int hart, uint64_t cycle)
       b->before = 0;
     b->rd_we = step_vector;
     b->vstore = vector_store;
+    b->vmem = vector_memory;
+    b->atomic = !step_vector && b->op != NK_MOP_READ && b->op != NK_MOP_WRITE;
     if (!step_vector && b->op != NK_MOP_READ && b->op != NK_MOP_LR)
       stores_pending[b->hart]++;
   }
@@ -260,6 +273,7 @@ static void step_hart(nk_model_t *design, int hart, uint64_t cycle)
   r->hart = hart;
   r->commit = c;
   r->vstore = vector_store;
+  r->vmem = vector_memory;
 
   /* nk_vlsu's requests come before their bank accesses and before any
      younger instruction of the hart retires */
