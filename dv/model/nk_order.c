@@ -469,7 +469,9 @@ int nk_model_bank_event(nk_model_t *m, int hart, int is_hart, int src, int op, u
     case NK_MOP_READ:
       break;
     case NK_MOP_LR:
-      m->resv_valid[hart] = 1;
+      /* a younger vector store of the hart to the word, applied at its
+         retirement, has already cleared the reservation this LR makes */
+      m->resv_valid[hart] = !q->passed;
       m->resv_word[hart] = word >> 3;
       break;
     case NK_MOP_SC: {
