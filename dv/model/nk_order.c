@@ -174,8 +174,8 @@ void nk_vec_expect_word(nk_model_t *m, int hart, uint64_t word, int write)
     e->used = 0;
 }
 
-/* A vector memory instruction starts only after every older store of its
- * hart is acknowledged, though it may retire before. The stores still
+/* A vector memory instruction starts only after every older store, SC and
+ * AMO of its hart is acknowledged, though it may retire before. Those still
  * waiting for their bank are therefore applied now, in issue order, and
  * their bank events are later checked against what was applied. */
 void nk_order_apply_stores(nk_model_t *m, int hart)
@@ -186,18 +186,46 @@ void nk_order_apply_stores(nk_model_t *m, int hart)
     nk_mop_t *next = NULL;
     for (int i = 0; i < NK_MOP_QUEUE; i++) {
       nk_mop_t *q = &h->ops[i];
-      if (q->used && q->op == NK_MOP_WRITE && !q->applied && (!next || q->seq < next->seq))
+      if (q->used && q->op != NK_MOP_READ && q->op != NK_MOP_LR && !q->applied &&
+          (!next || q->seq < next->seq))
         next = q;
     }
     if (!next)
       return;
     uint64_t old = nk_mem_peek(m, next->word, 8);
+    uint64_t v = extract(old, next->offset, next->size);
+    int wrote = 1;
+
     next->known = m->smem_written[(next->word - NK_SMEM_BASE) >> 3];
     next->before = old;
-    next->after = merge(old, next->offset, next->size, next->wdata);
+    next->after = old;
+    switch (next->op) {
+    case NK_MOP_WRITE:
+      next->after = merge(old, next->offset, next->size, next->wdata);
+      break;
+    case NK_MOP_SC:
+      wrote = m->resv_valid[hart] && m->resv_word[hart] == (next->word >> 3);
+      m->resv_valid[hart] = 0;
+      if (wrote)
+        next->after = merge(old, next->offset, next->size, next->wdata);
+      v = wrote ? 0 : 1;
+      break;
+    default:
+      next->after = merge(old, next->offset, next->size,
+                          nk_amo_compute(next->op, next->size, v, next->wdata));
+      v = nk_extend(v, next->size, next->sign);
+      break;
+    }
+    next->mask = (uint8_t)(wrote ? ((1u << next->size) - 1u) << next->offset : 0);
     next->applied = 1;
-    clear_word_reservations(m, next->word);
-    poke_bytes(m, next->word, next->after, ((1u << next->size) - 1u) << next->offset);
+    if (wrote) {
+      clear_word_reservations(m, next->word);
+      poke_bytes(m, next->word, next->after, next->mask);
+    }
+    if (next->rd && next->op != NK_MOP_WRITE) {
+      h->x[next->rd] = v;
+      h->pending_rd &= ~(1u << next->rd);
+    }
   }
 }
 
@@ -429,6 +457,10 @@ int nk_model_bank_event(nk_model_t *m, int hart, int is_hart, int src, int op, u
     q = NULL;
 
   if (q && q->applied) {
+    if (op == NK_MOP_SC && (mask != 0) != (q->mask != 0))
+      nk_model_report(m, "hart %d: SC at 0x%010llx %s, model expected it to %s", hart,
+                      (unsigned long long)word, mask ? "succeeded" : "failed",
+                      q->mask ? "succeed" : "fail");
     uint64_t known = 0;
     uint64_t stored = size_mask(q->size) << (8 * q->offset);
     for (int i = 0; i < 8; i++)

@@ -245,23 +245,11 @@ static int vec_load_store(nk_model_t *m, int hart, uint32_t insn, nk_commit_t *c
   load_last = 0;
   m->hart[hart].vinst++;
 
-  /* A vector memory instruction starts only after every older scalar store
-     is acknowledged, but it may retire before; the stores are applied now.
-     Older AMOs and SCs hold it before dispatch, so one still waiting for its
-     bank is an error. */
-  if (m->opt.ordered) {
+  /* A vector memory instruction starts only after every older scalar store,
+     SC and AMO is acknowledged, but it may retire before; they are applied
+     now. */
+  if (m->opt.ordered)
     nk_order_apply_stores(m, hart);
-    for (int i = 0; i < NK_MOP_QUEUE; i++) {
-      const nk_mop_t *q = &m->hart[hart].ops[i];
-      if (q->used && q->op != NK_MOP_READ && q->op != NK_MOP_LR && q->op != NK_MOP_WRITE) {
-        nk_model_report(m, "hart %d: vector memory instruction at 0x%llx retired before the "
-                           "bank performed an older atomic access to 0x%llx",
-                        hart, (unsigned long long)m->hart[hart].pc,
-                        (unsigned long long)(q->word + (uint64_t)q->offset));
-        break;
-      }
-    }
-  }
   int result = vec_load_store_body(m, hart, insn, c);
   if (m->opt.ordered && !m->opt.vreq_observed && load_first <= load_last)
     nk_vec_expect_range(m, hart, load_first & ~63ull, load_last | 63ull);
