@@ -312,9 +312,9 @@ def vext_op(rng, sew, lmul):
     return f"vsaddu.vv v8, v16, v24{mask}", "group", True
 
 
-def generate_vext(name, seed, length):
+def generate_vext(name, seed, length, kind="vext"):
     rng = random.Random(seed)
-    lines = [f"/* {name}: seed {seed}, kind vext, {length} instructions */",
+    lines = [f"/* {name}: seed {seed}, kind {kind}, {length} instructions */",
              '#include "nk_test.h"', "", "        .text", "        .globl main", "main:",
              "        NK_VECTOR_INIT",
              "        addi    sp, sp, -16", "        sd      ra, 0(sp)",
@@ -337,13 +337,17 @@ def generate_vext(name, seed, length):
             sew = rng.choice([8, 16, 32, 64])
             lmul = rng.choice([1, 2, 4, 8])
             avl = rng.randrange(0, (512 // sew) * lmul + 8)
+            # vpol streams take every tail and mask policy
+            policy = "tu, mu"
+            if kind == "vpol":
+                policy = f"{rng.choice(['tu', 'ta'])}, {rng.choice(['mu', 'ma'])}"
             lines += [f"        li      t0, {avl}",
-                      f"        vsetvli s4, t0, e{sew}, m{lmul}, tu, mu",
+                      f"        vsetvli s4, t0, e{sew}, m{lmul}, {policy}",
                       f"        li      x5, {rng.getrandbits(64):#x}",
                       f"        li      x6, {rng.choice([0, 1, 3, 7, 15, 31, 64, 100, 255, 511, -1])}",
                       f"        csrwi   vxrm, {rng.randrange(0, 4)}"]
         text, result, honours = vext_op(rng, sew, lmul)
-        if honours and rng.random() < 0.15:
+        if honours and rng.random() < (0.35 if kind == "vpol" else 0.15):
             lines += [f"        li      t2, {rng.randrange(0, (512 // sew) * lmul)}",
                       "        csrw    vstart, t2"]
         lines.append(f"        {text}")
@@ -355,7 +359,7 @@ def generate_vext(name, seed, length):
             lines += ["        vsetvli t3, x0, e8, m8, tu, mu",
                       "        vsm.v   v1, (s11)",
                       "        addi    s11, s11, 64",
-                      f"        vsetvli zero, s4, e{sew}, m{lmul}, tu, mu"]
+                      f"        vsetvli zero, s4, e{sew}, m{lmul}, {policy}"]
         # a mask result sometimes becomes the next mask operand
         if result == "mask" and rng.random() < 0.2:
             lines.append(f"        vmor.mm v0, v1, v1")
@@ -840,8 +844,8 @@ def main():
                 continue
             if fields[2] in ("vec", "vcmp"):
                 text = generate_vector(name, int(fields[1], 0), int(fields[3]), fields[2])
-            elif fields[2] == "vext":
-                text = generate_vext(name, int(fields[1], 0), int(fields[3]))
+            elif fields[2] in ("vext", "vpol"):
+                text = generate_vext(name, int(fields[1], 0), int(fields[3]), fields[2])
             elif fields[2] == "vfault":
                 text = generate_vfault(name, int(fields[1], 0), int(fields[3]))
             elif fields[2] in ("vmem", "vtile"):
