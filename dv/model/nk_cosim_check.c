@@ -237,11 +237,18 @@ static void step_hart(nk_model_t *design, int hart, uint64_t cycle)
   step_vector = (insn & 0x7f) == 0x07 || (insn & 0x7f) == 0x27;
   nk_hart_step(design, hart, &c);
 
+  /* nk_vlsu sees a vector instruction only after every older instruction
+     of the hart has left WB, so its requests and accesses come after their
+     retirements */
+  uint64_t older_retired = last_retire_due[hart];
+
   /* bank accesses in the global order the design performed them */
   uint64_t bank_due = cycle;
   uint64_t first_bank_due = ~0ull;
   for (int i = 0; i < step_bank_count; i++) {
     uint64_t due = cycle + next_random() % 5;
+    if (step_vector && due <= older_retired)
+      due = older_retired + 1;
     if (due < last_bank_due)
       due = last_bank_due;
     last_bank_due = due;
@@ -279,6 +286,8 @@ static void step_hart(nk_model_t *design, int hart, uint64_t cycle)
      younger instruction of the hart retires */
   if (step_vector) {
     uint64_t due = first_bank_due < retire_due ? first_bank_due : retire_due;
+    if (due <= older_retired)
+      due = older_retired + 1;
     for (int i = 0; i < step_bank_count; i++) {
       event_t *v = new_event(EV_VREQ, due);
       v->hart = step_banks[i].hart;
