@@ -275,6 +275,9 @@ static void step_hart(nk_model_t *design, int hart, uint64_t cycle)
   uint64_t retire_due = cycle + next_random() % 3;
   if (retire_due < last_retire_due[hart])
     retire_due = last_retire_due[hart];
+  /* the requests below still come before any younger retirement */
+  if (step_vector && retire_due <= older_retired)
+    retire_due = older_retired + 1;
   last_retire_due[hart] = retire_due;
   event_t *r = new_event(EV_RETIRE, retire_due);
   r->hart = hart;
