@@ -586,6 +586,118 @@ icache_inv pulse. The testbench reports a commit whose STATUS bit 0 is still
 set after 1,000 polls. The seven failing programs are listed in
 dv/tests/cases/known_issues.txt.
 
+2.7 Memory ordering and vector subset programs
+----------------------------------------------
+
+The programs of this subsection check the order of one hart's scalar and
+vector accesses to shared bytes (interface Sections 10.4 and 14), FENCE
+between the vector stores of one hart and the scalar loads of another,
+atomics next to vector accesses, vector stores across the boundary of two
+homes, and the parts of the vector subset that no program reached before.
+Every access is followed by the one that must be ordered behind it with no
+instruction between them, in the tile's own memory, a remote tile's memory
+and DRAM where the case allows. Loaded vector groups go to result slots in
+DRAM, so a load that passed an older store, or a store that passed an
+older load, differs in the final memory comparison. The programs are listed
+in the following table with their cluster runs at their make test-top
+seeds, run one by one on the integration RTL.
+
+=====================  =======  =============================================================  ======
+Program                Cycles   Content                                                        Result
+=====================  =======  =============================================================  ======
+vec_ord_scalar         18,349   Scalar loads and stores right behind unit-stride, strided      Pass
+                                (both signs), indexed and masked vector stores and loads to
+                                the same, overlapping and disjoint bytes, both directions and
+                                write after write, local, remote and DRAM
+vec_ord_vector         13,902   Vector loads after vector stores of other kinds, widths and    Pass
+                                misalignments over shared bytes, load, store, load over one
+                                range, whole-register, mask and fault-only-first loads
+vec_ord_amo            37,339   Every AMO kind after vector stores of its word; LR, then a     Pass
+                                vector store over the word, over the other half of the word,
+                                over the block with the word masked off, a vector load, and a
+                                store of the next word, then SC; AMO and SC followed by
+                                vector accesses; hart 0 counts with LR/SC while hart 5 stores
+                                the other words of both blocks with masked vector stores
+vec_ord_flag           54,354   Hart 0 writes vector data (unit-stride, strided, indexed,      Pass
+                                twice written under a mask), FENCE w,w or rw,rw and a scalar
+                                or vector flag; hart 6 reads every element with scalar loads;
+                                data in either tile, a third tile, DRAM and across the end of
+                                tiles 0, 2 and 5
+vec_ord_home           7,619    Hart 1 at the end of tile 0 (remote, then local) and tile 4,   Pass
+                                hart 0 at the end of tile 7: scalar, vector, AMO and LR/SC
+                                accesses on either side right behind stores over the boundary
+vec_ord_war            22,367   A local ld, lwu, lr.d, amoadd.d and amoswap.d, each followed   Pass
+                                by a vector access of its word, behind a tile-port bucket of
+                                one word refilled at 1/16 word a cycle
+vec_ord_loads          13,812   ld, then vle64.v of a word that hart 1 counts up, local        Pass
+                                behind the same bucket and remote; the vector load must not
+                                return an older count
+vec_sub_forms          30,440   The forms that no program reached and those reached at few     Pass
+                                SEW and LMUL, at all 16 pairs, masked, with vstart, under the
+                                four tail and mask policies
+vec_sub_mem            168,974  Unit-stride, strided, indexed, fault-only-first and            Pass
+                                whole-register loads and unit-stride, strided and indexed
+                                stores at all 16 pairs, masked, with vstart, under the four
+                                policies
+vec_sub_illegal        7,178    Encodings outside the subset and the ones RVV 1.0 reserves,    Pass
+                                which trap with mtval holding the instruction, and the
+                                whole-register work that runs while vill is set
+random_vpol_grunion    23,676   vext stream under random tail and mask policies, vstart        Pass
+                                before 35% of the instructions that honour it
+random_vpol_tautog     23,005   The same with another seed                                     Pass
+=====================  =======  =============================================================  ======
+
+Every program passes the model, ordered and cosim checks, except the
+ordered check of vec_ord_loads, which is listed in
+dv/tests/cases/known_issues.txt. Section 10.4 of the interface has no rule
+that keeps a vector load behind an older scalar load of the same bytes, so
+the bank emulator of that check performs the scalar load after the vector
+load and the program sees an older count. RVWMO orders two loads of one
+address when they return different stores, and the cluster keeps that
+order in this run. vec_sub_forms, vec_sub_mem and the vpol streams also pass
+the QEMU comparison. The others use tile memory, two harts or encodings that
+QEMU executes and the specification makes illegal, and are listed in
+dv/tests/cases/qemu_excluded.txt. QEMU's fault-only-first load may shorten
+vl when an element lies in a page that its TLB does not hold, which RVV 1.0
+allows, so vec_sub_mem keeps its source within one page.
+
+The reference model was changed for these programs, each change following
+the specification or RVWMO. A scalar load or LR of a hart that its bank has
+not performed yet reads the word as it was before a younger vector store of
+the hart, which the model applies at retirement, and such an LR leaves no
+reservation. An older SC or AMO still waiting for its bank is applied at a
+vector memory instruction's retirement, as older plain stores were, and its
+bank event is checked later. The second model of the cosim check now keeps
+the stall rules of Section 10.4 and of the core's atomics, and delivers
+nk_vlsu's requests and accesses after the hart's older retirements.
+
+Section 10.4 states no rule for three orders that these programs exercise:
+a vector store after an older scalar load or LR of the same bytes, a vector
+load after an older scalar load of them, and a vector access after an older
+AMO or SC. On the local path the core port and the nk_vlsu port reach the
+bank arbiter separately, where the order among a partition's own sources is
+free (Section 14), so only a rule of the design keeps these accesses in
+program order. vec_ord_war and vec_ord_loads pass with the slow tile-port
+bucket, which was the one way found to make the younger access reach the
+tile port while the older one still waits there. That is one run of each,
+not a proof.
+
+The claimed instruction forms that no program or random stream executed
+before these programs were vor.vx, vmsle.vi, vmadc.vx, vmadc.vxm,
+vmadc.vim, vmsbc.vvm, vmsbc.vx, vwmaccu.vv and vwsubu.vx. No instruction
+ran under a tail-agnostic or mask-agnostic policy, and no program checked
+that the encodings outside the subset trap. Counted over the model's
+commit logs of every vector program, all nine forms now run at every SEW
+and LMUL at which they are legal, and the agnostic policies reach every
+class through vec_sub_forms, vec_sub_mem and the vpol streams. The
+following are still not exercised at every SEW and LMUL with masks,
+vstart and both policies: the single-width fixed-point forms (vsadd,
+vssub, vaadd, vasub, vssrl, vssra) and the divides, which the vpol streams
+reach at random pairs only; the narrowing shifts and clips under ta and ma;
+the extensions vzext and vsext below their full set of pairs; vlm.v and
+vsm.v under a policy other than tu, mu; and whole-register loads of every
+EEW and register count.
+
 3 Formal proofs
 ===============
 
