@@ -46,6 +46,9 @@ typedef struct {
   nk_commit_t commit;
   int       rd_we;
   int       rd_late;
+  int       vstore;     /* bank access or retirement of a vector store */
+  int       vmem;       /* the same of any vector memory instruction */
+  int       atomic;     /* bank access of an LR, SC or AMO */
 } event_t;
 
 static event_t  events[EVENTS];
@@ -211,15 +214,41 @@ static void step_hart(nk_model_t *design, int hart, uint64_t cycle)
   if (vector_memory && stores_pending[hart])
     return;
 
+  /* A scalar load is not sent while a vector store of the hart is pending,
+     nor a scalar store or atomic while any vector memory instruction is,
+     and that instruction has left WB by then, so its retirement and bank
+     accesses all come before the scalar access. */
+  uint32_t opcode = insn & 0x7f;
+  if (opcode == 0x03 || opcode == 0x23 || opcode == 0x2f)
+    for (int i = 0; i < EVENTS; i++)
+      if (events[i].used && events[i].hart == hart &&
+          (events[i].vstore || (events[i].vmem && opcode != 0x03)))
+        return;
+
+  /* The core holds every younger memory instruction until an LR, SC or
+     AMO has its response. */
+  if (opcode == 0x03 || opcode == 0x23 || opcode == 0x2f || vector_memory)
+    for (int i = 0; i < EVENTS; i++)
+      if (events[i].used && events[i].atomic && events[i].hart == hart)
+        return;
+  int vector_store = opcode == 0x27 && (((insn >> 12) & 7) == 0 || ((insn >> 12) & 7) >= 5);
+
   step_bank_count = 0;
   step_vector = (insn & 0x7f) == 0x07 || (insn & 0x7f) == 0x27;
   nk_hart_step(design, hart, &c);
+
+  /* nk_vlsu sees a vector instruction only after every older instruction
+     of the hart has left WB, so its requests and accesses come after their
+     retirements */
+  uint64_t older_retired = last_retire_due[hart];
 
   /* bank accesses in the global order the design performed them */
   uint64_t bank_due = cycle;
   uint64_t first_bank_due = ~0ull;
   for (int i = 0; i < step_bank_count; i++) {
     uint64_t due = cycle + next_random() % 5;
+    if (step_vector && due <= older_retired)
+      due = older_retired + 1;
     if (due < last_bank_due)
       due = last_bank_due;
     last_bank_due = due;
@@ -236,6 +265,9 @@ static void step_hart(nk_model_t *design, int hart, uint64_t cycle)
     if (b->op == NK_MOP_WRITE && b->mask == 0xffu)
       b->before = 0;
     b->rd_we = step_vector;
+    b->vstore = vector_store;
+    b->vmem = vector_memory;
+    b->atomic = !step_vector && b->op != NK_MOP_READ && b->op != NK_MOP_WRITE;
     if (!step_vector && b->op != NK_MOP_READ && b->op != NK_MOP_LR)
       stores_pending[b->hart]++;
   }
@@ -243,15 +275,22 @@ static void step_hart(nk_model_t *design, int hart, uint64_t cycle)
   uint64_t retire_due = cycle + next_random() % 3;
   if (retire_due < last_retire_due[hart])
     retire_due = last_retire_due[hart];
+  /* the requests below still come before any younger retirement */
+  if (step_vector && retire_due <= older_retired)
+    retire_due = older_retired + 1;
   last_retire_due[hart] = retire_due;
   event_t *r = new_event(EV_RETIRE, retire_due);
   r->hart = hart;
   r->commit = c;
+  r->vstore = vector_store;
+  r->vmem = vector_memory;
 
   /* nk_vlsu's requests come before their bank accesses and before any
      younger instruction of the hart retires */
   if (step_vector) {
     uint64_t due = first_bank_due < retire_due ? first_bank_due : retire_due;
+    if (due <= older_retired)
+      due = older_retired + 1;
     for (int i = 0; i < step_bank_count; i++) {
       event_t *v = new_event(EV_VREQ, due);
       v->hart = step_banks[i].hart;
