@@ -807,20 +807,39 @@ static uint64_t pattern_ctrl(int mac, int op, int sew, int vxrm, int part, int m
          ((uint64_t)part << 18) | ((uint64_t)(mask & 0xff) << 24);
 }
 
-/* A position word for one word of a micro-operation as nk_vseq issues it:
- * a lane, a mask index at a word boundary, a body and the element enables
- * that follow from the body, vm and the mask field. */
-static uint64_t random_position(uint64_t ctrl) {
+/* Elements of a pattern's word at the width that its position word counts:
+ * twice SEW for widening add and subtract, narrowing and widening
+ * reductions, one bit for mask logical operations, SEW otherwise. */
+static int element_count(uint64_t ctrl) {
   int mac = (int)((ctrl >> 7) & 1), op = (int)(ctrl & 0x7f), sew = (int)((ctrl >> 8) & 3);
   int widened = !mac && ((op >= ALU_WADDU && op <= ALU_WSUBW) || op == ALU_NSRL ||
                          op == ALU_NSRA || op == ALU_NCLIPU || op == ALU_NCLIP ||
                          op == ALU_WREDSUMU || op == ALU_WREDSUM);
+  if (!mac && op >= ALU_MAND && op <= ALU_MXNOR) {
+    return 64;
+  }
+  return 8 >> (sew + widened);
+}
+
+/* A position word for one word of a micro-operation as nk_vseq issues it:
+ * a lane, a mask index at a word boundary (the last window of the mask
+ * register included), a body and the element enables that follow from the
+ * body, vm and the mask field. A negative at draws the mask index. */
+static uint64_t position_at(uint64_t ctrl, int at) {
+  int mac = (int)((ctrl >> 7) & 1), op = (int)(ctrl & 0x7f);
   int mask_logic = !mac && op >= ALU_MAND && op <= ALU_MXNOR;
   int v0_data = !mac && (op == ALU_ADC || op == ALU_SBC || op == ALU_MADC || op == ALU_MSBC ||
                          op == ALU_MERGE);
-  int slots = mask_logic ? 64 : 8 >> (sew + widened);
+  int slots = element_count(ctrl);
   int lane = rand_below(4), vm = rand_below(2), low, high, k, body = 0, enables;
-  int midx = slots * rand_below(mask_logic ? 2 : 128 / slots - 1);
+  int midx = slots * rand_below(128 / slots);
+  if (at >= 0) {
+    midx = at;
+  }
+  /* Mask logical instructions are always unmasked. */
+  if (mask_logic) {
+    vm = 1;
+  }
   if (rand_below(3) == 0) {
     low = 0;
     high = 64;
@@ -838,11 +857,13 @@ static uint64_t random_position(uint64_t ctrl) {
          ((uint64_t)lane << 16) | ((uint64_t)low << 18) | ((uint64_t)high << 25);
 }
 
+static uint64_t random_position(uint64_t ctrl) { return position_at(ctrl, -1); }
+
 /* Completes a pattern from its control word and operands: a position word
  * at random, the expected words and flag from the model, and the HAS
  * fields of the operands that are not zero (and, at random, of some that
  * are). */
-static void finish_pattern(pattern_t *p, uint64_t ctrl, uint64_t operand[4]) {
+static void finish_pattern_at(pattern_t *p, uint64_t ctrl, uint64_t operand[4], int at) {
   uint64_t result[2], position = 0;
   int k, sat, mac = (int)((ctrl >> 7) & 1), op = (int)(ctrl & 0x7f);
   int wide = mac && op >= MAC_WMULU && op <= MAC_WMACCUS;
@@ -851,7 +872,10 @@ static void finish_pattern(pattern_t *p, uint64_t ctrl, uint64_t operand[4]) {
       operand[k] = 0;
     }
   }
-  if (rand_below(2)) {
+  if (at >= 0) {
+    position = position_at(ctrl, at);
+    ctrl |= 1ull << 21;
+  } else if (rand_below(2)) {
     position = random_position(ctrl);
     ctrl |= 1ull << 21;
   }
@@ -879,6 +903,10 @@ static void finish_pattern(pattern_t *p, uint64_t ctrl, uint64_t operand[4]) {
   p->word[6] = wide ? result[1] : 0;
 }
 
+static void finish_pattern(pattern_t *p, uint64_t ctrl, uint64_t operand[4]) {
+  finish_pattern_at(p, ctrl, operand, -1);
+}
+
 static void random_pattern(pattern_t *p, int mac) {
   uint64_t operand[4];
   int k, op, sew = rand_below(4), part = 0, vxrm = rand_below(4), kind = rand_below(7);
@@ -889,6 +917,10 @@ static void random_pattern(pattern_t *p, int mac) {
     op = rand_below(16);
     if (op >= MAC_WMULU && op <= MAC_WMACCUS && sew == SEW64) {
       sew = rand_below(3);
+    }
+    /* nk_vseq issues no vmulh or vsmul at SEW 64. */
+    if ((op == MAC_MULH || op == MAC_MULHU || op == MAC_MULHSU || op == MAC_SMUL) && sew == SEW64) {
+      sew = SEW32;
     }
   } else if (kind == 0) {
     op = ALU_WADDU + rand_below(8);
@@ -927,7 +959,7 @@ static void saturating_pattern(pattern_t *p) {
   int tries;
   for (tries = 0; tries < 1000; tries++) {
     uint64_t operand[4];
-    int k, mac = rand_below(3) == 0, sew = rand_below(mac ? 4 : 3), which = rand_below(6);
+    int k, mac = rand_below(3) == 0, sew = rand_below(3), which = rand_below(6), part;
     int op = mac ? MAC_SMUL : ops[which];
     for (k = 0; k < 4; k++) {
       operand[k] = random_word();
@@ -936,7 +968,11 @@ static void saturating_pattern(pattern_t *p) {
       /* The product of two most negative elements overflows. */
       operand[0] = operand[1] = most_negative[sew];
     }
-    finish_pattern(p, pattern_ctrl(mac, op, sew, rand_below(4), rand_below(2), 0), operand);
+    part = rand_below(2);
+    if (op != ALU_NCLIPU && op != ALU_NCLIP) {
+      part = 0;
+    }
+    finish_pattern(p, pattern_ctrl(mac, op, sew, rand_below(4), part, 0), operand);
     if ((p->word[0] >> 17) & 1) {
       return;
     }
@@ -1251,12 +1287,76 @@ static void test_lane_fence(void) {
   }
 }
 
+/* Whether nk_vseq issues the unit, operation, element width and part of a
+ * control word. */
+static int issued(uint64_t ctrl) {
+  int op = (int)(ctrl & 0x7f), sew = (int)((ctrl >> 8) & 3), part = (int)((ctrl >> 18) & 7);
+  if ((ctrl >> 7) & 1) {
+    if (op == MAC_MUL || (op >= MAC_MACC && op <= MAC_NMSUB)) {
+      return part == 0;
+    }
+    return op <= MAC_SMUL && part == 0 && sew != SEW64;
+  }
+  if (op <= ALU_SGT || (op >= ALU_SADDU && op <= ALU_SSRA) || (op >= ALU_MAND && op <= ALU_MXNOR) ||
+      (op >= ALU_REDSUM && op <= ALU_REDMAX)) {
+    return part == 0;
+  }
+  if ((op >= ALU_WADDU && op <= ALU_WSUBW) || op == ALU_NSRL || op == ALU_NSRA || op == ALU_NCLIPU ||
+      op == ALU_NCLIP || op == ALU_WREDSUMU || op == ALU_WREDSUM) {
+    return part <= 1 && sew != SEW64;
+  }
+  if (op == ALU_ZEXT2 || op == ALU_SEXT2) {
+    return part <= 1 && sew >= SEW16;
+  }
+  if (op == ALU_ZEXT4 || op == ALU_SEXT4) {
+    return part <= 3 && sew >= SEW32;
+  }
+  if (op == ALU_ZEXT8 || op == ALU_SEXT8) {
+    return sew == SEW64;
+  }
+  return 0;
+}
+
+/* A pattern of the image must name an operation that nk_vseq issues and a
+ * position word that nk_lane_issue could form. Bit 0 of windows is set by
+ * a pattern at the last v0 window of a register, bit 1 by one at the second
+ * word of a mask logical operation. */
+static void check_image_pattern(int index, uint64_t ctrl, uint64_t position, int *windows) {
+  int n = element_count(ctrl), midx = (int)((position >> 9) & 0x7f);
+  int en = (int)(position & 0xff), low = (int)((position >> 18) & 0x7f);
+  int high = (int)((position >> 25) & 0x7f), body = 0, k;
+  if (!issued(ctrl)) {
+    fprintf(stderr, "lane_gen: pattern %d names an operation that nk_vseq never issues\n", index);
+    failed++;
+  }
+  if (!((ctrl >> 21) & 1)) {
+    return;
+  }
+  for (k = 0; k < 8; k++) {
+    if (k >= low && k < high) {
+      body |= 1 << k;
+    }
+  }
+  if (midx % n != 0 || midx + n > 128 || (en & ~body) != 0 || (position >> 32) != 0 || low > 64 ||
+      high > 64) {
+    fprintf(stderr, "lane_gen: pattern %d has position word %016llx, which no micro-operation has\n",
+            index, (unsigned long long)position);
+    failed++;
+  }
+  if (n < 64 && midx + n == 128) {
+    *windows |= 1;
+  }
+  if (n == 64 && midx == 64) {
+    *windows |= 2;
+  }
+}
+
 /* Every pattern of the committed repository image on every slot: each
  * passes as stored, and a copy with one expected bit flipped fails. The
  * operands that a seeded pattern leaves out are sent as nk_lhm generates
  * them, each the next xorshift step from the seed's start word. */
 static void test_lhm_image(void) {
-  int index, at = 0, k;
+  int index, at = 0, k, windows = 0;
   pattern_t p;
   fill_all();
   for (index = 0; index < NK_LHM_PAT_COUNT; index++) {
@@ -1289,6 +1389,7 @@ static void test_lhm_image(void) {
       p.word[7] = nk_lhm_patterns[at++];
       p.sent |= 1 << 7;
     }
+    check_image_pattern(index, ctrl, p.word[7], &windows);
     p.slot = index % 5;
     p.idle = rand_below(3);
     p.expect = TST_PASS;
@@ -1300,6 +1401,71 @@ static void test_lhm_image(void) {
   }
   if (at != NK_LHM_PAT_WORDS) {
     fprintf(stderr, "lane_gen: the image holds %d words, its patterns %d\n", NK_LHM_PAT_WORDS, at);
+    failed++;
+  }
+  if ((windows & 1) == 0) {
+    fprintf(stderr, "lane_gen: no pattern of the image tests the last v0 window of a register\n");
+    failed++;
+  }
+  if ((windows & 2) == 0) {
+    fprintf(stderr, "lane_gen: no pattern of the image tests the second word of a mask logical operation\n");
+    failed++;
+  }
+  emit_check();
+}
+
+/* Patterns at the mask indices where a word's v0 window and compare bits
+ * end the mask register (MIDX 128 - n, n elements of the word at the width
+ * its position word counts), at the second word of a mask logical
+ * operation (MIDX 64) and at the first word, for every kind of element
+ * width: each passes, and a copy with one expected bit flipped fails. */
+static void test_lhm_position(void) {
+  static const int alu_ops[] = {ALU_SEQ,   ALU_SNE,   ALU_SLTU,  ALU_SLT,    ALU_SLEU,  ALU_SLE,
+                                ALU_SGTU,  ALU_SGT,   ALU_MADC,  ALU_MSBC,   ALU_ID,    ALU_MERGE,
+                                ALU_ADC,   ALU_SBC,   ALU_ADD,   ALU_SSRL,   ALU_WADDU, ALU_WSUB,
+                                ALU_WADDW, ALU_NSRL,  ALU_NCLIP, ALU_NCLIPU, ALU_REDSUM, ALU_REDMAX,
+                                ALU_WREDSUMU, ALU_WREDSUM, ALU_ZEXT2, ALU_SEXT4, ALU_MAND, ALU_MXNOR};
+  static const int mac_ops[] = {MAC_MUL, MAC_MACC, MAC_MULH, MAC_WMACC, MAC_WMULSU, MAC_SMUL};
+  int i, sew, part, place, k, count = 0;
+  pattern_t p;
+  fill_all();
+  for (i = 0; i < (int)(sizeof(alu_ops) / sizeof(alu_ops[0])) + (int)(sizeof(mac_ops) / sizeof(mac_ops[0]));
+       i++) {
+    int mac = i >= (int)(sizeof(alu_ops) / sizeof(alu_ops[0]));
+    int op = mac ? mac_ops[i - (int)(sizeof(alu_ops) / sizeof(alu_ops[0]))] : alu_ops[i];
+    for (sew = SEW8; sew <= SEW64; sew++) {
+      for (part = 0; part < 8; part++) {
+        uint64_t ctrl = pattern_ctrl(mac, op, sew, rand_below(4), part, (int)next_random());
+        int n;
+        if (!issued(ctrl) || (part > 1 && op != ALU_SEXT4)) {
+          continue;
+        }
+        n = element_count(ctrl);
+        for (place = 0; place < 3; place++) {
+          uint64_t operand[4];
+          int at = place == 0 ? 128 - n : place == 1 ? 0 : n * rand_below(128 / n);
+          if (n == 64 && place == 0) {
+            at = 64;
+          }
+          for (k = 0; k < 4; k++) {
+            operand[k] = random_word();
+          }
+          finish_pattern_at(&p, ctrl, operand, at);
+          p.slot = rand_below(5);
+          p.idle = rand_below(3);
+          p.expect = TST_PASS;
+          emit_test(&p);
+          if (place == 0) {
+            corrupt(&p);
+            emit_test(&p);
+          }
+          count++;
+        }
+      }
+    }
+  }
+  if (count == 0) {
+    fprintf(stderr, "lane_gen: no position pattern was formed\n");
     failed++;
   }
   emit_check();
@@ -1389,7 +1555,7 @@ static const test_t tests[] = {
     {"lane_lhm_sew64", test_lhm_sew64}, {"lane_lhm_sat", test_lhm_sat},
     {"lane_lhm_reset", test_lhm_reset}, {"lane_copy", test_lane_copy},
     {"lane_fence", test_lane_fence},     {"lane_lhm_image", test_lhm_image},
-    {"lane_lhm_yield", test_lhm_yield},
+    {"lane_lhm_yield", test_lhm_yield}, {"lane_lhm_position", test_lhm_position},
 };
 
 /* A test passes when every one of its checks passed. */

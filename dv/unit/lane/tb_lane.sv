@@ -757,7 +757,8 @@ module tb_lane;
         "lane_copy",
         "lane_fence",
         "lane_lhm_image",
-        "lane_lhm_yield"
+        "lane_lhm_yield",
+        "lane_lhm_position"
     };
     string only;
     trace = $test$plusargs("trace");

@@ -36,6 +36,10 @@ MAC_OPS = 16
 ALU_OPS = [op for op in range(56)] + [op for op in range(64, 72)] + [op for op in range(80, 90)]
 REDUCTIONS = range(80, 90)
 V0_DATA = (3, 4, 5, 6, 17)
+WIDENED = set(range(28, 36)) | {42, 43, 54, 55, 88, 89}
+MASK_LOGIC = range(64, 72)
+MAC_WIDE = range(8, 15)
+MAC_NARROW_ONLY = (1, 2, 3, 15)
 HAS_BITS = (12, 13, 14, 15, 16, 21)
 HAS_F = 21
 SEED_LSB = 48
@@ -274,20 +278,50 @@ def operand(rng):
     return word
 
 
-def position_word(rng, mac, op, sew, mask):
+def issued(ctrl):
+    """Whether nk_vseq issues the pattern's unit, operation, element width
+    and part, as the image check requires."""
+    op, sew, part = ctrl & 0x7F, (ctrl >> 8) & 3, (ctrl >> 18) & 7
+    if (ctrl >> 7) & 1:
+        if op == 0 or 4 <= op <= 7:
+            return part == 0
+        return op <= 15 and part == 0 and sew < 3
+    if op <= 27 or 44 <= op <= 53 or op in MASK_LOGIC or 80 <= op <= 87:
+        return part == 0
+    if op in WIDENED:
+        return part <= 1 and sew < 3
+    if op in (36, 39):
+        return part <= 1 and sew >= 1
+    if op in (37, 40):
+        return part <= 3 and sew >= 2
+    if op in (38, 41):
+        return sew == 3
+    return False
+
+
+def element_count(mac, op, sew):
+    """Elements of the word at the width that EN, LO, HI and MIDX count."""
+    if not mac and op in MASK_LOGIC:
+        return 64
+    return 8 >> (sew + (not mac and op in WIDENED))
+
+
+def position_word(rng, mac, op, sew, mask, midx=None):
     """A position word as nk_vseq would issue the word: a lane, a mask index
     at a word boundary, a body and the enables that follow from them."""
-    widened = not mac and (28 <= op <= 35 or 42 <= op <= 43 or 54 <= op <= 55 or op in (88, 89))
-    mask_logic = not mac and 64 <= op <= 71
-    slots = 64 if mask_logic else 8 >> (sew + widened)
+    mask_logic = not mac and op in MASK_LOGIC
+    slots = element_count(mac, op, sew)
     lane = rng.randrange(4)
-    midx = slots * rng.randrange(128 // slots - (0 if mask_logic else 1))
+    if midx is None:
+        midx = slots * rng.randrange(128 // slots)
     if rng.random() < 0.3:
         low, high = 0, 64
     else:
         low = rng.randrange(min(slots, 64) + 1)
         high = rng.randrange(low, 65) if rng.random() < 0.5 else rng.randrange(low, min(slots, 64) + 1)
-    vm = rng.randrange(2)
+
+    # Mask logical instructions are always unmasked
+    vm = 1 if mask_logic else rng.randrange(2)
     body = sum(1 << k for k in range(8) if low <= k < high)
     enables = body if (vm or (not mac and op in V0_DATA)) else body & mask
     return enables | vm << 8 | midx << 9 | lane << 16 | low << 18 | high << 25
@@ -306,16 +340,31 @@ def seeded_operands(seed):
     return words
 
 
+# ALU operations whose logic random candidates reach least often: the
+# rounding increment of the shifter and the averaging adds, the narrowing
+# half, vid's element index, the compare mask word, the reduction step,
+# extension and widening parts. Half of the ALU candidates are drawn from
+# these groups, a group at a time.
+ALU_FOCUS = [
+    (52, 53, 54, 55, 42, 43, 48, 49, 50, 51),
+    (19,),
+    (20, 21, 22, 23, 24, 25, 26, 27, 5, 6),
+    tuple(range(80, 90)),
+    tuple(range(36, 42)),
+    tuple(range(28, 36)),
+]
+
+
 def candidate(rng, mac):
     sew = rng.randrange(4)
     part = 0
     if mac:
         op = rng.randrange(MAC_OPS)
-        if 8 <= op <= 14 and sew == 3:
+        if (op in MAC_WIDE or op in MAC_NARROW_ONLY) and sew == 3:
             sew = rng.randrange(3)
     else:
-        op = rng.choice(ALU_OPS)
-        if 28 <= op <= 35 or 42 <= op <= 43 or 54 <= op <= 55 or op in (88, 89):
+        op = rng.choice(rng.choice(ALU_FOCUS)) if rng.random() < 0.5 else rng.choice(ALU_OPS)
+        if op in WIDENED:
             sew = rng.randrange(3)
             part = rng.randrange(2)
         elif 36 <= op <= 41:
@@ -340,6 +389,8 @@ def candidate(rng, mac):
                 ctrl |= 1 << (12 + k)
             else:
                 operands[k] = generated[k]
+    if not issued(ctrl):
+        raise SystemExit(f"lhm_patterns: candidate {ctrl:#x} names an operation nk_vseq never issues")
     return ctrl, operands, position
 
 
@@ -639,9 +690,11 @@ def main():
     parser.add_argument("--build", default="build/lhm/patterns")
     parser.add_argument("--image", default="sw/include/nk_lhm_patterns.h")
     parser.add_argument("--seed", default="lane-patterns-one")
-    parser.add_argument("--batches", type=int, default=4)
+    parser.add_argument("--batches", type=int, default=4, help="batches of ALU candidates")
+    parser.add_argument("--mac-batches", type=int, default=2, help="batches of MAC candidates")
+    parser.add_argument("--jobs", type=int, default=2, help="simulations run at once")
     parser.add_argument("--sample", type=int, default=None,
-                        help="fault sites per unit (0 for all); 1200 to generate, 1000 for coverage")
+                        help="fault sites per unit (0 for all); 800 to generate, 1000 for coverage")
     parser.add_argument("--count", type=int, default=None, help="patterns of a subset image")
     parser.add_argument("--out", default=None, help="file of a subset image")
     args = parser.parse_args()
@@ -679,12 +732,12 @@ def main():
 
     if args.mode == "coverage":
         sample = 1000 if args.sample is None else args.sample
-        return report(units, model, read_header(args.image), sample, "lane-coverage-sample")
+        return report(units, model, read_header(args.image), sample, "lane-coverage-sample", args.jobs)
     if args.mode == "undetected":
         sample = 1000 if args.sample is None else args.sample
         return undetected(units, read_header(args.image), sample, "lane-coverage-sample", args.build)
     if args.sample is None:
-        args.sample = 1200
+        args.sample = 800
     return generate(units, model, args)
 
 
@@ -700,45 +753,67 @@ def check_good(unit, patterns, good):
     return wrong
 
 
-def report(units, model, patterns, sample, seed):
+def unit_coverage(name):
+    """One unit's share of report: its sampled faults and how many of them
+    the image detects."""
+    unit, patterns, sample, seed = WORK["units"][name], WORK["patterns"], WORK["sample"], WORK["seed"]
+    mine = [p for p in patterns if ((p[0] >> 7) & 1) == unit.mac]
+    if not mine:
+        return name, 0, 0, 0, 0, [f"{name}: no patterns in the image"]
+    notes = []
+    sim = LogicSim(unit.circuit, sims=len(mine), m=2)
+    unit.prepare(sim, mine)
+    good = unit.answers(unit.fit_cycles(unit.run(sim)))
+    if check_good(unit, mine, good):
+        notes.append(f"{name}: the fault-free netlist disagrees with the image")
+    sites = list(unit.sites)
+    if sample:
+        sites = random.Random(seed + name).sample(sites, min(sample, len(sites)))
+    started = time.time()
+    found = 0
+    for site in sites:
+        for fault in (0, 1):
+            faulty = unit.answers(unit.run(sim, site, fault))
+            if unit.detected(good, faulty).any():
+                found += 1
+    faults = 2 * len(unit.sites)
+    tried = 2 * len(sites)
+    notes.append(f"{name}: {len(mine)} patterns, {found} of {tried} simulated stuck-at faults detected "
+                 f"({100.0 * found / tried:.2f}%), {faults} faults in the datapath "
+                 f"({time.time() - started:.0f} s)")
+    return name, len(mine), faults, tried, found, notes
+
+
+def report(units, model, patterns, sample, seed, jobs):
     """Stuck-at coverage of the image, on every fault or on a random sample
     of fault sites per unit with its 95% confidence interval."""
     status = 0
     total_faults = 0
     estimate = 0.0
     variance = 0.0
-    for name, unit in units.items():
-        mine = [p for p in patterns if ((p[0] >> 7) & 1) == unit.mac]
-        if not mine:
-            print(f"{name}: no patterns in the image")
+    for index, pattern in enumerate(patterns):
+        if not issued(pattern[0]):
+            print(f"pattern {index}: control word {pattern[0]:#x} names an operation nk_vseq never issues")
             status = 1
+    WORK.update(units=units, patterns=patterns, sample=sample, seed=seed)
+    if jobs > 1:
+        import multiprocessing
+        with multiprocessing.get_context("fork").Pool(min(jobs, len(units))) as workers:
+            results = workers.map(unit_coverage, list(units))
+    else:
+        results = [unit_coverage(name) for name in units]
+    for name, count, faults, tried, found, notes in results:
+        for note in notes:
+            print(note)
+        if not count or len(notes) > 1:
+            status = 1
+        if not count:
             continue
-        sim = LogicSim(unit.circuit, sims=len(mine), m=2)
-        unit.prepare(sim, mine)
-        good = unit.answers(unit.fit_cycles(unit.run(sim)))
-        if check_good(unit, mine, good):
-            print(f"{name}: the fault-free netlist disagrees with the image")
-            status = 1
-        sites = list(unit.sites)
-        if sample:
-            sites = random.Random(seed + name).sample(sites, min(sample, len(sites)))
-        started = time.time()
-        found = 0
-        for site in sites:
-            for fault in (0, 1):
-                faulty = unit.answers(unit.run(sim, site, fault))
-                if unit.detected(good, faulty).any():
-                    found += 1
-        faults = 2 * len(unit.sites)
-        tried = 2 * len(sites)
         share = found / tried
         total_faults += faults
         estimate += faults * share
         if tried < faults:
             variance += faults * faults * share * (1.0 - share) / tried * (faults - tried) / (faults - 1)
-        print(f"{name}: {len(mine)} patterns, {found} of {tried} simulated stuck-at faults detected "
-              f"({100.0 * share:.2f}%), {faults} faults in the datapath ({time.time() - started:.0f} s)",
-              flush=True)
     if total_faults:
         coverage = 100.0 * estimate / total_faults
         margin = 100.0 * 1.96 * variance ** 0.5 / total_faults
@@ -814,56 +889,108 @@ def undetected(units, patterns, sample, seed, build):
     return 0
 
 
+def simulate_candidates(task):
+    """A share of generate: batches of one unit's candidates, fault-simulated
+    on the unit's own sample of fault sites. Each batch draws from a seed of
+    its own, so the candidates do not depend on how the batches are shared
+    out."""
+    name, batches = task
+    unit, model, args = WORK["units"][name], WORK["model"], WORK["args"]
+    sites = list(unit.sites)
+    if args.sample:
+        sites = random.Random(args.seed + name).sample(sites, min(args.sample, len(sites)))
+    pool = []
+    matrices = []
+    for batch in batches:
+        rng = random.Random(f"{args.seed}-{name}-{batch}")
+        candidates = []
+        for _ in range(BATCH):
+            ctrl, operands, position = candidate(rng, unit.mac)
+            candidates.append((ctrl, operands, model.expect(ctrl, position, operands), position))
+        sim = LogicSim(unit.circuit, sims=BATCH, m=2)
+        unit.prepare(sim, candidates)
+        good = unit.answers(unit.fit_cycles(unit.run(sim)))
+        if check_good(unit, candidates, good):
+            raise SystemExit(f"lhm_patterns: {name} netlist disagrees with the model")
+        started = time.time()
+        matrix = fault_simulate(unit, sim, good, sites)
+        pool += candidates
+        matrices.append(matrix)
+        print(f"{name} batch {batch}: {int(matrix.any(axis=1).sum())} of {matrix.shape[0]} sampled faults "
+              f"detected by one of its candidates ({time.time() - started:.0f} s)", flush=True)
+    return name, len(unit.sites) / len(sites), pool, np.concatenate(matrices, axis=1)
+
+
+def last_window(pattern):
+    """1 for a position word at the last v0 window of a register, 2 for one
+    at the second word of a mask logical operation, 0 otherwise."""
+    ctrl, _, _, position = pattern
+    if position is None:
+        return 0
+    n = element_count((ctrl >> 7) & 1, ctrl & 0x7F, (ctrl >> 8) & 3)
+    midx = (position >> 9) & 0x7F
+    if n < 64 and midx + n == 128:
+        return 1
+    return 2 if n == 64 and midx == 64 else 0
+
+
+WORK = {}
+
+
 def generate(units, model, args):
     """Fault-simulates batches of random candidates on a sample of fault
     sites per unit, then fills the repository greedily with the candidate
     that detects the most not yet detected faults per word, each sampled
-    fault weighted by the share of its unit's faults it stands for."""
-    rng = random.Random(args.seed)
+    fault weighted by the share of its unit's faults it stands for. The
+    image first takes the best candidate at the last v0 window of a
+    register and the best at the second word of a mask logical operation,
+    because functional micro-operations use both."""
+    WORK.update(units=units, model=model, args=args)
+    tasks = []
+    for name, unit in sorted(units.items(), key=lambda item: not item[1].mac):
+        batches = list(range(args.mac_batches if unit.mac else args.batches))
+        shares = max(1, min(args.jobs, len(batches)))
+        tasks += [(name, batches[k::shares]) for k in range(shares)]
+    if args.jobs > 1:
+        import multiprocessing
+        with multiprocessing.get_context("fork").Pool(args.jobs) as workers:
+            results = workers.map(simulate_candidates, tasks, chunksize=1)
+    else:
+        results = [simulate_candidates(task) for task in tasks]
+
     pool = []
     columns = []
-    for name, unit in units.items():
-        sites = list(unit.sites)
-        if args.sample:
-            sites = random.Random(args.seed + name).sample(sites, min(args.sample, len(sites)))
-        weight = len(unit.sites) / len(sites)
-        for batch in range(args.batches):
-            candidates = []
-            for _ in range(BATCH):
-                ctrl, operands, position = candidate(rng, unit.mac)
-                candidates.append((ctrl, operands, model.expect(ctrl, position, operands), position))
-            sim = LogicSim(unit.circuit, sims=BATCH, m=2)
-            unit.prepare(sim, candidates)
-            good = unit.answers(unit.fit_cycles(unit.run(sim)))
-            if check_good(unit, candidates, good):
-                raise SystemExit(f"lhm_patterns: {name} netlist disagrees with the model")
-            started = time.time()
-            matrix = fault_simulate(unit, sim, good, sites)
-            for k, cand in enumerate(candidates):
-                pool.append(cand)
-                columns.append((name, weight, matrix[:, k]))
-            union = np.zeros(matrix.shape[0], dtype=bool)
-            for owner, _, column in columns:
-                if owner == name:
-                    union |= column
-            print(f"{name} batch {batch}: {int(union.sum())} of {len(union)} sampled faults detected "
-                  f"by some candidate ({time.time() - started:.0f} s)", flush=True)
-
-    covered = {name: np.zeros(2 * min(args.sample or len(u.sites), len(u.sites)), dtype=bool)
-               for name, u in units.items()}
+    covered = {}
+    for name, weight, candidates, matrix in results:
+        covered[name] = np.zeros(matrix.shape[0], dtype=bool)
+        for k, cand in enumerate(candidates):
+            pool.append(cand)
+            columns.append((name, weight, matrix[:, k]))
+    for name in covered:
+        union = np.zeros_like(covered[name])
+        for owner, _, column in columns:
+            if owner == name:
+                union |= column
+        print(f"{name}: {int(union.sum())} of {len(union)} sampled faults detected by some candidate")
     sizes = [len(pattern_words(*c)) for c in pool]
+    windows = [last_window(c) for c in pool]
     chosen = []
     spent = 0
     taken = set()
+    required = [1, 2]
     while True:
-        best, best_score = -1, 0.0
+        best, best_score = -1, -1.0
         for k, (name, weight, column) in enumerate(columns):
-            if k in taken or spent + sizes[k] > REPO_WORDS:
+            if k in taken or spent + sizes[k] > REPO_WORDS or (required and windows[k] != required[0]):
                 continue
             score = weight * float((column & ~covered[name]).sum()) / sizes[k]
             if score > best_score:
                 best, best_score = k, score
-        if best < 0:
+        if required:
+            if best < 0:
+                raise SystemExit(f"lhm_patterns: no candidate of window kind {required[0]}")
+            required.pop(0)
+        elif best < 0 or best_score <= 0.0:
             break
         name, _, column = columns[best]
         covered[name] |= column
