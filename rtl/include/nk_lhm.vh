@@ -72,6 +72,7 @@ localparam NK_LCTRL_UT_IE     = 1;
 localparam NK_RS_CHECKING     = 0;
 localparam NK_RS_OK           = 1;
 localparam NK_RS_MISMATCH     = 2;
+localparam NK_RS_REFUSED      = 3;
 localparam NK_RS_INDEX_LSB    = 8;
 localparam NK_RS_ADDR_LSB     = 16;
 

@@ -87,6 +87,7 @@ package nk_lhm_ref_pkg;
     bit                     ut_bits          [     LANES];
     bit                     repo_ok                            = 0;
     int                     repo_bad_index                     = 0;
+    bit                     repo_refused                       = 0;
     // ---------------------------------------------------------------- pending retest
     bit                     pend_valid                         = 0;
     int                     pend_lane                          = 0;
@@ -255,20 +256,47 @@ package nk_lhm_ref_pkg;
           int'(ctrl[21]);
     endfunction
 
+    // Operations, element widths and parts that nk_vseq issues, from the
+    // table of the image check
+    function bit issued(longint unsigned ctrl);
+      int op = int'(ctrl[6:0]);
+      int sew = int'(ctrl[9:8]);
+      int part = int'(ctrl[20:18]);
+      if (ctrl[7]) begin
+        if (op == 0 || (op >= 4 && op <= 7)) return part == 0;
+        if (op <= 15) return part == 0 && sew < 3;
+        return 0;
+      end
+      if (op <= 27 || (op >= 44 && op <= 53) || (op >= 64 && op <= 71) || (op >= 80 && op <= 87))
+        return part == 0;
+      if ((op >= 28 && op <= 35) || op == 42 || op == 43 || op == 54 || op == 55 || op == 88 || op == 89)
+        return part <= 1 && sew < 3;
+      if (op == 36 || op == 39) return part <= 1 && sew >= 1;
+      if (op == 37 || op == 40) return part <= 3 && sew >= 2;
+      if (op == 38 || op == 41) return sew == 3;
+      return 0;
+    endfunction
+
     // PAT_COUNT write: the patterns are found by walking the lengths, and
-    // every control word must name its index and the count
+    // every control word must name its index and the count and an
+    // operation that nk_vseq issues
     function void set_pat_count(int count);
       int addr = 0;
       pat_count = count;
       pat_addr.delete();
       repo_ok = count != 0;
       repo_bad_index = 0;
+      repo_refused = 0;
       for (int p = 0; p < count && repo_ok; p++) begin
         longint unsigned ctrl = repo[addr];
         int len = pattern_length(ctrl);
         if (int'(ctrl[39:32]) != p || int'(ctrl[47:40]) != count || addr + len > REPO_WORDS) begin
           repo_ok = 0;
           repo_bad_index = p;
+        end else if (!issued(ctrl)) begin
+          repo_ok = 0;
+          repo_bad_index = p;
+          repo_refused = 1;
         end else begin
           pat_addr.push_back(addr);
           addr += len;

@@ -798,6 +798,34 @@ module nk_lhm_tb;
   endtask
 
   // ---------------------------------------------------------------- patterns
+  // UNIT and OP of an operation that nk_vseq issues at every element width
+  // with part 0, from a random draw
+  function automatic logic [7:0] any_width_op(int unsigned draw);
+    static byte unsigned mac_ops[] = '{0, 4, 5, 6, 7};
+    byte unsigned alu_ops[$];
+    for (int op = 0; op <= 27; op++) alu_ops.push_back(8'(op));
+    for (int op = 44; op <= 53; op++) alu_ops.push_back(8'(op));
+    for (int op = 64; op <= 71; op++) alu_ops.push_back(8'(op));
+    for (int op = 80; op <= 87; op++) alu_ops.push_back(8'(op));
+    if (draw[7]) return 8'h80 | mac_ops[(draw >> 8) % mac_ops.size()];
+    return alu_ops[(draw >> 8) % alu_ops.size()];
+  endfunction
+
+  // Rewrites UNIT, OP, SEW and PART of one pattern of the loaded image,
+  // keeping its length, index and count
+  task automatic replace_op(int index, logic [7:0] unit_op, logic [1:0] sew, logic [2:0] part);
+    int addr = 0;
+    longint unsigned ctrl;
+    for (int p = 0; p < index; p++) addr += model.pattern_length(model.repo[addr]);
+    ctrl = model.repo[addr];
+    ctrl[7:0] = unit_op;
+    ctrl[9:8] = sew;
+    ctrl[20:18] = part;
+    model.repo[addr] = ctrl;
+    wr(NK_LR_REPO + 16'(8 * addr), ctrl[31:0]);
+    wr(NK_LR_REPO + 16'(8 * addr) + 16'd4, ctrl[63:32]);
+  endtask
+
   task automatic load_patterns(int count, int unsigned seed, output int words);
     int          addr = 0;
     int unsigned saved = rng_state;
@@ -805,7 +833,7 @@ module nk_lhm_tb;
     for (int p = 0; p < count; p++) begin
       longint unsigned ctrl = {
         16'(rnd() & ((rnd() & 1) ? 32'hffff : 32'h0)), 8'(count), 8'(p), 8'(rnd()), 2'd0, 1'(rnd()), 3'd0,
-        1'(rnd()), 1'(rnd()), 4'(rnd()), 4'(rnd()), 8'(rnd())
+        1'(rnd()), 1'(rnd()), 4'(rnd()), 4'(rnd()), 8'(any_width_op(rnd()))
       };
       int len = model.pattern_length(ctrl);
       for (int w = 0; w < len; w++) begin
@@ -1110,6 +1138,53 @@ module nk_lhm_tb;
     run(60);
     expect_rd(NK_LR_REPO_STATUS, 32'h2);
     phase_end("repository_check");
+
+    // ------------------------------------------------------------ operations nk_vseq never issues
+    // vwredsum at SEW 64, part 2 of a widening reduction, vmulh and vsmul at
+    // SEW 64, a divide and an undefined code are refused at the pattern that
+    // names them; the same pattern with an issued operation passes.
+    begin
+      static logic [12:0] refused[$] = '{
+          {8'd89, 2'd3, 3'd0}, {8'd88, 2'd1, 3'd2}, {8'h81, 2'd3, 3'd0}, {8'h8f, 2'd3, 3'd0},
+          {8'd57, 2'd0, 3'd0}, {8'd60, 2'd2, 3'd0}, {8'd38, 2'd2, 3'd0}, {8'd0, 2'd0, 3'd1}
+      };
+      static logic [12:0] accepted[$] = '{{8'd89, 2'd2, 3'd1}, {8'd38, 2'd3, 3'd7}, {8'h81, 2'd2, 3'd0}};
+      logic [12:0] original;
+      int addr = 0;
+      for (int p = 0; p < 7; p++) addr += model.pattern_length(model.repo[addr]);
+      original = {model.repo[addr][7:0], model.repo[addr][9:8], model.repo[addr][20:18]};
+      foreach (refused[i]) begin
+        set_pat_count(0);
+        replace_op(7, refused[i][12:5], refused[i][4:3], refused[i][2:0]);
+        set_pat_count(12);
+        run(60);
+        rd(NK_LR_REPO_STATUS, d32);
+        check(model.repo_refused && model.repo_bad_index == 7, $sformatf(
+              "the model accepts unit and op %h at SEW code %0d part %0d", refused[i][12:5],
+              refused[i][4:3], refused[i][2:0]));
+        check(d32[3:0] == 4'b1100 && d32[15:8] == 8'd7, $sformatf(
+              "REPO_STATUS %h for unit and op %h at SEW code %0d part %0d, expected a refusal at pattern 7",
+              d32, refused[i][12:5], refused[i][4:3], refused[i][2:0]));
+        d32 = model.visits;
+        set_test(1);
+        run(1500);
+        set_test(0);
+        expect_rd(NK_LR_VISITS, d32);
+      end
+      foreach (accepted[i]) begin
+        set_pat_count(0);
+        replace_op(7, accepted[i][12:5], accepted[i][4:3], accepted[i][2:0]);
+        set_pat_count(12);
+        run(60);
+        expect_rd(NK_LR_REPO_STATUS, 32'h2);
+      end
+      set_pat_count(0);
+      replace_op(7, original[12:5], original[4:3], original[2:0]);
+      set_pat_count(12);
+      run(60);
+      expect_rd(NK_LR_REPO_STATUS, 32'h2);
+    end
+    phase_end("repository_refusal");
 
     // ------------------------------------------------------------ ring wrap, DRAM ring
     wr(NK_LR_HIST_CTRL, 0);
