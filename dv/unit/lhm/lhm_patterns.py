@@ -691,10 +691,10 @@ def main():
     parser.add_argument("--image", default="sw/include/nk_lhm_patterns.h")
     parser.add_argument("--seed", default="lane-patterns-one")
     parser.add_argument("--batches", type=int, default=4, help="batches of ALU candidates")
-    parser.add_argument("--mac-batches", type=int, default=2, help="batches of MAC candidates")
+    parser.add_argument("--mac-batches", type=int, default=4, help="batches of MAC candidates")
     parser.add_argument("--jobs", type=int, default=2, help="simulations run at once")
     parser.add_argument("--sample", type=int, default=None,
-                        help="fault sites per unit (0 for all); 800 to generate, 1000 for coverage")
+                        help="fault sites per unit (0 for all); 1200 to generate, 1000 for coverage")
     parser.add_argument("--count", type=int, default=None, help="patterns of a subset image")
     parser.add_argument("--out", default=None, help="file of a subset image")
     args = parser.parse_args()
@@ -737,7 +737,7 @@ def main():
         sample = 1000 if args.sample is None else args.sample
         return undetected(units, read_header(args.image), sample, "lane-coverage-sample", args.build)
     if args.sample is None:
-        args.sample = 800
+        args.sample = 1200
     return generate(units, model, args)
 
 
