@@ -467,21 +467,40 @@ table.
        the word's element count, so the top v0 window at SEW 8 (mask index
        120) and the second word of a mask logical operation (64) are never
        tested, although functional micro-operations use them.
-     - None yet.
-     - None yet.
+     - The mask index may reach 128 less the element count (interface
+       Section 13.3). The image generator and the lane testbench draw it
+       from the whole range, and the image always holds a pattern at the
+       last v0 window of a register and one at the second word of a mask
+       logical operation.
+     - lane_lhm_image of make test-lane, which fails on an image without
+       both windows (the image before the fix had no pattern at the last v0
+       window), and lane_lhm_position, which runs every kind of element
+       width at those mask indices. The lane computed these windows right
+       before the fix as well.
    * - DR-33
      - Low
      - The element width at which a position word's enables, body range and
        mask index count is not given for widening reductions, narrowing and
        mask logical operations, so a model written from the specification
        cannot compute their expected results.
-     - None yet.
-     - None yet.
+     - A table gives the width for every kind of operation: twice SEW for
+       widening add and subtract, narrowing and widening reductions, one
+       bit for mask logical operations, which are always unmasked, and SEW
+       otherwise (interface Section 13.3).
+     - lane_lhm_position of make test-lane forms its position words from
+       that table. It passed before the text was added, because the lane
+       model already counted at these widths, so no test failed on the
+       finding itself.
    * - DR-34
      - Low
      - A pattern can name an operation, element width and part that nk_vseq
        never issues (vwredsum at SEW 64, a part above 1 of a widening
        reduction). Its expected result is defined only by the lane model,
        and the image check accepts it.
-     - None yet.
-     - None yet.
+     - A table lists the combinations that nk_vseq issues, and the image
+       check refuses every other one, divides included, with MISMATCH and
+       REFUSED in REPO_STATUS (interface Section 13.3). The generator
+       draws only those combinations and fails on any other.
+     - repository_refusal of make test-lhm, which fails on the image check
+       before the fix, and lane_lhm_image of make test-lane, which fails on
+       the image before the fix (six vmulh and vsmul patterns at SEW 64).

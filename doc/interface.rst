@@ -2763,8 +2763,9 @@ Offset               Name                Type  Reset       Description
 0x8034               UNTESTED            RW    4           Bits 2:0 UT_VISITS, visits in a row ended by an ABORTED answer
                                                            before a lane is reported untested; 0 turns the report off
 0x8038               REPO_STATUS         RO    0           Image check of Section 13.3: bit 0 CHECKING, bit 1 OK, bit 2
-                                                           MISMATCH; with MISMATCH, bits 15:8 the pattern and bits 24:16
-                                                           the word address of its control word, modulo 512
+                                                           MISMATCH, bit 3 REFUSED; with MISMATCH, bits 15:8 the pattern
+                                                           and bits 24:16 the word address of its control word, modulo
+                                                           512
 0x8040+4t            LANE_CFG[t]         RW    0x688       Lane map and slot sets of tile t (Section 13.9)
 0x8080               HIST_CTRL           RW    0           Bit 0 DRAIN_EN: the history table drains into the ring
 0x8084               HIST_STATUS         RO    0           Bits 8:0 entries in the table; bits 14:12 writes outstanding; bit 16
@@ -2894,24 +2895,67 @@ Bits   Field     Description
 
 The fields must be those that nk_lane_issue forms for a real micro-operation,
 because the expected results are computed from the architectural body,
-mask and lane. EN holds the body elements LO to HI - 1 of the word, ANDed
-with MASK unless VM is set or the operation reads v0 as data (ADC, SBC,
-MADC, MSBC, MERGE). MIDX is a multiple of the word's element count (64 for a
-mask logical operation) and stays below 128 minus that count, so the v0
-window and the mask bits of a compare lie inside one mask register.
+mask and lane. EN, LO, HI and MIDX count elements of the word at the
+element width that the following table gives for each kind of operation,
+and n is the number of such elements in the word.
+
+======================================================  ===================  ==========
+Operation                                               Element width        n
+======================================================  ===================  ==========
+Widening add and subtract (WADDU to WSUBW)              2 x SEW (result)     32 / SEW
+Narrowing shift and clip (NSRL, NSRA, NCLIPU, NCLIP)    2 x SEW (source)     32 / SEW
+Widening reduction (WREDSUMU, WREDSUM)                  2 x SEW (sum)        32 / SEW
+Mask logical operation (MAND to MXNOR)                  1 bit                64
+Every other operation, MAC widening and extension       SEW                  64 / SEW
+======================================================  ===================  ==========
+
+Element i of the word is in the body when LO <= i < HI. EN bit i enables
+element i, and the lane does not read bits n to 7. EN holds bits 0 to 7 of
+the body, ANDed with MASK unless VM is set or the operation reads v0 as data
+(ADC, SBC, MADC, MSBC, MERGE). Element i of a narrowing operation is source
+element i, whose result is narrow element i of the upper half of the result
+word. Element i of a widening reduction adds element n x PART + i of A. A
+mask logical instruction is always unmasked, so its VM is set, and the lane
+does not read its EN, which holds bits 0 to 7 of the body. MIDX is the
+lane-local index of element 0 of the word at the same width. It is a
+multiple of n and at most 128 - n, so the v0 window and the mask bits of a compare lie
+inside the lane's 128 bits of one mask register. The highest values are
+those of the last word of a register group, for example MIDX 120 at SEW 8
+and MIDX 64 for the second word of a mask logical operation.
+
+A pattern must also name an operation, element width and part that nk_vseq
+issues, because nothing else defines its result. The combinations are
+listed in the following table. Every other combination, a divide or
+remainder, and a code that nk_lane.vh does not define are refused by the
+image check below.
+
+=====  ======================================================  ==============  ==========
+UNIT   OP                                                      SEW             PART
+=====  ======================================================  ==============  ==========
+ALU    ADD to SGT, SADDU to SSRA, MAND to MXNOR, REDSUM to     8 to 64         0
+       REDMAX
+ALU    WADDU to WSUBW, NSRL, NSRA, NCLIPU, NCLIP, WREDSUMU,     8 to 32         0 or 1
+       WREDSUM
+ALU    ZEXT2, SEXT2                                            16 to 64        0 or 1
+ALU    ZEXT4, SEXT4                                            32 or 64        0 to 3
+ALU    ZEXT8, SEXT8                                            64              0 to 7
+MAC    MUL, MACC, NMSAC, MADD, NMSUB                           8 to 64         0
+MAC    MULH, MULHU, MULHSU, WMULU to WMACCUS, SMUL             8 to 32         0
+=====  ======================================================  ==============  ==========
 
 Once a new PAT_COUNT is taken, nk_lhm checks the image against it. It reads
 the control word of pattern i at the word after the end of pattern i - 1,
-starting with pattern 0 at word 0, two cycles per pattern. Pattern i
-matches when its INDEX is i, its COUNT equals PAT_COUNT and it ends at or
-below word 511. The check stops at the first pattern that
-does not match and sets MISMATCH, or sets OK after pattern PAT_COUNT - 1.
-Visits start only while OK is set, so nk_lhm never tests from an image whose
-count differs from PAT_COUNT, whether the count is too small or too large.
-A write of PAT_COUNT zero clears OK and MISMATCH. Repository writes are
-refused while PAT_COUNT is not zero, so the image cannot change under a
-check that has passed. Software that loads the repository polls
-REPO_STATUS after writing PAT_COUNT.
+starting with pattern 0 at word 0, two cycles per pattern. Pattern i matches
+when its INDEX is i, its COUNT equals PAT_COUNT, it ends at or below word
+511 and its UNIT, OP, SEW and PART are a combination of the table above. The
+check stops at the first pattern that does not match and sets MISMATCH,
+together with REFUSED when only the combination is wrong, or sets OK after
+pattern PAT_COUNT - 1. Visits start only while OK is set, so nk_lhm never
+tests from an image whose count differs from PAT_COUNT, whether the count is
+too small or too large. A write of PAT_COUNT zero clears OK, MISMATCH and
+REFUSED. Repository writes are refused while PAT_COUNT is not zero, so the
+image cannot change under a check that has passed. Software that loads the
+repository polls REPO_STATUS after writing PAT_COUNT.
 
 13.4 Scheduling
 ---------------
@@ -3193,7 +3237,8 @@ logical lane 0 and the identity elsewhere.
 A pattern whose OP is a divide or remainder (NK_ALU_DIVU to NK_ALU_REM) or a
 code that nk_lane.vh does not define for its unit is not run. The lane
 answers FAIL on its ARM at once, because a divide can run longer than a test
-may. The repository must not hold such patterns.
+may. The image check of Section 13.3 refuses such patterns, so they reach a
+lane only from a test bus that nk_lhm does not drive.
 
 A test never writes the VRF, never raises a done signal, never sets vxsat
 and never changes any other state that software can see. The test register
@@ -3402,48 +3447,39 @@ differs (the upper word only for a widening multiply). Expected values
 come from the lane reference model of dv/unit/lane, and the fault-free
 netlist must agree with it on every candidate.
 
-The generator draws random candidates of every operation but the divides,
-at every element width, rounding mode, part and mask, with corner elements
-in the operands. Six in ten carry a position word with a random lane, mask
-index, body and vm, and seven in ten are seeded, storing each operand only
-with a chance of 0.15. It fault-simulates four batches of 256 per unit on a
-random sample of 1,200 fault sites (2,400 faults) per unit and fills the
-512 words greedily with the candidate that detects the most faults not yet
+The generator draws random candidates of the combinations of Section 13.3
+that the lane runs, at every rounding mode and mask, with corner elements in
+the operands. Half of the ALU candidates are drawn from the operations whose
+logic random candidates reach least often: the rounding shifts, narrowing
+clips and averaging adds, vid, the compares, the reductions, the extensions
+and the widening adds. Six in ten carry a position word with a random lane,
+mask index, body and vm, and seven in ten are seeded, storing each operand
+only with a chance of 0.15. It fault-simulates four batches of 256 per unit
+on a random sample of 1,200 fault sites (2,400 faults) per unit. It then
+fills the 512 words, first with the best candidate at the last v0 window of
+a register and the best at the second word of a mask logical operation, and
+then greedily with the candidate that detects the most faults not yet
 detected per word, each sampled fault weighted by the number of its unit's
 faults it stands for. make lhm-coverage simulates the image on another
-random sample of 1,000 fault sites per unit and combines the units by
-their fault counts, with a 95% confidence interval. The results are listed
-in the following table.
+random sample of 1,000 fault sites per unit and combines the units by their
+fault counts, with a 95% confidence interval. The results are listed in the
+following table.
 
 =================================  ============  ============  =========================
 Figure                             ALU           MAC           Lane datapath
 =================================  ============  ============  =========================
-Patterns in the image              146           42            188 (510 words)
+Patterns in the image              135           40            175 (511 words)
 Stuck-at faults                    88,312        84,472        172,784
-Sampled faults detected            1,631/2,000   1,877/2,000
-Stuck-at coverage                  81.6%         93.9%         87.6% (+/- 1.0%)
+Sampled faults detected            1,601/2,000   1,772/2,000
+Stuck-at coverage                  80.1%         88.6%         84.2% (+/- 1.1%)
 Target                                                         95%
 =================================  ============  ============  =========================
 
-The target is missed. make lhm-undetected lists the undetected faults of
-the coverage sample by the RTL signal they lie on, or by the first
-register or named signal they reach. The largest groups are listed in the
-following table, as a share of each unit's sampled faults.
-
-=====================================================================  ======  ======
-Where the undetected faults lie                                        ALU     MAC
-=====================================================================  ======  ======
-Hold multiplexers of clock-gated registers                             4.4%    2.8%
-Operand preparation (vid index, extension, widening, reduction seed)   3.5%
-Result selection, saturation and write-back merge                      2.9%
-Narrowing half, compare mask word and its offset                       2.8%
-Rounding increment of the shifter                                      2.0%
-Logic, shift and equality results                                      1.9%
-Reduction step                                                         1.2%
-Accumulation, merge over passes and saturation                                 1.9%
-Multipliers and product assembly                                               1.5%
-Total                                                                  18.5%   6.2%
-=====================================================================  ======  ======
+The target is missed. On the generator's own sample, the image detects
+84.1% of the ALU's faults and 91.0% of the MAC's, and some candidate 86.0%
+and 91.3%. make lhm-undetected lists the undetected faults of the coverage
+sample by the RTL signal they lie on, or by the first register or named
+signal they reach.
 
 A fault on the hold multiplexer of a clock-gated flip-flop (its fed-back
 output, or the gate's enable stuck at one) changes a register only after
@@ -3452,10 +3488,10 @@ loaded. The ALU stages never stall, so most of the ALU's faults of this
 kind are expected to be undetectable by any pattern. This is argued, not
 proven, and the faults are counted as undetected. The narrowing half and
 the compare mask word are not loaded during a test (Section 13.8), so that
-logic is not tested. The remaining groups hold faults that no random
-candidate of the generator reached. On the generator's own sample, some
-candidate detected 87.2% of the ALU's faults and 95.2% of the MAC's, 1.0
-and 0.0 points more than after three of the four batches.
+logic is not tested. Logic that only a combination refused by the table of
+Section 13.3 reaches is not tested either, and its faults are counted as
+undetected. vmulh and vsmul at SEW 64 are refused, so the high half of a
+64-bit product is expected to be such logic. This is not checked.
 
 14 Where requests meet
 ======================

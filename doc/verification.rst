@@ -187,6 +187,11 @@ confirmed_fail         Lane 0.1 worn: copy to the spare, map 0x6A0, FENCED, neve
 spare_bad_exhausted    Spare 1.4 worn (UNUSABLE, SPARE_BAD), then lane 1.0 (WORN,
                        EXHAUSTED), no map request
 abort_skip             Lane 0.3 never idle: ABORT after TIMEOUT, SKIPS, record kept
+repository_refusal     Pattern 7 of the image rewritten to operations that nk_vseq never
+                       issues (vwredsum at SEW 64, part 2 of vwredsumu, vmulh and vsmul
+                       at SEW 64, a divide, an undefined code, vzext.vf8 at SEW 32, part
+                       1 of vadd): MISMATCH and REFUSED at pattern 7, no visit; issued
+                       combinations accepted
 hist_ring_wrap         An 8-entry ring read slowly in tile memory, then a ring in DRAM
 hist_overflow          Ring full and not read: table filled, passes dropped and counted,
                        fails kept, then everything drained in order
@@ -209,9 +214,14 @@ the lane model in make test-lane (the lane_lhm tests, lane_copy and
 lane_fence). In lane_lhm_yield, vec_busy_i of the lane array rises at
 random points of 160 tests. Every answer must be the pattern's own, a test
 whose ARM and ABORT both fall inside vector work must be answered ABORTED,
-and the run fails if no test yielded (49 tests yielded in the last make
-test-lane). nk_lhm and the lanes run together only on the cluster
-(Section 4).
+and the run fails if no test yielded (47 tests yielded in the last make
+test-lane). lane_lhm_image runs every pattern of the committed image and
+fails when a pattern names an operation that nk_vseq never issues, when a
+position word breaks the rules of interface Section 13.3, or when no
+pattern tests the last v0 window of a register or the second word of a mask
+logical operation. lane_lhm_position runs patterns of every kind of element
+width at those mask indices and at the first word. nk_lhm and the lanes run
+together only on the cluster (Section 4).
 
 2 Cluster
 =========

@@ -152,10 +152,10 @@ The figures below were measured by the make targets named.
 | nk_axi issue shares, weights 1:2:3:4, 4,096-cycle window | 0.100, 0.200, 0.300, 0.400 | `make test-axi` |
 | nk_axi write to a block under a read stream of three partitions, longest answer | 134 cycles against the bound of 240 of interface Section 12.3, with up to 47 reads of the block in flight | `make test-axi` |
 | Bank arbiter, longest wait of a source that stays one, weights 1, 2, 0, 3 | 98 cycles, against the bound of 1,344 of interface Section 8.9 | `make test-smem` |
-| Lane test, start to answer, longest | 21 cycles (limit 64) | `make test-lane` |
+| Lane test, start to answer, longest | 19 cycles (limit 64) | `make test-lane` |
 | Whole-slice copy to the spare, accept to done, longest | 73 cycles | `make test-lane` |
 | Lane map request with copy, request to acknowledge, longest (queued micro-operations drained first) | 223 cycles | `make test-lane` |
-| Stuck-at coverage of one lane's ALU and MAC datapath by the committed pattern image (188 patterns, 510 words), 1,000 random fault sites per unit | 87.6% +/- 1.0% at 95% confidence (ALU 81.6%, MAC 93.9%), target 95% | `make lhm-coverage` |
+| Stuck-at coverage of one lane's ALU and MAC datapath by the committed pattern image (175 patterns, 511 words), 1,000 random fault sites per unit | 84.2% +/- 1.1% at 95% confidence (ALU 80.1%, MAC 88.6%), target 95% | `make lhm-coverage` |
 | FIR kernel, 16 tiles, monitor off | 187.0 MACs per cycle, 73.1% of the 256 peak (target 80%) | `make fir` |
 | FIR MAC rate lost with the monitor at its shortest interval | 1.00% (168.3 against 170.0 MACs per cycle) with the earlier FIR schedule, target at most 1%; not measured again since | `make lhm-fir` |
 | NI bucket at 0.5 flit per cycle | 0.49 to 0.50 flits per cycle charged | `make test-ni` |
@@ -238,33 +238,45 @@ The following are not built, not measured, or built and failing.
   tested: either the undisturbed bytes of the shared register or the indices
   not yet read are taken in the wrong layout, and a fault in mid-instruction
   leaves the register needed in two layouts at once.
-- Findings DR-30 to DR-34 of the design review (doc/design_review.rst,
+- Findings DR-30 and DR-31 of the design review (doc/design_review.rst,
   Section 5) have neither a fix nor a test: a linked overlap conversion
   whose instruction issues fewer micro-operations than its range, or none,
-  may never close or may leave a word in its old layout (DR-30); the first
-  group of a conversion counts in different units on the ALU and the MAC
-  with vstart above 0 (DR-31); and the lane test's position word leaves two
-  mask windows untested, leaves the element width of some fields unstated,
-  and the image check accepts patterns that nk_vseq never issues (DR-32 to
-  DR-34).
+  may never close or may leave a word in its old layout (DR-30); and the
+  first group of a conversion counts in different units on the ALU and the
+  MAC with vstart above 0 (DR-31). The fix of DR-33 is text only, and no
+  test failed on it before, because the lane model already counted the
+  position word's fields at the widths that the specification now gives.
+  A lane test pairs PART and MIDX freely, although nk_vseq issues part p
+  of a widening, narrowing or extension operation only where MIDX / n is p
+  modulo the number of parts (n as in interface Section 13.3). The lane
+  reads the two separately, so the expected result is still defined, but
+  such a word is not one that nk_vseq issues, and the image check does not
+  read position words.
 - The untested-lane interrupt of nk_lhm (DR-25) has its enable and its
   status bit, but no nk_part interrupt source carries it to the safety
   partition's harts or to irq_o yet. The status bit and the history entry
   are reported. While a lane with a pending retest stays busy, no other lane
   is visited (interface Section 13.4). A PAT_COUNT written during an image
   check restarts the check, which no test exercises.
-- The committed pattern image misses the 95% stuck-at coverage target
-  (87.6% +/- 1.0%, ALU 81.6%, MAC 93.9%, `make lhm-coverage`, estimated on
-  1,000 random fault sites per unit). `make lhm-undetected` lists the
-  undetected faults by signal, and interface Section 13.12 groups them: the
-  hold multiplexers of clock-gated registers (4.4% of the ALU's and 2.8% of
-  the MAC's faults, most of them expected to be undetectable, not proven),
-  the narrowing half and compare mask word that a test never loads (2.8%),
-  and logic that no random candidate reached, mostly operand preparation,
-  result selection and the shifter's rounding increment in the ALU. The
-  reduction test of Section 13.8 and the seeded operands of Section 13.3
-  changed the design and have not been through a plan review. kyupy 0.0.5
-  is used, because 0.0.6 is not served by the registry.
+- The committed pattern image misses the 95% stuck-at coverage target (84.2%
+  +/- 1.1%, ALU 80.1%, MAC 88.6%, `make lhm-coverage`, estimated on 1,000
+  random fault sites per unit). The best figure measured is 87.6% +/- 1.0%
+  (ALU 81.6%, MAC 93.9%), by the image before the image check refused
+  operations that nk_vseq never issues. That image held six vmulh and vsmul
+  patterns at SEW 64, which the check now refuses, so it can no longer be
+  loaded. The MAC's loss is expected to come from the high half of a 64-bit
+  product, which only those operations reach, and the ALU's from the
+  generator's new mix of candidates, neither of which is checked. `make
+  lhm-undetected` lists the undetected faults by signal. The hold
+  multiplexers of clock-gated registers (4.4% of the ALU's and 2.8% of the
+  MAC's sampled faults with the earlier image, most of them expected to be
+  undetectable, not proven) and the narrowing half and compare mask word
+  that a test never loads (2.8% of the ALU's) are about 5% of the lane's
+  faults together, so no pattern set of this test meets the target unless
+  some of them are detectable after all. The reduction test of Section 13.8
+  and the seeded operands of Section 13.3 changed the design and have not
+  been through a plan review. kyupy 0.0.5 is used, because 0.0.6 is not
+  served by the registry.
 - The FIR kernel misses the 80% target after two attempts (187.0 MACs per
   cycle, 73.1% of the peak, `make fir`).
   A scalar load waits for every pending vector store (below), so the first
@@ -366,7 +378,11 @@ The following are not built, not measured, or built and failing.
   lane fenced during a chained kernel, 32 tile memory words wrong) and the
   nk_lhm unit testbench fails two hold_held checks, while the same RTL built
   without coverage passes both. The cause (a race that the instrumented
-  build exposes, or a defect of that build) is not found. The
+  build exposes, or a defect of that build) is not found. The fence_kernel
+  scenario now fails the same way without coverage, with the pattern image
+  and image check of this line and of the line before them alike: after
+  slot 2 of tile 1 is fenced, the kernel's 16-bit results of logical lane 2
+  differ from the model, first in the word at 0x10028000 (make lhm-top). The
   requirements' corner cases are counted in every cluster run and checked
   by `make test` (test-cover).
 - The router's switch wait bound (655 cycles) is composed from proved
