@@ -71,7 +71,7 @@ module tb_lane;
   // Test answers may leave a lane at most this many cycles after the start.
   localparam int TEST_LIMIT = 64;
 
-  // About twice the 137,542 cycles of a full run, so that a hang ends within
+  // About twice the 157,205 cycles of a full run, so that a hang ends within
   // the wall-clock limit of a planted fault's run on a loaded machine.
   localparam int WATCHDOG = 300_000;
 
@@ -757,7 +757,8 @@ module tb_lane;
         "lane_copy",
         "lane_fence",
         "lane_lhm_image",
-        "lane_lhm_yield"
+        "lane_lhm_yield",
+        "lane_lhm_position"
     };
     string only;
     trace = $test$plusargs("trace");
