@@ -590,11 +590,11 @@ vec_overlap_index        19      vluxei8, vluxei16 and vluxei32 at e64 m8 with t
 vec_overlap_index_fault  3       Indexed loads onto their index group whose first       8,733   Pass
                                  faulting element lies in the shared register, and
                                  their restart from vstart
-vec_slide_war            72      vslideup, vslidedown (.vi and .vx), vslide1up and      50,023  Fail, 201
+vec_slide_war            72      vslideup, vslidedown (.vi and .vx), vslide1up and      -       Pass
                                  vslide1down between an older vredxor.vs or vdivu.vx
                                  writing the destination and a younger vmax.vx or
                                  vmul.vx writing the source, at e16 m4, e32 m2, e8 m8
-csr_counters             1       cycle and instret against mcycle and minstret in M     1,137   Fail
+csr_counters             1       cycle and instret against mcycle and minstret in M     -       Pass
                                  mode with mcounteren 0, writes of cycle and instret,
                                  time, mcounteren read back as 5, U-mode reads under
                                  every enable
@@ -639,8 +639,12 @@ load starts and ends after it ends, and that the gap stays within the bound
 of Section 11.4 of the specification, 512 x (60 + 16) + 2,000 cycles, plus
 500 cycles of refetch. It passed on the cluster in 52,848 cycles. The
 measured gap is kept in tile memory and was not printed. The testbench
-reports a commit whose STATUS bit 0 is still set after 20,000 polls. The seven failing programs are listed in
-dv/tests/cases/known_issues.txt.
+reports a commit whose STATUS bit 0 is still set after 20,000 polls.
+
+vec_slide_war and csr_counters were written ahead of their fixes and failed
+then. Both pass on the present tree in the cluster check of make test-top,
+whose run did not record their cycle counts. The programs that fail are
+listed in dv/tests/cases/known_issues.txt.
 
 2.7 Memory ordering and vector subset programs
 ----------------------------------------------
@@ -1194,7 +1198,8 @@ from that run.
 Scenario       Result  Run
 =============  ======  =================================================================
 fast_fail      Pass    11,320 cycles, five visits of the worn lane with a passing retest
-fence_kernel   Pass    77,276 cycles, one fence during the kernels, one interrupt
+fence_kernel   Fail    Logical lane 2 results of hart 1 differ after the fence (known issue);
+                       an earlier tree passed in 77,276 cycles
 spare_bad      Pass    8,167 cycles, UNUSABLE then WORN, SPARE_BAD and EXHAUSTED
 hist_ring      Pass    49,935 cycles, overflow and 400 entries read
 reload         Pass    47,801 cycles, register expectations and the refused writes

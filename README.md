@@ -227,6 +227,13 @@ The following are not built, not measured, or built and failing.
 - The programs whose cluster check fails are listed, each with its cause,
   in dv/tests/cases/known_issues.txt (`make test-top` reports them as
   known).
+- Data corruption after a spare takeover: in the fence_kernel scenario of
+  `make lhm-top` (a lane of tile 1 worn during a chained kernel), once the
+  lane is fenced and replaced by the spare, the results of its logical lane
+  in 32 words of hart 1's output differ from the model. The scenario passed
+  on an earlier tree, and the change that broke it is not found yet. It is
+  listed in dv/tests/cases/known_issues.txt, so `make lhm-top` reports it
+  as known.
 - The overlaps that interface Section 10.8 lists as not converted, all of
   which RVV 1.0 reserves, can give results other than the model's. They are
   vwredsum whose vs1 lies inside its vs2 group, when vs1 equals vs2, vstart
@@ -361,16 +368,12 @@ The following are not built, not measured, or built and failing.
 - Line and branch coverage of the RTL is not collected in CI. A coverage
   step with Verilator line coverage in every test build was built, and a
   partial run gave 94.3% of lines and 94.0% of branches over the RTL, with
-  nk_vseq and nk_vlsu below 90%. It is not in the tree, because built with
-  coverage the cluster fails the fence_kernel scenario of make lhm-top (a
-  lane fenced during a chained kernel, 32 tile memory words wrong) and the
-  nk_lhm unit testbench fails two hold_held checks, while the same RTL built
-  without coverage passes both. The cause (a race that the instrumented
-  build exposes, or a defect of that build) is not found. The fence_kernel
-  scenario now fails the same way without coverage, with the pattern image
-  and image check of this line and of the line before them alike: after
-  slot 2 of tile 1 is fenced, the kernel's 16-bit results of logical lane 2
-  differ from the model, first in the word at 0x10028000 (make lhm-top). The
+  nk_vseq and nk_vlsu below 90%. It is not in the tree yet. Built with
+  coverage, the nk_lhm unit testbench failed two hold_held checks, because
+  its processes shared one random stream and wrote a setting in the same
+  time step as the monitor read it, so the outcome followed the order of
+  process evaluation. That testbench fix is not in the tree either. The
+  fence_kernel failure above also occurs without coverage. The
   requirements' corner cases are counted in every cluster run and checked
   by `make test` (test-cover).
 - The router's switch wait bound (655 cycles) is composed from proved
