@@ -10,6 +10,11 @@ package nk_lhm_ref_pkg;
   localparam int REPO_WORDS = 512;
   localparam int TABLE = 256;
 
+  // temp_req_o, where a visit is first seen, rises three cycles after the
+  // scan starts the visit, so a visit seen up to three cycles after TEST_EN
+  // cleared was started while it was set.
+  localparam int START_LAG = 3;
+
   // Test bus and answer codes
   localparam int CMD_WORD = 0;
   localparam int CMD_ARM = 1;
@@ -115,6 +120,7 @@ package nk_lhm_ref_pkg;
     bit              [ 4:0] worn             [     TILES];
 
     // ---------------------------------------------------------------- time and scan
+    int                     off_cycles                         = START_LAG + 1;
     longint                 ecyc                               = 0;
     int                     prev_lane                          = LANES - 1;
     longint                 prev_end                           = 0;
@@ -187,6 +193,7 @@ package nk_lhm_ref_pkg;
       tile_en = 16'hffff;
       pat_count = 0;
       test_en = 0;
+      off_cycles = START_LAG + 1;
       step_idx = 0;
       ut_visits = 4;
       ut_ie = 0;
@@ -342,7 +349,7 @@ package nk_lhm_ref_pkg;
     function void visit_start();
       compares++;
       if (in_visit) err("visit started while another runs");
-      if (!test_en || pat_count == 0) err("visit started while tests are off");
+      if ((!test_en && off_cycles > START_LAG) || pat_count == 0) err("visit started while tests are off");
       if (!repo_ok) err("visit started from a repository that does not match PAT_COUNT");
       check_pending();
       if (stored - acked > TABLE - 2)

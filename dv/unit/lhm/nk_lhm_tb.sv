@@ -16,8 +16,13 @@ module nk_lhm_tb;
   localparam int REG_TIMEOUT = 3000;
   localparam int SAFETY = 2;
 
-  // Seeds of the environment's delays and of the generated patterns
-  localparam int unsigned SEED_DELAYS = 32'h4c48_4d01;
+  // Seeds of the environment's delays, one per model, and of the generated
+  // patterns
+  localparam int unsigned SEED_CLOCK = 32'h4c48_4d01;
+  localparam int unsigned SEED_SENSOR = 32'h4c48_4d02;
+  localparam int unsigned SEED_LANES = 32'h4c48_4d03;
+  localparam int unsigned SEED_MAPS = 32'h4c48_4d04;
+  localparam int unsigned SEED_MESH = 32'h4c48_4d05;
   localparam int unsigned SEED_PATTERNS = 32'h5041_5401;
   localparam int unsigned SEED_RELOAD = 32'h5041_5402;
 
@@ -137,21 +142,37 @@ module nk_lhm_tb;
   // Checking
   // ==========================================================================
 
-  lhm_ref      model = new();
-  int unsigned rng_state = SEED_DELAYS;
-  int          checks = 0;
-  int          errors = 0;
-  int          phase_errors = 0;
+  lhm_ref model = new();
+  int     checks = 0;
+  int     errors = 0;
+  int     phase_errors = 0;
 
-  function automatic int unsigned rnd();
-    rng_state = rng_state ^ (rng_state << 13);
-    rng_state = rng_state ^ (rng_state >> 17);
-    rng_state = rng_state ^ (rng_state << 5);
-    return rng_state;
+  // ---------------------------------------------------------------- random streams
+  // Each process draws from its own stream. The processes that one clock
+  // edge wakes run in an order that the language leaves open, and the
+  // simulator changes that order between builds (with coverage counters,
+  // for example), so a shared stream would give each model other delays in
+  // each build.
+  localparam int RNG_CLOCK = 0;
+  localparam int RNG_SENSOR = 1;
+  localparam int RNG_LANES = 2;
+  localparam int RNG_MAPS = 3;
+  localparam int RNG_MESH = 4;
+  localparam int RNG_PATTERNS = 5;
+
+  int unsigned rng_state[6] = '{SEED_CLOCK, SEED_SENSOR, SEED_LANES, SEED_MAPS, SEED_MESH, SEED_PATTERNS};
+
+  function automatic int unsigned rnd(int stream);
+    int unsigned x = rng_state[stream];
+    x = x ^ (x << 13);
+    x = x ^ (x >> 17);
+    x = x ^ (x << 5);
+    rng_state[stream] = x;
+    return x;
   endfunction
 
-  function automatic int unsigned rnd_range(int unsigned low, int unsigned high);
-    return low + (rnd() % (high - low + 1));
+  function automatic int unsigned rnd_range(int stream, int unsigned low, int unsigned high);
+    return low + (rnd(stream) % (high - low + 1));
   endfunction
 
   function automatic void check(bit ok, string msg);
@@ -202,7 +223,7 @@ module nk_lhm_tb;
       ck_count     <= 0;
     end else if (!ck_state) begin
       if (clk_step_req && !clk_step_ack) begin
-        if (ck_count == 0) ck_count <= int'(rnd_range(1, ck_delay_max + 1));
+        if (ck_count == 0) ck_count <= int'(rnd_range(RNG_CLOCK, 1, ck_delay_max + 1));
         else if (ck_count == 1) begin
           clk_step_ack <= 1'b1;
           ck_step      <= clk_step;
@@ -211,7 +232,7 @@ module nk_lhm_tb;
         end else ck_count <= ck_count - 1;
       end
     end else if (!clk_step_req) begin
-      if (ck_count == 0) ck_count <= int'(rnd_range(1, ck_delay_max + 1));
+      if (ck_count == 0) ck_count <= int'(rnd_range(RNG_CLOCK, 1, ck_delay_max + 1));
       else if (ck_count == 1) begin
         clk_step_ack <= 1'b0;
         ck_state     <= 0;
@@ -239,7 +260,7 @@ module nk_lhm_tb;
       if (!temp_req) begin
         temp_served <= 0;
       end else if (!temp_served) begin
-        if (temp_wait == 0) temp_wait <= int'(rnd_range(1, 8));
+        if (temp_wait == 0) temp_wait <= int'(rnd_range(RNG_SENSOR, 1, 8));
         else if (temp_wait == 1) begin
           temp_valid  <= 1'b1;
           temp_code   <= 8'(temp_next);
@@ -292,9 +313,9 @@ module nk_lhm_tb;
         ln_tile    <= int'(tst_tile);
         ln_slot    <= int'(tst_slot);
         ln_step    <= ck_step;
-        ln_count   <= int'(rnd_range(1, 6));
+        ln_count   <= int'(rnd_range(RNG_LANES, 1, 6));
       end else if (tst_valid && tst_cmd == NK_TST_ABORT) begin
-        if (ln_armed && !ln_started) ln_abort_wait <= int'(rnd_range(1, 3));
+        if (ln_armed && !ln_started) ln_abort_wait <= int'(rnd_range(RNG_LANES, 1, 3));
       end else if (ln_abort_wait != 0) begin
         if (ln_abort_wait == 1) begin
           tst_done[ln_tile]        <= 1'b1;
@@ -309,7 +330,7 @@ module nk_lhm_tb;
         if (!never_idle[lane_of(ln_tile, ln_slot)] && busy_left[lane_of(ln_tile, ln_slot)] == 0) begin
           if (ln_count <= 1) begin
             ln_started <= 1;
-            ln_count   <= int'(rnd_range(4, test_max));
+            ln_count   <= int'(rnd_range(RNG_LANES, 4, test_max));
           end else ln_count <= ln_count - 1;
         end
       end else if (ln_armed && ln_started) begin
@@ -348,7 +369,7 @@ module nk_lhm_tb;
       for (int t = 0; t < 16; t++) begin
         if (!mp_state[t]) begin
           if (map_req[t] && !map_ack[t]) begin
-            if (mp_count[t] == 0) mp_count[t] <= int'(rnd_range(2, 40));
+            if (mp_count[t] == 0) mp_count[t] <= int'(rnd_range(RNG_MAPS, 2, 40));
             else if (mp_count[t] == 1) begin
               map_ack[t]  <= 1'b1;
               mp_state[t] <= 1'b1;
@@ -357,7 +378,7 @@ module nk_lhm_tb;
             end else mp_count[t] <= mp_count[t] - 1;
           end
         end else if (!map_req[t]) begin
-          if (mp_count[t] == 0) mp_count[t] <= int'(rnd_range(1, 4));
+          if (mp_count[t] == 0) mp_count[t] <= int'(rnd_range(RNG_MAPS, 1, 4));
           else if (mp_count[t] == 1) begin
             map_ack[t]  <= 1'b0;
             mp_state[t] <= 1'b0;
@@ -445,7 +466,7 @@ module nk_lhm_tb;
     rsp[NK_F_VC]            = 1'b1;
     rsp[NK_F_DSTX_LSB+:3]   = 3'd5;
     rsp[NK_F_DSTY_LSB+:2]   = 2'd1;
-    rsp_q.push_back('{flit: rsp, due: cycle + int'(rnd_range(2, rsp_delay_max))});
+    rsp_q.push_back('{flit: rsp, due: cycle + int'(rnd_range(RNG_MESH, 2, rsp_delay_max))});
   endtask
 
   always @(posedge clk or negedge rst_n) begin
@@ -476,7 +497,7 @@ module nk_lhm_tb;
 
       // The router drains one flit a cycle at a random rate
       out_credit_valid <= 1'b0;
-      if (int'(rnd() % 100) < drain_percent) begin
+      if (int'(rnd(RNG_MESH) % 100) < drain_percent) begin
         int           vc;
         logic [142:0] f;
         vc = (rtr_buf[1].size() != 0) ? 1 : 0;
@@ -551,7 +572,19 @@ module nk_lhm_tb;
       end_pending <= 0;
       wrptr_seen  <= 0;
     end else begin
-      if (model.test_en) model.ecyc++;
+      // TEST_EN follows the register bus, where a write takes effect in the
+      // cycle of reg_ready, so that it never changes in the time step in
+      // which this block reads it.
+      if (reg_valid && reg_ready && reg_write && reg_addr == NK_LR_CTRL && reg_wstrb[0] && !reg_err) begin
+        model.test_en = reg_wdata[NK_LCTRL_TEST_EN];
+        model.ut_ie   = reg_wdata[NK_LCTRL_UT_IE];
+      end
+      if (model.test_en) begin
+        model.ecyc++;
+        model.off_cycles = 0;
+      end else if (model.off_cycles <= START_LAG) begin
+        model.off_cycles++;
+      end
 
       // Visit end, then visit start
       if (end_pending && ck_step == 0 && !clk_step_req && !clk_step_ack) begin
@@ -729,8 +762,6 @@ module nk_lhm_tb;
   // ---------------------------------------------------------------- register helpers
   task automatic set_test(bit on);
     wr(NK_LR_CTRL, {31'd0, on});
-    model.test_en = on;
-    model.ut_ie = 0;
   endtask
 
   task automatic set_tick(int value);
@@ -830,17 +861,27 @@ module nk_lhm_tb;
   endtask
 
   task automatic load_patterns(int count, int unsigned seed, output int words);
-    int          addr = 0;
-    int unsigned saved = rng_state;
-    rng_state = seed;
+    int addr = 0;
+    rng_state[RNG_PATTERNS] = seed;
     for (int p = 0; p < count; p++) begin
-      longint unsigned ctrl = {
-        16'(rnd() & ((rnd() & 1) ? 32'hffff : 32'h0)), 8'(count), 8'(p), 8'(rnd()), 2'd0, 1'(rnd()), 3'd0,
-        1'(rnd()), 1'(rnd()), 4'(rnd()), 4'(rnd()), 8'(any_width_op(rnd()))
+      int unsigned     draw[9];
+      longint unsigned ctrl;
+      int              len;
+
+      // Drawn one per statement, because the operands of a concatenation
+      // have no defined order of evaluation
+      foreach (draw[n]) draw[n] = rnd(RNG_PATTERNS);
+      ctrl = {
+        16'(draw[0] & ((draw[1] & 1) ? 32'hffff : 32'h0)), 8'(count), 8'(p), 8'(draw[2]), 2'd0, 1'(draw[3]), 3'd0,
+        1'(draw[4]), 1'(draw[5]), 4'(draw[6]), 4'(draw[7]), 8'(any_width_op(draw[8]))
       };
-      int len = model.pattern_length(ctrl);
+      len = model.pattern_length(ctrl);
       for (int w = 0; w < len; w++) begin
-        longint unsigned word = (w == 0) ? ctrl : {rnd(), rnd()};
+        longint unsigned word = ctrl;
+        if (w != 0) begin
+          word[63:32] = rnd(RNG_PATTERNS);
+          word[31:0]  = rnd(RNG_PATTERNS);
+        end
         model.repo[addr+w] = word;
         wr(NK_LR_REPO + 16'(8 * (addr + w)), word[31:0]);
         wr(NK_LR_REPO + 16'(8 * (addr + w)) + 16'd4, word[63:32]);
@@ -848,20 +889,19 @@ module nk_lhm_tb;
       addr += len;
     end
     words = addr;
-    rng_state = saved;
   endtask
 
   // The monitor stops counting committed entries while the ring moves.
   task automatic set_ring(logic [39:0] base, int size);
-    ring_size = 0;
+    ring_size <= 0;
     wr(NK_LR_HIST_BASE_LO, base[31:0]);
     wr(NK_LR_HIST_BASE_HI, {24'd0, base[39:32]});
     wr(NK_LR_HIST_SIZE, size);
     wr(NK_LR_HIST_WRPTR, 0);
-    ring_base = base;
-    ring_epoch++;
+    ring_base  <= base;
+    ring_epoch <= ring_epoch + 1;
     repeat (2) @(posedge clk);
-    ring_size = size;
+    ring_size <= size;
   endtask
 
   function automatic int lane_info(int tile, int slot);
@@ -906,19 +946,19 @@ module nk_lhm_tb;
 
   initial begin
     for (int l = 0; l < LANES; l++) begin
-      wear_all[l]   = 0;
-      wear_fast[l]  = 0;
-      never_idle[l] = 0;
+      wear_all[l]   <= 0;
+      wear_fast[l]  <= 0;
+      never_idle[l] <= 0;
       busy_after_fail[l] = 0;
       busy_left[l] = 0;
     end
 
     // Safety partition 2 on VC level 1 with a mesh bucket of 1 flit per cycle
-    cfg[NK_CFG_SAFETY_LSB+:2]                         = 2'(SAFETY);
-    cfg[SAFETY*NK_CFG_PART_W+NK_CFG_P_VC]             = 1'b1;
-    cfg[SAFETY*NK_CFG_PART_W+NK_CFG_P_MRATE_LSB+:16]  = 16'h0100;
-    cfg[SAFETY*NK_CFG_PART_W+NK_CFG_P_MBURST_LSB+:16] = 16'd8;
-    cfg[SAFETY*NK_CFG_PART_W+NK_CFG_P_MEN]            = 1'b1;
+    cfg[NK_CFG_SAFETY_LSB+:2]                         <= 2'(SAFETY);
+    cfg[SAFETY*NK_CFG_PART_W+NK_CFG_P_VC]             <= 1'b1;
+    cfg[SAFETY*NK_CFG_PART_W+NK_CFG_P_MRATE_LSB+:16]  <= 16'h0100;
+    cfg[SAFETY*NK_CFG_PART_W+NK_CFG_P_MBURST_LSB+:16] <= 16'd8;
+    cfg[SAFETY*NK_CFG_PART_W+NK_CFG_P_MEN]            <= 1'b1;
     windows.push_back('{lo: TILE5_BASE, hi: TILE5_BASE + 40'h1_ffff});
     windows.push_back('{lo: NK_DRAM_BASE, hi: NK_DRAM_BASE + 40'hf_ffff});
 
@@ -982,7 +1022,7 @@ module nk_lhm_tb;
     set_steps('{0});
     set_tile_en(16'h0003);
     set_ring(TILE5_BASE + 40'h1000, 64);
-    consumer_on = 1;
+    consumer_on <= 1;
     wr(NK_LR_HIST_CTRL, 1);
     set_test(1);
     run(12000);
@@ -999,11 +1039,11 @@ module nk_lhm_tb;
     phase_end("schedule_clean");
 
     // ------------------------------------------------------------ fast-step fail, slow acknowledges
-    ck_delay_max = 25;
+    ck_delay_max <= 25;
     set_steps('{0, 2, 3});
     set_interval(1, 6);
     set_depth(0, 3);
-    wear_fast[lane_of(1, 2)] = 1;
+    wear_fast[lane_of(1, 2)] <= 1;
     set_test(1);
     run(15000);
     set_test(0);
@@ -1018,8 +1058,8 @@ module nk_lhm_tb;
     phase_end("fast_step_fail");
 
     // ------------------------------------------------------------ confirmed fail and fence
-    ck_delay_max = 3;
-    wear_all[lane_of(0, 1)] = 1;
+    ck_delay_max <= 3;
+    wear_all[lane_of(0, 1)] <= 1;
     set_test(1);
     wait_irq(NK_LHM_IRQ_FENCED, 30000);
     run(6000);
@@ -1032,10 +1072,10 @@ module nk_lhm_tb;
     phase_end("confirmed_fail");
 
     // ------------------------------------------------------------ spare fails, then an active lane
-    wear_all[lane_of(1, 4)] = 1;
+    wear_all[lane_of(1, 4)] <= 1;
     set_test(1);
     wait_irq(NK_LHM_IRQ_SPARE_BAD, 30000);
-    wear_all[lane_of(1, 0)] = 1;
+    wear_all[lane_of(1, 0)] <= 1;
     wait_irq(NK_LHM_IRQ_EXHAUSTED, 30000);
     run(3000);
     set_test(0);
@@ -1047,12 +1087,12 @@ module nk_lhm_tb;
 
     // ------------------------------------------------------------ lane never idle
     wr(NK_LR_TIMEOUT, 50);
-    never_idle[lane_of(0, 3)] = 1;
+    never_idle[lane_of(0, 3)] <= 1;
     set_test(1);
     run(6000);
     set_test(0);
     wait_quiet();
-    never_idle[lane_of(0, 3)] = 0;
+    never_idle[lane_of(0, 3)] <= 0;
     check(model.skips >= 2, $sformatf("%0d visits skipped", model.skips));
     expect_rd(NK_LR_SKIPS, model.skips);
     check_records(16'h0003);
@@ -1064,7 +1104,7 @@ module nk_lhm_tb;
     wr(NK_LR_TIMEOUT, 50);
     set_tile_en(16'h0007);
     set_steps('{0, 2});
-    wear_all[lane_of(2, 1)] = 1;
+    wear_all[lane_of(2, 1)] <= 1;
     busy_after_fail[lane_of(2, 1)] = 2;
     d32 = fenced_irqs;
     set_test(1);
@@ -1090,7 +1130,7 @@ module nk_lhm_tb;
     reports = model.untested_reports;
     wr(NK_LR_UNTESTED, 2);
     model.ut_visits = 2;
-    never_idle[lane_of(0, 2)] = 1;
+    never_idle[lane_of(0, 2)] <= 1;
     set_test(1);
     run(8000);
     set_test(0);
@@ -1103,7 +1143,6 @@ module nk_lhm_tb;
 
     // UT_IE set over a reported lane raises UNTESTED once
     wr(NK_LR_CTRL, 2);
-    model.ut_ie = 1;
     model.ut_irqs++;
     expect_rd(NK_LR_STATUS, 32'h8);
     check(ut_irqs == model.ut_irqs, $sformatf(
@@ -1112,14 +1151,11 @@ module nk_lhm_tb;
     model.ut_bits[lane_of(0, 2)] = 0;
     expect_rd(NK_LR_STATUS, 0);
     wr(NK_LR_CTRL, 0);
-    model.ut_ie = 0;
 
     // With UT_IE set, each report pulses: slot 2 raises UT_IRQ again and
     // slot 3 is reported while it stays set
-    never_idle[lane_of(0, 3)] = 1;
+    never_idle[lane_of(0, 3)] <= 1;
     wr(NK_LR_CTRL, 3);
-    model.test_en = 1;
-    model.ut_ie = 1;
     run(8000);
     set_test(0);
     wait_quiet();
@@ -1128,8 +1164,8 @@ module nk_lhm_tb;
     check(ut_irqs == model.ut_irqs && ut_irqs == 3, $sformatf(
           "%0d UNTESTED pulses, model %0d", ut_irqs, model.ut_irqs));
     expect_rd(NK_LR_UT_LANES, 32'hc);
-    never_idle[lane_of(0, 2)] = 0;
-    never_idle[lane_of(0, 3)] = 0;
+    never_idle[lane_of(0, 2)] <= 0;
+    never_idle[lane_of(0, 3)] <= 0;
     check_records(16'h0007);
     wr(NK_LR_UT_LANES, 32'hffff_ffff);
     model.ut_bits[lane_of(0, 2)] = 0;
@@ -1212,7 +1248,7 @@ module nk_lhm_tb;
     wr(NK_LR_HIST_CTRL, 0);
     set_ring(TILE5_BASE, 8);
     wr(NK_LR_HIST_CTRL, 1);
-    consumer_gap = 37;
+    consumer_gap <= 37;
     set_test(1);
     run(8000);
     set_test(0);
@@ -1222,7 +1258,7 @@ module nk_lhm_tb;
     wr(NK_LR_HIST_CTRL, 0);
     set_ring(DRAM_RING, 16);
     wr(NK_LR_HIST_CTRL, 1);
-    consumer_gap = 5;
+    consumer_gap <= 5;
     set_test(1);
     run(3000);
     set_test(0);
@@ -1231,19 +1267,19 @@ module nk_lhm_tb;
     phase_end("hist_ring_wrap");
 
     // ------------------------------------------------------------ bucket burst below a write's cost
-    cfg[SAFETY*NK_CFG_PART_W+NK_CFG_P_MRATE_LSB+:16]  = 16'h0040;
-    cfg[SAFETY*NK_CFG_PART_W+NK_CFG_P_MBURST_LSB+:16] = 16'd2;
+    cfg[SAFETY*NK_CFG_PART_W+NK_CFG_P_MRATE_LSB+:16]  <= 16'h0040;
+    cfg[SAFETY*NK_CFG_PART_W+NK_CFG_P_MBURST_LSB+:16] <= 16'd2;
     set_test(1);
     run(3000);
     set_test(0);
     wait_quiet();
     wait_drained();
-    cfg[SAFETY*NK_CFG_PART_W+NK_CFG_P_MRATE_LSB+:16]  = 16'h0100;
-    cfg[SAFETY*NK_CFG_PART_W+NK_CFG_P_MBURST_LSB+:16] = 16'd8;
+    cfg[SAFETY*NK_CFG_PART_W+NK_CFG_P_MRATE_LSB+:16]  <= 16'h0100;
+    cfg[SAFETY*NK_CFG_PART_W+NK_CFG_P_MBURST_LSB+:16] <= 16'd8;
     phase_end("hist_small_burst");
 
     // ------------------------------------------------------------ table full: passes dropped, fails kept
-    consumer_on = 0;
+    consumer_on <= 0;
     wr(NK_LR_HIST_CTRL, 0);
     set_ring(TILE5_BASE + 40'h2000, 4);
     wr(NK_LR_HIST_CTRL, 1);
@@ -1256,8 +1292,8 @@ module nk_lhm_tb;
     check(d32[8:0] >= 254, $sformatf("table holds %0d entries", d32[8:0]));
     check(model.drops >= 3, $sformatf("%0d passes dropped", model.drops));
     expect_rd(NK_LR_HIST_DROP, 32'(model.drops));
-    consumer_on  = 1;
-    consumer_gap = 3;
+    consumer_on  <= 1;
+    consumer_gap <= 3;
     wait_drained();
     wr(NK_LR_HIST_DROP, 0);
     expect_rd(NK_LR_HIST_DROP, 0);
@@ -1341,7 +1377,7 @@ module nk_lhm_tb;
     phase_end("lane_map_writes");
 
     // ------------------------------------------------------------ reset in mid-test
-    never_idle[lane_of(1, 1)] = 1;
+    never_idle[lane_of(1, 1)] <= 1;
     wr(NK_LR_TIMEOUT, 2000);
     set_test(1);
     begin
@@ -1357,10 +1393,10 @@ module nk_lhm_tb;
     skips_before_reset = model.skips;
     drops_before_reset = model.drops;
     model.reset();
-    consumer_on = 0;
-    ring_size   = 0;
-    ring_epoch++;
-    never_idle[lane_of(1, 1)] = 0;
+    consumer_on <= 0;
+    ring_size   <= 0;
+    ring_epoch  <= ring_epoch + 1;
+    never_idle[lane_of(1, 1)] <= 0;
     repeat (3) @(posedge clk);
     check(
         !clk_step_req && !temp_req && !tst_valid && map_req == 0 && !out_flit_valid && !in_credit_valid &&
@@ -1390,8 +1426,8 @@ module nk_lhm_tb;
     set_depth(0, 1);
     set_tile_en(16'h0001);
     set_ring(TILE5_BASE, 64);
-    consumer_on  = 1;
-    consumer_gap = 3;
+    consumer_on  <= 1;
+    consumer_gap <= 3;
     wr(NK_LR_HIST_CTRL, 1);
     set_test(1);
     run(6000);
@@ -1402,7 +1438,7 @@ module nk_lhm_tb;
 
     // ------------------------------------------------------------ stray request flit
     begin
-      stray_requests++;
+      stray_requests <= stray_requests + 1;
       run(40);
       check(rx_credit[0] == 4 && rx_credit[2] == 4 && rx_credit[3] == 4,
             "stray request flit credited back");
