@@ -281,6 +281,14 @@ The following are not built, not measured, or built and failing.
   holds each vector instruction at WB one cycle past its dispatch and its
   check. The loss to the monitor has not been measured with the present
   schedule.
+- Interface Section 10.4 gives no rule for three orders of one hart's
+  accesses to the same bytes: a vector store after an older scalar load or
+  LR, a vector load after an older scalar load, and a vector access after
+  an older AMO or SC. RVWMO requires program order for them. The cluster
+  kept it in vec_ord_war and vec_ord_loads (one seed each, not proved).
+  Because of the second, the ordered-model check of vec_ord_loads performs
+  the two loads in the other order and fails, and it is listed in
+  dv/tests/cases/known_issues.txt.
 - A scalar load waits for every pending vector store, where the architecture
   lets it pass one whose byte range it does not meet (DR-22 is met by
   waiting). A store range built for that let vec_scalar_range read old bytes
