@@ -112,10 +112,13 @@ module nk_xlane_copy (
 
   // ---------------------------------------------------------------- copy micro-operations
   // One NK_XL_COPY per word, with the physical slots in its scalar field.
-  // A copy reads no other field, so the rest pass through.
+  // The other fields are zero. xl_uop_i is not valid during a copy and can
+  // hold a stale scratch bit, which would send every copied word to the
+  // scratch words.
   always @* begin
     eng_uop_o = xl_uop_i;
     if (running) begin
+      eng_uop_o = {NK_XL_UOP_W{1'b0}};
       eng_uop_o[NK_XL_U_OP+:NK_XL_OP_W] = NK_XL_COPY;
       eng_uop_o[NK_XL_U_VD+:AW] = issued_q[AW-1:0];
       eng_uop_o[NK_XL_U_SCALAR+:IW] = from_q;
