@@ -1072,7 +1072,7 @@ from that run.
 Scenario       Result  Run
 =============  ======  =================================================================
 fast_fail      Pass    11,320 cycles, five visits of the worn lane with a passing retest
-fence_kernel   Pass    77,276 cycles, one fence during the kernels, one interrupt
+fence_kernel   Pass    63,892 cycles, one fence during the kernels, one interrupt
 spare_bad      Pass    8,167 cycles, UNUSABLE then WORN, SPARE_BAD and EXHAUSTED
 hist_ring      Pass    49,935 cycles, overflow and 400 entries read
 reload         Pass    47,801 cycles, register expectations and the refused writes

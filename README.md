@@ -351,11 +351,13 @@ The following are not built, not measured, or built and failing.
   step with Verilator line coverage in every test build was built, and a
   partial run gave 94.3% of lines and 94.0% of branches over the RTL, with
   nk_vseq and nk_vlsu below 90%. It is not in the tree, because built with
-  coverage the cluster fails the fence_kernel scenario of make lhm-top (a
+  coverage the cluster failed the fence_kernel scenario of make lhm-top (a
   lane fenced during a chained kernel, 32 tile memory words wrong) and the
-  nk_lhm unit testbench fails two hold_held checks, while the same RTL built
-  without coverage passes both. The cause (a race that the instrumented
-  build exposes, or a defect of that build) is not found. The
+  nk_lhm unit testbench failed two hold_held checks, while the same RTL built
+  without coverage passed both. The fence_kernel failure has the form of the
+  spare copy that followed a stale scratch bit into the scratch words, which
+  is fixed in nk_xlane_copy, but the coverage build has not been run since,
+  and the cause of the hold_held failures is not found. The
   requirements' corner cases are counted in every cluster run and checked
   by `make test` (test-cover).
 - The router's switch wait bound (655 cycles) is composed from proved
