@@ -1198,8 +1198,7 @@ from that run.
 Scenario       Result  Run
 =============  ======  =================================================================
 fast_fail      Pass    11,320 cycles, five visits of the worn lane with a passing retest
-fence_kernel   Fail    Logical lane 2 results of hart 1 differ after the fence (known issue);
-                       an earlier tree passed in 77,276 cycles
+fence_kernel   Pass    63,892 cycles, one fence during the kernels, one interrupt
 spare_bad      Pass    8,167 cycles, UNUSABLE then WORN, SPARE_BAD and EXHAUSTED
 hist_ring      Pass    49,935 cycles, overflow and 400 entries read
 reload         Pass    47,801 cycles, register expectations and the refused writes

@@ -227,13 +227,12 @@ The following are not built, not measured, or built and failing.
 - The programs whose cluster check fails are listed, each with its cause,
   in dv/tests/cases/known_issues.txt (`make test-top` reports them as
   known).
-- Data corruption after a spare takeover: in the fence_kernel scenario of
-  `make lhm-top` (a lane of tile 1 worn during a chained kernel), once the
-  lane is fenced and replaced by the spare, the results of its logical lane
-  in 32 words of hart 1's output differ from the model. The scenario passed
-  on an earlier tree, and the change that broke it is not found yet. It is
-  listed in dv/tests/cases/known_issues.txt, so `make lhm-top` reports it
-  as known.
+- Only the fence_kernel scenario of `make lhm-top` covers a spare copy
+  that starts while the cross-lane port holds a stale scratch bit, which
+  sent every copied word to the scratch words before nk_xlane_copy built
+  the copy micro-operation from zero. No lane testbench case drives it, and
+  the issue fields of nk_vseq_port's cross-lane port (issue_scratch_q among
+  them) have no reset.
 - The overlaps that interface Section 10.8 lists as not converted, all of
   which RVV 1.0 reserves, can give results other than the model's. They are
   vwredsum whose vs1 lies inside its vs2 group, when vs1 equals vs2, vstart
@@ -380,8 +379,10 @@ The following are not built, not measured, or built and failing.
   coverage, the nk_lhm unit testbench failed two hold_held checks, because
   its processes shared one random stream and wrote a setting in the same
   time step as the monitor read it, so the outcome followed the order of
-  process evaluation. That testbench fix is not in the tree either. The
-  fence_kernel failure above also occurs without coverage. The
+  process evaluation (the testbench is fixed). The coverage build's
+  fence_kernel failure had the form of the spare copy that followed a stale
+  scratch bit into the scratch words, fixed in nk_xlane_copy, and the
+  coverage build has not been run since. The
   requirements' corner cases are counted in every cluster run and checked
   by `make test` (test-cover).
 - The router's switch wait bound (655 cycles) is composed from proved
