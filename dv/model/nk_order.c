@@ -174,6 +174,30 @@ void nk_vec_expect_word(nk_model_t *m, int hart, uint64_t word, int write)
     e->used = 0;
 }
 
+/* Performs q as op on the word old, whose bytes at q read v. Returns the word
+ * that q leaves, sets *wrote when it writes, and *result to the value its rd
+ * takes. An SC takes the hart's reservation. */
+static uint64_t perform(nk_model_t *m, int hart, const nk_mop_t *q, int op, uint64_t old,
+                        uint64_t v, int *wrote, uint64_t *result)
+{
+  *wrote = op != NK_MOP_READ && op != NK_MOP_LR;
+  *result = nk_extend(v, q->size, q->sign);
+  switch (op) {
+  case NK_MOP_READ:
+  case NK_MOP_LR:
+    return old;
+  case NK_MOP_WRITE:
+    return merge(old, q->offset, q->size, q->wdata);
+  case NK_MOP_SC:
+    *wrote = m->resv_valid[hart] && m->resv_word[hart] == (q->word >> 3);
+    m->resv_valid[hart] = 0;
+    *result = *wrote ? 0 : 1;
+    return *wrote ? merge(old, q->offset, q->size, q->wdata) : old;
+  default:
+    return merge(old, q->offset, q->size, nk_amo_compute(op, q->size, v, q->wdata));
+  }
+}
+
 /* A vector memory instruction starts only after every older store, SC and
  * AMO of its hart is acknowledged, though it may retire before. Those still
  * waiting for their bank are therefore applied now, in issue order, and
@@ -193,29 +217,13 @@ void nk_order_apply_stores(nk_model_t *m, int hart)
     if (!next)
       return;
     uint64_t old = nk_mem_peek(m, next->word, 8);
-    uint64_t v = extract(old, next->offset, next->size);
-    int wrote = 1;
+    uint64_t result;
+    int wrote;
 
     next->known = m->smem_written[(next->word - NK_SMEM_BASE) >> 3];
     next->before = old;
-    next->after = old;
-    switch (next->op) {
-    case NK_MOP_WRITE:
-      next->after = merge(old, next->offset, next->size, next->wdata);
-      break;
-    case NK_MOP_SC:
-      wrote = m->resv_valid[hart] && m->resv_word[hart] == (next->word >> 3);
-      m->resv_valid[hart] = 0;
-      if (wrote)
-        next->after = merge(old, next->offset, next->size, next->wdata);
-      v = wrote ? 0 : 1;
-      break;
-    default:
-      next->after = merge(old, next->offset, next->size,
-                          nk_amo_compute(next->op, next->size, v, next->wdata));
-      v = nk_extend(v, next->size, next->sign);
-      break;
-    }
+    next->after = perform(m, hart, next, next->op, old, extract(old, next->offset, next->size),
+                          &wrote, &result);
     next->mask = (uint8_t)(wrote ? ((1u << next->size) - 1u) << next->offset : 0);
     next->applied = 1;
     if (wrote) {
@@ -223,7 +231,7 @@ void nk_order_apply_stores(nk_model_t *m, int hart)
       poke_bytes(m, next->word, next->after, next->mask);
     }
     if (next->rd && next->op != NK_MOP_WRITE) {
-      h->x[next->rd] = v;
+      h->x[next->rd] = result;
       h->pending_rd &= ~(1u << next->rd);
     }
   }
@@ -481,8 +489,9 @@ int nk_model_bank_event(nk_model_t *m, int hart, int is_hart, int src, int op, u
 
   if (q) {
     uint64_t v = extract(model_old, q->offset, q->size);
-    uint64_t model_new = model_old;
-    int wrote = 0;
+    uint64_t model_new;
+    uint64_t result;
+    int wrote;
 
     if (q->passed) {
       v = extract(q->passed_word, q->offset, q->size);
@@ -497,38 +506,17 @@ int nk_model_bank_event(nk_model_t *m, int hart, int is_hart, int src, int op, u
       nk_model_report(m, "bank word 0x%010llx held 0x%016llx before hart %d op %d, model 0x%016llx",
                       (unsigned long long)word, (unsigned long long)before, hart, op,
                       (unsigned long long)seen_old);
-    switch (op) {
-    case NK_MOP_READ:
-      break;
-    case NK_MOP_LR:
+    model_new = perform(m, hart, q, op, model_old, v, &wrote, &result);
+    if (op == NK_MOP_LR) {
       /* a younger vector store of the hart to the word, applied at its
          retirement, has already cleared the reservation this LR makes */
       m->resv_valid[hart] = !q->passed;
       m->resv_word[hart] = word >> 3;
-      break;
-    case NK_MOP_SC: {
-      int success = m->resv_valid[hart] && m->resv_word[hart] == (word >> 3);
-      m->resv_valid[hart] = 0;
-      if (success != (mask != 0))
-        nk_model_report(m, "hart %d: SC at 0x%010llx %s, model expected it to %s", hart,
-                        (unsigned long long)word, mask ? "succeeded" : "failed",
-                        success ? "succeed" : "fail");
-      if (success) {
-        model_new = merge(model_old, q->offset, q->size, q->wdata);
-        wrote = 1;
-      }
-      v = success ? 0 : 1;
-      break;
     }
-    case NK_MOP_WRITE:
-      model_new = merge(model_old, q->offset, q->size, q->wdata);
-      wrote = 1;
-      break;
-    default:
-      model_new = merge(model_old, q->offset, q->size, nk_amo_compute(op, q->size, v, q->wdata));
-      wrote = 1;
-      break;
-    }
+    if (op == NK_MOP_SC && wrote != (mask != 0))
+      nk_model_report(m, "hart %d: SC at 0x%010llx %s, model expected it to %s", hart,
+                      (unsigned long long)word, mask ? "succeeded" : "failed",
+                      wrote ? "succeed" : "fail");
     if (wrote) {
       if (model_new != after)
         nk_model_report(m, "bank word 0x%010llx became 0x%016llx after hart %d op %d, model 0x%016llx",
@@ -538,7 +526,7 @@ int nk_model_bank_event(nk_model_t *m, int hart, int is_hart, int src, int op, u
       poke_bytes(m, word, model_new, ((1u << q->size) - 1u) << q->offset);
     }
     if (q->rd && op != NK_MOP_WRITE) {
-      h->x[q->rd] = op == NK_MOP_SC ? v : nk_extend(v, q->size, q->sign);
+      h->x[q->rd] = result;
       h->pending_rd &= ~(1u << q->rd);
     }
     q->used = 0;
