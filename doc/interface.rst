@@ -1789,7 +1789,7 @@ Shortest latency, cross-lane               4 cycles
 Shortest latency, VRF write                2 cycles
 Chained vwmacc.vx, 128 micro-operations    130 cycles
 Slice copy, accept to copy_done_o          73 cycles
-Lane test, start to answer                 21 cycles
+Lane test, start to answer                 19 cycles
 Lane map request, map_req_o to map_ack_i   223 cycles, with the drain of up to 13 queued
                                            micro-operations and a 24-cycle stall
 Operand and micro-operation queues         2 entries per unit and stream
