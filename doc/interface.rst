@@ -1604,6 +1604,33 @@ ones. The rules are these:
 A scalar load therefore waits for every pending vector store, where the
 architecture lets it pass a store whose byte range it does not meet.
 
+A vector memory instruction that follows a scalar load of the same bytes,
+or an LR, SC or AMO of the same 8-byte word, is ordered as the following
+table gives. The orders hold at every home and on every path of nk_vlsu
+(the local port, the remote port and the element engine of Section 10.9).
+A byte of a vector access is one that an active element reads or writes. In
+tile memory the bank trace (Section 17.2) shows the accesses of one word in
+the order the bank performed them.
+
+=============  ===============================  ===========================================================
+Older access   Younger vector access            What is seen
+=============  ===============================  ===========================================================
+Scalar load    Store that writes a byte the     The load returns the byte as it was before the store. In
+               load reads                       the bank trace the load's read of the word comes before
+                                                the store's write.
+Scalar load    Load that reads a byte the       The vector load returns the value that the scalar load
+               scalar load reads                returned or a value written to the byte later. In the bank
+                                                trace the scalar read of the word comes first.
+LR, SC or AMO  Load or store of any byte of     The atomic is performed first. A load returns the word as
+               the atomic's 8-byte word         the atomic left it, a store's bytes replace the atomic's,
+                                                and a store after an LR clears its reservation, so the SC
+                                                that follows fails. In the bank trace the atomic's access
+                                                of the word comes first.
+=============  ===============================  ===========================================================
+
+One hart's accesses to different bytes that none of these rules orders may
+be performed in any order, and a FENCE orders them.
+
 10.5 FIR kernel
 ---------------
 
