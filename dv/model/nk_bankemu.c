@@ -168,6 +168,69 @@ static int pending_for(int hart, int kind)
   return 0;
 }
 
+/* Lowest and highest byte that the elements of a vector load may read, with
+ * the mask ignored. Returns 0 when it reads none. */
+static int vector_load_span(const nk_hart_t *h, uint32_t insn, uint64_t *lo, uint64_t *hi)
+{
+  int width = (insn >> 12) & 7;
+  int mop = (insn >> 26) & 3;
+  int field = (insn >> 20) & 31;
+  int nf = (int)(insn >> 29) + 1;
+  int eb = width == 0 ? 1 : width == 5 ? 2 : width == 6 ? 4 : 8;
+  int indexed = mop == 1 || mop == 3;
+  int data_eb = indexed ? 1 << ((h->vtype >> 3) & 7) : eb;
+  const uint8_t *vregs = &h->vreg[0][0];
+  uint64_t base = h->x[(insn >> 15) & 31];
+  uint64_t count = h->vl;
+
+  if (mop == 0 && field == 8)
+    count = (uint64_t)nf * NK_VLENB / (uint64_t)eb;
+  else if (h->vtype >> 63)
+    return 0;
+  else if (mop == 0 && field == 0xb)
+    count = (h->vl + 7) / 8;
+
+  *lo = ~0ull;
+  *hi = 0;
+  for (uint64_t i = h->vstart; i < count; i++) {
+    uint64_t addr = base + i * (uint64_t)data_eb;
+    if (indexed) {
+      uint64_t index = 0;
+      for (int k = eb - 1; k >= 0; k--) {
+        uint64_t at = (uint64_t)field * NK_VLENB + i * (uint64_t)eb + (uint64_t)k;
+        index = (index << 8) | (at < 32ull * NK_VLENB ? vregs[at] : 0);
+      }
+      addr = base + index;
+    } else if (mop == 2) {
+      addr = base + (uint64_t)((int64_t)i * (int64_t)h->x[field]);
+    }
+    if (addr < *lo)
+      *lo = addr;
+    if (addr + (uint64_t)data_eb - 1 > *hi)
+      *hi = addr + (uint64_t)data_eb - 1;
+  }
+  return *lo <= *hi;
+}
+
+/* A vector load waits for the hart's older scalar loads of any byte it may
+ * read, so that it never returns an older value than they do. */
+static int older_load_meets(int hart, const nk_hart_t *h, uint32_t insn)
+{
+  uint64_t lo, hi;
+
+  if (!vector_load_span(h, insn, &lo, &hi))
+    return 0;
+  for (int i = 0; i < EMU_SLOTS; i++) {
+    const emu_op_t *e = &slots[i];
+    if (!e->used || e->hart != hart || e->vector || (e->op != NK_MOP_READ && e->op != NK_MOP_LR))
+      continue;
+    uint64_t first = e->word + (uint64_t)e->offset;
+    if (first <= hi && lo <= first + (uint64_t)e->size - 1)
+      return 1;
+  }
+  return 0;
+}
+
 int nk_bankemu_must_wait(nk_model_t *m, int hart)
 {
   nk_hart_t *h = &m->hart[hart];
@@ -190,6 +253,8 @@ int nk_bankemu_must_wait(nk_model_t *m, int hart)
   if (vector_memory && pending_for(hart, 2))
     return 1;
   if ((opcode == 0x03 || opcode == 0x23) && pending_for(hart, 3))
+    return 1;
+  if (opcode == 0x07 && vector_memory && older_load_meets(hart, h, insn))
     return 1;
   return 0;
 }

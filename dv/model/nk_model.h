@@ -138,6 +138,7 @@ typedef struct {
   int      write;
   uint64_t word;
   uint64_t inst;          /* vector memory instruction that wrote the word */
+  uint64_t seq;           /* program order against the hart's scalar accesses */
   int      matched;       /* its bank access came before the step */
   int      handed;
 } nk_vexp_t;
@@ -148,6 +149,7 @@ typedef struct {
 
 typedef struct {
   int      used;
+  int      written;       /* the store's bank write is seen; no longer a candidate */
   int      hart;
   uint64_t inst;
   uint64_t word;
@@ -249,6 +251,11 @@ typedef struct {
 
   nk_vold_t    vold[NK_VOLD];
   int          vold_next;
+
+  /* words as a hart's vector store left them at a bank before the model
+     stepped the store, kept until the next write of the word */
+  nk_vold_t    vnew[NK_VOLD];
+  int          vnew_next;
 
   /* home reservations, one per hart, on 8-byte words */
   int          resv_valid[NK_HARTS];

@@ -168,6 +168,7 @@ void nk_vec_expect_word(nk_model_t *m, int hart, uint64_t word, int write)
   slot->word = word;
   slot->write = write;
   slot->inst = h->vinst;
+  slot->seq = h->seq;
   slot->matched = e != NULL;
   slot->handed = e != NULL;
   if (e)
@@ -258,9 +259,54 @@ void nk_model_vector_request(nk_model_t *m, int hart, uint64_t addr, uint64_t by
     slot->word = word;
     slot->write = write;
     slot->inst = h->seq++;
+    slot->seq = slot->inst;
     slot->matched = 0;
     slot->handed = 1;
   }
+}
+
+/* ==========================================================================
+ * Vector writes that reach a bank before the model steps their store
+ * ========================================================================== */
+
+static void vnew_release_word(nk_model_t *m, uint64_t word)
+{
+  for (int i = 0; i < NK_VOLD; i++)
+    if (m->vnew[i].used && m->vnew[i].word == word)
+      m->vnew[i].used = 0;
+}
+
+/* A bank write of a vector store whose old copy the model has not taken
+   yet, because it has not stepped the store. */
+static void vnew_note(nk_model_t *m, int hart, uint64_t word, uint64_t after)
+{
+  for (int i = 0; i < NK_VOLD; i++) {
+    nk_vold_t *o = &m->vold[i];
+    if (o->used && o->hart == hart && o->word == word &&
+        (!o->written || o->inst == m->hart[hart].vinst))
+      return;
+  }
+  nk_vold_t *o = &m->vnew[m->vnew_next];
+  m->vnew_next = (m->vnew_next + 1) % NK_VOLD;
+  o->used = 1;
+  o->hart = hart;
+  o->inst = ~0ull;
+  o->word = word;
+  o->value = after;
+}
+
+/* The store now stepped already wrote the word at its bank, so no old copy
+   is kept for it; further elements of the store in the word find it too. */
+static int vnew_stepped(nk_model_t *m, int hart, uint64_t word, uint64_t inst)
+{
+  for (int i = 0; i < NK_VOLD; i++) {
+    nk_vold_t *o = &m->vnew[i];
+    if (o->used && o->hart == hart && o->word == word && (o->inst == ~0ull || o->inst == inst)) {
+      o->inst = inst;
+      return 1;
+    }
+  }
+  return 0;
 }
 
 /* Keeps the word as it was before the current vector store of the hart
@@ -283,26 +329,36 @@ void nk_vec_store_old(nk_model_t *m, int hart, uint64_t addr)
   uint64_t word = addr & ~7ull;
   uint64_t inst = m->hart[hart].vinst;
 
+  if (vnew_stepped(m, hart, word, inst))
+    return;
   for (int i = 0; i < NK_VOLD; i++) {
     nk_vold_t *o = &m->vold[i];
     if (o->used && o->hart == hart && o->word == word && o->inst == inst)
       return;
   }
+  for (int i = 0; i < NK_VOLD; i++) {
+    nk_vold_t *o = &m->vold[i];
+    if (o->used && o->written && o->hart == hart && o->word == word)
+      o->used = 0;
+  }
   nk_vold_t *o = &m->vold[m->vold_next];
   m->vold_next = (m->vold_next + 1) % NK_VOLD;
   o->used = 1;
+  o->written = 0;
   o->hart = hart;
   o->inst = inst;
   o->word = word;
   o->value = nk_mem_peek(m, word, 8);
 }
 
+/* The entry stays, marked written, so that a later bank write of the same
+   store to the word is known to follow the model's step. */
 static void vold_release(nk_model_t *m, int hart, uint64_t word)
 {
   for (int i = 0; i < NK_VOLD; i++) {
     nk_vold_t *o = &m->vold[i];
     if (o->used && o->hart == hart && o->word == word)
-      o->used = 0;
+      o->written = 1;
   }
 }
 
@@ -315,11 +371,16 @@ static int byte_of(uint64_t word, int b) { return (int)((word >> (8 * b)) & 0xff
 static int vold_explains(nk_model_t *m, int hart, uint64_t word, uint64_t model_old,
                          uint64_t before)
 {
-  uint64_t candidates[NK_VOLD + NK_HARTS * NK_MOP_QUEUE];
+  uint64_t candidates[2 * NK_VOLD + NK_HARTS * NK_MOP_QUEUE];
   int count = 0;
 
   for (int i = 0; i < NK_VOLD; i++) {
     nk_vold_t *o = &m->vold[i];
+    if (o->used && !o->written && o->hart != hart && o->word == word)
+      candidates[count++] = o->value;
+  }
+  for (int i = 0; i < NK_VOLD; i++) {
+    nk_vold_t *o = &m->vnew[i];
     if (o->used && o->hart != hart && o->word == word)
       candidates[count++] = o->value;
   }
@@ -419,6 +480,40 @@ static void adopt_unknown_bytes(nk_model_t *m, uint64_t word, uint64_t before)
       bytes[i] = (uint8_t)(before >> (8 * i));
 }
 
+static const char *op_name(int op)
+{
+  switch (op) {
+  case NK_MOP_READ:  return "load";
+  case NK_MOP_WRITE: return "store";
+  case NK_MOP_LR:    return "LR";
+  case NK_MOP_SC:    return "SC";
+  default:           return "AMO";
+  }
+}
+
+/* A vector store's write of a word that one of the hart's older scalar
+ * accesses has not reached yet. A plain load needs only to come first where
+ * the store writes its bytes; a store, LR, SC or AMO of the word always
+ * does. Vector reads are not checked here, because nk_vlsu reads whole words
+ * and blocks around the elements. */
+static void check_vector_store_order(nk_model_t *m, int hart, uint64_t word, unsigned mask,
+                                     uint64_t seq)
+{
+  nk_hart_t *h = &m->hart[hart];
+
+  for (int i = 0; i < NK_MOP_QUEUE; i++) {
+    nk_mop_t *q = &h->ops[i];
+    if (!q->used || q->word != word || q->seq >= seq)
+      continue;
+    unsigned bytes = ((1u << q->size) - 1u) << q->offset;
+    if (q->op == NK_MOP_READ && !(mask & bytes))
+      continue;
+    nk_model_report(m, "hart %d: vector store wrote bytes 0x%02x of word 0x%010llx before the "
+                       "older %s of bytes 0x%02x",
+                    hart, mask, (unsigned long long)word, op_name(q->op), bytes);
+  }
+}
+
 int nk_model_bank_event(nk_model_t *m, int hart, int is_hart, int src, int op, uint64_t word,
                         uint64_t before, unsigned mask, uint64_t after)
 {
@@ -435,6 +530,8 @@ int nk_model_bank_event(nk_model_t *m, int hart, int is_hart, int src, int op, u
 
   if (op == NK_MOP_FETCH || src == NK_BANK_SRC_REFILL)
     return 0;
+  if (mask)
+    vnew_release_word(m, word);
 
   /* requesters without a hart (nk_lhm) are outside the model */
   if (!is_hart) {
@@ -536,6 +633,10 @@ int nk_model_bank_event(nk_model_t *m, int hart, int is_hart, int src, int op, u
 
   /* a vector access; the model applied it at the step */
   if (vector) {
+    if (op == NK_MOP_WRITE && mask) {
+      check_vector_store_order(m, hart, word, mask, vector->seq);
+      vnew_note(m, hart, word, after);
+    }
     vector->used = 0;
     if (op == NK_MOP_WRITE)
       vold_release(m, hart, word);
@@ -569,7 +670,7 @@ int nk_model_bank_event(nk_model_t *m, int hart, int is_hart, int src, int op, u
     return 0;
 
   /* performed before the model stepped it */
-  if (seen_old != before)
+  if (seen_old != before && !(op == NK_MOP_READ && vold_explains(m, hart, word, model_old, before)))
     nk_model_report(m, "bank word 0x%010llx held 0x%016llx before hart %d op %d, model 0x%016llx",
                     (unsigned long long)word, (unsigned long long)before, hart, op,
                     (unsigned long long)seen_old);
