@@ -514,6 +514,32 @@ static void check_vector_store_order(nk_model_t *m, int hart, uint64_t word, uns
   }
 }
 
+/* An AMO applied at a younger vector memory instruction's retirement, whose
+ * bytes another hart wrote after that retirement and before the AMO's bank
+ * access. The model takes the old bytes from the bank, as the AMO found
+ * them, and performs the AMO on them again. */
+static int redo_raced_amo(nk_model_t *m, int hart, nk_mop_t *q, int op, uint64_t word,
+                          uint64_t model_old, uint64_t before, unsigned mask, uint64_t after)
+{
+  uint64_t v = extract(before, q->offset, q->size);
+
+  if (op < NK_MOP_AMOSWAP || v == extract(q->before, q->offset, q->size) ||
+      v != extract(model_old, q->offset, q->size))
+    return 0;
+  uint64_t expect = nk_amo_compute(op, q->size, v, q->wdata) & size_mask(q->size);
+  if (extract(after, q->offset, q->size) != expect || mask != q->mask)
+    nk_model_report(m, "bank word 0x%010llx became 0x%016llx after hart %d op %d, model 0x%016llx",
+                    (unsigned long long)word, (unsigned long long)after, hart, op,
+                    (unsigned long long)merge(before, q->offset, q->size, expect));
+  clear_word_reservations(m, word);
+  poke_bytes(m, word, after, mask);
+  if (q->rd)
+    m->hart[hart].x[q->rd] = nk_extend(v, q->size, q->sign);
+  q->used = 0;
+  retire_vector_ranges(&m->hart[hart], op, word);
+  return 1;
+}
+
 int nk_model_bank_event(nk_model_t *m, int hart, int is_hart, int src, int op, uint64_t word,
                         uint64_t before, unsigned mask, uint64_t after)
 {
@@ -561,6 +587,8 @@ int nk_model_bank_event(nk_model_t *m, int hart, int is_hart, int src, int op, u
   else if (q && vector && vector->inst < q->seq)
     q = NULL;
 
+  if (q && q->applied && redo_raced_amo(m, hart, q, op, word, model_old, before, mask, after))
+    return m->mismatches != before_mismatches;
   if (q && q->applied) {
     if (op == NK_MOP_SC && (mask != 0) != (q->mask != 0))
       nk_model_report(m, "hart %d: SC at 0x%010llx %s, model expected it to %s", hart,
