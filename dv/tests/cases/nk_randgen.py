@@ -834,6 +834,231 @@ def generate_shared(name, seed, length):
               "        .data", "        .balign 64", "signature:", "        .zero   1024", ""]
     return "\n".join(lines)
 
+# ---------------------------------------------------------------- vector ordering streams
+# One hart's pairs of accesses to the same bytes, the younger right behind
+# the older: scalar loads, stores, LR/SC and AMOs against vector loads and
+# stores on every path (unit-stride on the local or remote port, strided,
+# indexed and deferred accesses in the element engine), and vector against
+# vector. Each pair lies in one 64-byte window of a 2 KiB buffer in the
+# hart's own tile, a remote tile or DRAM, or across the end of tile 0.
+# Partition 0 gets tile-port and NI buckets at rates drawn from the seed,
+# and a vector store to the pair's home empties them before some pairs.
+# Loaded groups go to result slots in DRAM and scalar results to a
+# signature, which the final memory comparison checks.
+VORD_WINDOW = 64
+VORD_BYTES = 2048
+VORD_DEST = ["a1", "a2", "a3", "a4", "a5", "a6", "a7", "s5", "s6", "s7", "s8", "s9", "s10"]
+VORD_AMO = ["amoadd.d", "amoswap.d", "amoxor.d", "amoor.d", "amoand.d", "amominu.d", "amomax.d",
+            "amoadd.w", "amoswap.w", "amoxor.w"]
+VORD_HOMES = ["s2", "s3", "s4", "edge"]
+
+
+def vord_vector(rng, sew, vl, mask_bits, labels, index_reg, stride_reg):
+    """Returns (setup lines, access format with {op}, {data} and {base}, footprint, base offset)."""
+    eb = sew // 8
+    count = VORD_WINDOW // eb
+    masked = rng.random() < 0.2
+    form = rng.choice(["unit", "unit", "stride", "index"])
+    setup = []
+    if form == "unit":
+        start = rng.randrange(0, VORD_WINDOW - vl * eb + 1) // eb * eb
+        offsets = [start + i * eb for i in range(vl)]
+        access = "{op}e%d.v {data}, ({base})" % sew
+        base = start
+    elif form == "stride":
+        stride = rng.choice([eb, -eb, 2 * eb, -2 * eb])
+        if abs(stride) * (vl - 1) + eb > VORD_WINDOW:
+            stride = eb if stride > 0 else -eb
+        base = 0 if stride > 0 else VORD_WINDOW - eb
+        offsets = [base + i * stride for i in range(vl)]
+        setup.append(f"        li      {stride_reg}, {stride}")
+        access = "{op}se%d.v {data}, ({base}), %s" % (sew, stride_reg)
+    else:
+        offsets = [s * eb for s in rng.sample(range(count), vl)]
+        label = f"vord_idx_{len(labels)}"
+        labels.append((label, {8: ".byte", 16: ".hword", 32: ".word", 64: ".dword"}[sew], offsets))
+        setup += [f"        la      t0, {label}", f"        vle{sew}.v {index_reg}, (t0)"]
+        order = rng.choice(["ux", "ox"])
+        access = "{op}%sei%d.v {data}, ({base}), %s" % (order, sew, index_reg)
+        base = 0
+    if masked:
+        access += ", v0.t"
+    footprint = set()
+    for i, offset in enumerate(offsets):
+        if not masked or (mask_bits >> i) & 1:
+            footprint.update(range(offset, offset + eb))
+    return setup, access, footprint, base
+
+
+def generate_vord(name, seed, length):
+    rng = random.Random(seed)
+    remote = rng.randrange(1, 16)
+    port_rate = rng.choice([0x10, 0x40, 0x100])
+    mesh_rate = rng.choice([0x40, 0x100, None])
+    mask_bits = rng.getrandbits(64)
+    lines = [f"/* {name}: seed {seed}, kind vord, {length} pairs */",
+             '#include "nk_test.h"', "",
+             f"        NK_CONFIG NK_CR_PART_0 + 0x8c, {0x80000000 | port_rate:#x}",
+             "        NK_CONFIG NK_CR_PART_0 + 0x90, 1"]
+    if mesh_rate:
+        lines += [f"        NK_CONFIG NK_CR_PART_0 + 0x84, {0x80000000 | mesh_rate:#x}",
+                  "        NK_CONFIG NK_CR_PART_0 + 0x88, 2"]
+    lines += ["        NK_CONFIG NK_CR_COMMIT, 1", "",
+              "        .text", "        .globl main", "main:",
+              "        NK_VECTOR_INIT",
+              "        addi    sp, sp, -16", "        sd      ra, 0(sp)",
+              "        li      s2, NK_SMEM_BASE + 0x4000",
+              f"        li      s3, NK_SMEM_BASE + {remote} * NK_SMEM_TILE_SIZE + 0x6000",
+              "        la      s4, vbuf",
+              f"        li      s1, {rng.getrandbits(64):#x}",
+              "        la      s11, results"]
+    for r in VORD_DEST:
+        lines.append(f"        li      {r}, {rng.getrandbits(64):#x}")
+
+    # each buffer and its drain block start from the random table
+    lines.append("        vsetvli t0, x0, e64, m8, tu, mu")
+    for base in ("s2", "s3", "s4"):
+        lines += [f"        mv      t3, {base}", "        la      t4, rbuf", "        li      t5, 4",
+                  "1:      vl8re64.v v8, (t4)", "        vs8r.v  v8, (t3)", "        addi    t4, t4, 512",
+                  "        addi    t3, t3, 512", "        addi    t5, t5, -1", "        bnez    t5, 1b",
+                  "        vsetivli zero, 8, e64, m1, tu, mu", "        vle64.v v8, (t4)",
+                  "        vse64.v v8, (t3)", "        vsetvli t0, x0, e64, m8, tu, mu"]
+    lines += ["        li      t3, NK_SMEM_BASE + NK_SMEM_TILE_SIZE - 64",
+              "        la      t4, rbuf",
+              "        vsetivli zero, 16, e64, m2, tu, mu",
+              "        vle64.v v8, (t4)",
+              "        vse64.v v8, (t3)",
+              "        la      t0, rbuf + 256",
+              "        vsetivli zero, 8, e64, m1, tu, mu",
+              "        vle64.v v16, (t0)",
+              "        vle64.v v24, (t0)",
+              "        la      t0, vord_mask",
+              "        vsetivli zero, 8, e8, m1, tu, mu",
+              "        vle8.v  v0, (t0)"]
+
+    labels = []
+    kept = 0
+    for step in range(length):
+        home = rng.choice(VORD_HOMES)
+        tile = home in ("s2", "s3", "edge")
+        if home == "edge":
+            window = "t2"
+            lines.append("        li      t2, NK_SMEM_BASE + NK_SMEM_TILE_SIZE - 32")
+            drain = "s2" if rng.random() < 0.5 else "s3"
+        else:
+            window = "t2"
+            lines.append(f"        addi    t2, {home}, {rng.randrange(0, VORD_BYTES // VORD_WINDOW) * VORD_WINDOW}")
+            drain = home
+        if rng.random() < 0.4:
+            lines += ["        vsetivli zero, 8, e64, m1, tu, mu",
+                      f"        li      t0, {VORD_BYTES}",
+                      f"        add     t0, t0, {drain}",
+                      "        vse64.v v24, (t0)"]
+        sew = rng.choice([8, 16, 32, 64])
+        eb = sew // 8
+        vl = rng.randrange(1, VORD_WINDOW // eb + 1)
+        pair = rng.random()
+        older_vector = pair < 0.45
+        younger_vector = pair >= 0.25
+        first = vord_vector(rng, sew, vl, mask_bits, labels, "v4", "t5") if older_vector else None
+        second = vord_vector(rng, sew, vl, mask_bits, labels, "v5", "a0") if younger_vector else None
+        if (first and not first[2]) or (second and not second[2]):
+            continue
+        if first and second and not first[2] & second[2]:
+            continue
+        body = []
+        setup = (first[0] if first else []) + (second[0] if second else [])
+        setup.insert(0, f"        li      t0, {vl}")
+        setup.insert(1, f"        vsetvli zero, t0, e{sew}, m1, tu, mu")
+        for _ in range(rng.randrange(0, 4)):
+            setup.append("        addi    t6, t6, 1")
+        loads = []
+
+        def scalar(footprint, atomic_ok):
+            byte = rng.choice(sorted(footprint))
+            kinds = ["load", "load", "store"] + (["amo", "lr"] if atomic_ok else [])
+            kind = rng.choice(kinds)
+            if kind in ("amo", "lr"):
+                op = rng.choice(VORD_AMO) if kind == "amo" else rng.choice(["lr.d", "lr.w"])
+                size = 8 if op.endswith(".d") else 4
+            elif kind == "load":
+                op = rng.choice(list(LOADS))
+                size = LOADS[op]
+            else:
+                op = rng.choice(list(STORES))
+                size = STORES[op]
+            offset = byte // size * size
+            pre = [f"        addi    t3, {window}, {offset}"]
+            dest = rng.choice(VORD_DEST)
+            if kind == "load":
+                text = [f"        {op:<7} {dest}, 0(t3)"]
+            elif kind == "store":
+                text = [f"        {op:<7} s1, 0(t3)"]
+            elif kind == "amo":
+                text = [f"        {op:<9} {dest}, s1, (t3)"]
+            else:
+                text = [f"        {op:<7} {dest}, (t3)"]
+            after = []
+            if kind == "lr":
+                sc = "sc.d" if op == "lr.d" else "sc.w"
+                after = [f"        {sc:<7} {rng.choice(VORD_DEST)}, s1, (t3)"]
+            return pre, text, after
+
+        def vector_line(access, store, data, base):
+            op = "vs" if store else "vl"
+            return "        " + access[1].format(op=op, data=data, base=base)
+
+        if first and second:
+            stores = (rng.random() < 0.5, rng.random() < 0.5)
+            if not stores[0] and not stores[1]:
+                stores = (True, False)
+            setup += [f"        addi    t4, {window}, {first[3]}", f"        addi    t1, {window}, {second[3]}"]
+            data = "v17" if stores[1] else "v9"
+            if stores[1]:
+                setup.insert(2, "        vadd.vx v17, v16, s1")
+            body.append(vector_line(first, stores[0], "v16" if stores[0] else "v8", "t4"))
+            body.append(vector_line(second, stores[1], data, "t1"))
+            loads = [r for r, st in (("v8", stores[0]), ("v9", stores[1])) if not st]
+            after = []
+        elif first:
+            store = rng.random() < 0.5
+            pre, text, after = scalar(first[2], tile)
+            setup += pre + [f"        addi    t4, {window}, {first[3]}"]
+            body.append(vector_line(first, store, "v16" if store else "v8", "t4"))
+            body += text
+            loads = [] if store else ["v8"]
+        else:
+            store = rng.random() < 0.5
+            pre, text, after = scalar(second[2], tile)
+            setup += pre + [f"        addi    t4, {window}, {second[3]}"]
+            body += text
+            body.append(vector_line(second, store, "v16" if store else "v8", "t4"))
+            loads = [] if store else ["v8"]
+        lines += setup + body + after
+        for reg in loads:
+            lines += [f"        vs1r.v  {reg}, (s11)", "        addi    s11, s11, 64"]
+            kept += 64
+        if rng.random() < 0.2:
+            lines.append("        vadd.vx v16, v16, s1")
+
+    lines += ["        fence", "        la      t0, signature"]
+    for k, r in enumerate(VORD_DEST):
+        lines.append(f"        sd      {r}, {8 * k}(t0)")
+    lines += ["        ld      ra, 0(sp)", "        addi    sp, sp, 16", "        li      a0, 0",
+              "        ret", "",
+              "        .data", "        .balign 64", "results:", f"        .fill   {max(kept, 64)}, 1, 0xa5",
+              "        .balign 64", "signature:", f"        .zero   {8 * len(VORD_DEST)}",
+              "        .balign 64", "vord_mask:", f"        .dword  {mask_bits:#x}"]
+    for label, directive, offsets in labels:
+        lines += ["        .balign 64", f"{label}:"]
+        for first_index in range(0, len(offsets), 8):
+            lines.append(f"        {directive} " + ", ".join(str(o) for o in offsets[first_index:first_index + 8]))
+    lines += ["        .balign 64", "rbuf:"]
+    for _ in range(VORD_BYTES // 8 + 8):
+        lines.append(f"        .dword  {rng.getrandbits(64):#x}")
+    lines += ["        .balign 4096", "vbuf:", f"        .zero   {VORD_BYTES + 64}"]
+    return "\n".join(lines) + "\n"
+
 
 def main():
     seeds_file, name, output = sys.argv[1:4]
@@ -850,6 +1075,8 @@ def main():
                 text = generate_vfault(name, int(fields[1], 0), int(fields[3]))
             elif fields[2] in ("vmem", "vtile"):
                 text = generate_vmem(name, int(fields[1], 0), fields[2], int(fields[3]))
+            elif fields[2] == "vord":
+                text = generate_vord(name, int(fields[1], 0), int(fields[3]))
             elif fields[2] == "share":
                 text = generate_shared(name, int(fields[1], 0), int(fields[3]))
             else:
