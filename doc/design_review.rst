@@ -374,6 +374,10 @@ in the following table held for the plan before its amendment.
      - Program fence_vector_flag in make test-top: two harts pass vector
        data behind a FENCE and a vector or scalar flag across tiles, and the
        reader checks that it never sees the flag before the data.
+       vec_ord_flag and vec_ord_fence_ports do the same with data in DRAM
+       and over the ends of tiles, the second with data on every path of
+       the vector unit behind a slow NI bucket of the writer (Nootka-MC
+       Verification, Sections 2.7 and 2.8).
    * - DR-25
      - High
      - The untested-lane report raised an interrupt during ordinary busy

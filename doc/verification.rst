@@ -707,14 +707,11 @@ random_vpol_grunion    23,676   vext stream under random tail and mask policies,
 random_vpol_tautog     23,005   The same with another seed                                     Pass
 =====================  =======  =============================================================  ======
 
-Every program passes the model, ordered and cosim checks, except the
-ordered check of vec_ord_loads, which is listed in
-dv/tests/cases/known_issues.txt. Section 10.4 of the interface has no rule
-that keeps a vector load behind an older scalar load of the same bytes, so
-the bank emulator of that check performs the scalar load after the vector
-load and the program sees an older count. RVWMO orders two loads of one
-address when they return different stores, and the cluster keeps that
-order in this run. vec_sub_forms, vec_sub_mem and the vpol streams also pass
+Every program passes the model, ordered and cosim checks. The ordered
+check of vec_ord_loads failed until Section 10.4 of the interface gave the
+order of a vector load behind an older scalar load of the same bytes and
+the bank emulator of that check kept it (Subsection 2.8). vec_sub_forms,
+vec_sub_mem and the vpol streams also pass
 the QEMU comparison. The others use tile memory, two harts or encodings that
 QEMU executes and the specification makes illegal, and are listed in
 dv/tests/cases/qemu_excluded.txt. QEMU's fault-only-first load may shorten
@@ -731,16 +728,13 @@ bank event is checked later. The second model of the cosim check now keeps
 the stall rules of Section 10.4 and of the core's atomics, and delivers
 nk_vlsu's requests and accesses after the hart's older retirements.
 
-Section 10.4 states no rule for three orders that these programs exercise:
-a vector store after an older scalar load or LR of the same bytes, a vector
-load after an older scalar load of them, and a vector access after an older
-AMO or SC. On the local path the core port and the nk_vlsu port reach the
-bank arbiter separately, where the order among a partition's own sources is
-free (Section 14), so only a rule of the design keeps these accesses in
-program order. vec_ord_war and vec_ord_loads pass with the slow tile-port
-bucket, which was the one way found to make the younger access reach the
-tile port while the older one still waits there. That is one run of each,
-not a proof.
+On the local path the core port and the nk_vlsu port reach the bank
+arbiter separately, where the order among a partition's own sources is free
+(Section 14), so only a rule of the design keeps a vector access behind an
+older scalar load or atomic of the same bytes. vec_ord_war and vec_ord_loads
+pass with the slow tile-port bucket, which makes the younger access reach
+the tile port while the older one still waits there. Subsection 2.8 probes
+these orders on every path and home.
 
 The claimed instruction forms that no program or random stream executed
 before these programs were vor.vx, vmsle.vi, vmadc.vx, vmadc.vxm,
@@ -757,6 +751,142 @@ reach at random pairs only; the narrowing shifts and clips under ta and ma;
 the extensions vzext and vsext below their full set of pairs; vlm.v and
 vsm.v under a policy other than tu, mu; and whole-register loads of every
 EEW and register count.
+
+2.8 Ordering probes
+-------------------
+
+The programs and streams of this subsection probe the orders that Section
+10.4 of the interface gives for a vector access behind one hart's scalar
+load or atomic of the same bytes, and the orders between the paths of the
+vector unit that Sections 10.4 and 10.9 give. In the written programs each
+pair runs back to back behind buckets of partition 0 (tile port one word at
+1/16 or 1/4 word a cycle, NI two flits at 1/4 flit a cycle), which a vector
+store to the same home empties before each round, and the wait before the
+pair is stepped through 8 or 16 lengths. The younger access can therefore
+reach its port while the older one still waits for tokens there, at many
+offsets between the two. The vord streams draw the bucket rates from their
+seed and empty the buckets before 40% of their pairs. Every written program
+checks its own values from its own arithmetic, and every program and
+stream is compared with the model. Their cluster runs with the make
+test-top seed are listed in the following table, run with make test-top
+TOP_KINDS=cluster SIM_JOBS=2 (vec_ord_loads_paths alone again with
+SIM_JOBS=1 after the model change described below).
+
+=====================  ======  ======  =========================================================  ======
+Program                Cycles  CPU s   Content                                                    Result
+=====================  ======  ======  =========================================================  ======
+vec_ord_war_paths      58,053  252     ld, lwu, lhu, lbu and lw, each followed by a vector store  Pass
+                                       of its word: vse64.v and vse8.v (local or remote port),
+                                       masked vse64.v, vsse64.v, vsuxei16.v and vsoxei16.v
+                                       (element engine), in local, remote and DRAM memory and a
+                                       deferred store over the end of tile 0 on both ports; the
+                                       load must return the word before the store, 16 rounds
+                                       each
+vec_ord_loads_paths    46,195  124     Hart 3, in an unregulated partition, counts the words of   Pass
+                                       one block in tile 0 and one in tile 9 with scalar and
+                                       masked vector stores. Hart 0 reads a word with ld, lr.d
+                                       or amoor.d and at once with vle64.v, misaligned vle8.v,
+                                       a block vle64.v, vlse64.v or vluxei64.v; the vector load
+                                       must not return an older count, 16 rounds each
+vec_ord_atomic_paths   70,543  285     amoadd.d, amoswap.w, amoxor.d, amoand.d, LR with a         Pass
+                                       successful SC (.d and .w), each followed by a vector load
+                                       or store of its word on each path; LR, a vector store of
+                                       the other half and a failing SC; in tile 0, tile 13 and
+                                       over the end of tile 0
+vec_ord_ports          97,866  408     Vector store then load, load then store and store then     Pass
+                                       store of the same words, each pair on two paths (local
+                                       or remote port against the element engine, a
+                                       permutation, the reverse order, a misaligned store
+                                       against byte elements, a deferred store over the end of
+                                       tile 0 against loads of either half), checked with
+                                       vmsne.vv and vcpop.m, in local, remote and DRAM memory,
+                                       8 rounds each
+vec_ord_fence_ports    36,030  149     Hart 0 writes six parts of a round with vector stores on   Pass
+                                       every path (own tile, tile 5, DRAM, strided into tile 9,
+                                       over the end of tile 0, indexed into DRAM), FENCE w,w,
+                                       rw,rw or iorw,iorw, and a scalar or vector flag in hart
+                                       9's, its own or a third tile; hart 9, in an unregulated
+                                       partition, reads every part with vector loads on other
+                                       paths and two elements with scalar loads, and in the
+                                       last variant polls the flag with a vector load
+vec_ord_amo_ports      95,557  326     Vector stores and loads on each path, each followed at     Pass
+                                       once by amoadd, amoswap.w, amoxor, amoor, amoadd.w or LR
+                                       and SC of a word they reached, in tile 0, tile 11 and
+                                       over the end of tile 0
+random_vord_eelpout    41,204  147     150 random pairs (kind vord): scalar load, store, LR/SC    Pass
+                                       or AMO against a vector load or store, and vector
+                                       against vector, at random EEW, vl, stride, index order
+                                       and mask, in local, remote and DRAM memory and over the
+                                       end of tile 0
+random_vord_skate      51,993  166     The same with another seed and bucket rates                Pass
+random_vord_urchin     45,836  135     The same with another seed and bucket rates                Pass
+=====================  ======  ======  =========================================================  ======
+
+Each program and stream was also run on the cluster with two more
+testbench seeds (+seed_name set to the program's name with .second or
+.third appended, +verilator+seed+11 and +12, +max_cycles=250000), as were
+vec_ord_loads and vec_ord_war. Those runs were started by hand outside make
+test-top, and their results are listed in the following table.
+
+=====================  ===============  ==============  ======
+Program                Cycles .second   Cycles .third   Result
+=====================  ===============  ==============  ======
+vec_ord_war_paths      57,343           57,686          Pass
+vec_ord_loads_paths    46,194           46,127          Pass
+vec_ord_atomic_paths   70,250           70,419          Pass
+vec_ord_ports          97,746           98,327          Pass
+vec_ord_fence_ports    36,167           35,830          Pass
+vec_ord_amo_ports      95,566           95,434          Pass
+random_vord_eelpout    42,160           41,485          Pass
+random_vord_skate      51,761           52,084          Pass
+random_vord_urchin     44,811           45,381          Pass
+vec_ord_loads          13,785           13,746          Pass
+vec_ord_war            22,472           22,413          Pass
+=====================  ===============  ==============  ======
+
+The buckets make these programs slow, so the watchdogs of
+dv/tests/cases/cycle_limits.txt are about 1.6 times the cycles above. The
+model checks (iss, order and cosim) pass for all of them. They use tile
+memory and are not compared with QEMU.
+
+The model's bank check reports a vector store's write that reaches a bank
+ahead of an older scalar load of the bytes it writes, or of an older store,
+LR, SC or AMO of the word. A vector load's read ahead of an older scalar
+load or atomic is not reported by the model, because nk_vlsu reads whole
+words and blocks around the elements. It is seen only through a program's
+own values where another hart's store changes the word in between, as in
+vec_ord_loads_paths. At a DRAM home the order of two loads is not probed
+with a second hart, because the model performs the DRAM accesses of two
+harts in program order (Top-Level Verification, Section 6), so
+vec_ord_war_paths, vec_ord_ports and the vord streams check DRAM with one
+hart.
+
+The model was changed for these programs, following the specification.
+The bank emulator of the ordered check holds a vector load while an older
+scalar load or LR of the hart to a byte the load may read is in flight, and
+the bank check reports the vector writes that the previous paragraph
+gives. A scalar read performed before the model steps it, or one that
+finds another hart's vector store bytes that reached the bank before the
+model stepped that store, is
+accepted as a later read of the word before or after the store is. An AMO
+that the model applied at a younger vector memory instruction's retirement
+is performed again on the bank's old word when another hart wrote the
+AMO's bytes in between. vec_ord_loads_paths showed that case: hart 0's
+vle64.v retired before its older amoor.d reached the bank while hart 3
+wrote the word, and the values were still in order, as Section 10.4
+allows. The model does not follow an LR or AMO that reaches its bank ahead
+of another hart's vector store to the word that the model already applied,
+nor an SC applied early whose word another hart wrote, so the words that
+vec_ord_loads_paths reads with LR and AMO get scalar stores only.
+
+Two copies of the model with a deliberate fault in the bank emulator were
+run once by hand to see that these checks fail where the order is broken.
+Without the hold of a vector load behind older scalar loads, the ordered
+checks of vec_ord_loads and vec_ord_loads_paths end with failure code 1.
+With vector writes let past the hart's older accesses of their bank, the
+ordered check of vec_ord_war_paths reports 249 mismatches, while that of
+vec_ord_atomic_paths still passes, because the emulator also holds every
+vector memory instruction behind a pending LR, SC or AMO.
 
 3 Formal proofs
 ===============

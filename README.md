@@ -60,7 +60,7 @@ in the known issues.
 | nk_vseq, nk_vlsu | Decode and legality, vtype/vl, queue, chaining in elements, EEW record and reshuffle, unit-stride/mask/whole-register accesses with read-ahead of remote loads, strided and indexed accesses through an element engine, every byte on the path of its home (own tile local, every other block remote), element addresses modulo 2^64, element check over active elements in element order, tile-port blocks reported precisely, vstart restart, load and store ranges for scalar loads | `make test-top` (vector programs on the cluster) |
 | nk_lhm | Pattern repository with an image check and seeded operands, per-lane schedule with adaptive interval and depth, clock step and temperature handshakes, visit sequencer with nominal retest and a pending retest ahead of due lanes, untested-lane report with its interrupt, lane maps and fence requests, 256-entry history drained to a ring over its own mesh endpoint; placed on the east port of row 1 with the clock step and temperature ports at the top level | `make test-lhm` (unit testbench with an independent model), `make lhm-top` (scenarios on the cluster) |
 
-The C reference model (`dv/model`), 107 written test programs and 26 random
+The C reference model (`dv/model`), 113 written test programs and 29 random
 streams on fixed seeds (`dv/tests/cases`) and the cluster testbench (`dv/tb`,
 with nk_tile as a Verilator hierarchical block) are in place. `make test-top`
 runs every program on the model, with bank reordering and co-simulation
@@ -280,14 +280,21 @@ The following are not built, not measured, or built and failing.
   holds each vector instruction at WB one cycle past its dispatch and its
   check. The loss to the monitor has not been measured with the present
   schedule.
-- Interface Section 10.4 gives no rule for three orders of one hart's
-  accesses to the same bytes: a vector store after an older scalar load or
-  LR, a vector load after an older scalar load, and a vector access after
-  an older AMO or SC. RVWMO requires program order for them. The cluster
-  kept it in vec_ord_war and vec_ord_loads (one seed each, not proved).
-  Because of the second, the ordered-model check of vec_ord_loads performs
-  the two loads in the other order and fails, and it is listed in
-  dv/tests/cases/known_issues.txt.
+- Interface Section 10.4 gives the orders of a vector access behind an
+  older scalar load of the same bytes or an older LR, SC or AMO of the same
+  word. The cluster kept them in every run made: the ordering probes of
+  Nootka-MC Verification, Section 2.8, each with its make test-top seed
+  and two more testbench seeds. That is simulation, not a proof. At a DRAM
+  home no second hart's store probes the order of two loads, because the
+  model performs the DRAM accesses of two harts in program order. The model
+  reports a vector store that comes ahead of such an access at a bank, but
+  not a vector load, whose order only the programs' own values show.
+- The reference model does not follow an LR or AMO that reaches its bank
+  ahead of another hart's vector store to the word when the model has
+  already applied that store at its retirement, nor an SC applied at a
+  younger vector instruction's retirement whose word another hart writes
+  before the SC reaches the bank. vec_ord_loads_paths therefore gives the
+  words that it reads with LR and AMO scalar stores only.
 - A scalar load waits for every pending vector store, where the architecture
   lets it pass one whose byte range it does not meet (DR-22 is met by
   waiting). A store range built for that let vec_scalar_range read old bytes
