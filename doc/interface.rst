@@ -2058,12 +2058,12 @@ vwredsum whose vs1 equals vs2, or whose    The first step reads vs1 as the seed 
 vs1 lies in vs2 with vstart above 0        group (with vstart above 0 the seed step is not known to come first)
 vwredsum whose vs1 and vd both lie in its  The vs1 link is taken, and vd stays in the vs2 layout
 vs2 group
-Masked slide, or masked vector store, that The cross-lane engine and nk_vlsu have no scratch path, so v0 keeps
-reads v0 as data with v0 at another        its data layout
+Masked slide, or masked vector store,      The cross-lane engine and nk_vlsu have no scratch path, so v0 keeps
+that reads v0 as data with v0 at another   its data layout
 layout
 Masked ALU or MAC instruction that reads   v0 takes the scratch words, and the other overlap is not linked
-v0 as data and has another overlap of this
-section
+v0 as data and has another overlap of
+this section
 Masked indexed access whose index group    v0 is converted to the index width, and nk_vlsu still reads the
 includes v0                                mask bits from it as if it were in the mask layout
 =========================================  =================================================================
