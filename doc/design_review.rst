@@ -119,8 +119,9 @@ The findings of the first reading are listed in the following table.
      - make test-lhm, phase fast_step_fail: the clock-step handshake with
        acknowledges of up to 26 cycles, tests armed only after the
        acknowledge (checker tst_arm_settled). make lhm-equiv, part of make
-       test, runs every test program with the monitor at its most aggressive
-       setting against the model (Nootka-MC Verification, Section 4).
+       test, runs the listed programs with the monitor at its most
+       aggressive setting against the model, and make lhm-equiv-all, in the
+       release run, every program (Nootka-MC Verification, Section 4).
    * - DR-09
      - High
      - A pattern injected in a cycle with no new operation lands on the second

@@ -1373,8 +1373,10 @@ arrives. The whole loss is the later start of hart 15, 59 cycles after the
 others against 28 with the monitor off. Tile 15 holds the history ring of
 this run, but the delay has not been traced to it.
 
-make lhm-equiv is part of make test. It runs every test program with the
-aggressive setup and three times the normal watchdog, and a program fails
+make lhm-equiv is part of make test. It runs the programs of
+dv/tests/cases/lhm/equiv_programs.txt, and make lhm-equiv-all in the
+release run every test program, with the aggressive setup and three times
+the normal watchdog, and a program fails
 it unless the run passes against the model. A program whose cluster check
 is listed in dv/tests/cases/known_issues.txt is reported as known when it
 fails here too. Those programs start first, because most of them run to
