@@ -8,10 +8,12 @@ BUILD       := build
 JOBS        ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
-# Verilator groups its C++ into as many files as it has build jobs unless
-# told otherwise, which leaves a two-job build with two huge files and gives
-# builds with other job counts nothing to share in the compiler cache.
-VERILATOR   ?= verilator --output-groups 16
+# Verilator's C++ stays in its own files, not concatenated into as many
+# groups as there are build jobs. A planted fault then changes a few small
+# files, which are all that its copy recompiles, where grouped files of a
+# megabyte or more changed and missed the compiler cache. Builds with any
+# job count also share the cache.
+VERILATOR   ?= verilator --output-groups 0
 SLANG       ?= slang
 YOSYS       ?= yosys
 
