@@ -903,7 +903,9 @@ behind clock gates run with multiclock on, so one clock cycle there takes two
 solver steps.
 
 make formal runs every line of dv/formal/proofs.txt, three at a time, each
-under a limit of FORMAL_TIMEOUT seconds (1,800 by default), and prints one
+under a limit of FORMAL_TIMEOUT seconds of CPU time for each of its
+processes (1,800 by default) and three times that of wall-clock time, and
+prints one
 line per proof and a last line with the passed and failed counts. The proofs
 start in order of the CPU time that the list gives for each, longest first,
 so that the short ones fill in at the end. The outcomes are listed in the

@@ -46,15 +46,17 @@ name_of() {
 }
 
 # ---------------------------------------------------------------- runs
-# timeout signals the whole process group, so the solvers stop with sby.
+# Each process of a proof gets LIMIT seconds of CPU time, so that a loaded
+# machine cannot leave a proof undecided. The wall-clock limit, three times
+# as long, signals the whole process group, so the solvers stop with sby.
 run_one() {
   local file=$1 task=$2 dir
   dir=$OUT/$(name_of "$file" "$task")
   rm -rf "$dir" "$dir.log" "$dir.rc"
   if [ "$task" = "-" ]; then
-    timeout -k 30 "$LIMIT" sby -f -d "$dir" "$file" > "$dir.log" 2>&1
+    (ulimit -t "$LIMIT"; exec timeout -k 30 $((3 * LIMIT)) sby -f -d "$dir" "$file") > "$dir.log" 2>&1
   else
-    timeout -k 30 "$LIMIT" sby -f -d "$dir" "$file" "$task" > "$dir.log" 2>&1
+    (ulimit -t "$LIMIT"; exec timeout -k 30 $((3 * LIMIT)) sby -f -d "$dir" "$file" "$task") > "$dir.log" 2>&1
   fi
   echo $? > "$dir.rc"
 }
@@ -85,7 +87,7 @@ for line in "${selected[@]}"; do
   engine=$(awk '/^\[/ {sec=$0; next} sec=="[engines]" && NF {print; exit}' "$dir/config.sby" 2> /dev/null)
   secs=$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' "$dir/logfile.txt" 2> /dev/null | tail -n 1)
   cpu=$(sed -n 's/.*Elapsed process time.*(\([0-9]*\)).*/\1/p' "$dir/logfile.txt" 2> /dev/null | tail -n 1)
-  [ "$rc" = "124" ] || [ "$rc" = "137" ] && secs=$limit
+  [ "$rc" = "124" ] || [ "$rc" = "137" ] && secs=$((3 * limit))
   steps=$(sed -n 's/.* step \([0-9]*\)$/\1/p' "$dir/logfile.txt" 2> /dev/null)
   step=$(head -n 1 <<< "$steps")
   last=$(sort -n <<< "$steps" | tail -n 1)
@@ -101,7 +103,10 @@ for line in "${selected[@]}"; do
 
   if [ "$rc" = "124" ] || [ "$rc" = "137" ]; then
     result=undecided
-    why="no result within $limit s"
+    why="no result within $((3 * limit)) s of wall-clock time"
+  elif grep -qE 'returncode=-(9|24)\)' "$dir.log"; then
+    result=undecided
+    why="no result within $limit s of CPU time"
   elif [ "$status" = "UNKNOWN" ] || [ "$status" = "TIMEOUT" ]; then
     result=undecided
     why="the engine returned $status"

@@ -47,8 +47,9 @@ for run in "${runs[@]}"; do
     echo "FAIL $test.$link.$cfg (no tohost or _start symbol in $elf)"
     continue
   fi
-  timeout 600 "$sim" +hex="$out/tests/$test.$link.hex" +name="$test.$link.$cfg" \
-    +tohost="$tohost" +boot="$start" +cycles=500000 ${config[$cfg]} > "$log" 2>&1
+  # a CPU-time limit, so that a loaded machine cannot end a run that is not hung
+  (ulimit -t 600; exec "$sim" +hex="$out/tests/$test.$link.hex" +name="$test.$link.$cfg" \
+    +tohost="$tohost" +boot="$start" +cycles=500000 ${config[$cfg]}) > "$log" 2>&1
   if grep -q "^$test.$link.$cfg: 1 passed, 0 failed" "$log"; then
     passed=$((passed + 1))
     echo "PASS $test.$link.$cfg $(grep -m1 'cycles,' "$log" | cut -d: -f2)"
