@@ -510,34 +510,47 @@ module nk_core (
   wire id_wr = dc_write_rd && !id_exc && (dc_rd != 5'd0);
   wire id_fast = !(dc_branch || dc_jalr || dc_mul || dc_div);
 
+  // Writers in EX, MEM and WB: match, slow, destination
+  wire [6:0] ex_writer = {ex_valid_q && ex_wr_q, ex_slow_q, ex_rd_q};
+  wire [6:0] mem_writer = {mem_valid_q && mem_wr_q, mem_slow_q, mem_rd_q};
+  wire [5:0] wb_writer = {
+    wb_valid_q && wb_wr_q && ((wb_late_q && !wb_commit) || (wb_async_q && !wb_issued_q)), wb_rd_q
+  };
+
   function [2:0] src_check;
     input [4:0] r;
     input fast;
-    reg ex_hit;
-    reg mem_hit;
-    reg wb_hit;
+    input [6:0] ex_w;
+    input [6:0] mem_w;
+    input mem_moves;
+    input [5:0] wb_w;
+    input [31:0] vector_busy;
+    input [31:0] load_busy;
+    input [31:0] load_due;
+    input [31:0] load_now;
     begin
-      ex_hit  = ex_valid_q && ex_wr_q && (ex_rd_q == r);
-      mem_hit = mem_valid_q && mem_wr_q && (mem_rd_q == r);
-      wb_hit  = wb_valid_q && wb_wr_q && (wb_rd_q == r);
-      if (ex_hit) begin
-        src_check = {ex_slow_q, SRC_MEM};
-      end else if (mem_hit) begin
-        src_check = {mem_slow_q, mem_go ? SRC_WB : SRC_MEM};
-      end else if (wb_hit && ((wb_late_q && !wb_commit) || (wb_async_q && !wb_issued_q))) begin
+      if (ex_w[6] && (ex_w[4:0] == r)) begin
+        src_check = {ex_w[5], SRC_MEM};
+      end else if (mem_w[6] && (mem_w[4:0] == r)) begin
+        src_check = {mem_w[5], mem_moves ? SRC_WB : SRC_MEM};
+      end else if (wb_w[5] && (wb_w[4:0] == r)) begin
         src_check = {1'b1, SRC_RF};
-      end else if (vr_busy[r]) begin
+      end else if (vector_busy[r]) begin
         src_check = {1'b1, SRC_RF};
-      end else if (lt_busy[r] && !lt_now[r]) begin
-        src_check = (lt_due[r] && fast) ? {1'b0, SRC_LD} : {1'b1, SRC_RF};
+      end else if (load_busy[r] && !load_now[r]) begin
+        src_check = (load_due[r] && fast) ? {1'b0, SRC_LD} : {1'b1, SRC_RF};
       end else begin
         src_check = {1'b0, SRC_RF};
       end
     end
   endfunction
 
-  wire [2:0] id_chk1 = src_check(dc_rs1, id_fast);
-  wire [2:0] id_chk2 = src_check(dc_rs2, id_fast);
+  wire [2:0] id_chk1 = src_check(
+      dc_rs1, id_fast, ex_writer, mem_writer, mem_go, wb_writer, vr_busy, lt_busy, lt_due, lt_now
+  );
+  wire [2:0] id_chk2 = src_check(
+      dc_rs2, id_fast, ex_writer, mem_writer, mem_go, wb_writer, vr_busy, lt_busy, lt_due, lt_now
+  );
 
   wire id_waw = id_wr && (
                 (ex_valid_q && ex_wr_q && ex_async_q && (ex_rd_q == dc_rd)) ||

@@ -181,27 +181,57 @@ module nk_core_lsu (
     input [NK_OP_W-1:0] op;
     input [NK_SIZE_W-1:0] size;
     input [NK_PADDR_W-1:0] addr;
+    input blocked;
+    input full;
+    input drained;
+    input ld_pending;
+    input st_pending;
+    input [NK_PADDR_W-1:0] ld_lo;
+    input [NK_PADDR_W-1:0] ld_hi;
     reg [NK_PADDR_W-1:0] last;
     reg                  overlap;
     begin
       last    = addr | ((40'd1 << size) - 40'd1);
-      overlap = (addr <= vm_ld_hi_i) && (last >= vm_ld_lo_i);
-      if (hold_i || amo_busy) begin
+      overlap = (addr <= ld_hi) && (last >= ld_lo);
+      if (blocked) begin
         issue_ok = 1'b0;
       end else if (op == NK_OP_READ) begin
-        issue_ok = !lt_full && !vm_st_pending_i && !(vm_ld_pending_i && overlap);
+        issue_ok = !full && !st_pending && !(ld_pending && overlap);
       end else if (op == NK_OP_WRITE) begin
-        issue_ok = !vm_ld_pending_i && !vm_st_pending_i;
+        issue_ok = !ld_pending && !st_pending;
       end else begin
-        issue_ok = lt_empty && st_zero && !vm_ld_pending_i && !vm_st_pending_i;
+        issue_ok = drained && !ld_pending && !st_pending;
       end
     end
   endfunction
 
+  wire issue_blocked = hold_i || amo_busy;
+  wire issue_drained = lt_empty && st_zero;
+
   wire pd_show = pd_valid_q && (pd_shown_q || (!pend_kill_i && issue_ok(
-      pd_op_q, pd_size_q, pd_addr_q
+      pd_op_q,
+      pd_size_q,
+      pd_addr_q,
+      issue_blocked,
+      lt_full,
+      issue_drained,
+      vm_ld_pending_i,
+      vm_st_pending_i,
+      vm_ld_lo_i,
+      vm_ld_hi_i
   )));
-  wire m_show = !pd_valid_q && m_valid_i && !m_defer_i && issue_ok(m_op_i, m_size_i, m_addr_i);
+  wire m_show = !pd_valid_q && m_valid_i && !m_defer_i && issue_ok(
+      m_op_i,
+      m_size_i,
+      m_addr_i,
+      issue_blocked,
+      lt_full,
+      issue_drained,
+      vm_ld_pending_i,
+      vm_st_pending_i,
+      vm_ld_lo_i,
+      vm_ld_hi_i
+  );
 
   assign dreq_valid_o = pd_show || m_show;
   assign dreq_op_o    = pd_valid_q ? pd_op_q : m_op_i;

@@ -88,14 +88,18 @@ module nk_lhm_ep (
   function automatic has_credit;
     input [NK_CREDIT_W-1:0] count;
     input vc;
+    input credit_valid;
+    input [NK_VCID_W-1:0] credit_vc;
     begin
-      has_credit = (count != {NK_CREDIT_W{1'b0}}) || (out_credit_valid_i && (out_credit_vc_i == {NK_VNET_REQ, vc}));
+      has_credit = (count != {NK_CREDIT_W{1'b0}}) || (credit_valid && (credit_vc == {NK_VNET_REQ, vc}));
     end
   endfunction
 
   wire tokens_ok = !rate_en_i || (bucket_q >= COST);
-  wire head_credit = has_credit(credit_q[vc_i], vc_i);
-  wire tail_credit = has_credit(credit_q[tail_vc_q], tail_vc_q);
+  wire head_credit = has_credit(credit_q[vc_i], vc_i, out_credit_valid_i, out_credit_vc_i);
+  wire tail_credit = has_credit(
+      credit_q[tail_vc_q], tail_vc_q, out_credit_valid_i, out_credit_vc_i
+  );
   wire send_tail = tail_q && tail_credit;
   wire take = rq_valid_i && rq_ready_o;
   wire spend = take || send_tail;

@@ -39,6 +39,7 @@ module nk_lane_issue (
   // than a 128-bit shift.
   function automatic [7:0] v0_window;
     input [NK_LN_MIDX_W-1:0] start;
+    input [NK_LN_MASK_BITS-1:0] mask;
     reg [15:0] pair;
     integer group;
     begin
@@ -46,7 +47,7 @@ module nk_lane_issue (
       for (group = 0; group < NK_LN_MASK_BITS / 8; group = group + 1) begin
         if (start[NK_LN_MIDX_W-1:3] == group[NK_LN_MIDX_W-4:0]) begin
           pair = pair | {
-            (group == NK_LN_MASK_BITS / 8 - 1) ? 8'd0 : v0_i[8*group+8+:8], v0_i[8*group+:8]
+            (group == NK_LN_MASK_BITS / 8 - 1) ? 8'd0 : mask[8*group+8+:8], mask[8*group+:8]
           };
         end
       end
@@ -84,7 +85,7 @@ module nk_lane_issue (
 
   // ---------------------------------------------------------------- enables
   wire [63:0] alu_body = range_bits(alu_lo, alu_hi);
-  wire [7:0] alu_v0 = v0_window(alu_midx);
+  wire [7:0] alu_v0 = v0_window(alu_midx, v0_i);
   wire [7:0] alu_en = alu_body[7:0] & ({8{alu_vm || alu_v0data}} | alu_v0);
   wire alu_full_body = (alu_lo == {NK_LN_BOUND_W{1'b0}}) && (alu_hi >= alu_count);
 
@@ -138,7 +139,7 @@ module nk_lane_issue (
 
   // ---------------------------------------------------------------- enables
   wire [63:0] mac_body = range_bits(mac_lo, mac_hi);
-  wire [7:0] mac_en = mac_body[7:0] & ({8{mac_vm}} | v0_window(mac_midx));
+  wire [7:0] mac_en = mac_body[7:0] & ({8{mac_vm}} | v0_window(mac_midx, v0_i));
   wire mac_full_body = (mac_lo == {NK_LN_BOUND_W{1'b0}}) && (mac_hi >= mac_count);
 
   // ---------------------------------------------------------------- operand needs

@@ -454,8 +454,10 @@ module nk_vseq_port #(
   // takes the seed.
   function automatic in_gate;
     input [PTR_W-1:0] word;
+    input [PTR_W:0] lo;
+    input [PTR_W:0] hi;
     begin
-      in_gate = ({1'b0, word} >= gate_lo_i) && ({1'b0, word} < gate_hi_i);
+      in_gate = ({1'b0, word} >= lo) && ({1'b0, word} < hi);
     end
   endfunction
 
@@ -463,13 +465,13 @@ module nk_vseq_port #(
   // gate leaves it out. The odd word of a widening MAC pair is gated too.
   wire check_gated = gate_en_i && (check_pick == gate_pick_i) &&
       !((UNIT == NK_VU_XL) && check_scratch) && ((check_writes && (in_gate(
-      check_dst
+      check_dst, gate_lo_i, gate_hi_i
   ) || (check_dst_pair && in_gate(
-      {check_dst[PTR_W-1:1], 1'b1}
+      {check_dst[PTR_W-1:1], 1'b1}, gate_lo_i, gate_hi_i
   )))) || (gate_reads_i && !check_fresh && ((check_reads1 && in_gate(
-      check_src1
+      check_src1, gate_lo_i, gate_hi_i
   )) || (check_reads2 && in_gate(
-      check_src2
+      check_src2, gate_lo_i, gate_hi_i
   )))));
 
   wire check_ok = !check_gated && !(check_writes ? blocked(
@@ -492,13 +494,13 @@ module nk_vseq_port #(
   // which confirms that a verdict taken a cycle early still holds at issue.
   wire issue_gated = gate_en_i && (issue_pick_q == gate_pick_i) &&
       !((UNIT == NK_VU_XL) && issue_scratch_q) && ((issue_writes_q && (in_gate(
-      issue_dst_q
+      issue_dst_q, gate_lo_i, gate_hi_i
   ) || (issue_dst_pair_q && in_gate(
-      {issue_dst_q[PTR_W-1:1], 1'b1}
+      {issue_dst_q[PTR_W-1:1], 1'b1}, gate_lo_i, gate_hi_i
   )))) || (gate_reads_i && !issue_fresh_q && ((issue_reads1_q && in_gate(
-      issue_src1_q
+      issue_src1_q, gate_lo_i, gate_hi_i
   )) || (issue_reads2_q && in_gate(
-      issue_src2_q
+      issue_src2_q, gate_lo_i, gate_hi_i
   )))));
 
   wire issue_ok = !issue_gated && !(issue_writes_q ? blocked(
