@@ -1842,7 +1842,8 @@ that grants at that earliest cycle.
 
 A branch is resolved in EX and its redirect reaches the fetch address one
 cycle later, from a register, which gives the third bubble of a misprediction
-or a JALR. The multiplier is pipelined over EX, MEM and WB: Booth radix-4
+or a JALR. Reset sets every counter of the branch history table to weakly not
+taken (binary 01). The multiplier is pipelined over EX, MEM and WB: Booth radix-4
 partial products and their carry-save sum in EX, the lower half of the final
 add in MEM and the upper half in WB. The divider is iterative, radix 4, and
 holds EX while it runs.

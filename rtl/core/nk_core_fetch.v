@@ -41,6 +41,7 @@ module nk_core_fetch (
   // ---------------------------------------------------------------- geometry
   localparam BHT_ENTRIES = 512;
   localparam BHT_W = 9;
+  localparam [1:0] BHT_RESET = 2'b01;
   localparam PMP_ENTRIES = 8;
   localparam PA_W = 38;
   localparam DATA_IDX = 9;
@@ -204,9 +205,8 @@ module nk_core_fetch (
   );
 
   // ---------------------------------------------------------------- branch history table
-  // Every counter loads through a clock gate of its own. The counters only
-  // steer prediction, so they are not reset: any start value gives the same
-  // results, only the first branches' costs differ.
+  // Every counter loads through a clock gate of its own and resets to weakly
+  // not taken.
   genvar entry;
   generate
     for (entry = 0; entry < BHT_ENTRIES; entry = entry + 1) begin : g_bht
@@ -220,8 +220,12 @@ module nk_core_fetch (
           .clk_o(clk_entry)
       );
 
-      always @(posedge clk_entry) begin
-        count_q <= bht_count_i;
+      always @(posedge clk_entry or negedge rst_ni) begin
+        if (!rst_ni) begin
+          count_q <= BHT_RESET;
+        end else begin
+          count_q <= bht_count_i;
+        end
       end
 
       assign bht_counts[2*entry+:2] = count_q;
