@@ -1582,14 +1582,33 @@ vm_st_pending_i     1      in    An accepted vector store has not completed, ack
                                  included
 vm_ld_lo_i          40     in    Lowest byte address of every pending vector load
 vm_ld_hi_i          40     in    Highest byte address of every pending vector load
+vm_st_lo_i          40     in    Lowest byte address of every pending vector store
+vm_st_hi_i          40     in    Highest byte address of every pending vector store
 ==================  =====  ====  =============================================================
 
-A unit-stride load joins the range with its bytes from vstart to its end
-when it is accepted. A strided or indexed load joins it with the lowest and
-the highest byte of the elements it accessed, one cycle before its check
-result is given, and the core holds the load at WB until then. While no load
-of the range has joined it yet, vm_ld_lo_i is zero and vm_ld_hi_i is all
-ones. The rules are these:
+Each range is the union of the bytes of the pending accesses of its kind,
+and a scalar load is compared with it by its whole span, from its address to
+its address plus its size less one. The accesses join the ranges as follows:
+
+* A unit-stride load or store joins its kind's range with the lowest and the
+  highest byte of its elements from vstart to its end, masked-off elements
+  included, two cycles after nk_vlsu takes it for its check. A base at or
+  above 2^40, or a highest byte past 2^40 - 1, which would wrap in the 40-bit
+  range, joins as the whole space instead.
+* A strided or indexed load joins the load range with the lowest and the
+  highest byte of the active elements it accessed, in the cycle before its
+  check result, because those elements are accessed before the result is
+  given (Section 10.3).
+* A strided or indexed store opens the store range to the whole space (zero
+  to all ones) when it is taken for its check, and the range stays open
+  until vm_st_pending_i falls, so a scalar load always waits for it.
+
+Each join takes place before the check result of its access, so no younger
+scalar load can be sent before the access has joined, because the core holds
+a vector memory instruction at WB until its result arrives. While no access
+of a range has joined it yet, its low end is zero and its high end all ones,
+so the range is never narrower than what is pending. A range returns to that
+state when its pending signal falls. The rules are these:
 
 * A scalar store, LR, SC or AMO is not sent to the tile port while
   vm_ld_pending_i or vm_st_pending_i is high.
@@ -1597,12 +1616,22 @@ ones. The rules are these:
   vm_st_pending_i is high, so every older vector store has been acknowledged
   by its home before them.
 * A vector memory instruction does not start while core_st_pending_o is high.
-* A scalar load is not sent while vm_st_pending_i is high, nor while
-  vm_ld_pending_i is high and any of its bytes, from its address to its
-  address plus its size less one, lies in vm_ld_lo_i to vm_ld_hi_i.
+* A scalar load is not sent while vm_st_pending_i is high and any of its
+  bytes lies in vm_st_lo_i to vm_st_hi_i, nor while vm_ld_pending_i is high
+  and any of its bytes lies in vm_ld_lo_i to vm_ld_hi_i.
 
-A scalar load therefore waits for every pending vector store, where the
-architecture lets it pass a store whose byte range it does not meet.
+The examples in the following table show the comparison by span, for a
+vse8.v of eight bytes at 0x1000_0043, which gives the store range
+0x1000_0043 to 0x1000_004A.
+
+==========================  ===================================================
+Scalar load while pending   Outcome
+==========================  ===================================================
+ld at 0x1000_0040           Waits, because bytes 0x43 to 0x47 lie in the range
+ld at 0x1000_0048           Waits, because bytes 0x48 to 0x4A lie in the range
+lw at 0x1000_004C           Sent, because its bytes lie above the range
+ld at 0x1000_0038           Sent, because its bytes lie below the range
+==========================  ===================================================
 
 10.5 FIR kernel
 ---------------

@@ -67,6 +67,8 @@ module nk_core (
     vm_st_pending_i,
     vm_ld_lo_i,
     vm_ld_hi_i,
+    vm_st_lo_i,
+    vm_st_hi_i,
     core_st_pending_o,
     trc_valid_o,
     trc_pc_o,
@@ -157,6 +159,8 @@ module nk_core (
   input wire vm_st_pending_i;
   input wire [NK_PADDR_W-1:0] vm_ld_lo_i;
   input wire [NK_PADDR_W-1:0] vm_ld_hi_i;
+  input wire [NK_PADDR_W-1:0] vm_st_lo_i;
+  input wire [NK_PADDR_W-1:0] vm_st_hi_i;
   output wire core_st_pending_o;
   output wire trc_valid_o;
   output wire [63:0] trc_pc_o;
@@ -809,6 +813,8 @@ module nk_core (
       .vm_st_pending_i(vm_st_pending_i),
       .vm_ld_lo_i     (vm_ld_lo_i),
       .vm_ld_hi_i     (vm_ld_hi_i),
+      .vm_st_lo_i     (vm_st_lo_i),
+      .vm_st_hi_i     (vm_st_hi_i),
       .dreq_valid_o   (dreq_valid_o),
       .dreq_ready_i   (dreq_ready_i),
       .dreq_op_o      (dreq_op_o),

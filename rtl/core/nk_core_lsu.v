@@ -24,6 +24,8 @@ module nk_core_lsu (
     vm_st_pending_i,
     vm_ld_lo_i,
     vm_ld_hi_i,
+    vm_st_lo_i,
+    vm_st_hi_i,
     dreq_valid_o,
     dreq_ready_i,
     dreq_op_o,
@@ -92,6 +94,8 @@ module nk_core_lsu (
   input wire vm_st_pending_i;
   input wire [NK_PADDR_W-1:0] vm_ld_lo_i;
   input wire [NK_PADDR_W-1:0] vm_ld_hi_i;
+  input wire [NK_PADDR_W-1:0] vm_st_lo_i;
+  input wire [NK_PADDR_W-1:0] vm_st_hi_i;
   output wire dreq_valid_o;
   input wire dreq_ready_i;
   output wire [NK_OP_W-1:0] dreq_op_o;
@@ -188,15 +192,19 @@ module nk_core_lsu (
     input st_pending;
     input [NK_PADDR_W-1:0] ld_lo;
     input [NK_PADDR_W-1:0] ld_hi;
+    input [NK_PADDR_W-1:0] st_lo;
+    input [NK_PADDR_W-1:0] st_hi;
     reg [NK_PADDR_W-1:0] last;
-    reg                  overlap;
+    reg                  ld_overlap;
+    reg                  st_overlap;
     begin
-      last    = addr | ((40'd1 << size) - 40'd1);
-      overlap = (addr <= ld_hi) && (last >= ld_lo);
+      last       = addr | ((40'd1 << size) - 40'd1);
+      ld_overlap = ld_pending && (addr <= ld_hi) && (last >= ld_lo);
+      st_overlap = st_pending && (addr <= st_hi) && (last >= st_lo);
       if (blocked) begin
         issue_ok = 1'b0;
       end else if (op == NK_OP_READ) begin
-        issue_ok = !full && !st_pending && !(ld_pending && overlap);
+        issue_ok = !full && !ld_overlap && !st_overlap;
       end else if (op == NK_OP_WRITE) begin
         issue_ok = !ld_pending && !st_pending;
       end else begin
@@ -205,41 +213,34 @@ module nk_core_lsu (
     end
   endfunction
 
-  wire issue_blocked = hold_i || amo_busy;
-  wire issue_drained = lt_empty && st_zero;
-
-  wire pd_show = pd_valid_q && (pd_shown_q || (!pend_kill_i && issue_ok(
-      pd_op_q,
-      pd_size_q,
-      pd_addr_q,
-      issue_blocked,
-      lt_full,
-      issue_drained,
-      vm_ld_pending_i,
-      vm_st_pending_i,
-      vm_ld_lo_i,
-      vm_ld_hi_i
-  )));
-  wire m_show = !pd_valid_q && m_valid_i && !m_defer_i && issue_ok(
-      m_op_i,
-      m_size_i,
-      m_addr_i,
-      issue_blocked,
-      lt_full,
-      issue_drained,
-      vm_ld_pending_i,
-      vm_st_pending_i,
-      vm_ld_lo_i,
-      vm_ld_hi_i
-  );
-
-  assign dreq_valid_o = pd_show || m_show;
   assign dreq_op_o    = pd_valid_q ? pd_op_q : m_op_i;
   assign dreq_size_o  = pd_valid_q ? pd_size_q : m_size_i;
   assign dreq_addr_o  = pd_valid_q ? pd_addr_q : m_addr_i;
   assign dreq_wdata_o = pd_valid_q ? pd_wdata_q : m_wdata_i;
   assign dreq_id_o    = (pd_valid_q && pd_shown_q) ? pd_id_q : free_id;
   assign dreq_check_o = pd_valid_q ? pd_check_q : m_check_i;
+
+  // One check of the shown request serves both sources, so the range
+  // compares are built once.
+  wire show_ok = issue_ok(
+      dreq_op_o,
+      dreq_size_o,
+      dreq_addr_o,
+      hold_i || amo_busy,
+      lt_full,
+      lt_empty && st_zero,
+      vm_ld_pending_i,
+      vm_st_pending_i,
+      vm_ld_lo_i,
+      vm_ld_hi_i,
+      vm_st_lo_i,
+      vm_st_hi_i
+  );
+
+  wire pd_show = pd_valid_q && (pd_shown_q || (!pend_kill_i && show_ok));
+  wire m_show = !pd_valid_q && m_valid_i && !m_defer_i && show_ok;
+
+  assign dreq_valid_o = pd_show || m_show;
 
   wire hs = dreq_valid_o && dreq_ready_i;
   wire hs_ok = hs && !dreq_fault_i;

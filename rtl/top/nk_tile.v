@@ -166,6 +166,8 @@ module nk_tile (
   wire                               vm_st_pending;
   wire [             NK_PADDR_W-1:0] vm_ld_lo;
   wire [             NK_PADDR_W-1:0] vm_ld_hi;
+  wire [             NK_PADDR_W-1:0] vm_st_lo;
+  wire [             NK_PADDR_W-1:0] vm_st_hi;
   wire                               vm_busy;
   wire                               core_st_pending;
   wire                               core_held;
@@ -384,6 +386,8 @@ module nk_tile (
       .vm_st_pending_i  (vm_st_pending),
       .vm_ld_lo_i       (vm_ld_lo),
       .vm_ld_hi_i       (vm_ld_hi),
+      .vm_st_lo_i       (vm_st_lo),
+      .vm_st_hi_i       (vm_st_hi),
       .core_st_pending_o(core_st_pending),
       .trc_valid_o      (),
       .trc_pc_o         (),
@@ -618,6 +622,8 @@ module nk_tile (
       .vm_st_pending_o   (vm_st_pending),
       .vm_ld_lo_o        (vm_ld_lo),
       .vm_ld_hi_o        (vm_ld_hi),
+      .vm_st_lo_o        (vm_st_lo),
+      .vm_st_hi_o        (vm_st_hi),
       .vm_busy_o         (vm_busy),
       .lx_valid_i        (lx_valid),
       .lx_ready_o        (lx_ready),

@@ -31,6 +31,8 @@ module nk_vlsu (
     vm_st_pending_o,
     vm_ld_lo_o,
     vm_ld_hi_o,
+    vm_st_lo_o,
+    vm_st_hi_o,
     vm_busy_o,
     lx_valid_i,
     lx_ready_o,
@@ -143,6 +145,8 @@ module nk_vlsu (
   output wire vm_st_pending_o;
   output wire [NK_PADDR_W-1:0] vm_ld_lo_o;
   output wire [NK_PADDR_W-1:0] vm_ld_hi_o;
+  output wire [NK_PADDR_W-1:0] vm_st_lo_o;
+  output wire [NK_PADDR_W-1:0] vm_st_hi_o;
   output wire vm_busy_o;
   input wire lx_valid_i;
   output wire lx_ready_o;
@@ -342,6 +346,8 @@ module nk_vlsu (
       .vm_st_pending_o  (vm_st_pending_o),
       .vm_ld_lo_o       (vm_ld_lo_o),
       .vm_ld_hi_o       (vm_ld_hi_o),
+      .vm_st_lo_o       (vm_st_lo_o),
+      .vm_st_hi_o       (vm_st_hi_o),
       .busy_o           (queue_busy),
       .ext_start_i      (el_ck_start),
       .ext_store_i      (el_ck_store),

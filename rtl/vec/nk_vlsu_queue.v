@@ -31,6 +31,8 @@ module nk_vlsu_queue (
     vm_st_pending_o,
     vm_ld_lo_o,
     vm_ld_hi_o,
+    vm_st_lo_o,
+    vm_st_hi_o,
     busy_o,
     ext_start_i,
     ext_store_i,
@@ -117,6 +119,8 @@ module nk_vlsu_queue (
   output wire vm_st_pending_o;
   output wire [NK_PADDR_W-1:0] vm_ld_lo_o;
   output wire [NK_PADDR_W-1:0] vm_ld_hi_o;
+  output wire [NK_PADDR_W-1:0] vm_st_lo_o;
+  output wire [NK_PADDR_W-1:0] vm_st_hi_o;
   output wire busy_o;
   input wire ext_start_i;
   input wire ext_store_i;
@@ -288,8 +292,14 @@ module nk_vlsu_queue (
 
   wire [12:0] ck_lob = {4'd0, ck_vstart_i} << ck_eew_i;
   wire [12:0] ck_hib = {3'd0, ck_evl_i} << ck_eew_i;
-  wire [NK_PADDR_W-1:0] ck_lo = ck_base_i[NK_PADDR_W-1:0] + {27'd0, ck_lob};
-  wire [NK_PADDR_W-1:0] ck_hi = ck_base_i[NK_PADDR_W-1:0] + {27'd0, ck_hib} - 1'b1;
+  wire [NK_PADDR_W:0] ck_end = {1'b0, ck_base_i[NK_PADDR_W-1:0]} + {28'd0, ck_hib} - 1'b1;
+
+  // A range that reaches past 2^40, or a base above it, is kept as the whole
+  // space, because the 40-bit ends would wrap below the bytes it covers.
+  wire ck_wrap = ck_end[NK_PADDR_W] || (ck_base_i[63:NK_PADDR_W] != {(64 - NK_PADDR_W) {1'b0}});
+  wire [NK_PADDR_W-1:0] ck_lo = ck_wrap ? {NK_PADDR_W{1'b0}}
+                                        : ck_base_i[NK_PADDR_W-1:0] + {27'd0, ck_lob};
+  wire [NK_PADDR_W-1:0] ck_hi = ck_wrap ? {NK_PADDR_W{1'b1}} : ck_end[NK_PADDR_W-1:0];
 
   wire [NK_PADDR_W-1:0] merge_lo = range_valid_i ? range_lo_i : ld_new_lo_q;
   wire [NK_PADDR_W-1:0] merge_hi = range_valid_i ? range_hi_i : ld_new_hi_q;
@@ -298,6 +308,28 @@ module nk_vlsu_queue (
   assign vm_st_pending_o = st_count_q != 0;
   assign vm_ld_lo_o      = ld_range_q ? ld_lo_q : {NK_PADDR_W{1'b0}};
   assign vm_ld_hi_o      = ld_range_q ? ld_hi_q : {NK_PADDR_W{1'b1}};
+
+  // ==========================================================================
+  // Store range for the ordering rules
+  // ==========================================================================
+
+  // Unit-stride stores join from the same registers as loads, one cycle
+  // after they are taken. A strided or indexed store opens the range to the
+  // whole space until no store is pending, because its element bytes are
+  // known only in execution.
+  reg st_new_q;
+  reg [NK_PADDR_W-1:0] st_lo_q;
+  reg [NK_PADDR_W-1:0] st_hi_q;
+  reg st_range_q;
+  reg st_wide_q;
+
+  // A store that is joining the range shows the whole space for that cycle,
+  // because the core may release it from WB before its bytes are in the
+  // registers.
+  wire st_shown = st_range_q && !st_wide_q && !st_new_q;
+
+  assign vm_st_lo_o = st_shown ? st_lo_q : {NK_PADDR_W{1'b0}};
+  assign vm_st_hi_o = st_shown ? st_hi_q : {NK_PADDR_W{1'b1}};
 
   // ==========================================================================
   // Preparation of the next instruction
@@ -359,6 +391,9 @@ module nk_vlsu_queue (
       ld_new_q     <= 1'b0;
       chk_ff_q     <= 1'b0;
       ld_range_q   <= 1'b0;
+      st_new_q     <= 1'b0;
+      st_range_q   <= 1'b0;
+      st_wide_q    <= 1'b0;
       prep_valid_o <= 1'b0;
       prep_idx_q   <= {QP_W{1'b0}};
     end else begin
@@ -402,6 +437,19 @@ module nk_vlsu_queue (
         ld_range_q <= 1'b1;
       end else if (ld_count_q == 0) begin
         ld_range_q <= 1'b0;
+      end
+
+      // ---------------------------------------------------------------- store range
+      st_new_q <= ck_take && ck_store_i && !strided && !indexed;
+      if (st_new_q) begin
+        st_range_q <= 1'b1;
+      end else if (st_count_q == 0) begin
+        st_range_q <= 1'b0;
+      end
+      if (ck_take && ck_store_i && (strided || indexed)) begin
+        st_wide_q <= 1'b1;
+      end else if (st_count_q == 0) begin
+        st_wide_q <= 1'b0;
       end
 
       // ---------------------------------------------------------------- preparation
@@ -475,6 +523,17 @@ module nk_vlsu_queue (
   always @(posedge clk_new) begin
     ld_new_lo_q <= ck_lo;
     ld_new_hi_q <= ck_hi;
+  end
+
+  always @(posedge clk_i) begin
+    if (st_new_q) begin
+      if (!st_range_q || (ld_new_lo_q < st_lo_q)) begin
+        st_lo_q <= ld_new_lo_q;
+      end
+      if (!st_range_q || (ld_new_hi_q > st_hi_q)) begin
+        st_hi_q <= ld_new_hi_q;
+      end
+    end
   end
 
   always @(posedge clk_prep) begin

@@ -8,6 +8,8 @@ module nk_core_lsu_chk (
     input logic       dreq_valid_o,
     input logic       dreq_ready_i,
     input logic [3:0] dreq_op_o,
+    input logic [2:0] dreq_size_o,
+    input logic [39:0] dreq_addr_o,
     input logic [1:0] dreq_id_o,
     input logic       dreq_fault_i,
     input logic       drsp_valid_i,
@@ -18,9 +20,16 @@ module nk_core_lsu_chk (
     input logic [3:0] lt_now_q,
     input logic [5:0] st_count_q,
     input logic       pd_valid_q,
-    input logic       pd_shown_q
+    input logic       pd_shown_q,
+    input logic       vm_ld_pending_i,
+    input logic       vm_st_pending_i,
+    input logic [39:0] vm_ld_lo_i,
+    input logic [39:0] vm_ld_hi_i,
+    input logic [39:0] vm_st_lo_i,
+    input logic [39:0] vm_st_hi_i
 );
 
+  localparam logic [3:0] OP_READ = 4'd0;
   localparam logic [3:0] OP_WRITE = 4'd2;
   localparam int ST_MAX = 63;
 
@@ -49,6 +58,18 @@ module nk_core_lsu_chk (
   a_st_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     hs && dreq_op_o == OP_WRITE |-> st_count_q != ST_MAX[5:0]);
+
+  // ---------------------------------------------------------------- vector ordering
+  wire [39:0] last = dreq_addr_o + (40'd1 << dreq_size_o) - 40'd1;
+  wire ld_overlap = vm_ld_pending_i && dreq_addr_o <= vm_ld_hi_i && last >= vm_ld_lo_i;
+  wire st_overlap = vm_st_pending_i && dreq_addr_o <= vm_st_hi_i && last >= vm_st_lo_i;
+
+  a_vm_load_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hs && dreq_op_o == OP_READ |-> !ld_overlap && !st_overlap);
+  a_vm_store_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hs && dreq_op_o != OP_READ |-> !vm_ld_pending_i && !vm_st_pending_i);
 
   // ---------------------------------------------------------------- pending request
   a_pd_shown_valid :

@@ -21,6 +21,8 @@ module nk_core_tb;
   // event pulse, so that programs can raise both without nk_part.
   localparam logic [15:0] R_TB_MEIP = 16'hF000;
   localparam logic [15:0] R_TB_EVENT = 16'hF008;
+  // Count of scalar loads sent while a vector store was pending, read-only
+  localparam logic [15:0] R_TB_PASSED = 16'hF010;
 
   localparam logic [3:0] OP_READ = 4'd0;
   localparam logic [3:0] OP_WRITE = 4'd2;
@@ -95,7 +97,7 @@ module nk_core_tb;
   logic [303:0] pmp_addr;
   logic         priv_u;
   logic vm_ld_pending, vm_st_pending, core_st_pending;
-  logic [39:0] vm_ld_lo, vm_ld_hi;
+  logic [39:0] vm_ld_lo, vm_ld_hi, vm_st_lo, vm_st_hi;
   logic trc_valid, trc_trap, trc_intr, trc_rd_we, trc_rd_late, trc_late_valid;
   logic [63:0] trc_pc, trc_cause, trc_tval, trc_rd_data, trc_late_data;
   logic [31:0] trc_insn;
@@ -167,6 +169,8 @@ module nk_core_tb;
       .vm_st_pending_i  (vm_st_pending),
       .vm_ld_lo_i       (vm_ld_lo),
       .vm_ld_hi_i       (vm_ld_hi),
+      .vm_st_lo_i       (vm_st_lo),
+      .vm_st_hi_i       (vm_st_hi),
       .core_st_pending_o(core_st_pending),
       .trc_valid_o      (trc_valid),
       .trc_pc_o         (trc_pc),
@@ -254,6 +258,7 @@ module nk_core_tb;
   logic        meip_q;
   logic        event_q;
   logic        event_req;
+  logic [63:0] loads_passed;
 
   assign mtip        = (mtime >= mtimecmp);
   assign msip        = msip_q;
@@ -266,6 +271,7 @@ module nk_core_tb;
     if (off[15:3] == (R_MTIMECMP[15:3] + 13'(hart))) return mtimecmp;
     if (off[15:2] == (R_MSIP[15:2] + 14'(hart))) return {63'd0, msip_q} << (8 * off[2:0]);
     if (off[15:3] == R_TB_MEIP[15:3]) return {63'd0, meip_q};
+    if (off[15:3] == R_TB_PASSED[15:3]) return loads_passed;
     return 64'd0;
   endfunction
 
@@ -521,6 +527,7 @@ module nk_core_tb;
       mtimecmp = '1;
       msip_q   = 0;
       meip_q   = 0;
+      loads_passed = 0;
       foreach (late_pend[k]) late_pend[k] = 1'b0;
     end else begin
       mtime <= mtime + 64'd1;
@@ -546,10 +553,12 @@ module nk_core_tb;
         if (dreq_op != OP_READ && (vm_ld_pending || vm_st_pending)) begin
           fail($sformatf("store or AMO at %h sent while a vector access is pending", dreq_addr));
         end
-        if (dreq_op == OP_READ && (vm_st_pending ||
-            (vm_ld_pending && dreq_addr <= vm_ld_hi && last >= vm_ld_lo))) begin
+        if (dreq_op == OP_READ &&
+            ((vm_st_pending && dreq_addr <= vm_st_hi && last >= vm_st_lo) ||
+             (vm_ld_pending && dreq_addr <= vm_ld_hi && last >= vm_ld_lo))) begin
           fail($sformatf("load at %h sent across a pending vector access", dreq_addr));
         end
+        if (dreq_op == OP_READ && vm_st_pending) loads_passed = loads_passed + 1;
         perform(dreq_op, dreq_size, dreq_addr, dreq_wdata, dreq_id);
       end
       dreq_ready <= ($urandom_range(99) < ready_pct);
@@ -655,11 +664,13 @@ module nk_core_tb;
           vm_chk_cause <= st ? 4'd7 : 4'd5;
           vm_chk_tval  <= ca;
           if (!bad) begin
-            vm_busy       <= 4 + $urandom_range(20);
+            vm_busy       <= (st ? 16 : 4) + $urandom_range(20);
             vm_ld_pending <= !st;
             vm_st_pending <= st;
             vm_ld_lo      <= ca[39:0];
             vm_ld_hi      <= ca[39:0] + 40'd63;
+            vm_st_lo      <= ca[39:0];
+            vm_st_hi      <= ca[39:0] + 40'd63;
           end
         end else begin
           chk_wait[0]--;
@@ -731,6 +742,10 @@ module nk_core_tb;
         if (!trc_trap && trc_insn[6:0] == 7'b0001111 && trc_insn[14:13] == 2'b00 && older_open != 0) begin
           fail($sformatf("FENCE at %h retired with %0d accesses unanswered", trc_pc, older_open));
         end
+        if (!trc_trap && trc_insn[6:0] == 7'b0001111 && trc_insn[14:12] == 3'b000 &&
+            (vm_ld_pending || vm_st_pending)) begin
+          fail($sformatf("FENCE at %h retired while a vector access is pending", trc_pc));
+        end
         if (trc_trap) traps++;
         else retired++;
         if (trc_rd_late) late_pend[trc_rd] = 1'b1;
@@ -781,6 +796,7 @@ module nk_core_tb;
     meip_q      = 0;
     event_q     = 0;
     event_req   = 0;
+    loads_passed = 0;
     resv_valid  = 0;
     tohost_seen = 0;
     fetch_en    = 0;

@@ -7,6 +7,7 @@
 #define CTRL_CMP     0x4000
 #define CTRL_MEIP    0xF000
 #define CTRL_EVENT   0xF008
+#define CTRL_PASSED  0xF010
 #define TILE1_BASE   0x10020000
 #define DRAM_DATA    0x80080000
 #define BUS_ERROR    0xF000000000

@@ -138,6 +138,32 @@ l2:
   CHECK s4, ABOVE_SPACE
   li    s2, -1
 
+  # ---------------------------------------------------------------- loads beside a vector store
+  # The harness gives a vector store the range of its base to base plus 63
+  # and fails any load that is sent across it. The store at window + 3
+  # reaches window + 66, so the loads at 0 and 64 straddle its two ends and
+  # wait, and those at -8 and 72 are sent while it is pending.
+  TEST(7)
+  li    t2, CTRL_BASE + CTRL_PASSED
+  ld    s5, 0(t2)
+  la    a0, window
+  addi  a1, a0, 3
+  vsetivli t1, 8, e8, m1, ta, ma
+  li    t3, 4
+1:
+  vse8.v v1, (a1)
+  ld    a2, 72(a0)
+  ld    a3, -8(a0)
+  ld    a4, 0(a0)
+  ld    a5, 64(a0)
+  lw    a6, 68(a0)
+  addi  t3, t3, -1
+  bnez  t3, 1b
+  fence
+  ld    s6, 0(t2)
+  beq   s5, s6, test_fail
+  CHECK s2, -1
+
   PASS
 
 handler:
@@ -152,3 +178,6 @@ handler:
   .align 6
 buffer:
   .space 64
+  .space 64
+window:
+  .space 128
