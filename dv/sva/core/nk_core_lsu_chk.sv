@@ -3,26 +3,26 @@
 // ============================================================================
 
 module nk_core_lsu_chk (
-    input logic       clk_i,
-    input logic       rst_ni,
-    input logic       dreq_valid_o,
-    input logic       dreq_ready_i,
-    input logic [3:0] dreq_op_o,
-    input logic [2:0] dreq_size_o,
+    input logic        clk_i,
+    input logic        rst_ni,
+    input logic        dreq_valid_o,
+    input logic        dreq_ready_i,
+    input logic [ 3:0] dreq_op_o,
+    input logic [ 2:0] dreq_size_o,
     input logic [39:0] dreq_addr_o,
-    input logic [1:0] dreq_id_o,
-    input logic       dreq_fault_i,
-    input logic       drsp_valid_i,
-    input logic       drsp_store_i,
-    input logic [1:0] drsp_id_i,
-    input logic [3:0] lt_valid_q,
-    input logic [3:0] lt_due_q,
-    input logic [3:0] lt_now_q,
-    input logic [5:0] st_count_q,
-    input logic       pd_valid_q,
-    input logic       pd_shown_q,
-    input logic       vm_ld_pending_i,
-    input logic       vm_st_pending_i,
+    input logic [ 1:0] dreq_id_o,
+    input logic        dreq_fault_i,
+    input logic        drsp_valid_i,
+    input logic        drsp_store_i,
+    input logic [ 1:0] drsp_id_i,
+    input logic [ 3:0] lt_valid_q,
+    input logic [ 3:0] lt_due_q,
+    input logic [ 3:0] lt_now_q,
+    input logic [ 5:0] st_count_q,
+    input logic        pd_valid_q,
+    input logic        pd_shown_q,
+    input logic        vm_ld_pending_i,
+    input logic        vm_st_pending_i,
     input logic [39:0] vm_ld_lo_i,
     input logic [39:0] vm_ld_hi_i,
     input logic [39:0] vm_st_lo_i,
@@ -67,6 +67,9 @@ module nk_core_lsu_chk (
   a_vm_load_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     hs && dreq_op_o == OP_READ |-> !ld_overlap && !st_overlap);
+  c_vm_load_beside_store :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) hs && dreq_op_o == OP_READ && vm_st_pending_i);
+
   a_vm_store_wait :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     hs && dreq_op_o != OP_READ |-> !vm_ld_pending_i && !vm_st_pending_i);
