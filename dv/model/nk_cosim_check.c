@@ -184,6 +184,40 @@ static int queue_empty(void)
   return 1;
 }
 
+/* A scalar load that passed a vector store of its word, whose bytes it does
+ * not read, may reach the bank before that store's write, and then finds the
+ * store's bytes still old. The load's access is moved ahead of the store's
+ * where nothing else of the hart touches the word in between. */
+static void pass_store(event_t *load)
+{
+  event_t *store = NULL;
+
+  for (int i = 0; i < EVENTS; i++) {
+    event_t *e = &events[i];
+    if (e->used && e->kind == EV_BANK && e->hart == load->hart && e->vstore &&
+        e->word == load->word && e->mask != 0xffu && (!store || e->seq < store->seq))
+      store = e;
+  }
+  if (!store)
+    return;
+  for (int i = 0; i < EVENTS; i++) {
+    event_t *e = &events[i];
+    if (e->used && e->kind == EV_BANK && e != load && e != store && e->word == store->word &&
+        e->seq > store->seq)
+      return;
+  }
+  uint64_t bytes = 0;
+  for (int b = 0; b < 8; b++)
+    if (store->mask & (1u << b))
+      bytes |= 0xffull << (8 * b);
+  load->before = (load->before & ~bytes) | (store->before & bytes);
+  load->after = load->before;
+  uint64_t seq = load->seq;
+  load->seq = store->seq;
+  store->seq = seq;
+  load->due = store->due;
+}
+
 /* ==========================================================================
  * Run
  * ========================================================================== */
@@ -214,16 +248,27 @@ static void step_hart(nk_model_t *design, int hart, uint64_t cycle)
   if (vector_memory && stores_pending[hart])
     return;
 
-  /* A scalar load is not sent while a vector store of the hart is pending,
-     nor a scalar store or atomic while any vector memory instruction is,
-     and that instruction has left WB by then, so its retirement and bank
-     accesses all come before the scalar access. */
+  /* A scalar store or atomic is not sent while any vector memory
+     instruction of the hart is pending, and that instruction has left WB by
+     then, so its retirement and bank accesses all come before the scalar
+     access. A scalar load waits for the retirement of an older vector store
+     and for those of its bank writes that meet the load's bytes, and may
+     pass the others, which the design's store range allows where they lie
+     outside it. */
   uint32_t opcode = insn & 0x7f;
+  uint64_t load_addr = h->x[(insn >> 15) & 31] + (uint64_t)(int64_t)((int32_t)insn >> 20);
+  unsigned load_bytes = ((1u << (1u << ((insn >> 12) & 3))) - 1u) << (load_addr & 7);
   if (opcode == 0x03 || opcode == 0x23 || opcode == 0x2f)
-    for (int i = 0; i < EVENTS; i++)
-      if (events[i].used && events[i].hart == hart &&
-          (events[i].vstore || (events[i].vmem && opcode != 0x03)))
+    for (int i = 0; i < EVENTS; i++) {
+      event_t *e = &events[i];
+      if (!e->used || e->hart != hart)
+        continue;
+      if (opcode != 0x03 && (e->vstore || e->vmem))
         return;
+      if (opcode == 0x03 && e->vstore &&
+          (e->kind != EV_BANK || (e->word == (load_addr & ~7ull) && (e->mask & load_bytes))))
+        return;
+    }
 
   /* The core holds every younger memory instruction until an LR, SC or
      AMO has its response. */
@@ -245,6 +290,7 @@ static void step_hart(nk_model_t *design, int hart, uint64_t cycle)
   /* bank accesses in the global order the design performed them */
   uint64_t bank_due = cycle;
   uint64_t first_bank_due = ~0ull;
+  event_t *load_bank = NULL;
   for (int i = 0; i < step_bank_count; i++) {
     uint64_t due = cycle + next_random() % 5;
     if (step_vector && due <= older_retired)
@@ -270,7 +316,11 @@ static void step_hart(nk_model_t *design, int hart, uint64_t cycle)
     b->atomic = !step_vector && b->op != NK_MOP_READ && b->op != NK_MOP_WRITE;
     if (!step_vector && b->op != NK_MOP_READ && b->op != NK_MOP_LR)
       stores_pending[b->hart]++;
+    if (opcode == 0x03 && b->op == NK_MOP_READ)
+      load_bank = b;
   }
+  if (load_bank && next_random() % 2)
+    pass_store(load_bank);
 
   uint64_t retire_due = cycle + next_random() % 3;
   if (retire_due < last_retire_due[hart])

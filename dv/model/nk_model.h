@@ -130,6 +130,7 @@ typedef struct {
   uint8_t  known;         /* bytes of before that the model knew when applied */
   int      passed;        /* a younger vector store was applied before its bank event */
   uint64_t passed_word;   /* the word as it was before that store */
+  uint64_t model_word;    /* the model's word when the bank performed a read (events) */
 } nk_mop_t;
 
 /* A word that a vector instruction of the hart touches at its home. */

@@ -47,6 +47,12 @@ static void poke_bytes(nk_model_t *m, uint64_t word, uint64_t value, unsigned ma
   }
 }
 
+/* A load or LR reads only the bytes from its address to its address plus
+ * its size less one. The rest of its word may still wait for a younger
+ * vector store of the hart that the load passed, which the model has applied
+ * at retirement, so the bank check of a read compares only its own bytes. */
+static int reads_only(int op) { return op == NK_MOP_READ || op == NK_MOP_LR; }
+
 static void clear_word_reservations(nk_model_t *m, uint64_t word)
 {
   for (int t = 0; t < NK_HARTS; t++)
@@ -95,6 +101,11 @@ int nk_order_access(nk_model_t *m, int hart, int op, uint64_t addr, int size,
     switch (op) {
     case NK_MOP_READ:
     case NK_MOP_LR:
+      if (v != extract(e->model_word, offset, size))
+        nk_model_report(m, "bank word 0x%010llx held 0x%016llx before hart %d op %d, model "
+                           "0x%016llx",
+                        (unsigned long long)word, (unsigned long long)e->before, hart, op,
+                        (unsigned long long)e->model_word);
       break;
     case NK_MOP_SC:
       if (success && extract(e->after, offset, size) != (wdata & size_mask(size)))
@@ -313,7 +324,7 @@ static void vold_release(nk_model_t *m, int hart, uint64_t word)
 static int byte_of(uint64_t word, int b) { return (int)((word >> (8 * b)) & 0xff); }
 
 static int vold_explains(nk_model_t *m, int hart, uint64_t word, uint64_t model_old,
-                         uint64_t before)
+                         uint64_t before, uint64_t compared)
 {
   uint64_t candidates[NK_VOLD + NK_HARTS * NK_MOP_QUEUE];
   int count = 0;
@@ -335,6 +346,8 @@ static int vold_explains(nk_model_t *m, int hart, uint64_t word, uint64_t model_
   if (count == 0)
     return 0;
   for (int b = 0; b < 8; b++) {
+    if (!byte_of(compared, b))
+      continue;
     int explained = byte_of(before, b) == byte_of(model_old, b);
     for (int i = 0; i < count && !explained; i++)
       explained = byte_of(before, b) == byte_of(candidates[i], b);
@@ -489,6 +502,7 @@ int nk_model_bank_event(nk_model_t *m, int hart, int is_hart, int src, int op, u
 
   if (q) {
     uint64_t v = extract(model_old, q->offset, q->size);
+    uint64_t compared = reads_only(op) ? size_mask(q->size) << (8 * q->offset) : ~0ull;
     uint64_t model_new;
     uint64_t result;
     int wrote;
@@ -497,12 +511,12 @@ int nk_model_bank_event(nk_model_t *m, int hart, int is_hart, int src, int op, u
       v = extract(q->passed_word, q->offset, q->size);
       seen_old = q->passed_word;
     }
-    if (op == NK_MOP_READ && seen_old != before &&
-        vold_explains(m, hart, word, model_old, before)) {
+    if (op == NK_MOP_READ && ((seen_old ^ before) & compared) &&
+        vold_explains(m, hart, word, model_old, before, compared)) {
       v = extract(before, q->offset, q->size);
       seen_old = before;
     }
-    if (seen_old != before)
+    if ((seen_old ^ before) & compared)
       nk_model_report(m, "bank word 0x%010llx held 0x%016llx before hart %d op %d, model 0x%016llx",
                       (unsigned long long)word, (unsigned long long)before, hart, op,
                       (unsigned long long)seen_old);
@@ -568,8 +582,9 @@ int nk_model_bank_event(nk_model_t *m, int hart, int is_hart, int src, int op, u
   if (op == NK_MOP_READ && in_vector_range(h, word))
     return 0;
 
-  /* performed before the model stepped it */
-  if (seen_old != before)
+  /* performed before the model stepped it; a read is compared at its step,
+     where its bytes are known */
+  if (!reads_only(op) && seen_old != before)
     nk_model_report(m, "bank word 0x%010llx held 0x%016llx before hart %d op %d, model 0x%016llx",
                     (unsigned long long)word, (unsigned long long)before, hart, op,
                     (unsigned long long)seen_old);
@@ -583,6 +598,7 @@ int nk_model_bank_event(nk_model_t *m, int hart, int is_hart, int src, int op, u
   e->before = before;
   e->after = after;
   e->mask = (uint8_t)mask;
+  e->model_word = seen_old;
   e->seq = h->seq++;
 
   if (op == NK_MOP_LR) {
