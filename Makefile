@@ -109,9 +109,9 @@ $(TEST_RUNS): $(BUILD)/test/%.run:
 # ---------------------------------------------------------------- release run
 # The checks that only a release run makes: the monitor-equivalence run over
 # every program, the reset and AXI reruns of every listed program, every
-# proof, the target measurements and the gate-level boot run. Each step keeps
+# proof, the target measurements and the gate-level boot runs. Each step keeps
 # its log, and the summary gives each step's verdict and its figure lines.
-RELEASE_STEPS := test-top-reruns lhm-equiv-all formal svc fir lhm-fir lhm-coverage gls
+RELEASE_STEPS := test-top-reruns lhm-equiv-all formal svc fir lhm-fir lhm-coverage gls-all
 RELEASE_RUNS  := $(addprefix $(BUILD)/release/,$(addsuffix .run,$(RELEASE_STEPS)))
 
 .PHONY: release $(RELEASE_RUNS)
@@ -125,7 +125,7 @@ release:
 	  read -r status seconds < $(BUILD)/release/$$step.status; \
 	  verdict=PASS; [ "$$status" -eq 0 ] || verdict=FAIL; \
 	  echo "$$step: $$verdict ($$seconds s)"; \
-	  grep -E '^fir: cluster|^lhm-fir: |largest deviation|times the unloaded|worst ratio|stuck-at coverage|^formal: |^lhm-equiv-all: |^test-top-reruns: |^gls: |^KNOWN |^FAIL ' \
+	  grep -E '^fir: cluster|^lhm-fir: |largest deviation|times the unloaded|worst ratio|stuck-at coverage|^formal: |^lhm-equiv-all: |^test-top-reruns: |^gls: |^gls-rtl: |^KNOWN |^FAIL ' \
 	    $(BUILD)/release/$$step.log | sed 's/^/    /'; \
 	  [ "$$status" -eq 0 ] && passed=$$((passed + 1)) || failed=$$((failed + 1)); \
 	done; echo "release: $$passed passed, $$failed failed"; [ $$failed -eq 0 ]

@@ -146,6 +146,8 @@ make syn-netlist-<unit>  Synthesizes one unit to its netlist without timing
 make pnr-<unit>          Lays out one unit to the end of the flow and checks it (Section 6)
 make pnr                 Runs make pnr-<unit> for the units of one tile and its router in turn
 make gls                 Simulates the gate-level boot run in Icarus Verilog (Section 7)
+make gls-rtl             Runs the same boot with the RTL of nk_core (Section 7)
+make gls-all             Runs make gls and make gls-rtl, which share their netlists
 =======================  ============================================================================
 
 The ABC mapping script is chosen per run with NK_MAP=area (the default) or
@@ -422,10 +424,12 @@ nk_lhm are idle, and the absent tiles report as held with no errors.
 The units named in GLS_UNITS (core, axi, part and lhm by default) are read
 from their netlists, the routed netlist where a layout exists and the Yosys
 netlist otherwise, with the ASAP7 cell models of the platform (the RVT files
-and empty.v). Icarus does not apply the cells' specify blocks, so the run has
-zero delay. nk_axi, nk_part and nk_lhm drive every control output of the
-cluster. A lane netlist keeps nk_clk_sel as a module of its own, which clashes
-with the RTL selector, so nk_lane cannot be named.
+and empty.v). make gls-rtl runs the same boot with the units of
+GLS_RTL_UNITS (GLS_UNITS less core) from their netlists and nk_core from its
+RTL. Icarus does not apply the cells' specify blocks, so both runs have zero
+delay. nk_axi, nk_part and nk_lhm drive every control output of the
+cluster. A lane netlist keeps nk_clk_sel as a module of its own, which
+clashes with the RTL selector, so nk_lane cannot be named.
 
 The testbench (dv/gls/nk_gls_tb.v) holds an AXI4-Lite master and an AXI4
 DRAM model of 64 KiB at 0x80000000 that serves one read and one write burst
@@ -452,23 +456,26 @@ Program                            After FETCH_EN = 1, hart 0 runs dv/gls/gls_bo
                                    the testbench computes itself
 =================================  ================================================================
 
-The program takes no conditional branch and its loop is unrolled, because
-the branch history counters of nk_core are not reset and an unknown
-prediction cannot be resolved in simulation from X. The measured run is
+The sum of squares is a loop whose conditional branch is taken seven times
+and then falls through, and a second conditional branch, not taken, ends
+the program with code 1 if amoadd.d returns another value than the stored
+sum. The branch history counters are reset (Interface Section 10.7), so
+every prediction is known from the first branch. The measured runs are
 listed in the following table.
 
 ==================================  ==============================================================
 Run                                 Result
 ==================================  ==============================================================
-make gls (netlists of nk_core,      PASS. Program end 207 cycles after the release. Compile 45 s,
-nk_axi, nk_part and nk_lhm)         simulation 42 s
+make gls (netlists of nk_core,      PASS. Program end 205 cycles after the release. Compile 48 s,
+nk_axi, nk_part and nk_lhm)         simulation 60 s
+make gls-rtl (RTL of nk_core,       PASS. Program end 205 cycles after the release. Compile 56 s,
+netlists of nk_axi, nk_part and     simulation 75 s
+nk_lhm)
 ==================================  ==============================================================
 
-The RTL of nk_core cannot take part in this run. Its operand check
-(src_check in nk_core.v) and its issue check (issue_ok in nk_core_lsu.v) are
-functions that read module signals other than their arguments, inside
-continuous assignments. Icarus evaluates such an assignment again only when
-an argument changes, so the RTL core stalls in ID after its first
-instruction. in_gate (nk_vseq_port.v), v0_window (nk_lane_issue.v) and
-has_credit (nk_lhm_ep.v) have the same form. Verilator and synthesis
-evaluate all of them on every change of the signals they read.
+Every function of the RTL reads only its arguments. Icarus evaluates a
+continuous assignment that calls a function again only when one of the
+arguments changes, so a function that read other module signals would keep
+a stale result there, while Verilator and synthesis evaluate it on every
+change of what it reads. The RTL core stalled in ID in this run while
+src_check and issue_ok read module signals.

@@ -6,17 +6,16 @@
         .globl  _start
 
 # ---------------------------------------------------------------- sum of squares
-# The branch history counters start unknown in a simulation from X, so the
-# program takes no conditional branch and the loop is unrolled.
+# The loop branch is taken GLS_TERMS - 1 times and then falls through.
 _start:
         li      t0, 0
-        .set    term, 1
-        .rept   GLS_TERMS
-        li      t1, term
+        li      t1, 1
+        li      t2, GLS_TERMS
+square:
         mul     t3, t1, t1
         add     t0, t0, t3
-        .set    term, term + 1
-        .endr
+        addi    t1, t1, 1
+        ble     t1, t2, square
 
 # ---------------------------------------------------------------- own tile memory
         li      t4, GLS_TILE_WORD
@@ -25,13 +24,18 @@ _start:
         amoadd.d t6, t5, (t4)
         ld      a1, 0(t4)
 
+# A wrong old value from amoadd.d ends the program with code 1.
+        li      a3, 3
+        bne     t6, t0, finish
+
 # ---------------------------------------------------------------- results and end
         la      a2, gls_result
         sd      t0, 0(a2)
         sd      t6, 8(a2)
         sd      a1, 16(a2)
-        fence
         li      a3, 1
+finish:
+        fence
         la      a4, tohost
         sd      a3, 0(a4)
 park:   wfi
