@@ -338,13 +338,15 @@ in the following table held for the plan before its amendment.
        vse8.v writing bytes 3 to 6 of a word, then ld of the word at byte 0,
        does not wait and returns the old bytes.
      - The load's whole span, from its address to its address plus its size
-       less one, is compared with the range of the pending vector loads, and
-       a scalar load waits for every pending vector store (interface Section
-       10.4). A store range that would let loads pass a store they do not
-       meet is not built (README, Known issues).
-     - Program vec_scalar_range in make test-top: a byte store with a stride
-       of -7, and word, half-word and byte loads inside, straddling each end
-       of and just outside its range, compared with the model.
+       less one, is compared with the ranges of the pending vector loads and
+       stores (interface Section 10.4). A unit-stride range that would wrap
+       in its 40 bits counts as the whole space.
+     - Programs vec_scalar_range and vec_scalar_word in make test-top: word,
+       half-word and byte loads inside, straddling each end of and just
+       outside the range of a pending unit-stride store (local, remote and
+       DRAM, and two remote tiles) and of strided stores with strides of -12
+       and -7, compared with the model. nk_tile_order_chk asserts the rule
+       in every cluster run.
    * - DR-23
      - High
      - Reads of one DRAM block passing each other starve a write: a

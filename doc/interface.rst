@@ -1675,10 +1675,11 @@ figures measured by make fir are listed in the following table.
 =====================================  ==========================================
 Figure                                 Value
 =====================================  ==========================================
-MAC rate, 16 harts                     187.0 MACs per cycle, 73.1% of the peak
-MAC rate with loads passing stores     197.8 MACs per cycle, 77.3% of the peak
-they do not meet (before the store
-range was taken out, Section 10.4)
+MAC rate, 16 harts                     190.7 MACs per cycle, 74.5% of the peak
+MAC rate with every scalar load        187.0 MACs per cycle, 73.1% of the peak
+waiting for each pending vector store
+(without the store range of
+Section 10.4)
 Cycles per tap, steady state           9 to 10
 =====================================  ==========================================
 

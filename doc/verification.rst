@@ -458,12 +458,13 @@ against QEMU.
 2.4 Vector ordering and address programs
 ----------------------------------------
 
-Five programs check the ordering rules of the vector unit and its address
-arithmetic against the model. make test-top was run for the five with
-SIM_JOBS=2 and every check kind. Their cluster results are listed in the
-following table. Each passes the model, ordered and cosim checks, and
-vec_addr_wrap the QEMU check; the others use tile memory or two harts and
-are not compared with QEMU.
+Six programs check the ordering rules of the vector unit and its address
+arithmetic against the model. make test-top was run for them with
+SIM_JOBS=2 and every check kind, vec_scalar_range and vec_scalar_word again
+on the cluster after the store range of interface Section 10.4 was built
+again. Their cluster results are listed in the following table. Each passes
+the model, ordered and cosim checks, and vec_addr_wrap the QEMU check; the
+others use tile memory or two harts and are not compared with QEMU.
 
 =================  =======  =========================================================  ======
 Program            Cycles   Content                                                    Result
@@ -472,10 +473,14 @@ vec_order_span     6,646    Unit-stride, strided and indexed stores across the e
                             tile 0, each followed at once by loads of each part; a
                             load then a store over the same bytes; the same with the
                             far part in DRAM
-vec_scalar_range   31,837   Scalar loads of every size inside, straddling each end     Pass
+vec_scalar_range   31,112   Scalar loads of every size inside, straddling each end     Pass
                             of and just outside a pending unit-stride store, a
                             strided store at e32 with a stride of -12 and one at e8
                             with a stride of -7, in local, remote and DRAM memory
+vec_scalar_word    6,025    Word, half-word and byte loads inside, across and just     Pass
+                            outside each end of a pending unit-stride store of 114
+                            bytes to tile 5 and to tile 15, each load checked
+                            against the pattern in the program
 fence_vector_flag  14,197   Hart 0 writes vector data, FENCE, then a scalar or         Pass
                             vector flag; hart 5 checks every element after the
                             flag; data in a third tile, in DRAM and in the writer's
@@ -489,6 +494,13 @@ vec_addr_space     4,527    A unit-stride load that runs past 2^40, a strided lo
                             element is not its lowest address, an indexed load
                             against PMP in U mode
 =================  =======  =========================================================  ======
+
+With the store range, scalar loads in vec_scalar_range and vec_scalar_word
+pass pending stores whose bytes they do not read. Before the model compared
+a load's bank word only on the bytes the load reads, each program gave eight
+model mismatches on the cluster, each a word whose unread bytes the pending
+store had not yet written, and the cosim check, which now moves such a load
+ahead of the store's write at random, gave 3 to 14 on seeds 1 to 3.
 
 fence_vector_flag keeps its flag and acknowledgment in tile memory. A
 flag in DRAM would race the reader's polling loads with the writer's store,
