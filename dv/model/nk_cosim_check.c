@@ -186,8 +186,8 @@ static int queue_empty(void)
 
 /* A scalar load that passed a vector store of its word, whose bytes it does
  * not read, may reach the bank before that store's write, and then finds the
- * store's bytes still old. The load's access is moved ahead of the store's
- * where nothing else of the hart touches the word in between. */
+ * store's bytes still old. The load's access is moved ahead of the store's,
+ * at random, where nothing else touches the word in between. */
 static void pass_store(event_t *load)
 {
   event_t *store = NULL;
@@ -198,7 +198,7 @@ static void pass_store(event_t *load)
         e->word == load->word && e->mask != 0xffu && (!store || e->seq < store->seq))
       store = e;
   }
-  if (!store)
+  if (!store || next_random() % 2)
     return;
   for (int i = 0; i < EVENTS; i++) {
     event_t *e = &events[i];
@@ -251,13 +251,23 @@ static void step_hart(nk_model_t *design, int hart, uint64_t cycle)
   /* A scalar store or atomic is not sent while any vector memory
      instruction of the hart is pending, and that instruction has left WB by
      then, so its retirement and bank accesses all come before the scalar
-     access. A scalar load waits for the retirement of an older vector store
-     and for those of its bank writes that meet the load's bytes, and may
-     pass the others, which the design's store range allows where they lie
-     outside it. */
+     access. A scalar load waits in the same way for an older vector store,
+     except where that store still has to write other bytes of the load's
+     own word: the load then waits only for the store's retirement and for
+     its writes to the load's bytes, as the design's store range lets a
+     load pass a store whose bytes it does not meet. */
   uint32_t opcode = insn & 0x7f;
   uint64_t load_addr = h->x[(insn >> 15) & 31] + (uint64_t)(int64_t)((int32_t)insn >> 20);
+  uint64_t load_word = load_addr & ~7ull;
   unsigned load_bytes = ((1u << (1u << ((insn >> 12) & 3))) - 1u) << (load_addr & 7);
+  int passing = 0;
+  if (opcode == 0x03)
+    for (int i = 0; i < EVENTS; i++) {
+      event_t *e = &events[i];
+      if (e->used && e->hart == hart && e->vstore && e->kind == EV_BANK && e->word == load_word &&
+          e->mask != 0xffu && !(e->mask & load_bytes))
+        passing = 1;
+    }
   if (opcode == 0x03 || opcode == 0x23 || opcode == 0x2f)
     for (int i = 0; i < EVENTS; i++) {
       event_t *e = &events[i];
@@ -266,7 +276,7 @@ static void step_hart(nk_model_t *design, int hart, uint64_t cycle)
       if (opcode != 0x03 && (e->vstore || e->vmem))
         return;
       if (opcode == 0x03 && e->vstore &&
-          (e->kind != EV_BANK || (e->word == (load_addr & ~7ull) && (e->mask & load_bytes))))
+          (!passing || e->kind != EV_BANK || (e->word == load_word && (e->mask & load_bytes))))
         return;
     }
 
@@ -319,7 +329,7 @@ static void step_hart(nk_model_t *design, int hart, uint64_t cycle)
     if (opcode == 0x03 && b->op == NK_MOP_READ)
       load_bank = b;
   }
-  if (load_bank && next_random() % 2)
+  if (load_bank)
     pass_store(load_bank);
 
   uint64_t retire_due = cycle + next_random() % 3;
