@@ -500,7 +500,8 @@ pass pending stores whose bytes they do not read. Before the model compared
 a load's bank word only on the bytes the load reads, each program gave eight
 model mismatches on the cluster, each a word whose unread bytes the pending
 store had not yet written, and the cosim check, which now moves such a load
-ahead of the store's write at random, gave 3 to 14 on seeds 1 to 3.
+ahead of the store's write at random, gave 2 to 14 on seeds 1 to 3 and on
+the programs' make test-top seeds.
 
 fence_vector_flag keeps its flag and acknowledgment in tile memory. A
 flag in DRAM would race the reader's polling loads with the writer's store,
