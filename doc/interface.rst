@@ -709,8 +709,14 @@ channels have no ready: the requester always accepts a response.
 
 The core data port and the nk_vlsu local port take a request into a request
 register at the handshake. The register competes for the banks (or the NI
-channel) and is granted in a later cycle, and ready is high while the
-register is empty or is granted in that cycle. The refill port and the
+channel) and is granted in a later cycle. The ready of the core data port is
+high while its register is empty or is granted in that cycle. The nk_vlsu
+local port has a second register behind the first, and vlreq_ready_o comes
+from a flip-flop. It is high in a cycle exactly when at most one request of
+that port was waiting in its registers at the end of the cycle before. A
+request taken while the first register stays full waits in the second and
+moves up when the first is granted, so the port takes one request per cycle
+as long as its requests are granted one per cycle. The refill port and the
 nk_vlsu remote port keep no copy. Their request is decoded into a register in
 the cycle it appears, and the handshake is the cycle in which that decoded
 request is granted or sent, at the earliest one cycle after the request
@@ -1063,11 +1069,13 @@ open.
   the cycle. Requests granted together may take the level below zero by up to
   16 words, which later requests wait out. While the enable bit is clear the
   bucket is held full and charges nothing.
-* While the core data register and the nk_vlsu local register both hold a
+* While the core data register and an nk_vlsu local register both hold a
   local request, only the one taken first competes for the banks, so a
   scalar load after a vector store, or a vector store after a scalar load,
   is performed in that order. When both are taken in the same cycle, the
-  vector request counts as the older one.
+  vector request counts as the older one. The two nk_vlsu local registers
+  are granted in the order they were taken, and a core request taken
+  between them is granted after the first and before the second.
 * Ready is low in the first cycle after the release of reset. A core or
   vector local request presented then is taken one cycle later and answered
   three cycles after that.

@@ -130,7 +130,12 @@ failure. The run ends with the line "N passed, M failed".
 The bound checkers in dv/sva/smem check every request and response
 handshake, the two rules of Section 8.8 in each bank, the fixed response
 latencies, hrsp_space before a home grant, and that no port is ready before
-the first cycle of operation.
+the first cycle of operation. They also count the nk_vlsu local requests
+taken and not yet granted and require vlreq_ready_o to be high exactly while
+at most one of them waits (Section 8.1). The testbench makes the same check
+from its own queue, and it fails when no vector request was taken behind a
+waiting one or no core request waited between two vector requests (1,820
+and 1,356 of them in the last make test-smem).
 
 1.3 Lane health monitor
 -----------------------

@@ -147,42 +147,92 @@ module nk_smem_arb (
     end
   end
 
-  reg                 amo_taken;
-  reg [ NK_BANKS-1:0] taken;
-  reg [ NK_BANKS-1:0] want;
+  // Each slot of the order takes its source through a one-hot select.
+  reg [    SRCS-1:0] slot_sel   [0:SRCS-1];
+  reg [    SRCS-1:0] slot_valid;
+  reg [    SRCS-1:0] slot_ok;
+  reg [    SRCS-1:0] slot_amo;
+  reg [NK_BANKS-1:0] slot_want  [0:SRCS-1];
+
+  always @* begin : slot_select
+    integer slot;
+    integer src;
+    for (slot = 0; slot < SRCS; slot = slot + 1) begin
+      slot_sel[slot]   = {SRCS{1'b0}};
+      slot_valid[slot] = 1'b0;
+      slot_ok[slot]    = 1'b0;
+      slot_amo[slot]   = 1'b0;
+      slot_want[slot]  = {NK_BANKS{1'b0}};
+      for (src = 0; src < SRCS; src = src + 1) begin
+        if (order[slot] == src[SRC_IDX_W-1:0]) begin
+          slot_sel[slot][src] = 1'b1;
+          slot_valid[slot]    = src_valid_i[src];
+          slot_ok[slot]       = src_ok[src];
+          slot_amo[slot]      = src_amo[src];
+          slot_want[slot]     = src_want_i[src*NK_BANKS+:NK_BANKS];
+        end
+      end
+    end
+  end
+
+  // A later slot clashes with an earlier one when they share a bank or are
+  // both AMOs. The clashes do not depend on any grant, so the grant chain
+  // below passes one gate per slot instead of a bank vector.
+  reg [SRCS-1:0] clash[0:SRCS-1];
+
+  always @* begin : slot_clash
+    integer later;
+    integer earlier;
+    for (later = 0; later < SRCS; later = later + 1) begin
+      clash[later] = {SRCS{1'b0}};
+      for (earlier = 0; earlier < later; earlier = earlier + 1) begin
+        clash[later][earlier] = ((slot_want[later] & slot_want[earlier]) != {NK_BANKS{1'b0}})
+                              || (slot_amo[later] && slot_amo[earlier]);
+      end
+    end
+  end
+
   reg                 head_found;
   reg                 head_wait;
   reg [SRC_IDX_W-1:0] head_src;
-  reg [SRC_IDX_W-1:0] pick;
+  reg [     SRCS-1:0] slot_head;
+  reg [     SRCS-1:0] slot_grant;
 
   always @* begin : greedy_grant
     integer slot;
-    grant_o    = {SRCS{1'b0}};
-    taken      = {NK_BANKS{1'b0}};
-    amo_taken  = 1'b0;
-    head_found = 1'b0;
+    integer earlier;
+    head_found = |slot_valid;
     head_wait  = 1'b0;
     head_src   = {SRC_IDX_W{1'b0}};
     for (slot = 0; slot < SRCS; slot = slot + 1) begin
-      pick = order[slot];
-      want = src_want_i[pick*NK_BANKS+:NK_BANKS];
-      if (src_valid_i[pick]) begin
-        if (!head_found) begin
-          head_found = 1'b1;
-          head_src   = pick;
-          if (src_ok[pick]) begin
-            grant_o[pick] = 1'b1;
-            taken         = want;
-            amo_taken     = src_amo[pick];
-          end else begin
-            head_wait = 1'b1;
-          end
-        end else if (!head_wait && src_ok[pick] && ((want & taken) == {NK_BANKS{1'b0}})
-                     && !(amo_taken && src_amo[pick])) begin
-          grant_o[pick] = 1'b1;
-          taken         = taken | want;
-          amo_taken     = amo_taken || src_amo[pick];
+      slot_head[slot] = slot_valid[slot];
+      for (earlier = 0; earlier < slot; earlier = earlier + 1) begin
+        if (slot_valid[earlier]) begin
+          slot_head[slot] = 1'b0;
         end
+      end
+      if (slot_head[slot]) begin
+        head_wait = !slot_ok[slot];
+        head_src  = order[slot];
+      end
+    end
+    for (slot = 0; slot < SRCS; slot = slot + 1) begin
+      slot_grant[slot] = slot_valid[slot] && slot_ok[slot] && !head_wait;
+      for (earlier = 0; earlier < slot; earlier = earlier + 1) begin
+        if (slot_grant[earlier] && clash[slot][earlier]) begin
+          slot_grant[slot] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always @* begin : source_grant
+    integer slot;
+    integer src;
+    for (src = 0; src < SRCS; src = src + 1) begin
+      grant_o[src] = 1'b0;
+      for (slot = 0; slot < SRCS; slot = slot + 1) begin
+        grant_o[src] = grant_o[src] || (slot_grant[slot] && slot_sel[slot][src]);
       end
     end
   end

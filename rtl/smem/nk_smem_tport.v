@@ -257,6 +257,7 @@ module nk_smem_tport (
   ) && (vlreq_addr_i[NK_SMEM_SIZE_LOG-1:NK_TILE_MEM_LOG] == tile_id_i);
   wire vl_last_local = vl_first_local && !vl_last_offset[OFFSET_W];
   wire [NK_OP_W-1:0] vl_op = vlreq_we_i ? NK_OP_WRITE : NK_OP_READ;
+  wire [NK_ROW_W-1:0] vl_row_after = vlreq_addr_i[NK_ROW_LSB+:NK_ROW_W] + 1'b1;
   wire vl_first_permitted;
   wire vl_last_permitted;
 
@@ -359,7 +360,6 @@ module nk_smem_tport (
   wire vl_take = vlreq_valid_i && vlreq_ready_o && !vl_fault;
 
   reg d_full_q;
-  reg d_first_q;
   reg d_local_q;
   reg [NK_OP_W-1:0] d_op_q;
   reg [NK_SIZE_W-1:0] d_size_q;
@@ -370,6 +370,7 @@ module nk_smem_tport (
   reg [NK_WORD_W-1:0] d_wdata_q;
 
   reg vl_full_q;
+  reg vl_older_q;
   reg vl_we_q;
   reg [NK_BANKS-1:0] vl_want_q;
   reg [NK_BANK_W-1:0] vl_bank_q;
@@ -381,6 +382,20 @@ module nk_smem_tport (
   reg [NK_BANKS*NK_WORD_W-1:0] vl_words_q;
   reg [NK_VL_TAG_W-1:0] vl_tag_q;
 
+  reg vl_ready_q;
+  reg vl_skid_full_q;
+  reg vl_skid_older_q;
+  reg vl_skid_we_q;
+  reg [NK_BANKS-1:0] vl_skid_want_q;
+  reg [NK_BANK_W-1:0] vl_skid_bank_q;
+  reg [NK_ROW_W-1:0] vl_skid_row_q;
+  reg [NK_ROW_W-1:0] vl_skid_row_next_q;
+  reg [COST_W-1:0] vl_skid_cost_q;
+  reg [COST_W-1:0] vl_skid_used_q;
+  reg [NK_BANKS*NK_WORD_BYTES-1:0] vl_skid_masks_q;
+  reg [NK_BANKS*NK_WORD_W-1:0] vl_skid_words_q;
+  reg [NK_VL_TAG_W-1:0] vl_skid_tag_q;
+
   reg i_seen_q;
   reg i_fault_q;
   reg i_local_q;
@@ -391,56 +406,54 @@ module nk_smem_tport (
   assign i_check  = ireq_valid_i && !i_seen_q;
   assign vr_check = vrreq_valid_i && !vr_seen_q && !i_check;
 
+  // The vector local port keeps a second register behind the first, and its
+  // ready is a flip-flop that is set while that second register is empty.
+  // A request taken while the first register stays full waits there, so the
+  // port keeps one request a cycle with no path from the grant to its ready.
+  wire vl_main_from_port = vl_take && (!vl_full_q || (vl_leave && !vl_skid_full_q));
+  wire vl_main_from_skid = vl_leave && vl_skid_full_q;
+  wire vl_main_load = vl_main_from_port || vl_main_from_skid;
+  wire vl_skid_load = vl_take && !vl_main_from_port;
+  wire vl_skid_full_next = vl_skid_full_q ? !vl_leave : vl_skid_load;
+
+  // Take order against the core register. A vector entry is older than the
+  // core request it waits beside when it was taken first or in the same
+  // cycle. With no core request held, every entry counts as older.
+  wire d_stays = d_full_q && !d_leave;
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      d_full_q   <= 1'b0;
-      d_first_q  <= 1'b0;
-      d_local_q  <= 1'b0;
-      d_op_q     <= NK_OP_READ;
-      d_size_q   <= {NK_SIZE_W{1'b0}};
-      d_addr_q   <= {NK_PADDR_W{1'b0}};
-      d_id_q     <= {NK_LOAD_ID_W{1'b0}};
-      d_mask_q   <= {NK_WORD_BYTES{1'b0}};
-      d_cost_q   <= {COST_W{1'b0}};
-      vl_full_q  <= 1'b0;
-      vl_we_q    <= 1'b0;
-      vl_want_q  <= {NK_BANKS{1'b0}};
-      vl_bank_q  <= {NK_BANK_W{1'b0}};
-      vl_row_q   <= {NK_ROW_W{1'b0}};
-      vl_row_next_q <= {NK_ROW_W{1'b0}};
-      vl_cost_q  <= {COST_W{1'b0}};
-      vl_used_q  <= {COST_W{1'b0}};
-      i_seen_q   <= 1'b0;
-      i_fault_q  <= 1'b0;
-      i_local_q  <= 1'b0;
-      i_row_q    <= {NK_ROW_W{1'b0}};
-      vr_seen_q  <= 1'b0;
-      vr_fault_q <= 1'b0;
+      d_full_q        <= 1'b0;
+      vl_full_q       <= 1'b0;
+      vl_older_q      <= 1'b1;
+      vl_ready_q      <= 1'b0;
+      vl_skid_full_q  <= 1'b0;
+      vl_skid_older_q <= 1'b1;
+      i_seen_q        <= 1'b0;
+      i_fault_q       <= 1'b0;
+      i_local_q       <= 1'b0;
+      i_row_q         <= {NK_ROW_W{1'b0}};
+      vr_seen_q       <= 1'b0;
+      vr_fault_q      <= 1'b0;
     end else begin
-      d_full_q <= d_take || (d_full_q && !d_leave);
-      if (d_take) begin
-        d_first_q <= (!vl_full_q || vl_leave) && !vl_take;
-        d_local_q <= d_local;
-        d_op_q    <= dreq_op_i;
-        d_size_q  <= dreq_size_i;
-        d_addr_q  <= dreq_addr_i;
-        d_id_q    <= dreq_id_i;
-        d_mask_q  <= d_mask;
-        d_cost_q  <= d_cost;
-      end
+      d_full_q <= d_take || d_stays;
 
-      vl_full_q <= vl_take || (vl_full_q && !vl_leave);
-      if (vl_take && d_full_q && !d_leave) begin
-        d_first_q <= 1'b1;
-      end
-      if (vl_take) begin
-        vl_we_q   <= vlreq_we_i;
-        vl_want_q <= vl_want;
-        vl_bank_q <= vl_bank;
-        vl_row_q  <= vlreq_addr_i[NK_ROW_LSB+:NK_ROW_W];
-        vl_row_next_q <= vlreq_addr_i[NK_ROW_LSB+:NK_ROW_W] + 1'b1;
-        vl_cost_q <= vl_cost;
-        vl_used_q <= vl_words_used;
+      vl_full_q <= vl_take || vl_skid_full_q || (vl_full_q && !vl_leave);
+      vl_skid_full_q <= vl_skid_full_next;
+      vl_ready_q <= !vl_skid_full_next;
+
+      if (!d_stays) begin
+        vl_older_q      <= 1'b1;
+        vl_skid_older_q <= 1'b1;
+      end else begin
+        if (vl_main_from_skid) begin
+          vl_older_q <= vl_skid_older_q;
+        end else if (vl_main_from_port) begin
+          vl_older_q <= 1'b0;
+        end
+        if (vl_skid_load) begin
+          vl_skid_older_q <= 1'b0;
+        end
       end
 
       i_seen_q <= i_check || (i_seen_q && !ireq_ready_o);
@@ -456,7 +469,9 @@ module nk_smem_tport (
     end
   end
 
-  // Wide data is loaded through a clock gate rather than an enable per bit
+  // Every field of a request register is loaded through a clock gate rather
+  // than an enable per bit, which keeps the grant that frees the register
+  // off the load of each field.
   wire d_data_clk;
   wire vl_data_clk;
 
@@ -468,18 +483,102 @@ module nk_smem_tport (
 
   nk_clk_gate u_gate_vector (
       .clk_i(clk_i),
-      .en_i (vl_take),
+      .en_i (vl_main_load),
       .clk_o(vl_data_clk)
   );
+
+  wire vl_skid_clk;
+
+  nk_clk_gate u_gate_skid (
+      .clk_i(clk_i),
+      .en_i (vl_skid_load),
+      .clk_o(vl_skid_clk)
+  );
+
+  always @(posedge d_data_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d_local_q <= 1'b0;
+      d_op_q    <= NK_OP_READ;
+      d_size_q  <= {NK_SIZE_W{1'b0}};
+      d_addr_q  <= {NK_PADDR_W{1'b0}};
+      d_id_q    <= {NK_LOAD_ID_W{1'b0}};
+      d_mask_q  <= {NK_WORD_BYTES{1'b0}};
+      d_cost_q  <= {COST_W{1'b0}};
+    end else begin
+      d_local_q <= d_local;
+      d_op_q    <= dreq_op_i;
+      d_size_q  <= dreq_size_i;
+      d_addr_q  <= dreq_addr_i;
+      d_id_q    <= dreq_id_i;
+      d_mask_q  <= d_mask;
+      d_cost_q  <= d_cost;
+    end
+  end
 
   always @(posedge d_data_clk) begin
     d_wdata_q <= dreq_wdata_i;
   end
 
+  // A request moves up from the second register only while no new one can
+  // be taken, so the second register's full flag selects the source.
+  always @(posedge vl_data_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vl_we_q       <= 1'b0;
+      vl_want_q     <= {NK_BANKS{1'b0}};
+      vl_bank_q     <= {NK_BANK_W{1'b0}};
+      vl_row_q      <= {NK_ROW_W{1'b0}};
+      vl_row_next_q <= {NK_ROW_W{1'b0}};
+      vl_cost_q     <= {COST_W{1'b0}};
+      vl_used_q     <= {COST_W{1'b0}};
+    end else if (vl_skid_full_q) begin
+      vl_we_q       <= vl_skid_we_q;
+      vl_want_q     <= vl_skid_want_q;
+      vl_bank_q     <= vl_skid_bank_q;
+      vl_row_q      <= vl_skid_row_q;
+      vl_row_next_q <= vl_skid_row_next_q;
+      vl_cost_q     <= vl_skid_cost_q;
+      vl_used_q     <= vl_skid_used_q;
+    end else begin
+      vl_we_q       <= vlreq_we_i;
+      vl_want_q     <= vl_want;
+      vl_bank_q     <= vl_bank;
+      vl_row_q      <= vlreq_addr_i[NK_ROW_LSB+:NK_ROW_W];
+      vl_row_next_q <= vl_row_after;
+      vl_cost_q     <= vl_cost;
+      vl_used_q     <= vl_words_used;
+    end
+  end
+
   always @(posedge vl_data_clk) begin
-    vl_masks_q <= vl_masks;
-    vl_words_q <= vl_words;
-    vl_tag_q   <= vlreq_tag_i;
+    vl_masks_q <= vl_skid_full_q ? vl_skid_masks_q : vl_masks;
+    vl_words_q <= vl_skid_full_q ? vl_skid_words_q : vl_words;
+    vl_tag_q   <= vl_skid_full_q ? vl_skid_tag_q : vlreq_tag_i;
+  end
+
+  always @(posedge vl_skid_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vl_skid_we_q       <= 1'b0;
+      vl_skid_want_q     <= {NK_BANKS{1'b0}};
+      vl_skid_bank_q     <= {NK_BANK_W{1'b0}};
+      vl_skid_row_q      <= {NK_ROW_W{1'b0}};
+      vl_skid_row_next_q <= {NK_ROW_W{1'b0}};
+      vl_skid_cost_q     <= {COST_W{1'b0}};
+      vl_skid_used_q     <= {COST_W{1'b0}};
+    end else begin
+      vl_skid_we_q       <= vlreq_we_i;
+      vl_skid_want_q     <= vl_want;
+      vl_skid_bank_q     <= vl_bank;
+      vl_skid_row_q      <= vlreq_addr_i[NK_ROW_LSB+:NK_ROW_W];
+      vl_skid_row_next_q <= vl_row_after;
+      vl_skid_cost_q     <= vl_cost;
+      vl_skid_used_q     <= vl_words_used;
+    end
+  end
+
+  always @(posedge vl_skid_clk) begin
+    vl_skid_masks_q <= vl_masks;
+    vl_skid_words_q <= vl_words;
+    vl_skid_tag_q   <= vlreq_tag_i;
   end
 
   // No taken request waits for a bank or the NI, for the partition commit
@@ -520,7 +619,7 @@ module nk_smem_tport (
     input [COST_W-1:0] cost;
     reg [COST_W:0] need;
     begin
-      need   = {1'b0, charge} + {1'b0, cost};
+      need = {1'b0, charge} + {1'b0, cost};
       afford = !enable || (!level[TOKEN_W-NK_RATE_FRAC-1]
                            && (level >= {{(TOKEN_W - NK_RATE_FRAC - COST_W - 1) {1'b0}}, need}));
     end
@@ -552,8 +651,8 @@ module nk_smem_tport (
   // after a scalar load). A request taken in the same cycle as the other
   // port's is younger than it, since a vector instruction reaches nk_vlsu
   // only after every older scalar request has been taken.
-  wire vl_first = vl_full_q && !(d_full_q && d_local_q && d_first_q);
-  wire d_bid = run_i && d_full_q && d_local_q && d_afford && !(vl_full_q && !d_first_q);
+  wire vl_first = vl_full_q && !(d_full_q && d_local_q && !vl_older_q);
+  wire d_bid = run_i && d_full_q && d_local_q && d_afford && !(vl_full_q && vl_older_q);
   wire i_bid = run_i && i_seen_q && !i_fault_q && i_local_q && i_afford;
   wire vl_bid = run_i && vl_first && vl_afford;
 
@@ -672,7 +771,7 @@ module nk_smem_tport (
 
   assign dreq_ready_o  = run_i && (!d_full_q || d_leave);
   assign ireq_ready_o  = run_i && i_seen_q && (i_fault_q || grant_i[1] || remote_refill);
-  assign vlreq_ready_o = run_i && (!vl_full_q || vl_leave);
+  assign vlreq_ready_o = vl_ready_q;
   assign vrreq_ready_o = run_i && vr_seen_q && (vr_fault_q || remote_vector);
 
   // ---------------------------------------------------------------- local responses

@@ -19,6 +19,7 @@ bind nk_smem nk_smem_chk u_nk_smem_chk (
     .irsp_beat_o(irsp_beat_o),
     .vlreq_valid_i(vlreq_valid_i),
     .vlreq_ready_o(vlreq_ready_o),
+    .vlreq_fault_o(vlreq_fault_o),
     .vlreq_we_i(tp_op[11:8] == 4'd2),
     .dreq_take(u_tport.d_take),
     .amo_valid(amo_valid),

@@ -21,6 +21,7 @@ module nk_smem_chk (
     input logic [   1:0] irsp_beat_o,
     input logic          vlreq_valid_i,
     input logic          vlreq_ready_o,
+    input logic          vlreq_fault_o,
     input logic          vlreq_we_i,
     input logic [ 620:0] vlreq_payload,
     input logic          vlrsp_valid_o,
@@ -96,6 +97,34 @@ module nk_smem_chk (
   ))))
   else $error("home request dropped before ready");
 
+  // ---------------------------------------------------------------- vector local registers
+  // Requests taken and not yet granted. The ready of the port is a
+  // flip-flop, high while at most one of them waits.
+  logic [1:0] vl_waiting_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) vl_waiting_q <= '0;
+    else
+      vl_waiting_q <= vl_waiting_q + 2'((vlreq_valid_i && vlreq_ready_o && !vlreq_fault_o) ? 1 : 0)
+                    - 2'(grant[2] ? 1 : 0);
+  end
+
+  a_vl_ready_two :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      run_q |-> (vlreq_ready_o == (vl_waiting_q < 2'd2)))
+  else $error("vector local ready not set exactly while a register is free");
+
+  a_vl_waiting_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) vl_waiting_q <= 2'd2)
+  else $error("more vector local requests taken than the two registers hold");
+
+  a_vl_grant_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant[2] |-> (vl_waiting_q != 2'd0))
+  else $error("vector local grant with no request taken");
+
+  c_vl_second :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (vl_waiting_q == 2'd2) && grant[2]);
+
   // ---------------------------------------------------------------- faults and reset
   a_fault_not_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -106,9 +135,16 @@ module nk_smem_chk (
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(amo_valid))
   else $error("two AMOs in the modify stage share the AMO unit");
 
+  // The vector local ready is a flip-flop. A simulation that starts with
+  // rst_ni already low gives its asynchronous reset no edge, so it is reset
+  // only by the first clock edge, and the check starts after it.
+  logic clocked_q = 1'b0;
+
+  always_ff @(posedge clk_i) clocked_q <= 1'b1;
+
   a_idle_before_run :
   assert property (@(posedge clk_i)
-      !run_q |-> !(dreq_ready_o || ireq_ready_o || vlreq_ready_o || vrreq_ready_o
+      (clocked_q && !run_q) |-> !(dreq_ready_o || ireq_ready_o || vlreq_ready_o || vrreq_ready_o
                    || tprsp_ready_o || (hreq_ready_o != 4'b0)))
   else $error("a port accepted a transfer before the first cycle of operation");
 

@@ -415,6 +415,8 @@ module nk_smem_tb;
   int                      stat_home_blocked = 0;
   int                      stat_rmw_words = 0;
   int                      stat_collisions = 0;
+  int                      stat_vl_second = 0;
+  int                      stat_core_between = 0;
   int                      home_cycles              [PARTS];
   bit                      traffic_stop = 1'b0;
 
@@ -764,7 +766,9 @@ module nk_smem_tb;
           vl_cur.count
           ));
     if (fault) return;
-    check(vl_pend.size() == 0 || u_dut.grant[2], "vector request taken while the register holds one");
+    check(vl_pend.size() + (u_dut.grant[2] ? 1 : 0) < 2,
+          "vector request taken while both registers hold one");
+    if (vl_pend.size() > 0) stat_vl_second++;
     vl_pend.push_back(vl_cur);
     vl_pend_at.push_back(2 * cycle);
   endtask
@@ -1044,8 +1048,14 @@ module nk_smem_tb;
       end
       if (dreq_valid && run_expected && core_pend.size() == 0)
         check(dreq_ready, "core request refused with the register empty");
-      if (vlreq_valid && run_expected && vl_pend.size() == 0)
-        check(vlreq_ready, "vector request refused with the register empty");
+      // The vector local ready is a flip-flop set while the second register
+      // is empty (interface Section 8.1).
+      if (run_expected)
+        check(vlreq_ready == (vl_pend.size() < 2),
+              "vector local ready against the requests taken and not yet granted");
+      if (core_pend.size() > 0 && vl_pend.size() == 2 && ref_model.is_local(core_pend[0].addr)
+          && vl_pend_at[0] < core_pend_at[0] && core_pend_at[0] < vl_pend_at[1])
+        stat_core_between++;
 
       check(tport_idle == (core_pend.size() == 0 && vl_pend.size() == 0),
             "tile port idle flag against the requests taken and not yet performed");
@@ -1778,8 +1788,12 @@ module nk_smem_tb;
         stat_local, stat_remote, stat_fault, stat_check, stat_home, stat_home_blocked,
         sc_success_count, sc_fail_count, stat_collisions);
     $display("worst wait %0d cycles, bound %0d", wait_worst, progress_bound());
+    $display("vector requests taken behind a waiting one %0d, core requests held between two %0d",
+             stat_vl_second, stat_core_between);
     $display("%0d passed, %0d failed", passed, failed);
     check(stat_check > 0, "no check-only core request was sent");
+    check(stat_vl_second > 0, "no vector local request waited in the second register");
+    check(stat_core_between > 0, "no core request waited between two vector local requests");
     if (failed != 0) $fatal(1);
     $finish;
   end
