@@ -1736,11 +1736,19 @@ tst_done_o            1      out   Answer of the lane under test, one cycle
 tst_result_o          2      out   With tst_done_o: 0 PASS, 1 FAIL, 2 ABORTED
 ====================  =====  ====  ==========================================================
 
-Every ready depends only on state inside the array, never on the valid of
-its own port, and every ready is low while rst_ni is low. Each port takes at
-most one transfer per cycle and completes its transfers in the order it took
-them. A micro-operation or VRF access goes to every mapped slot in the same
-cycle. Words in a slot that no logical lane maps to are not written.
+Every ready of the array comes from a flip-flop in nk_xlane and never
+depends on the valid of its own port. Each port has one holding register. A
+transfer that the mapped slots do not all take in the cycle it is taken
+waits there and goes to them in a later cycle, ahead of every later transfer
+of that port. A ready is low while rst_ni is low and in the first cycle
+after its release. In every later cycle it is high exactly when the port's
+holding register was empty at the end of the cycle before, and for
+xl_ready_o also when no copy was taken or running then. Each port therefore
+takes one transfer per cycle as long as the slots take one per cycle, and it
+completes its transfers in the order it took them. A micro-operation or VRF
+access goes to every mapped slot in the same cycle. Words in a slot that no
+logical lane maps to are not written. A transfer in a holding register
+counts as work in flight for lane_idle_o.
 
 The array does not check hazards between transfers. A transfer that reads a
 word must be taken no earlier than the cycle of the done of every older
@@ -1762,9 +1770,10 @@ equals lane_map_i, which takes one cycle.
 
 The copy port moves the 64 words of the VRF slice of slot copy_from_i into
 slot copy_to_i, by physical slot and whatever the lane map, for the fence of
-Section 13.9. copy_ready_o is high while no copy runs. Once a copy is taken,
-xl_ready_o stays low until copy_done_o. nk_xlane first finishes the
-cross-lane micro-operations it took before, whose dones still appear on
+Section 13.9. copy_ready_o is high while no copy runs, from the second cycle
+after the release of reset. Once a copy is taken, xl_ready_o stays low until
+copy_done_o. nk_xlane first finishes the cross-lane micro-operations it took
+before the copy or in the same cycle, whose dones still appear on
 xl_done_o, and then copies one word per micro-operation through its own
 engine. The copied words raise no xl_done_o, and lane_idle_o is low while
 the copy runs. A copy must be presented only while every bit of lane_idle_o
@@ -3198,10 +3207,11 @@ The lane owns the idle counter, the test start, the clock switch and the
 compare. The idle counter counts consecutive cycles in which the ALU and
 the MAC hold no micro-operation and no pass of a multi-pass multiply and no
 work is pending for the lane. Work is pending for a mapped slot while a
-micro-operation is presented at either unit, while nk_vseq holds a vector
-instruction in its queue or in flight (busy_o of nk_vseq), and while the
-core presents a vector instruction to nk_vseq. The spare slot never has
-work pending. Any such activity clears the counter. It saturates at 255.
+micro-operation is presented at either unit or waits in the array's holding
+register for it, while nk_vseq holds a vector instruction in its queue or in
+flight (busy_o of nk_vseq), and while the core presents a vector instruction
+to nk_vseq. The spare slot never has work pending. Any such activity clears
+the counter. It saturates at 255.
 
 An armed lane starts the test in a cycle in which the idle counter is at
 least tst_idle_o, the ALU and the MAC hold nothing and no work is pending.

@@ -26,4 +26,5 @@ rtl/vec/nk_xlane_finish.v
 rtl/vec/nk_xlane_gather.v
 rtl/vec/nk_xlane_range.v
 rtl/vec/nk_xlane_redop.v
+rtl/vec/nk_xlane_skid.v
 rtl/vec/nk_xlane_spare.v

@@ -121,6 +121,10 @@ module nk_lane_array (
   wire [             SLOTS*IW-1:0] lane_idx;
   wire [                SLOTS-1:0] alu_valid;
   wire [                SLOTS-1:0] alu_ready;
+  wire [          NK_LN_UOP_W-1:0] alu_uop;
+  wire [          NK_LN_UOP_W-1:0] mac_uop;
+  wire [                   AW-1:0] lsr_addr;
+  wire [                   AW-1:0] lsw_addr;
   wire [                SLOTS-1:0] mac_valid;
   wire [                SLOTS-1:0] mac_ready;
   wire [  SLOTS*NK_LN_RANGE_W-1:0] alu_range;
@@ -182,11 +186,13 @@ module nk_lane_array (
       .vxsat_o              (vxsat_o),
       .ls_rd_valid_i        (ls_rd_valid_i),
       .ls_rd_ready_o        (ls_rd_ready_o),
+      .ls_rd_addr_i         (ls_rd_addr_i),
       .ls_rd_data_valid_o   (ls_rd_data_valid_o),
       .ls_rd_data_ready_i   (ls_rd_data_ready_i),
       .ls_rd_data_o         (ls_rd_data_o),
       .ls_wr_valid_i        (ls_wr_valid_i),
       .ls_wr_ready_o        (ls_wr_ready_o),
+      .ls_wr_addr_i         (ls_wr_addr_i),
       .ls_wr_data_i         (ls_wr_data_i),
       .ls_wr_be_i           (ls_wr_be_i),
       .ls_wr_done_o         (ls_wr_done_o),
@@ -200,9 +206,11 @@ module nk_lane_array (
       .lane_pending_o       (pending),
       .lane_alu_valid_o     (alu_valid),
       .lane_alu_ready_i     (alu_ready),
+      .lane_alu_uop_o       (alu_uop),
       .lane_alu_range_o     (alu_range),
       .lane_mac_valid_o     (mac_valid),
       .lane_mac_ready_i     (mac_ready),
+      .lane_mac_uop_o       (mac_uop),
       .lane_mac_range_o     (mac_range),
       .lane_alu_done_i      (alu_done),
       .lane_alu_sat_i       (alu_sat),
@@ -213,11 +221,13 @@ module nk_lane_array (
       .lane_red_ready_o     (red_ready),
       .lane_lsr_valid_o     (lsr_valid),
       .lane_lsr_ready_i     (lsr_ready),
+      .lane_lsr_addr_o      (lsr_addr),
       .lane_lsr_data_valid_i(lsr_data_valid),
       .lane_lsr_data_i      (lsr_data),
       .lane_lsr_data_ready_o(lsr_data_ready),
       .lane_lsw_valid_o     (lsw_valid),
       .lane_lsw_ready_i     (lsw_ready),
+      .lane_lsw_addr_o      (lsw_addr),
       .lane_lsw_data_o      (lsw_data),
       .lane_lsw_be_o        (lsw_be),
       .lane_lsw_done_i      (lsw_done),
@@ -254,11 +264,11 @@ module nk_lane_array (
           .lane_idx_i      (lane_idx[slot*IW+:2]),
           .alu_valid_i     (alu_valid[slot]),
           .alu_ready_o     (alu_ready[slot]),
-          .alu_uop_i       (alu_uop_i),
+          .alu_uop_i       (alu_uop),
           .alu_range_i     (alu_range[slot*NK_LN_RANGE_W+:NK_LN_RANGE_W]),
           .mac_valid_i     (mac_valid[slot]),
           .mac_ready_o     (mac_ready[slot]),
-          .mac_uop_i       (mac_uop_i),
+          .mac_uop_i       (mac_uop),
           .mac_range_i     (mac_range[slot*NK_LN_RANGE_W+:NK_LN_RANGE_W]),
           .work_pending_i  (pending[slot]),
           .alu_done_o      (alu_done[slot]),
@@ -270,13 +280,13 @@ module nk_lane_array (
           .red_ready_i     (red_ready[slot]),
           .lsr_valid_i     (lsr_valid[slot]),
           .lsr_ready_o     (lsr_ready[slot]),
-          .lsr_addr_i      (ls_rd_addr_i),
+          .lsr_addr_i      (lsr_addr),
           .lsr_data_valid_o(lsr_data_valid[slot]),
           .lsr_data_o      (lsr_data[slot*NK_LANE_W+:NK_LANE_W]),
           .lsr_data_ready_i(lsr_data_ready[slot]),
           .lsw_valid_i     (lsw_valid[slot]),
           .lsw_ready_o     (lsw_ready[slot]),
-          .lsw_addr_i      (ls_wr_addr_i),
+          .lsw_addr_i      (lsw_addr),
           .lsw_data_i      (lsw_data[slot*NK_LANE_W+:NK_LANE_W]),
           .lsw_be_i        (lsw_be[slot*8+:8]),
           .lsw_done_o      (lsw_done[slot]),

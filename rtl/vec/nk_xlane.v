@@ -27,11 +27,13 @@ module nk_xlane (
     vxsat_o,
     ls_rd_valid_i,
     ls_rd_ready_o,
+    ls_rd_addr_i,
     ls_rd_data_valid_o,
     ls_rd_data_ready_i,
     ls_rd_data_o,
     ls_wr_valid_i,
     ls_wr_ready_o,
+    ls_wr_addr_i,
     ls_wr_data_i,
     ls_wr_be_i,
     ls_wr_done_o,
@@ -45,9 +47,11 @@ module nk_xlane (
     lane_pending_o,
     lane_alu_valid_o,
     lane_alu_ready_i,
+    lane_alu_uop_o,
     lane_alu_range_o,
     lane_mac_valid_o,
     lane_mac_ready_i,
+    lane_mac_uop_o,
     lane_mac_range_o,
     lane_alu_done_i,
     lane_alu_sat_i,
@@ -58,11 +62,13 @@ module nk_xlane (
     lane_red_ready_o,
     lane_lsr_valid_o,
     lane_lsr_ready_i,
+    lane_lsr_addr_o,
     lane_lsr_data_valid_i,
     lane_lsr_data_i,
     lane_lsr_data_ready_o,
     lane_lsw_valid_o,
     lane_lsw_ready_i,
+    lane_lsw_addr_o,
     lane_lsw_data_o,
     lane_lsw_be_o,
     lane_lsw_done_i,
@@ -114,11 +120,13 @@ module nk_xlane (
   output wire vxsat_o;
   input wire ls_rd_valid_i;
   output wire ls_rd_ready_o;
+  input wire [AW-1:0] ls_rd_addr_i;
   output wire ls_rd_data_valid_o;
   input wire ls_rd_data_ready_i;
   output reg [NK_GROUP_W-1:0] ls_rd_data_o;
   input wire ls_wr_valid_i;
   output wire ls_wr_ready_o;
+  input wire [AW-1:0] ls_wr_addr_i;
   input wire [NK_GROUP_W-1:0] ls_wr_data_i;
   input wire [31:0] ls_wr_be_i;
   output wire ls_wr_done_o;
@@ -132,9 +140,11 @@ module nk_xlane (
   output wire [SLOTS-1:0] lane_pending_o;
   output wire [SLOTS-1:0] lane_alu_valid_o;
   input wire [SLOTS-1:0] lane_alu_ready_i;
+  output wire [NK_LN_UOP_W-1:0] lane_alu_uop_o;
   output wire [SLOTS*NK_LN_RANGE_W-1:0] lane_alu_range_o;
   output wire [SLOTS-1:0] lane_mac_valid_o;
   input wire [SLOTS-1:0] lane_mac_ready_i;
+  output wire [NK_LN_UOP_W-1:0] lane_mac_uop_o;
   output wire [SLOTS*NK_LN_RANGE_W-1:0] lane_mac_range_o;
   input wire [SLOTS-1:0] lane_alu_done_i;
   input wire [SLOTS-1:0] lane_alu_sat_i;
@@ -145,11 +155,13 @@ module nk_xlane (
   output wire [SLOTS-1:0] lane_red_ready_o;
   output wire [SLOTS-1:0] lane_lsr_valid_o;
   input wire [SLOTS-1:0] lane_lsr_ready_i;
+  output wire [AW-1:0] lane_lsr_addr_o;
   input wire [SLOTS-1:0] lane_lsr_data_valid_i;
   input wire [SLOTS*NK_LANE_W-1:0] lane_lsr_data_i;
   output wire [SLOTS-1:0] lane_lsr_data_ready_o;
   output wire [SLOTS-1:0] lane_lsw_valid_o;
   input wire [SLOTS-1:0] lane_lsw_ready_i;
+  output wire [AW-1:0] lane_lsw_addr_o;
   output reg [SLOTS*NK_LANE_W-1:0] lane_lsw_data_o;
   output reg [SLOTS*8-1:0] lane_lsw_be_o;
   input wire [SLOTS-1:0] lane_lsw_done_i;
@@ -212,6 +224,8 @@ module nk_xlane (
   reg [NK_LANES-1:0] all_lsr_ready;
   reg [NK_LANES-1:0] all_lsr_valid;
   reg [NK_LANES-1:0] all_lsw_ready;
+  wire [NK_GROUP_W-1:0] wr_data;
+  wire [31:0] wr_be;
 
   always @* begin
     for (lane = 0; lane < NK_LANES; lane = lane + 1) begin
@@ -227,8 +241,8 @@ module nk_xlane (
     lane_lsw_be_o   = {(SLOTS * 8) {1'b0}};
     for (lane = 0; lane < NK_LANES; lane = lane + 1) begin
       slot = map_q[lane*IW+:IW];
-      lane_lsw_data_o[slot*NK_LANE_W+:NK_LANE_W] = ls_wr_data_i[lane*NK_LANE_W+:NK_LANE_W];
-      lane_lsw_be_o[slot*8+:8] = ls_wr_be_i[lane*8+:8];
+      lane_lsw_data_o[slot*NK_LANE_W+:NK_LANE_W] = wr_data[lane*NK_LANE_W+:NK_LANE_W];
+      lane_lsw_be_o[slot*8+:8] = wr_be[lane*8+:8];
     end
   end
 
@@ -246,18 +260,21 @@ module nk_xlane (
     end
   end
 
+  wire [NK_LN_UOP_W-1:0] alu_uop;
+  wire [NK_LN_UOP_W-1:0] mac_uop;
+
   nk_xlane_range u_alu_range (
-      .vstart_i   (alu_uop_i[NK_LN_U_VSTART+:NK_VSTART_W]),
-      .vl_i       (alu_uop_i[NK_LN_U_VL+:NK_VL_W]),
-      .midx_i     (alu_uop_i[NK_LN_U_MIDX+:NK_LN_MIDX_W]),
+      .vstart_i   (alu_uop[NK_LN_U_VSTART+:NK_VSTART_W]),
+      .vl_i       (alu_uop[NK_LN_U_VL+:NK_VL_W]),
+      .midx_i     (alu_uop[NK_LN_U_MIDX+:NK_LN_MIDX_W]),
       .slot_lane_i(slot_lane),
       .range_o    (lane_alu_range_o)
   );
 
   nk_xlane_range u_mac_range (
-      .vstart_i   (mac_uop_i[NK_LN_U_VSTART+:NK_VSTART_W]),
-      .vl_i       (mac_uop_i[NK_LN_U_VL+:NK_VL_W]),
-      .midx_i     (mac_uop_i[NK_LN_U_MIDX+:NK_LN_MIDX_W]),
+      .vstart_i   (mac_uop[NK_LN_U_VSTART+:NK_VSTART_W]),
+      .vl_i       (mac_uop[NK_LN_U_VL+:NK_VL_W]),
+      .midx_i     (mac_uop[NK_LN_U_MIDX+:NK_LN_MIDX_W]),
       .slot_lane_i(slot_lane),
       .range_o    (lane_mac_range_o)
   );
@@ -266,31 +283,69 @@ module nk_xlane (
   // ALU and MAC issue
   // ==========================================================================
 
-  // A micro-operation goes to every mapped lane in the same cycle, so the
-  // port is ready only when all of them are.
+  // Every port's ready is a flip-flop in front of a second register, so it
+  // never follows the lanes, the map or rst_ni in its own cycle. A
+  // micro-operation goes to every mapped lane in the same cycle, so it
+  // leaves the port only when all of them take it.
   wire alu_room;
   wire mac_room;
-  wire alu_fire = alu_valid_i && alu_ready_o;
-  wire mac_fire = mac_valid_i && mac_ready_o;
+  wire alu_offer;
+  wire mac_offer;
+  wire alu_held;
+  wire mac_held;
+  wire alu_lanes_ready = (&all_alu_ready) && alu_room;
+  wire mac_lanes_ready = (&all_mac_ready) && mac_room;
+  wire alu_fire = alu_offer && alu_lanes_ready;
+  wire mac_fire = mac_offer && mac_lanes_ready;
 
-  // Every ready is low while rst_ni is, so no transfer is taken in reset, and
-  // high again in the first cycle after the release.
-  assign alu_ready_o      = (&all_alu_ready) && alu_room && rst_ni;
-  assign mac_ready_o      = (&all_mac_ready) && mac_room && rst_ni;
+  nk_xlane_skid #(
+      .WIDTH(NK_LN_UOP_W)
+  ) u_alu_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .open_i     (1'b1),
+      .in_valid_i (alu_valid_i),
+      .in_ready_o (alu_ready_o),
+      .in_data_i  (alu_uop_i),
+      .out_valid_o(alu_offer),
+      .out_ready_i(alu_lanes_ready),
+      .out_data_o (alu_uop),
+      .full_o     (alu_held)
+  );
+
+  nk_xlane_skid #(
+      .WIDTH(NK_LN_UOP_W)
+  ) u_mac_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .open_i     (1'b1),
+      .in_valid_i (mac_valid_i),
+      .in_ready_o (mac_ready_o),
+      .in_data_i  (mac_uop_i),
+      .out_valid_o(mac_offer),
+      .out_ready_i(mac_lanes_ready),
+      .out_data_o (mac_uop),
+      .full_o     (mac_held)
+  );
+
   assign lane_alu_valid_o = {SLOTS{alu_fire}} & mapped;
   assign lane_mac_valid_o = {SLOTS{mac_fire}} & mapped;
+  assign lane_alu_uop_o = alu_uop;
+  assign lane_mac_uop_o = mac_uop;
 
   // A mapped lane starts no test while nk_vseq holds or receives an
-  // instruction or offers a micro-operation, and a running test yields to
-  // them. The spare has no work of its own and is tested at any time.
-  assign lane_pending_o   = {SLOTS{alu_valid_i || mac_valid_i || vec_busy_i}} & mapped;
+  // instruction, offers a micro-operation or has one waiting here, and a
+  // running test yields to them. The spare has no work of its own and is
+  // tested at any time.
+  assign lane_pending_o   = {SLOTS{alu_valid_i || mac_valid_i || alu_held || mac_held || vec_busy_i}}
+                          & mapped;
 
   nk_xlane_done u_alu_done (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .lane_map_i (map_q),
       .issue_i    (alu_fire),
-      .issue_tag_i(alu_uop_i[NK_LN_U_TAG+:NK_LN_TAG_W]),
+      .issue_tag_i(alu_uop[NK_LN_U_TAG+:NK_LN_TAG_W]),
       .lane_done_i(lane_alu_done_i),
       .lane_sat_i (lane_alu_sat_i),
       .room_o     (alu_room),
@@ -304,7 +359,7 @@ module nk_xlane (
       .rst_ni     (rst_ni),
       .lane_map_i (map_q),
       .issue_i    (mac_fire),
-      .issue_tag_i(mac_uop_i[NK_LN_U_TAG+:NK_LN_TAG_W]),
+      .issue_tag_i(mac_uop[NK_LN_U_TAG+:NK_LN_TAG_W]),
       .lane_done_i(lane_mac_done_i),
       .lane_sat_i (lane_mac_sat_i),
       .room_o     (mac_room),
@@ -319,18 +374,51 @@ module nk_xlane (
   // VRF port of nk_vlsu
   // ==========================================================================
 
-  wire ls_rd_fire = ls_rd_valid_i && ls_rd_ready_o;
-  wire ls_wr_fire = ls_wr_valid_i && ls_wr_ready_o;
   wire ls_wr_room;
+  wire rd_offer;
+  wire wr_offer;
+  wire rd_held;
+  wire wr_held;
+  wire rd_lanes_ready = &all_lsr_ready;
+  wire wr_lanes_ready = (&all_lsw_ready) && ls_wr_room;
+  wire ls_rd_fire = rd_offer && rd_lanes_ready;
+  wire ls_wr_fire = wr_offer && wr_lanes_ready;
   wire [NK_LN_TAG_W-1:0] unused_ls_tag;
   wire unused_ls_sat;
 
-  assign ls_rd_ready_o         = (&all_lsr_ready) && rst_ni;
+  nk_xlane_skid #(
+      .WIDTH(AW)
+  ) u_rd_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .open_i     (1'b1),
+      .in_valid_i (ls_rd_valid_i),
+      .in_ready_o (ls_rd_ready_o),
+      .in_data_i  (ls_rd_addr_i),
+      .out_valid_o(rd_offer),
+      .out_ready_i(rd_lanes_ready),
+      .out_data_o (lane_lsr_addr_o),
+      .full_o     (rd_held)
+  );
+
+  nk_xlane_skid #(
+      .WIDTH(AW + 32 + NK_GROUP_W)
+  ) u_wr_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .open_i     (1'b1),
+      .in_valid_i (ls_wr_valid_i),
+      .in_ready_o (ls_wr_ready_o),
+      .in_data_i  ({ls_wr_addr_i, ls_wr_be_i, ls_wr_data_i}),
+      .out_valid_o(wr_offer),
+      .out_ready_i(wr_lanes_ready),
+      .out_data_o ({lane_lsw_addr_o, wr_be, wr_data}),
+      .full_o     (wr_held)
+  );
+
   assign lane_lsr_valid_o      = {SLOTS{ls_rd_fire}} & mapped;
   assign ls_rd_data_valid_o    = &all_lsr_valid;
   assign lane_lsr_data_ready_o = {SLOTS{ls_rd_data_valid_o && ls_rd_data_ready_i}} & mapped;
-
-  assign ls_wr_ready_o         = (&all_lsw_ready) && ls_wr_room && rst_ni;
   assign lane_lsw_valid_o      = {SLOTS{ls_wr_fire}} & mapped;
 
   nk_xlane_done #(
@@ -354,25 +442,46 @@ module nk_xlane (
   // ==========================================================================
 
   wire                   xl_ready;
+  wire                   xl_offer;
+  wire                   xl_held;
+  wire                   xl_open;
+  wire [NK_XL_UOP_W-1:0] xl_uop;
   wire                   eng_valid;
   wire                   eng_ready;
   wire [NK_XL_UOP_W-1:0] eng_uop;
   wire                   eng_done;
   wire                   eng_idle;
   wire                   copy_idle;
-  wire                   copy_ready;
+
+  // The port closes from the cycle after a copy is taken until its last
+  // word is written.
+  nk_xlane_skid #(
+      .WIDTH(NK_XL_UOP_W)
+  ) u_xl_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .open_i     (xl_open),
+      .in_valid_i (xl_valid_i),
+      .in_ready_o (xl_ready_o),
+      .in_data_i  (xl_uop_i),
+      .out_valid_o(xl_offer),
+      .out_ready_i(xl_ready),
+      .out_data_o (xl_uop),
+      .full_o     (xl_held)
+  );
 
   nk_xlane_copy u_copy (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .copy_valid_i(copy_valid_i && copy_ready_o),
-      .copy_ready_o(copy_ready),
+      .copy_ready_o(copy_ready_o),
       .copy_from_i (copy_from_i),
       .copy_to_i   (copy_to_i),
       .copy_done_o (copy_done_o),
-      .xl_valid_i  (xl_valid_i && xl_ready_o),
+      .xl_valid_i  (xl_offer),
       .xl_ready_o  (xl_ready),
-      .xl_uop_i    (xl_uop_i),
+      .xl_uop_i    (xl_uop),
+      .xl_open_o   (xl_open),
       .xl_done_o   (xl_done_o),
       .eng_valid_o (eng_valid),
       .eng_ready_i (eng_ready),
@@ -381,8 +490,6 @@ module nk_xlane (
       .eng_idle_i  (eng_idle),
       .idle_o      (copy_idle)
   );
-
-  assign copy_ready_o = copy_ready && rst_ni;
 
   nk_xlane_eng u_eng (
       .clk_i          (clk_i),
@@ -413,14 +520,11 @@ module nk_xlane (
       .idle_o         (eng_idle)
   );
 
-  assign xl_idle_o  = eng_idle && copy_idle && map_settled;
+  // A transfer waiting in a port register is work in flight.
+  wire ports_empty = !(alu_held || mac_held || xl_held || rd_held || wr_held);
 
-  assign xl_ready_o = xl_ready && rst_ni;
+  assign xl_idle_o = eng_idle && copy_idle && map_settled && ports_empty;
 
-  // The lanes take the rest of each ALU and MAC micro-operation straight from the ports.
-  wire unused_bits = ^{unused_ls_tag, unused_ls_sat, alu_uop_i[NK_LN_U_VSTART-1:NK_LN_U_TAG+NK_LN_TAG_W],
-      alu_uop_i[NK_LN_U_TAG-1:0], mac_uop_i[NK_LN_U_VSTART-1:NK_LN_U_TAG+NK_LN_TAG_W],
-      mac_uop_i[NK_LN_U_TAG-1:0], alu_uop_i[NK_LN_UOP_W-1:NK_LN_U_SCR_OLD],
-      mac_uop_i[NK_LN_UOP_W-1:NK_LN_U_SCR_OLD]};
+  wire unused_bits = ^{unused_ls_tag, unused_ls_sat};
 
 endmodule

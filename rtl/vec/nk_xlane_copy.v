@@ -13,6 +13,7 @@ module nk_xlane_copy (
     xl_valid_i,
     xl_ready_o,
     xl_uop_i,
+    xl_open_o,
     xl_done_o,
     eng_valid_o,
     eng_ready_i,
@@ -42,6 +43,7 @@ module nk_xlane_copy (
   input wire xl_valid_i;
   output wire xl_ready_o;
   input wire [NK_XL_UOP_W-1:0] xl_uop_i;
+  output wire xl_open_o;
   output wire xl_done_o;
   output wire eng_valid_o;
   input wire eng_ready_i;
@@ -51,6 +53,7 @@ module nk_xlane_copy (
   output wire idle_o;
 
   reg [1:0] state_q;
+  reg copy_ready_q;
   reg [IW-1:0] from_q;
   reg [IW-1:0] to_q;
   reg [AW:0] issued_q;
@@ -59,27 +62,34 @@ module nk_xlane_copy (
   // ---------------------------------------------------------------- accept and wait
   // The copy starts once the engine has finished everything it took before,
   // whose dones still leave on xl_done_o. From then on every engine done is
-  // a copied word and is counted here instead.
+  // a copied word and is counted here instead. A micro-operation that the
+  // cross-lane port took with the copy can still be waiting in the port's
+  // register, so it goes to the engine during the wait, and the copy starts
+  // only with that register empty.
   wire running = (state_q == CP_RUN);
   wire issue = running && !issued_q[AW];
   wire last_done = running && eng_done_i && (written_q == NK_VRF_WORDS - 1);
+  wire idle_next = ((state_q == CP_IDLE) && !copy_valid_i) || last_done;
 
-  assign copy_ready_o = (state_q == CP_IDLE);
-  assign xl_ready_o   = (state_q == CP_IDLE) && eng_ready_i;
-  assign eng_valid_o  = running ? issue : (xl_valid_i && (state_q == CP_IDLE));
+  assign copy_ready_o = copy_ready_q;
+  assign xl_open_o    = idle_next;
+  assign xl_ready_o   = !running && eng_ready_i;
+  assign eng_valid_o  = running ? issue : xl_valid_i;
   assign xl_done_o    = eng_done_i && !running;
   assign idle_o       = (state_q == CP_IDLE);
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q     <= CP_IDLE;
-      from_q      <= {IW{1'b0}};
-      to_q        <= {IW{1'b0}};
-      issued_q    <= {(AW + 1) {1'b0}};
-      written_q   <= {(AW + 1) {1'b0}};
-      copy_done_o <= 1'b0;
+      state_q      <= CP_IDLE;
+      copy_ready_q <= 1'b0;
+      from_q       <= {IW{1'b0}};
+      to_q         <= {IW{1'b0}};
+      issued_q     <= {(AW + 1) {1'b0}};
+      written_q    <= {(AW + 1) {1'b0}};
+      copy_done_o  <= 1'b0;
     end else begin
-      copy_done_o <= last_done;
+      copy_done_o  <= last_done;
+      copy_ready_q <= idle_next;
       case (state_q)
         CP_IDLE: begin
           if (copy_valid_i) begin
@@ -89,7 +99,7 @@ module nk_xlane_copy (
           end
         end
         CP_WAIT: begin
-          if (eng_idle_i) begin
+          if (eng_idle_i && !xl_valid_i) begin
             state_q   <= CP_RUN;
             issued_q  <= {(AW + 1) {1'b0}};
             written_q <= {(AW + 1) {1'b0}};

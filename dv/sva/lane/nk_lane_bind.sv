@@ -141,3 +141,18 @@ bind nk_xlane_spare nk_xlane_spare_chk u_spare_chk (
     .lane_idle_i (lane_idle_i),
     .lane_map_o  (lane_map_o)
 );
+
+bind nk_xlane_skid nk_xlane_skid_chk #(
+    .WIDTH(WIDTH)
+) u_skid_chk (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .open_i     (open_i),
+    .in_valid_i (in_valid_i),
+    .in_ready_o (in_ready_o),
+    .in_data_i  (in_data_i),
+    .out_valid_o(out_valid_o),
+    .out_ready_i(out_ready_i),
+    .out_data_o (out_data_o),
+    .full_o     (full_o)
+);

@@ -95,9 +95,88 @@ module nk_xlane_chk (
   end
 
   // ---------------------------------------------------------------- reset
+  // The readies are flip-flops. A simulation that starts with rst_ni low
+  // gives their asynchronous reset no edge, so they are reset only by the
+  // first clock edge, and the check starts after it.
+  logic clocked_q = 1'b0;
+
+  always_ff @(posedge clk_i) clocked_q <= 1'b1;
+
   a_reset_quiet :
   assert property (@(posedge clk_i)
-      !rst_ni |-> !(alu_ready_o || mac_ready_o || xl_ready_o || ls_rd_ready_o || ls_wr_ready_o))
+      (clocked_q && !rst_ni)
+      |-> !(alu_ready_o || mac_ready_o || xl_ready_o || ls_rd_ready_o || ls_wr_ready_o))
   else $error("a port is ready in reset");
+
+endmodule
+
+// Port register of the lane array: the ready is a flip-flop, a transfer
+// that the lanes do not take at once waits in the register, and none is
+// lost, repeated or passed.
+module nk_xlane_skid_chk #(
+    parameter int WIDTH = 8
+) (
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic             open_i,
+    input logic             in_valid_i,
+    input logic             in_ready_o,
+    input logic [WIDTH-1:0] in_data_i,
+    input logic             out_valid_o,
+    input logic             out_ready_i,
+    input logic [WIDTH-1:0] out_data_o,
+    input logic             full_o
+);
+
+  // Transfers taken at the port and not yet sent to the lanes
+  logic waiting_q;
+  logic in_fire;
+  logic out_fire;
+
+  assign in_fire = in_valid_i && in_ready_o;
+
+  // The ready flip-flop is reset by the first clock edge when the
+  // simulation starts with rst_ni already low (no edge on it).
+  logic clocked_q = 1'b0;
+
+  always_ff @(posedge clk_i) clocked_q <= 1'b1;
+  assign out_fire = out_valid_o && out_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) waiting_q <= 1'b0;
+    else waiting_q <= waiting_q ^ (in_fire != out_fire);
+  end
+
+  a_ready_from_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) |-> (in_ready_o == (!full_o && $past(
+      open_i
+  ))))
+  else $error("port ready not set exactly while the register is free and the port open");
+
+  a_ready_after_reset :
+  assert property (@(posedge clk_i) (clocked_q && !$past(rst_ni)) |-> !in_ready_o)
+  else $error("port ready in reset or in the first cycle after it");
+
+  a_waiting_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (waiting_q == full_o) && !(waiting_q && in_fire && !out_fire))
+  else $error("port register lost or repeated a transfer");
+
+  a_pass_through :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !full_o |-> ((out_valid_o == in_fire) && (!in_fire || (out_data_o == in_data_i))))
+  else $error("empty port register did not pass the transfer through");
+
+  a_held_transfer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (out_valid_o && !out_ready_i) |=> (out_valid_o && $stable(
+      out_data_o
+  )))
+  else $error("waiting transfer withdrawn or changed before the lanes took it");
+
+  c_held :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) full_o && out_ready_i);
 
 endmodule

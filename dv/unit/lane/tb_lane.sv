@@ -81,7 +81,11 @@ module tb_lane;
 
   logic clk = 1'b0;
   logic clk_test = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+
+  // Reset falls before the first clock edge, so the asynchronous reset of
+  // the ready flip-flops acts at once, as at power-on.
+  initial #1 rst_n = 1'b0;
 
   // The test clock's half period is set per test; it is never slower than clk.
   int   test_half = 4;
