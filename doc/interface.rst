@@ -709,8 +709,14 @@ channels have no ready: the requester always accepts a response.
 
 The core data port and the nk_vlsu local port take a request into a request
 register at the handshake. The register competes for the banks (or the NI
-channel) and is granted in a later cycle, and ready is high while the
-register is empty or is granted in that cycle. The refill port and the
+channel) and is granted in a later cycle. The ready of the core data port is
+high while its register is empty or is granted in that cycle. The nk_vlsu
+local port has a second register behind the first, and vlreq_ready_o comes
+from a flip-flop. It is high in a cycle exactly when at most one request of
+that port was waiting in its registers at the end of the cycle before. A
+request taken while the first register stays full waits in the second and
+moves up when the first is granted, so the port takes one request per cycle
+as long as its requests are granted one per cycle. The refill port and the
 nk_vlsu remote port keep no copy. Their request is decoded into a register in
 the cycle it appears, and the handshake is the cycle in which that decoded
 request is granted or sent, at the earliest one cycle after the request
@@ -1063,11 +1069,13 @@ open.
   the cycle. Requests granted together may take the level below zero by up to
   16 words, which later requests wait out. While the enable bit is clear the
   bucket is held full and charges nothing.
-* While the core data register and the nk_vlsu local register both hold a
+* While the core data register and an nk_vlsu local register both hold a
   local request, only the one taken first competes for the banks, so a
   scalar load after a vector store, or a vector store after a scalar load,
   is performed in that order. When both are taken in the same cycle, the
-  vector request counts as the older one.
+  vector request counts as the older one. The two nk_vlsu local registers
+  are granted in the order they were taken, and a core request taken
+  between them is granted after the first and before the second.
 * Ready is low in the first cycle after the release of reset. A core or
   vector local request presented then is taken one cycle later and answered
   three cycles after that.
@@ -1785,11 +1793,19 @@ tst_done_o            1      out   Answer of the lane under test, one cycle
 tst_result_o          2      out   With tst_done_o: 0 PASS, 1 FAIL, 2 ABORTED
 ====================  =====  ====  ==========================================================
 
-Every ready depends only on state inside the array, never on the valid of
-its own port, and every ready is low while rst_ni is low. Each port takes at
-most one transfer per cycle and completes its transfers in the order it took
-them. A micro-operation or VRF access goes to every mapped slot in the same
-cycle. Words in a slot that no logical lane maps to are not written.
+Every ready of the array comes from a flip-flop in nk_xlane and never
+depends on the valid of its own port. Each port has one holding register. A
+transfer that the mapped slots do not all take in the cycle it is taken
+waits there and goes to them in a later cycle, ahead of every later transfer
+of that port. A ready is low while rst_ni is low and in the first cycle
+after its release. In every later cycle it is high exactly when the port's
+holding register was empty at the end of the cycle before, and for
+xl_ready_o also when no copy was taken or running then. Each port therefore
+takes one transfer per cycle as long as the slots take one per cycle, and it
+completes its transfers in the order it took them. A micro-operation or VRF
+access goes to every mapped slot in the same cycle. Words in a slot that no
+logical lane maps to are not written. A transfer in a holding register
+counts as work in flight for lane_idle_o.
 
 The array does not check hazards between transfers. A transfer that reads a
 word must be taken no earlier than the cycle of the done of every older
@@ -1811,9 +1827,10 @@ equals lane_map_i, which takes one cycle.
 
 The copy port moves the 64 words of the VRF slice of slot copy_from_i into
 slot copy_to_i, by physical slot and whatever the lane map, for the fence of
-Section 13.9. copy_ready_o is high while no copy runs. Once a copy is taken,
-xl_ready_o stays low until copy_done_o. nk_xlane first finishes the
-cross-lane micro-operations it took before, whose dones still appear on
+Section 13.9. copy_ready_o is high while no copy runs, from the second cycle
+after the release of reset. Once a copy is taken, xl_ready_o stays low until
+copy_done_o. nk_xlane first finishes the cross-lane micro-operations it took
+before the copy or in the same cycle, whose dones still appear on
 xl_done_o, and then copies one word per micro-operation through its own
 engine. The copied words raise no xl_done_o, and lane_idle_o is low while
 the copy runs. A copy must be presented only while every bit of lane_idle_o
@@ -3248,10 +3265,11 @@ The lane owns the idle counter, the test start, the clock switch and the
 compare. The idle counter counts consecutive cycles in which the ALU and
 the MAC hold no micro-operation and no pass of a multi-pass multiply and no
 work is pending for the lane. Work is pending for a mapped slot while a
-micro-operation is presented at either unit, while nk_vseq holds a vector
-instruction in its queue or in flight (busy_o of nk_vseq), and while the
-core presents a vector instruction to nk_vseq. The spare slot never has
-work pending. Any such activity clears the counter. It saturates at 255.
+micro-operation is presented at either unit or waits in the array's holding
+register for it, while nk_vseq holds a vector instruction in its queue or in
+flight (busy_o of nk_vseq), and while the core presents a vector instruction
+to nk_vseq. The spare slot never has work pending. Any such activity clears
+the counter. It saturates at 255.
 
 An armed lane starts the test in a cycle in which the idle counter is at
 least tst_idle_o, the ALU and the MAC hold nothing and no work is pending.
