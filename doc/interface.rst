@@ -1741,6 +1741,11 @@ the done of every older transfer that reads or writes it. nk_vseq and nk_vlsu
 keep this rule with their scoreboard, and the lane testbench applies it to
 every item. A micro-operation that reads v0 counts v0 as a read word.
 
+A MAC micro-operation at SEW 64 must not be vmulh, vmulhu, vmulhsu or vsmul,
+which Zve64x makes illegal (Section 18). The MAC keeps only the low half of
+a 64-bit product, so their results are not defined. nk_vseq never issues
+them, and a bound assertion checks the MAC port for them.
+
 nk_xlane computes the element range of every ALU and MAC micro-operation
 once for each slot, from vstart, vl, the element index and the slot's logical
 lane, and sends it with the micro-operation, so the lanes do not derive it
@@ -3541,8 +3546,8 @@ proven, and the faults are counted as undetected. The narrowing half and
 the compare mask word are not loaded during a test (Section 13.8), so that
 logic is not tested. Logic that only a combination refused by the table of
 Section 13.3 reaches is not tested either, and its faults are counted as
-undetected. vmulh and vsmul at SEW 64 are refused, so the high half of a
-64-bit product is expected to be such logic. This is not checked.
+undetected. The MAC keeps no high half of a 64-bit product (Section 10.6),
+because vmulh and vsmul at SEW 64 are refused.
 
 14 Where requests meet
 ======================

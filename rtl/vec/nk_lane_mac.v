@@ -149,9 +149,11 @@ module nk_lane_mac (
           mul_y[k] = {m2_signed & k[0] & y16[15], y16};
         end
         default: begin
-          // Pass p forms row p: chunk p of the first operand by every chunk of the second.
-          mul_x[k] = {m1_signed & (pass_q == 2'd3) & x16[15], x16};
-          mul_y[k] = {m2_signed & (k == 3) & y16[15], y16};
+          // Pass p forms row p: chunk p of the first operand by every chunk
+          // of the second. Only the low half of the product is kept, and it
+          // does not depend on the signs.
+          mul_x[k] = {1'b0, x16};
+          mul_y[k] = {1'b0, y16};
         end
       endcase
     end
@@ -251,19 +253,22 @@ module nk_lane_mac (
   // One five-input sum serves both multi-pass widths. At SEW 32 it adds the
   // four partials of one 32x32 product. At SEW 64 it adds row p to the
   // running sum shifted right by 16 bits, so the low 16 bits of the running
-  // sum are final after each pass and retire.
+  // sum are final after each pass and retire. Zve64x issues no multiply
+  // that reads the high half of a 64-bit product (vmulh, vmulhu, vmulhsu
+  // and vsmul at SEW 64 are illegal), so the sum keeps only the bits that
+  // reach the low half.
   wire m_sew64 = (m_sew_q == NK_SEW_64);
-  reg signed [81:0] row_sum_q;
+  reg [63:0] row_sum_q;
   reg [15:0] row_low0_q;
   reg [15:0] row_low1_q;
 
-  wire signed [81:0] part0 = {{48{m_product_q[0][33]}}, m_product_q[0]};
-  wire signed [81:0] part1 = {{48{m_product_q[1][33]}}, m_product_q[1]};
-  wire signed [81:0] part2 = {{48{m_product_q[2][33]}}, m_product_q[2]};
-  wire signed [81:0] part3 = {{48{m_product_q[3][33]}}, m_product_q[3]};
-  wire signed [81:0] carried = (m_sew64 && (m_pass_q != 2'd0)) ? (row_sum_q >>> 16) : 82'sd0;
-  wire signed [81:0] sum_a = carried + part0 + (part1 <<< 16) +
-      (m_sew64 ? (part2 <<< 32) : (part2 <<< 16)) + (m_sew64 ? (part3 <<< 48) : (part3 <<< 32));
+  wire [63:0] part0 = {{30{m_product_q[0][33]}}, m_product_q[0]};
+  wire [63:0] part1 = {{30{m_product_q[1][33]}}, m_product_q[1]};
+  wire [63:0] part2 = {{30{m_product_q[2][33]}}, m_product_q[2]};
+  wire [63:0] part3 = {{30{m_product_q[3][33]}}, m_product_q[3]};
+  wire [63:0] carried = (m_sew64 && (m_pass_q != 2'd0)) ? {16'd0, row_sum_q[63:16]} : 64'd0;
+  wire [63:0] sum_a = carried + part0 + (part1 << 16) + (m_sew64 ? (part2 << 32) : (part2 << 16)) +
+      (m_sew64 ? (part3 << 48) : (part3 << 32));
 
   nk_clk_gate u_row_gate (
       .clk_i(clk_i),
@@ -311,7 +316,7 @@ module nk_lane_mac (
         end
       end
       NK_SEW_32: product_a[63:0] = sum_a[63:0];
-      default:   product_a = {sum_a[79:0], row_sum_q[15:0], row_low1_q, row_low0_q};
+      default:   product_a[63:0] = {sum_a[15:0], row_sum_q[15:0], row_low1_q, row_low0_q};
     endcase
   end
 
@@ -448,15 +453,9 @@ module nk_lane_mac (
         sat4[0]   = part64[62] & !part64[63];
       end
       default: begin
-        // Only the last of the four passes holds the whole product.
-        active[0] = a_last_q;
-        case (a_kind_q)
-          KIND_HIGH: frame[63:0] = a_product_q[127:64];
-          KIND_SMUL: frame[63:0] = a_product_q[126:63];
-          default:   frame[63:0] = a_product_q[63:0];
-        endcase
-        round4[0] = round_inc(a_vxrm_q, a_product_q[63], a_product_q[62], |a_product_q[61:0]);
-        sat4[0]   = a_product_q[126] & !a_product_q[127];
+        // Only the last of the four passes holds the whole low half.
+        active[0]   = a_last_q;
+        frame[63:0] = a_product_q[63:0];
       end
     endcase
 
@@ -469,7 +468,8 @@ module nk_lane_mac (
       term = {2{frame[63:0]}};
     end
 
-    // Rounding and saturation only for vsmul, which is never widening.
+    // Rounding and saturation only for vsmul, which is never widening and
+    // never at SEW 64.
     case (a_sew_q)
       NK_SEW_8: begin
         round_bits = {4{round4}};
@@ -484,8 +484,8 @@ module nk_lane_mac (
         sat_bits   = {8{sat4[0]}};
       end
       default: begin
-        round_bits = {14'd0, {2{round4[0]}}};
-        sat_bits   = {7'd0, sat4[0]};
+        round_bits = 16'd0;
+        sat_bits   = 8'd0;
       end
     endcase
     if (a_kind_q != KIND_SMUL) begin
@@ -551,6 +551,6 @@ module nk_lane_mac (
   assign inflight_o = {1'b0, m_valid_q && m_last_q} + {1'b0, a_valid_q && a_last_q};
   assign idle_o     = (pass_q == 2'd0) && !m_valid_q && !a_valid_q;
 
-  wire unused_bits = ^{unused_carry, sum_a[81:80]};
+  wire unused_bits = ^unused_carry;
 
 endmodule

@@ -53,6 +53,15 @@ module nk_xlane_chk (
   )))
   else $error("cross-lane micro-operation withdrawn or changed before ready");
 
+  // ---------------------------------------------------------------- issued MAC operations
+  // The MAC keeps no high half of a 64-bit product, so vmulh, vmulhu,
+  // vmulhsu and vsmul (codes 1, 2, 3 and 15) must never arrive at SEW 64.
+  a_mac_sew64_low :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (mac_valid_i && (mac_uop_i[72:71] == 2'd3)) |->
+      !(mac_uop_i[70:64] inside {7'd1, 7'd2, 7'd3, 7'd15}))
+  else $error("MAC micro-operation at SEW 64 reads the high half of the product");
+
   // ---------------------------------------------------------------- VRF port of nk_vlsu
   a_ls_rd_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -322,6 +322,16 @@ static void random_lane_uop(lane_uop_t *u, int op, int sew, int n) {
 
 static uint64_t bit_of(int addr) { return 1ull << (addr & 63); }
 
+/* Zve64x makes vmulh, vmulhu, vmulhsu and vsmul at SEW 64 illegal, so
+ * nk_vseq never issues them and the lane computes no high half of a 64-bit
+ * product. A MAC draw of one of them becomes vmul there. */
+static int issued_mac_op(int op, int sew) {
+  if (sew == SEW64 && (op == MAC_MULH || op == MAC_MULHU || op == MAC_MULHSU || op == MAC_SMUL)) {
+    return MAC_MUL;
+  }
+  return op;
+}
+
 /* ==========================================================================
  * Tests
  * ========================================================================== */
@@ -556,7 +566,7 @@ static void test_mac(void) {
       fill_all();
       for (rep = 0; rep < 16; rep++) {
         lane_uop_t u;
-        int op = rand_below(16);
+        int op = issued_mac_op(rand_below(16), sew);
         int wide = (op >= MAC_WMULU && op <= MAC_WMACCUS);
         if (wide && sew == 3) {
           op = MAC_MACC;
@@ -575,7 +585,7 @@ static void test_mac(void) {
     }
   }
   for (vxrm = 0; vxrm < 4; vxrm++) {
-    for (sew = 0; sew < 4; sew++) {
+    for (sew = 0; sew < 3; sew++) {
       fill_all();
       for (rep = 0; rep < 16; rep++) {
         lane_uop_t u;
@@ -624,7 +634,7 @@ static void test_mixed(void) {
         gen_single(alu_single_ops[rand_below(28)], sew);
       } else {
         int op = rand_below(8);
-        random_lane_uop(&u, op == 7 ? MAC_SMUL : op, sew, 8 >> sew);
+        random_lane_uop(&u, issued_mac_op(op == 7 ? MAC_SMUL : op, sew), sew, 8 >> sew);
         emit_lane(PORT_MAC, &u, bit_of(u.vs1) | bit_of(u.vs2) | bit_of(u.vd), bit_of(u.vd));
       }
     }
@@ -1024,7 +1034,7 @@ static void random_traffic(int count) {
     } else {
       lane_uop_t u;
       int sew = rand_below(4);
-      random_lane_uop(&u, rand_below(8), sew, 8 >> sew);
+      random_lane_uop(&u, issued_mac_op(rand_below(8), sew), sew, 8 >> sew);
       emit_lane(PORT_MAC, &u, bit_of(u.vs1) | bit_of(u.vs2) | bit_of(u.vd), bit_of(u.vd));
     }
   }
@@ -1093,8 +1103,7 @@ static void test_lhm_traffic(void) {
 /* SEW-64 multiplies take four passes; tests with no idle requirement are
  * armed among them and may start only between words. */
 static void test_lhm_sew64(void) {
-  static const int ops[] = {MAC_MUL, MAC_MULH, MAC_MULHU, MAC_MULHSU, MAC_MACC,
-                            MAC_NMSAC, MAC_MADD, MAC_NMSUB, MAC_SMUL};
+  static const int ops[] = {MAC_MUL, MAC_MACC, MAC_NMSAC, MAC_MADD, MAC_NMSUB};
   int batch, rep;
   pattern_t p;
   for (batch = 0; batch < 8; batch++) {
@@ -1102,7 +1111,7 @@ static void test_lhm_sew64(void) {
     fill_all();
     for (rep = 0; rep < 48; rep++) {
       lane_uop_t u;
-      random_lane_uop(&u, ops[rand_below(9)], SEW64, 1);
+      random_lane_uop(&u, ops[rand_below(5)], SEW64, 1);
       emit_lane(PORT_MAC, &u, bit_of(u.vs1) | bit_of(u.vs2) | bit_of(u.vd), bit_of(u.vd));
       if ((rep & 1) == 0) {
         do {
@@ -1210,7 +1219,7 @@ static void mac_chain(int count) {
   for (rep = 0; rep < count; rep++) {
     lane_uop_t u;
     int sew = rand_below(4);
-    random_lane_uop(&u, rand_below(8), sew, 8 >> sew);
+    random_lane_uop(&u, issued_mac_op(rand_below(8), sew), sew, 8 >> sew);
     u.vs2 = prev;
     if (u.vd == prev) {
       u.vd = 32 + ((prev + 1) & 31);
