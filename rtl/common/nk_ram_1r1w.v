@@ -43,9 +43,12 @@ module nk_ram_1r1w (
       // Every row and the read register load through a clock gate of their
       // own, so no stored bit needs a load multiplexer. A read of the word
       // being written returns the old contents.
-      wire [DEPTH*WIDTH-1:0] words;
-      wire                   clk_read;
-      reg  [      WIDTH-1:0] rdata_q;
+      wire    [DEPTH*WIDTH-1:0] words;
+      wire    [      DEPTH-1:0] read_row;
+      wire                      clk_read;
+      reg     [      WIDTH-1:0] read_word;
+      reg     [      WIDTH-1:0] rdata_q;
+      integer                   pick;
 
       genvar row;
       for (row = 0; row < DEPTH; row = row + 1) begin : g_row
@@ -64,6 +67,18 @@ module nk_ram_1r1w (
         end
 
         assign words[row*WIDTH+:WIDTH] = word_q;
+        assign read_row[row]           = (raddr_i == ROW_ADDR);
+      end
+
+      // ---------------------------------------------------------------- read select
+      // The read address is decoded into one select per row, so each read
+      // bit is one AND-OR over the rows rather than a multiplexer tree
+      // steered by the address bits.
+      always @* begin
+        read_word = {WIDTH{1'b0}};
+        for (pick = 0; pick < DEPTH; pick = pick + 1) begin
+          read_word = read_word | (words[pick*WIDTH+:WIDTH] & {WIDTH{read_row[pick]}});
+        end
       end
 
       nk_clk_gate u_read_gate (
@@ -73,7 +88,7 @@ module nk_ram_1r1w (
       );
 
       always @(posedge clk_read) begin
-        rdata_q <= words[raddr_i*WIDTH+:WIDTH];
+        rdata_q <= read_word;
       end
 
       assign rdata_o = rdata_q;
