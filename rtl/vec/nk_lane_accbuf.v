@@ -39,22 +39,28 @@ module nk_lane_accbuf (
   wire    [ENTRIES*NK_LANE_W-1:0] data_all;
 
   // ---------------------------------------------------------------- writes
-  // Only MAC writes allocate. The second MAC port carries the odd word of a
-  // widening result, so an even entry has one source. Any other write to a
-  // held word drops it, and the next read of that word goes to the banks.
+  // Only MAC writes allocate. Even entries are filled from the first MAC
+  // port and odd entries from the second, which carries the odd word of a
+  // widening result, so no entry has two sources. A first-port write of an
+  // odd word (a single-width result) drops the entry of its index, and any
+  // other write to a held word drops it. The next read of a dropped word
+  // goes to the banks.
   wire    [          INDEX_W-1:0] mac0_index = mac_addr_i[0+:INDEX_W];
   wire    [          INDEX_W-1:0] mac1_index = mac_addr_i[NK_VRF_ADDR_W+:INDEX_W];
-  reg     [          ENTRIES-1:0] fill0;
-  reg     [          ENTRIES-1:0] fill1;
+  reg     [          ENTRIES-1:0] fill;
   reg     [          ENTRIES-1:0] drop;
   integer                         entry;
   integer                         port;
 
   always @* begin
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      fill0[entry] = mac_valid_i[0] && (mac0_index == entry[INDEX_W-1:0]);
-      fill1[entry] = mac_valid_i[1] && (mac1_index == entry[INDEX_W-1:0]) && entry[0];
-      drop[entry]  = 1'b0;
+      if (entry % 2 == 0) begin
+        fill[entry] = mac_valid_i[0] && (mac0_index == entry[INDEX_W-1:0]);
+        drop[entry] = 1'b0;
+      end else begin
+        fill[entry] = mac_valid_i[1] && (mac1_index == entry[INDEX_W-1:0]);
+        drop[entry] = mac_valid_i[0] && (mac0_index == entry[INDEX_W-1:0]);
+      end
       for (port = 0; port < OTHERS; port = port + 1) begin
         if (other_valid_i[port] &&
             (other_addr_i[port*NK_VRF_ADDR_W+:INDEX_W] == entry[INDEX_W-1:0]) &&
@@ -69,7 +75,7 @@ module nk_lane_accbuf (
     if (!rst_ni) begin
       valid_q <= {ENTRIES{1'b0}};
     end else begin
-      valid_q <= (valid_q & ~drop) | fill0 | fill1;
+      valid_q <= (valid_q & ~drop) | fill;
     end
   end
 
@@ -78,27 +84,20 @@ module nk_lane_accbuf (
   genvar slot;
   generate
     for (slot = 0; slot < ENTRIES; slot = slot + 1) begin : g_entry
+      localparam SOURCE = slot % 2;
       wire                 clk_entry;
       reg  [    TAG_W-1:0] tag_q;
       reg  [NK_LANE_W-1:0] data_q;
 
       nk_clk_gate u_gate (
           .clk_i(clk_i),
-          .en_i (fill0[slot] || fill1[slot]),
+          .en_i (fill[slot]),
           .clk_o(clk_entry)
       );
 
-      // An even entry is only ever filled from the first port.
-      wire second = (slot % 2 == 1) && !fill0[slot];
-
       always @(posedge clk_entry) begin
-        if (second) begin
-          tag_q  <= mac_addr_i[NK_VRF_ADDR_W+INDEX_W+:TAG_W];
-          data_q <= mac_data_i[NK_LANE_W+:NK_LANE_W];
-        end else begin
-          tag_q  <= mac_addr_i[INDEX_W+:TAG_W];
-          data_q <= mac_data_i[0+:NK_LANE_W];
-        end
+        tag_q  <= mac_addr_i[SOURCE*NK_VRF_ADDR_W+INDEX_W+:TAG_W];
+        data_q <= mac_data_i[SOURCE*NK_LANE_W+:NK_LANE_W];
       end
 
       assign tag_all[slot*TAG_W+:TAG_W] = tag_q;
@@ -107,28 +106,30 @@ module nk_lane_accbuf (
   endgenerate
 
   // ---------------------------------------------------------------- lookups
-  // The second read is always the odd word of a widening destination.
-  wire [INDEX_W-1:0] low_index = rd_addr_i[0+:INDEX_W];
-  wire [INDEX_W-1:0] high_index = {rd_addr_i[NK_VRF_ADDR_W+1+:INDEX_W-1], 1'b1};
-  wire [  TAG_W-1:0] low_tag = rd_addr_i[INDEX_W+:TAG_W];
-  wire [  TAG_W-1:0] high_tag = rd_addr_i[NK_VRF_ADDR_W+INDEX_W+:TAG_W];
+  // The first read looks only at the even entries, so an odd word there is
+  // read from the banks. The second read is always the odd word of a
+  // widening destination.
+  wire [  INDEX_W-1:0] low_index = rd_addr_i[0+:INDEX_W];
+  wire [  INDEX_W-1:0] high_index = {rd_addr_i[NK_VRF_ADDR_W+1+:INDEX_W-1], 1'b1};
+  wire [    TAG_W-1:0] low_tag = rd_addr_i[INDEX_W+:TAG_W];
+  wire [    TAG_W-1:0] high_tag = rd_addr_i[NK_VRF_ADDR_W+INDEX_W+:TAG_W];
 
   // Both lookups decode their index once and pick the entry with one AND-OR
   // level, which is far smaller than a binary multiplexer tree per bit.
-  reg [          1:0] hit;
-  reg [NK_LANE_W-1:0] low_data;
-  reg [NK_LANE_W-1:0] high_data;
+  reg  [          1:0] hit;
+  reg  [NK_LANE_W-1:0] low_data;
+  reg  [NK_LANE_W-1:0] high_data;
 
   always @* begin
     hit       = 2'b00;
     low_data  = {NK_LANE_W{1'b0}};
     high_data = {NK_LANE_W{1'b0}};
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      if (low_index == entry[INDEX_W-1:0]) begin
+      if ((entry % 2 == 0) && (low_index == entry[INDEX_W-1:0])) begin
         hit[0]   = valid_q[entry] && (tag_all[entry*TAG_W+:TAG_W] == low_tag);
         low_data = low_data | data_all[entry*NK_LANE_W+:NK_LANE_W];
       end
-      if (high_index == entry[INDEX_W-1:0]) begin
+      if ((entry % 2 == 1) && (high_index == entry[INDEX_W-1:0])) begin
         hit[1]    = valid_q[entry] && (tag_all[entry*TAG_W+:TAG_W] == high_tag);
         high_data = high_data | data_all[entry*NK_LANE_W+:NK_LANE_W];
       end
