@@ -90,13 +90,26 @@ module nk_lane_rdq (
   wire req_pending = (req_ptr_q != wr_ptr_q);
   wire req_skip = req_pending ? filled_q[req_idx] : push_fill;
 
-  assign req_o        = req_pending ? !filled_q[req_idx] : (push_i && !push_fill);
-  assign req_addr_o   = req_pending ? addr_all[req_idx*NK_LN_ADDR_W+:NK_LN_ADDR_W] : push_addr_i;
+  assign req_o      = req_pending ? !filled_q[req_idx] : (push_i && !push_fill);
+  assign req_addr_o = req_pending ? addr_all[req_idx*NK_LN_ADDR_W+:NK_LN_ADDR_W] : push_addr_i;
 
   // ---------------------------------------------------------------- head, bypassed from the bank in the return cycle
+  // The head is one AND-OR over the entries that hold their data and the
+  // returned word.
+  wire    [    DEPTH-1:0] head_row;
+  reg     [NK_LANE_W-1:0] head_pick;
+  integer                 pick;
+
+  always @* begin
+    head_pick = ret_data & {NK_LANE_W{!ready_q[rd_idx]}};
+    for (pick = 0; pick < DEPTH; pick = pick + 1) begin
+      head_pick = head_pick | (data_all[pick*NK_LANE_W+:NK_LANE_W] & {NK_LANE_W{head_row[pick]}});
+    end
+  end
+
   assign ret_at_head  = ret_valid_q && (ret_idx_q == rd_idx);
   assign head_valid_o = ready_q[rd_idx] || ret_at_head;
-  assign head_data_o  = ready_q[rd_idx] ? data_all[rd_idx*NK_LANE_W+:NK_LANE_W] : ret_data;
+  assign head_data_o  = head_pick;
   assign empty_o      = (rd_ptr_q == wr_ptr_q);
   assign full_o       = (rd_ptr_q[PTR_W] != wr_ptr_q[PTR_W]) && (rd_idx == wr_idx);
 
@@ -175,6 +188,7 @@ module nk_lane_rdq (
 
       assign addr_all[entry*NK_LN_ADDR_W+:NK_LN_ADDR_W] = addr_q;
       assign data_all[entry*NK_LANE_W+:NK_LANE_W] = data_q;
+      assign head_row[entry] = (rd_idx == entry) && ready_q[entry];
     end
   endgenerate
 

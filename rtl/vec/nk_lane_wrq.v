@@ -60,19 +60,38 @@ module nk_lane_wrq (
   assign head_left  = left_q[rd_idx*WORDS+:WORDS] & ~wgnt_i;
   assign count_o    = wr_ptr_q - rd_ptr_q;
 
+  // ---------------------------------------------------------------- head entry
+  // The read pointer is decoded into one select per entry, so each head bit
+  // is one AND-OR over the entries rather than a multiplexer tree steered
+  // by the pointer bits.
+  wire    [          DEPTH-1:0] head_row;
+  reg     [   NK_LN_ADDR_W-1:0] head_addr;
+  reg     [WORDS*NK_LANE_W-1:0] head_data;
+  integer                       pick;
+
+  always @* begin
+    head_addr = {NK_LN_ADDR_W{1'b0}};
+    head_data = {(WORDS * NK_LANE_W) {1'b0}};
+    for (pick = 0; pick < DEPTH; pick = pick + 1) begin
+      head_addr = head_addr |
+          (addr_all[pick*NK_LN_ADDR_W+:NK_LN_ADDR_W] & {NK_LN_ADDR_W{head_row[pick]}});
+      head_data = head_data |
+          (data_all[pick*WORDS*NK_LANE_W+:WORDS*NK_LANE_W] & {(WORDS * NK_LANE_W) {head_row[pick]}});
+    end
+  end
+
   // ---------------------------------------------------------------- bank requests of the head entry
   // Word w of an entry goes to the base address with w in its low bits.
   genvar word;
   generate
     for (word = 0; word < WORDS; word = word + 1) begin : g_word
       localparam [NK_LN_ADDR_W-1:0] LOW = word;
-      assign waddr_o[word*NK_LN_ADDR_W+:NK_LN_ADDR_W] =
-          addr_all[rd_idx*NK_LN_ADDR_W+:NK_LN_ADDR_W] | LOW;
+      assign waddr_o[word*NK_LN_ADDR_W+:NK_LN_ADDR_W] = head_addr | LOW;
     end
   endgenerate
 
   assign wreq_o  = head_valid ? left_q[rd_idx*WORDS+:WORDS] : {WORDS{1'b0}};
-  assign wdata_o = data_all[rd_idx*WORDS*NK_LANE_W+:WORDS*NK_LANE_W];
+  assign wdata_o = head_data;
   assign pop     = head_valid && (head_left == {WORDS{1'b0}});
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -131,6 +150,7 @@ module nk_lane_wrq (
 
       assign addr_all[entry*NK_LN_ADDR_W+:NK_LN_ADDR_W] = addr_q;
       assign data_all[entry*WORDS*NK_LANE_W+:WORDS*NK_LANE_W] = data_q;
+      assign head_row[entry] = (rd_idx == entry);
     end
   endgenerate
 
