@@ -79,8 +79,8 @@ module nk_lane_alu (
   wire [NK_SEW_W-1:0] ew;
   wire [63:0] x_e1;
   wire [63:0] y_e1;
-  wire [63:0] p_e1;
-  wire [63:0] q_e1;
+  wire swap_e1;
+  wire invert_e1;
   wire [7:0] cin_e1;
 
   nk_lane_alu_prep u_prep (
@@ -91,14 +91,14 @@ module nk_lane_alu (
       .ew_o      (ew),
       .x_o       (x_e1),
       .y_o       (y_e1),
-      .p_o       (p_e1),
-      .q_o       (q_e1),
+      .swap_o    (swap_e1),
+      .invert_o  (invert_e1),
       .cin_o     (cin_e1)
   );
 
   // ---------------------------------------------------------------- E1 registers
   localparam E1_CTRL_W = NK_LN_OP_W + 3;
-  localparam E1_DATA_W = 2 * NK_SEW_W + NK_VXRM_W + NK_VRF_ADDR_W + 6 + 5 * 64 + 3 * 8 + NK_LN_RANGE_W;
+  localparam E1_DATA_W = 2 * NK_SEW_W + NK_VXRM_W + NK_VRF_ADDR_W + 6 + 3 * 64 + 2 + 3 * 8 + NK_LN_RANGE_W;
 
   wire                     e1_valid_q;
   wire [   NK_LN_OP_W-1:0] e1_op_q;
@@ -112,8 +112,8 @@ module nk_lane_alu (
   wire [              5:0] e1_offset_q;
   wire [             63:0] e1_x_q;
   wire [             63:0] e1_y_q;
-  wire [             63:0] e1_p_q;
-  wire [             63:0] e1_q_q;
+  wire                     e1_swap_q;
+  wire                     e1_invert_q;
   wire [              7:0] e1_cin_q;
   wire [             63:0] e1_old_q;
   wire [              7:0] e1_en_q;
@@ -136,8 +136,8 @@ module nk_lane_alu (
         entry_i[NK_LN_A_MIDX+:6],
         x_e1,
         y_e1,
-        p_e1,
-        q_e1,
+        swap_e1,
+        invert_e1,
         cin_e1,
         c_i,
         entry_i[NK_LN_A_EN+:8],
@@ -154,8 +154,8 @@ module nk_lane_alu (
         e1_offset_q,
         e1_x_q,
         e1_y_q,
-        e1_p_q,
-        e1_q_q,
+        e1_swap_q,
+        e1_invert_q,
         e1_cin_q,
         e1_old_q,
         e1_en_q,
@@ -172,10 +172,14 @@ module nk_lane_alu (
   wire e1_red = (e1_op_q >= NK_ALU_REDSUM) && (e1_op_q <= NK_ALU_WREDSUM);
   wire e2_enter = e1_valid_q && !e1_div;
 
+  // ---------------------------------------------------------------- adder operands
+  wire [63:0] e1_p = e1_swap_q ? e1_y_q : e1_x_q;
+  wire [63:0] e1_q = (e1_swap_q ? e1_x_q : e1_y_q) ^ {64{e1_swap_q || e1_invert_q}};
+
   reg [63:0] reduction_q;
   wire [63:0] red_base = e1_first_q ? e1_y_q : reduction_q;
 
-  wire [63:0] add_q_in = !e1_red ? e1_q_q :
+  wire [63:0] add_q_in = !e1_red ? e1_q :
       ((e1_op_q == NK_ALU_REDSUM) || (e1_op_q == NK_ALU_WREDSUMU) ||
        (e1_op_q == NK_ALU_WREDSUM)) ? red_base : ~red_base;
   wire [ 7:0] add_cin_in = !e1_red ? e1_cin_q :
@@ -185,7 +189,7 @@ module nk_lane_alu (
 
   nk_lane_add u_add (
       .ew_i  (e1_ew_q),
-      .a_i   (e1_p_q),
+      .a_i   (e1_p),
       .b_i   (add_q_in),
       .cin_i (add_cin_in),
       .sum_o (sum_e2),
@@ -248,7 +252,7 @@ module nk_lane_alu (
   // ---------------------------------------------------------------- reduction step
   // The accumulator feeds back within this stage, so back-to-back reduction
   // words need no forwarding.
-  wire [ 7:0] red_sign_x = slot_sign(e1_p_q, e1_ew_q);
+  wire [ 7:0] red_sign_x = slot_sign(e1_p, e1_ew_q);
   wire [ 7:0] red_sign_acc = slot_sign(red_base, e1_ew_q);
   wire [ 7:0] red_sign_diff = slot_sign(sum_e2, e1_ew_q);
   reg  [ 7:0] red_x_less;
@@ -263,16 +267,16 @@ module nk_lane_alu (
       end
     end
     case (e1_op_q)
-      NK_ALU_REDAND: red_next = e1_p_q & red_base;
-      NK_ALU_REDOR: red_next = e1_p_q | red_base;
-      NK_ALU_REDXOR: red_next = e1_p_q ^ red_base;
+      NK_ALU_REDAND: red_next = e1_p & red_base;
+      NK_ALU_REDOR: red_next = e1_p | red_base;
+      NK_ALU_REDXOR: red_next = e1_p ^ red_base;
       NK_ALU_REDMINU, NK_ALU_REDMIN: begin
-        red_next = (e1_p_q & slot_bits(red_x_less, e1_ew_q)) |
+        red_next = (e1_p & slot_bits(red_x_less, e1_ew_q)) |
             (red_base & ~slot_bits(red_x_less, e1_ew_q));
       end
       NK_ALU_REDMAXU, NK_ALU_REDMAX: begin
         red_next = (red_base & slot_bits(red_x_less, e1_ew_q)) |
-            (e1_p_q & ~slot_bits(red_x_less, e1_ew_q));
+            (e1_p & ~slot_bits(red_x_less, e1_ew_q));
       end
       default: red_next = sum_e2;
     endcase

@@ -10,8 +10,8 @@ module nk_lane_alu_prep (
     ew_o,
     x_o,
     y_o,
-    p_o,
-    q_o,
+    swap_o,
+    invert_o,
     cin_o
 );
 
@@ -26,8 +26,8 @@ module nk_lane_alu_prep (
   output wire [NK_SEW_W-1:0] ew_o;
   output reg [NK_LANE_W-1:0] x_o;
   output reg [NK_LANE_W-1:0] y_o;
-  output reg [NK_LANE_W-1:0] p_o;
-  output reg [NK_LANE_W-1:0] q_o;
+  output reg swap_o;
+  output reg invert_o;
   output reg [7:0] cin_o;
 
   // ==========================================================================
@@ -119,6 +119,7 @@ module nk_lane_alu_prep (
   reg [63:0] index_vec;
   reg [63:0] b_red;
   reg [63:0] init_red;
+  reg [63:0] x_form;
   integer k;
 
   always @* begin
@@ -151,22 +152,22 @@ module nk_lane_alu_prep (
       endcase
     end
 
-    x_o = b_i;
+    x_form = b_i;
     y_o = a_vec;
     if (op_wide) begin
-      x_o = widen({32'd0, part[0] ? b_i[63:32] : b_i[31:0]}, sew, ew, op_signed_widen);
+      x_form = widen({32'd0, part[0] ? b_i[63:32] : b_i[31:0]}, sew, ew, op_signed_widen);
       y_o = widen({32'd0, part[0] ? a_vec[63:32] : a_vec[31:0]}, sew, ew, op_signed_widen);
     end else if (op_widew) begin
       y_o = widen({32'd0, part[0] ? a_vec[63:32] : a_vec[31:0]}, sew, ew, op_signed_widen);
     end else if (op_narrow) begin
       y_o = widen({32'd0, part[0] ? a_vec[63:32] : a_vec[31:0]}, sew, ew, 1'b0);
     end else if (op_ext) begin
-      x_o = widen(ext_chunk, sew - ext_log, sew, op >= NK_ALU_SEXT2);
+      x_form = widen(ext_chunk, sew - ext_log, sew, op >= NK_ALU_SEXT2);
       y_o = 64'd0;
     end else if (op == NK_ALU_ID) begin
-      x_o = index_vec;
+      x_form = index_vec;
     end else if (op_red) begin
-      x_o = b_red;
+      x_form = b_red;
       y_o = init_red;
     end else if (op_mlogic) begin
       y_o = a_i;
@@ -177,47 +178,47 @@ module nk_lane_alu_prep (
   reg [ 7:0] red_en;
   reg [63:0] x_red_masked;
 
+  // Disabled elements of a reduction contribute the identity, and x of a
+  // reduction is only ever read as the adder's first operand.
   always @* begin
-    // Disabled elements of a reduction contribute the identity.
     red_en = elem_en & slot_valid(ew);
-    x_red_masked = (x_o & slot_bits(red_en, ew)) |
+    x_red_masked = (x_form & slot_bits(red_en, ew)) |
         (red_identity(op_wred ? NK_ALU_REDSUM : op, ew) & ~slot_bits(red_en, ew));
+    x_o = op_red ? x_red_masked : x_form;
   end
 
   // ---------------------------------------------------------------- adder operands
-
+  // The adder adds x and y, or y and the inverse of x with swap_o, or x and
+  // the inverse of y with invert_o. E2 forms the operands from the stored x
+  // and y, so they are not registered twice.
   always @* begin
-    p_o   = x_o;
-    q_o   = y_o;
-    cin_o = 8'd0;
+    swap_o   = 1'b0;
+    invert_o = 1'b0;
+    cin_o    = 8'd0;
     case (op)
       NK_ALU_RSUB: begin
-        p_o   = y_o;
-        q_o   = ~x_o;
-        cin_o = 8'hff;
+        swap_o = 1'b1;
+        cin_o  = 8'hff;
       end
       NK_ALU_ADC: cin_o = v0_window;
       NK_ALU_MADC: cin_o = vm ? 8'h00 : v0_window;
       NK_ALU_SBC: begin
-        q_o   = ~y_o;
-        cin_o = ~v0_window;
+        invert_o = 1'b1;
+        cin_o    = ~v0_window;
       end
       NK_ALU_MSBC: begin
-        q_o   = ~y_o;
-        cin_o = vm ? 8'hff : ~v0_window;
+        invert_o = 1'b1;
+        cin_o    = vm ? 8'hff : ~v0_window;
       end
       NK_ALU_SUB, NK_ALU_WSUBU, NK_ALU_WSUB, NK_ALU_WSUBUW, NK_ALU_WSUBW, NK_ALU_SSUBU,
       NK_ALU_SSUB, NK_ALU_ASUBU, NK_ALU_ASUB, NK_ALU_SEQ, NK_ALU_SNE, NK_ALU_SLTU, NK_ALU_SLT,
       NK_ALU_SLEU, NK_ALU_SLE, NK_ALU_SGTU, NK_ALU_SGT, NK_ALU_MINU, NK_ALU_MIN, NK_ALU_MAXU,
       NK_ALU_MAX: begin
-        q_o   = ~y_o;
-        cin_o = 8'hff;
+        invert_o = 1'b1;
+        cin_o    = 8'hff;
       end
       default: ;
     endcase
-    if (op_red) begin
-      p_o = x_red_masked;
-    end
   end
 
   assign ew_o = ew;
