@@ -155,7 +155,7 @@ The figures below were measured by the make targets named.
 | Lane test, start to answer, longest | 19 cycles (limit 64) | `make test-lane` |
 | Whole-slice copy to the spare, accept to done, longest | 73 cycles | `make test-lane` |
 | Lane map request with copy, request to acknowledge, longest (queued micro-operations drained first) | 223 cycles | `make test-lane` |
-| Stuck-at coverage of one lane's ALU and MAC datapath by the committed pattern image (175 patterns, 511 words), 1,000 random fault sites per unit | 84.2% +/- 1.1% at 95% confidence (ALU 80.1%, MAC 88.6%), target 95% | `make lhm-coverage` |
+| Stuck-at coverage of one lane's ALU and MAC datapath by the committed pattern image (175 patterns, 511 words), 1,000 random fault sites per unit | 85.7% +/- 1.1% at 95% confidence (ALU 79.8%, MAC 92.2%), target 95% | `make lhm-coverage` |
 | FIR kernel, 16 tiles, monitor off | 187.0 MACs per cycle, 73.1% of the 256 peak (target 80%) | `make fir` |
 | FIR MAC rate lost with the monitor at its shortest interval | 1.00% (168.3 against 170.0 MACs per cycle) with the earlier FIR schedule, target at most 1%; not measured again since | `make lhm-fir` |
 | NI bucket at 0.5 flit per cycle | 0.49 to 0.50 flits per cycle charged | `make test-ni` |
@@ -190,7 +190,7 @@ net, and the units' slack under them is listed in the known issues.
 | nk_vseq | 40,953 (40,631 before the indexed loads onto their index group, 39,821 before the scratch-word conversion of the overlaps) | +89 ps (+8 ps) | 40,000 |
 | nk_vlsu | 67,186 (66,915 before the 64-bit fault address, 97,050 before its area rework) | +373 ps | 60,000 |
 | nk_xlane | 55,692 | +181 ps | 60,000 |
-| nk_lane (one of five) | 79,141 with the scratch words, 78,914 with the test position word (each alone; 78,486 before both) | +509 ps (+521 ps) | 60,000 |
+| nk_lane (one of five) | 74,698 after its area rework (79,141 before it) | +354 ps (+509 ps) | 60,000 |
 | nk_lhm | 16,117 (14,935 before the pending retest, untested report and image check) | +1,057 ps | none given |
 
 `make synth` times the cluster from its blocks (Nootka-MC Implementation,
@@ -250,15 +250,17 @@ The following are not built, not measured, or built and failing.
   issues, and the image check does not read position words.
 - While a lane with a pending retest stays busy, no other lane is visited
   (interface Section 13.4).
-- The committed pattern image misses the 95% stuck-at coverage target (84.2%
-  +/- 1.1%, ALU 80.1%, MAC 88.6%, `make lhm-coverage`, estimated on 1,000
-  random fault sites per unit). The best figure measured is 87.6% +/- 1.0%
-  (ALU 81.6%, MAC 93.9%), by the image before the image check refused
-  operations that nk_vseq never issues. That image held six vmulh and vsmul
-  patterns at SEW 64, which the check now refuses, so it can no longer be
-  loaded. The MAC's loss is expected to come from the high half of a 64-bit
-  product, which only those operations reach, and the ALU's from the
-  generator's new mix of candidates, neither of which is checked. `make
+- The committed pattern image misses the 95% stuck-at coverage target (85.7%
+  +/- 1.1%, ALU 79.8%, MAC 92.2%, `make lhm-coverage`, estimated on 1,000
+  random fault sites per unit of the lane after its area rework, 86,158 ALU
+  and 78,700 MAC faults). Before the rework the same image gave 84.2% +/-
+  1.1% (ALU 80.1%, MAC 88.6%), with the MAC's high half of a 64-bit product,
+  which no issued operation reaches, among its faults. The best figure
+  measured before that is 87.6% +/- 1.0% (ALU 81.6%, MAC 93.9%), by an image
+  that held six vmulh and vsmul patterns at SEW 64, which the image check
+  now refuses. The ALU's loss against that image is expected to come from
+  the generator's new mix of candidates, which is not checked. Interface
+  Section 13.12 still lists the figures measured before the rework. `make
   lhm-undetected` lists the undetected faults by signal. The hold
   multiplexers of clock-gated registers (4.4% of the ALU's and 2.8% of the
   MAC's sampled faults with the earlier image, most of them expected to be
@@ -320,16 +322,39 @@ The following are not built, not measured, or built and failing.
   linked reshuffle schedule and the scratch flags (39,821 before them) and
   about 320 the index layout of registers that an indexed load shares with
   its index group (40,631 before it), with no area rework of the unit
-  attempted; nk_lane 79,141 with the two scratch words and 7-bit VRF
-  addresses inside the lane and 78,914 with the test position word, each
-  measured without the other (78,486 after four attempts before both:
-  VRF 18,329, ALU 18,616, MAC 17,874 and the read queues about 15,500 of a
-  hierarchical run of that RTL; a decoded row select in the flip-flop RAM
-  wrapper would save about 4,500 cells over the eight VRF banks, measured
-  outside the flow), nk_vlsu 67,186 after three attempts (flip-flops about a
+  attempted; nk_lane 74,698 after two attempts of area rework (79,141
+  before them, with the two scratch words and 7-bit VRF addresses inside the
+  lane), nk_vlsu 67,186 after three attempts (flip-flops about a
   sixth, the rest mostly the load window and byte shifter, the remote
   gather over the four-block buffer and the element engine's selects) and
   nk_smem 62,587.
+- nk_lane stays over its 60,000-cell ceiling after two attempts (74,698
+  cells, `make synth-lane SYN_MODULES=0`). The first attempt removed the
+  MAC's high half of a 64-bit product, which Zve64x never asks for (301
+  cells), decoded the read rows of the flip-flop RAM wrapper (1,103 cells,
+  against the 4,500 estimated outside the flow), and gave each entry of the
+  accumulator copy one write source, picked the queue heads with decoded
+  selects and formed the ALU's adder operands in E2 (3,039 cells together).
+  The second attempt, one widening network per ALU operand (75,411 cells)
+  and a per-width body check in nk_lane_issue (75,218 cells, setup -68
+  ps), each measured on top of the first, mapped to more cells and was not
+  kept. A hierarchical run of the
+  kept RTL (`make synth-lane`, 78,418 cells) gives VRF 18,383, ALU 17,972,
+  MAC 17,407, the eleven read queues with the lane's own glue 13,254,
+  accumulator copy 2,504, test register and compare 2,460, load write queue
+  2,342, write-back queues 1,466 and 1,264 and nk_lane_issue 1,349. 12,536
+  cells are flip-flops, and most of the rest are the bank read rows and the
+  queues' bank returns, which the area mapping builds from two- and
+  three-input gates (13 to 15 cells per bit of an eight-way select in
+  mappings of single modules outside the flow).
+- Setup slack of nk_lane under the even split is -146 ps (`make
+  synth-lane`; -29 ps before the first attempt's wrapper and queue changes,
+  -101 ps with the wrapper change alone), on the
+  path from mac_uop_i through the operand needs, a bank request and its
+  arbitration and the row decode to a bank read register. With every lane
+  port at the earlier 30% budget, applied through a budget table that is
+  not in the repository, the same netlist has +354 ps on that path (the
+  figure in the synthesis table).
 - `make synth` has not completed. On its last run the tile and cluster glue
   were synthesized and all eleven blocks were timed, none with an untimed
   endpoint, but the timing model of nk_smem was not written in 25 minutes at
