@@ -60,7 +60,7 @@ in the known issues.
 | nk_vseq, nk_vlsu | Decode and legality, vtype/vl, queue, chaining in elements, EEW record and reshuffle, unit-stride/mask/whole-register accesses with read-ahead of remote loads, strided and indexed accesses through an element engine, every byte on the path of its home (own tile local, every other block remote), element addresses modulo 2^64, element check over active elements in element order, tile-port blocks reported precisely, vstart restart, load and store ranges for scalar loads | `make test-top` (vector programs on the cluster) |
 | nk_lhm | Pattern repository with an image check and seeded operands, per-lane schedule with adaptive interval and depth, clock step and temperature handshakes, visit sequencer with nominal retest and a pending retest ahead of due lanes, untested-lane report with its interrupt, lane maps and fence requests, 256-entry history drained to a ring over its own mesh endpoint; placed on the east port of row 1 with the clock step and temperature ports at the top level | `make test-lhm` (unit testbench with an independent model), `make lhm-top` (scenarios on the cluster) |
 
-The C reference model (`dv/model`), 113 written test programs and 29 random
+The C reference model (`dv/model`), 114 written test programs and 29 random
 streams on fixed seeds (`dv/tests/cases`) and the cluster testbench (`dv/tb`,
 with nk_tile as a Verilator hierarchical block) are in place. `make test-top`
 runs every program on the model, with bank reordering and co-simulation
@@ -129,9 +129,10 @@ It makes the checks that CI does not: the monitor-equivalence run over every
 program (`make lhm-equiv-all`), the reset, AXI-reset and AXI-stress reruns of
 every listed program (`make test-top-reruns`), every proof (`make formal`),
 and the target measurements `make svc`, `make fir`, `make lhm-fir` and `make
-lhm-coverage`, and the gate-level boot run in Icarus (`make gls`). It ends
-with one summary of every step's verdict and figures. `make model` runs the Murphi protocol models with rumur, outside
-both runs.
+lhm-coverage`, and the gate-level boot runs in Icarus (`make gls-all`, which
+runs `make gls` and `make gls-rtl`). It ends with one summary of every
+step's verdict and figures. `make model` runs the Murphi protocol models
+with rumur, outside both runs.
 
 The tools are those of the rtl-flow machine: Verilator 5.052, slang, Yosys
 with read_slang, rumur, gcc-riscv64-unknown-elf, QEMU and ccache. `.ci/run` installs
@@ -156,7 +157,7 @@ The figures below were measured by the make targets named.
 | Whole-slice copy to the spare, accept to done, longest | 73 cycles | `make test-lane` |
 | Lane map request with copy, request to acknowledge, longest (queued micro-operations drained first) | 223 cycles | `make test-lane` |
 | Stuck-at coverage of one lane's ALU and MAC datapath by the committed pattern image (175 patterns, 511 words), 1,000 random fault sites per unit | 85.7% +/- 1.1% at 95% confidence (ALU 79.8%, MAC 92.2%), target 95% | `make lhm-coverage` |
-| FIR kernel, 16 tiles, monitor off | 187.0 MACs per cycle, 73.1% of the 256 peak (target 80%) | `make fir` |
+| FIR kernel, 16 tiles, monitor off | 190.7 MACs per cycle, 74.5% of the 256 peak (target 80%); 187.0 with every scalar load waiting for each pending vector store | `make fir` |
 | FIR MAC rate lost with the monitor at its shortest interval | 1.00% (168.3 against 170.0 MACs per cycle) with the earlier FIR schedule, target at most 1%; not measured again since | `make lhm-fir` |
 | NI bucket at 0.5 flit per cycle | 0.49 to 0.50 flits per cycle charged | `make test-ni` |
 | NI response shares, weights 2:4 | 0.667 to the heavier partition | `make test-ni` |
@@ -166,6 +167,8 @@ The figures below were measured by the make targets named.
 | Byte stores against block reads at one home, flits | 0.500 and 0.500 (0.0%); target 5% | `make svc` |
 | Victim's worst remote 64-byte read, loaded against unloaded | Tile memory 95 against 93 cycles (1.02x), DRAM 139 against 142 (0.98x); target at most 2x | `make svc` |
 | Reads of a partition not involved in a commit under traffic, worst latency against unloaded | 1.03x | `make svc` (commit scenario) |
+| Gate-level boot from unknown state, nk_core, nk_axi, nk_part and nk_lhm as netlists | Program end 205 cycles after the release | `make gls` |
+| The same with the RTL of nk_core | Program end 205 cycles after the release | `make gls-rtl` |
 | Mesh protocol model | 2,155,674 states, no error | `make model` |
 | Bank pipeline model | 4,184,870 states, no error | `make model` |
 | SymbiYosys proofs and covers of the bank arbiter, every weight 0 to 255 (Nootka-MC Verification, Section 3.5) | 9 proved or reached, none failed or undecided: four turns of each partition, grants and turn length by induction, the wait bound 192 x (W(0)+W(1)+W(2)+W(3)) cycles (W = 0 read as 1) as per-partition budgets, one AMO grant a cycle with operations free, two bounded lasso searches at depth 12 | `make formal-smem` |
@@ -186,7 +189,7 @@ net, and the units' slack under them is listed in the known issues.
 | nk_smem | 62,587 (62,717 before the home requests and the response space were registered) | -261 ps (-615 ps) | 60,000 |
 | nk_axi | 94,730 (91,812 before reads of one block could be in flight together) | +354 ps | 100,000 |
 | nk_part | 52,322 | +1,151 ps | 60,000 |
-| nk_core | 59,509 (59,848 before the user counters and the 64-bit vector fault address) | +304 ps | 60,000 |
+| nk_core | 59,789 with the store range and its shared compares (60,317 with one set of compares per source, 59,509 before the store range) | +304 ps before the store range; under the even split, -857.5 ps (59,509 cells before: -758.0 ps), both on paths from input to output ports | 60,000 |
 | nk_vseq | 40,953 (40,631 before the indexed loads onto their index group, 39,821 before the scratch-word conversion of the overlaps) | +89 ps (+8 ps) | 40,000 |
 | nk_vlsu | 67,186 (66,915 before the 64-bit fault address, 97,050 before its area rework) | +373 ps | 60,000 |
 | nk_xlane | 55,692 | +181 ps | 60,000 |
@@ -271,17 +274,13 @@ The following are not built, not measured, or built and failing.
   and the seeded operands of Section 13.3 changed the design and have not
   been through a plan review. kyupy 0.0.5 is used, because 0.0.6 is not
   served by the registry.
-- The FIR kernel misses the 80% target after two attempts (187.0 MACs per
-  cycle, 73.1% of the peak, `make fir`).
-  A scalar load waits for every pending vector store (below), so the first
-  load of each block waits for the block's vector store. With loads allowed
-  past a store they do not meet, `make fir` gave 197.8 MACs per cycle
-  (77.3%) before the other reworks were merged; there a tap took 9 to 10
-  cycles instead of 8, because each vle16.v waits 4 to 6 cycles at WB for
-  its check, which nk_vlsu gives only when its queue has room, and the core
-  holds each vector instruction at WB one cycle past its dispatch and its
-  check. The loss to the monitor has not been measured with the present
-  schedule.
+- The FIR kernel misses the 80% target (190.7 MACs per cycle, 74.5% of
+  the peak, `make fir`). The eight measured blocks take 2,749 cycles, 344
+  per block against the 264 of the schedule. In the commit log of an
+  earlier run each vle16.v waited 4 to 6 cycles at WB for its check, which
+  nk_vlsu gives only when its queue has room, and the core holds each
+  vector instruction at WB one cycle past its dispatch and its check. The
+  loss to the monitor has not been measured with the present schedule.
 - Interface Section 10.4 gives the orders of a vector access behind an
   older scalar load of the same bytes or an older LR, SC or AMO of the same
   word. The cluster kept them in every run made: the ordering probes of
@@ -297,12 +296,6 @@ The following are not built, not measured, or built and failing.
   younger vector instruction's retirement whose word another hart writes
   before the SC reaches the bank. vec_ord_loads_paths therefore gives the
   words that it reads with LR and AMO scalar stores only.
-- A scalar load waits for every pending vector store, where the architecture
-  lets it pass one whose byte range it does not meet (DR-22 is met by
-  waiting). A store range built for that let vec_scalar_range read old bytes
-  of a remote unit-stride store at both ends of its range, although the
-  bound checker saw the core keep its rule, and was taken out until the
-  cause is found.
 - nk_vlsu reports a tile-port block of an element request precisely, but a
   block of a unit-stride group request is not reported: such a request lies
   in a range that the element check passed whole under the same windows, and
@@ -324,6 +317,15 @@ The following are not built, not measured, or built and failing.
   almost the same RTL moved by about 60 ps and 1,800 cells. The second
   attempt gave -615 ps and the first -948 ps. The other units meet setup at
   the slow corner before placement, as the table above shows.
+- `make synth-core` without a budget table (even split of every port net)
+  fails on paths from input to output ports: -857.5 ps from drsp_id_i to
+  trc_late_data_o and -700.4 ps from vm_ld_lo_i to dreq_valid_o, against
+  -758.0 ps on the latter before the store range. Register to register the
+  worst slack is +315.9 ps (+335.2 ps before), and from registers to
+  dreq_valid_o +3.7 ps (+42.5 ps before), because the one set of range
+  compares sits behind the multiplexer of the shown request. The figures
+  other than the worst slack come from an OpenSTA run of the same netlist
+  with reports added.
 - Over their cell ceilings (`make synth-<unit>`): nk_vseq 40,953 against
   40,000, of which about 800 cells are the overlap classes in the queue, the
   linked reshuffle schedule and the scratch flags (39,821 before them) and
@@ -395,15 +397,11 @@ The following are not built, not measured, or built and failing.
 - The release of the cluster reset from nk_rst_sync to the blocks' rst_ni
   ports is not timed. Each block's own reset net is checked for recovery
   and removal in its layout only.
-- The gate-level run (`make gls`) uses a reduced top level (tile 0 with
-  nk_axi, nk_part and nk_lhm; nk_core, nk_axi, nk_part and nk_lhm from their
-  netlists), because the full cluster's RTL took 16 minutes 55 seconds to
-  compile in Icarus. The RTL core cannot run in Icarus: the functions
-  src_check (nk_core) and issue_ok (nk_core_lsu) read module signals that
-  are not their arguments, which Icarus does not re-evaluate, and in_gate,
-  v0_window and has_credit have the same form. The unreset branch history
-  keeps conditional branches unknown in a simulation from X, so the boot
-  program has none. nk_lane netlists cannot be used in it.
+- The gate-level runs use a reduced top level, tile 0 with nk_axi, nk_part
+  and nk_lhm from their netlists and nk_core from its netlist (`make gls`)
+  or its RTL (`make gls-rtl`), because the full cluster's RTL took 16
+  minutes 55 seconds to compile in Icarus. nk_lane netlists cannot be used
+  in it.
 - Line and branch coverage of the RTL is not collected in CI. A coverage
   step with Verilator line coverage in every test build was built, and a
   partial run gave 94.3% of lines and 94.0% of branches over the RTL, with
@@ -425,6 +423,14 @@ The following are not built, not measured, or built and failing.
   not proved. The bank arbiter's wait bound is proved as per-partition
   budgets that the harness sums, because a direct assertion of the wait
   count against the sum gave no result in 4 to 9 minutes.
+- The cosim check of fence_vector_flag and vec_ord_flag passes with their
+  make test-top seeds but fails with other seeds (seeds 1 to 10: seven and
+  five of ten, with 1 to 28,393 mismatches), also with the second model as
+  it was before scalar loads could pass vector stores in it. The first report is a scalar load of
+  the reading hart that finds a flag newer than the model's, which fits a
+  vector flag store whose bank write the second model delivers before its
+  retirement, while the model applies vector stores at retirement. The
+  cause is not traced.
 - The reference models of the nk_smem and nk_ni tests were written by the
   designers of those units, not independently of them. The cluster
   reference model reports false vector-load races where a bank read arrives
@@ -434,7 +440,9 @@ The following are not built, not measured, or built and failing.
 - Planted fault M29 (a reset value in the nk_vlsu remote port) survives
   every program of its list and is marked known: by argument neither reset
   value can reach a port, but no equivalence proof has been run. M26 left
-  the table when its line was removed. The lines that the lane rework
+  the table when its line was removed, and M08 (the EX operand compare of
+  src_check in nk_core) when that function was rewritten to read only its
+  arguments. The new lines of src_check and the lines that the lane rework
   changed (nk_lane_shift, nk_lane_div, the read queues) have no rows drawn
   yet.
 - part_axi_ids_even reaches 64 outstanding bursts with its make test-top
