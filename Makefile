@@ -36,6 +36,7 @@ ELAB_TOPS   := $(BUILDS)
 # ---------------------------------------------------------------- test fragments
 UNIT_MK     := $(sort $(wildcard dv/unit/*/test.mk))
 TEST_SUITES := $(patsubst dv/unit/%/test.mk,test-%,$(UNIT_MK))
+include dv/cover/cover.mk
 include $(UNIT_MK)
 include syn/syn.mk
 include dv/gls/gls.mk
@@ -73,12 +74,14 @@ $(BUILD)/elab/%.ok: rtl/%.f $(wildcard rtl/*/*.v rtl/include/*.vh) syn/elab.tcl
 # ---------------------------------------------------------------- test
 # The builds that several suites share come first, the cluster's, the
 # longest, at their head. Then every suite runs at once with its own log,
-# and the summary adds up their result lines. Inside each suite the longest
-# runs start first.
+# the corner-case counts and the line and branch coverage are reported over
+# their runs, and the summary adds up every result line. Inside each suite
+# the longest runs start first.
 TEST_BUILDS := $(if $(TOP_SIM),build-cluster top-programs lhm-programs) \
                $(patsubst test-%,build-%,$(filter-out test-top,$(filter test-%,$(TEST_SUITES))))
 BUILD_JOBS  ?= 4
 TEST_RUNS   := $(addprefix $(BUILD)/test/,$(addsuffix .run,$(TEST_SUITES)))
+TEST_STEPS   = $(if $(TOP_SIM),test-cover) coverage
 
 .PHONY: test-builds $(TEST_RUNS)
 test-builds:
@@ -93,9 +96,11 @@ test:
 	@$(MAKE) --no-print-directory -k -j$(words $(TEST_SUITES)) $(TEST_RUNS); \
 	  $(if $(TOP_SIM),python3 dv/tb/cover_report.py $(TOP_BUILD)/log $(TOP_BUILD)/lhm \
 	    > $(BUILD)/test/test-cover.log 2>&1;) \
-	  for suite in $(TEST_SUITES) $(if $(TOP_SIM),test-cover); do \
+	  start=$$(date +%s); $(MAKE) --no-print-directory coverage > $(BUILD)/test/coverage.log 2>&1; \
+	  echo $$(( $$(date +%s) - start )) > $(BUILD)/test/coverage.seconds; \
+	  for suite in $(TEST_SUITES) $(TEST_STEPS); do \
 	    echo "==== $$suite"; cat $(BUILD)/test/$$suite.log; done; \
-	  dv/test_summary.sh $(BUILD)/test $(TEST_SUITES) $(if $(TOP_SIM),test-cover)
+	  dv/test_summary.sh $(BUILD)/test $(TEST_SUITES) $(TEST_STEPS)
 
 # test-top holds the longest simulations, so the other suites run at a lower
 # priority and fill the cores around them.

@@ -1420,3 +1420,198 @@ one per 64-byte block. It reaches at most 22 bursts outstanding (21 in an
 earlier version with unit-stride loads), so partition 0 never holds its 61
 IDs, and every byte matches the model. It was run once, with the make
 test-top seed, and is listed as a known failure.
+
+6 Line and branch coverage
+==========================
+
+Every testbench build that make test runs carries Verilator line coverage
+(``--coverage-line``): the shared cluster build and the unit testbenches of
+nk_rtr, nk_ni, nk_smem, nk_axi, nk_part, nk_core and the lane array. Only
+the RTL is instrumented. dv/cover/cover.vlt turns coverage off for the
+testbenches, the monitors and the bound checkers. A run writes its counts
+when it ends normally, so a passing cluster run leaves PROGRAM.KIND.dat
+beside its output and a unit run leaves its file in build/cover/unit/UNIT.
+A failing cluster run ends in $fatal and leaves none, and its failure is
+reported by its own suite.
+
+make coverage reads the result files of the run folders of test-top,
+lhm-top and lhm-equiv, takes the data file of every passing cluster run
+and of every instrumented unit testbench, merges them with
+``verilator_coverage --write`` and annotates the sources with
+``verilator_coverage --annotate``. dv/cover/rtl_coverage.py then applies
+the exclusion list and prints one line per unit. make test runs it after
+the suites and the corner-case counts, with its log in
+build/test/coverage.log.
+
+6.1 Figures
+-----------
+
+Points are merged over every instance of a module, so a point counts as
+covered when any tile, lane or router reached it. The unit of a point is
+taken from its file, as listed in the following table.
+
+===========  ==========================================================
+Unit         Files
+===========  ==========================================================
+nk_core      rtl/core
+nk_vseq      rtl/vec/nk_vseq*
+nk_lane      rtl/vec/nk_lane* and the lane functions rtl/include/nk_lane*
+nk_xlane     rtl/vec/nk_xlane*
+nk_vlsu      rtl/vec/nk_vlsu*
+nk_smem      rtl/smem
+nk_ni        rtl/ni
+nk_rtr       rtl/rtr
+nk_axi       rtl/axi
+nk_part      rtl/part
+nk_lhm       rtl/lhm
+top          rtl/top
+common       rtl/common
+===========  ==========================================================
+
+The figures are defined in the following table. The target is 90% for
+each figure of each unit.
+
+=========  =====================================================================
+Figure     Definition
+=========  =====================================================================
+Lines      Source lines that carry a statement point, counted as covered when
+           every point whose line list holds the line was reached
+Branches   Arms of every if, case and conditional operator (Verilator's
+           v_branch points and the case and elsif points of v_line), each
+           counted as covered when it was reached
+=========  =====================================================================
+
+The report fails, and make test counts one failure for each, when a passing
+run has no data file, a unit folder holds none, verilator_coverage cannot
+merge, a line of the data or of the exclusion list cannot be parsed, a point
+lies in a file that no unit claims and no exclusion covers, or a line
+exclusion matches no point. A unit below the target is printed as MISS and
+listed in the known issues, and it does not fail make test. The last line
+gives the units at the target as passed and the report's errors as failed.
+
+6.2 Exclusions
+--------------
+
+dv/cover/exclusions.txt holds every exclusion with its reason, one a line,
+as a file glob, the text of the source line or ``*`` for the whole file,
+and the reason. Matching by text keeps an exclusion on its line when code
+above it moves. The present entries are listed in the following table.
+
+=========================  ==========================================================
+Files                      Reason
+=========================  ==========================================================
+dv/*                       Testbench, model glue and checkers, not instrumented
+rtl/sim/*                  Models of the ASAP7 fakeram and fakeregfile macros, which
+                           layout replaces with the macros
+\*/Vnk_tile/nk_tile.sv     Wrapper that Verilator writes for the nk_tile hierarchical
+                           block
+rtl/common/nk_clk_gate.v   Latch model of the ICG cell that synthesis instantiates
+                           instead; not instrumented, because its counters, run at
+                           every edge of every gate, made the cluster runs about 1.7
+                           times as long
+=========================  ==========================================================
+
+The nk_lhm unit testbench is built without coverage. Built with it, the
+testbench fails two checks in its hold_held phase (its model sees a visit
+start after tests were switched off) where the plain build passes, so the
+outcome depends on the build and the cause has not been found. nk_lhm is
+therefore counted from the cluster runs alone.
+
+6.3 Cost
+--------
+
+The cluster testbench main (dv/tb/nk_tb_main.cpp) writes the counts before
+the final blocks run, because the final block of each nk_tile hierarchical
+block deletes the tile's model, counters included, and the write after it
+crashed the simulator. The code that runs once is compiled at -O0
+(TOP_OPT in dv/tb/top.mk). At -O1 gcc took about 13 minutes on the one
+file that registers the tile's coverage points, and the coverage build took
+17.4 minutes of wall time and 1,173 s of CPU time.
+
+The builds were measured with make build-cluster, JOBS=2, with ccache
+compiling every file again (CCACHE_RECACHE), on the eight-core machine while
+other builds kept it at a load average of 5 to 12. They are listed in the
+following table.
+
+===============================================  ==================  ============
+Build                                            Wall time           CPU time
+===============================================  ==================  ============
+No coverage (COVER=0)                            3.1 min             237 s
+Line coverage, clock gate instrumented           4.4 min             305 s
+Line and expression coverage (--coverage-expr)   stopped at 59 min   not recorded
+===============================================  ==================  ============
+
+The unit testbenches are built with coverage as well. The largest, the
+router mesh of make build-rtr, was built both ways at the same time with
+JOBS=1 on the same loaded machine (load average about 40): 571 s of wall
+time and 439 s of CPU time without coverage, 1,028 s and 894 s with it.
+The other unit builds were not measured without coverage.
+
+The expression coverage build was stopped while gcc had spent 54 minutes on
+one file. Expression coverage adds about 60,000 points per tile, about four
+times the line and branch points, so it is not collected. The committed
+configuration was not built again from an empty cache.
+
+The simulation cost was measured on three programs with their make test-top
+seeds, each build of a pair run at the same time as the other. The CPU
+seconds are listed in the following table. A coverage run spends about 4 s
+more on registering the points of the 16 tiles and writing its data file of
+about 840 KB, so a short program pays most in proportion.
+
+===================  ========  ============  ==========================  ===========
+Program              Cycles    No coverage   Clock gate instrumented     Committed
+===================  ========  ============  ==========================  ===========
+isa_alu              1,572     2.6           10.9                        7.0
+random_mem_harbor    8,775     14.8          46.7                        27.3
+vec_arith            18,679    31.9          91.1                        54.5
+===================  ========  ============  ==========================  ===========
+
+The cluster runs therefore take about 1.7 to 1.8 times as long with
+coverage. Merging and reporting 86 data files took 2 s.
+
+6.4 Results
+-----------
+
+The shared build was run with coverage for a part of make test: the unit
+testbenches (test-lhm then still instrumented, failing as Subsection 6.2
+describes and leaving no data), make test-top with TOP_KINDS="cluster reset axireset
+axistress" on 13 programs (isa_alu, isa_loadstore, vec_arith,
+random_mem_harbor, dram_block, part_lrsc_home, commit_traffic,
+vec_chain_remote, fence_remote, barrier, ipi, bus_error and vec_mask_data,
+with the reset, axireset and axistress runs of make test-top), make lhm-top,
+and make lhm-equiv with LHM_EQUIV_PROGS="isa_alu vec_arith". Every run
+passed except vec_mask_data, a known failure, which left no data. make
+coverage then merged 86 data files (25 cluster runs and 61 unit runs), with
+the figures listed in the following table. The figures of a whole make test
+run have not been measured yet.
+
+===========  ==================  ==================  =======
+Unit         Lines               Branches            Verdict
+===========  ==================  ==================  =======
+nk_core      1,128 of 1,189      540 of 565          Pass
+             (94.9%)             (95.6%)
+nk_vseq      1,300 of 1,463      507 of 586          Miss
+             (88.9%)             (86.5%)
+nk_lane      1,157 of 1,173      585 of 594          Pass
+             (98.6%)             (98.5%)
+nk_xlane     555 of 560          242 of 247          Pass
+             (99.1%)             (98.0%)
+nk_vlsu      806 of 993          320 of 401          Miss
+             (81.2%)             (79.8%)
+nk_smem      600 of 620          251 of 251          Pass
+             (96.8%)             (100.0%)
+nk_ni        494 of 494          246 of 246          Pass
+             (100.0%)            (100.0%)
+nk_rtr       169 of 169          65 of 65            Pass
+             (100.0%)            (100.0%)
+nk_axi       534 of 534          229 of 229          Pass
+             (100.0%)            (100.0%)
+nk_part      553 of 558          296 of 309          Pass
+             (99.1%)             (95.8%)
+nk_lhm       886 of 934          399 of 423          Pass
+             (94.9%)             (94.3%)
+top          26 of 26 (100.0%)   8 of 8 (100.0%)     Pass
+common       77 of 77 (100.0%)   25 of 25 (100.0%)   Pass
+All RTL      8,285 of 8,790      3,713 of 3,949
+             (94.3%)             (94.0%)
+===========  ==================  ==================  =======

@@ -101,9 +101,12 @@ run_check() {
           ;;
       esac
       # The cycle watchdog ends a run that hangs; the wall-clock limit only
-      # guards against a simulator that stops making progress.
+      # guards against a simulator that stops making progress. A coverage
+      # build writes its counts beside the output, and only when it passes.
+      rm -f "$logs/$prog.$kind.dat"
       timeout 10800 "$sim" +elf="$elf" +seed_name="$prog" +max_cycles="$cycles" $extra \
-        +verilator+rand+reset+2 +verilator+seed+"$seed" > "$logs/$prog.$kind.out" 2>&1 || status=1
+        +verilator+rand+reset+2 +verilator+seed+"$seed" +verilator+coverage+file+"$logs/$prog.$kind.dat" \
+        > "$logs/$prog.$kind.out" 2>&1 || status=1
       ;;
   esac
   echo "$kind $prog $status $((SECONDS - start))" > "$logs/$kind.$prog.result"

@@ -37,8 +37,10 @@ run_one() {
   shift 3
   local seed status=0
   seed=$(basename "$elf" .elf | cksum | awk '{print $1 % 1000000}')
+  rm -f "$logs/$name.$kind.dat"
   timeout 3600 "$sim" +elf="$elf" +seed_name="$(basename "$elf" .elf)" +max_cycles="$max_cycles" \
-    "$@" +verilator+rand+reset+2 +verilator+seed+"$seed" > "$logs/$name.$kind.out" 2>&1 || status=1
+    "$@" +verilator+rand+reset+2 +verilator+seed+"$seed" +verilator+coverage+file+"$logs/$name.$kind.dat" \
+    > "$logs/$name.$kind.out" 2>&1 || status=1
   echo "$kind $name $status" > "$logs/$kind.$name.result"
 }
 export -f run_one

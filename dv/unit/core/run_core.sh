@@ -8,6 +8,8 @@
 set -u
 out=$1
 sim=$out/obj/nk_core_tb
+cover=${NK_COVER_DIR:-$out/cover}
+mkdir -p "$cover"
 
 declare -A config=(
   [calm]="+seed=11 +ready=100 +remote=4"
@@ -48,7 +50,8 @@ for run in "${runs[@]}"; do
     continue
   fi
   timeout 600 "$sim" +hex="$out/tests/$test.$link.hex" +name="$test.$link.$cfg" \
-    +tohost="$tohost" +boot="$start" +cycles=500000 ${config[$cfg]} > "$log" 2>&1
+    +tohost="$tohost" +boot="$start" +cycles=500000 ${config[$cfg]} \
+    +verilator+coverage+file+"$cover/$test.$link.$cfg.dat" > "$log" 2>&1
   if grep -q "^$test.$link.$cfg: 1 passed, 0 failed" "$log"; then
     passed=$((passed + 1))
     echo "PASS $test.$link.$cfg $(grep -m1 'cycles,' "$log" | cut -d: -f2)"

@@ -15,12 +15,15 @@ build-core: $(CORE_SIM)
 
 test-core: $(CORE_SIM) $(foreach p,$(CORE_PROGS),$(foreach l,tile dram,$(CORE_OUT)/tests/$(p).$(l).elf \
              $(CORE_OUT)/tests/$(p).$(l).hex))
-	$(CORE_DIR)/run_core.sh $(CORE_OUT)
+	@rm -rf $(COVER_UNIT)/core && mkdir -p $(COVER_UNIT)/core
+	NK_COVER_DIR=$(COVER_UNIT)/core $(CORE_DIR)/run_core.sh $(CORE_OUT)
 
-$(CORE_SIM): $(CORE_DIR)/nk_core_tb.f rtl/nk_core.f $(wildcard rtl/common/*.v rtl/core/*.v rtl/include/*.vh dv/sva/core/*.sv $(CORE_DIR)/*.sv)
+$(CORE_SIM): $(CORE_DIR)/nk_core_tb.f rtl/nk_core.f $(wildcard rtl/common/*.v rtl/core/*.v rtl/include/*.vh dv/sva/core/*.sv $(CORE_DIR)/*.sv) \
+             $(COVER_DEPS)
 	@mkdir -p $(CORE_OUT)/obj
 	$(VERILATOR) --binary --assert --timing -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
-	  --top-module nk_core_tb -f rtl/sim.f -f $(CORE_DIR)/nk_core_tb.f -Mdir $(CORE_OUT)/obj -o nk_core_tb
+	  --top-module nk_core_tb -f rtl/sim.f -f $(CORE_DIR)/nk_core_tb.f -Mdir $(CORE_OUT)/obj -o nk_core_tb \
+	  $(COVER_FLAGS)
 
 $(CORE_OUT)/tests/%.hex: $(CORE_OUT)/tests/%.elf $(CORE_DIR)/elf2hex.py
 	python3 $(CORE_DIR)/elf2hex.py $< $@

@@ -14,10 +14,12 @@ build-lane: $(LANE_BUILD)/Vtb_lane
 
 # Registers that reset does not set start from random values.
 test-lane: $(LANE_BUILD)/Vtb_lane
-	$(LANE_BUILD)/Vtb_lane +verilator+rand+reset+2 +verilator+seed+1
+	@rm -rf $(COVER_UNIT)/lane && mkdir -p $(COVER_UNIT)/lane
+	$(LANE_BUILD)/Vtb_lane +verilator+rand+reset+2 +verilator+seed+1 $(call cover_file,lane,tb_lane)
 
-$(LANE_BUILD)/Vtb_lane: rtl/nk_lane_array.f $(LANE_RTL) $(LANE_SVA) $(LANE_TB) dv/unit/lane/lane_ref.h sw/include/nk_lhm_patterns.h rtl/include/nk_lane.vh rtl/include/nk_lane_fn.vh
+$(LANE_BUILD)/Vtb_lane: rtl/nk_lane_array.f $(LANE_RTL) $(LANE_SVA) $(LANE_TB) dv/unit/lane/lane_ref.h sw/include/nk_lhm_patterns.h rtl/include/nk_lane.vh rtl/include/nk_lane_fn.vh \
+                           $(COVER_DEPS)
 	@mkdir -p $(LANE_BUILD)
 	$(VERILATOR) --binary --timing --assert --x-initial unique -j $(JOBS) -Wno-fatal --top-module tb_lane \
 	  -CFLAGS "-O1 -I$(CURDIR)/dv/unit/lane -I$(CURDIR)/sw/include" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --Mdir $(LANE_BUILD)/obj \
-	  -o ../Vtb_lane -f rtl/sim.f -f rtl/nk_lane_array.f $(LANE_SVA) $(LANE_TB)
+	  -o ../Vtb_lane -f rtl/sim.f -f rtl/nk_lane_array.f $(LANE_SVA) $(LANE_TB) $(COVER_FLAGS)
