@@ -45,6 +45,7 @@ ifneq ($(wildcard dv/tb/top.mk),)
 include dv/tb/top.mk
 include $(wildcard dv/tests/*.mk)
 TEST_SUITES += test-top
+include dv/cover/cluster.mk
 endif
 
 .PHONY: all ci lint elab test model mutants mutants-vec mutants-draw clean
@@ -74,16 +75,17 @@ $(BUILD)/elab/%.ok: rtl/%.f $(wildcard rtl/*/*.v rtl/include/*.vh) syn/elab.tcl
 # ---------------------------------------------------------------- test
 # The builds that several suites share come first, the cluster's, the
 # longest, at their head. Then every suite runs at once with its own log,
-# the corner-case counts and the line and branch coverage are reported over
-# their runs, and the summary adds up every result line. Inside each suite
-# the longest runs start first.
+# the corner-case counts are reported over the cluster runs, and the summary
+# adds up every result line. Inside each suite the longest runs start first.
 TEST_BUILDS := $(if $(TOP_SIM),build-cluster top-programs lhm-programs) \
                $(patsubst test-%,build-%,$(filter-out test-top,$(filter test-%,$(TEST_SUITES))))
 BUILD_JOBS  ?= 4
 TEST_RUNS   := $(addprefix $(BUILD)/test/,$(addsuffix .run,$(TEST_SUITES)))
-TEST_STEPS   = $(if $(TOP_SIM),test-cover) coverage
+TEST_STEPS   = $(if $(TOP_SIM),test-cover)
+TEST_COVER  := $(filter %/cover-cluster.run,$(TEST_RUNS))
+UNIT_RUNS   := $(addprefix $(BUILD)/test/,$(patsubst dv/unit/%/test.mk,test-%.run,$(UNIT_MK)))
 
-.PHONY: test-builds $(TEST_RUNS)
+.PHONY: test-builds $(TEST_RUNS) $(BUILD)/test/cover-cluster-runs.run
 test-builds:
 	$(MAKE) --no-print-directory -j$(BUILD_JOBS) JOBS=$(BUILD_JOBS) $(TEST_BUILDS)
 
@@ -93,30 +95,42 @@ test:
 	@start=$$(date +%s); $(MAKE) --no-print-directory test-builds > $(BUILD)/test/builds.log 2>&1; \
 	  status=$$?; echo "test builds: $$(( $$(date +%s) - start )) s, see $(BUILD)/test/builds.log"; \
 	  [ $$status -eq 0 ] || { tail -n 40 $(BUILD)/test/builds.log; echo "test builds: FAILED"; }
-	@$(MAKE) --no-print-directory -k -j$(words $(TEST_SUITES)) $(TEST_RUNS); \
+	@$(MAKE) --no-print-directory -k -j$$(( $(words $(TEST_SUITES)) + 1 )) $(TEST_RUNS); \
 	  $(if $(TOP_SIM),python3 dv/tb/cover_report.py $(TOP_BUILD)/log $(TOP_BUILD)/lhm \
 	    > $(BUILD)/test/test-cover.log 2>&1;) \
-	  start=$$(date +%s); $(MAKE) --no-print-directory coverage > $(BUILD)/test/coverage.log 2>&1; \
-	  echo $$(( $$(date +%s) - start )) > $(BUILD)/test/coverage.seconds; \
 	  for suite in $(TEST_SUITES) $(TEST_STEPS); do \
 	    echo "==== $$suite"; cat $(BUILD)/test/$$suite.log; done; \
 	  dv/test_summary.sh $(BUILD)/test $(TEST_SUITES) $(TEST_STEPS)
 
 # test-top holds the longest simulations, so the other suites run at a lower
 # priority and fill the cores around them.
-$(TEST_RUNS): $(BUILD)/test/%.run:
+$(filter-out $(TEST_COVER),$(TEST_RUNS)): $(BUILD)/test/%.run:
 	@start=$$(date +%s); $(if $(filter test-top,$*),,nice -n 5) \
 	  $(MAKE) --no-print-directory $* > $(BUILD)/test/$*.log 2>&1; \
 	  status=$$?; echo $$(( $$(date +%s) - start )) > $(BUILD)/test/$*.seconds; \
 	  [ $$status -eq 0 ] || echo "$*: FAILED" >> $(BUILD)/test/$*.log; \
 	  echo "$*: exit $$status after $$(cat $(BUILD)/test/$*.seconds) s"
 
+# cover-cluster builds and runs beside the other suites, and its report,
+# which merges the data of the unit testbenches, waits for their suites.
+$(BUILD)/test/cover-cluster-runs.run:
+	@date +%s > $(BUILD)/test/cover-cluster.start; \
+	  nice -n 5 $(MAKE) --no-print-directory cover-cluster-runs > $(BUILD)/test/cover-cluster.log 2>&1
+
+$(TEST_COVER): $(BUILD)/test/cover-cluster-runs.run $(UNIT_RUNS)
+	@nice -n 5 $(MAKE) --no-print-directory cover-cluster-report >> $(BUILD)/test/cover-cluster.log 2>&1; \
+	  status=$$?; echo $$(( $$(date +%s) - $$(cat $(BUILD)/test/cover-cluster.start) )) \
+	    > $(BUILD)/test/cover-cluster.seconds; \
+	  [ $$status -eq 0 ] || echo "cover-cluster: FAILED" >> $(BUILD)/test/cover-cluster.log; \
+	  echo "cover-cluster: exit $$status after $$(cat $(BUILD)/test/cover-cluster.seconds) s"
+
 # ---------------------------------------------------------------- release run
 # The checks that only a release run makes: the monitor-equivalence run over
 # every program, the reset and AXI reruns of every listed program, every
-# proof, the target measurements and the gate-level boot run. Each step keeps
-# its log, and the summary gives each step's verdict and its figure lines.
-RELEASE_STEPS := test-top-reruns lhm-equiv-all formal svc fir lhm-fir lhm-coverage gls
+# proof, the target measurements, the gate-level boot run and the coverage
+# of every program on the instrumented cluster. Each step keeps its log, and
+# the summary gives each step's verdict and its figure lines.
+RELEASE_STEPS := test-top-reruns lhm-equiv-all formal svc fir lhm-fir lhm-coverage gls cover-all
 RELEASE_RUNS  := $(addprefix $(BUILD)/release/,$(addsuffix .run,$(RELEASE_STEPS)))
 
 .PHONY: release $(RELEASE_RUNS)
@@ -130,7 +144,7 @@ release:
 	  read -r status seconds < $(BUILD)/release/$$step.status; \
 	  verdict=PASS; [ "$$status" -eq 0 ] || verdict=FAIL; \
 	  echo "$$step: $$verdict ($$seconds s)"; \
-	  grep -E '^fir: cluster|^lhm-fir: |largest deviation|times the unloaded|worst ratio|stuck-at coverage|^formal: |^lhm-equiv-all: |^test-top-reruns: |^gls: |^KNOWN |^FAIL ' \
+	  grep -E '^fir: cluster|^lhm-fir: |largest deviation|times the unloaded|worst ratio|stuck-at coverage|^formal: |^lhm-equiv-all: |^test-top-reruns: |^gls: |^coverage: all RTL|^cover-all: |^KNOWN |^FAIL ' \
 	    $(BUILD)/release/$$step.log | sed 's/^/    /'; \
 	  [ "$$status" -eq 0 ] && passed=$$((passed + 1)) || failed=$$((failed + 1)); \
 	done; echo "release: $$passed passed, $$failed failed"; [ $$failed -eq 0 ]

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # ============================================================================
-# rtl_coverage.py : line and branch coverage of the RTL per unit
+# rtl_coverage.py : line, branch and cover point figures of the RTL
 # ============================================================================
 import argparse
 import fnmatch
@@ -9,8 +9,11 @@ import re
 import subprocess
 import sys
 
-TARGET = 90.0
 ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "tb"))
+from cover_report import CORNER_CASES  # noqa: E402
+
+TARGET = 90.0
 
 # ---------------------------------------------------------------- units
 # First matching path prefix names the unit.
@@ -30,42 +33,66 @@ UNITS = (
     ("top", "rtl/top/"),
     ("common", "rtl/common/"),
 )
+TOTAL = "all"
 
-# Run kinds of the cluster run scripts: those that run the cluster and must
-# leave coverage data when they pass, and the model and QEMU checks.
+# Run kinds of the cluster run scripts that leave a data file when they pass.
 CLUSTER_KINDS = {"cluster", "reset", "axireset", "axistress", "lhm", "lhm-equiv", "lhm-fir"}
-MODEL_KINDS = {"iss", "order", "cosim", "qemu"}
 
 # Points of --coverage-line by page and name. A block is a run of
 # statements; every other point is one arm of an if, case or conditional
 # operator and counts as a branch. Each point with a line list counts for
-# the line figure too.
+# the line figure too. The test plan's cover points are the v_user points
+# of nk_cover_points.
 POINT_KINDS = {
     "v_line": {"block", "case", "elsif", "if", "else"},
     "v_branch": {"if", "else", "cond_then", "cond_else"},
 }
-OTHER_PAGES = {"v_expr", "v_toggle", "v_user", "v_fsm_state", "v_fsm_arc"}
+COVER_MODULE = "nk_cover_points"
 
 
 class Report:
-    def __init__(self):
-        self.errors = 0
+    def __init__(self, label, known):
+        self.label = label
+        self.known = known
+        self.passed = 0
+        self.failed = 0
+        self.known_failing = 0
 
     def error(self, text):
         print(f"coverage: {text}")
-        self.errors += 1
+        self.failed += 1
+
+    def verdict(self, name, met):
+        """PASS, KNOWN (listed as label:name) or FAIL for one check."""
+        listed = f"{self.label}:{name}" in self.known
+        if met:
+            self.passed += 1
+            return "PASS (listed as known)" if listed else "PASS"
+        if listed:
+            self.known_failing += 1
+            return "KNOWN"
+        self.failed += 1
+        return "FAIL"
+
+
+def load_known(name):
+    known = set()
+    for line in pathlib.Path(name).read_text().splitlines():
+        fields = line.split()
+        if fields and not fields[0].startswith("#"):
+            known.add(fields[0])
+    return known
 
 
 # ---------------------------------------------------------------- data files
-def cluster_data(folder, report):
-    """Data files of the passing cluster runs of one run folder, by its
-    result files, and the count of failing runs, which leave none."""
+def run_data(folder, report):
+    """Data files of the passing runs of one run folder, by its result files.
+    A failing run leaves none and is a failure unless its check is listed."""
     path = pathlib.Path(folder)
     if not path.is_dir():
         report.error(f"{folder} is not a folder")
-        return [], 0
+        return []
     files = []
-    failed = 0
     results = sorted(path.glob("*.result"))
     for result in results:
         fields = result.read_text().split()
@@ -73,29 +100,34 @@ def cluster_data(folder, report):
             report.error(f"{result}: cannot parse '{' '.join(fields)}'")
             continue
         kind, name, status = fields[:3]
-        if kind in MODEL_KINDS or status == "skip":
-            continue
         if kind not in CLUSTER_KINDS:
             report.error(f"{result}: unknown run kind '{kind}'")
             continue
+        if status == "skip":
+            continue
         if status != "0":
-            failed += 1
+            listed = f"{kind}:{name}" in report.known
+            print(f"{'KNOWN' if listed else 'FAIL'} {kind} {name} (see {path / f'{name}.{kind}.out'}), no data")
+            if listed:
+                report.known_failing += 1
+            else:
+                report.failed += 1
             continue
         data = path / f"{name}.{kind}.dat"
         if data.is_file():
             files.append(data)
         else:
             report.error(f"{data} is missing for a passing run")
-    if not files and failed == 0:
-        report.error(f"{folder} holds no cluster run")
-    return files, failed
+    if not results:
+        report.error(f"{folder} holds no run")
+    return files
 
 
 def unit_data(folder, report):
     path = pathlib.Path(folder)
     files = sorted(path.glob("*.dat")) if path.is_dir() else []
     if not files:
-        report.error(f"{folder} holds no coverage data")
+        report.error(f"{folder} holds no coverage data (make test-{path.name} writes it)")
     return files
 
 
@@ -170,8 +202,9 @@ def read_points(merged, report):
             key, _, value = item.partition("\x02")
             fields[key] = value
         try:
+            page, _, module = fields["page"].partition("/")
             point = {"file": relative(fields["f"]), "line": int(fields["l"]), "column": fields.get("n", ""),
-                     "page": fields["page"].split("/")[0], "kind": fields.get("o", ""),
+                     "page": page, "module": module, "kind": fields.get("o", ""),
                      "lines": spans(fields.get("S", ""))}
         except (KeyError, ValueError):
             report.error(f"{merged}:{number}: a point without file, line or page")
@@ -194,7 +227,7 @@ def unit_of(path):
 
 # ---------------------------------------------------------------- figures
 def figures(points):
-    """Covered and total lines and decisions of one unit's points."""
+    """Covered and total lines and branches of one unit's points."""
     lines = {}
     branches = [0, 0]
     for point in points:
@@ -214,48 +247,45 @@ def percent(pair):
 def cell(pair):
     value = percent(pair)
     if value is None:
-        return f"{'no points':>20s}"
+        return f"{'no points':>22s}"
     return f"{pair[0]:>6,d} / {pair[1]:>6,d} {value:5.1f}%"
 
 
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("--label", required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--known", required=True)
     parser.add_argument("--runs", action="append", default=[])
     parser.add_argument("--unit", action="append", default=[])
-    parser.add_argument("--target", default="make coverage")
     args = parser.parse_args()
-    report = Report()
+    report = Report(args.label, load_known(args.known))
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
 
     # data of every passing cluster run and every unit testbench
     files = []
-    failed_runs = 0
     for folder in args.runs:
-        found, failed = cluster_data(folder, report)
-        files += found
-        failed_runs += failed
+        files += run_data(folder, report)
     cluster_files = len(files)
     for folder in args.unit:
         files += unit_data(folder, report)
     if not files:
         report.error("no coverage data found")
-        print(f"coverage: 0 passed, {report.errors} failed")
+        print(f"{args.label}: {report.passed} passed, {report.failed} failed")
         return 1
 
     # merge and annotate with the Verilator tool
     merged = out / "merged.dat"
     merged.unlink(missing_ok=True)
-    listing = out / "inputs.txt"
-    listing.write_text("".join(f"{name}\n" for name in files))
+    (out / "inputs.txt").write_text("".join(f"{name}\n" for name in files))
     tool = subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(name) for name in files],
                           capture_output=True, text=True)
     if tool.returncode != 0 or not merged.is_file():
         print(tool.stdout + tool.stderr)
         report.error("verilator_coverage could not merge the data")
-        print(f"coverage: 0 passed, {report.errors} failed")
+        print(f"{args.label}: {report.passed} passed, {report.failed} failed")
         return 1
     annotated = out / "annotated"
     tool = subprocess.run(["verilator_coverage", "--annotate", str(annotated), "--annotate-points", str(merged)],
@@ -263,42 +293,33 @@ def main():
     if tool.returncode != 0:
         report.error("verilator_coverage could not annotate the sources")
 
-    # exclusions and units
+    # exclusions, units and cover points
     entries = load_exclusions(args.exclusions, report)
     cache = {}
     by_unit = {unit: [] for unit, _ in UNITS}
-    other_pages = {}
+    cover_points = {}
     for point in read_points(merged, report):
-        if point["page"] in OTHER_PAGES:
-            other_pages[point["page"]] = other_pages.get(point["page"], 0) + 1
-            continue
-        if point["kind"] not in POINT_KINDS.get(point["page"], ()):
-            report.error(f"{point['file']}:{point['line']}: unknown point '{point['kind']}' of {point['page']}")
+        if point["page"] == "v_user" and point["module"] == COVER_MODULE:
+            cover_points[point["kind"]] = cover_points.get(point["kind"], 0) + point["count"]
             continue
         entry = excluded_by(point, entries, cache)
         if entry:
             entry["points"] += 1
+            continue
+        if point["kind"] not in POINT_KINDS.get(point["page"], ()):
+            report.error(f"{point['file']}:{point['line']}: unknown point '{point['kind']}' of {point['page']}")
             continue
         unit = unit_of(point["file"])
         if unit is None:
             report.error(f"{point['file']}:{point['line']}: no unit and no exclusion")
             continue
         by_unit[unit].append(point)
-    for page, count in sorted(other_pages.items()):
-        report.error(f"{count} points of {page}, which the report does not count")
 
-    # table
-    print(f"coverage: {len(files)} data files merged, {cluster_files} from passing cluster runs, "
+    # line and branch figures
+    print(f"coverage: {len(files)} data files merged, {cluster_files} from cluster runs, "
           f"{len(files) - cluster_files} from unit testbenches")
-    if failed_runs:
-        runs = "run leaves" if failed_runs == 1 else "runs leave"
-        print(f"coverage: {failed_runs} failing cluster {runs} no data and is not counted"
-              if failed_runs == 1 else
-              f"coverage: {failed_runs} failing cluster {runs} no data and are not counted")
-    print(f"coverage: figures of {args.target}, target {TARGET:.0f}% of lines and of branches")
-    print(f"  {'unit':10s} {'lines':>20s}  {'branches':>20s}  verdict")
-    passed = 0
-    missed = []
+    print(f"coverage: figures of make {args.label}, target {TARGET:.0f}% of lines and of branches")
+    print(f"  {'unit':10s} {'lines':>22s}  {'branches':>22s}  verdict")
     everything = []
     uncovered = []
     for unit in dict.fromkeys(unit for unit, _ in UNITS):
@@ -307,20 +328,31 @@ def main():
         lines, branches = figures(points)
         values = [value for value in (percent(lines), percent(branches)) if value is not None]
         if not values:
-            verdict = "no points"
-        elif min(values) >= TARGET:
-            verdict = "PASS"
-            passed += 1
+            report.error(f"{unit} has no coverage points")
+            verdict = "FAIL"
         else:
-            verdict = "MISS"
-            missed.append(unit)
+            verdict = report.verdict(unit, min(values) >= TARGET)
         print(f"  {unit:10s} {cell(lines)}  {cell(branches)}  {verdict}")
         uncovered += [f"{unit:9s} {point['file']}:{point['line']} {point['page']} {point['kind']}\n"
                       for point in sorted(points, key=lambda p: (p["file"], p["line"]))
                       if point["count"] == 0]
     lines, branches = figures(everything)
-    print(f"  {'all RTL':10s} {cell(lines)}  {cell(branches)}")
+    verdict = report.verdict(TOTAL, min(percent(lines) or 0, percent(branches) or 0) >= TARGET)
+    print(f"  {'all RTL':10s} {cell(lines)}  {cell(branches)}  {verdict}")
+    print(f"coverage: all RTL, lines {percent(lines) or 0:.1f}%, branches {percent(branches) or 0:.1f}% "
+          f"(make {args.label})")
     (out / "uncovered.txt").write_text("".join(uncovered))
+
+    # the test plan's cover points, read from the data file
+    print("coverage: cover points of the test plan, cycles in which each was reached")
+    for name in CORNER_CASES:
+        if name not in cover_points:
+            report.error(f"cover point {name} is not in the data")
+            continue
+        verdict = report.verdict(name, cover_points[name] > 0)
+        print(f"  {name:34s} {cover_points[name]:8d}  {verdict}")
+    for name in sorted(set(cover_points) - set(CORNER_CASES)):
+        report.error(f"cover point {name} is not one of the test plan")
 
     # exclusions
     print(f"coverage: {sum(entry['points'] for entry in entries)} points excluded by {args.exclusions}")
@@ -330,12 +362,10 @@ def main():
                          f"matches no point")
 
     # result
-    if missed:
-        print(f"coverage: MISS, {len(missed)} units below the {TARGET:.0f}% target (known issue): "
-              f"{' '.join(missed)}")
     print(f"coverage: uncovered points in {out / 'uncovered.txt'}, annotated sources in {annotated}")
-    print(f"coverage: {passed} passed, {report.errors} failed")
-    return 0 if report.errors == 0 else 1
+    print(f"known issues failing: {report.known_failing}")
+    print(f"{args.label}: {report.passed} passed, {report.failed} failed")
+    return 0 if report.failed == 0 else 1
 
 
 if __name__ == "__main__":

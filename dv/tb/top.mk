@@ -61,12 +61,27 @@ $(MODEL_BUILD)/libnkmodel.a: $(MODEL_LIB) dv/model/nk_model.h
 # alone start from random values chosen at run time (+verilator+rand+reset+2).
 TOP_SIM     := $(if $(and $(wildcard rtl/top/nk_cluster.v),$(wildcard rtl/nk_cluster.f)),$(TOP_BUILD)/obj/Vnk_tb_top,)
 TOP_SVA     := $(wildcard dv/sva/*/*.sv)
-TOP_CFLAGS  ?=
+TOP_CFLAGS  ?= -O1
+TOP_DEPS    := $(wildcard rtl/*/*.v rtl/include/*.vh rtl/*.f rtl/units/*.f dv/tb/*.sv dv/tb/*.svh) \
+               dv/tb/nk_tb.f dv/tb/nk_tb_hier.vlt $(TOP_SVA) $(MODEL_BUILD)/libnkmodel.a
 
-# Code that runs once (construction and the coverage registration of every
-# point) is compiled at -O0, because gcc takes over ten minutes at -O1 on
-# the tile's coverage registration. The simulation code stays at -O1.
-TOP_OPT     ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+# The same rule makes the shared build and the instrumented one of
+# dv/cover/cluster.mk, each with its own coverage switch (TOP_COVER).
+# Instrumented, the code that runs once (construction and the registration
+# of every coverage point) is compiled at -O0, because gcc takes over ten
+# minutes at -O1 on the tile's coverage registration.
+COVER_SIM   := $(if $(TOP_SIM),$(COVER_DIR)/top/obj/Vnk_tb_top,)
+$(TOP_BUILD)/obj/Vnk_tb_top: TOP_COVER := $(COVER_TOP)
+$(COVER_DIR)/top/obj/Vnk_tb_top: TOP_COVER := 1
+top_cover    = $(filter 1,$(TOP_COVER))
+top_main     = $(if $(top_cover),,--main)
+top_cflags   = $(if $(top_cover),,-CFLAGS "$(TOP_CFLAGS)")
+top_vflags   = $(if $(top_cover),$(COVER_TOP_FLAGS))
+top_vfiles   = $(if $(top_cover),$(COVER_TOP_FILES) $(CURDIR)/$(COVER_TOP_MAIN))
+top_opt      = $(if $(top_cover),OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1)
+
+$(TOP_BUILD)/obj/Vnk_tb_top: $(COVER_TOP_STAMP) $(if $(filter 1,$(COVER_TOP)),$(COVER_TOP_DEPS))
+$(COVER_DIR)/top/obj/Vnk_tb_top: $(COVER_TOP_DEPS)
 
 # Verilator's hierarchical makefile lists the tile's verilation under two
 # targets and lets the top's build compile the tile library while the outer
@@ -75,20 +90,18 @@ TOP_OPT     ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 # steps: generate, verilate the tile alone, compile its library, then the rest.
 # Verilator's link rule does not name the model library, so the old binary is
 # removed first and a model change alone still reaches the cluster runs.
-$(TOP_BUILD)/obj/Vnk_tb_top: $(wildcard rtl/*/*.v rtl/include/*.vh rtl/*.f rtl/units/*.f dv/tb/*.sv dv/tb/*.svh) \
-                             dv/tb/nk_tb.f dv/tb/nk_tb_hier.vlt dv/tb/nk_tb_main.cpp $(TOP_SVA) \
-                             $(MODEL_BUILD)/libnkmodel.a $(COVER_DEPS)
+$(TOP_BUILD)/obj/Vnk_tb_top $(COVER_DIR)/top/obj/Vnk_tb_top: $(TOP_DEPS)
 	@mkdir -p $(@D)
-	$(VERILATOR) --cc --exe --hierarchical --timing --no-sched-zero-delay --assert -j $(JOBS) -Wno-fatal \
-	  --top-module nk_tb_top --timescale 1ns/1ps $(if $(TOP_CFLAGS),-CFLAGS "$(TOP_CFLAGS)") \
-	  dv/tb/nk_tb_hier.vlt $(COVER_FLAGS) --x-assign unique --x-initial unique -Mdir $(@D) -o Vnk_tb_top \
-	  -f rtl/sim.f -f rtl/nk_cluster.f $(TOP_SVA) -f dv/tb/nk_tb.f \
-	  $(CURDIR)/dv/tb/nk_tb_main.cpp $(CURDIR)/$(MODEL_BUILD)/libnkmodel.a
-	$(MAKE) -C $(@D) -f Vnk_tb_top_hier.mk -j1 $(TOP_OPT) Vnk_tile/Vnk_tile.mk
-	$(MAKE) -C $(@D) -f Vnk_tb_top_hier.mk -j$(JOBS) $(TOP_OPT) Vnk_tile/libnk_tile.a
-	$(MAKE) -C $(@D) -f Vnk_tb_top_hier.mk -j1 $(TOP_OPT) Vnk_tb_top.mk
+	$(VERILATOR) --cc --exe $(top_main) --hierarchical --timing --no-sched-zero-delay --assert -j $(JOBS) -Wno-fatal \
+	  --top-module nk_tb_top --timescale 1ns/1ps $(top_cflags) dv/tb/nk_tb_hier.vlt $(top_vflags) \
+	  --x-assign unique --x-initial unique -Mdir $(@D) -o Vnk_tb_top \
+	  -f rtl/sim.f -f rtl/nk_cluster.f $(TOP_SVA) -f dv/tb/nk_tb.f $(top_vfiles) \
+	  $(CURDIR)/$(MODEL_BUILD)/libnkmodel.a
+	$(MAKE) -C $(@D) -f Vnk_tb_top_hier.mk -j1 $(top_opt) Vnk_tile/Vnk_tile.mk
+	$(MAKE) -C $(@D) -f Vnk_tb_top_hier.mk -j$(JOBS) $(top_opt) Vnk_tile/libnk_tile.a
+	$(MAKE) -C $(@D) -f Vnk_tb_top_hier.mk -j1 $(top_opt) Vnk_tb_top.mk
 	rm -f $@
-	$(MAKE) -C $(@D) -f Vnk_tb_top.mk -j$(JOBS) $(TOP_OPT) Vnk_tb_top
+	$(MAKE) -C $(@D) -f Vnk_tb_top.mk -j$(JOBS) $(top_opt) Vnk_tb_top
 
 # ---------------------------------------------------------------- runs
 # Extra cluster runs: a reset in mid-traffic, a reset while AXI bursts are

@@ -23,5 +23,5 @@ fir-model: $(FIR_ELF) $(MODEL_BUILD)/nk_iss
 fir: fir-model $(TOP_SIM)
 	@if [ -z "$(TOP_SIM)" ]; then echo "fir: no cluster build (rtl/nk_cluster.f)"; exit 1; fi
 	$(TOP_SIM) +elf=$(FIR_ELF) +seed_name=fir +trace +verilator+rand+reset+2 \
-	  +verilator+seed+1 +verilator+coverage+file+$(FIR_LOGS)/cluster.dat > $(FIR_LOGS)/cluster.log
+	  +verilator+seed+1 > $(FIR_LOGS)/cluster.log
 	python3 dv/tests/fir_report.py cluster $(FIR_ELF) $(FIR_LOGS)/cluster.log

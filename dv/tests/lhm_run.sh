@@ -8,6 +8,9 @@
 #   equiv-all  the same, for the release run's list of every program
 #   fir        the FIR program with the monitor off and at its shortest
 #              interval, and the MAC rate lost to the monitor
+# NK_SCENARIOS, when set, keeps only the scenarios it names. NK_LOGS and
+# NK_LABEL name the log folder and the result line of a run beside the
+# others (the instrumented cluster of dv/cover).
 set -u
 mode=$1
 build=$2
@@ -16,12 +19,13 @@ repo=$4
 shift 4
 cases=dv/tests/cases
 known_list=$cases/known_issues.txt
-logs=$build/lhm/$mode
+logs=${NK_LOGS:-$build/lhm/$mode}
 jobs=${NK_JOBS:-3}
 max_cycles=${NK_MAX_CYCLES:-150000}
 mkdir -p "$logs"
 label=lhm-$mode
 [ "$mode" = scenarios ] && label=lhm-top
+label=${NK_LABEL:-$label}
 
 if [ -z "$sim" ] || [ ! -x "$sim" ]; then
   echo "lhm_run: no cluster build (rtl/nk_cluster.f and make build-cluster)"
@@ -56,8 +60,16 @@ case $mode in
   scenarios)
     while read -r name program args; do
       [[ -z "$name" || "$name" == \#* ]] && continue
+      [ -n "${NK_SCENARIOS:-}" ] && [[ " $NK_SCENARIOS " != *" $name "* ]] && continue
       echo "lhm $name $build/sw/$program.elf ${args//REPO/$repo}" >> "$logs/runs.list"
     done < "$cases/lhm/scenarios.txt"
+    for name in ${NK_SCENARIOS:-}; do
+      if ! grep -q "^lhm $name " "$logs/runs.list"; then
+        echo "lhm_run: scenario $name is not in $cases/lhm/scenarios.txt"
+        echo "$label: 0 passed, 1 failed"
+        exit 1
+      fi
+    done
     ;;
   equiv|equiv-all)
     # Tests hold vector instructions back for up to a test length each, so

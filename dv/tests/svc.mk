@@ -36,8 +36,7 @@ svc: svc-model $(TOP_SIM)
 	  kind=$${run%%:*}; prog=$${run##*:}; extra=""; \
 	  case $$kind in share-bank|share-flits) extra=+bank_log ;; esac; \
 	  $(TOP_SIM) +elf=$(TOP_SW)/$$prog.elf +seed_name=$$prog +trace $$extra +verilator+rand+reset+2 \
-	    +verilator+seed+1 +verilator+coverage+file+$(SVC_LOGS)/$$prog.cluster.dat \
-	    > $(SVC_LOGS)/$$prog.cluster.log || status=1; \
+	    +verilator+seed+1 > $(SVC_LOGS)/$$prog.cluster.log || status=1; \
 	  python3 dv/tests/svc_report.py $$kind cluster $(TOP_SW)/$$prog.elf \
 	    $(SVC_LOGS)/$$prog.cluster.log || status=1; \
 	done; exit $$status

@@ -10,14 +10,16 @@ LHM_TB_FILES := dv/sva/lhm/nk_lhm_chk.sv dv/sva/lhm/nk_lhm_bind.sv dv/sva/axi/nk
 .PHONY: build-lhm test-lhm
 build-lhm: $(LHM_TB_DIR)/nk_lhm_tb
 
-$(LHM_TB_DIR)/nk_lhm_tb: $(LHM_TB_FILES) rtl/nk_lhm.f $(wildcard rtl/lhm/*.v rtl/common/*.v rtl/include/*.vh)
+$(LHM_TB_DIR)/nk_lhm_tb: $(LHM_TB_FILES) rtl/nk_lhm.f $(wildcard rtl/lhm/*.v rtl/common/*.v rtl/include/*.vh) \
+                         $(COVER_DEPS)
 	rm -rf $(LHM_TB_DIR) && mkdir -p $(LHM_TB_DIR)
 	verilator --binary --timing --assert --timescale 1ns/1ps --build-jobs $(JOBS) -Wno-fatal -Wno-lint \
-	  -Wno-style --top-module nk_lhm_tb --Mdir $(LHM_TB_DIR) -o nk_lhm_tb \
+	  -Wno-style --top-module nk_lhm_tb --Mdir $(LHM_TB_DIR) -o nk_lhm_tb $(COVER_FLAGS) \
 	  -f rtl/sim.f -f rtl/nk_lhm.f $(LHM_TB_FILES)
 
 test-lhm: build-lhm
-	$(LHM_TB_DIR)/nk_lhm_tb
+	@rm -rf $(COVER_UNIT)/lhm && mkdir -p $(COVER_UNIT)/lhm
+	$(LHM_TB_DIR)/nk_lhm_tb $(call cover_file,lhm,nk_lhm_tb)
 
 # ---------------------------------------------------------------- pattern repository image
 # lhm-patterns synthesizes one lane's ALU and MAC, fault-simulates random

@@ -1,5 +1,5 @@
 // ============================================================================
-// nk_tb_main.cpp : simulation loop of the cluster testbench
+// nk_cover_main.cpp : simulation loop of the instrumented cluster testbench
 // ============================================================================
 
 #include <memory>
