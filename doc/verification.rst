@@ -1424,24 +1424,37 @@ test-top seed, and is listed as a known failure.
 6 Line and branch coverage
 ==========================
 
-Every testbench build that make test runs carries Verilator line coverage
-(``--coverage-line``): the shared cluster build and the unit testbenches of
-nk_rtr, nk_ni, nk_smem, nk_axi, nk_part, nk_core and the lane array. Only
-the RTL is instrumented. dv/cover/cover.vlt turns coverage off for the
-testbenches, the monitors and the bound checkers. A run writes its counts
-when it ends normally, so a passing cluster run leaves PROGRAM.KIND.dat
-beside its output and a unit run leaves its file in build/cover/unit/UNIT.
-A failing cluster run ends in $fatal and leaves none, and its failure is
-reported by its own suite.
+Line and branch coverage of the RTL and the cover points of the test plan
+are collected by make cover-cluster, a suite of make test. Two kinds of
+build carry Verilator coverage. The unit testbenches of nk_rtr, nk_ni,
+nk_smem, nk_axi, nk_part, nk_core, the lane array and nk_lhm are built with
+``--coverage-line`` (switch COVER, on by default), and each run writes its
+data file into build/cover/unit/UNIT. The suite builds a second cluster
+testbench in build/cover/top with ``--coverage-line --coverage-user``, the
+cover points of dv/cover/nk_cover_points.sv and its own simulation loop
+(dv/cover/nk_cover_main.cpp). The shared cluster build, which make
+test-top, lhm-top, lhm-equiv, the target measurements and the planted
+faults use, is made without coverage (switch COVER_TOP at 0), with a
+Verilator command that holds no coverage option, so those runs keep their
+speed.
+dv/cover/cover.vlt turns line coverage off for the testbenches, monitors
+and bound checkers and for the clock gate model.
 
-make coverage reads the result files of the run folders of test-top,
-lhm-top and lhm-equiv, takes the data file of every passing cluster run
-and of every instrumented unit testbench, merges them with
-``verilator_coverage --write`` and annotates the sources with
-``verilator_coverage --annotate``. dv/cover/rtl_coverage.py then applies
-the exclusion list and prints one line per unit. make test runs it after
-the suites and the corner-case counts, with its log in
-build/test/coverage.log.
+make cover-cluster runs each program of dv/cover/ci_programs.txt as its
+cluster check, with the seed, watchdog and plusargs of make test-top, and
+each ``lhm:`` entry as the monitor scenario of make lhm-top. A run that ends
+normally writes NAME.KIND.dat beside its output. A failing run ends in
+$fatal and leaves no data. dv/cover/rtl_coverage.py then merges the data of
+every run with that of the unit testbenches (``verilator_coverage
+--write``), annotates the sources into build/cover/cover-cluster/report,
+applies the exclusions and prints the figures of each unit, the whole RTL
+and the cover points. Inside make test the program runs start with the
+other suites, and the report waits for the unit suites, whose data it
+merges.
+
+make cover-all, a step of the release run, runs the unit testbenches again,
+then every program and every monitor scenario on the instrumented cluster,
+and reports in the same way into build/cover/cover-all.
 
 6.1 Figures
 -----------
@@ -1464,12 +1477,13 @@ nk_rtr       rtl/rtr
 nk_axi       rtl/axi
 nk_part      rtl/part
 nk_lhm       rtl/lhm
-top          rtl/top
+top          rtl/top (nk_tile and nk_cluster)
 common       rtl/common
 ===========  ==========================================================
 
-The figures are defined in the following table. The target is 90% for
-each figure of each unit.
+The figures are defined in the following table. The target of the
+requirements is 90% of lines and 90% of branches, and it is applied to each
+unit and to the whole RTL.
 
 =========  =====================================================================
 Figure     Definition
@@ -1481,26 +1495,61 @@ Branches   Arms of every if, case and conditional operator (Verilator's
            counted as covered when it was reached
 =========  =====================================================================
 
-The report fails, and make test counts one failure for each, when a passing
-run has no data file, a unit folder holds none, verilator_coverage cannot
-merge, a line of the data or of the exclusion list cannot be parsed, a point
-lies in a file that no unit claims and no exclusion covers, or a line
-exclusion matches no point. A unit below the target is printed as MISS and
-listed in the known issues, and it does not fail make test. The last line
-gives the units at the target as passed and the report's errors as failed.
+Each unit, the whole RTL and each cover point is one check. A figure below
+the target or a cover point that was never reached fails its check, unless
+dv/tests/cases/known_issues.txt lists it as SUITE:NAME (cover-cluster:nk_vseq,
+cover-all:all), in which case it is reported as KNOWN and counted neither
+way. A failing run fails the suite unless its check is listed there, as for
+make test-top. The report also fails when a passing run has no data file, a
+unit folder holds none, verilator_coverage cannot merge, a line of the data
+or of the exclusion list cannot be parsed, a point lies in a file that no
+unit claims and no exclusion covers, a unit has no point, a cover point of
+the test plan is missing from the data, or a line exclusion matches no
+point. The last line gives the checks passed and failed.
 
-6.2 Exclusions
+6.2 Cover points
+----------------
+
+The corner cases of the test plan (Subsection 2.5) are counted by the
+cluster testbench in every run. In the instrumented build
+dv/cover/nk_cover_points.sv, bound into nk_tb_top, turns each count into a
+``cover property`` that is hit in every cycle in which the count rises. The
+report reads the hits from the merged data file, because get_coverage()
+returns 0 in Verilator. The points and the runs of dv/cover/ci_programs.txt
+that reach them are listed in the following table, with the hits of the
+last make cover-cluster run.
+
+==============================  ==================  ====
+Cover point                     Run                 Hits
+==============================  ==================  ====
+lrsc_two_partitions             part_lrsc_home      30
+indexed_store_vstart_resume     vec_addr_wrap and   2
+                                vec_misaligned
+lane_fence_chained_kernel       lhm:fence_kernel    1
+commit_under_traffic            commit_traffic      2
+axi_ids_exhausted_out_of_order  part_axi_ids_even   205
+==============================  ==================  ====
+
+The counts that the testbench prints, and dv/tb/cover_report.py sums, are
+events, and a cover point counts cycles, so the two agree where no two
+events share a cycle (part_lrsc_home prints 30 races and its point has 30
+hits).
+
+6.3 Exclusions
 --------------
 
 dv/cover/exclusions.txt holds every exclusion with its reason, one a line,
 as a file glob, the text of the source line or ``*`` for the whole file,
 and the reason. Matching by text keeps an exclusion on its line when code
-above it moves. The present entries are listed in the following table.
+above it moves. The present entries are listed in the following table. No
+line of the RTL is excluded.
 
 =========================  ==========================================================
 Files                      Reason
 =========================  ==========================================================
-dv/*                       Testbench, model glue and checkers, not instrumented
+dv/*                       Testbench, model glue and checkers, not instrumented for
+                           lines; the cover properties of the bound checkers, which
+                           --coverage-user counts, are not part of the test plan
 rtl/sim/*                  Models of the ASAP7 fakeram and fakeregfile macros, which
                            layout replaces with the macros
 \*/Vnk_tile/nk_tile.sv     Wrapper that Verilator writes for the nk_tile hierarchical
@@ -1511,93 +1560,134 @@ rtl/common/nk_clk_gate.v   Latch model of the ICG cell that synthesis instantiat
                            times as long
 =========================  ==========================================================
 
-The nk_lhm unit testbench is built without coverage. Built with it, the
-testbench fails two checks in its hold_held phase (its model sees a visit
-start after tests were switched off) where the plain build passes, so the
-outcome depends on the build and the cause has not been found. nk_lhm is
-therefore counted from the cluster runs alone.
-
-6.3 Cost
+6.4 Cost
 --------
 
-The cluster testbench main (dv/tb/nk_tb_main.cpp) writes the counts before
-the final blocks run, because the final block of each nk_tile hierarchical
-block deletes the tile's model, counters included, and the write after it
-crashed the simulator. The code that runs once is compiled at -O0
-(TOP_OPT in dv/tb/top.mk). At -O1 gcc took about 13 minutes on the one
-file that registers the tile's coverage points, and the coverage build took
-17.4 minutes of wall time and 1,173 s of CPU time.
+The instrumented cluster build writes the counts before the final blocks
+run, because the final block of each nk_tile hierarchical block deletes the
+tile's model, counters included. Its code that runs once is compiled at -O0,
+because gcc took about 13 minutes at -O1 on the file that registers the
+tile's coverage points. The costs of make cover-cluster were measured with
+JOBS=2 and SIM_JOBS=2 on the eight-core machine shared with other work, and
+are listed in the following table.
 
-The builds were measured with make build-cluster, JOBS=2, with ccache
-compiling every file again (CCACHE_RECACHE), on the eight-core machine while
-other builds kept it at a load average of 5 to 12. They are listed in the
-following table.
+==================================================  ===========  ==========  ============
+Step                                                Wall time    CPU time    Load average
+==================================================  ===========  ==========  ============
+Instrumented cluster build, ccache cold             9.5 min      632 s       15 to 20
+(CCACHE_RECACHE)
+Instrumented cluster build, ccache warm (object     1.9 min      112 s       10 to 15
+folder removed, Verilator run again)
+The 16 runs of dv/cover/ci_programs.txt and the     23.2 min     1,596 s     8 to 10
+report (make cover-cluster, build up to date)
+Report alone (merge, annotate, figures) of 81       2.9 s        2.8 s       about 10
+data files
+==================================================  ===========  ==========  ============
 
-===============================================  ==================  ============
-Build                                            Wall time           CPU time
-===============================================  ==================  ============
-No coverage (COVER=0)                            3.1 min             237 s
-Line coverage, clock gate instrumented           4.4 min             305 s
-Line and expression coverage (--coverage-expr)   stopped at 59 min   not recorded
-===============================================  ==================  ============
+The monitor scenario runs on one of the SIM_JOBS simulations
+(COVER_LHM_JOBS) beside the programs on the others, because fence_kernel
+alone takes about a fifth of the CPU time. The runs of the list are given in
+the following table, with their cycles and CPU seconds in the run of the
+table above and the coverage points that no other run and no unit
+testbench reaches.
 
-The unit testbenches are built with coverage as well. The largest, the
-router mesh of make build-rtr, was built both ways at the same time with
-JOBS=1 on the same loaded machine (load average about 40): 571 s of wall
-time and 439 s of CPU time without coverage, 1,028 s and 894 s with it.
-The other unit builds were not measured without coverage.
+=========================  ========  =======  ===========
+Run                        Cycles    CPU s    Own points
+=========================  ========  =======  ===========
+part_lrsc_home             8,575     34.3     1
+vec_addr_wrap              6,917     35.6     0
+commit_traffic             16,329    70.9     0
+part_axi_ids_even          39,130    190.6    0
+lhm:fence_kernel           63,554    332.0    4
+vec_arith                  18,679    118.8    27
+vec_fixed                  36,764    152.7    16
+vec_sub_corners            3,832     21.6     14
+vec_sub_illegal            7,178     40.2     10
+vec_overlap_linkend        13,796    90.2     8
+vec_slide                  30,794    159.3    6
+vec_ord_vector             13,902    87.4     4
+vec_strided_indexed        12,971    85.3     2
+vec_misaligned             8,989     59.3     2
+vec_overlap_index_fault    8,733     56.9     1
+bus_error                  1,613     13.6     1
+Total                      291,756   1,558.7  96
+=========================  ========  =======  ===========
 
-The expression coverage build was stopped while gcc had spent 54 minutes on
-one file. Expression coverage adds about 60,000 points per tile, about four
-times the line and branch points, so it is not collected. The committed
-configuration was not built again from an empty cache.
+vec_addr_wrap, commit_traffic and part_axi_ids_even are in the list for
+their cover points. An earlier make cover-cluster-runs of the same list,
+at a load average of 4 to 30, took 17.4 minutes and 1,325 CPU seconds, so
+the CPU time of the runs varies by about a fifth with the load of the
+machine.
 
-The simulation cost was measured on three programs with their make test-top
-seeds, each build of a pair run at the same time as the other. The CPU
-seconds are listed in the following table. A coverage run spends about 4 s
-more on registering the points of the 16 tiles and writing its data file of
-about 840 KB, so a short program pays most in proportion.
+The unit testbenches were built with coverage and run one at a time with
+JOBS=2. The costs are listed in the following table. Only the router mesh
+was also built without coverage.
 
-===================  ========  ============  ==========================  ===========
-Program              Cycles    No coverage   Clock gate instrumented     Committed
-===================  ========  ============  ==========================  ===========
-isa_alu              1,572     2.6           10.9                        7.0
-random_mem_harbor    8,775     14.8          46.7                        27.3
-vec_arith            18,679    31.9          91.1                        54.5
-===================  ========  ============  ==========================  ===========
+========  ====================  ====================  ============
+Unit      Build wall time       Build CPU time        Run CPU time
+========  ====================  ====================  ============
+nk_lhm    38 s                  73 s                  1.2 s
+nk_smem   40 s                  67 s                  0.5 s
+nk_ni     38 s                  63 s                  1.3 s
+nk_axi    47 s                  76 s                  1.1 s
+nk_part   49 s                  74 s                  0.1 s
+nk_core   96 s                  150 s                 38 s
+lane      209 s                 357 s                 47 s
+nk_rtr    941 s                 1,665 s               26 s
+========  ====================  ====================  ============
 
-The cluster runs therefore take about 1.7 to 1.8 times as long with
-coverage. Merging and reporting 86 data files took 2 s.
+The router mesh testbench was also built without coverage in a separate
+folder (make build-rtr COVER=0 BUILD=build/nocov, with CCACHE_RECACHE) in
+626 s of wall time and 809 s of CPU time, so coverage adds about 860 CPU
+seconds to the builds of make test through that testbench alone. Its
+instrumented build found no entry of its own in the compiler cache. The
+other unit builds were not measured without coverage.
 
-6.4 Results
+The simulation cost was measured on four programs with their make test-top
+seeds, run on the shared build and then on the instrumented one, each pair
+at a load average of 7 to 8. The CPU seconds are listed in the following
+table.
+
+===================  ========  ============  =============
+Program              Cycles    No coverage   Instrumented
+===================  ========  ============  =============
+part_lrsc_home       8,575     29.1          42.8
+commit_traffic       16,329    56.0          85.3
+vec_arith            18,679    57.8          88.0
+vec_fixed            36,764    120.8         162.4
+===================  ========  ============  =============
+
+The instrumented runs therefore take 1.3 to 1.5 times as long. The CPU
+time of one run also varies with the load of the machine, by up to a factor
+of 1.8 (commit_traffic took 65 s to 118 s in four instrumented runs).
+Expression coverage (``--coverage-expr``) adds about 60,000 points
+per tile, and its build on an earlier RTL was stopped after gcc had spent 54
+minutes on one file, so it is not collected.
+
+6.5 Results
 -----------
 
-The shared build was run with coverage for a part of make test: the unit
-testbenches (test-lhm then still instrumented, failing as Subsection 6.2
-describes and leaving no data), make test-top with TOP_KINDS="cluster reset axireset
-axistress" on 13 programs (isa_alu, isa_loadstore, vec_arith,
-random_mem_harbor, dram_block, part_lrsc_home, commit_traffic,
-vec_chain_remote, fence_remote, barrier, ipi, bus_error and vec_mask_data,
-with the reset, axireset and axistress runs of make test-top), make lhm-top,
-and make lhm-equiv with LHM_EQUIV_PROGS="isa_alu vec_arith". Every run
-passed except vec_mask_data, a known failure, which left no data. make
-coverage then merged 86 data files (25 cluster runs and 61 unit runs), with
-the figures listed in the following table. The figures of a whole make test
-run have not been measured yet.
+The figures of the last make cover-cluster run are listed in the following
+table. It merged 81 data files: 16 from the runs of dv/cover/ci_programs.txt,
+all of which passed, and 65 from the unit testbenches, which make test-rtr,
+test-ni, test-smem, test-axi, test-part, test-core, test-lane and test-lhm
+wrote when they were run before it, one at a time, with coverage. Each of
+those suites passed. make cover-all and a whole make test with
+cover-cluster have not been run.
 
 ===========  ==================  ==================  =======
 Unit         Lines               Branches            Verdict
 ===========  ==================  ==================  =======
-nk_core      1,128 of 1,189      540 of 565          Pass
-             (94.9%)             (95.6%)
-nk_vseq      1,300 of 1,463      507 of 586          Miss
-             (88.9%)             (86.5%)
-nk_lane      1,157 of 1,173      585 of 594          Pass
-             (98.6%)             (98.5%)
-nk_xlane     555 of 560          242 of 247          Pass
-             (99.1%)             (98.0%)
-nk_vlsu      806 of 993          320 of 401          Miss
-             (81.2%)             (79.8%)
+nk_core      1,139 of 1,199      547 of 571          Pass
+             (95.0%)             (95.8%)
+nk_vseq      1,563 of 1,576      636 of 645          Pass
+             (99.2%)             (98.6%)
+nk_lane      1,178 of 1,196      596 of 606          Pass
+             (98.5%)             (98.3%)
+nk_xlane     558 of 562          245 of 249          Pass
+             (99.3%)             (98.4%)
+nk_vlsu      986 of 997          396 of 401          Pass
+             (98.9%)             (98.8%)
 nk_smem      600 of 620          251 of 251          Pass
              (96.8%)             (100.0%)
 nk_ni        494 of 494          246 of 246          Pass
@@ -1606,12 +1696,78 @@ nk_rtr       169 of 169          65 of 65            Pass
              (100.0%)            (100.0%)
 nk_axi       534 of 534          229 of 229          Pass
              (100.0%)            (100.0%)
-nk_part      553 of 558          296 of 309          Pass
+nk_part      556 of 561          300 of 313          Pass
              (99.1%)             (95.8%)
-nk_lhm       886 of 934          399 of 423          Pass
-             (94.9%)             (94.3%)
+nk_lhm       984 of 995          435 of 445          Pass
+             (98.9%)             (97.8%)
 top          26 of 26 (100.0%)   8 of 8 (100.0%)     Pass
 common       77 of 77 (100.0%)   25 of 25 (100.0%)   Pass
-All RTL      8,285 of 8,790      3,713 of 3,949
-             (94.3%)             (94.0%)
+All RTL      8,864 of 9,006      3,979 of 4,054      Pass
+             (98.4%)             (98.1%)
 ===========  ==================  ==================  =======
+
+Every cover point of Subsection 6.2 was reached. nk_lhm is now counted from
+its own testbench as well, which passes with coverage since its processes
+no longer depend on their order of evaluation, and the instrumented cluster
+passes the fence_kernel scenario since the spare copy starts from a clean
+micro-operation.
+
+The list was chosen from the data files of its runs. Its first version, of
+17 programs and the scenario, gave nk_vseq 93.8% of lines and 90.9% of
+branches, mostly for decode arms of forms that only vec_arith and vec_fixed
+execute, and six of its programs reached no point that the others missed.
+Four programs were then written from the specification and the report's
+list of uncovered points, and run on the model, against QEMU and on the
+cluster with every check of make test-top. Three of them are listed in the
+following table.
+
+================  ================================================================  ===========
+Program           Content                                                           Result
+================  ================================================================  ===========
+vec_sub_corners   vsext.vf8, vzext.vf4 and vsext.vf2, vwmulu, vmorn, vmv.s.x at     Pass
+                  four SEW and at vl 0, vmv.x.s at vl 0, vfirst.m
+                  without a set bit, v0 read as vs1 data, vs1 in the top of a
+                  widening destination and a mask result onto vs1; the reserved
+                  overlaps of extensions, widening vs1, vadc, vsbc and vmerge onto
+                  v0, and two reserved unary codes, which trap
+vec_sub_mask_vs1  Mask results onto the lowest register of vs1, and onto a higher   Known
+                  one, which RVV 1.0 reserves and must trap
+vec_csr_write     vstart written with 0x1ff, 0x205 and bit 63 set, and by set and   Known
+                  clear; vxrm, vxsat and vcsr written and read back
+================  ================================================================  ===========
+
+vec_sub_mask_vs1 fails every check: the model executes vmseq.vv v27, v16,
+v26 at e16, m2, where the cluster and QEMU raise an illegal-instruction
+exception. vec_csr_write fails on the cluster, which reads 0x205 written to
+vstart back as 0x1ff, where the model and QEMU keep the low nine bits (5),
+as RVV 1.0 gives vstart only the bits of the largest element index. The
+interface states no rule for either case, and both programs are listed in
+dv/tests/cases/known_issues.txt. vec_elem_block was written for the branch
+of nk_vlsu that handles an element request blocked by the tile port. It
+opens a page of the address-map hole and one of the cluster control region
+in the partition windows and passes the model, ordered, cosim and cluster
+checks (it is not compared with QEMU), but its faults are reported without
+that branch, so it is not in the list.
+
+The points that stay uncovered in nk_vseq, nk_vlsu and nk_xlane are listed
+in the following table. None of them is excluded, because none is shown to
+be unreachable.
+
+=============================  ==============================================================
+Point                          Reached by
+=============================  ==============================================================
+vstart write above 511         vec_csr_write, which fails, so its run leaves no data
+Mask result in vs1 above its   vec_sub_mask_vs1, which fails
+lowest register (legality)
+CSR write to another address   No program. A write of vl, vtype or vlenb is an illegal
+                               instruction in the core (interface Section 10.2)
+Element request blocked by     No program (the faults of vec_elem_block do not reach it)
+the tile port (four branches)
+Six arms of the decode, head   No program of the list; their source lines are in
+and issue stages of nk_vseq    build/cover/cover-cluster/report/uncovered.txt
+One arm of the local port      No program of the list
+handshake of nk_vlsu
+Three states of the spare      No program of the list
+takeover and one of the copy
+(nk_xlane)
+=============================  ==============================================================

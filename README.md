@@ -60,7 +60,7 @@ in the known issues.
 | nk_vseq, nk_vlsu | Decode and legality, vtype/vl, queue, chaining in elements, EEW record and reshuffle, unit-stride/mask/whole-register accesses with read-ahead of remote loads, strided and indexed accesses through an element engine, every byte on the path of its home (own tile local, every other block remote), element addresses modulo 2^64, element check over active elements in element order, tile-port blocks reported precisely, vstart restart, load and store ranges for scalar loads | `make test-top` (vector programs on the cluster) |
 | nk_lhm | Pattern repository with an image check and seeded operands, per-lane schedule with adaptive interval and depth, clock step and temperature handshakes, visit sequencer with nominal retest and a pending retest ahead of due lanes, untested-lane report with its interrupt, lane maps and fence requests, 256-entry history drained to a ring over its own mesh endpoint; placed on the east port of row 1 with the clock step and temperature ports at the top level | `make test-lhm` (unit testbench with an independent model), `make lhm-top` (scenarios on the cluster) |
 
-The C reference model (`dv/model`), 110 written test programs and 26 random
+The C reference model (`dv/model`), 111 written test programs and 26 random
 streams on fixed seeds (`dv/tests/cases`) and the cluster testbench (`dv/tb`,
 with nk_tile as a Verilator hierarchical block) are in place. `make test-top`
 runs every program on the model, with bank reordering and co-simulation
@@ -98,10 +98,18 @@ own log in `build/test`: the unit tests, `make
 formal-ci` (the proofs that `dv/formal/proofs.txt` marks for CI), `make
 test-top` (every program on the model, against QEMU and once on the cluster
 with the monitor off, and one reset, one AXI-reset and one AXI-stress rerun),
-`make lhm-top` (the monitor scenarios) and `make lhm-equiv` (the programs of
+`make lhm-top` (the monitor scenarios), `make lhm-equiv` (the programs of
 `dv/tests/cases/lhm/equiv_programs.txt` with the monitor at its most
-aggressive setting), and then sums the corner-case counts of the cluster
-runs (`test-cover`). `make mutants` plants the faults of
+aggressive setting) and `make cover-cluster` (line and branch coverage),
+and then sums the corner-case counts of the cluster runs (`test-cover`).
+The unit testbenches are built with Verilator line coverage. `make
+cover-cluster` builds a second, instrumented cluster testbench, runs the 15
+programs and the monitor scenario of `dv/cover/ci_programs.txt` on it,
+merges their data with that of the unit testbenches and fails when a unit
+or the whole RTL is below 90% of its lines or branches, or a corner case of
+the test plan, read as a cover point from the merged data, is not reached
+(Nootka-MC Verification, Section 6). The shared cluster build of the other
+suites and the planted faults is made without coverage. `make mutants` plants the faults of
 `dv/mutants/mutants.tsv` in copies of the RTL and checks that their tests
 catch them, the nk_vseq and nk_vlsu rows included, each with a cluster build
 of its own. Verilator's C++ goes through ccache, so the build of a planted
@@ -128,10 +136,12 @@ make release
 It makes the checks that CI does not: the monitor-equivalence run over every
 program (`make lhm-equiv-all`), the reset, AXI-reset and AXI-stress reruns of
 every listed program (`make test-top-reruns`), every proof (`make formal`),
-and the target measurements `make svc`, `make fir`, `make lhm-fir` and `make
-lhm-coverage`, and the gate-level boot run in Icarus (`make gls`). It ends
-with one summary of every step's verdict and figures. `make model` runs the Murphi protocol models with rumur, outside
-both runs.
+the target measurements `make svc`, `make fir`, `make lhm-fir` and `make
+lhm-coverage`, the gate-level boot run in Icarus (`make gls`) and the line
+and branch coverage of every program and monitor scenario on the
+instrumented cluster (`make cover-all`). It ends with one summary of every
+step's verdict and figures. `make model` runs the Murphi protocol models
+with rumur, outside both runs.
 
 The tools are those of the rtl-flow machine: Verilator 5.052, slang, Yosys
 with read_slang, rumur, gcc-riscv64-unknown-elf, QEMU and ccache. `.ci/run` installs
@@ -155,6 +165,7 @@ The figures below were measured by the make targets named.
 | Lane test, start to answer, longest | 19 cycles (limit 64) | `make test-lane` |
 | Whole-slice copy to the spare, accept to done, longest | 73 cycles | `make test-lane` |
 | Lane map request with copy, request to acknowledge, longest (queued micro-operations drained first) | 223 cycles | `make test-lane` |
+| Line and branch coverage of the RTL, 15 programs and one monitor scenario on the instrumented cluster with the unit testbenches | 98.4% of lines and 98.1% of branches; lowest units nk_core (95.0% of lines, 95.8% of branches) and nk_part (95.8% of branches); all five corner cases reached as cover points; target 90% of lines and of branches | `make cover-cluster` |
 | Stuck-at coverage of one lane's ALU and MAC datapath by the committed pattern image (175 patterns, 511 words), 1,000 random fault sites per unit | 84.2% +/- 1.1% at 95% confidence (ALU 80.1%, MAC 88.6%), target 95% | `make lhm-coverage` |
 | FIR kernel, 16 tiles, monitor off | 187.0 MACs per cycle, 73.1% of the 256 peak (target 80%) | `make fir` |
 | FIR MAC rate lost with the monitor at its shortest interval | 1.00% (168.3 against 170.0 MACs per cycle) with the earlier FIR schedule, target at most 1%; not measured again since | `make lhm-fir` |
@@ -372,19 +383,28 @@ The following are not built, not measured, or built and failing.
   v0_window and has_credit have the same form. The unreset branch history
   keeps conditional branches unknown in a simulation from X, so the boot
   program has none. nk_lane netlists cannot be used in it.
-- Line and branch coverage of the RTL is not collected in CI. A coverage
-  step with Verilator line coverage in every test build was built, and a
-  partial run gave 94.3% of lines and 94.0% of branches over the RTL, with
-  nk_vseq and nk_vlsu below 90%. It is not in the tree yet. Built with
-  coverage, the nk_lhm unit testbench failed two hold_held checks, because
-  its processes shared one random stream and wrote a setting in the same
-  time step as the monitor read it, so the outcome followed the order of
-  process evaluation (the testbench is fixed). The coverage build's
-  fence_kernel failure had the form of the spare copy that followed a stale
-  scratch bit into the scratch words, fixed in nk_xlane_copy, and the
-  coverage build has not been run since. The
-  requirements' corner cases are counted in every cluster run and checked
-  by `make test` (test-cover).
+- `make cover-cluster` measures line and branch coverage from 15 programs
+  and one monitor scenario on the instrumented cluster and from the unit
+  testbenches, not from every cluster run of `make test`. `make cover-all`
+  (every program and scenario) belongs to the release run and has not been
+  run. The points left uncovered are listed in
+  build/cover/cover-cluster/report/uncovered.txt, and no line of the RTL is
+  excluded. The figures and the run costs are in Nootka-MC Verification,
+  Section 6. The unit testbenches are built with coverage in CI as well,
+  and the router mesh's build took 1,665 CPU seconds with it against 809
+  without. The CI time with cover-cluster is not measured. Measured alone
+  with JOBS=2 and SIM_JOBS=2, the instrumented cluster build took 632 CPU
+  seconds (9.5 minutes) from a cold compiler cache and 112 (1.9 minutes)
+  warm, and the runs and report 1,596 CPU seconds (23.2 minutes), against
+  the last CI run's 2,258 seconds on eight cores.
+- vec_csr_write fails on the cluster: a write of 0x205 to vstart reads back
+  as 0x1ff, where the model and QEMU keep the low nine bits (5), as RVV 1.0
+  gives vstart only the bits of the largest element index. The interface
+  states no rule for such a write.
+- The model executes a mask result whose vd lies in its vs1 group above the
+  lowest register (vmseq.vv v27, v16, v26 at e16, m2), which RVV 1.0
+  reserves and the cluster and QEMU trap, so every check of vec_sub_mask_vs1
+  fails. The interface states no rule for this overlap.
 - The router's switch wait bound (655 cycles) is composed from proved
   lemmas with two steps by hand (Nootka-MC Verification, Section 3.3); the
   VC wait bound (67 cycles) is proved on the allocator. A proof of flit order
