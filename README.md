@@ -112,20 +112,25 @@ the test plan, read as a cover point from the merged data, is not reached
 suites and the planted faults is made without coverage. `make mutants` plants the faults of
 `dv/mutants/mutants.tsv` in copies of the RTL and checks that their tests
 catch them, the nk_vseq and nk_vlsu rows included, each with a cluster build
-of its own. Verilator's C++ goes through ccache, so the build of a planted
-fault's copy recompiles only the files that its fault changes.
+of its own. Verilator's C++ goes through ccache and is not concatenated
+into groups, so the build of a planted fault's copy recompiles only the few
+small files that its fault changes (the nk_vseq copy of M07 in 121 CPU
+seconds, against about 700 with the C++ in 16 groups). Each simulation and
+proof has a limit of CPU time rather than of wall-clock time, so a loaded
+machine slows a run without failing it.
 
-A clean-clone `.ci/run` with an empty HOME passed on the eight-core machine
-in 29 minutes 41 seconds, of which `make ci` took 1,780 seconds. In that run
-the suites took, from the start of the test phase: test-top 1,489 s, lhm-equiv
-1,355 s, formal-ci 1,293 s and lhm-top 1,256 s, all at once, and the 33
-counted planted faults (M29 reported as known) ran beside them, the longest
-vec row 755 s. That run predates the eleven programs, the unit test phases
-and the release checker added since. A clean-clone run of the present tree on
-a machine shared with other builds (load above 20 on eight cores) passed
-the unit suites and lhm-top, and formal-ci failed there with three proofs
-undecided at their 1,800-second wall-clock limit while they got almost no
-CPU time. The present tree's CI time is not measured.
+The last landed CI run, a clean-clone `.ci/run` with an empty HOME on the
+eight-core machine, passed in 2,258 seconds. Since then the ordering probes
+(nine cluster programs of 14,000 to 98,000 cycles), the store range and
+cover-cluster were added, and make lhm-equiv was cut from thirteen
+programs to eight, with every program in the release run. The CI time of
+the present tree has not been measured on an idle machine: the runs made
+here shared the eight cores with other builds and were stopped before
+their end. Measured one step at a time, a cold build of the cluster
+testbench takes 519 CPU seconds, `make lint` and `make elab` together
+1,090, the model and QEMU checks of every program about 400, and the
+cluster check of a program about 3 ms of CPU per simulated cycle
+(random_mem_harbor, 8,775 cycles, 25 to 30 CPU seconds).
 
 The release run is one target:
 
