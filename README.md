@@ -332,7 +332,13 @@ The following are not built, not measured, or built and failing.
   no ready sees a request head or hrsp_space_i through the arbiter. Runs of
   almost the same RTL moved by about 60 ps and 1,800 cells. The second
   attempt gave -615 ps and the first -948 ps. The other units meet setup at
-  the slow corner before placement, as the table above shows.
+  the slow corner before placement, as the table above shows. These figures
+  and those of the tile links below predate the registered ready of the
+  vector local port (nk_smem) and of the lane-array ports (nk_xlane). Run
+  without a budget table (even split of every port net) during that rework,
+  `make synth-smem` gave 65,543 cells and -939 ps and `make synth-xlane`
+  58,306 cells and -983 ps, both worst on paths from an input to an output
+  port. The tile links after the rework are not measured.
 - `make synth-core` without a budget table (even split of every port net)
   fails on paths from input to output ports: -857.5 ps from drsp_id_i to
   trc_late_data_o and -700.4 ps from vm_ld_lo_i to dreq_valid_o, against
