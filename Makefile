@@ -98,7 +98,7 @@ test:
 	  status=$$?; echo "test builds: $$(( $$(date +%s) - start )) s, see $(BUILD)/test/builds.log"; \
 	  [ $$status -eq 0 ] || { tail -n 40 $(BUILD)/test/builds.log; echo "test builds: FAILED"; }
 	@$(MAKE) --no-print-directory -k -j$$(( $(words $(TEST_SUITES)) + 1 )) $(TEST_RUNS); \
-	  $(if $(TOP_SIM),python3 dv/tb/cover_report.py $(TOP_BUILD)/log $(TOP_BUILD)/lhm \
+	  $(if $(TOP_SIM),python3 dv/tb/cover_report.py $(TOP_BUILD)/log $(TOP_BUILD)/lhm $(COVER_DIR)/cover-cluster \
 	    > $(BUILD)/test/test-cover.log 2>&1;) \
 	  for suite in $(TEST_SUITES) $(TEST_STEPS); do \
 	    echo "==== $$suite"; cat $(BUILD)/test/$$suite.log; done; \
@@ -106,9 +106,15 @@ test:
 
 # test-top holds the longest simulations, so the other suites run at a lower
 # priority and fill the cores around them.
+# Programs that cover-cluster runs on the instrumented cluster, and the long
+# programs of test-top-long in the release run, have their cluster check
+# there, and so do the monitor scenarios of cover-cluster.
+TEST_ELSEWHERE = $(if $(filter test-top,$*),TOP_ELSEWHERE="$(COVER_PROGS) $(TOP_LONG)") \
+                 $(if $(filter lhm-top,$*),LHM_ELSEWHERE="$(COVER_SCENARIOS)")
+
 $(filter-out $(TEST_COVER),$(TEST_RUNS)): $(BUILD)/test/%.run:
 	@start=$$(date +%s); $(if $(filter test-top,$*),,nice -n 5) \
-	  $(MAKE) --no-print-directory $* > $(BUILD)/test/$*.log 2>&1; \
+	  $(MAKE) --no-print-directory $* $(TEST_ELSEWHERE) > $(BUILD)/test/$*.log 2>&1; \
 	  status=$$?; echo $$(( $$(date +%s) - start )) > $(BUILD)/test/$*.seconds; \
 	  [ $$status -eq 0 ] || echo "$*: FAILED" >> $(BUILD)/test/$*.log; \
 	  echo "$*: exit $$status after $$(cat $(BUILD)/test/$*.seconds) s"
@@ -132,7 +138,7 @@ $(TEST_COVER): $(BUILD)/test/cover-cluster-runs.run $(UNIT_RUNS)
 # proof, the target measurements, the gate-level boot runs and the coverage
 # of every program on the instrumented cluster. Each step keeps its log, and
 # the summary gives each step's verdict and its figure lines.
-RELEASE_STEPS := test-top-reruns lhm-equiv-all formal svc fir lhm-fir lhm-coverage gls-all cover-all
+RELEASE_STEPS := test-top-long test-top-reruns lhm-equiv-all formal svc fir lhm-fir lhm-coverage gls-all cover-all
 RELEASE_RUNS  := $(addprefix $(BUILD)/release/,$(addsuffix .run,$(RELEASE_STEPS)))
 
 .PHONY: release $(RELEASE_RUNS)
@@ -146,7 +152,7 @@ release:
 	  read -r status seconds < $(BUILD)/release/$$step.status; \
 	  verdict=PASS; [ "$$status" -eq 0 ] || verdict=FAIL; \
 	  echo "$$step: $$verdict ($$seconds s)"; \
-	  grep -E '^fir: cluster|^lhm-fir: |largest deviation|times the unloaded|worst ratio|stuck-at coverage|^formal: |^lhm-equiv-all: |^test-top-reruns: |^gls: |^gls-rtl: |^coverage: all RTL|^cover-all: |^KNOWN |^FAIL ' \
+	  grep -E '^fir: cluster|^lhm-fir: |largest deviation|times the unloaded|worst ratio|stuck-at coverage|^formal: |^lhm-equiv-all: |^test-top-reruns: |^test-top-long: |^gls: |^gls-rtl: |^coverage: all RTL|^cover-all: |^KNOWN |^FAIL ' \
 	    $(BUILD)/release/$$step.log | sed 's/^/    /'; \
 	  [ "$$status" -eq 0 ] && passed=$$((passed + 1)) || failed=$$((failed + 1)); \
 	done; echo "release: $$passed passed, $$failed failed"; [ $$failed -eq 0 ]

@@ -372,10 +372,10 @@ watchdog. A build failure or the wall-clock limit of 3,600 seconds is
 reported as such and is no kill. The output of each row is kept in
 build/mutants. The rows are part of make mutants and so of CI. The cluster
 build of a copy goes through ccache, whose cache the tree's own build has
-filled, and Verilator groups its C++ into a fixed 16 files whatever the job
-count. A one-line fault in nk_vseq then recompiles one of 94 files, and the
-build of a row costs about two CPU minutes, most of it Verilator's own run.
-The runs of a row stop starting new programs after the first failure. make
+filled, and Verilator keeps each module's C++ in its own files. A one-line
+fault in nk_vseq then recompiles a few small files, and the build of a row
+costs about two CPU minutes, most of it Verilator's own run. A row runs its
+programs one at a time and starts none after the first failure. make
 mutants-vec runs these rows alone. The programs of the list must pass on
 the unmodified cluster.
 

@@ -72,8 +72,9 @@ def commands(row, top_programs):
     programs = named.split("+") if named else top_programs.get(row["unit"], [])
     if not programs:
         return None, None, None
-    sim_jobs = [f"SIM_JOBS={os.environ.get('SIM_JOBS', '3')}"]
-    run = ["test-top", f"TOP_PROGS={' '.join(programs)}", "TOP_KINDS=cluster"] + sim_jobs
+    # One program at a time, so that the first failing run ends the row and
+    # the others are never started.
+    run = ["test-top", f"TOP_PROGS={' '.join(programs)}", "TOP_KINDS=cluster", "SIM_JOBS=1"]
     return ["build-cluster"] + jobs, run, TOP_TIMEOUT
 
 

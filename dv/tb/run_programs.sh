@@ -8,7 +8,8 @@
 # NK_AXI_RESET_PROGRAMS, NK_AXI_STRESS_PROGRAMS). NK_KINDS, when set, keeps
 # only the checks of those kinds (cluster for a planted fault's run). NK_LOGS
 # and NK_LABEL name the log folder and the result line of a second run
-# beside the first.
+# beside the first. NK_CLUSTER_ELSEWHERE lists programs whose cluster check
+# another suite makes, and the run names them instead.
 set -u
 build=$1
 iss=$2
@@ -127,12 +128,15 @@ listed() {
 }
 
 checks=()
+elsewhere=()
 for prog in "$@"; do
   checks+=("iss $prog" "order $prog" "cosim $prog")
   if ! awk '!/^#/ {print $1}' "$cases/qemu_excluded.txt" | grep -qx "$prog"; then
     checks+=("qemu $prog")
   fi
-  if [ -n "$sim" ]; then
+  if [ -n "$sim" ] && listed "${NK_CLUSTER_ELSEWHERE:-}" "$prog"; then
+    elsewhere+=("$prog")
+  elif [ -n "$sim" ]; then
     checks+=("cluster $prog")
     listed "${NK_RESET_PROGRAMS:-}" "$prog" && checks+=("reset $prog")
     listed "${NK_AXI_RESET_PROGRAMS:-}" "$prog" && checks+=("axireset $prog")
@@ -192,6 +196,9 @@ if [ -z "$sim" ]; then
 fi
 if [ -n "${NK_KINDS:-}" ]; then
   echo "checks run: $kinds only"
+fi
+if [ ${#elsewhere[@]} -gt 0 ]; then
+  echo "cluster checks made by another suite (${#elsewhere[@]}): ${elsewhere[*]}"
 fi
 if [ $((passed + failed + known)) -eq 0 ]; then
   echo "FAIL no check was run"

@@ -119,7 +119,12 @@ TOP_MAX_CYCLES ?= 150000
 
 TOP_RUN = NK_JOBS=$(SIM_JOBS) NK_MAX_CYCLES=$(TOP_MAX_CYCLES) dv/tb/run_programs.sh
 
-.PHONY: test-top test-top-reruns test-cluster top-programs build-cluster
+# make test passes in TOP_ELSEWHERE the programs whose cluster check another
+# suite makes: those of cover-cluster and the long ones of test-top-long.
+TOP_LONG       := $(shell awk '!/^\#/ && NF {print $$1}' $(TOP_CASES)/long_programs.txt)
+TOP_ELSEWHERE  ?=
+
+.PHONY: test-top test-top-reruns test-top-long test-cluster top-programs build-cluster
 top-programs: $(TOP_ELFS) $(MODEL_BUILD)/nk_iss
 
 build-cluster: $(TOP_SIM)
@@ -128,8 +133,13 @@ build-cluster: $(TOP_SIM)
 # cluster RTL is present, on the cluster.
 test-top: top-programs $(TOP_SIM)
 	NK_KINDS="$(TOP_KINDS)" NK_RESET_PROGRAMS="$(CI_RESET)" NK_AXI_RESET_PROGRAMS="$(CI_AXI_RESET)" \
-	  NK_AXI_STRESS_PROGRAMS="$(CI_AXI_STRESS)" \
+	  NK_AXI_STRESS_PROGRAMS="$(CI_AXI_STRESS)" NK_CLUSTER_ELSEWHERE="$(TOP_ELSEWHERE)" \
 	  $(TOP_RUN) $(TOP_BUILD) $(MODEL_BUILD)/nk_iss "$(TOP_SIM)" $(TOP_PROGS)
+
+# The release run's cluster checks of the long programs.
+test-top-long: top-programs $(TOP_SIM)
+	NK_KINDS=cluster NK_LOGS=$(TOP_BUILD)/log-long NK_LABEL=test-top-long \
+	  $(TOP_RUN) $(TOP_BUILD) $(MODEL_BUILD)/nk_iss "$(TOP_SIM)" $(TOP_LONG)
 
 # The release run's reruns of every listed program, in a log folder of their
 # own so that they can run beside test-top.

@@ -42,8 +42,9 @@ lhm-programs: $(LHM_ELFS) $(LHM_REPO) $(TOP_ELFS)
 # most aggressive setting; both are part of make test. lhm-equiv-all takes
 # every program, and lhm-fir measures the FIR rate lost to the monitor at its
 # shortest interval; both belong to the release run.
+LHM_ELSEWHERE ?=
 lhm-top: lhm-programs $(TOP_SIM)
-	$(LHM_RUN) scenarios $(TOP_BUILD) "$(TOP_SIM)" $(CURDIR)/$(LHM_REPO)
+	NK_SCENARIOS_ELSEWHERE="$(LHM_ELSEWHERE)" $(LHM_RUN) scenarios $(TOP_BUILD) "$(TOP_SIM)" $(CURDIR)/$(LHM_REPO)
 
 lhm-equiv: lhm-programs $(TOP_SIM)
 	$(LHM_RUN) equiv $(TOP_BUILD) "$(TOP_SIM)" $(CURDIR)/$(LHM_REPO) $(LHM_EQUIV_PROGS)

@@ -8,7 +8,8 @@
 #   equiv-all  the same, for the release run's list of every program
 #   fir        the FIR program with the monitor off and at its shortest
 #              interval, and the MAC rate lost to the monitor
-# NK_SCENARIOS, when set, keeps only the scenarios it names. NK_LOGS and
+# NK_SCENARIOS, when set, keeps only the scenarios it names, and
+# NK_SCENARIOS_ELSEWHERE names scenarios that another suite runs. NK_LOGS and
 # NK_LABEL name the log folder and the result line of a run beside the
 # others (the instrumented cluster of dv/cover).
 set -u
@@ -62,6 +63,10 @@ case $mode in
     while read -r name program args; do
       [[ -z "$name" || "$name" == \#* ]] && continue
       [ -n "${NK_SCENARIOS:-}" ] && [[ " $NK_SCENARIOS " != *" $name "* ]] && continue
+      if [[ " ${NK_SCENARIOS_ELSEWHERE:-} " == *" $name "* ]]; then
+        echo "lhm_run: scenario $name runs in another suite"
+        continue
+      fi
       echo "lhm $name $build/sw/$program.elf ${args//REPO/$repo}" >> "$logs/runs.list"
     done < "$cases/lhm/scenarios.txt"
     for name in ${NK_SCENARIOS:-}; do
