@@ -275,18 +275,19 @@ now takes 1,625 cycles instead of 4,370.
 2.1 Programs on the cluster
 ---------------------------
 
-make test-top runs 119 programs on the cluster (95 written programs and 24
-random streams), each once with its seed, and three of them a second time
-for one reset, one axireset and one axistress check (random_mem_harbor
-twice, dram_block). make test-top-reruns, in the release run, repeats those
-checks for every program of the lists in dv/tb/top.mk. In the last
-clean-clone CI run, on 102 programs, make test-top took 1,489 seconds of
-wall time with SIM_JOBS=8, beside the other suites of make test and the
-planted faults, and passed 454 checks with four known failures
-(vec_overlap_layout, vec_mask_data, vec_addr_wrap and vec_addr_space). A
+make test-top runs every program on the cluster, each once with its seed,
+and three of them a second time for one reset, one axireset and one
+axistress check (random_mem_harbor twice, dram_block). make test, and so CI,
+leaves two groups of cluster checks to other suites and keeps their model,
+bank-emulator, cosim and QEMU checks. The programs of
+dv/cover/ci_programs.txt have their cluster check in make cover-cluster, on
+the instrumented cluster, where a failing run fails the suite as it does
+here. The programs of dv/tests/cases/long_programs.txt, every run of 60,000
+cycles or more, are run on the cluster by make test-top-long in the release
+run. make test-top-reruns, also in the release run, repeats the reset and
+AXI checks for every program of the lists in dv/tb/top.mk. A
 failing program is listed in dv/tests/cases/known_issues.txt, where make
-test-top reports it as known, and the list holds no cluster program at
-present. The overlap programs (vec_overlap_layout, vec_mask_data,
+test-top reports it as known. The overlap programs (vec_overlap_layout, vec_mask_data,
 vec_overlap_widen, vec_overlap_ext, vec_overlap_mask, vec_overlap_wredsum,
 vec_overlap_v0data, vec_overlap_narrow, vec_overlap_sweep,
 vec_overlap_linkend, vec_overlap_vstart, vec_overlap_v0empty,
@@ -338,24 +339,10 @@ bytes into a block). An active element keeps the old bytes or other bytes
 in the design. The model's values are those that QEMU loads back from the
 same bytes later in each stream, so the design is at fault.
 
-The time of the cluster part is estimated from these runs. They went at
-275 cycles per CPU second on the loaded machine (62 passing runs on the
-integration RTL, 1,253,867 cycles in 4,556 CPU seconds). The cluster part
-adds up to about 2.64 million cycles, made of the following:
-
-* 1.25 million cycles for the 62 passing runs measured on the integration
-  RTL, the eight reset, axireset and axistress runs included;
-* 0.39 million cycles for 18 programs that passed on the RTL before and
-  have not run on the integration RTL yet, counted with their cycles then;
-* 0.85 million cycles for the 12 failing runs, each counted up to its end
-  or its watchdog, and 0.15 million for random_vtile_grouper, which has not
-  run yet, counted at its watchdog.
-
-That is about 9,600 CPU seconds, or 20 minutes at SIM_JOBS=8 and
-53 minutes at SIM_JOBS=3 if CPU time were wall time. The simulation
-speeds given at the start of this section, 478 to 538 cycles per CPU
-second on a less loaded machine, would bring these figures down by about
-45%. Runs counted at their watchdog make up about 29% of the total.
+In a clean-clone CI run on the idle machine, before the two groups were
+left to other suites, the 146 cluster runs of make test-top took 8,027 CPU
+seconds, about 2 ms of CPU per cycle (vec_sub_mem, 169,000 cycles in 331 s).
+The nine longest made 2,010 CPU seconds of that.
 
 2.2 Planted faults of the vector units
 --------------------------------------
