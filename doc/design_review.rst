@@ -449,8 +449,9 @@ table.
        Section 4.3).
      - make test-part reads back 1 after a write of 0. Program
        part_axi_ids_61 runs the ID exhaustion test with 61, 1, 1, 1 and
-       fails: at most 22 bursts are outstanding, so the quota of 61 is never
-       reached (README, Known issues).
+       fails: at most 21 bursts are outstanding, because a hart keeps at
+       most four element reads outstanding (interface Section 8.4), so the
+       quota of 61 is never reached (README, Known issues).
    * - DR-29
      - High
      - An indexed load whose destination group overlaps its index group at

@@ -1549,7 +1549,7 @@ part_commit_posted    34,281    Commit inside a stream of 48 regulated posted st
 part_axi_ids          87,874    Quotas 4, 12, 20, 28, one partition per row                 Fail
 part_axi_ids_spread   80,480    Quotas 4, 12, 20, 28, partitions of 1, 3, 5 and 7 tiles     Fail
 part_axi_ids_even     76,951    Quota 16 each, one partition per row                        Pass
-part_axi_ids_61       62,957    Quotas 61, 1, 1, 1, one partition per row, strided reads    Fail
+part_axi_ids_61       62,430    Quotas 61, 1, 1, 1, one partition per row, strided reads    Fail
 ====================  ========  ==========================================================  ======
 
 part_axi_ids reaches at most 56 bursts outstanding, and part_axi_ids_spread
@@ -1568,10 +1568,12 @@ traced in the RTL. Both programs are listed as known failures.
 
 part_axi_ids_61 runs the four harts of partition 0 and one hart of each
 other row, each reading its own area with strided loads of 64 elements,
-one per 64-byte block. It reaches at most 22 bursts outstanding (21 in an
-earlier version with unit-stride loads), so partition 0 never holds its 61
-IDs, and every byte matches the model. It was run once, with the make
-test-top seed, and is listed as a known failure.
+one per 64-byte block. It reaches at most 21 bursts outstanding, so
+partition 0 never holds its 61 IDs, and every byte matches the model. A hart
+keeps at most four element reads of a strided access outstanding (Sections
+8.4 and 10.9 of the specification), so the four harts of partition 0 hold at
+most 20 IDs with one instruction refill each. The program was run with the
+make test-top seed and is listed as a known failure.
 
 6 Line and branch coverage
 ==========================

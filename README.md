@@ -485,10 +485,16 @@ The following are not built, not measured, or built and failing.
   yet.
 - part_axi_ids_even reaches 64 outstanding bursts with its make test-top
   seed but only 61 with seed 1, so ID exhaustion at the top depends on the
-  seed. part_axi_ids_61 (quotas 61, 1, 1, 1, DR-28) fails: at most 22
-  bursts are outstanding, because the harts of partition 0 keep too few
-  reads in flight to fill its quota. Its data match the model. The cause
-  is not traced.
+  seed. part_axi_ids_61 (quotas 61, 1, 1, 1, DR-28) fails with at most 21
+  bursts outstanding (`make test-top`), and its data match the model. The
+  limit is the specification's. nk_vlsu keeps at most four element reads
+  of a strided or indexed access outstanding (interface Sections 8.4 and
+  10.9), so each hart of partition 0 holds at most five DRAM reads, its
+  four element reads and one instruction refill, and the partition at
+  most 20 of its 61 IDs. Four harts that only read can hold at most 36
+  bursts under the specification (four core loads, four vector reads and
+  one refill each), so the quota of 61 is out of reach for this program,
+  which is kept as written.
 - `vsetvli x0, x0` with a new SEW/LMUL ratio keeps vl, clamped to the new
   VLMAX, where RVV 1.0 reserves the case (interface Section 10.8);
   vec_fault_resume relies on it.
