@@ -1533,25 +1533,21 @@ part_lrsc_home        8,676     LR/SC races of a home hart and two remote partit
 part_commit_stores    31,974    Commit with vector stores, posted stores and AMOs in        Pass
                                 flight
 part_commit_posted    34,281    Commit inside a stream of 48 regulated posted stores        Pass
-part_axi_ids          87,874    Quotas 4, 12, 20, 28, one partition per row                 Fail
-part_axi_ids_spread   80,480    Quotas 4, 12, 20, 28, partitions of 1, 3, 5 and 7 tiles     Fail
-part_axi_ids_even     76,951    Quota 16 each, one partition per row                        Pass
+part_axi_ids          58,684    Quotas 4, 12, 20, 28, one partition per row                 Pass
+part_axi_ids_spread   43,645    Quotas 4, 12, 20, 28, partitions of 1, 3, 5 and 7 tiles     Pass
+part_axi_ids_even     39,796    Quota 16 each, one partition per row                        Pass
 part_axi_ids_61       62,430    Quotas 61, 1, 1, 1, one partition per row, strided reads    Fail
 ====================  ========  ==========================================================  ======
 
-part_axi_ids reaches at most 56 bursts outstanding, and part_axi_ids_spread
-at most 37. Both match the model in every byte, so no data is lost. In
-part_axi_ids the quota of 28 for partition 3 is filled only when its four
-harts hold seven vector writes each at the same time (Section 8.4 of the
-specification), and part_axi_ids_even shows that the pool and all quotas can
-be full at once. A copy of part_axi_ids with a fence before its read-back
-reached at most 55, so the read-back of blocks whose writes are still in
-flight is not what holds partition 3 below its quota. part_axi_ids_spread places partitions 0 and 1 in row 0 and
-partitions 2 and 3 in row 2, all on VC level 0. Under Section 12.3 of the
-specification a partition at its quota then stops the other partition of
-its level at the row's ejection buffer, so the 64 bursts that the program
-expects are not promised by the specification. Neither shortfall has been
-traced in the RTL. Both programs are listed as known failures.
+part_axi_ids, part_axi_ids_spread and part_axi_ids_even each reach 64
+bursts outstanding with their make test-top seeds and match the model in
+every byte. In part_axi_ids the quota of 28 for partition 3 is filled only
+when its four harts hold seven vector writes each at the same time (Section
+8.4 of the specification). part_axi_ids_spread places partitions 0 and 1 in
+row 0 and partitions 2 and 3 in row 2, all on VC level 0, where under
+Section 12.3 of the specification a partition at its quota stops the other
+partition of its level at the row's ejection buffer, so its 64 bursts
+depend on the run's timing rather than on a promise of the specification.
 
 part_axi_ids_61 runs the four harts of partition 0 and one hart of each
 other row, each reading its own area with strided loads of 64 elements,

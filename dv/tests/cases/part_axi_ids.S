@@ -25,10 +25,12 @@
    61, 1, 1 and 1, the largest the sum rule of Section 4.3 allows for one
    partition, and only the harts of partition 0 and the first hart of each
    other row run. Each of them reads its own area, zero since load, with
-   strided loads of 64 elements, one element in each 64-byte block, so that
-   up to sixteen reads of a hart are in flight (a unit-stride load keeps
-   fewer). Partitions 1 to 3 each hold their one ID and keep reads waiting,
-   so the pool is full only when partition 0 holds all 61 of its IDs. */
+   strided loads of 64 elements, one element in each 64-byte block.
+   Partitions 1 to 3 each hold their one ID and keep reads waiting, so the
+   pool is full only when partition 0 holds all 61 of its IDs. A hart keeps
+   at most four element reads of a strided load in flight (Section 8.4 of
+   the specification), so partition 0 holds at most 20 IDs and the check
+   of 64 bursts fails. */
 
 #define CR_PART(p)      (0x1100 + 0x100 * (p))
 #define ROUNDS  1
