@@ -17,7 +17,11 @@
    from there on. After marker 2 every hart of the two partitions faults on
    a store to R. Partition 2 (harts 8 and 10) is not involved: it reads
    tile 9 and DRAM throughout, and its worst latency while the commit runs
-   must stay within twice its worst before marker 1. The standalone model
+   must stay within twice its worst before marker 1. Each of the two harts
+   writes its figures only once both have ended their measurement, because
+   its four stores to one DRAM block are issued one after another at nk_axi
+   and would hold the other hart's next DRAM read behind them in the
+   partition's queue. The standalone model
    leaves out the run-time writes, so there the waits end after POLLS
    reads and no fault is expected.
 
@@ -79,7 +83,8 @@
         NK_CONFIG_RUN 0, CR_MTIME_HI, 2
 
 /* FLAGS: 0 READY, 8 harts done, 16 loads hart 3 completed, 24 probes that
-   faulted, 32 posted stores that faulted. commit_latency holds the worst
+   faulted, 32 posted stores that faulted, 40 harts of partition 2 that ended
+   their measurement. commit_latency holds the worst
    latencies of hart 8 (bytes 0 to 31) and hart 10 (bytes 32 to 63): tile 9
    before, tile 9 during, DRAM before, DRAM during. It lies in DRAM because
    the cluster trace shows the value of a DRAM load at retirement, and a
@@ -252,7 +257,18 @@ bystander:
         bnez    t1, 14f
         addi    s8, s8, -1
         bnez    s8, 11b
-14:     sd      s4, 0(s1)
+
+        /* both harts measured */
+14:     addi    t0, s0, 40
+        li      t1, 1
+        amoadd.d zero, t1, (t0)
+        li      t3, POLLS
+        li      t4, 2
+30:     ld      t1, 40(s0)
+        beq     t1, t4, 31f
+        addi    t3, t3, -1
+        bnez    t3, 30b
+31:     sd      s4, 0(s1)
         sd      s5, 8(s1)
         sd      s6, 16(s1)
         sd      s7, 24(s1)
@@ -274,7 +290,9 @@ slow:
         NK_FAIL 6
 
 /* Cycles of one load from a0, from the mcycle before it to the mcycle after
-   its value is used. */
+   its value is used. The routine lies in one cache line, so the refill of
+   its first call ends before the first mcycle read. */
+        .balign 64
 timed_load:
         csrr    t0, mcycle
         ld      t1, 0(a0)
@@ -332,6 +350,7 @@ observer:
         sd      zero, 16(s0)
         sd      zero, 24(s0)
         sd      zero, 32(s0)
+        sd      zero, 40(s0)
         fence
         li      t0, READY
         sd      t0, 0(s0)
