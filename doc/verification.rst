@@ -1511,20 +1511,28 @@ part_commit_stores commits a table that takes a region away from partition
 2 is not involved, and its harts 8 and 10 read tile 9 and DRAM throughout.
 make svc reads their worst latencies before the commit and while it runs,
 and the program itself fails if a latency during the commit exceeds twice
-the one before. The results were measured by make svc
+the one before. Each of the two harts writes its figures to DRAM only once
+both have ended their measurement. Its four stores go to one 64-byte block,
+which nk_axi issues one write after another. Before the program waited for
+both harts, a DRAM read of the other hart queued behind those writes
+(Section 12.2 of the specification) and took 195 cycles against 97 before
+the commit with the make test-top seed, although no aggressor traffic was
+involved. The results were measured by make svc
 SVC_RUNS=commit:part_commit_stores, which runs that scenario alone, after
 the program last changed, and they are listed in the following table.
 
 ======================  ================  ================  ==========
 Figure                  Before commit     During commit     Limit
 ======================  ================  ================  ==========
-Hart 8, tile 9 read     34 cycles         33 cycles         2x
-Hart 8, DRAM read       102 cycles        81 cycles         2x
+Hart 8, tile 9 read     33 cycles         34 cycles         2x
+Hart 8, DRAM read       86 cycles         79 cycles         2x
 Hart 10, tile 9 read    33 cycles         33 cycles         2x
-Hart 10, DRAM read      96 cycles         99 cycles         2x
+Hart 10, DRAM read      100 cycles        101 cycles        2x
 ======================  ================  ================  ==========
 
-The worst ratio is 1.03.
+The worst ratio is 1.03. The program also passed its own check with the
+make test-top seed and with testbench seeds 1 and 2
+(+verilator+seed+N), each giving the figures above.
 
 5.4 Partition programs on the cluster
 -------------------------------------
@@ -1543,9 +1551,9 @@ part_block            18,083    Blocked scalar, AMO, LR/SC, fetch and vector acc
                                 trap and leave memory unchanged
 part_lrsc_home        8,676     LR/SC races of a home hart and two remote partitions on a   Pass
                                 shared page
-part_commit_stores    31,974    Commit with vector stores, posted stores and AMOs in        Pass
+part_commit_stores    32,303    Commit with vector stores, posted stores and AMOs in        Pass
                                 flight
-part_commit_posted    34,281    Commit inside a stream of 48 regulated posted stores        Pass
+part_commit_posted    34,140    Commit inside a stream of 48 regulated posted stores        Pass
 part_axi_ids          87,874    Quotas 4, 12, 20, 28, one partition per row                 Fail
 part_axi_ids_spread   80,480    Quotas 4, 12, 20, 28, partitions of 1, 3, 5 and 7 tiles     Fail
 part_axi_ids_even     76,951    Quota 16 each, one partition per row                        Pass

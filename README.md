@@ -438,13 +438,6 @@ The following are not built, not measured, or built and failing.
   seconds (9.5 minutes) from a cold compiler cache and 112 (1.9 minutes)
   warm, and the runs and report 1,596 CPU seconds (23.2 minutes), against
   the last CI run's 2,258 seconds on eight cores.
-- part_commit_stores fails its victim-latency check (failure code 6) with
-  its make test-top seed: a read of partition 2, which the commit does not
-  involve, took more than twice its worst latency before the commit. Its
-  data and faults match the model. The check passed before the store range,
-  the registered readies of nk_smem and nk_xlane and the lane rework were
-  merged together, and which of them moved the latency is not traced. The
-  `make svc` commit scenario (1.03x) was not run again.
 - vec_csr_write fails on the cluster: a write of 0x205 to vstart reads back
   as 0x1ff, where the model and QEMU keep the low nine bits (5), as RVV 1.0
   gives vstart only the bits of the largest element index. The interface
