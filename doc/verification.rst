@@ -1527,16 +1527,16 @@ make test-top seed and with testbench seeds 1 and 2
 The partition programs were run by make test-top on the present RTL. Each
 runs on the model with bank reordering and co-simulation checks and on the
 cluster, and none of them is compared with QEMU. The results are listed in
-the following table. The three part_axi_ids programs run against a DRAM
+the following table. The four part_axi_ids programs run against a DRAM
 slave that answers after 400 to 900 cycles in random order and require 64
 bursts outstanding at some point.
 
 ====================  ========  ==========================================================  ======
 Program               Cycles    Content                                                     Result
 ====================  ========  ==========================================================  ======
-part_block            18,083    Blocked scalar, AMO, LR/SC, fetch and vector accesses       Pass
+part_block            16,818    Blocked scalar, AMO, LR/SC, fetch and vector accesses       Pass
                                 trap and leave memory unchanged
-part_lrsc_home        8,676     LR/SC races of a home hart and two remote partitions on a   Pass
+part_lrsc_home        8,644     LR/SC races of a home hart and two remote partitions on a   Pass
                                 shared page
 part_commit_stores    32,303    Commit with vector stores, posted stores and AMOs in        Pass
                                 flight
