@@ -1494,7 +1494,9 @@ CSR access is pending.
 The core reaches vstart (0x008), vxsat (0x009), vxrm (0x00A), vcsr (0x00F),
 vl (0xC20), vtype (0xC21) and vlenb (0xC22) through the signals in the
 following table. vlenb reads as 64 in the core itself. A write to vl, vtype or
-vlenb is an illegal instruction in the core.
+vlenb is an illegal instruction in the core. vstart holds nine bits, enough
+for the largest element index (511), and a write keeps bits 8:0 of its value
+and drops the rest.
 
 ===============  =====  ====  ==============================================================
 Signal           Width  Dir   Description
@@ -2099,6 +2101,35 @@ loaded elements into it in the index layout (Section 10.9). The indices not
 yet read and the tail, masked-off and prestart bytes therefore never move,
 and a restart from vstart after a fault finds the elements written before
 the fault and the remaining indices in one layout.
+
+nk_vseq answers an instruction with illegal (Section 10.1) when its
+register groups or vstart break one of the rules of the following table,
+which RVV 1.0 gives. A group of n registers is aligned when its first
+register is a multiple of n, and the destination of a mask result or a
+reduction and vs1 of a reduction count as one register.
+
+=========================================  =================================================================
+Instructions                               Illegal when
+=========================================  =================================================================
+Every instruction with a register group    A group is not aligned at its EMUL (whole-register accesses and
+                                           moves at their register count, an index group at its own EMUL)
+Widening and narrowing instructions,       SEW is 64 or LMUL is 8
+widening reductions
+Masked instructions (vm = 0) that write    vd is v0. Mask results, reductions and vector stores are exempt
+vector registers
+vadc, vsbc and vmerge                      vd is v0
+Widening instructions                      A narrow source group overlaps the destination group other than
+                                           in its upper half
+Narrowing instructions                     The destination overlaps the source group other than in its
+                                           lowest-numbered registers (vd equal to vs2)
+Mask results at LMUL 2 to 8                vd lies in the vs2 or vs1 group other than on its lowest register
+vzext and vsext                            The source overlaps the destination group other than in its
+                                           highest-numbered registers
+viota, vmsbf, vmsif and vmsof              vd overlaps vs2
+vslideup and vslide1up                     The destination group overlaps the vs2 group
+Reductions, vcpop.m, vfirst.m, viota,      vstart is not zero
+vmsbf, vmsif and vmsof
+=========================================  =================================================================
 
 The overlaps that are not converted are listed in the following table. In
 each of them one word is still read in one layout and written or read in
