@@ -490,6 +490,9 @@ module nk_vseq (
     vc_rdata_o = csr_old;
   end
 
+  // vstart keeps only the bits of the largest element index
+  wire unused_bits = ^csr_new[63:NK_VSTART_W];
+
   wire csr_we = vc_ready_o && (vc_op_i != CSR_READ);
 
   // ==========================================================================
@@ -539,7 +542,7 @@ module nk_vseq (
       if (csr_we) begin
         case (vc_addr_i)
           CSR_VSTART:
-          vstart_q <= (|csr_new[63:NK_VSTART_W]) ? {NK_VSTART_W{1'b1}} : csr_new[NK_VSTART_W-1:0];
+          vstart_q <= csr_new[NK_VSTART_W-1:0];
           CSR_VXSAT: vxsat_q <= csr_new[0];
           CSR_VXRM: vxrm_q <= csr_new[1:0];
           CSR_VCSR: begin
