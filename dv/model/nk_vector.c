@@ -586,6 +586,18 @@ static int do_merge(vop_t *o, nk_commit_t *c)
   return 0;
 }
 
+/* A mask result may share only the lowest register of a vs2 or vs1 group. */
+static int mask_overlap_ok(vop_t *o)
+{
+  if (o->regs == 1)
+    return 1;
+  if (overlap(o->vd, 1, o->vs2, o->regs) && o->vd != o->vs2)
+    return 0;
+  if (o->f3 == 0 && overlap(o->vd, 1, o->vs1, o->regs) && o->vd != o->vs1)
+    return 0;
+  return 1;
+}
+
 /* carry and borrow forms; mask form writes a mask */
 static int do_carry(vop_t *o, int sub, int mask_out, nk_commit_t *c)
 {
@@ -596,8 +608,7 @@ static int do_carry(vop_t *o, int sub, int mask_out, nk_commit_t *c)
     return -1;
   if (!mask_out && (o->vm || o->vd == 0 || !aligned(o->vd, o->regs)))
     return -1;
-  if (mask_out && o->regs > 1 &&
-      (overlap(o->vd, 1, o->vs2, o->regs) && o->vd != o->vs2))
+  if (mask_out && !mask_overlap_ok(o))
     return -1;
 
   for (uint64_t i = o->vstart; i < o->vl; i++) {
@@ -623,7 +634,7 @@ static int do_compare(vop_t *o, int kind, nk_commit_t *c)
 
   if (!aligned(o->vs2, o->regs) || ((o->f3 == 0) && !aligned(o->vs1, o->regs)))
     return -1;
-  if (o->regs > 1 && overlap(o->vd, 1, o->vs2, o->regs) && o->vd != o->vs2)
+  if (!mask_overlap_ok(o))
     return -1;
   for (uint64_t i = o->vstart; i < o->vl; i++) {
     if (!active(o, i))
