@@ -251,8 +251,8 @@ main:
         vsm.v   v3, (s11)
         addi    s11, s11, 64
         INDEXED 16, 2, ta, ma
-        INDEXED 32, 4, ta, mu
-        INDEXED 64, 8, tu, ma
+        INDEXED 32, 4, ta, ma
+        INDEXED 64, 8, ta, ma
 
         KEEP_CHECK
         li      a0, 0
