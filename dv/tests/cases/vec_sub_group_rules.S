@@ -180,12 +180,14 @@ main:
         KEEP    v8, 4
         vsetvli t0, zero, e8, m4, tu, mu
         TRAP    vwaddu.wv v8, v8, v8
-        LEGAL   vwaddu.wv v8, v8, v12
+        LEGAL   vwaddu.wv v8, v16, v12
         KEEP    v8, 8
         li      t0, 50
         vsetvli t0, t0, e32, m2, tu, mu
+        /* vs2 in the top of vd would read one register at two widths, which
+           RVV 1.0 reserves, so the legal form keeps vs2 apart */
         TRAP    vwmacc.vx v16, s6, v16, v0.t
-        LEGAL   vwmacc.vx v16, s6, v18, v0.t
+        LEGAL   vwmacc.vx v16, s6, v20, v0.t
         KEEP    v16, 4
 
         /* ------------------------------------------------------------ narrowing, destination above the lowest source register */

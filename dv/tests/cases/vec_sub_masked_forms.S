@@ -145,8 +145,10 @@ main:
         li      a0, 0
         ret
 
+/* within one page, so that QEMU's fault-only-first load finds every
+   element's page mapped and does not shorten vl, which RVV 1.0 allows */
         .data
-        .balign 512
+        .balign 4096
 source:
         .zero   512
 
