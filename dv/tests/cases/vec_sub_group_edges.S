@@ -54,14 +54,6 @@ main:
         LEGAL   vmsbc.vxm v0, v8, s6, v0
         KEEP    v0
         RANDOM_MASK
-        vsetvli t0, zero, e32, m2, tu, mu
-        LEGAL   vredsum.vs v0, v8, v16, v0.t
-        KEEP    v0
-        RANDOM_MASK
-        vsetvli t0, zero, e16, m4, tu, mu
-        LEGAL   vwredsumu.vs v0, v8, v16, v0.t
-        KEEP    v0
-        RANDOM_MASK
 
         /* ------------------------------------------------------------ mask scans and viota into v0 under a mask */
         li      t0, 300
@@ -97,6 +89,16 @@ main:
         TRAP    vsext.vf8 v16, v19, v0.t
         LEGAL   vsext.vf8 v16, v20, v0.t
         KEEP    v16, 4
+
+        /* ------------------------------------------------------------ reductions into v0 under a mask */
+        vsetvli t0, zero, e32, m2, tu, mu
+        LEGAL   vredsum.vs v0, v8, v16, v0.t
+        KEEP    v0
+        RANDOM_MASK
+        vsetvli t0, zero, e16, m4, tu, mu
+        LEGAL   vwredsumu.vs v0, v8, v16, v0.t
+        KEEP    v0
+        RANDOM_MASK
 
         KEEP_ALL
         KEEP_CHECK

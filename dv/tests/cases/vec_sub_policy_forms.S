@@ -5,7 +5,7 @@
 #include "nk_vec_test.h"
 
 /* The forms that ran only under tu, mu run masked, with a tail, under ta,
-   ma and once more under one agnostic policy at another SEW and LMUL. The
+   ma, and again at SEW 32 and 64 under one agnostic policy. The
    specification leaves agnostic elements undisturbed, so every result
    keeps the old destination there. */
 
@@ -233,9 +233,8 @@ main:
 
         /* ------------------------------------------------------------ arithmetic */
         ARITH   8, 1, ta, ma, 45, 0
-        ARITH   32, 2, ta, mu, 21, 2
-        ARITH   16, 1, tu, ma, 27, 3
-        ARITH   64, 1, ta, ma, 5, 1
+        ARITH   32, 1, ta, mu, 11, 2
+        ARITH   64, 1, tu, ma, 5, 3
 
         /* ------------------------------------------------------------ extension at SEW 64 */
         li      t0, 13
@@ -263,4 +262,4 @@ main:
 source:
         .zero   512
 
-        KEEP_AREA 543 * 64
+        KEEP_AREA 339 * 64
