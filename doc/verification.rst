@@ -720,6 +720,22 @@ vec_sub_mem            168,974  Unit-stride, strided, indexed, fault-only-first 
 vec_sub_illegal        7,178    Encodings outside the subset and the ones RVV 1.0 reserves,    Pass
                                 which trap with mtval holding the instruction, and the
                                 whole-register work that runs while vill is set
+vec_sub_group_rules    16,979   Every rule of the illegal-instruction table of interface       Pass
+                                Section 10.8 at two or three LMULs, broken (51 traps, the
+                                handler checking mcause 2 and that mtval holds the word at
+                                mepc) and in its nearest legal form, whose result is kept
+vec_sub_group_edges    Hang     Mask results, vmadc and vmsbc writing v0 under a mask or       Known
+                                carry, vmsbf, vmsif, vmsof, viota and vid into v0 under a
+                                mask, extensions whose source is less than one register, and
+                                masked reductions into v0, which hang the vector unit
+vec_sub_masked_forms   17,032   The forms that ran only unmasked, and vmsleu.vx, which no      Pass
+                                program ran, masked and unmasked at eight SEW and LMUL pairs,
+                                under the four policies and vxrm modes, with vstart, vxsat
+                                and the vl of every fault-only-first load kept
+vec_sub_policy_forms   POLICY   The forms that ran only under tu, mu, masked with a tail       Pass
+                                under ta, ma, and at SEW 32 and 64 under ta, mu and tu, ma
+vec_sub_pairs          15,568   Nine forms that ran at few pairs, at all 16 pairs, masked      Pass
+                                and unmasked, policies in a Latin square, vxrm stepping
 random_vpol_grunion    23,676   vext stream under random tail and mask policies, vstart        Pass
                                 before 35% of the instructions that honour it
 random_vpol_tautog     23,005   The same with another seed                                     Pass
@@ -729,8 +745,8 @@ Every program passes the model, ordered and cosim checks. The ordered
 check of vec_ord_loads failed until Section 10.4 of the interface gave the
 order of a vector load behind an older scalar load of the same bytes and
 the bank emulator of that check kept it (Subsection 2.8). vec_sub_forms,
-vec_sub_mem and the vpol streams also pass
-the QEMU comparison. The others use tile memory, two harts or encodings that
+vec_sub_mem, the vpol streams and the five programs from
+vec_sub_group_rules to vec_sub_pairs also pass the QEMU comparison. The others use tile memory, two harts or encodings that
 QEMU executes and the specification makes illegal, and are listed in
 dv/tests/cases/qemu_excluded.txt. QEMU's fault-only-first load may shorten
 vl when an element lies in a page that its TLB does not hold, which RVV 1.0
@@ -761,14 +777,61 @@ ran under a tail-agnostic or mask-agnostic policy, and no program checked
 that the encodings outside the subset trap. Counted over the model's
 commit logs of every vector program, all nine forms now run at every SEW
 and LMUL at which they are legal, and the agnostic policies reach every
-class through vec_sub_forms, vec_sub_mem and the vpol streams. The
-following are still not exercised at every SEW and LMUL with masks,
-vstart and both policies: the single-width fixed-point forms (vsadd,
-vssub, vaadd, vasub, vssrl, vssra) and the divides, which the vpol streams
-reach at random pairs only; the narrowing shifts and clips under ta and ma;
-the extensions vzext and vsext below their full set of pairs; vlm.v and
-vsm.v under a policy other than tu, mu; and whole-register loads of every
-EEW and register count.
+class through vec_sub_forms, vec_sub_mem and the vpol streams.
+
+A later survey ran every program and random stream on the model with its
+commit log and named each executed vector instruction from the program's
+disassembly, with the vtype in force (from vsetvli, vsetivli and the
+operand of vsetvl). It found vmsleu.vx never executed, 18 forms never
+masked (vsadd.vv, vmsne.vx, vmulh.vv, vssubu.vv, vssub.vx, vasubu.vv,
+vwmul.vx, vwmulu.vx, vwmaccsu.vv, vwaddu.wv, vwaddu.wx, vwsubu.wx,
+vnsra.wi and the four fault-only-first loads) and 95 forms other than the
+whole-register ones never under ta or never under ma. vec_sub_masked_forms
+and vec_sub_policy_forms close these lists, and vec_sub_pairs brings nine
+forms that ran at few pairs to all 16. Counted again with the new
+programs, every form of the subset runs, every maskable form runs masked
+and unmasked, and every form runs under ta and under ma except the
+whole-register loads, stores and moves, which vtype does not reach. The
+forms of the following table still run at fewer than all their legal SEW
+and LMUL pairs, with the count of missing pairs in parentheses. Widening
+reductions are counted at LMUL 1 to 4, as interface Section 10.8 gives.
+
+=============  ==============================================================
+Class          Forms (missing pairs)
+=============  ==============================================================
+Single-width   vand.vv (6), vand.vi (4), vxor.vv (4), vsrl.vv (8), vsra.vx (6),
+               vmin.vx (9), vmulhu.vv (4), vdivu.vx (6), vremu.vv (6), vrem.vx
+               (7), vnmsac.vv (4), vnmsub.vv (4), vadc.vxm (9)
+Fixed point    vsaddu.vx (5), vsaddu.vi (7), vsadd.vx (7), vssrl.vv (6),
+               vssra.vi (5), vssubu.vv (6), vaaddu.vx (4), vaadd.vv (8),
+               vasubu.vx (7), vasub.vv (7), vnclipu.wx (5), vnclip.wv (2)
+Mask results   vmsne.vv (6), vmsleu.vv (8), vmsleu.vx (8), vmadc.vv (6),
+               vmor.mm (1)
+Widening and   vwmulu.vv (3), vwmacc.vx (1), vwmaccsu.vx (3), vwaddu.wx (3),
+narrowing      vwsubu.wv (4), vwsub.wx (5), vnsrl.wx (4), vnsra.wi (1)
+Unit-stride    vle8.v (4), vse8.v (4), vle16.v (6), vse16.v (5), vle32.v (1),
+               vse32.v (5), vle64.v (2), vse64.v (4), vle8ff.v (6), vle16ff.v
+               (5), vle32ff.v (4), vle64ff.v (1), vlm.v (2), vsm.v (3)
+Strided        vlse8.v (6), vsse8.v (4), vlse16.v (6), vsse16.v (6), vlse32.v
+               (2), vsse32.v (2), vlse64.v (1), vsse64.v (5)
+Indexed        vsuxei8.v (2), vluxei16.v (6), vloxei16.v (10), vsuxei16.v (9),
+               vsoxei16.v (8), vluxei32.v (6), vloxei32.v (7), vsuxei32.v (4),
+               vsoxei32.v (6), vluxei64.v (4), vloxei64.v (4), vsuxei64.v (3),
+               vsoxei64.v (4)
+=============  ==============================================================
+
+vec_sub_group_rules tries each rule of the table of interface Section 10.8
+once broken and once in the nearest legal form. Widening reductions are
+tried at SEW 64 but not at LMUL 8, where RVV 1.0, QEMU, the model and the
+cluster all execute them against the table (README, Known issues). Its
+legal vwmacc.vx keeps vs2 apart from vd, because a source in the top of
+the accumulator reads one register at two widths, which RVV 1.0 reserves
+and QEMU traps. vec_sub_group_edges follows RVV 1.0 where the table can be
+read two ways: an extension whose source group is less than one register
+may not overlap its destination at all, and vmsbf, vmsif and vmsof may not
+write v0 under a mask. On the cluster its masked reductions into v0 never
+complete (dv/tests/cases/known_issues.txt), so they come last and the
+cases before them are checked first.
 
 2.8 Ordering probes
 -------------------
@@ -1882,19 +1945,18 @@ vec_sub_corners   vsext.vf8, vzext.vf4 and vsext.vf2, vwmulu, vmorn, vmv.s.x at 
                   widening destination and a mask result onto vs1; the reserved
                   overlaps of extensions, widening vs1, vadc, vsbc and vmerge onto
                   v0, and two reserved unary codes, which trap
-vec_sub_mask_vs1  Mask results onto the lowest register of vs1, and onto a higher   Known
+vec_sub_mask_vs1  Mask results onto the lowest register of vs1, and onto a higher   Pass
                   one, which RVV 1.0 reserves and must trap
-vec_csr_write     vstart written with 0x1ff, 0x205 and bit 63 set, and by set and   Known
+vec_csr_write     vstart written with 0x1ff, 0x205 and bit 63 set, and by set and   Pass
                   clear; vxrm, vxsat and vcsr written and read back
 ================  ================================================================  ===========
 
-vec_sub_mask_vs1 fails every check: the model executes vmseq.vv v27, v16,
-v26 at e16, m2, where the cluster and QEMU raise an illegal-instruction
-exception. vec_csr_write fails on the cluster, which reads 0x205 written to
-vstart back as 0x1ff, where the model and QEMU keep the low nine bits (5),
-as RVV 1.0 gives vstart only the bits of the largest element index. The
-interface states no rule for either case, and both programs are listed in
-dv/tests/cases/known_issues.txt. vec_elem_block was written for the branch
+vec_sub_mask_vs1 failed every check while the model executed vmseq.vv v27,
+v16, v26 at e16, m2, where the cluster and QEMU raise an illegal-instruction
+exception. vec_csr_write failed on the cluster while it read 0x205 written
+to vstart back as 0x1ff, where the model and QEMU keep the low nine bits
+(5). Interface Sections 10.8 and 10.2 now give both rules, the model and
+nk_vseq follow them, and both programs pass every check of make test-top. vec_elem_block was written for the branch
 of nk_vlsu that handles an element request blocked by the tile port. It
 opens a page of the address-map hole and one of the cluster control region
 in the partition windows and passes the model, ordered, cosim and cluster
@@ -1908,8 +1970,10 @@ be unreachable.
 =============================  ==============================================================
 Point                          Reached by
 =============================  ==============================================================
-vstart write above 511         vec_csr_write, which fails, so its run leaves no data
-Mask result in vs1 above its   vec_sub_mask_vs1, which fails
+vstart write above 511         vec_csr_write, which passes since the rule of interface
+                               Section 10.2; make cover-cluster was not run again
+Mask result in vs1 above its   vec_sub_mask_vs1 and vec_sub_group_rules, which pass;
+                               make cover-cluster was not run again
 lowest register (legality)
 CSR write to another address   No program. A write of vl, vtype or vlenb is an illegal
                                instruction in the core (interface Section 10.2)

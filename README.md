@@ -60,7 +60,7 @@ in the known issues.
 | nk_vseq, nk_vlsu | Decode and legality, vtype/vl, queue, chaining in elements, EEW record and reshuffle, unit-stride/mask/whole-register accesses with read-ahead of remote loads, strided and indexed accesses through an element engine, every byte on the path of its home (own tile local, every other block remote), element addresses modulo 2^64, element check over active elements in element order, tile-port blocks reported precisely, vstart restart, load and store ranges for scalar loads | `make test-top` (vector programs on the cluster) |
 | nk_lhm | Pattern repository with an image check and seeded operands, per-lane schedule with adaptive interval and depth, clock step and temperature handshakes, visit sequencer with nominal retest and a pending retest ahead of due lanes, untested-lane report with its interrupt, lane maps and fence requests, 256-entry history drained to a ring over its own mesh endpoint; placed on the east port of row 1 with the clock step and temperature ports at the top level | `make test-lhm` (unit testbench with an independent model), `make lhm-top` (scenarios on the cluster) |
 
-The C reference model (`dv/model`), 118 written test programs and 29 random
+The C reference model (`dv/model`), 123 written test programs and 29 random
 streams on fixed seeds (`dv/tests/cases`) and the cluster testbench (`dv/tb`,
 with nk_tile as a Verilator hierarchical block) are in place. `make test-top`
 runs every program on the model, with bank reordering and co-simulation
@@ -445,14 +445,24 @@ The following are not built, not measured, or built and failing.
   the registered readies of nk_smem and nk_xlane and the lane rework were
   merged together, and which of them moved the latency is not traced. The
   `make svc` commit scenario (1.03x) was not run again.
-- vec_csr_write fails on the cluster: a write of 0x205 to vstart reads back
-  as 0x1ff, where the model and QEMU keep the low nine bits (5), as RVV 1.0
-  gives vstart only the bits of the largest element index. The interface
-  states no rule for such a write.
-- The model executes a mask result whose vd lies in its vs1 group above the
-  lowest register (vmseq.vv v27, v16, v26 at e16, m2), which RVV 1.0
-  reserves and the cluster and QEMU trap, so every check of vec_sub_mask_vs1
-  fails. The interface states no rule for this overlap.
+- A masked reduction whose vd is v0 hangs the vector unit on the cluster:
+  after vredsum.vs v0, v8, v16, v0.t at e32, m2 (or vwredsumu.vs v0, v8,
+  v16, v0.t at e16, m4) retires, with v0 last written as a mask, no later
+  vector instruction completes and the cycle watchdog ends the run
+  (vec_sub_group_edges). Interface Section 10.8 exempts reductions from the
+  rule that a masked instruction may not write v0, as RVV 1.0 does.
+- Interface Section 10.8 makes widening reductions illegal at LMUL 8. RVV
+  1.0 allows them, because their vs2 group stays at SEW, and the cluster,
+  QEMU and the model execute them (vec_reduce, vec_overlap_sweep and
+  vec_overlap_wredsum run vwredsum and vwredsumu at LMUL 8 and pass). The
+  model keeps executing them, and vec_sub_group_rules tries that row of the
+  table at SEW 64 only, until the table or the design is changed.
+- The rule of interface Section 10.8 for vzext and vsext allows a source
+  in the highest register of the destination even when the source group is
+  less than one register (vzext.vf4 v12, v13 at e64, m2), and its mask
+  result exemption covers vmsbf, vmsif and vmsof writing v0 under a mask.
+  RVV 1.0 reserves both, and the model, QEMU and the cluster trap them
+  (vec_sub_group_edges), so only the text of the table is open.
 - The router's switch wait bound (655 cycles) is composed from proved
   lemmas with two steps by hand (Nootka-MC Verification, Section 3.3); the
   VC wait bound (67 cycles) is proved on the allocator. A proof of flit order
