@@ -732,7 +732,7 @@ vec_sub_masked_forms   17,032   The forms that ran only unmasked, and vmsleu.vx,
                                 program ran, masked and unmasked at eight SEW and LMUL pairs,
                                 under the four policies and vxrm modes, with vstart, vxsat
                                 and the vl of every fault-only-first load kept
-vec_sub_policy_forms   POLICY   The forms that ran only under tu, mu, masked with a tail       Pass
+vec_sub_policy_forms   21,395   The forms that ran only under tu, mu, masked with a tail       Pass
                                 under ta, ma, and at SEW 32 and 64 under ta, mu and tu, ma
 vec_sub_pairs          15,568   Nine forms that ran at few pairs, at all 16 pairs, masked      Pass
                                 and unmasked, policies in a Latin square, vxrm stepping
