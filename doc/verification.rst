@@ -736,6 +736,10 @@ vec_sub_policy_forms   21,395   The forms that ran only under tu, mu, masked wit
                                 under ta, ma, and at SEW 32 and 64 under ta, mu and tu, ma
 vec_sub_pairs          15,568   Nine forms that ran at few pairs, at all 16 pairs, masked      Pass
                                 and unmasked, policies in a Latin square, vxrm stepping
+vec_sub_mem_eew        14,243   Unit-stride, strided and indexed loads and stores of every     Pass
+                                EEW against SEW 8 to 64 at LMUL 1 wherever EMUL is at most
+                                8, at vl 3, masked and not, with vstart
+vec_sub_mem_eew_m2     13,516   The same at LMUL 2                                             Pass
 random_vpol_grunion    23,676   vext stream under random tail and mask policies, vstart        Pass
                                 before 35% of the instructions that honour it
 random_vpol_tautog     23,005   The same with another seed                                     Pass
@@ -745,8 +749,8 @@ Every program passes the model, ordered and cosim checks. The ordered
 check of vec_ord_loads failed until Section 10.4 of the interface gave the
 order of a vector load behind an older scalar load of the same bytes and
 the bank emulator of that check kept it (Subsection 2.8). vec_sub_forms,
-vec_sub_mem, the vpol streams and the five programs from
-vec_sub_group_rules to vec_sub_pairs also pass the QEMU comparison. The others use tile memory, two harts or encodings that
+vec_sub_mem, the vpol streams and the seven programs from
+vec_sub_group_rules to vec_sub_mem_eew_m2 also pass the QEMU comparison. The others use tile memory, two harts or encodings that
 QEMU executes and the specification makes illegal, and are listed in
 dv/tests/cases/qemu_excluded.txt. QEMU's fault-only-first load may shorten
 vl when an element lies in a page that its TLB does not hold, which RVV 1.0
@@ -787,8 +791,10 @@ masked (vsadd.vv, vmsne.vx, vmulh.vv, vssubu.vv, vssub.vx, vasubu.vv,
 vwmul.vx, vwmulu.vx, vwmaccsu.vv, vwaddu.wv, vwaddu.wx, vwsubu.wx,
 vnsra.wi and the four fault-only-first loads) and 95 forms other than the
 whole-register ones never under ta or never under ma. vec_sub_masked_forms
-and vec_sub_policy_forms close these lists, and vec_sub_pairs brings nine
-forms that ran at few pairs to all 16. Counted again with the new
+and vec_sub_policy_forms close these lists, vec_sub_pairs brings nine
+forms that ran at few pairs to all 16, and vec_sub_mem_eew and
+vec_sub_mem_eew_m2 add accesses of every EEW at SEW 8 to 64 and LMUL 1
+and 2. Counted again with the new
 programs, every form of the subset runs, every maskable form runs masked
 and unmasked, and every form runs under ta and under ma except the
 whole-register loads, stores and moves, which vtype does not reach. The
@@ -809,15 +815,15 @@ Mask results   vmsne.vv (6), vmsleu.vv (8), vmsleu.vx (8), vmadc.vv (6),
                vmor.mm (1)
 Widening and   vwmulu.vv (3), vwmacc.vx (1), vwmaccsu.vx (3), vwaddu.wx (3),
 narrowing      vwsubu.wv (4), vwsub.wx (5), vnsrl.wx (4), vnsra.wi (1)
-Unit-stride    vle8.v (4), vse8.v (4), vle16.v (6), vse16.v (5), vle32.v (1),
-               vse32.v (5), vle64.v (2), vse64.v (4), vle8ff.v (6), vle16ff.v
-               (5), vle32ff.v (4), vle64ff.v (1), vlm.v (2), vsm.v (3)
-Strided        vlse8.v (6), vsse8.v (4), vlse16.v (6), vsse16.v (6), vlse32.v
-               (2), vsse32.v (2), vlse64.v (1), vsse64.v (5)
-Indexed        vsuxei8.v (2), vluxei16.v (6), vloxei16.v (10), vsuxei16.v (9),
-               vsoxei16.v (8), vluxei32.v (6), vloxei32.v (7), vsuxei32.v (4),
-               vsoxei32.v (6), vluxei64.v (4), vloxei64.v (4), vsuxei64.v (3),
-               vsoxei64.v (4)
+Unit-stride    vle8.v (1), vse8.v (3), vle16.v (3), vse16.v (1), vle32.v (1),
+               vse32.v (1), vse64.v (1), vle8ff.v (6), vle16ff.v (5), vle32ff.v
+               (4), vle64ff.v (1), vlm.v (2), vsm.v (3)
+Strided        vlse8.v (3), vsse8.v (1), vlse16.v (2), vsse16.v (2), vlse32.v
+               (1), vsse64.v (1)
+Indexed        vsuxei8.v (2), vluxei16.v (4), vloxei16.v (10), vsuxei16.v (9),
+               vsoxei16.v (4), vluxei32.v (2), vloxei32.v (7), vsuxei32.v (4),
+               vsoxei32.v (4), vluxei64.v (2), vloxei64.v (4), vsuxei64.v (3),
+               vsoxei64.v (2)
 =============  ==============================================================
 
 vec_sub_group_rules tries each rule of the table of interface Section 10.8
