@@ -734,8 +734,10 @@ vec_sub_masked_forms   17,032   The forms that ran only unmasked, and vmsleu.vx,
                                 and the vl of every fault-only-first load kept
 vec_sub_policy_forms   21,395   The forms that ran only under tu, mu, masked with a tail       Pass
                                 under ta, ma, and at SEW 32 and 64 under ta, mu and tu, ma
-vec_sub_pairs          15,568   Nine forms that ran at few pairs, at all 16 pairs, masked      Pass
+vec_sub_pairs          15,568   Ten forms that ran at few pairs, at all 16 pairs, masked       Pass
                                 and unmasked, policies in a Latin square, vxrm stepping
+vec_sub_pairs_fixed    15,515   Six fixed-point forms and four mask results that ran at few     Pass
+                                pairs, at all 16 pairs in the same way as vec_sub_pairs
 vec_sub_mem_eew        14,243   Unit-stride, strided and indexed loads and stores of every     Pass
                                 EEW against SEW 8 to 64 at LMUL 1 wherever EMUL is at most
                                 8, at vl 3, masked and not, with vstart
@@ -749,7 +751,7 @@ Every program passes the model, ordered and cosim checks. The ordered
 check of vec_ord_loads failed until Section 10.4 of the interface gave the
 order of a vector load behind an older scalar load of the same bytes and
 the bank emulator of that check kept it (Subsection 2.8). vec_sub_forms,
-vec_sub_mem, the vpol streams and the seven programs from
+vec_sub_mem, the vpol streams and the eight programs from
 vec_sub_group_rules to vec_sub_mem_eew_m2 also pass the QEMU comparison. The others use tile memory, two harts or encodings that
 QEMU executes and the specification makes illegal, and are listed in
 dv/tests/cases/qemu_excluded.txt. QEMU's fault-only-first load may shorten
@@ -786,21 +788,21 @@ class through vec_sub_forms, vec_sub_mem and the vpol streams.
 A later survey ran every program and random stream on the model with its
 commit log and named each executed vector instruction from the program's
 disassembly, with the vtype in force (from vsetvli, vsetivli and the
-operand of vsetvl). It found vmsleu.vx never executed, 18 forms never
+operand of vsetvl). It found vmsleu.vx never executed, 17 forms never
 masked (vsadd.vv, vmsne.vx, vmulh.vv, vssubu.vv, vssub.vx, vasubu.vv,
 vwmul.vx, vwmulu.vx, vwmaccsu.vv, vwaddu.wv, vwaddu.wx, vwsubu.wx,
-vnsra.wi and the four fault-only-first loads) and 95 forms other than the
+vnsra.wi and the four fault-only-first loads) and 111 forms other than the
 whole-register ones never under ta or never under ma. vec_sub_masked_forms
-and vec_sub_policy_forms close these lists, vec_sub_pairs brings nine
-forms that ran at few pairs to all 16, and vec_sub_mem_eew and
-vec_sub_mem_eew_m2 add accesses of every EEW at SEW 8 to 64 and LMUL 1
-and 2. Counted again with the new
-programs, every form of the subset runs, every maskable form runs masked
-and unmasked, and every form runs under ta and under ma except the
-whole-register loads, stores and moves, which vtype does not reach. The
-forms of the following table still run at fewer than all their legal SEW
-and LMUL pairs, with the count of missing pairs in parentheses. Widening
-reductions are counted at LMUL 1 to 4, as interface Section 10.8 gives.
+and vec_sub_policy_forms close these lists. vec_sub_pairs and
+vec_sub_pairs_fixed bring 20 forms that ran at few pairs to all 16, and
+vec_sub_mem_eew and vec_sub_mem_eew_m2 add accesses of every EEW at SEW 8
+to 64 and LMUL 1 and 2. Counted again with the new programs, every form of
+the subset runs, every maskable form runs masked and unmasked, and every
+form runs under ta and under ma except the whole-register loads, stores
+and moves, which vtype does not reach. The forms of the following table
+still run at fewer than all their legal SEW and LMUL pairs, with the count
+of missing pairs in parentheses. Widening reductions are counted at LMUL 1
+to 4, as interface Section 10.8 gives.
 
 =============  ==============================================================
 Class          Forms (missing pairs)
@@ -808,11 +810,9 @@ Class          Forms (missing pairs)
 Single-width   vand.vv (6), vand.vi (4), vxor.vv (4), vsrl.vv (8), vsra.vx (6),
                vmin.vx (9), vmulhu.vv (4), vdivu.vx (6), vremu.vv (6), vrem.vx
                (7), vnmsac.vv (4), vnmsub.vv (4), vadc.vxm (9)
-Fixed point    vsaddu.vx (5), vsaddu.vi (7), vsadd.vx (7), vssrl.vv (6),
-               vssra.vi (5), vssubu.vv (6), vaaddu.vx (4), vaadd.vv (8),
-               vasubu.vx (7), vasub.vv (7), vnclipu.wx (5), vnclip.wv (2)
-Mask results   vmsne.vv (6), vmsleu.vv (8), vmsleu.vx (8), vmadc.vv (6),
-               vmor.mm (1)
+Fixed point    vsaddu.vi (7), vssra.vi (5), vssubu.vv (6), vaaddu.vx (4),
+               vnclipu.wx (5), vnclip.wv (2)
+Mask results   vmor.mm (1)
 Widening and   vwmulu.vv (3), vwmacc.vx (1), vwmaccsu.vx (3), vwaddu.wx (3),
 narrowing      vwsubu.wv (4), vwsub.wx (5), vnsrl.wx (4), vnsra.wi (1)
 Unit-stride    vle8.v (1), vse8.v (3), vle16.v (3), vse16.v (1), vle32.v (1),

@@ -1,0 +1,100 @@
+/* ==========================================================================
+ * vec_sub_pairs_fixed.S : fixed-point forms and compares at all 16 pairs
+ * ========================================================================== */
+#include "nk_test.h"
+#include "nk_vec_test.h"
+
+/* Every pair runs with vl five below VLMAX under one of the four tail and
+   mask policies, each SEW and each LMUL meeting all four, and vxrm steps
+   with the pair. Half of the forms run masked, the halves swapping from one
+   pair to the next, as in vec_sub_pairs with other forms. */
+
+        .macro  SETUP sew, lmul, tail, mask, rm
+        li      t0, (512 / \sew) * \lmul - 5
+        vsetvli s4, t0, e\sew, m\lmul, \tail, \mask
+        li      t1, \rm
+        csrw    vxrm, t1
+        csrw    vxsat, zero
+        .endm
+
+        .macro  START count
+        li      t1, \count
+        csrw    vstart, t1
+        .endm
+
+        .macro  OPM masked, text:vararg
+        .if     \masked
+        \text, v0.t
+        .else
+        \text
+        .endif
+        .endm
+
+        .macro  PAIR sew, lmul, tail, mask, rm, m
+        SETUP   \sew, \lmul, \tail, \mask, \rm
+        OPM     \m, vsaddu.vx v8, v16, s6
+        KEEP    v8, \lmul
+        OPM     1-\m, vsadd.vx v8, v24, s6
+        KEEP    v8, \lmul
+        START   3
+        OPM     \m, vssrl.vv v8, v16, v24
+        KEEP    v8, \lmul
+        OPM     1-\m, vaadd.vv v8, v24, v16
+        KEEP    v8, \lmul
+        OPM     \m, vasub.vv v8, v16, v24
+        KEEP    v8, \lmul
+        START   1
+        OPM     1-\m, vasubu.vx v8, v24, s7
+        KEEP    v8, \lmul
+        csrr    t2, vxsat
+        sd      t2, 0(s11)
+        addi    s11, s11, 64
+        OPM     1-\m, vmsleu.vv v1, v16, v24
+        KEEP    v1
+        START   2
+        OPM     \m, vmsleu.vx v1, v24, s6
+        KEEP    v1
+        OPM     1-\m, vmsne.vv v1, v24, v16
+        KEEP    v1
+        START   6
+        vmadc.vv v1, v16, v24
+        KEEP    v1
+        .endm
+
+        .text
+        .globl  main
+main:
+        NK_VECTOR_INIT
+        RANDOM_VREGS
+        RANDOM_MASK
+        vsetvli t0, zero, e8, m8, tu, mu
+        li      t1, 0x71
+        vmsltu.vx v2, v16, t1
+        KEEP_INIT
+        li      s6, 0x7fc2e5a19b3d4068
+        li      s7, 0x8000000000000011
+
+        /* ------------------------------------------------------------ SEW and LMUL, policies in a Latin square */
+        PAIR    8, 1, tu, mu, 0, 0
+        PAIR    8, 2, ta, mu, 1, 1
+        PAIR    8, 4, tu, ma, 2, 0
+        PAIR    8, 8, ta, ma, 3, 1
+        PAIR    16, 1, ta, mu, 2, 1
+        PAIR    16, 2, tu, ma, 3, 0
+        PAIR    16, 4, ta, ma, 0, 1
+        PAIR    16, 8, tu, mu, 1, 0
+        PAIR    32, 1, tu, ma, 1, 0
+        PAIR    32, 2, ta, ma, 0, 1
+        PAIR    32, 4, tu, mu, 3, 0
+        PAIR    32, 8, ta, mu, 2, 1
+        PAIR    64, 1, ta, ma, 3, 1
+        PAIR    64, 2, tu, mu, 2, 0
+        PAIR    64, 4, ta, mu, 1, 1
+        PAIR    64, 8, tu, ma, 0, 0
+
+        KEEP_CHECK
+        li      a0, 0
+        ret
+
+/* 16 pairs of six results of LMUL registers and five one-register slots */
+        KEEP_AREA (6 * 4 * 15 + 16 * 5) * 64
