@@ -738,6 +738,8 @@ vec_sub_pairs          15,568   Ten forms that ran at few pairs, at all 16 pairs
                                 and unmasked, policies in a Latin square, vxrm stepping
 vec_sub_pairs_fixed    15,515   Six fixed-point forms and four mask results that ran at few     Pass
                                 pairs, at all 16 pairs in the same way as vec_sub_pairs
+vec_sub_pairs_int      16,159   Seven single-width integer and fixed-point forms and vmor.mm   Pass
+                                that ran at few pairs, at all 16 pairs in the same way
 vec_sub_mem_eew        14,243   Unit-stride, strided and indexed loads and stores of every     Pass
                                 EEW against SEW 8 to 64 at LMUL 1 wherever EMUL is at most
                                 8, at vl 3, masked and not, with vstart
@@ -751,7 +753,7 @@ Every program passes the model, ordered and cosim checks. The ordered
 check of vec_ord_loads failed until Section 10.4 of the interface gave the
 order of a vector load behind an older scalar load of the same bytes and
 the bank emulator of that check kept it (Subsection 2.8). vec_sub_forms,
-vec_sub_mem, the vpol streams and the eight programs from
+vec_sub_mem, the vpol streams and the nine programs from
 vec_sub_group_rules to vec_sub_mem_eew_m2 also pass the QEMU comparison. The others use tile memory, two harts or encodings that
 QEMU executes and the specification makes illegal, and are listed in
 dv/tests/cases/qemu_excluded.txt. QEMU's fault-only-first load may shorten
@@ -793,11 +795,11 @@ masked (vsadd.vv, vmsne.vx, vmulh.vv, vssubu.vv, vssub.vx, vasubu.vv,
 vwmul.vx, vwmulu.vx, vwmaccsu.vv, vwaddu.wv, vwaddu.wx, vwsubu.wx,
 vnsra.wi and the four fault-only-first loads) and 111 forms other than the
 whole-register ones never under ta or never under ma. vec_sub_masked_forms
-and vec_sub_policy_forms close these lists. vec_sub_pairs and
-vec_sub_pairs_fixed bring 20 forms that ran at few pairs to all 16, and
-vec_sub_mem_eew and vec_sub_mem_eew_m2 add accesses of every EEW at SEW 8
-to 64 and LMUL 1 and 2. Counted again with the new programs, every form of
-the subset runs, every maskable form runs masked and unmasked, and every
+and vec_sub_policy_forms close these lists. vec_sub_pairs,
+vec_sub_pairs_fixed and vec_sub_pairs_int bring 28 forms that ran at few
+pairs to all 16, and vec_sub_mem_eew and vec_sub_mem_eew_m2 add accesses
+of every EEW at SEW 8 to 64 and LMUL 1 and 2. Counted again with the new
+programs, every form of the subset runs, every maskable form runs masked and unmasked, and every
 form runs under ta and under ma except the whole-register loads, stores
 and moves, which vtype does not reach. The forms of the following table
 still run at fewer than all their legal SEW and LMUL pairs, with the count
@@ -807,12 +809,10 @@ to 4, as interface Section 10.8 gives.
 =============  ==============================================================
 Class          Forms (missing pairs)
 =============  ==============================================================
-Single-width   vand.vv (6), vand.vi (4), vxor.vv (4), vsrl.vv (8), vsra.vx (6),
-               vmin.vx (9), vmulhu.vv (4), vdivu.vx (6), vremu.vv (6), vrem.vx
-               (7), vnmsac.vv (4), vnmsub.vv (4), vadc.vxm (9)
-Fixed point    vsaddu.vi (7), vssra.vi (5), vssubu.vv (6), vaaddu.vx (4),
-               vnclipu.wx (5), vnclip.wv (2)
-Mask results   vmor.mm (1)
+Single-width   vand.vi (4), vxor.vv (4), vsra.vx (6), vmulhu.vv (4), vdivu.vx
+               (6), vremu.vv (6), vnmsac.vv (4)
+Fixed point    vssra.vi (5), vssubu.vv (6), vaaddu.vx (4), vnclipu.wx (5),
+               vnclip.wv (2)
 Widening and   vwmulu.vv (3), vwmacc.vx (1), vwmaccsu.vx (3), vwaddu.wx (3),
 narrowing      vwsubu.wv (4), vwsub.wx (5), vnsrl.wx (4), vnsra.wi (1)
 Unit-stride    vle8.v (1), vse8.v (3), vle16.v (3), vse16.v (1), vle32.v (1),
