@@ -101,7 +101,7 @@
         .endif
         .endm
 
-        .macro  LOADS sew, lmul, tail, mask, m
+        .macro  LOADS sew, lmul, m
         FF      8, \sew, \lmul, \m
         FF      16, \sew, \lmul, 1-\m
         START   3
@@ -116,7 +116,7 @@
         .if     \sew < 64 && \lmul < 8
         WIDE    \lmul, \m
         .endif
-        LOADS   \sew, \lmul, \tail, \mask, \m
+        LOADS   \sew, \lmul, \m
         .endm
 
         .text
