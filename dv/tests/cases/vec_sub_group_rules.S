@@ -8,7 +8,7 @@
    once broken (TRAP) and once in the nearest legal form (LEGAL), whose
    result goes to its own slot of the result area. The handler checks that
    mcause is 2 and that mtval holds the instruction word at mepc, logs
-   mcause, mtval and vstart, and skips the instruction. */
+   mtval and vstart, and skips the instruction. */
 
         .macro  TRAP text:vararg
         addi    s9, s9, 1
