@@ -186,6 +186,7 @@ module nk_vseq_head (
   reg ovl_mask;
   reg ovl_red;
   reg ovl_v0;
+  reg red_v0;
   reg [4:0] link_reg;
   reg [3:0] link_regs;
   reg [2:0] link_from;
@@ -440,6 +441,14 @@ module nk_vseq_head (
     // first step takes, and back before any later step reads it.
     seed_split = (head_cls_i == NK_VC_WRED) && (head_vstart_i == 0) && (head_vs1_i != head_vs2_i) &&
         (head_vs1_i != head_vd_i);
+
+    // A masked reduction into v0 reads v0 as its mask in every accumulation
+    // step and writes element 0 only in the final one. v0 keeps the mask
+    // layout for the steps and takes the destination layout in a deferred
+    // reshuffle behind them, as vd of vwredsum does in its vs2 group.
+    // Converting it up front for the write would undo the mask conversion.
+    red_v0 = !head_vm_i && ((head_cls_i == NK_VC_RED) || (head_cls_i == NK_VC_WRED)) && (head_vd_i == 5'd0) &&
+        (head_overlap_i == NK_VOVL_NONE);
     narrow_onto = head_cls_i == NK_VC_NARROW;
     vd_mask = group_mask(head_vd_i, dst_regs_o);
     vs1_mask = group_mask(head_vs1_i, src1_regs);
@@ -468,7 +477,7 @@ module nk_vseq_head (
         in_src1 = 1'b0;
         in_src2 = 1'b0;
       end
-      in_dst  = writes && (partial || reads_dst) && vd_mask[k] && (head_cls_i != NK_VC_WHOLE);
+      in_dst  = writes && (partial || reads_dst) && vd_mask[k] && (head_cls_i != NK_VC_WHOLE) && !red_v0;
       in_mask = !head_vm_i && (k == 0);
       split   = seed_split && in_src1 && in_src2;
       if (in_dst && !in_src1 && !in_src2 && needs_conv(layout_q[k], dst_layout)) begin
@@ -511,7 +520,8 @@ module nk_vseq_head (
     ovl_v0 = (head_overlap_i == NK_VOVL_V0S2) || (head_overlap_i == NK_VOVL_V0S1);
     ovl_vs1  = (head_overlap_i == NK_VOVL_WIDE1) || (head_overlap_i == NK_VOVL_MASK1) ||
         (head_overlap_i == NK_VOVL_V0S1);
-    if ((ovl_wide && (partial || reads_dst)) || ovl_mask || ovl_red) begin
+    if ((ovl_wide && (partial || reads_dst)) || ovl_mask || ovl_red ||
+        (red_v0 && needs_conv(layout_q[0], dst_layout))) begin
       defer_need_o = 1'b1;
     end
     conv_scratch_o = 1'b0;
@@ -538,6 +548,8 @@ module nk_vseq_head (
       link_from = ovl_vs1 ? src1_layout : src2_layout;
     end else if (ovl_mask) begin
       link_from = ovl_vs1 ? src1_layout : src2_layout;
+    end else if (red_v0) begin
+      link_from = layout_q[0];
     end
 
     // Word w of the range is released once (first + done) >> shift exceeds
@@ -604,7 +616,7 @@ module nk_vseq_head (
   assign defer_to_o = link_to[1:0];
   assign defer_to_mask_o = link_to == NK_VLAY_MASK;
   assign defer_scratch_last_o = ovl_wide;
-  assign defer_tail_o = ovl_red;
+  assign defer_tail_o = ovl_red || red_v0;
 
   // ==========================================================================
   // Record updates
