@@ -96,12 +96,19 @@ latch other than the clock gate's, a combinational loop, or an undriven or
 multiply driven net. `make test` runs every suite at once, each with its
 own log in `build/test`: the unit tests, `make
 formal-ci` (the proofs that `dv/formal/proofs.txt` marks for CI), `make
-test-top` (every program on the model, against QEMU and once on the cluster
-with the monitor off, and one reset, one AXI-reset and one AXI-stress rerun),
+test-top` (every program on the model and against QEMU, on the cluster with
+the monitor off, and one reset, one AXI-reset and one AXI-stress rerun),
 `make lhm-top` (the monitor scenarios), `make lhm-equiv` (the programs of
 `dv/tests/cases/lhm/equiv_programs.txt` with the monitor at its most
 aggressive setting) and `make cover-cluster` (line and branch coverage),
 and then sums the corner-case counts of the cluster runs (`test-cover`).
+Within `make test`, test-top leaves two groups of cluster checks to other
+suites: those of the cover-cluster programs, which run on the instrumented
+cluster there, and those of the programs of 60,000 cycles or more listed
+in `dv/tests/cases/long_programs.txt`, which only the release run makes
+(`make test-top-long`). lhm-top leaves the fence_kernel scenario to
+cover-cluster in the same way. `make test-top` on its own runs every
+program on the cluster.
 The unit testbenches are built with Verilator line coverage. `make
 cover-cluster` builds a second, instrumented cluster testbench, runs the 15
 programs and the monitor scenario of `dv/cover/ci_programs.txt` on it,
@@ -119,18 +126,10 @@ seconds, against about 700 with the C++ in 16 groups). Each simulation and
 proof has a limit of CPU time rather than of wall-clock time, so a loaded
 machine slows a run without failing it.
 
-The last landed CI run, a clean-clone `.ci/run` with an empty HOME on the
-eight-core machine, passed in 2,258 seconds. Since then the ordering probes
-(nine cluster programs of 14,000 to 98,000 cycles), the store range and
-cover-cluster were added, and make lhm-equiv was cut from thirteen
-programs to eight, with every program in the release run. The CI time of
-the present tree has not been measured on an idle machine: the runs made
-here shared the eight cores with other builds and were stopped before
-their end. Measured one step at a time, a cold build of the cluster
-testbench takes 519 CPU seconds, `make lint` and `make elab` together
-1,090, the model and QEMU checks of every program about 400, and the
-cluster check of a program about 3 ms of CPU per simulated cycle
-(random_mem_harbor, 8,775 cycles, 25 to 30 CPU seconds).
+A clean-clone `.ci/run` with an empty HOME on the idle eight-core machine
+took 2,638 seconds before the two groups above were left to other suites,
+about 20,000 CPU seconds in all, of which the cluster runs of test-top were
+8,027. The time of the present tree is not measured yet.
 
 The release run is one target:
 
@@ -138,7 +137,8 @@ The release run is one target:
 make release
 ```
 
-It makes the checks that CI does not: the monitor-equivalence run over every
+It makes the checks that CI does not: the cluster runs of the long programs
+(`make test-top-long`), the monitor-equivalence run over every
 program (`make lhm-equiv-all`), the reset, AXI-reset and AXI-stress reruns of
 every listed program (`make test-top-reruns`), every proof (`make formal`),
 and the target measurements `make svc`, `make fir`, `make lhm-fir` and `make
