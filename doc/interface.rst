@@ -1985,6 +1985,10 @@ Source group of a whole-register     The layout of the group's first register, w
 move                                 destination then records
 ===================================  ==========================================================
 
+A masked reduction whose vd is v0 reads v0 in the mask layout in its
+accumulation steps, and v0 is converted to the destination width behind
+them, before the final step writes element 0.
+
 A whole-register store unpacks each register in its own recorded layout, and
 vlm.v writes its bytes in the EEW 8 layout, because in the mask layout one
 VRF byte holds bits of four memory bytes. A slide up whose offset reaches vl

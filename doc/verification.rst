@@ -711,10 +711,10 @@ vec_sub_group_rules    16,979   Every rule of the illegal-instruction table of i
                                 Section 10.8 at two or three LMULs, broken (51 traps, the
                                 handler checking mcause 2 and that mtval holds the word at
                                 mepc) and in its nearest legal form, whose result is kept
-vec_sub_group_edges    Hang     Mask results, vmadc and vmsbc writing v0 under a mask or       Known
+vec_sub_group_edges    3,600    Mask results, vmadc and vmsbc writing v0 under a mask or       Pass
                                 carry, vmsbf, vmsif, vmsof, viota and vid into v0 under a
                                 mask, extensions whose source is less than one register, and
-                                masked reductions into v0, which hang the vector unit
+                                masked reductions into v0
 vec_sub_masked_forms   17,032   The forms that ran only unmasked, and vmsleu.vx, which no      Pass
                                 program ran, masked and unmasked at eight SEW and LMUL pairs,
                                 under the four policies and vxrm modes, with vstart, vxsat
@@ -815,16 +815,16 @@ Indexed        vsuxei8.v (2), vluxei16.v (4), vloxei16.v (10), vsuxei16.v (9),
 
 vec_sub_group_rules tries each rule of the table of interface Section 10.8
 once broken and once in the nearest legal form. Widening reductions are
-tried at SEW 64 but not at LMUL 8, where RVV 1.0, QEMU, the model and the
-cluster all execute them against the table (README, Known issues). Its
+tried at SEW 64, the one case in which the table makes them illegal. Its
 legal vwmacc.vx keeps vs2 apart from vd, because a source in the top of
 the accumulator reads one register at two widths, which RVV 1.0 reserves
-and QEMU traps. vec_sub_group_edges follows RVV 1.0 where the table can be
-read two ways: an extension whose source group is less than one register
-may not overlap its destination at all, and vmsbf, vmsif and vmsof may not
-write v0 under a mask. On the cluster its masked reductions into v0 never
-complete (dv/tests/cases/known_issues.txt), so they come last and the
-cases before them are checked first.
+and QEMU traps. vec_sub_group_edges tries the exemptions and edges of the table: an
+extension whose source group is less than one register may not overlap its
+destination at all, vmsbf, vmsif and vmsof may not write v0 under a mask,
+and a masked reduction may write v0. The masked reductions into v0 hung the
+vector unit before nk_vseq kept v0 in the mask layout for their steps and
+converted it behind them (Section 10.8 of the specification), so they come
+last in the program.
 
 2.8 Ordering probes
 -------------------

@@ -438,12 +438,6 @@ The following are not built, not measured, or built and failing.
   seconds (9.5 minutes) from a cold compiler cache and 112 (1.9 minutes)
   warm, and the runs and report 1,596 CPU seconds (23.2 minutes), against
   the last CI run's 2,258 seconds on eight cores.
-- A masked reduction whose vd is v0 hangs the vector unit on the cluster:
-  after vredsum.vs v0, v8, v16, v0.t at e32, m2 (or vwredsumu.vs v0, v8,
-  v16, v0.t at e16, m4) retires, with v0 last written as a mask, no later
-  vector instruction completes and the cycle watchdog ends the run
-  (vec_sub_group_edges). Interface Section 10.8 exempts reductions from the
-  rule that a masked instruction may not write v0, as RVV 1.0 does.
 - The router's switch wait bound (655 cycles) is composed from proved
   lemmas with two steps by hand (Nootka-MC Verification, Section 3.3); the
   VC wait bound (67 cycles) is proved on the allocator. A proof of flit order
