@@ -800,7 +800,14 @@ module nk_vlsu (
   wire old_done = xs_valid_q[xs_old_q] && old_gen_done && old_all
                && (!xs_store_q[xs_old_q] || (st_quiet && xs_flushed_q[xs_old_q]));
 
-  assign lx_done_o = {old_done && xs_old_q, old_done && !xs_old_q};
+  // A load completes in the cycle that the write of its last group is done,
+  // one cycle ahead of its count. The execution slot and the element engine
+  // see the completion from the count, which keeps the write done off their
+  // paths to nk_vseq.
+  wire old_last_write = ls_wr_done_i && old_ld_open && ((old_prog + 1'b1) >= xs_gend_q[xs_old_q]);
+  wire old_done_now = old_done || (xs_valid_q[xs_old_q] && old_gen_done && old_last_write);
+
+  assign lx_done_o = {old_done_now && xs_old_q, old_done_now && !xs_old_q};
   assign lx_prog_o = {xs_g0_q[1] + xs_cnt_q[1], xs_g0_q[0] + xs_cnt_q[0]};
 
   // ==========================================================================
@@ -818,7 +825,7 @@ module nk_vlsu (
 
     engine_clear = 1'b1;
     for (k = 0; k < 2; k = k + 1) begin
-      if (xs_valid_q[k] && !(q_pop && (xs_old_q == k[0]))
+      if (xs_valid_q[k] && !(old_done && (xs_old_q == k[0]))
           && !(xs_local_q[k] && !xs_store_q[k] && !xs_stride_q[k])) begin
         engine_clear = 1'b0;
       end
@@ -996,7 +1003,7 @@ module nk_vlsu (
   // Control state
   // ==========================================================================
 
-  assign q_pop = old_done;
+  assign q_pop = old_done_now;
 
   always @(posedge clk_i or negedge rst_ni) begin : control_state
     integer k;
