@@ -20,21 +20,16 @@
 /* Register use: s0 tile base, s1 input of the current block, s2 its
    outputs, s3 taps, s4 pairs of blocks left, s5 MACs performed and s10 MACs
    per block, s6 and s7 mcycle around the measured blocks, s11 set once a
-   block's outputs are waiting to be narrowed, a0 to a7 the coefficients of
-   taps 4 to 11. */
+   block's outputs are waiting to be narrowed. */
 
 /* ==========================================================================
  * One block of 128 outputs into accumulator group \acc (LMUL 8, SEW 32)
  * ========================================================================== */
 
-/* Tap k multiplies \source, loaded one tap ahead, by the coefficient in
-   \coef and loads the input of the next tap into \next. Tap 31 loads tap 0
-   of the following block. The coefficient is loaded here unless the block
-   has loaded it ahead into a register of its own. */
-        .macro  TAP acc, k, source, next, coef=t1
-        .ifc \coef, t1
+/* Tap k multiplies \source, loaded one tap ahead, and loads the input of
+   the next tap into \next. Tap 31 loads tap 0 of the following block. */
+        .macro  TAP acc, k, source, next
         lh      t1, (2 * (\k))(s3)
-        .endif
         .if \k == FIR_TAPS - 1
         addi    t2, s1, 2 * FIR_BLOCK
         .else
@@ -42,9 +37,9 @@
         .endif
         vle16.v \next, (t2)
         .if \k == 0
-        vwmul.vx \acc, \source, \coef
+        vwmul.vx \acc, \source, t1
         .else
-        vwmacc.vx \acc, \coef, \source
+        vwmacc.vx \acc, t1, \source
         .endif
         .endm
 
@@ -53,9 +48,7 @@
    slot only when its load completes, so each load is placed ahead of the
    previous tap's multiply to keep the load unit busy. The previous block in
    \last is narrowed into v4 after tap 1 reads it and stored before tap 5
-   loads it again. A scalar load waits for a pending vector store, so the
-   coefficients of taps 4 to 11 are loaded ahead of the store, and the next
-   lh comes eight taps after it. */
+   loads it again. */
         .macro  BLOCK acc, last
         TAP     \acc, 0, v0, v4
         TAP     \acc, 1, v4, v8
@@ -63,26 +56,10 @@
         vnclip.wi v4, \last, FIR_SHIFT
 1:      TAP     \acc, 2, v8, v12
         TAP     \acc, 3, v12, v0
-        lh      a0, 2 * 4(s3)
-        lh      a1, 2 * 5(s3)
-        lh      a2, 2 * 6(s3)
-        lh      a3, 2 * 7(s3)
-        lh      a4, 2 * 8(s3)
-        lh      a5, 2 * 9(s3)
-        lh      a6, 2 * 10(s3)
-        lh      a7, 2 * 11(s3)
         beqz    s11, 2f
         vse16.v v4, (s2)
         addi    s2, s2, 2 * FIR_BLOCK
-2:      TAP     \acc, 4, v0, v4, a0
-        TAP     \acc, 5, v4, v8, a1
-        TAP     \acc, 6, v8, v12, a2
-        TAP     \acc, 7, v12, v0, a3
-        TAP     \acc, 8, v0, v4, a4
-        TAP     \acc, 9, v4, v8, a5
-        TAP     \acc, 10, v8, v12, a6
-        TAP     \acc, 11, v12, v0, a7
-        .irp    k, 12, 16, 20, 24, 28
+2:      .irp    k, 4, 8, 12, 16, 20, 24, 28
         TAP     \acc, \k, v0, v4
         TAP     \acc, \k + 1, v4, v8
         TAP     \acc, \k + 2, v8, v12
