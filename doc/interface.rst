@@ -1702,29 +1702,36 @@ MAC rate               Sum of the MACs of all harts divided by the cycles from t
 Each vle16.v is placed ahead of the vwmacc.vx of the tap before it, because
 nk_vseq takes instructions from its queue in order and gives a vector memory
 instruction to nk_vlsu only when one of its two load/store slots is free. A
-source group is loaded again three taps after its last read. The load unit
-is the limit of the kernel, with eight cycles per tap and eight more per
+source group is loaded again three taps after its last read. The budget of
+the schedule is eight cycles of the load unit per tap and eight more per
 block for the store, which gives 264 cycles per block (97% of the peak). The
 figures measured by make fir are listed in the following table.
 
 =====================================  ==========================================
 Figure                                 Value
 =====================================  ==========================================
-MAC rate, 16 harts                     190.7 MACs per cycle, 74.5% of the peak
-MAC rate with every scalar load        187.0 MACs per cycle, 73.1% of the peak
-waiting for each pending vector store
-(without the store range of
-Section 10.4)
-Cycles per tap, steady state           9 to 10
+MAC rate, 16 harts                     195.1 MACs per cycle, 76.2% of the peak
+Eight measured blocks                  2,687 cycles, 336 per block
+Cycles per tap, steady state           10
+Store of a block, beyond its taps      About 16 cycles
 =====================================  ==========================================
 
-The core holds each vector instruction at WB for one cycle after its
+In the steady state nk_vlsu generates the eight groups of a tap in nine
+cycles and is idle for one more. The tile port grants the lh of the tap and
+a vector group in different cycles, so one group request waits a cycle.
+nk_vlsu has two execution slots, one for each load/store slot of nk_vseq, so
+a load starts only after the load two ahead of it has completed. A load
+completes in the cycle that the lanes report the write of its last group,
+nine to ten cycles after that group is generated, and nk_vseq frees the slot
+in the following cycle and hands the next load to nk_vlsu one cycle after
+that. After the store of a block, the load of the next tap sends no local
+group until every group of the store has left the store stages (Section
+10.9). The core holds each vector instruction at WB for one cycle after its
 dispatch handshake, and a vector memory instruction also for one cycle after
-its check result, so it dispatches a tap in no fewer than eight cycles and
-cannot run ahead of the vector unit. In the commit log of make fir each
-vle16.v waits four to six cycles at WB for its check, which nk_vlsu gives only
-once its queue has room, so the vector unit sets the steady state of nine to
-ten cycles per tap and the core adds to it wherever the vector unit runs dry.
+its check result, so it dispatches a tap in no fewer than eight cycles. It
+is not the limit, because each vle16.v waits at WB until the four-entry
+queue of nk_vlsu has room for its check, which it gets when a load
+completes.
 
 The expected outputs and the final vxsat of every hart are computed by
 dv/tests/fir_golden.py, independently of the model. make fir runs the kernel

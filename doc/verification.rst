@@ -1368,30 +1368,26 @@ build before the UNTESTED interrupt, untested_irq fails with code 4 (no
 interrupt taken). The other scenarios were not run again after the safety
 handler of dv/sw/nk_lhm_test.h began to clear bit 5 as well.
 
-The figures of this section are from an earlier FIR schedule and RTL and
-have not been measured again; make fir now gives 187.0 MACs per cycle
-(73.1%) with the monitor off. The FIR kernel was run by make lhm-fir with
-the monitor off and with the
+The FIR kernel was run by make lhm-fir with the monitor off and with the
 shortest setup (TICK 0, interval bounds 0, the other registers at their
 reset values, step 8), on a build with every bound checker. Both runs
-passed against the model, and the monitor made 353 visits, 3 of them
+passed against the model, and the monitor made 170 visits, 3 of them
 skipped. The figures are listed in the following table.
 
 ================================  ==========================  ==================
 Figure                            Result                      Target
 ================================  ==========================  ==================
-MAC rate, monitor off             170.0 MAC/cycle (66.4%)     80% of 256
-MAC rate, shortest interval       168.3 MAC/cycle (65.7%)     None
-Rate lost to the monitor          1.00%                       At most 1%
+MAC rate, monitor off             195.1 MAC/cycle (76.2%)     80% of 256
+MAC rate, shortest interval       195.1 MAC/cycle (76.2%)     None
+Rate lost to the monitor          0.00%                       At most 1%
 ================================  ==========================  ==================
 
-The rate target is missed and the loss target is met with no margin. The
-measured span runs from the first hart's start to the last hart's end.
-Each hart's own span is 3,056 cycles in both runs, because a lane test
+The rate target is missed and the loss target is met. The measured span
+runs from the first hart's start to the last hart's end, and it is 2,687
+cycles in both runs, as is every hart's own span, because a lane test
 starts only while nk_vseq holds no instruction and yields to one that
-arrives. The whole loss is the later start of hart 15, 59 cycles after the
-others against 28 with the monitor off. Tile 15 holds the history ring of
-this run, but the delay has not been traced to it.
+arrives. An earlier FIR schedule and RTL lost 1.00% (168.3 against 170.0
+MACs per cycle), all of it in a later start of hart 15.
 
 make lhm-equiv is part of make test. It runs the programs of
 dv/tests/cases/lhm/equiv_programs.txt, and make lhm-equiv-all in the
