@@ -207,7 +207,7 @@ net, and the units' slack under them is listed in the known issues.
 | nk_part | 52,322 | +1,151 ps | 60,000 |
 | nk_core | 59,789 with the store range and its shared compares (60,317 with one set of compares per source, 59,509 before the store range) | +304 ps before the store range; under the even split, -857.5 ps (59,509 cells before: -758.0 ps), both on paths from input to output ports | 60,000 |
 | nk_vseq | 40,953 (40,631 before the indexed loads onto their index group, 39,821 before the scratch-word conversion of the overlaps) | +89 ps (+8 ps) | 40,000 |
-| nk_vlsu | 67,186 (66,915 before the 64-bit fault address, 97,050 before its area rework) | +373 ps | 60,000 |
+| nk_vlsu | 67,986 with a load completing at its last write (67,671 before it; 67,186 on earlier RTL, 66,915 before the 64-bit fault address, 97,050 before its area rework) | +373 ps on earlier RTL; under the even split, -586.0 ps (67,671 cells before: -710.6 ps), on paths from input to output ports | 60,000 |
 | nk_xlane | 55,692 | +181 ps | 60,000 |
 | nk_lane (one of five) | 74,698 after its area rework (79,141 before it) | +354 ps (+509 ps) | 60,000 |
 | nk_lhm | 16,117 (14,935 before the pending retest, untested report and image check) | +1,057 ps | none given |
@@ -371,7 +371,7 @@ The following are not built, not measured, or built and failing.
   its index group (40,631 before it), with no area rework of the unit
   attempted; nk_lane 74,698 after two attempts of area rework (79,141
   before them, with the two scratch words and 7-bit VRF addresses inside the
-  lane), nk_vlsu 67,186 after three attempts (flip-flops about a
+  lane), nk_vlsu 67,986 after three attempts (flip-flops about a
   sixth, the rest mostly the load window and byte shifter, the remote
   gather over the four-block buffer and the element engine's selects) and
   nk_smem 62,587.
