@@ -307,8 +307,11 @@ The following are not built, not measured, or built and failing.
   coefficients of taps 4 to 11 ahead of the block's store gave 194.1
   (194.8 with the slot taken one cycle earlier), since with the store
   range of interface Section 10.4 those loads do not wait for the store.
-  On earlier RTL, letting a vector memory instruction leave WB in the
-  cycle of its check changed the figure by 0.1, and reading local
+  Letting a local load pass an older store whose words it does not meet
+  gave 195.6 (the run of `make fir` on that RTL, which passed against the
+  model), and neither change to the RTL was run with the other vector
+  programs. On earlier RTL, letting a vector memory instruction leave WB
+  in the cycle of its check changed the figure by 0.1, and reading local
   unit-stride loads as aligned blocks into the four-block ring of the
   remote path gave 193.5, because the ring held too few blocks to read one
   every cycle and the lanes' write queues refused about 11% of the group
