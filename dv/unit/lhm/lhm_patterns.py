@@ -5,6 +5,7 @@
 
 import argparse
 import ctypes
+import hashlib
 import json
 import os
 import random
@@ -54,6 +55,9 @@ DEFAULT_POSITION = 0xFF | 64 << 25
 ALU_CYCLES = 8
 MAC_CYCLES = 12
 PUSH_MARGIN = 3
+
+# Fault sites of make lhm-coverage, drawn apart from those of the generator
+COVERAGE_SEED = "lane-coverage-sample"
 
 UNITS = {
     "alu": {
@@ -420,6 +424,7 @@ class Unit:
     def __init__(self, name, bench_text, fields):
         self.name = name
         self.mac = name == "mac"
+        self.bench_text = bench_text
         self.circuit = bench.parse(bench_text, name)
         self.fields = fields
         self.cycles = MAC_CYCLES if self.mac else ALU_CYCLES
@@ -609,6 +614,277 @@ def fault_simulate(unit, sim, good, sites):
 
 
 # ==========================================================================
+# Proofs and targeted patterns
+# ==========================================================================
+
+# Verdicts on a fault that the patterns miss, from a SAT solver on the unit
+# unrolled over the lane test (lhm_sat.py):
+#   untestable           no pattern that the image check accepts detects it
+#   untestable-position  only a position word that no micro-operation has
+#                        would detect it
+#   testable             a pattern was found that detects it in kyupy
+#   undecided            no answer within the time limit
+#   unconfirmed          neither proven untestable nor detected by a pattern
+#                        that the solver found
+UNTESTABLE = "untestable"
+RULED_OUT = "untestable-position"
+TESTABLE = "testable"
+UNDECIDED = "undecided"
+UNCONFIRMED = "unconfirmed"
+PROVEN = (UNTESTABLE, RULED_OUT)
+VERDICTS = (UNTESTABLE, RULED_OUT, TESTABLE, UNDECIDED, UNCONFIRMED)
+
+RULES = {"issued": issued, "element_count": element_count, "reductions": REDUCTIONS,
+         "wide": MAC_WIDE, "v0_data": V0_DATA, "mask_logic": MASK_LOGIC}
+
+# Seconds that yices-sat gets before a proof goes to ABC
+QUICK_SOLVE = 20
+
+# Operands a unit reads
+UNIT_OPERANDS = {"alu": ("A", "B", "C"), "mac": ("A", "B", "C", "D")}
+
+
+def test_path(unit):
+    sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+    import lhm_sat
+    path = lhm_sat.TestPath(unit, RULES, MAC_CYCLES if unit.mac else ALU_CYCLES)
+    path.accepted_lit = path.accepted()
+    path.positioned_lit = path.positioned()
+    return path
+
+
+def verify_path(path, unit, model):
+    """The unrolled netlist must answer as kyupy does: the same outputs in
+    every cycle for random candidates, and every fault that kyupy sees with
+    one of them must make the miter true under that candidate."""
+    rng = random.Random(f"lane-path-check-{unit.name}")
+    patterns = []
+    for _ in range(6):
+        ctrl, operands, position = candidate(rng, unit.mac)
+        patterns.append((ctrl, operands, model.expect(ctrl, position, operands), position))
+    sim = LogicSim(unit.circuit, sims=len(patterns), m=2)
+    unit.prepare(sim, patterns)
+    trace = unit.run(sim)
+    good = unit.answers(trace)
+    assignments = [path.assignment(p[0], p[1], p[3], DEFAULT_POSITION) for p in patterns]
+    for k, values in enumerate(assignments):
+        rule = path.aig.conj(path.accepted_lit, path.positioned_lit)
+        if patterns[k][0] >> SEED_LSB:
+            stored = tuple(name for j, name in enumerate("ABCD") if (patterns[k][0] >> (12 + j)) & 1)
+            rule = path.aig.conj(rule, path.operands(stored))
+        if not path.aig.value(rule, values):
+            raise SystemExit(f"lhm_patterns: the solver's rules refuse candidate {patterns[k][0]:#x}")
+    rows, inputs, base = path.trace(assignments)
+    for k in range(len(patterns)):
+        for cycle in range(min(len(rows[k]), trace.shape[0])):
+            bits = trace[cycle, :, k]
+            data = sum(int(b) << j for j, b in enumerate(bits[1:-1]))
+            if rows[k][cycle] != (int(bits[0]), data, int(bits[-1])):
+                raise SystemExit(f"lhm_patterns: the unrolled {unit.name} netlist differs from kyupy in cycle "
+                                 f"{cycle} of pattern {patterns[k][0]:#x}")
+    checked = 0
+    width = len(patterns)
+    for site in rng.sample(list(unit.sites), 40):
+        for stuck in (0, 1):
+            seen = unit.detected(good, unit.answers(unit.run(sim, site, stuck)))
+            mark = path.aig.mark()
+            wide, exact = path.miter(site, stuck), path.miter(site, stuck, exact=True)
+            values = path.aig.simulate(inputs, width, base)
+            wide, exact = path.aig.bits(wide, values, width), path.aig.bits(exact, values, width)
+            del base[mark:]
+            path.aig.release(mark)
+            for k in range(width):
+                if (exact >> k) & 1 != int(seen[k]) or (seen[k] and not (wide >> k) & 1):
+                    raise SystemExit(f"lhm_patterns: kyupy and the miters of {unit.name} fault {site}/{stuck} "
+                                     f"disagree on pattern {patterns[k][0]:#x}")
+            checked += int(seen.any())
+    return checked
+
+
+def one_pattern(unit, model, ctrl, operands, position):
+    """One pattern on the unit, over every cycle of the test, so that a
+    fault it detects is detected whatever window a batch gives it."""
+    pattern = (ctrl, operands, model.expect(ctrl, position, operands), position)
+    sim = LogicSim(unit.circuit, sims=1, m=2)
+    unit.prepare(sim, [pattern])
+    good = unit.answers(unit.run(sim))
+    return pattern, sim, good
+
+
+def decide(aig, root, timeout):
+    """Whether root can be true: yices-sat first, which answers most miters
+    within seconds, then ABC's iprove for the rest, which proves the hard
+    ones about twice as fast."""
+    answer = aig.solve(root, min(QUICK_SOLVE, timeout))
+    if answer == "undecided" and timeout > QUICK_SOLVE:
+        answer = aig.prove(root, timeout)
+    return answer
+
+
+def search(path, model, site, stuck, timeout, targeted):
+    """Verdict on one fault. The proofs use the miter that any capture of
+    the result would see, and the pattern comes from the exact capture of
+    make lhm-coverage. With targeted, the pattern is the cheapest that the
+    solver finds, with fewer stored operands and no position word first."""
+    aig, unit = path.aig, path.unit
+    mark = aig.mark()
+    try:
+        wide = path.miter(site, stuck)
+        loose = decide(aig, aig.conj(wide, path.accepted_lit), timeout)
+        if loose is None:
+            return UNTESTABLE, None
+        if loose == "undecided":
+            return UNDECIDED, None
+        exact = path.miter(site, stuck, exact=True)
+        every = UNIT_OPERANDS[unit.name]
+        tries = [((), path.field["has_f"][0] ^ 1), ((), 1)] if targeted else []
+        if targeted:
+            tries += [((name,), 1) for name in every]
+        tries.append((every, 1))
+        answer = None
+        undecided = False
+        for stored, extra in tries:
+            values = aig.solve(aig.all([exact, path.accepted_lit, path.positioned_lit,
+                                        path.operands(stored), extra]), timeout)
+            undecided |= values == "undecided"
+            if isinstance(values, dict):
+                answer = path.pattern(values, stored)
+                break
+        if answer is None:
+            ruled = [path.accepted_lit, path.positioned_lit, path.operands(every)]
+            strict = decide(aig, aig.all([wide] + ruled), timeout)
+            if strict is None:
+                return RULED_OUT, None
+            return (UNDECIDED if undecided or strict == "undecided" else UNCONFIRMED), None
+        pattern = detects(unit, model, site, stuck, *answer)
+        if pattern is None:
+            return UNCONFIRMED, None
+        if targeted and stored == every:
+            # Operands that do not matter are dropped: the pattern is then
+            # unseeded, and a zero operand takes no word.
+            ctrl, operands, position = answer
+            ctrl &= ~(0xFFFF << SEED_LSB | 0xF << 12)
+            operands = list(operands)
+            for k in range(4):
+                trial = operands[:k] + [0] + operands[k + 1:]
+                if operands[k] and detects(unit, model, site, stuck, ctrl, trial, position) is not None:
+                    operands = trial
+            pattern = detects(unit, model, site, stuck, ctrl, operands, position) or pattern
+        return TESTABLE, pattern
+    finally:
+        aig.release(mark)
+
+
+def detects(unit, model, site, stuck, ctrl, operands, position):
+    """The pattern, with its expected result, when the fault-free netlist
+    agrees with the model on it and it detects the fault."""
+    pattern, sim, good = one_pattern(unit, model, ctrl, operands, position)
+    if check_good(unit, [pattern], good):
+        print(f"{unit.name}: the netlist disagrees with the model on pattern {ctrl:#x} for fault "
+              f"{site}/{stuck}", file=sys.stderr)
+        return None
+    if not unit.detected(good, unit.answers(unit.run(sim, site, stuck))).any():
+        return None
+    return pattern
+
+
+def generation_sites(unit, args):
+    sites = list(unit.sites)
+    if args.sample:
+        sites = random.Random(args.seed + unit.name).sample(sites, min(args.sample, len(sites)))
+    return sites
+
+
+def proof_cache(build, unit):
+    path = os.path.join(build, f"{unit.name}.proofs.json")
+    digest = hashlib.sha1(unit.bench_text.encode()).hexdigest()
+    if os.path.exists(path):
+        stored = json.load(open(path))
+        if stored.get("netlist") == digest:
+            return path, stored
+    return path, {"netlist": digest, "verdicts": {}}
+
+
+def classify(task):
+    """Verdicts on one unit's missed faults, cached per netlist in the build
+    folder. An undecided verdict is not cached."""
+    name, faults = task
+    unit, model, args = WORK["units"][name], WORK["model"], WORK["args"]
+    cache_path, cache = proof_cache(args.build, unit)
+    verdicts = {}
+    todo = [fault for fault in faults if f"{fault[0]}:{fault[1]}" not in cache["verdicts"]]
+    path = test_path(unit) if todo else None
+    if path:
+        print(f"{name}: unrolled netlist agrees with kyupy on 6 patterns and 80 faults, "
+              f"{verify_path(path, unit, model)} of them detected", flush=True)
+    started = time.time()
+    for count, (site, stuck) in enumerate(faults):
+        key = f"{site}:{stuck}"
+        if key not in cache["verdicts"]:
+            verdict, _ = search(path, model, site, stuck, args.proof_timeout, False)
+            if verdict != UNDECIDED:
+                cache["verdicts"][key] = verdict
+            verdicts[(site, stuck)] = verdict
+            if count % 20 == 19:
+                json.dump(cache, open(cache_path, "w"))
+                print(f"{name}: {count + 1} of {len(faults)} missed faults judged "
+                      f"({time.time() - started:.0f} s)", flush=True)
+        else:
+            verdicts[(site, stuck)] = cache["verdicts"][key]
+    json.dump(cache, open(cache_path, "w"))
+    return name, verdicts
+
+
+def target(task):
+    """Targeted patterns for one unit's sampled faults that no candidate
+    detects, each the cheapest the solver finds for its fault. A fault that
+    an earlier targeted pattern detects gets none of its own."""
+    name, faults = task
+    unit, model, args = WORK["units"][name], WORK["model"], WORK["args"]
+    path = test_path(unit)
+    print(f"{name}: unrolled netlist agrees with kyupy on 6 patterns and 80 faults, "
+          f"{verify_path(path, unit, model)} of them detected", flush=True)
+    cache_path, cache = proof_cache(args.build, unit)
+    patterns = []
+    verdicts = {}
+    remaining = list(faults)
+    started = time.time()
+    while remaining:
+        site, stuck = remaining.pop(0)
+        known = cache["verdicts"].get(f"{site}:{stuck}")
+        if known in PROVEN:
+            verdicts[(site, stuck)] = known
+            continue
+        verdict, pattern = search(path, model, site, stuck, args.proof_timeout, True)
+        verdicts[(site, stuck)] = verdict
+        if verdict in PROVEN:
+            cache["verdicts"][f"{site}:{stuck}"] = verdict
+            json.dump(cache, open(cache_path, "w"))
+        if verdict != TESTABLE:
+            continue
+        patterns.append(pattern)
+        _, sim, good = one_pattern(unit, model, pattern[0], pattern[1], pattern[3])
+        kept = []
+        for other in remaining:
+            if unit.detected(good, unit.answers(unit.run(sim, *other))).any():
+                verdicts[other] = TESTABLE
+            else:
+                kept.append(other)
+        remaining = kept
+    tally = {v: sum(1 for x in verdicts.values() if x == v) for v in VERDICTS}
+    print(f"{name}: {len(patterns)} targeted patterns for {len(faults)} missed faults, "
+          + ", ".join(f"{tally[v]} {v}" for v in VERDICTS) + f" ({time.time() - started:.0f} s)", flush=True)
+    if not patterns:
+        return name, patterns, verdicts, None
+    sim = LogicSim(unit.circuit, sims=len(patterns), m=2)
+    unit.prepare(sim, patterns)
+    good = unit.answers(unit.fit_cycles(unit.run(sim)))
+    if check_good(unit, patterns, good):
+        raise SystemExit(f"lhm_patterns: {name} netlist disagrees with the model on targeted patterns")
+    return name, patterns, verdicts, fault_simulate(unit, sim, good, generation_sites(unit, args))
+
+
+# ==========================================================================
 # Image
 # ==========================================================================
 
@@ -695,6 +971,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=2, help="simulations run at once")
     parser.add_argument("--sample", type=int, default=None,
                         help="fault sites per unit (0 for all); 1200 to generate, 1000 for coverage")
+    parser.add_argument("--no-proofs", dest="proofs", action="store_false",
+                        help="leave the missed faults unjudged and generate without targeted patterns")
+    parser.add_argument("--proof-timeout", type=int, default=300, help="seconds per solver call")
     parser.add_argument("--count", type=int, default=None, help="patterns of a subset image")
     parser.add_argument("--out", default=None, help="file of a subset image")
     args = parser.parse_args()
@@ -731,11 +1010,9 @@ def main():
               f"faults in the datapath, {dropped} gates outside it", flush=True)
 
     if args.mode == "coverage":
-        sample = 1000 if args.sample is None else args.sample
-        return report(units, model, read_header(args.image), sample, "lane-coverage-sample", args.jobs)
+        return report(units, model, read_header(args.image), args)
     if args.mode == "undetected":
-        sample = 1000 if args.sample is None else args.sample
-        return undetected(units, read_header(args.image), sample, "lane-coverage-sample", args.build)
+        return undetected(units, model, read_header(args.image), args)
     if args.sample is None:
         args.sample = 1200
     return generate(units, model, args)
@@ -753,74 +1030,128 @@ def check_good(unit, patterns, good):
     return wrong
 
 
+def coverage_sites(unit, sample, seed):
+    sites = list(unit.sites)
+    if sample:
+        sites = random.Random(seed + unit.name).sample(sites, min(sample, len(sites)))
+    return sites
+
+
 def unit_coverage(name):
-    """One unit's share of report: its sampled faults and how many of them
-    the image detects."""
+    """One unit's share of report: its sampled faults, how many of them the
+    image detects, and those it misses."""
     unit, patterns, sample, seed = WORK["units"][name], WORK["patterns"], WORK["sample"], WORK["seed"]
     mine = [p for p in patterns if ((p[0] >> 7) & 1) == unit.mac]
     if not mine:
-        return name, 0, 0, 0, 0, [f"{name}: no patterns in the image"]
+        return name, 0, 0, 0, 0, [], [f"{name}: no patterns in the image"]
     notes = []
     sim = LogicSim(unit.circuit, sims=len(mine), m=2)
     unit.prepare(sim, mine)
     good = unit.answers(unit.fit_cycles(unit.run(sim)))
     if check_good(unit, mine, good):
         notes.append(f"{name}: the fault-free netlist disagrees with the image")
-    sites = list(unit.sites)
-    if sample:
-        sites = random.Random(seed + name).sample(sites, min(sample, len(sites)))
+    sites = coverage_sites(unit, sample, seed)
     started = time.time()
     found = 0
+    missed = []
     for site in sites:
         for fault in (0, 1):
             faulty = unit.answers(unit.run(sim, site, fault))
             if unit.detected(good, faulty).any():
                 found += 1
+            else:
+                missed.append((site, fault))
     faults = 2 * len(unit.sites)
     tried = 2 * len(sites)
     notes.append(f"{name}: {len(mine)} patterns, {found} of {tried} simulated stuck-at faults detected "
                  f"({100.0 * found / tried:.2f}%), {faults} faults in the datapath "
                  f"({time.time() - started:.0f} s)")
-    return name, len(mine), faults, tried, found, notes
+    return name, len(mine), faults, tried, found, missed, notes
 
 
-def report(units, model, patterns, sample, seed, jobs):
-    """Stuck-at coverage of the image, on every fault or on a random sample
-    of fault sites per unit with its 95% confidence interval."""
-    status = 0
-    total_faults = 0
+def judge(units, missed, args):
+    """Verdicts on every missed fault of the sample, one unit per job."""
+    tasks = [(name, faults) for name, faults in missed.items() if faults]
+    if args.jobs > 1 and len(tasks) > 1:
+        import multiprocessing
+        with multiprocessing.get_context("fork").Pool(min(args.jobs, len(tasks))) as workers:
+            results = workers.map(classify, tasks, chunksize=1)
+    else:
+        results = [classify(task) for task in tasks]
+    return dict(results)
+
+
+def combine(parts):
+    """Estimate over the units, each a (faults, tried, found) share, with
+    the half width of its 95% confidence interval."""
+    total = sum(faults for faults, _, _ in parts)
     estimate = 0.0
     variance = 0.0
+    for faults, tried, found in parts:
+        share = found / tried if tried else 0.0
+        estimate += faults * share
+        if 1 < tried < faults:
+            variance += faults * faults * share * (1.0 - share) / tried * (faults - tried) / (faults - 1)
+    return 100.0 * estimate / total, 100.0 * 1.96 * variance ** 0.5 / total
+
+
+def report(units, model, patterns, args):
+    """Stuck-at coverage of the image, on every fault or on a random sample
+    of fault sites per unit with its 95% confidence interval. With proofs,
+    the missed faults are judged, and the test coverage over the faults not
+    proven untestable is printed beside the stuck-at coverage."""
+    status = 0
+    sample = 1000 if args.sample is None else args.sample
     for index, pattern in enumerate(patterns):
         if not issued(pattern[0]):
             print(f"pattern {index}: control word {pattern[0]:#x} names an operation nk_vseq never issues")
             status = 1
-    WORK.update(units=units, patterns=patterns, sample=sample, seed=seed)
-    if jobs > 1:
+    WORK.update(units=units, model=model, patterns=patterns, sample=sample, seed=COVERAGE_SEED, args=args)
+    if args.jobs > 1:
         import multiprocessing
-        with multiprocessing.get_context("fork").Pool(min(jobs, len(units))) as workers:
+        with multiprocessing.get_context("fork").Pool(min(args.jobs, len(units))) as workers:
             results = workers.map(unit_coverage, list(units))
     else:
         results = [unit_coverage(name) for name in units]
-    for name, count, faults, tried, found, notes in results:
+    parts = []
+    missed = {}
+    for name, count, faults, tried, found, misses, notes in results:
         for note in notes:
             print(note)
         if not count or len(notes) > 1:
             status = 1
         if not count:
             continue
-        share = found / tried
-        total_faults += faults
-        estimate += faults * share
-        if tried < faults:
-            variance += faults * faults * share * (1.0 - share) / tried * (faults - tried) / (faults - 1)
-    if total_faults:
-        coverage = 100.0 * estimate / total_faults
-        margin = 100.0 * 1.96 * variance ** 0.5 / total_faults
-        print(f"lane datapath stuck-at coverage: {coverage:.2f}% +/- {margin:.2f}% "
-              f"(95% confidence), target 95%")
-        if coverage < 95.0:
+        parts.append((name, faults, tried, found))
+        missed[name] = misses
+    if not parts:
+        return 1
+    coverage, margin = combine([part[1:] for part in parts])
+    print(f"lane datapath stuck-at coverage: {coverage:.2f}% +/- {margin:.2f}% "
+          f"(95% confidence), target 95%")
+    if coverage < 95.0:
+        status = 1
+    if not args.proofs:
+        print("missed faults not judged (--no-proofs), so no test coverage is given")
+        return status
+
+    verdicts = judge(units, missed, args)
+    testable = []
+    for name, faults, tried, found in parts:
+        mine = verdicts.get(name, {})
+        tally = {v: sum(1 for x in mine.values() if x == v) for v in VERDICTS}
+        proven = tally[UNTESTABLE] + tally[RULED_OUT]
+        print(f"{name}: {len(missed[name])} missed faults: " + ", ".join(f"{tally[v]} {v}" for v in VERDICTS))
+        if tally[UNDECIDED] or tally[UNCONFIRMED]:
+            print(f"{name}: {tally[UNDECIDED] + tally[UNCONFIRMED]} missed faults are neither proven untestable "
+                  f"nor detected by a solver pattern, and stay in the test coverage's faults")
             status = 1
+        testable.append((faults * (tried - proven) // tried, tried - proven, found))
+        print(f"{name}: test coverage {100.0 * found / (tried - proven):.2f}% of the {tried - proven} "
+              f"sampled faults not proven untestable")
+    coverage, margin = combine(testable)
+    print(f"lane datapath test coverage (faults proven untestable left out, a different figure from the "
+          f"stuck-at coverage): {coverage:.2f}% +/- {margin:.2f}% (95% confidence)")
     return status
 
 
@@ -860,32 +1191,61 @@ def fault_label(line, names):
     return "unreached"
 
 
-def undetected(units, patterns, sample, seed, build):
-    """Lists the undetected faults of a sample by the signal they lie on."""
-    for name, unit in units.items():
-        names = signal_names(os.path.join(build, f"{name}.json"), name)
-        mine = [p for p in patterns if ((p[0] >> 7) & 1) == unit.mac]
-        sim = LogicSim(unit.circuit, sims=max(len(mine), 1), m=2)
-        unit.prepare(sim, mine)
-        good = unit.answers(unit.fit_cycles(unit.run(sim)))
-        sites = list(unit.sites)
-        if sample:
-            sites = random.Random(seed + name).sample(sites, min(sample, len(sites)))
+def fault_kind(line):
+    """Where a fault line lies: on a hold multiplexer of a clock-gated
+    register (its fed-back output, the enable or the new value), at a
+    register output, or in other logic."""
+    reader, driver = line.reader, line.driver
+    if reader.name.startswith("hold") and reader.kind.upper().startswith("MUX"):
+        pin = [k for k, other in enumerate(reader.ins) if other is line][0]
+        return ("hold feedback", "hold data", "hold enable")[pin]
+    if driver.name.startswith("hold") or driver.kind == "DFF":
+        return "register output" if driver.kind == "DFF" else "register input"
+    return "logic"
+
+
+def undetected(units, model, patterns, args):
+    """Lists the missed faults of the coverage sample by kind and by the
+    signal they lie on, each with its verdicts."""
+    sample = 1000 if args.sample is None else args.sample
+    WORK.update(units=units, model=model, patterns=patterns, sample=sample, seed=COVERAGE_SEED, args=args)
+    if args.jobs > 1:
+        import multiprocessing
+        with multiprocessing.get_context("fork").Pool(min(args.jobs, len(units))) as workers:
+            results = workers.map(unit_coverage, list(units))
+    else:
+        results = [unit_coverage(name) for name in units]
+    missed = {result[0]: result[5] for result in results}
+    verdicts = judge(units, missed, args) if args.proofs else {}
+    short = {UNTESTABLE: "untst", RULED_OUT: "untpos", TESTABLE: "test", UNDECIDED: "undec", UNCONFIRMED: "uncnf"}
+    for name, count, faults, tried, found, misses, notes in results:
+        for note in notes:
+            print(note)
+        unit = units[name]
+        names = signal_names(os.path.join(args.build, f"{name}.json"), name)
+        mine = verdicts.get(name, {})
+        kinds = {}
         groups = {}
-        missed = 0
-        for site in sites:
-            for fault in (0, 1):
-                if unit.detected(good, unit.answers(unit.run(sim, site, fault))).any():
-                    continue
-                missed += 1
-                line = unit.circuit.lines[site]
-                label = re.sub(r"\[\d+\]", "", fault_label(line, names))
-                if line.driver.name.startswith("hold") or line.reader.name.startswith("hold"):
-                    label += " (register hold)"
-                groups.setdefault(label, [0, 0])[fault] += 1
-        print(f"{name}: {missed} of {2 * len(sites)} sampled faults undetected")
-        for label, (zero, one) in sorted(groups.items(), key=lambda item: -sum(item[1])):
-            print(f"  {zero + one:5d}  sa0 {zero:4d}  sa1 {one:4d}  {label}")
+        for site, fault in misses:
+            line = unit.circuit.lines[site]
+            kind = fault_kind(line)
+            label = re.sub(r"\[\d+\]", "", fault_label(line, names))
+            verdict = mine.get((site, fault), "not judged")
+            for table, key in ((kinds, kind), (groups, (label, kind))):
+                entry = table.setdefault(key, {"sa0": 0, "sa1": 0})
+                entry[f"sa{fault}"] += 1
+                entry[verdict] = entry.get(verdict, 0) + 1
+        print(f"{name}: {len(misses)} of {tried} sampled faults undetected")
+        header = "  ".join(f"{short[v]:>6}" for v in VERDICTS)
+        print(f"  {'faults':>6}  {'sa0':>5}  {'sa1':>5}  {header}  kind")
+        for kind, entry in sorted(kinds.items(), key=lambda item: -item[1]["sa0"] - item[1]["sa1"]):
+            counts = "  ".join(f"{entry.get(v, 0):6d}" for v in VERDICTS)
+            print(f"  {entry['sa0'] + entry['sa1']:6d}  {entry['sa0']:5d}  {entry['sa1']:5d}  {counts}  {kind}")
+        print(f"  {'faults':>6}  {'sa0':>5}  {'sa1':>5}  {header}  signal (kind)")
+        for (label, kind), entry in sorted(groups.items(), key=lambda item: -item[1]["sa0"] - item[1]["sa1"]):
+            counts = "  ".join(f"{entry.get(v, 0):6d}" for v in VERDICTS)
+            print(f"  {entry['sa0'] + entry['sa1']:6d}  {entry['sa0']:5d}  {entry['sa1']:5d}  {counts}  "
+                  f"{label} ({kind})")
     return 0
 
 
@@ -896,9 +1256,7 @@ def simulate_candidates(task):
     out."""
     name, batches = task
     unit, model, args = WORK["units"][name], WORK["model"], WORK["args"]
-    sites = list(unit.sites)
-    if args.sample:
-        sites = random.Random(args.seed + name).sample(sites, min(args.sample, len(sites)))
+    sites = generation_sites(unit, args)
     pool = []
     matrices = []
     for batch in batches:
@@ -937,14 +1295,80 @@ def last_window(pattern):
 WORK = {}
 
 
+def select(matrix, weights, sizes, windows):
+    """Fills the repository greedily with the candidate that detects the
+    most weighted faults not yet detected per word, after the best at the
+    last v0 window of a register and the best at the second word of a mask
+    logical operation. Patterns whose faults the others also detect are
+    then dropped and the words refilled, until nothing changes. Returns the
+    indices of the chosen candidates."""
+    detects = matrix.astype(np.float32)
+    chosen = []
+    for kind in (1, 2):
+        gains = weights @ detects / sizes
+        gains[windows != kind] = -1.0
+        best = int(np.argmax(gains))
+        if gains[best] < 0.0:
+            raise SystemExit(f"lhm_patterns: no candidate of window kind {kind}")
+        chosen.append(best)
+    required = set(chosen)
+
+    def fill():
+        spent = int(sizes[chosen].sum())
+        covered = matrix[:, chosen].any(axis=1)
+        while True:
+            gains = ((weights * ~covered) @ detects) / sizes
+            gains[chosen] = 0.0
+            gains[sizes + spent > REPO_WORDS] = 0.0
+            best = int(np.argmax(gains))
+            if gains[best] <= 0.0:
+                return
+            chosen.append(best)
+            spent += int(sizes[best])
+            covered |= matrix[:, best]
+
+    fill()
+    while True:
+        hits = matrix[:, chosen].sum(axis=1, dtype=np.int32)
+        dropped = False
+        for k in reversed(range(len(chosen))):
+            index = chosen[k]
+            if index in required:
+                continue
+            if not (matrix[:, index] & (hits == 1)).any():
+                hits -= matrix[:, index]
+                del chosen[k]
+                dropped = True
+        if not dropped:
+            break
+        before = len(chosen)
+        fill()
+        if len(chosen) == before:
+            break
+
+    # Words left over go to the candidates that detect the most faults
+    # found only once, so that the image detects each fault twice where the
+    # words allow, which also reaches unsampled faults of the same logic.
+    spent = int(sizes[chosen].sum())
+    hits = matrix[:, chosen].sum(axis=1, dtype=np.int32)
+    while True:
+        gains = ((weights * (hits == 1)) @ detects) / sizes
+        gains[chosen] = 0.0
+        gains[sizes + spent > REPO_WORDS] = 0.0
+        best = int(np.argmax(gains))
+        if gains[best] <= 0.0:
+            return chosen
+        chosen.append(best)
+        spent += int(sizes[best])
+        hits += matrix[:, best]
+
+
 def generate(units, model, args):
     """Fault-simulates batches of random candidates on a sample of fault
-    sites per unit, then fills the repository greedily with the candidate
-    that detects the most not yet detected faults per word, each sampled
-    fault weighted by the share of its unit's faults it stands for. The
-    image first takes the best candidate at the last v0 window of a
-    register and the best at the second word of a mask logical operation,
-    because functional micro-operations use both."""
+    sites per unit, and adds a targeted pattern for each sampled fault that
+    no candidate detects and that the solver finds detectable. The image is
+    then filled by select, each sampled fault weighted by the share of its
+    unit's faults it stands for."""
     WORK.update(units=units, model=model, args=args)
     tasks = []
     for name, unit in sorted(units.items(), key=lambda item: not item[1].mac):
@@ -958,47 +1382,66 @@ def generate(units, model, args):
     else:
         results = [simulate_candidates(task) for task in tasks]
 
-    pool = []
-    columns = []
-    covered = {}
+    # Candidates and their detection columns, per unit
+    found = {}
     for name, weight, candidates, matrix in results:
-        covered[name] = np.zeros(matrix.shape[0], dtype=bool)
-        for k, cand in enumerate(candidates):
-            pool.append(cand)
-            columns.append((name, weight, matrix[:, k]))
-    for name in covered:
-        union = np.zeros_like(covered[name])
-        for owner, _, column in columns:
-            if owner == name:
-                union |= column
+        entry = found.setdefault(name, {"weight": weight, "pool": [], "matrices": []})
+        entry["pool"] += candidates
+        entry["matrices"].append(matrix)
+    for name, entry in found.items():
+        entry["matrix"] = np.concatenate(entry["matrices"], axis=1)
+        union = entry["matrix"].any(axis=1)
         print(f"{name}: {int(union.sum())} of {len(union)} sampled faults detected by some candidate")
-    sizes = [len(pattern_words(*c)) for c in pool]
-    windows = [last_window(c) for c in pool]
-    chosen = []
-    spent = 0
-    taken = set()
-    required = [1, 2]
-    while True:
-        best, best_score = -1, -1.0
-        for k, (name, weight, column) in enumerate(columns):
-            if k in taken or spent + sizes[k] > REPO_WORDS or (required and windows[k] != required[0]):
-                continue
-            score = weight * float((column & ~covered[name]).sum()) / sizes[k]
-            if score > best_score:
-                best, best_score = k, score
-        if required:
-            if best < 0:
-                raise SystemExit(f"lhm_patterns: no candidate of window kind {required[0]}")
-            required.pop(0)
-        elif best < 0 or best_score <= 0.0:
-            break
-        name, _, column = columns[best]
-        covered[name] |= column
-        taken.add(best)
-        chosen.append(pool[best])
-        spent += sizes[best]
-    for name, hit in covered.items():
-        print(f"{name}: {int(hit.sum())} of {len(hit)} sampled faults detected by the image")
+
+    # Targeted patterns for the faults that every candidate misses
+    if args.proofs:
+        targets = []
+        for name, entry in sorted(found.items(), key=lambda item: item[0]):
+            sites = generation_sites(units[name], args)
+            union = entry["matrix"].any(axis=1)
+            faults = [(site, fault) for k, site in enumerate(sites) for fault in (0, 1) if not union[2 * k + fault]]
+            targets.append((name, faults))
+        if args.jobs > 1:
+            import multiprocessing
+            with multiprocessing.get_context("fork").Pool(min(args.jobs, len(targets))) as workers:
+                aimed = workers.map(target, targets, chunksize=1)
+        else:
+            aimed = [target(task) for task in targets]
+        for name, patterns, verdicts, matrix in aimed:
+            if patterns:
+                entry = found[name]
+                entry["pool"] += patterns
+                entry["matrix"] = np.concatenate([entry["matrix"], matrix], axis=1)
+                union = entry["matrix"].any(axis=1)
+                print(f"{name}: {int(union.sum())} of {len(union)} sampled faults detected by some candidate "
+                      f"or targeted pattern")
+
+    # One matrix over both units: rows are sampled faults, columns candidates
+    names = sorted(found)
+    rows = sum(found[name]["matrix"].shape[0] for name in names)
+    pool = []
+    blocks = []
+    weights = np.zeros(rows, dtype=np.float32)
+    at = 0
+    for name in names:
+        entry = found[name]
+        height = entry["matrix"].shape[0]
+        block = np.zeros((rows, len(entry["pool"])), dtype=bool)
+        block[at:at + height] = entry["matrix"]
+        blocks.append(block)
+        weights[at:at + height] = entry["weight"]
+        entry["rows"] = (at, at + height)
+        at += height
+        pool += entry["pool"]
+    matrix = np.concatenate(blocks, axis=1)
+    sizes = np.array([len(pattern_words(*c)) for c in pool], dtype=np.float32)
+    windows = np.array([last_window(c) for c in pool])
+    picked = select(matrix, weights, sizes, windows)
+    chosen = [pool[k] for k in picked]
+    covered = matrix[:, picked].any(axis=1)
+    for name in names:
+        low, high = found[name]["rows"]
+        print(f"{name}: {int(covered[low:high].sum())} of {high - low} sampled faults detected by the image")
 
     words = []
     for chosen_pattern in chosen:

@@ -23,27 +23,33 @@ test-lhm: build-lhm
 
 # ---------------------------------------------------------------- pattern repository image
 # lhm-patterns synthesizes one lane's ALU and MAC, fault-simulates random
-# candidates with kyupy and rewrites the committed image. lhm-coverage
+# candidates with kyupy, adds targeted patterns from a SAT solver for the
+# sampled faults they miss, and rewrites the committed image. lhm-coverage
 # fault-simulates the committed image on a sample of stuck-at faults and
-# fails below the requirements' 95%, and lhm-undetected lists the
-# undetected faults of that sample by the signal they lie on. None of them
-# runs in make test, because each runs for minutes to tens of minutes.
+# fails below the requirements' 95%. It also judges every missed fault of
+# the sample with the solver and prints the test coverage over the faults
+# not proven untestable beside the stuck-at coverage. lhm-undetected lists
+# the missed faults of that sample by kind and by signal, with their
+# verdicts. None of them runs in make test, because each runs for tens of
+# minutes. LHM_PAT_ARGS passes options such as --sample or --no-proofs.
 LHM_PAT_TOOL  := dv/unit/lhm/lhm_patterns.py
 LHM_PAT_IMAGE := sw/include/nk_lhm_patterns.h
+LHM_PAT_ARGS  ?=
 
 .PHONY: lhm-patterns lhm-coverage lhm-undetected lhm-tools
 lhm-tools:
 	@python3 -c "import kyupy, numba" 2>/dev/null || python3 -m pip install kyupy==0.0.5 numba
+	@command -v yices-sat >/dev/null || { echo "lhm-tools: yices-sat is not on PATH"; exit 1; }
 
 lhm-patterns: lhm-tools
-	python3 $(LHM_PAT_TOOL) generate --build $(BUILD)/lhm/patterns --image $(LHM_PAT_IMAGE)
+	python3 $(LHM_PAT_TOOL) generate --build $(BUILD)/lhm/patterns --image $(LHM_PAT_IMAGE) $(LHM_PAT_ARGS)
 
 lhm-coverage: lhm-tools
 	@mkdir -p $(BUILD)/lhm/patterns
-	python3 $(LHM_PAT_TOOL) coverage --build $(BUILD)/lhm/patterns --image $(LHM_PAT_IMAGE) \
+	python3 $(LHM_PAT_TOOL) coverage --build $(BUILD)/lhm/patterns --image $(LHM_PAT_IMAGE) $(LHM_PAT_ARGS) \
 	  | tee $(BUILD)/lhm/patterns/coverage.txt; exit $${PIPESTATUS[0]}
 
 lhm-undetected: lhm-tools
 	@mkdir -p $(BUILD)/lhm/patterns
-	python3 $(LHM_PAT_TOOL) undetected --build $(BUILD)/lhm/patterns --image $(LHM_PAT_IMAGE) \
+	python3 $(LHM_PAT_TOOL) undetected --build $(BUILD)/lhm/patterns --image $(LHM_PAT_IMAGE) $(LHM_PAT_ARGS) \
 	  | tee $(BUILD)/lhm/patterns/undetected.txt; exit $${PIPESTATUS[0]}
