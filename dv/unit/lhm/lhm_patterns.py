@@ -581,6 +581,14 @@ class Unit:
         f_pushed, f_captured = faulty
         return (pushed != f_pushed) | (pushed & (captured != f_captured).any(axis=1))
 
+    def compare_fails(self, good, faulty):
+        """Per pattern: both answers push and the captured bits differ, so
+        the lane's compare fails. A push that never comes leaves the lane
+        waiting for its capture, and it answers ABORTED only after a yield."""
+        pushed, captured = good
+        f_pushed, f_captured = faulty
+        return pushed & f_pushed & (captured != f_captured).any(axis=1)
+
     def values(self, good):
         """The good answers as (result, flag) pairs, None where no push came."""
         pushed, captured = good
@@ -1053,12 +1061,14 @@ def unit_coverage(name):
     sites = coverage_sites(unit, sample, seed)
     started = time.time()
     found = 0
+    push_only = 0
     missed = []
     for site in sites:
         for fault in (0, 1):
             faulty = unit.answers(unit.run(sim, site, fault))
             if unit.detected(good, faulty).any():
                 found += 1
+                push_only += int(not unit.compare_fails(good, faulty).any())
             else:
                 missed.append((site, fault))
     faults = 2 * len(unit.sites)
@@ -1066,6 +1076,8 @@ def unit_coverage(name):
     notes.append(f"{name}: {len(mine)} patterns, {found} of {tried} simulated stuck-at faults detected "
                  f"({100.0 * found / tried:.2f}%), {faults} faults in the datapath "
                  f"({time.time() - started:.0f} s)")
+    notes.append(f"{name}: {push_only} of the {found} detected only by a push that is missing or more than "
+                 f"{PUSH_MARGIN} cycles late, with no compare failing")
     return name, len(mine), faults, tried, found, missed, notes
 
 
@@ -1118,7 +1130,7 @@ def report(units, model, patterns, args):
     for name, count, faults, tried, found, misses, notes in results:
         for note in notes:
             print(note)
-        if not count or len(notes) > 1:
+        if not count or any("disagrees" in note for note in notes):
             status = 1
         if not count:
             continue
@@ -1447,7 +1459,8 @@ def generate(units, model, args):
     for chosen_pattern in chosen:
         words += pattern_words(*chosen_pattern)
     note = (f"{len(chosen)} patterns in {len(words)} of {REPO_WORDS} words, from seed "
-            f"{args.seed}")
+            f"{args.seed}, {args.batches} ALU and {args.mac_batches} MAC batches on {args.sample} sites per unit, "
+            + ("with targeted patterns" if args.proofs else "without targeted patterns (--no-proofs)"))
     write_header(args.image, words, len(chosen), note)
     print(f"{args.image}: {len(chosen)} patterns, {len(words)} words")
     return 0
