@@ -3587,43 +3587,78 @@ clips and averaging adds, vid, the compares, the reductions, the extensions
 and the widening adds. Six in ten carry a position word with a random lane,
 mask index, body and vm, and seven in ten are seeded, storing each operand
 only with a chance of 0.15. It fault-simulates four batches of 256 per unit
-on a random sample of 1,200 fault sites (2,400 faults) per unit. It then
-fills the 512 words, first with the best candidate at the last v0 window of
-a register and the best at the second word of a mask logical operation, and
-then greedily with the candidate that detects the most faults not yet
-detected per word, each sampled fault weighted by the number of its unit's
-faults it stands for. make lhm-coverage simulates the image on another
-random sample of 1,000 fault sites per unit and combines the units by their
-fault counts, with a 95% confidence interval. The results are listed in the
-following table.
+on a random sample of 1,200 fault sites (2,400 faults) per unit. Unless
+--no-proofs is given, every sampled fault that no candidate detects is then
+handed to a SAT solver (yices-sat, then ABC's iprove for the hard ones) on
+the unit unrolled over the lane test from its reset state, with the fields of
+the control and position words as free inputs under the rules of Section
+13.3. A pattern that the solver finds is checked in kyupy and against the
+model and joins the candidates. A fault for which no pattern exists is
+proven untestable. The generator then fills the 512 words, first with the
+best candidate at the last v0 window of a register and the best at the
+second word of a mask logical operation, and then greedily with the
+candidate that detects the most faults not yet detected per word, each
+sampled fault weighted by the number of its unit's faults it stands for.
+Patterns whose faults the others also detect are dropped and the words
+refilled, and words left over go to candidates that detect faults found
+only once.
+
+make lhm-coverage simulates the image on another random sample of 1,000
+fault sites per unit and combines the units by their fault counts, with a
+95% confidence interval. Unless --no-proofs is given, it also judges every
+missed fault of its sample with the solver and gives the test coverage, the
+detected share of the faults not proven untestable, beside the stuck-at
+coverage. An undecided fault stays among the faults of the test coverage,
+and make lhm-coverage fails while one is left. The committed image was
+generated with --no-proofs, because the solver took minutes for many single
+faults, so it holds no targeted patterns. The results are listed in the
+following table. The test coverage was measured on the first 100 sites of
+the coverage sample per unit, the only part of it that was judged (make
+lhm-coverage LHM_PAT_ARGS="--sample 100 --proof-timeout 40").
 
 =================================  ============  ============  =========================
 Figure                             ALU           MAC           Lane datapath
 =================================  ============  ============  =========================
-Patterns in the image              135           40            175 (511 words)
-Stuck-at faults                    88,312        84,472        172,784
-Sampled faults detected            1,601/2,000   1,772/2,000
-Stuck-at coverage                  80.1%         88.6%         84.2% (+/- 1.1%)
+Patterns in the image              131           39            170 (512 words)
+Stuck-at faults                    86,158        78,700        164,858
+Sampled faults detected            1,585/2,000   1,852/2,000
+Stuck-at coverage                  79.3%         92.6%         85.6% (+/- 1.1%)
 Target                                                         95%
+Judged sample (100 sites)          200           200           400 faults
+Proven untestable                  17            15            32
+Undecided                          0             1             1
+Test coverage                      83.6%         97.3%         90.2% (+/- 3.0%)
 =================================  ============  ============  =========================
 
-The target is missed. On the generator's own sample, the image detects
-84.1% of the ALU's faults and 91.0% of the MAC's, and some candidate 86.0%
-and 91.3%. make lhm-undetected lists the undetected faults of the coverage
-sample by the RTL signal they lie on, or by the first register or named
-signal they reach.
+The stuck-at coverage target is missed, and the test coverage is a
+different figure that does not replace it. On the generator's own sample
+the image detects 81.0% of the ALU's faults and 95.0% of the MAC's, and some
+candidate 83.3% and 95.1%. In the coverage sample 2 detected faults are
+detected only by a result push that is missing or more than three cycles
+late, with no compare failing. The lane does not answer FAIL for them: it
+waits for a capture that never comes, or compares a late one. make
+lhm-undetected lists the undetected faults of the coverage sample by kind
+and by the RTL signal they lie on, or by the first register or named signal
+they reach, with their verdicts when the solver is run.
 
 A fault on the hold multiplexer of a clock-gated flip-flop (its fed-back
-output, or the gate's enable stuck at one) changes a register only after
-its value has been used, wherever a stage is read in the cycle after it is
-loaded. The ALU stages never stall, so most of the ALU's faults of this
-kind are expected to be undetectable by any pattern. This is argued, not
-proven, and the faults are counted as undetected. The narrowing half and
-the compare mask word are not loaded during a test (Section 13.8), so that
-logic is not tested. Logic that only a combination refused by the table of
-Section 13.3 reaches is not tested either, and its faults are counted as
-undetected. The MAC keeps no high half of a 64-bit product (Section 10.6),
-because vmulh and vsmul at SEW 64 are refused.
+output, or the gate's enable stuck at one) changes a register only after its
+value has been used, wherever a stage is read in the cycle after it is
+loaded, because the operands are held still for the whole test. The
+narrowing half and the compare mask word are not loaded during a test
+(Section 13.8), so that logic is not tested either. Logic that only a
+combination refused by the table of Section 13.3 reaches is not tested, and
+the MAC keeps no high half of a 64-bit product (Section 10.6), because vmulh
+and vsmul at SEW 64 are refused. On the judged sites the solver proved every
+missed fault on a hold multiplexer untestable (13 of the ALU's and 10 of the
+MAC's), and one ALU fault is untestable only because of the position rules
+of Section 13.3. In the whole coverage sample the hold multiplexers hold 92
+of the ALU's 2,000 sampled faults (4.6%) and 72 of the MAC's (3.6%). Most of
+the 34 missed faults that the solver found testable lie on the ALU's
+rounding increment and its operand preparation in E1. A proof of
+untestability holds for a unit that starts from its reset state, as the
+measurement assumes. Every such fault is counted as undetected in the
+stuck-at coverage.
 
 14 Where requests meet
 ======================

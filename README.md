@@ -172,7 +172,7 @@ The figures below were measured by the make targets named.
 | Whole-slice copy to the spare, accept to done, longest | 73 cycles | `make test-lane` |
 | Lane map request with copy, request to acknowledge, longest (queued micro-operations drained first) | 223 cycles | `make test-lane` |
 | Line and branch coverage of the RTL, 15 programs and one monitor scenario on the instrumented cluster with the unit testbenches | 98.4% of lines and 98.1% of branches; lowest units nk_core (95.0% of lines, 95.8% of branches) and nk_part (95.8% of branches); all five corner cases reached as cover points; target 90% of lines and of branches | `make cover-cluster` |
-| Stuck-at coverage of one lane's ALU and MAC datapath by the committed pattern image (175 patterns, 511 words), 1,000 random fault sites per unit | 85.7% +/- 1.1% at 95% confidence (ALU 79.8%, MAC 92.2%), target 95% | `make lhm-coverage` |
+| Stuck-at coverage of one lane's ALU and MAC datapath by the committed pattern image (170 patterns, 512 words), 1,000 random fault sites per unit | 85.6% +/- 1.1% at 95% confidence (ALU 79.3%, MAC 92.6%), target 95%; beside it, not in its place, test coverage over the faults not proven untestable 90.2% +/- 3.0% on the first 100 sites per unit (32 of 400 faults proven untestable, 1 undecided) | `make lhm-coverage` |
 | FIR kernel, 16 tiles, monitor off | 190.7 MACs per cycle, 74.5% of the 256 peak (target 80%); 187.0 with every scalar load waiting for each pending vector store | `make fir` |
 | FIR MAC rate lost with the monitor at its shortest interval | 1.00% (168.3 against 170.0 MACs per cycle) with the earlier FIR schedule, target at most 1%; not measured again since | `make lhm-fir` |
 | NI bucket at 0.5 flit per cycle | 0.49 to 0.50 flits per cycle charged | `make test-ni` |
@@ -269,27 +269,35 @@ The following are not built, not measured, or built and failing.
   issues, and the image check does not read position words.
 - While a lane with a pending retest stays busy, no other lane is visited
   (interface Section 13.4).
-- The committed pattern image misses the 95% stuck-at coverage target (85.7%
-  +/- 1.1%, ALU 79.8%, MAC 92.2%, `make lhm-coverage`, estimated on 1,000
-  random fault sites per unit of the lane after its area rework, 86,158 ALU
-  and 78,700 MAC faults). Before the rework the same image gave 84.2% +/-
-  1.1% (ALU 80.1%, MAC 88.6%), with the MAC's high half of a 64-bit product,
-  which no issued operation reaches, among its faults. The best figure
-  measured before that is 87.6% +/- 1.0% (ALU 81.6%, MAC 93.9%), by an image
-  that held six vmulh and vsmul patterns at SEW 64, which the image check
-  now refuses. The ALU's loss against that image is expected to come from
-  the generator's new mix of candidates, which is not checked. Interface
-  Section 13.12 still lists the figures measured before the rework. `make
-  lhm-undetected` lists the undetected faults by signal. The hold
-  multiplexers of clock-gated registers (4.4% of the ALU's and 2.8% of the
-  MAC's sampled faults with the earlier image, most of them expected to be
-  undetectable, not proven) and the narrowing half and compare mask word
-  that a test never loads (2.8% of the ALU's) are about 5% of the lane's
-  faults together, so no pattern set of this test meets the target unless
-  some of them are detectable after all. The reduction test of Section 13.8
-  and the seeded operands of Section 13.3 changed the design and have not
-  been through a plan review. kyupy 0.0.5 is used, because 0.0.6 is not
-  served by the registry.
+- The committed pattern image misses the 95% stuck-at coverage target (85.6%
+  +/- 1.1%, ALU 79.3%, MAC 92.6%, `make lhm-coverage`, estimated on 1,000
+  random fault sites per unit, 86,158 ALU and 78,700 MAC faults). The image
+  before it gave 85.7% +/- 1.1% (ALU 79.8%, MAC 92.2%), the same within the
+  interval. The image was generated with `make lhm-patterns
+  LHM_PAT_ARGS=--no-proofs`, so it holds no targeted patterns: with the
+  solver, single calls ran for minutes on miters of up to 11 MB of CNF.
+  After ten minutes of the targeted search over the 402 ALU and 117 MAC
+  sampled faults that no candidate detects, 3 ALU and 26 MAC faults were
+  proven untestable and the run was stopped (the faults found testable by
+  then are not recorded). The test coverage over the faults not proven
+  untestable (90.2% +/- 3.0%, ALU 83.6%, MAC 97.3%) was judged on the first
+  100 sites per unit of the coverage sample only (`make lhm-coverage
+  LHM_PAT_ARGS="--sample 100 --proof-timeout 40"`): of its 400 faults 32 are
+  proven untestable and 1 is undecided, and an undecided fault is counted as
+  testable. On that part the solver proved every missed fault on the hold
+  multiplexer of a clock-gated register untestable (13 ALU and 10 MAC
+  faults), because the lane test holds its operands still, and in the whole
+  coverage sample such faults are 4.6% of the ALU's and 3.6% of the MAC's
+  sampled faults. The remaining missed faults that the solver found testable
+  (34 of them in the judged part) need the targeted patterns of a run with
+  the solver. Faults detected only by a result push that is missing or late
+  (2 in the coverage sample) are counted as detected, although the lane then
+  waits for a capture instead of answering FAIL. nk_lane_test has no limit
+  on that wait, so the answer limit of 64 cycles of interface Section 13.8
+  is not kept under such a fault, and the visit ends only when the lane
+  yields to work. The reduction test of Section 13.8 and the seeded operands
+  of Section 13.3 changed the design and have not been through a plan
+  review. kyupy 0.0.5 is used, because 0.0.6 is not served by the registry.
 - The FIR kernel misses the 80% target (190.7 MACs per cycle, 74.5% of
   the peak, `make fir`). The eight measured blocks take 2,749 cycles, 344
   per block against the 264 of the schedule. In the commit log of an
