@@ -286,7 +286,10 @@ module nk_xlane (
   // Every port's ready is a flip-flop in front of a second register, so it
   // never follows the lanes, the map or rst_ni in its own cycle. A
   // micro-operation goes to every mapped lane in the same cycle, so it
-  // leaves the port only when all of them take it.
+  // leaves the port only when all of them take it. The ALU and MAC ports
+  // send every micro-operation from a register, one cycle after it is
+  // taken, because the element ranges below take most of a cycle and
+  // would otherwise run from nk_vseq's issue logic into the lanes' accept.
   wire alu_room;
   wire mac_room;
   wire alu_offer;
@@ -299,7 +302,8 @@ module nk_xlane (
   wire mac_fire = mac_offer && mac_lanes_ready;
 
   nk_xlane_skid #(
-      .WIDTH(NK_LN_UOP_W)
+      .WIDTH(NK_LN_UOP_W),
+      .PASS (0)
   ) u_alu_skid (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -314,7 +318,8 @@ module nk_xlane (
   );
 
   nk_xlane_skid #(
-      .WIDTH(NK_LN_UOP_W)
+      .WIDTH(NK_LN_UOP_W),
+      .PASS (0)
   ) u_mac_skid (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

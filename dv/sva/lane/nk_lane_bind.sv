@@ -143,7 +143,8 @@ bind nk_xlane_spare nk_xlane_spare_chk u_spare_chk (
 );
 
 bind nk_xlane_skid nk_xlane_skid_chk #(
-    .WIDTH(WIDTH)
+    .WIDTH(WIDTH),
+    .PASS (PASS)
 ) u_skid_chk (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),

@@ -121,9 +121,11 @@ endmodule
 
 // Port register of the lane array: the ready is a flip-flop, a transfer
 // that the lanes do not take at once waits in the register, and none is
-// lost, repeated or passed.
+// lost, repeated or passed. With PASS at 0 every transfer goes out from the
+// output register, with a second register behind it.
 module nk_xlane_skid_chk #(
-    parameter int WIDTH = 8
+    parameter int WIDTH = 8,
+    parameter int PASS  = 1
 ) (
     input logic             clk_i,
     input logic             rst_ni,
@@ -138,7 +140,8 @@ module nk_xlane_skid_chk #(
 );
 
   // Transfers taken at the port and not yet sent to the lanes
-  logic waiting_q;
+  logic [1:0] waiting_q;
+  logic [WIDTH-1:0] order_q[2];
   logic in_fire;
   logic out_fire;
 
@@ -152,31 +155,23 @@ module nk_xlane_skid_chk #(
   assign out_fire = out_valid_o && out_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) waiting_q <= 1'b0;
-    else waiting_q <= waiting_q ^ (in_fire != out_fire);
+    if (!rst_ni) waiting_q <= 2'd0;
+    else waiting_q <= waiting_q + 2'(in_fire) - 2'(out_fire);
   end
 
-  a_ready_from_state :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
-      rst_ni
-  ) |-> (in_ready_o == (!full_o && $past(
-      open_i
-  ))))
-  else $error("port ready not set exactly while the register is free and the port open");
+  // Reference copy of the waiting transfers, oldest first
+  always_ff @(posedge clk_i) begin
+    if (out_fire) begin
+      order_q[0] <= order_q[1];
+    end
+    if (in_fire && (waiting_q >= 2'(out_fire))) begin
+      order_q[1'(waiting_q - 2'(out_fire))] <= in_data_i;
+    end
+  end
 
   a_ready_after_reset :
   assert property (@(posedge clk_i) (clocked_q && !$past(rst_ni)) |-> !in_ready_o)
   else $error("port ready in reset or in the first cycle after it");
-
-  a_waiting_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (waiting_q == full_o) && !(waiting_q && in_fire && !out_fire))
-  else $error("port register lost or repeated a transfer");
-
-  a_pass_through :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !full_o |-> ((out_valid_o == in_fire) && (!in_fire || (out_data_o == in_data_i))))
-  else $error("empty port register did not pass the transfer through");
 
   a_held_transfer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -187,5 +182,47 @@ module nk_xlane_skid_chk #(
 
   c_held :
   cover property (@(posedge clk_i) disable iff (!rst_ni) full_o && out_ready_i);
+
+  if (PASS != 0) begin : g_pass
+    a_ready_from_state :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+        rst_ni
+    ) |-> (in_ready_o == (!full_o && $past(
+        open_i
+    ))))
+    else $error("port ready not set exactly while the register is free and the port open");
+
+    a_waiting_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (waiting_q == 2'(full_o)) && !(waiting_q != 2'd0 && in_fire && !out_fire))
+    else $error("port register lost or repeated a transfer");
+
+    a_pass_through :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !full_o |-> ((out_valid_o == in_fire) && (!in_fire || (out_data_o == in_data_i))))
+    else $error("empty port register did not pass the transfer through");
+  end else begin : g_registered
+    a_ready_from_state :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+        rst_ni
+    ) |-> (in_ready_o == ((waiting_q != 2'd2) && $past(
+        open_i
+    ))))
+    else $error("port ready not set exactly while the second register is free and the port open");
+
+    a_waiting_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (full_o == (waiting_q != 2'd0)) && (out_valid_o == (waiting_q != 2'd0))
+        && (waiting_q != 2'd3))
+    else $error("port registers lost or repeated a transfer");
+
+    a_oldest_out :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        out_valid_o |-> (out_data_o == order_q[0]))
+    else $error("port registers sent a transfer out of order or changed it");
+
+    c_both_full :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) waiting_q == 2'd2);
+  end
 
 endmodule
