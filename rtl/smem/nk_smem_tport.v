@@ -247,19 +247,24 @@ module nk_smem_tport (
   wire i_permitted;
 
   // ---------------------------------------------------------------- vector local decode
-  // The last word stays in this tile memory when the word offset does not
-  // carry out of the tile, so only the offset is added.
-  localparam OFFSET_W = NK_TILE_MEM_LOG - 3;
-  wire [OFFSET_W:0] vl_last_offset = {1'b0, vlreq_addr_i[NK_TILE_MEM_LOG-1:3]}
-                                   + {{(OFFSET_W - COUNT_W + 1) {1'b0}}, vlreq_count_i - 1'b1};
+  // A request of at most eight words ends in its first page or the next.
+  // Both pages are checked at once and the carry of the word offset picks
+  // the result, which keeps the add off the window compares.
+  localparam PAGE_WORD_W = NK_PAGE_LSB - NK_ROW_LSB;
+  wire [NK_LWIN_LOW_W-1:0] vl_page = vlreq_addr_i[NK_PAGE_LSB+:NK_LWIN_LOW_W];
+  wire [NK_LWIN_LOW_W-1:0] vl_page_next = vl_page + 1'b1;
+  wire [2:0] vl_span = vlreq_count_i[2:0] - 3'd1;
+  wire [3:0] vl_word_end = {1'b0, vlreq_addr_i[NK_BANK_LSB+:NK_BANK_W]} + {1'b0, vl_span};
+  wire vl_cross = (&vlreq_addr_i[NK_ROW_LSB+:PAGE_WORD_W]) && vl_word_end[3];
   wire vl_first_local = is_smem(
       vlreq_addr_i[NK_PADDR_W-1:NK_SMEM_SIZE_LOG]
   ) && (vlreq_addr_i[NK_SMEM_SIZE_LOG-1:NK_TILE_MEM_LOG] == tile_id_i);
-  wire vl_last_local = vl_first_local && !vl_last_offset[OFFSET_W];
+  wire vl_last_local = vl_first_local && !(vl_cross && (&vl_page));
   wire [NK_OP_W-1:0] vl_op = vlreq_we_i ? NK_OP_WRITE : NK_OP_READ;
   wire [NK_ROW_W-1:0] vl_row_after = vlreq_addr_i[NK_ROW_LSB+:NK_ROW_W] + 1'b1;
   wire vl_first_permitted;
-  wire vl_last_permitted;
+  wire vl_next_permitted;
+  wire vl_last_permitted = !vl_cross || vl_next_permitted;
 
   wire [NK_BANK_W-1:0] vl_bank = vlreq_addr_i[NK_BANK_LSB+:NK_BANK_W];
   reg [NK_BANKS-1:0] vl_want;
@@ -321,7 +326,7 @@ module nk_smem_tport (
   assign i_permitted  = shared_permitted;
   assign vr_permitted = shared_permitted;
 
-  // A local vector request may cross a page, so both ends are checked,
+  // A local vector request may cross a page, so both pages are checked,
   // against the windows reduced to this tile memory.
   nk_smem_win_local u_win_vl_first (
       .bounds_i   (own_bounds_i),
@@ -330,11 +335,11 @@ module nk_smem_tport (
       .permitted_o(vl_first_permitted)
   );
 
-  nk_smem_win_local u_win_vl_last (
+  nk_smem_win_local u_win_vl_next (
       .bounds_i   (own_bounds_i),
-      .page_i     (vl_last_offset[NK_PAGE_LSB-3+:NK_LWIN_LOW_W]),
+      .page_i     (vl_page_next),
       .op_i       (vl_op),
-      .permitted_o(vl_last_permitted)
+      .permitted_o(vl_next_permitted)
   );
 
   // ---------------------------------------------------------------- faults
