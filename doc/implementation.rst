@@ -263,44 +263,47 @@ make synth-tile reports, for every pair of black boxes, the worst setup
 slack at the slow corner of the paths from the outputs of one into the
 inputs of the other, whether they end at those inputs or run on through the
 receiving unit. The tile's ports take the even split of Section 2.2. The
-run measured with TILE_LINKED=smem and TILE_MODEL=0 is listed in the
-following table, in ps, with nk_smem linked as its netlist and every other
-unit read as its model.
+run measured with TILE_LINKED=smem and TILE_MODEL=0 on the RTL with the
+registered readies of nk_smem and nk_xlane is listed in the following
+table, in ps, with nk_smem linked as its netlist and every other unit read
+as its model. It took 2,600 s with make -j2 and SYN_THREADS=2.
 
 ==========  =========================================================================
 From        To, worst setup slack (ps)
 ==========  =========================================================================
-nk_core     nk_core +1,094, nk_lane +1,380, nk_ni +2,054, nk_smem +708, nk_vlsu +954,
-            nk_vseq +954, nk_xlane +1,380
-nk_lane     nk_core +1,119, nk_lane +741, nk_vlsu +810, nk_vseq +810, nk_xlane +741
-nk_ni       nk_core +724, nk_lane +1,488, nk_ni +1,611, nk_rtr +1,172, nk_smem +724,
-            nk_vlsu +1,426, nk_xlane +1,488, ports +1,042
-nk_rtr      nk_ni +2,102, ports +1,076
-nk_smem     nk_core +283, nk_lane +70, nk_ni +215, nk_vlsu -242, nk_vseq -858,
-            nk_xlane +70
-nk_vlsu     nk_core +1,260, nk_lane +70, nk_ni +1,998, nk_smem +1,050, nk_vlsu
-            +1,050, nk_vseq -858, nk_xlane +70
-nk_vseq     nk_core +840, nk_lane +432, nk_vlsu +804, nk_vseq +867, nk_xlane +432
-nk_xlane    nk_core +898, nk_lane +5, nk_vlsu -143, nk_vseq -171, nk_xlane +1,077
-ports       nk_core +708, nk_ni -83, nk_rtr -10, nk_smem +341, nk_vlsu +341, nk_vseq
-            +727
+nk_core     nk_core +1,006, nk_lane +1,458, nk_ni +2,020, nk_smem +907, nk_vlsu +962,
+            nk_vseq +962, nk_xlane +1,458
+nk_lane     nk_core +1,118, nk_lane +726, nk_vlsu +1,786, nk_vseq +1,118, nk_xlane +726
+nk_ni       nk_core +758, nk_lane +1,543, nk_ni +1,611, nk_rtr +1,172, nk_smem +758,
+            nk_vlsu +1,413, nk_xlane +1,543, ports +1,042
+nk_rtr      nk_ni +2,103, ports +1,076
+nk_smem     nk_core -1,733, nk_lane +909, nk_ni -1,738, nk_vlsu -1,695, nk_vseq +925,
+            nk_xlane +909
+nk_vlsu     nk_core +1,354, nk_lane +100, nk_ni +1,997, nk_smem +951, nk_vlsu +951,
+            nk_vseq +538, nk_xlane +100
+nk_vseq     nk_core +826, nk_lane +261, nk_vlsu +760, nk_vseq +760, nk_xlane +261
+nk_xlane    nk_core +966, nk_lane +100, nk_vlsu +1,045, nk_vseq +846, nk_xlane +1,112
+ports       nk_core +705, nk_ni -89, nk_rtr -11, nk_smem +364, nk_vlsu +364, nk_vseq
+            +709
 ==========  =========================================================================
 
-Seven links are negative. The worst, -858 ps, starts at own_part_q in
-nk_smem, passes the bank arbiter to vlreq_ready_o (1,949 ps), runs through
-nk_vlsu to lx_ready_o (456 ps) and ends in nk_vseq, whose lx_ready_i needs
-953 ps before its flip-flops, so it is also the worst link from nk_vlsu to
-nk_vseq. The same ready reaches nk_vlsu's own state at -242 ps. The links
-from nk_xlane into nk_vlsu and nk_vseq (-143 ps and -171 ps) and from the
-tile's ports into nk_ni and nk_rtr (-83 ps and -10 ps) are the other misses,
-and their paths have not been analysed further. The tile also has 118
-unconstrained endpoints. Each is an input bit whose driver in the
-neighbouring unit is a tie cell (107 bits of vd_vl_i and vc_rdata_i of
-nk_core, six of rtr_in_flit_i, three uop inputs of nk_xlane and
-vm_chk_cause_i) or the tile output err_kind_o[1], so make synth-tile fails on
-them as well as on its slack. The hold slack and the paths inside nk_smem
-(-322 ps into its RAM macros) come from its unbuffered clock gates
-(Section 5).
+The links into nk_vseq are positive now that vlreq_ready_o of nk_smem and
+the readies of the lane array come from flip-flops (-858 ps and -171 ps in
+the run before them). The three negative links from nk_smem are not
+measured as logic. Its request registers are loaded through clock gates,
+and the gated clock of a linked block is unbuffered in this run. The worst
+path of the tile (-2,167 ps) starts at vl_bank_q of the tile port, whose
+clock arrives 1,917 ps late with a slew of 4,200 ps, and runs through the
+bank arbiter's grant to the home queue decode (2,034 ps of logic and
+clock-to-output). The links to nk_core, nk_ni and nk_vlsu leave nk_smem
+through the same grant (dgrant_o, hreq_ready_o, vlgrant_o), and their
+launch clocks were not broken down further. The links from the tile's
+ports into nk_ni and nk_rtr (-89 ps and -11 ps) have not been analysed. The
+tile has 124 unconstrained endpoints: 107 bits of vd_vl_i and vc_rdata_i of
+nk_core, six of rtr_in_flit_i, eight uop inputs of nk_xlane, vm_chk_cause_i,
+the tile output err_kind_o[1] and one bit of d_size_q in nk_smem's tile
+port. make synth-tile therefore fails on them as well as on its slack. The hold slack (-2,359 ps at the slow corner) comes from the same
+unbuffered clock gates.
 
 5.2 Budget table
 ----------------
@@ -330,21 +333,25 @@ measured budget.
 
 The worst setup slack of every unit at the slow corner before placement is
 listed in the following table, in ps. The even split was measured by the
-unit's block run inside make synth-tile (build/syn/blocks/<unit>), and the
-measured budgets by make synth-<unit> SYN_MODULES=0 with the table of that
-make synth-tile run.
+unit's block run inside the make synth-tile run of Section 5.1
+(build/syn/blocks/<unit>). The measured budgets were taken by make
+synth-<unit> SYN_MODULES=0 with the table of that run for nk_smem and
+nk_xlane, before the changes of Section 5.4, and with the table of the run
+before the registered readies for the other tile units, whose figures under
+the new table are not measured.
 
 ==========  ==========  ========  ===========================================================
 Unit        Even split  Budgets   Worst path under the budgets
 ==========  ==========  ========  ===========================================================
-nk_core     -850        -63       hold_i to dreq_valid_o
-nk_vseq     -901        -444      lx_ready_i to the lx_avail state of the issue stage
-nk_lane     -15         -14       mac_valid_i to VRF bank 5 read data
-nk_xlane    -904        -161      rst_ni to xl_ready_o
-nk_vlsu     -602        -121      vlgrant_tag_i to the load response enables
-nk_smem     -826        -454      own_part_q to vlreq_ready_o
-nk_ni       -49         -41       tile_id_i to the home response row
-nk_rtr      -5          -6        rtr_out_credit_vc_i to an input buffer age
+nk_core     -858        -63       hold_i to dreq_valid_o (earlier table)
+nk_vseq     -1,005      -444      lx_ready_i to the lx_avail state of the issue stage
+                                  (earlier table)
+nk_lane     -146        -14       mac_valid_i to VRF bank 5 read data (earlier table)
+nk_xlane    -983        -112      alu_uop_i to lane_alu_range_o
+nk_vlsu     -711        -121      vlgrant_tag_i to the load response enables (earlier table)
+nk_smem     -939        -69       tprsp_src_i to drsp_valid_o
+nk_ni       -49         -41       tile_id_i to the home response row (earlier table)
+nk_rtr      -5          -6        rtr_out_credit_vc_i to an input buffer age (earlier table)
 nk_axi      +354        +354      cfg weight to the queue hold state (even split, no table
                                   entries)
 nk_part     +640        +640      in_flit_valid_i to the ejection count (even split)
@@ -353,14 +360,41 @@ nk_lhm      +533        +533      reg_addr_i to the history ring (even split)
 
 With the even split a path that passes through a unit from input to output
 has no time at all, which is why nk_core, nk_vseq, nk_xlane, nk_vlsu and
-nk_smem fail by up to 904 ps there. Under the measured budgets nk_vseq,
-nk_smem and nk_vlsu carry their halves of the negative links of Section 5.1,
-and nk_ni and nk_rtr their halves of the misses from the tile's ports. The
-tile run applies no BUFx2 driver and no 10 fF load at the units' pins, which
-is the expected cause of the misses of nk_core (-63 ps) and nk_lane (-14 ps)
-on links with positive slack in the tile. Those two paths have not been
-analysed further. nk_xlane's ready outputs depend on rst_ni, which keeps the
-even split, so its miss is on the reset's share.
+nk_smem fail by up to 1,005 ps there. The tile run applies no BUFx2 driver
+and no 10 fF load at the units' pins, which is the expected cause of misses
+of a few tens of ps on links with positive slack in the tile, such as
+nk_smem's NI responses passed through to the core. The table's entries at
+nk_smem's pins carry the late gated clocks of Section 5.1, so nk_smem's
+outputs get too much time and the inputs of their receivers too little.
+
+5.4 Changes for the budgets
+---------------------------
+
+The changes made against the figures of Section 5.3 are listed in the
+following table, each measured by make synth-<unit> SYN_MODULES=0 under the
+table of Section 5.1 and, in parentheses, under the even split (SYN_BUDGET=).
+
+==========  ===================================  ======  ===============  ============================
+Unit        Change                               Cells   Worst (ps)       Worst path under the table
+==========  ===================================  ======  ===============  ============================
+nk_xlane    ALU and MAC ports send from an       58,418  -69.4 (-501.9)   vec_busy_i to lane_pending_o
+            output register (Interface Section
+            10.6)
+nk_smem     The vector local fault checks the    64,953  -215.7 (-675.6)  dreq_addr_i to dreq_fault_o
+            first and the next page at once
+==========  ===================================  ======  ===============  ============================
+
+The registered ALU and MAC ports remove the path from nk_vseq's
+micro-operation through the element ranges into the lanes and cost one
+cycle of latency (make test-lane: shortest ALU latency 7 cycles, MAC 6).
+The remaining misses of nk_xlane are the OR of the work flags into
+lane_pending_o and the lanes' readies and dones passed through to nk_vseq,
+nk_vlsu and the other lanes. A registered lane_pending_o was tried and not
+kept, because it lets a lane start a test in the cycle in which work first
+appears at the array. The two-page check moved
+vlreq_addr_i to vlreq_fault_o from -939.3 to -587.5 ps under the even split.
+The worst path of nk_smem under the table, the core's window check, is not
+changed by it and moved by about 150 ps with the new mapping.
 
 6 Layout
 ========

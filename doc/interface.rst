@@ -1794,15 +1794,21 @@ tst_result_o          2      out   With tst_done_o: 0 PASS, 1 FAIL, 2 ABORTED
 ====================  =====  ====  ==========================================================
 
 Every ready of the array comes from a flip-flop in nk_xlane and never
-depends on the valid of its own port. Each port has one holding register. A
-transfer that the mapped slots do not all take in the cycle it is taken
-waits there and goes to them in a later cycle, ahead of every later transfer
-of that port. A ready is low while rst_ni is low and in the first cycle
-after its release. In every later cycle it is high exactly when the port's
-holding register was empty at the end of the cycle before, and for
-xl_ready_o also when no copy was taken or running then. Each port therefore
-takes one transfer per cycle as long as the slots take one per cycle, and it
-completes its transfers in the order it took them. A micro-operation or VRF
+depends on the valid of its own port. A ready is low while rst_ni is low and
+in the first cycle after its release. The cross-lane and the two VRF ports
+have one holding register each. A transfer that the mapped slots do not all
+take in the cycle it is taken waits there and goes to them in a later cycle,
+ahead of every later transfer of that port. In every cycle after the first,
+such a ready is high exactly when the port's holding register was empty at
+the end of the cycle before, and for xl_ready_o also when no copy was taken
+or running then. The ALU and MAC ports send every micro-operation to the
+slots from an output register, at the earliest in the cycle after it is
+taken, with a second register behind it. alu_ready_o and mac_ready_o are
+high, in every cycle after the first, exactly when at most one
+micro-operation of their port was waiting in these registers at the end of
+the cycle before. Each port therefore takes one transfer per cycle as long
+as the slots take one per cycle, and it completes its transfers in the order
+it took them. A micro-operation or VRF
 access goes to every mapped slot in the same cycle. Words in a slot that no
 logical lane maps to are not written. A transfer in a holding register
 counts as work in flight for lane_idle_o.
@@ -1862,14 +1868,14 @@ most eight cycles.
 =========================================  ===========================================
 Figure                                     Value
 =========================================  ===========================================
-Shortest latency, ALU                      6 cycles
-Shortest latency, MAC                      5 cycles
+Shortest latency, ALU                      7 cycles
+Shortest latency, MAC                      6 cycles
 Shortest latency, cross-lane               4 cycles
 Shortest latency, VRF write                2 cycles
 Chained vwmacc.vx, 128 micro-operations    130 cycles
 Slice copy, accept to copy_done_o          73 cycles
 Lane test, start to answer                 19 cycles
-Lane map request, map_req_o to map_ack_i   223 cycles, with the drain of up to 13 queued
+Lane map request, map_req_o to map_ack_i   226 cycles, with the drain of up to 13 queued
                                            micro-operations and a 24-cycle stall
 Operand and micro-operation queues         2 entries per unit and stream
 ALU and MAC write-back queues              8 and 4 entries
@@ -3270,8 +3276,8 @@ The lane owns the idle counter, the test start, the clock switch and the
 compare. The idle counter counts consecutive cycles in which the ALU and
 the MAC hold no micro-operation and no pass of a multi-pass multiply and no
 work is pending for the lane. Work is pending for a mapped slot while a
-micro-operation is presented at either unit or waits in the array's holding
-register for it, while nk_vseq holds a vector instruction in its queue or in
+micro-operation is presented at either unit or waits in the array's port
+registers for it, while nk_vseq holds a vector instruction in its queue or in
 flight (busy_o of nk_vseq), and while the core presents a vector instruction
 to nk_vseq. The spare slot never has work pending. Any such activity clears
 the counter. It saturates at 255.

@@ -170,7 +170,7 @@ The figures below were measured by the make targets named.
 | Bank arbiter, longest wait of a source that stays one, weights 1, 2, 0, 3 | 98 cycles, against the bound of 1,344 of interface Section 8.9 | `make test-smem` |
 | Lane test, start to answer, longest | 19 cycles (limit 64) | `make test-lane` |
 | Whole-slice copy to the spare, accept to done, longest | 73 cycles | `make test-lane` |
-| Lane map request with copy, request to acknowledge, longest (queued micro-operations drained first) | 223 cycles | `make test-lane` |
+| Lane map request with copy, request to acknowledge, longest (queued micro-operations drained first) | 226 cycles | `make test-lane` |
 | Line and branch coverage of the RTL, 15 programs and one monitor scenario on the instrumented cluster with the unit testbenches | 98.4% of lines and 98.1% of branches; lowest units nk_core (95.0% of lines, 95.8% of branches) and nk_part (95.8% of branches); all five corner cases reached as cover points; target 90% of lines and of branches | `make cover-cluster` |
 | Stuck-at coverage of one lane's ALU and MAC datapath by the committed pattern image (175 patterns, 511 words), 1,000 random fault sites per unit | 85.7% +/- 1.1% at 95% confidence (ALU 79.8%, MAC 92.2%), target 95% | `make lhm-coverage` |
 | FIR kernel, 16 tiles, monitor off | 190.7 MACs per cycle, 74.5% of the 256 peak (target 80%); 187.0 with every scalar load waiting for each pending vector store | `make fir` |
@@ -196,19 +196,23 @@ placement, from `make synth-<unit>` with the area mapping unless noted. The
 slack was measured with the earlier port budget of 30% of the period on
 each side of a net between blocks, which let a path between two units spend
 1,750 ps in each. The present budgets add up to the period on every such
-net, and the units' slack under them is listed in the known issues.
+net, and the units' slack under them is listed in the known issues. The
+nk_smem and nk_xlane rows were measured with `make synth-<unit>
+SYN_MODULES=0` under the budget table of `make synth-tile TILE_LINKED=smem
+TILE_MODEL=0` (Nootka-MC Implementation, Section 5.2), with the even split
+in parentheses.
 
 | Unit | Cells | Setup slack | Budget (cells) |
 |---|---|---|---|
 | nk_rtr | 53,135 (49,431 with the speed mapping) | +506 ps (+472 ps) | 60,000 |
 | nk_ni | 40,581 (41,414 with the speed mapping) | +436 ps (+466 ps) | 60,000 |
-| nk_smem | 62,587 (62,717 before the home requests and the response space were registered) | -261 ps (-615 ps) | 60,000 |
+| nk_smem | 64,953 with the two-page check of the vector local port (65,543 with the registered ready of that port before it) | -215.7 ps, dreq_addr_i to dreq_fault_o (-675.6 ps); before the two-page check -68.9 ps, tprsp_src_i to drsp_valid_o (-939.3 ps, vlreq_addr_i to vlreq_fault_o) | 60,000 |
 | nk_axi | 94,730 (91,812 before reads of one block could be in flight together) | +354 ps | 100,000 |
 | nk_part | 52,322 | +1,151 ps | 60,000 |
 | nk_core | 59,789 with the store range and its shared compares (60,317 with one set of compares per source, 59,509 before the store range) | +304 ps before the store range; under the even split, -857.5 ps (59,509 cells before: -758.0 ps), both on paths from input to output ports | 60,000 |
 | nk_vseq | 40,953 (40,631 before the indexed loads onto their index group, 39,821 before the scratch-word conversion of the overlaps) | +89 ps (+8 ps) | 40,000 |
 | nk_vlsu | 67,186 (66,915 before the 64-bit fault address, 97,050 before its area rework) | +373 ps | 60,000 |
-| nk_xlane | 55,692 | +181 ps | 60,000 |
+| nk_xlane | 58,418 with the registered ALU and MAC ports (58,306 with the registered readies before them) | -69.4 ps, vec_busy_i to lane_pending_o (-501.9 ps, lane_xw_ready_i to lane_xr_data_ready_o); before them -111.7 ps, alu_uop_i to lane_alu_range_o (-982.7 ps) | 60,000 |
 | nk_lane (one of five) | 74,698 after its area rework (79,141 before it) | +354 ps (+509 ps) | 60,000 |
 | nk_lhm | 16,117 (14,935 before the pending retest, untested report and image check) | +1,057 ps | none given |
 
@@ -220,16 +224,19 @@ figures are not measured yet (Known issues). The blocks that it timed are
 listed in the following table, at the slow corner before placement with the
 area mapping. They were timed before the latest nk_smem, nk_core, nk_axi,
 nk_vseq and nk_vlsu changes, whose newer `make synth-<unit>` figures are in
-the table above where they were measured.
+the table above where they were measured. The nk_smem and nk_xlane rows are
+their block runs inside `make synth-tile TILE_LINKED=smem TILE_MODEL=0`
+under the even split, before the two-page check and the registered ALU and
+MAC ports.
 
 | Block | Cells | Flip-flops | Macros | Setup slack | Untimed endpoints |
 |---|---|---|---|---|---|
 | nk_rtr | 53,135 | 13,705 | 0 | +506 ps | 0 |
 | nk_ni | 40,581 | 10,261 | 14 | +437 ps | 0 |
-| nk_smem | 74,214 | 5,323 | 16 | -1,228 ps | 0 |
+| nk_smem | 65,543 | 6,924 | 16 | -939.3 ps | 0 |
 | nk_core | 66,796 | 6,387 | 5 | +343 ps | 0 |
 | nk_vseq | 40,502 | 5,112 | 0 | +41 ps | 0 |
-| nk_xlane | 55,692 | 2,286 | 0 | +181 ps | 0 |
+| nk_xlane | 58,306 | 3,000 | 0 | -982.7 ps | 0 |
 | nk_lane | 88,468 | 12,435 | 0 | +542 ps | 0 |
 | nk_vlsu | 99,596 | 11,528 | 0 | +521 ps | 0 |
 | nk_axi | 134,551 | 19,950 | 4 | +844 ps | 0 |
@@ -324,21 +331,21 @@ The following are not built, not measured, or built and failing.
   ID one cycle after the load's response, although the register file already
   passes the late write through in the response cycle: the load table frees
   the register only at the next clock edge.
-- Timing at 2.5 ns is not met in nk_smem after three attempts (`make
-  synth-smem`): -261 ps from the tile's own partition (own_part_q) through
-  the bank arbiter's priority order and greedy grant to dgrant_o,
-  vlreq_ready_o and hreq_ready_o, and 62,587 cells against 60,000. The home
-  queue heads and their response space reach the arbiter from registers, so
-  no ready sees a request head or hrsp_space_i through the arbiter. Runs of
-  almost the same RTL moved by about 60 ps and 1,800 cells. The second
-  attempt gave -615 ps and the first -948 ps. The other units meet setup at
-  the slow corner before placement, as the table above shows. These figures
-  and those of the tile links below predate the registered ready of the
-  vector local port (nk_smem) and of the lane-array ports (nk_xlane). Run
-  without a budget table (even split of every port net) during that rework,
-  `make synth-smem` gave 65,543 cells and -939 ps and `make synth-xlane`
-  58,306 cells and -983 ps, both worst on paths from an input to an output
-  port. The tile links after the rework are not measured.
+- Timing at 2.5 ns is not met in nk_smem (`make synth-smem SYN_MODULES=0`
+  under the budget table of `make synth-tile TILE_LINKED=smem
+  TILE_MODEL=0`): -215.7 ps from dreq_addr_i through the core's window check
+  to dreq_fault_o, and 64,953 cells against 60,000. The two-page check of
+  the vector local port moved vlreq_addr_i to vlreq_fault_o from -939.3 to
+  -587.5 ps under the even split, but the worst slack under the table went
+  from -68.9 ps (tprsp_src_i to drsp_valid_o) to -215.7 ps on a path that it
+  does not change, so the area mapping moved that path by about 150 ps. The
+  other misses are tile_id_i to vlreq_fault_o (-91.5 ps), a static input
+  whose table entry (1,459 ps) follows the tile port's even split, and the
+  NI responses passed through to the core, the refill port and nk_vlsu (up
+  to -68.9 ps, tprsp_* to drsp_*, irsp_* and vrrsp_*), whose links in the
+  tile are positive and which are expected to fail on the unit run's BUFx2
+  driver and 10 fF load. Registering the responses would add a
+  cycle to every remote answer and was not attempted.
 - `make synth-core` without a budget table (even split of every port net)
   fails on paths from input to output ports: -857.5 ps from drsp_id_i to
   trc_late_data_o and -700.4 ps from vm_ld_lo_i to dreq_valid_o, against
@@ -358,7 +365,7 @@ The following are not built, not measured, or built and failing.
   lane), nk_vlsu 67,186 after three attempts (flip-flops about a
   sixth, the rest mostly the load window and byte shifter, the remote
   gather over the four-block buffer and the element engine's selects) and
-  nk_smem 62,587.
+  nk_smem 64,953.
 - nk_lane stays over its 60,000-cell ceiling after two attempts (74,698
   cells, `make synth-lane SYN_MODULES=0`). The first attempt removed the
   MAC's high half of a 64-bit product, which Zve64x never asks for (301
@@ -405,15 +412,28 @@ The following are not built, not measured, or built and failing.
   layout has run under the present budgets, under which the placed nk_rtr
   of that run shows -394 ps of setup slack.
 - Timing between the tile's units misses 2.5 ns (`make synth-tile
-  TILE_LINKED=smem TILE_MODEL=0`, slow corner before placement): nk_smem to
-  nk_vseq -858 ps (vlreq_ready_o of nk_smem through nk_vlsu's lx_ready_o
-  into nk_vseq), nk_smem to nk_vlsu -242 ps, nk_xlane to nk_vseq and nk_vlsu
-  -171 and -143 ps, and the tile ports to nk_ni and nk_rtr -83 and -10 ps.
-  118 tile endpoints are untimed because their drivers are tie cells, and
-  err_kind_o[1] of the tile is one of them. Under the budgets that run
-  measures, nk_core, nk_vseq, nk_lane, nk_xlane, nk_vlsu, nk_smem, nk_ni and
-  nk_rtr each fail their own `make synth-<unit>` by 6 to 454 ps
-  (Nootka-MC Implementation, Section 5.3). The nets between the tiles and
+  TILE_LINKED=smem TILE_MODEL=0`, slow corner before placement), and the
+  run does not measure the links that leave nk_smem as logic. nk_smem's
+  request registers are loaded through clock gates, whose clock nets are
+  unbuffered in the linked netlist, so vl_bank_q's clock arrives 1,917 ps
+  late and the tile's worst path, through the bank arbiter's grant into the
+  home queue decode, shows -2,167 ps. The links from nk_smem to nk_core,
+  nk_ni and nk_vlsu (-1,733, -1,738 and -1,695 ps) leave through the same
+  grant. The budget table that the run writes carries that delay on nk_smem's
+  pins (dgrant_o has an output delay of -705 ps), so `make synth-smem` under
+  it is optimistic at those pins and the units that receive them would be
+  pessimistic there. The other links are positive except the tile ports to
+  nk_ni and nk_rtr (-89 and -11 ps), and 124 tile endpoints are untimed
+  (Nootka-MC Implementation, Section 5.1). Only nk_smem and nk_xlane were run
+  under the new table. With its ALU and MAC ports registered, nk_xlane
+  fails it by -69.4 ps on vec_busy_i to lane_pending_o, the flag that keeps
+  the lanes from starting a test. A registered copy of that flag moved the
+  worst slack to -81.3 ps (lane_xw_done_i to xl_done_o, after a new mapping)
+  and was not kept, because it lets a lane start a test in the cycle in
+  which work first appears at the array. The lanes' readies and dones passed
+  through nk_xlane to nk_vseq, nk_vlsu and the other lanes also miss the
+  table by a few tens of ps, on links that are positive in the tile (+100 ps
+  and more). The nets between the tiles and
   nk_axi, nk_part and nk_lhm keep the even split, because `make synth` of
   the cluster has not run.
 - The release of the cluster reset from nk_rst_sync to the blocks' rst_ni
