@@ -46,7 +46,7 @@ include dv/formal/formal.mk
 ifneq ($(wildcard dv/tb/top.mk),)
 include dv/tb/top.mk
 include $(wildcard dv/tests/*.mk)
-TEST_SUITES += test-top
+TEST_SUITES += test-top order-seeds
 include dv/cover/cluster.mk
 endif
 

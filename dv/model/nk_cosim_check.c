@@ -49,10 +49,14 @@ typedef struct {
   int       vstore;     /* bank access or retirement of a vector store */
   int       vmem;       /* the same of any vector memory instruction */
   int       atomic;     /* bank access of an LR, SC or AMO */
+  uint64_t  inst;       /* step that made the event */
+  uint64_t  lo;         /* byte range of a vector memory instruction */
+  uint64_t  hi;
 } event_t;
 
 static event_t  events[EVENTS];
 static uint64_t event_seq;
+static uint64_t step_count;
 static uint64_t last_bank_due;
 static uint64_t last_retire_due[NK_HARTS];
 static uint32_t late_pending[NK_HARTS];
@@ -131,6 +135,73 @@ static int is_late_kind(uint32_t insn, int banked)
 }
 
 /* ==========================================================================
+ * Vector ranges of the scalar load rule
+ * ========================================================================== */
+
+static int mask_bit(const nk_hart_t *h, uint64_t i)
+{
+  return (h->vreg[0][(i / 8) % NK_VLENB] >> (i % 8)) & 1;
+}
+
+/* The bytes that a vector memory instruction adds to its kind's range, from
+ * the hart's state before the step. A unit-stride access spans its elements
+ * from vstart on, masked-off ones included; a strided or indexed load spans
+ * the active elements it reads; a strided or indexed store, an access that
+ * reaches 2^40 and one that joins nothing yet stand for the whole space. */
+static void vector_range(const nk_hart_t *h, uint32_t insn, uint64_t *lo, uint64_t *hi)
+{
+  int width = (insn >> 12) & 7;
+  int mop = (insn >> 26) & 3;
+  int field = (insn >> 20) & 31;
+  int masked = !((insn >> 25) & 1);
+  int nf = (int)(insn >> 29) + 1;
+  int store = (insn & 0x7f) == 0x27;
+  int eb = width == 0 ? 1 : width == 5 ? 2 : width == 6 ? 4 : 8;
+  int indexed = mop == 1 || mop == 3;
+  int data_eb = indexed ? 1 << ((h->vtype >> 3) & 7) : eb;
+  uint64_t base = h->x[(insn >> 15) & 31];
+  uint64_t count = h->vl;
+  uint64_t first = ~0ull, last = 0;
+
+  *lo = 0;
+  *hi = ~0ull;
+  if (mop != 0 && store)
+    return;
+  if (mop == 0 && field == 8)
+    count = (uint64_t)nf * NK_VLENB / (uint64_t)eb;
+  else if (h->vtype >> 63)
+    return;
+  else if (mop == 0 && field == 0xb)
+    count = (h->vl + 7) / 8;
+
+  for (uint64_t i = h->vstart; i < count; i++) {
+    uint64_t addr = base + i * (uint64_t)data_eb;
+    if (mop != 0 && masked && !mask_bit(h, i))
+      continue;
+    if (indexed) {
+      uint64_t index = 0;
+      for (int k = eb - 1; k >= 0; k--) {
+        uint64_t at = (uint64_t)field * NK_VLENB + i * (uint64_t)eb + (uint64_t)k;
+        index = (index << 8) | (at < 32ull * NK_VLENB ? h->vreg[0][at] : 0);
+      }
+      addr = base + index;
+    } else if (mop == 2) {
+      addr = base + i * h->x[field];
+    }
+    if (addr >= NK_PADDR_LIMIT || addr + (uint64_t)data_eb - 1 >= NK_PADDR_LIMIT)
+      return;
+    if (addr < first)
+      first = addr;
+    if (addr + (uint64_t)data_eb - 1 > last)
+      last = addr + (uint64_t)data_eb - 1;
+  }
+  if (first > last)
+    return;
+  *lo = first;
+  *hi = last;
+}
+
+/* ==========================================================================
  * Delivery
  * ========================================================================== */
 
@@ -184,38 +255,79 @@ static int queue_empty(void)
   return 1;
 }
 
-/* A scalar load that passed a vector store of its word, whose bytes it does
- * not read, may reach the bank before that store's write, and then finds the
- * store's bytes still old. The load's access is moved ahead of the store's,
- * at random, where nothing else touches the word in between. */
-static void pass_store(event_t *load)
+static int same_bank(uint64_t a, uint64_t b)
 {
-  event_t *store = NULL;
+  return ((a - NK_SMEM_BASE) >> 17) == ((b - NK_SMEM_BASE) >> 17) && ((a ^ b) & 0x38) == 0;
+}
 
-  for (int i = 0; i < EVENTS; i++) {
+/* A scalar load that meets no vector range is sent while an older vector
+ * store of its hart may still have writes to make, so its access can reach
+ * its bank ahead of any of them that follow the store's retirement. The
+ * load's access is moved, at random, ahead of one such write, where no other
+ * access touches the load's word and no other access of the hart its bank
+ * in between. A write of the store to other bytes of the load's word then
+ * still finds them old. */
+static void pass_store(event_t *load, unsigned load_bytes, uint64_t older_retired)
+{
+  event_t *candidates[64];
+  int count = 0;
+
+  for (int i = 0; i < EVENTS && count < 64; i++) {
     event_t *e = &events[i];
-    if (e->used && e->kind == EV_BANK && e->hart == load->hart && e->vstore &&
-        e->word == load->word && e->mask != 0xffu && (!store || e->seq < store->seq))
-      store = e;
+    if (!e->used || e->kind != EV_BANK || e->hart != load->hart || !e->vstore ||
+        e->seq > load->seq || e->due <= older_retired)
+      continue;
+    int retired = 1;
+    for (int k = 0; k < EVENTS; k++)
+      if (events[k].used && events[k].kind == EV_RETIRE && events[k].inst == e->inst &&
+          events[k].due >= e->due)
+        retired = 0;
+    if (retired)
+      candidates[count++] = e;
   }
-  if (!store || next_random() % 2)
+  if (!count || next_random() % 2)
     return;
+  event_t *target = candidates[next_random() % (uint32_t)count];
+
+  /* every access in between, oldest last, to undo the store's bytes */
+  event_t *between[EVENTS / 8];
+  int passed = 0;
   for (int i = 0; i < EVENTS; i++) {
     event_t *e = &events[i];
-    if (e->used && e->kind == EV_BANK && e != load && e != store && e->word == store->word &&
-        e->seq > store->seq)
+    if (!e->used || e == load || e->seq < target->seq || e->seq > load->seq)
+      continue;
+    if (e->kind != EV_BANK)
+      continue;
+    if (e->word == load->word) {
+      if (e->hart != load->hart || !e->vstore || (e->mask & load_bytes) || passed == EVENTS / 8)
+        return;
+      between[passed++] = e;
+    } else if (e->hart == load->hart && !e->vstore && same_bank(e->word, load->word)) {
       return;
+    }
   }
-  uint64_t bytes = 0;
-  for (int b = 0; b < 8; b++)
-    if (store->mask & (1u << b))
-      bytes |= 0xffull << (8 * b);
-  load->before = (load->before & ~bytes) | (store->before & bytes);
+  for (int i = 0; i < passed; i++)
+    for (int k = i + 1; k < passed; k++)
+      if (between[k]->seq > between[i]->seq) {
+        event_t *t = between[i];
+        between[i] = between[k];
+        between[k] = t;
+      }
+  for (int i = 0; i < passed; i++) {
+    uint64_t bytes = 0;
+    for (int b = 0; b < 8; b++)
+      if (between[i]->mask & (1u << b))
+        bytes |= 0xffull << (8 * b);
+    load->before = (load->before & ~bytes) | (between[i]->before & bytes);
+  }
   load->after = load->before;
-  uint64_t seq = load->seq;
-  load->seq = store->seq;
-  store->seq = seq;
-  load->due = store->due;
+
+  uint64_t seq = target->seq;
+  for (int i = 0; i < EVENTS; i++)
+    if (events[i].used && events[i].seq >= seq && events[i].seq < load->seq)
+      events[i].seq++;
+  load->seq = seq;
+  load->due = target->due;
 }
 
 /* ==========================================================================
@@ -251,34 +363,36 @@ static void step_hart(nk_model_t *design, int hart, uint64_t cycle)
   /* A scalar store or atomic is not sent while any vector memory
      instruction of the hart is pending, and that instruction has left WB by
      then, so its retirement and bank accesses all come before the scalar
-     access. A scalar load waits in the same way for an older vector store,
-     except where that store still has to write other bytes of the load's
-     own word: the load then waits only for the store's retirement and for
-     its writes to the load's bytes, as the design's store range lets a
-     load pass a store whose bytes it does not meet. */
+     access. A scalar load waits for the retirement of every older vector
+     memory instruction, and for the rest of those whose kind's range, the
+     span from the lowest to the highest byte of every pending access of
+     that kind, holds a byte of the load. */
   uint32_t opcode = insn & 0x7f;
   uint64_t load_addr = h->x[(insn >> 15) & 31] + (uint64_t)(int64_t)((int32_t)insn >> 20);
-  uint64_t load_word = load_addr & ~7ull;
-  unsigned load_bytes = ((1u << (1u << ((insn >> 12) & 3))) - 1u) << (load_addr & 7);
-  int passing = 0;
-  if (opcode == 0x03)
+  uint64_t load_last = load_addr + (1u << ((insn >> 12) & 3)) - 1;
+  uint64_t store_lo = ~0ull, store_hi = 0, load_lo = ~0ull, load_hi = 0;
+  if (opcode == 0x23 || opcode == 0x2f)
+    for (int i = 0; i < EVENTS; i++)
+      if (events[i].used && events[i].hart == hart && (events[i].vstore || events[i].vmem))
+        return;
+  if (opcode == 0x03) {
     for (int i = 0; i < EVENTS; i++) {
       event_t *e = &events[i];
-      if (e->used && e->hart == hart && e->vstore && e->kind == EV_BANK && e->word == load_word &&
-          e->mask != 0xffu && !(e->mask & load_bytes))
-        passing = 1;
-    }
-  if (opcode == 0x03 || opcode == 0x23 || opcode == 0x2f)
-    for (int i = 0; i < EVENTS; i++) {
-      event_t *e = &events[i];
-      if (!e->used || e->hart != hart)
+      if (!e->used || e->hart != hart || !e->vmem)
         continue;
-      if (opcode != 0x03 && (e->vstore || e->vmem))
+      if (e->kind == EV_RETIRE)
         return;
-      if (opcode == 0x03 && e->vstore &&
-          (!passing || e->kind != EV_BANK || (e->word == load_word && (e->mask & load_bytes))))
-        return;
+      uint64_t *lo = e->vstore ? &store_lo : &load_lo;
+      uint64_t *hi = e->vstore ? &store_hi : &load_hi;
+      if (e->lo < *lo)
+        *lo = e->lo;
+      if (e->hi > *hi)
+        *hi = e->hi;
     }
+    if ((store_lo <= load_last && load_addr <= store_hi) ||
+        (load_lo <= load_last && load_addr <= load_hi))
+      return;
+  }
 
   /* The core holds every younger memory instruction until an LR, SC or
      AMO has its response. */
@@ -288,8 +402,13 @@ static void step_hart(nk_model_t *design, int hart, uint64_t cycle)
         return;
   int vector_store = opcode == 0x27 && (((insn >> 12) & 7) == 0 || ((insn >> 12) & 7) >= 5);
 
+  uint64_t range_lo = 0, range_hi = ~0ull;
+  if (vector_memory)
+    vector_range(h, insn, &range_lo, &range_hi);
+
   step_bank_count = 0;
   step_vector = (insn & 0x7f) == 0x07 || (insn & 0x7f) == 0x27;
+  step_count++;
   nk_hart_step(design, hart, &c);
 
   /* nk_vlsu sees a vector instruction only after every older instruction
@@ -323,6 +442,9 @@ static void step_hart(nk_model_t *design, int hart, uint64_t cycle)
     b->rd_we = step_vector;
     b->vstore = vector_store;
     b->vmem = vector_memory;
+    b->inst = step_count;
+    b->lo = range_lo;
+    b->hi = range_hi;
     b->atomic = !step_vector && b->op != NK_MOP_READ && b->op != NK_MOP_WRITE;
     if (!step_vector && b->op != NK_MOP_READ && b->op != NK_MOP_LR)
       stores_pending[b->hart]++;
@@ -330,7 +452,8 @@ static void step_hart(nk_model_t *design, int hart, uint64_t cycle)
       load_bank = b;
   }
   if (load_bank)
-    pass_store(load_bank);
+    pass_store(load_bank, ((1u << (1u << ((insn >> 12) & 3))) - 1u) << (load_addr & 7),
+               older_retired);
 
   uint64_t retire_due = cycle + next_random() % 3;
   if (retire_due < last_retire_due[hart])
@@ -344,6 +467,9 @@ static void step_hart(nk_model_t *design, int hart, uint64_t cycle)
   r->commit = c;
   r->vstore = vector_store;
   r->vmem = vector_memory;
+  r->inst = step_count;
+  r->lo = range_lo;
+  r->hi = range_hi;
 
   /* nk_vlsu's requests come before their bank accesses and before any
      younger instruction of the hart retires */
@@ -356,6 +482,11 @@ static void step_hart(nk_model_t *design, int hart, uint64_t cycle)
       v->hart = step_banks[i].hart;
       v->op = step_banks[i].op;
       v->word = step_banks[i].word;
+      v->vstore = vector_store;
+      v->vmem = vector_memory;
+      v->inst = step_count;
+      v->lo = range_lo;
+      v->hi = range_hi;
     }
   }
 

@@ -109,6 +109,7 @@ typedef struct {
 #define NK_VEXP_QUEUE 512
 #define NK_VRANGES    16
 #define NK_VSNAP      256
+#define NK_VREAD      1024
 
 /* One scalar access stepped before its bank performed it, or one bank
  * access performed before the model stepped its instruction. */
@@ -207,6 +208,14 @@ typedef struct {
   uint64_t rd_pc[32];     /* last instruction that wrote each register */
   uint64_t adopted;
   uint64_t seq;
+
+  /* bytes that the active elements of recent vector loads read, per word */
+  uint64_t vread_word[NK_VREAD];
+  uint64_t vread_inst[NK_VREAD];
+  uint64_t vread_seq[NK_VREAD];   /* program order against the scalar accesses */
+  uint8_t  vread_bytes[NK_VREAD];
+  int      vread_next;
+  int      vread_count;
 } nk_hart_t;
 
 /* ------------------------------------------------------------- partition table */

@@ -418,12 +418,208 @@ static int vold_explains(nk_model_t *m, int hart, uint64_t word, uint64_t model_
   return 1;
 }
 
+/* ==========================================================================
+ * Vector reads behind older scalar accesses of the hart
+ * ========================================================================== */
+
+static const char *op_name(int op)
+{
+  switch (op) {
+  case NK_MOP_READ:  return "load";
+  case NK_MOP_WRITE: return "store";
+  case NK_MOP_LR:    return "LR";
+  case NK_MOP_SC:    return "SC";
+  default:           return "AMO";
+  }
+}
+
+/* Bytes of one data element of the vector memory instruction insn. */
+static int element_size(const nk_hart_t *h, uint32_t insn)
+{
+  int width = (insn >> 12) & 7;
+  int mop = (insn >> 26) & 3;
+
+  if (mop == 1 || mop == 3)
+    return 1 << ((h->vtype >> 3) & 7);
+  return width == 0 ? 1 : width == 5 ? 2 : width == 6 ? 4 : 8;
+}
+
+/* Notes the bytes of one active element of the vector load being stepped. */
+static void vread_note(nk_model_t *m, nk_hart_t *h, uint64_t addr)
+{
+  uint32_t insn = (uint32_t)nk_mem_peek(m, h->pc, 4);
+  int size = element_size(h, insn);
+
+  for (uint64_t a = addr; a < addr + (uint64_t)size; a++) {
+    uint64_t word = a & ~7ull;
+    int last = (h->vread_next - 1 + NK_VREAD) % NK_VREAD;
+    if (h->vread_count && h->vread_inst[last] == h->vinst && h->vread_word[last] == word) {
+      h->vread_bytes[last] |= (uint8_t)(1u << (a & 7));
+      continue;
+    }
+    h->vread_word[h->vread_next] = word;
+    h->vread_inst[h->vread_next] = h->vinst;
+    h->vread_seq[h->vread_next] = h->seq;
+    h->vread_bytes[h->vread_next] = (uint8_t)(1u << (a & 7));
+    h->vread_next = (h->vread_next + 1) % NK_VREAD;
+    if (h->vread_count < NK_VREAD)
+      h->vread_count++;
+  }
+}
+
+/* One vector load that may have sent a read of a word: the bytes its active
+ * elements read there, and the lowest and highest byte of all of them. */
+typedef struct {
+  int      older;
+  uint8_t  bytes;
+  uint64_t lo;
+  uint64_t hi;
+} vreader_t;
+
+/* The hart's next instruction, when it is a vector load that has not
+ * retired yet, from the hart's state before its step. */
+static int next_vector_load(nk_model_t *m, const nk_hart_t *h, uint64_t word, vreader_t *r)
+{
+  uint32_t insn = (uint32_t)nk_mem_peek(m, h->pc, 4);
+  int width = (insn >> 12) & 7;
+  int mop = (insn >> 26) & 3;
+  int field = (insn >> 20) & 31;
+  int masked = !((insn >> 25) & 1);
+  int nf = (int)(insn >> 29) + 1;
+  int eb = width == 0 ? 1 : width == 5 ? 2 : width == 6 ? 4 : 8;
+  int indexed = mop == 1 || mop == 3;
+  int size = element_size(h, insn);
+  uint64_t base = h->x[(insn >> 15) & 31];
+  uint64_t count = h->vl;
+
+  if ((insn & 0x7f) != 0x07 || (width != 0 && width < 5))
+    return 0;
+  if (mop == 0 && field == 8)
+    count = (uint64_t)nf * NK_VLENB / (uint64_t)eb;
+  else if (h->vtype >> 63)
+    return 0;
+  else if (mop == 0 && field == 0xb)
+    count = (h->vl + 7) / 8;
+
+  r->older = 0;
+  r->bytes = 0;
+  r->lo = ~0ull;
+  r->hi = 0;
+  for (uint64_t i = h->vstart; i < count; i++) {
+    if (masked && !((h->vreg[0][(i / 8) % NK_VLENB] >> (i % 8)) & 1))
+      continue;
+    uint64_t addr = base + i * (uint64_t)size;
+    if (indexed) {
+      uint64_t index = 0;
+      for (int k = eb - 1; k >= 0; k--) {
+        uint64_t at = (uint64_t)field * NK_VLENB + i * (uint64_t)eb + (uint64_t)k;
+        index = (index << 8) | (at < 32ull * NK_VLENB ? h->vreg[0][at] : 0);
+      }
+      addr = base + index;
+    } else if (mop == 2) {
+      addr = base + i * h->x[field];
+    }
+    for (uint64_t a = addr; a < addr + (uint64_t)size; a++)
+      if ((a & ~7ull) == word)
+        r->bytes |= (uint8_t)(1u << (a & 7));
+    if (addr < r->lo)
+      r->lo = addr;
+    if (addr + (uint64_t)size - 1 > r->hi)
+      r->hi = addr + (uint64_t)size - 1;
+  }
+  return r->lo <= r->hi;
+}
+
+/* The stepped vector loads of the hart that are still noted, at most max. */
+static int stepped_vector_loads(const nk_hart_t *h, uint64_t word, uint64_t scalar_seq,
+                                vreader_t *list, int max)
+{
+  uint64_t inst[64];
+  int count = 0;
+
+  for (int k = 1; k <= h->vread_count; k++) {
+    int i = (h->vread_next - k + NK_VREAD) % NK_VREAD;
+    int n = 0;
+    while (n < count && inst[n] != h->vread_inst[i])
+      n++;
+    if (n == count) {
+      if (count == max || count == 64)
+        continue;
+      inst[count] = h->vread_inst[i];
+      list[count].older = h->vread_seq[i] <= scalar_seq;
+      list[count].bytes = 0;
+      list[count].lo = ~0ull;
+      list[count].hi = 0;
+      count++;
+    }
+    uint8_t bytes = h->vread_bytes[i];
+    if (h->vread_word[i] == word)
+      list[n].bytes |= bytes;
+    for (int b = 0; b < 8; b++) {
+      if (!(bytes & (1u << b)))
+        continue;
+      uint64_t a = h->vread_word[i] + (uint64_t)b;
+      if (a < list[n].lo)
+        list[n].lo = a;
+      if (a > list[n].hi)
+        list[n].hi = a;
+    }
+  }
+  return count;
+}
+
+/* A vector read of a word, requested after an older scalar load, LR, SC or
+ * AMO of the hart to that word retired and performed before it. The read is
+ * reported when every vector load that may have sent it had to wait: a
+ * younger load whose active elements read a byte that the scalar load reads,
+ * or any byte of the atomic's word. An older load may have sent it only
+ * where the scalar load's bytes lie outside its range, since the scalar load
+ * waits for it otherwise, and no vector load is pending when an atomic
+ * leaves WB. A load whose 64-byte blocks miss the word cannot have sent it,
+ * and when no noted load can, nothing is reported. */
+static void check_vector_read_order(nk_model_t *m, int hart, uint64_t word, uint64_t request_seq)
+{
+  nk_hart_t *h = &m->hart[hart];
+  vreader_t readers[65];
+
+  for (int i = 0; i < NK_MOP_QUEUE; i++) {
+    nk_mop_t *q = &h->ops[i];
+    if (!q->used || q->word != word || q->op == NK_MOP_WRITE || q->seq >= request_seq)
+      continue;
+    unsigned bytes = q->op == NK_MOP_READ ? ((1u << q->size) - 1u) << q->offset : 0xffu;
+    uint64_t first = word + (uint64_t)q->offset;
+    uint64_t last = first + (uint64_t)q->size - 1;
+    int count = stepped_vector_loads(h, word, q->seq, readers, 64);
+    if (next_vector_load(m, h, word, &readers[count]))
+      count++;
+
+    int possible = 0;
+    int allowed = 0;
+    for (int k = 0; k < count; k++) {
+      vreader_t *r = &readers[k];
+      if ((r->lo & ~63ull) > word || (r->hi | 63ull) < word)
+        continue;
+      if (r->older && (q->op != NK_MOP_READ || (r->lo <= last && first <= r->hi)))
+        continue;
+      possible = 1;
+      if (r->older || !(r->bytes & bytes))
+        allowed = 1;
+    }
+    if (possible && !allowed)
+      nk_model_report(m, "hart %d: vector load read word 0x%010llx before the older %s of bytes "
+                         "0x%02x",
+                      hart, (unsigned long long)word, op_name(q->op), bytes);
+  }
+}
+
 /* Records the word a vector load read at its retirement. */
 void nk_vec_snapshot(nk_model_t *m, int hart, uint64_t addr)
 {
   nk_hart_t *h = &m->hart[hart];
   uint64_t word = addr & ~7ull;
   int last = (h->vsnap_next - 1 + NK_VSNAP) % NK_VSNAP;
+
+  vread_note(m, h, addr);
 
   if (h->vsnap_word[last] == word && h->vsnap_next)
     return;
@@ -493,22 +689,10 @@ static void adopt_unknown_bytes(nk_model_t *m, uint64_t word, uint64_t before)
       bytes[i] = (uint8_t)(before >> (8 * i));
 }
 
-static const char *op_name(int op)
-{
-  switch (op) {
-  case NK_MOP_READ:  return "load";
-  case NK_MOP_WRITE: return "store";
-  case NK_MOP_LR:    return "LR";
-  case NK_MOP_SC:    return "SC";
-  default:           return "AMO";
-  }
-}
-
 /* A vector store's write of a word that one of the hart's older scalar
  * accesses has not reached yet. A plain load needs only to come first where
  * the store writes its bytes; a store, LR, SC or AMO of the word always
- * does. Vector reads are not checked here, because nk_vlsu reads whole words
- * and blocks around the elements. */
+ * does. Vector reads are checked by check_vector_read_order. */
 static void check_vector_store_order(nk_model_t *m, int hart, uint64_t word, unsigned mask,
                                      uint64_t seq)
 {
@@ -675,6 +859,8 @@ int nk_model_bank_event(nk_model_t *m, int hart, int is_hart, int src, int op, u
 
   /* a vector access; the model applied it at the step */
   if (vector) {
+    if (op == NK_MOP_READ)
+      check_vector_read_order(m, hart, word, vector->seq);
     if (op == NK_MOP_WRITE && mask) {
       check_vector_store_order(m, hart, word, mask, vector->seq);
       vnew_note(m, hart, word, after);

@@ -20,6 +20,10 @@ label=${NK_LABEL:-test-top}
 jobs=${NK_JOBS:-$(nproc)}
 max_cycles=${NK_MAX_CYCLES:-150000}
 kinds=${NK_KINDS:-axistress axireset reset cluster iss order cosim qemu}
+seeds=${NK_SEEDS:-}
+for seed in $seeds; do
+  [[ $seed =~ ^[0-9]+$ ]] || { echo "run_programs.sh: seed '$seed' of NK_SEEDS is not a number"; exit 1; }
+done
 mkdir -p "$logs"
 rm -f "$logs"/*.result
 
@@ -59,10 +63,10 @@ run_check() {
     iss)
       timeout 1200 "$iss" --log "$logs/$prog.model.log" "$elf" > "$logs/$prog.iss.out" 2>&1 || status=1
       ;;
-    order|cosim)
-      local seed
-      seed=$(printf '%s' "$prog" | cksum | awk '{print $1}')
-      timeout 1200 "$iss" --"${kind/order/ordered}" "$seed" "$elf" > "$logs/$prog.$kind.out" 2>&1 ||
+    order|cosim|order.*|cosim.*)
+      local seed=${kind#*.} mode=${kind%%.*}
+      [ "$seed" = "$kind" ] && seed=$(printf '%s' "$prog" | cksum | awk '{print $1}')
+      timeout 1200 "$iss" --"${mode/order/ordered}" "$seed" "$elf" > "$logs/$prog.$kind.out" 2>&1 ||
         status=1
       ;;
     qemu)
@@ -128,7 +132,14 @@ listed() {
 
 checks=()
 for prog in "$@"; do
-  checks+=("iss $prog" "order $prog" "cosim $prog")
+  checks+=("iss $prog")
+  if [ -n "$seeds" ]; then
+    for seed in $seeds; do
+      checks+=("order.$seed $prog" "cosim.$seed $prog")
+    done
+  else
+    checks+=("order $prog" "cosim $prog")
+  fi
   if ! awk '!/^#/ {print $1}' "$cases/qemu_excluded.txt" | grep -qx "$prog"; then
     checks+=("qemu $prog")
   fi
@@ -153,7 +164,7 @@ for kind in axistress axireset reset cluster; do
 done | sort -s -k1,1nr | cut -d' ' -f2- >> "$logs/checks.list"
 for kind in iss order cosim qemu; do
   listed "$kinds" "$kind" || continue
-  printf '%s\n' "${checks[@]}" | grep "^$kind " >> "$logs/checks.list"
+  printf '%s\n' "${checks[@]}" | grep -E "^$kind(\.[0-9]+)? " >> "$logs/checks.list"
 done
 xargs -P "$jobs" -L 1 bash -c 'run_check "$0" "$1"' < "$logs/checks.list"
 
@@ -187,11 +198,14 @@ while read -r kind prog; do
     failed=$((failed + 1))
   fi
 done < "$logs/checks.list"
-if [ -z "$sim" ]; then
+if [ -z "$sim" ] && listed "$kinds" cluster; then
   echo "cluster runs: not run, the cluster is not built"
 fi
 if [ -n "${NK_KINDS:-}" ]; then
   echo "checks run: $kinds only"
+fi
+if [ -n "$seeds" ]; then
+  echo "order and cosim seeds: $seeds"
 fi
 if [ $((passed + failed + known)) -eq 0 ]; then
   echo "FAIL no check was run"

@@ -141,3 +141,14 @@ test-top-reruns: top-programs $(TOP_SIM)
 	  $(sort $(TOP_RESET) $(TOP_AXI_RESET) $(TOP_AXI_STRESS))
 
 test-cluster: test-top
+
+# The ordering programs and streams on the model alone, with the order and
+# cosim checks over ten seeds each, since both checks draw their bank timing
+# from the seed.
+ORDER_PROGS := $(filter vec_ord_% fence_% random_vord_% vec_order_span vec_scalar_% vec_load_order,$(TOP_PROGS))
+ORDER_SEEDS ?= 1 2 3 4 5 6 7 8 9 10
+
+.PHONY: order-seeds
+order-seeds: top-programs
+	NK_KINDS="order cosim" NK_SEEDS="$(ORDER_SEEDS)" NK_LOGS=$(TOP_BUILD)/log-seeds NK_LABEL=order-seeds \
+	  $(TOP_RUN) $(TOP_BUILD) $(MODEL_BUILD)/nk_iss "" $(ORDER_PROGS)
