@@ -869,15 +869,24 @@ memory and are not compared with QEMU.
 
 The model's bank check reports a vector store's write that reaches a bank
 ahead of an older scalar load of the bytes it writes, or of an older store,
-LR, SC or AMO of the word. A vector load's read ahead of an older scalar
-load or atomic is not reported by the model, because nk_vlsu reads whole
-words and blocks around the elements. It is seen only through a program's
-own values where another hart's store changes the word in between, as in
-vec_ord_loads_paths. At a DRAM home the order of two loads is not probed
-with a second hart, because the model performs the DRAM accesses of two
-harts in program order (Top-Level Verification, Section 6), so
-vec_ord_war_paths, vec_ord_ports and the vord streams check DRAM with one
-hart.
+LR, SC or AMO of the word. It also reports a vector read of a word that was
+requested after an older scalar load, LR, SC or AMO of the hart to that
+word retired and that reaches the bank before it, but only where every
+vector load that may have sent the read had to wait, because nk_vlsu reads
+whole words and blocks around the elements. The model notes the bytes that
+the active elements of each vector load read, per word, and takes the
+hart's next instruction when it is a vector load that has not retired yet.
+A younger load may read the word first where its active elements read
+none of the scalar load's bytes (none of the atomic's word), and an older
+load where the scalar load's bytes lie outside its range. A load whose
+64-byte blocks miss the word is not counted, and when no noted load can
+have sent the read, nothing is reported. Where the order is broken and no
+other hart's store changes the word in between, the values are the same,
+so this check and the programs' own values probe different cases. At a
+DRAM home the order of two loads is not probed with a second hart, because
+the model performs the DRAM accesses of two harts in program order
+(Top-Level Verification, Section 6), so vec_ord_war_paths, vec_ord_ports
+and the vord streams check DRAM with one hart.
 
 The model was changed for these programs, following the specification.
 The bank emulator of the ordered check holds a vector load while an older
@@ -905,6 +914,51 @@ With vector writes let past the hart's older accesses of their bank, the
 ordered check of vec_ord_war_paths reports 249 mismatches, while that of
 vec_ord_atomic_paths still passes, because the emulator also holds every
 vector memory instruction behind a pending LR, SC or AMO.
+A copy of the cosim check's second model that delivers a vector load's
+reads of a word ahead of the bank access of an older scalar load or LR of
+the hart to it was run the same way, with seeds 1 to 3. The vector read
+check reported 3 to 9 reads on vec_ord_loads, 2 to 5 on
+vec_ord_loads_paths and 0 to 4 on each vord stream. In four runs of the
+vord streams it was the only report, and the same copy run against the
+model without the check gave no mismatch there. vec_ord_war, vec_ord_war_paths, vec_ord_atomic_paths,
+vec_ord_amo_ports, vec_ord_ports and vec_scalar_range gave no mismatch with
+that copy.
+
+2.9 Ordering checks over seeds
+------------------------------
+
+The order and cosim checks draw the timing of their bank events from
+their seed, so make order-seeds runs both checks of the programs above
+with seeds 1 to 10, beside the make test-top seed of each. The programs
+are vec_ord_*, fence_*, the vord streams, vec_order_span, vec_scalar_*
+and vec_load_order, 23 in all. It runs on the model alone
+(dv/tb/run_programs.sh with NK_SEEDS) and is a suite of make test. On the
+eight-core machine with SIM_JOBS=2 it took 62 s of wall time and 98 CPU
+seconds, program builds included, and passed 460 checks with none failed.
+
+The cosim check's second model lets a scalar load go once every older
+vector memory instruction of its hart has retired and its bytes lie
+outside the span of the pending accesses of each kind, as the store and
+load ranges of interface Section 10.4 give. Such a load's bank access is
+moved, at random, ahead of one of the older store's writes that follow
+the store's retirement, where no other access touches the load's word and
+no other access of the hart its bank in between. Before, a scalar load
+waited for every bank write of an older vector store unless that store
+also wrote other bytes of the load's own word.
+
+The cosim check of fence_vector_flag and vec_ord_flag failed with seeds
+other than their make test-top seeds on a model that did not yet accept a
+scalar read of another hart's vector store bytes that reached the bank
+before the model stepped the store. Section 10.9 of the interface lets an
+element request of a vector store reach its bank while the core keeps the
+instruction at WB, so such a read is allowed and the model was at fault.
+The model accepts it now, and both programs pass with seeds 1 to 10 (make
+order-seeds). Before the second model's change above they also passed with
+40 further seeds each.
+
+The cosim check of lrsc_window, which is not an ordering program, has no
+end after 20 million cycles with seeds 1 and 2 and passes with its make
+test-top seed and seeds 3 and 4 (README, Known issues).
 
 3 Formal proofs
 ===============

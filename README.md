@@ -98,7 +98,9 @@ own log in `build/test`: the unit tests, `make
 formal-ci` (the proofs that `dv/formal/proofs.txt` marks for CI), `make
 test-top` (every program on the model, against QEMU and once on the cluster
 with the monitor off, and one reset, one AXI-reset and one AXI-stress rerun),
-`make lhm-top` (the monitor scenarios), `make lhm-equiv` (the programs of
+`make lhm-top` (the monitor scenarios), `make order-seeds` (the order
+and cosim checks of the ordering programs and streams on the model with
+seeds 1 to 10), `make lhm-equiv` (the programs of
 `dv/tests/cases/lhm/equiv_programs.txt` with the monitor at its most
 aggressive setting) and `make cover-cluster` (line and branch coverage),
 and then sums the corner-case counts of the cluster runs (`test-cover`).
@@ -303,9 +305,12 @@ The following are not built, not measured, or built and failing.
   Nootka-MC Verification, Section 2.8, each with its make test-top seed
   and two more testbench seeds. That is simulation, not a proof. At a DRAM
   home no second hart's store probes the order of two loads, because the
-  model performs the DRAM accesses of two harts in program order. The model
-  reports a vector store that comes ahead of such an access at a bank, but
-  not a vector load, whose order only the programs' own values show.
+  model performs the DRAM accesses of two harts in program order. At a
+  bank the model reports a vector store or a vector load that comes ahead
+  of such an access, but a vector read is reported only where every
+  vector load that may have sent it had to wait, because nk_vlsu reads
+  whole words and blocks around the elements (Nootka-MC Verification,
+  Section 2.8).
 - The reference model does not follow an LR or AMO that reaches its bank
   ahead of another hart's vector store to the word when the model has
   already applied that store at its retirement, nor an SC applied at a
@@ -461,14 +466,12 @@ The following are not built, not measured, or built and failing.
   not proved. The bank arbiter's wait bound is proved as per-partition
   budgets that the harness sums, because a direct assertion of the wait
   count against the sum gave no result in 4 to 9 minutes.
-- The cosim check of fence_vector_flag and vec_ord_flag passes with their
-  make test-top seeds but fails with other seeds (seeds 1 to 10: seven and
-  five of ten, with 1 to 28,393 mismatches), also with the second model as
-  it was before scalar loads could pass vector stores in it. The first report is a scalar load of
-  the reading hart that finds a flag newer than the model's, which fits a
-  vector flag store whose bank write the second model delivers before its
-  retirement, while the model applies vector stores at retirement. The
-  cause is not traced.
+- The cosim check of lrsc_window does not end with seeds 1 and 2 of
+  `nk_iss --cosim` (no end after 20 million cycles, no mismatch), although
+  it passes with its make test-top seed and seeds 3 and 4. The cause is
+  not traced. lrsc_window is not among the programs of `make
+  order-seeds`, and its two seeds are listed in
+  dv/tests/cases/known_issues.txt for a run with NK_SEEDS.
 - The reference models of the nk_smem and nk_ni tests were written by the
   designers of those units, not independently of them. The cluster
   reference model reports false vector-load races where a bank read arrives
