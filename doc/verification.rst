@@ -880,7 +880,10 @@ A younger load may read the word first where its active elements read
 none of the scalar load's bytes (none of the atomic's word), and an older
 load where the scalar load's bytes lie outside its range. A load whose
 64-byte blocks miss the word is not counted, and when no noted load can
-have sent the read, nothing is reported. Where the order is broken and no
+have sent the read, nothing is reported. A remote access does not name its
+requester in the bank trace, and a read is then taken as the older scalar
+load's, so the check acts on accesses to the tile's own memory. Where the
+order is broken and no
 other hart's store changes the word in between, the values are the same,
 so this check and the programs' own values probe different cases. At a
 DRAM home the order of two loads is not probed with a second hart, because
@@ -945,6 +948,24 @@ the store's retirement, where no other access touches the load's word and
 no other access of the hart its bank in between. Before, a scalar load
 waited for every bank write of an older vector store unless that store
 also wrote other bytes of the load's own word.
+
+With the vector read check in the model, make test-top TOP_KINDS=cluster
+was run with SIM_JOBS=2 for the programs in the following table, each with
+its make test-top seed. Every run passed with no model mismatch.
+
+=====================  ======
+Program                Cycles
+=====================  ======
+vec_ord_loads          13,300
+vec_ord_loads_paths    44,414
+vec_ord_war            22,274
+random_vord_eelpout    40,921
+random_vord_skate      51,779
+random_vord_urchin     44,420
+=====================  ======
+
+The other ordering programs have not been run on the cluster with this
+check.
 
 The cosim check of fence_vector_flag and vec_ord_flag failed with seeds
 other than their make test-top seeds on a model that did not yet accept a
