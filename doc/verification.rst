@@ -937,7 +937,9 @@ are vec_ord_*, fence_*, the vord streams, vec_order_span, vec_scalar_*
 and vec_load_order, 23 in all. It runs on the model alone
 (dv/tb/run_programs.sh with NK_SEEDS) and is a suite of make test. On the
 eight-core machine with SIM_JOBS=2 it took 62 s of wall time and 98 CPU
-seconds, program builds included, and passed 460 checks with none failed.
+seconds, program builds included, before the model changes below, and 83 s
+of wall time beside a cluster run after them. Both runs passed 460 checks
+with none failed.
 
 The cosim check's second model lets a scalar load go once every older
 vector memory instruction of its hart has retired and its bytes lie
@@ -965,7 +967,10 @@ random_vord_urchin     44,420
 =====================  ======
 
 The other ordering programs have not been run on the cluster with this
-check.
+check. make test-top TOP_KINDS='iss order cosim qemu' over every program,
+with this model and second model, passed 503 checks with none failed and
+four known failures (the checks of vec_sub_mask_vs1), in about three
+minutes of wall time with SIM_JOBS=2.
 
 The cosim check of fence_vector_flag and vec_ord_flag failed with seeds
 other than their make test-top seeds on a model that did not yet accept a
