@@ -964,9 +964,15 @@ vec_ord_war            22,274
 random_vord_eelpout    40,921
 random_vord_skate      51,779
 random_vord_urchin     44,420
+vec_ord_amo            37,295
+vec_ord_atomic_paths   70,866
+vec_ord_fence_ports    35,851
+fence_vector_flag      13,967
 =====================  ======
 
-The other ordering programs have not been run on the cluster with this
+The other ordering programs (vec_ord_war_paths, vec_ord_ports,
+vec_ord_amo_ports, vec_ord_flag, vec_ord_home, vec_ord_scalar,
+vec_ord_vector and fence_remote) have not been run on the cluster with this
 check. make test-top TOP_KINDS='iss order cosim qemu' over every program,
 with this model and second model, passed 503 checks with none failed and
 four known failures (the checks of vec_sub_mask_vs1), in about three
