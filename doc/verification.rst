@@ -968,12 +968,16 @@ vec_ord_amo            37,295
 vec_ord_atomic_paths   70,866
 vec_ord_fence_ports    35,851
 fence_vector_flag      13,967
+vec_ord_war_paths      56,700
+vec_ord_flag           54,771
+vec_ord_scalar         18,133
+vec_ord_vector         13,904
+vec_ord_home           7,669
+fence_remote           5,216
 =====================  ======
 
-The other ordering programs (vec_ord_war_paths, vec_ord_ports,
-vec_ord_amo_ports, vec_ord_flag, vec_ord_home, vec_ord_scalar,
-vec_ord_vector and fence_remote) have not been run on the cluster with this
-check. make test-top TOP_KINDS='iss order cosim qemu' over every program,
+vec_ord_ports and vec_ord_amo_ports have not been run on the cluster with
+this check. make test-top TOP_KINDS='iss order cosim qemu' over every program,
 with this model and second model, passed 503 checks with none failed and
 four known failures (the checks of vec_sub_mask_vs1), in about three
 minutes of wall time with SIM_JOBS=2.
