@@ -974,10 +974,13 @@ vec_ord_scalar         18,133
 vec_ord_vector         13,904
 vec_ord_home           7,669
 fence_remote           5,216
+vec_ord_ports          97,313
+vec_ord_amo_ports      94,788
 =====================  ======
 
-vec_ord_ports and vec_ord_amo_ports have not been run on the cluster with
-this check. make test-top TOP_KINDS='iss order cosim qemu' over every program,
+These are every vec_ord_* and fence_* program and the three vord streams.
+vec_order_span, vec_scalar_* and vec_load_order have not been run on the
+cluster with this check. make test-top TOP_KINDS='iss order cosim qemu' over every program,
 with this model and second model, passed 503 checks with none failed and
 four known failures (the checks of vec_sub_mask_vs1), in about three
 minutes of wall time with SIM_JOBS=2.
