@@ -131,7 +131,10 @@ machine slows a run without failing it.
 A clean-clone `.ci/run` with an empty HOME on the idle eight-core machine
 took 2,638 seconds before the two groups above were left to other suites,
 about 20,000 CPU seconds in all, of which the cluster runs of test-top were
-8,027. The time of the present tree is not measured yet.
+8,027. With them left to other suites, the same run of the present tree
+passed in 2,317 seconds (16,310 CPU seconds, 1,030,598 checks), against the
+aim of half an hour. The planted faults and `make lint` end last, about
+400 seconds after the other suites, with the machine mostly idle.
 
 The release run is one target:
 
