@@ -488,11 +488,17 @@ The following are not built, not measured, or built and failing.
   excluded. The figures and the run costs are in Nootka-MC Verification,
   Section 6. The unit testbenches are built with coverage in CI as well,
   and the router mesh's build took 1,665 CPU seconds with it against 809
-  without. The CI time with cover-cluster is not measured. Measured alone
-  with JOBS=2 and SIM_JOBS=2, the instrumented cluster build took 632 CPU
-  seconds (9.5 minutes) from a cold compiler cache and 112 (1.9 minutes)
-  warm, and the runs and report 1,596 CPU seconds (23.2 minutes), against
-  the last CI run's 2,258 seconds on eight cores.
+  without. Measured alone with JOBS=2 and SIM_JOBS=2, the instrumented
+  cluster build took 632 CPU seconds (9.5 minutes) from a cold compiler
+  cache and 112 (1.9 minutes) warm, and the runs and report 1,596 CPU
+  seconds (23.2 minutes).
+- CI misses its aim of half an hour: a clean-clone `.ci/run` on the idle
+  eight-core machine passed in 2,317 seconds (38.6 minutes, 16,310 CPU
+  seconds), within the limit of 60 minutes. Two attempts were made, the
+  second of which left the cluster checks of the cover-cluster programs and
+  of the programs of 60,000 cycles or more to other suites (2,638 seconds
+  before it). The planted faults and `make lint` end about 400 seconds
+  after the other suites.
 - The router's switch wait bound (655 cycles) is composed from proved
   lemmas with two steps by hand (Nootka-MC Verification, Section 3.3); the
   VC wait bound (67 cycles) is proved on the allocator. A proof of flit order
