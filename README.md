@@ -494,10 +494,9 @@ The following are not built, not measured, or built and failing.
   seconds (23.2 minutes).
 - CI misses its aim of half an hour: a clean-clone `.ci/run` on the idle
   eight-core machine passed in 2,317 seconds (38.6 minutes, 16,310 CPU
-  seconds), within the limit of 60 minutes. Two attempts were made, the
-  second of which left the cluster checks of the cover-cluster programs and
-  of the programs of 60,000 cycles or more to other suites (2,638 seconds
-  before it). The planted faults and `make lint` end about 400 seconds
+  seconds), within the limit of 60 minutes, after the cluster checks of the
+  cover-cluster programs and of the programs of 60,000 cycles or more were
+  left to other suites (2,638 seconds before that). The planted faults and `make lint` end about 400 seconds
   after the other suites.
 - The router's switch wait bound (655 cycles) is composed from proved
   lemmas with two steps by hand (Nootka-MC Verification, Section 3.3); the
