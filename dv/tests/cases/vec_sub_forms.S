@@ -16,11 +16,6 @@
         vsetvli s4, t0, e\sew, m\lmul, \tail, \mask
         .endm
 
-        .macro  START count
-        li      t1, \count
-        csrw    vstart, t1
-        .endm
-
         .macro  SINGLE sew, lmul
         vor.vx  v8, v16, s6
         KEEP    v8, \lmul

@@ -18,19 +18,6 @@
         csrw    vxsat, zero
         .endm
 
-        .macro  START count
-        li      t1, \count
-        csrw    vstart, t1
-        .endm
-
-        .macro  OPM masked, text:vararg
-        .if     \masked
-        \text, v0.t
-        .else
-        \text
-        .endif
-        .endm
-
         .macro  SCALAR reg
         sd      \reg, 0(s11)
         addi    s11, s11, 64

@@ -8,22 +8,9 @@
    most 8, with vl 3: unit-stride, strided and indexed loads of EEW (the
    indexed data at SEW), and stores of the same kinds into their own
    blocks of the store area, with indices i * 8 in v24 at the index
-   width. Masks, policies and vstart change from one
-   pair to the next. Loaded groups are kept up to their second register,
+   width. Masks, policies and vstart change from one pair to the next.
+   With EEW_M2 (vec_sub_mem_eew_m2.S) the same runs at LMUL 2. Loaded groups are kept up to their second register,
    and every register is kept at the end. */
-
-        .macro  START count
-        li      t1, \count
-        csrw    vstart, t1
-        .endm
-
-        .macro  OPM masked, text:vararg
-        .if     \masked
-        \text, v0.t
-        .else
-        \text
-        .endif
-        .endm
 
 /* data group of EEW eew, kept up to its second register */
         .macro  KEEP_DATA eew, sew, lmul
@@ -80,10 +67,17 @@ main:
         li      s4, -24
 
         /* ------------------------------------------------------------ SEW and LMUL */
+#ifdef EEW_M2
+        PAIR    8, 2, ta, ma, 1
+        PAIR    16, 2, tu, ma, 0
+        PAIR    32, 2, ta, mu, 0
+        PAIR    64, 2, tu, mu, 1
+#else
         PAIR    8, 1, tu, mu, 0
         PAIR    16, 1, ta, mu, 1
         PAIR    32, 1, tu, ma, 1
         PAIR    64, 1, ta, ma, 0
+#endif
 
         KEEP_ALL
         KEEP_CHECK
@@ -94,7 +88,14 @@ main:
         .balign 4096
 source:
         .zero   512
+#ifdef EEW_M2
+store_area:
+        .fill   15 * 384, 1, 0x5a
+
+        KEEP_AREA 95 * 64
+#else
 store_area:
         .fill   16 * 384, 1, 0x5a
 
         KEEP_AREA 92 * 64
+#endif

@@ -17,19 +17,6 @@
         csrw    vxsat, zero
         .endm
 
-        .macro  START count
-        li      t1, \count
-        csrw    vstart, t1
-        .endm
-
-        .macro  OPM masked, text:vararg
-        .if     \masked
-        \text, v0.t
-        .else
-        \text
-        .endif
-        .endm
-
         .macro  PAIR sew, lmul, tail, mask, rm, m
         SETUP   \sew, \lmul, \tail, \mask, \rm
         OPM     \m, vssrl.vx v8, v16, s7
@@ -75,22 +62,7 @@ main:
         li      s7, 0x000000000000002b
 
         /* ------------------------------------------------------------ SEW and LMUL, policies in a Latin square */
-        PAIR    8, 1, tu, mu, 0, 0
-        PAIR    8, 2, ta, mu, 1, 1
-        PAIR    8, 4, tu, ma, 2, 0
-        PAIR    8, 8, ta, ma, 3, 1
-        PAIR    16, 1, ta, mu, 2, 1
-        PAIR    16, 2, tu, ma, 3, 0
-        PAIR    16, 4, ta, ma, 0, 1
-        PAIR    16, 8, tu, mu, 1, 0
-        PAIR    32, 1, tu, ma, 1, 0
-        PAIR    32, 2, ta, ma, 0, 1
-        PAIR    32, 4, tu, mu, 3, 0
-        PAIR    32, 8, ta, mu, 2, 1
-        PAIR    64, 1, ta, ma, 3, 1
-        PAIR    64, 2, tu, mu, 2, 0
-        PAIR    64, 4, ta, mu, 1, 1
-        PAIR    64, 8, tu, ma, 0, 0
+        PAIR_SQUARE
 
         KEEP_CHECK
         li      a0, 0

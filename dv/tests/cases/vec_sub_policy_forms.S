@@ -17,11 +17,6 @@
         csrw    vxsat, zero
         .endm
 
-        .macro  START count
-        li      t1, \count
-        csrw    vstart, t1
-        .endm
-
         .macro  SCALAR reg
         sd      \reg, 0(s11)
         addi    s11, s11, 64
