@@ -104,14 +104,14 @@ test:
 	    echo "==== $$suite"; cat $(BUILD)/test/$$suite.log; done; \
 	  dv/test_summary.sh $(BUILD)/test $(TEST_SUITES) $(TEST_STEPS)
 
-# test-top holds the longest simulations, so the other suites run at a lower
-# priority and fill the cores around them.
 # Programs that cover-cluster runs on the instrumented cluster, and the long
 # programs of test-top-long in the release run, have their cluster check
 # there, and so do the monitor scenarios of cover-cluster.
 TEST_ELSEWHERE = $(if $(filter test-top,$*),TOP_ELSEWHERE="$(COVER_PROGS) $(TOP_LONG)") \
                  $(if $(filter lhm-top,$*),LHM_ELSEWHERE="$(COVER_SCENARIOS)")
 
+# test-top holds the longest simulations, so the other suites run at a lower
+# priority and fill the cores around them.
 $(filter-out $(TEST_COVER),$(TEST_RUNS)): $(BUILD)/test/%.run:
 	@start=$$(date +%s); $(if $(filter test-top,$*),,nice -n 5) \
 	  $(MAKE) --no-print-directory $* $(TEST_ELSEWHERE) > $(BUILD)/test/$*.log 2>&1; \
