@@ -2067,7 +2067,9 @@ them, and the link closes with the done of its last word.
 Only one link is open at a time. An instruction that needs a link waits at
 the queue head until the previous link has closed. Any other instruction is
 allocated as usual and waits for the reshuffle's words as for those of any
-older writer.
+older writer. The link holds only its own instruction. While the instruction
+still waits for a slot of its unit, older instructions go on as usual, and
+the final step of an older reduction does not wait for the reshuffle.
 
 Each lane slice has two scratch words above its 64 register words, at lane
 VRF addresses 64 and 65, which hold one register's words in a second layout

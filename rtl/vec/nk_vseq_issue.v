@@ -484,10 +484,13 @@ module nk_vseq_issue (
   wire [GROUPS_W+1:0] link_i_reach = ({1'b0, link_first_q} + link_i_done_q) >> link_shift_q;
   wire [PTR_W:0] link_i_limit = {1'b0, link_base_q} + {{(PTR_W - GROUPS_W - 1) {1'b0}}, link_i_reach};
 
-  // A vwredsum with vd in its vs2 group converts vd once every
-  // accumulation step is done, and its final step waits for that.
+  // A masked reduction into v0, or a vwredsum with vd in its vs2 group,
+  // converts vd once every accumulation step is done, and its final step
+  // waits for that. The hold starts only once the reduction owns slot
+  // link_i_pick_q, because the reshuffle is allocated first and until then
+  // the slot may hold an older reduction that the new one waits behind.
   wire link_red_done;
-  wire link_tail_hold = link_q && link_tail_q;
+  wire link_tail_hold = link_q && link_tail_q && link_i_alive_q;
 
   reg [PORTS-1:0] gate_en;
   reg [PORTS-1:0] gate_pick;
