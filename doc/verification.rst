@@ -546,7 +546,7 @@ passes with its make test-top seed (64 bursts outstanding), but with
 2.6 Programs of reported defects
 --------------------------------
 
-Fifteen programs cover reported defects on the cluster. They were not part
+Sixteen programs cover reported defects on the cluster. They were not part
 of the CI run of Subsection 2.1. The vector programs refill all 32 registers
 before each case (RANDOM_VREGS of dv/sw/nk_vec_test.h), write every operand
 at the width at which the instruction reads it, run the instruction with
@@ -595,6 +595,11 @@ vec_overlap_index        19      vluxei8, vluxei16 and vluxei32 at e64 m8 with t
 vec_overlap_index_fault  3       Indexed loads onto their index group whose first       8,733   Pass
                                  faulting element lies in the shared register, and
                                  their restart from vstart
+vec_sub_red_link         14      A masked reduction into v0 and vwredsum with vd in     12,570  Pass
+                                 its vs2 group behind two older reductions that hold
+                                 both ALU slots, at e16, m8, ta, mu and vl 239, each
+                                 operand left at the width of its last write, and
+                                 the variants that need no tail link
 vec_slide_war            72      vslideup, vslidedown (.vi and .vx), vslide1up and      -       Pass
                                  vslide1down between an older vredxor.vs or vdivu.vx
                                  writing the destination and a younger vmax.vx or
