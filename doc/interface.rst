@@ -3360,13 +3360,36 @@ length, and usually only for the return to clk_i. A yield never drops the
 select before the selector has reported clk_test_i on, because a shorter
 select would not pass the selector's own handshake.
 
-If the selector has not reported clk_test_i on within 32 cycles of the
-start, the lane drops the test select and answers FAIL. A unit that took the
-pattern in that last moment finishes it on clk_i, and the lane waits for it
-and compares its result as usual.
+Cycles are counted on clk_i, with the cycle in which the test starts as
+cycle 0. If the selector has not reported clk_test_i on within 32 cycles of
+the start (NK_LN_CLOCK_WAIT), the lane drops the test select at the end of
+cycle 33 and answers FAIL. A unit that took the pattern in that last moment
+finishes it on clk_i, and the lane waits until the units are empty and
+compares its result as usual.
+
+The capture limit is 32 cycles of clk_i from the start (NK_LN_CAPTURE_WAIT).
+If the selector has reported clk_test_i on and the capture has not been seen
+on clk_i within that limit, the lane drops the test select at the end of
+cycle 33, returns the units to clk_i as in step 3 and answers FAIL, whatever
+the unit pushes later. Back on clk_i, a test that has been neither captured
+nor yielded answers FAIL as soon as the units are empty, because no push is
+left to come. A test whose result push never comes, or comes too late, is
+therefore answered FAIL.
 
 The answer, or the return to the armed state after a yield, must come at
-most 64 cycles of clk_i after the start.
+most 64 cycles of clk_i after the start. The select is dropped at the end of
+cycle 33 at the latest, whether on a capture seen in cycle 33, on the
+capture limit, on the clock wait or on a yield. The selector's test side
+turns off within three edges of clk_test_i, which is never slower than clk_i
+(by the end of cycle 36), the lane sees it off through its two-flop
+synchronizer by cycle 39 at the latest, waits two more cycles (40 and 41)
+and from cycle 42 waits until the units are empty. A unit that took the
+pattern by cycle 6, as on a selector that works, has had at least 27 edges
+for a latency of at most six, so the units are empty in cycle 42 and the
+answer comes 42 cycles after the start at the latest. A unit that takes the
+pattern in the last moment of the clock wait takes it by cycle 35 and is
+back on clk_i from cycle 39, so it is empty, and the test answered, within
+44 cycles.
 
 The unit's micro-operation is formed from the control word and the
 position word as listed in the following table. It is the micro-operation
@@ -3621,10 +3644,19 @@ flip-flop with the gate's enable. A pattern is applied as the lane applies
 it: the unit starts from its reset state, the fields of Section 13.8 are
 driven and held, a reduction fires its second word in the next cycle with
 FIRST clear, and the MAC takes its passes from its own busy output. A fault
-counts as detected when the lane's compare would fail, that is when the
-captured push (the second of a reduction, the first otherwise) does not
-come within three cycles of the fault-free one, or when its result or flag
-differs (the upper word only for a widening multiply). Expected values
+counts as detected only where the lane would answer FAIL: when the push that
+the lane captures (the second of a reduction, the first otherwise) has
+another result or flag (the upper word only for a widening multiply), or
+when that push does not come within the capture limit of Section 13.8. The
+limit is counted in edges of the unit's clock at a test clock of twice the
+frequency of clk_i, the fastest that the measurement allows for, which gives
+the most edges: the unit takes the pattern two cycles of clk_i and two edges
+of clk_test_i after the start at the earliest, and a capture made by the end
+of cycle 31 can still be seen on clk_i in cycle 33, so the push must come
+within 56 edges after the edge that takes the pattern. A push that comes
+later than the fault-free one but within that limit, with the fault-free
+result and flag, is not detected, although at step 0 the lane may answer
+FAIL for it. Expected values
 come from the lane reference model of dv/unit/lane, and the fault-free
 netlist must agree with it on every candidate.
 

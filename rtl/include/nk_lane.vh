@@ -129,6 +129,7 @@ localparam NK_PAT_F_W        = 32;
 // ---------------------------------------------------------------- lane test
 localparam NK_LN_IDLE_W      = 8;
 localparam NK_LN_CLOCK_WAIT  = 32;
+localparam NK_LN_CAPTURE_WAIT = 32;
 localparam NK_LN_SETTLE      = 2;
 
 // ---------------------------------------------------------------- ALU operations

@@ -62,7 +62,7 @@ module nk_lane_test (
   localparam [2:0] ST_SETTLE = 3'd4;
   localparam [2:0] ST_DRAIN = 3'd5;
 
-  localparam WAIT_W = $clog2(NK_LN_CLOCK_WAIT + 1);
+  localparam WAIT_W = $clog2(NK_LN_CAPTURE_WAIT + 1);
   localparam SETTLE_W = $clog2(NK_LN_SETTLE + 1);
   localparam OPERANDS = 6;
 
@@ -371,11 +371,19 @@ module nk_lane_test (
       (result_sat == ctrl_q[NK_PAT_SAT]);
 
   // ---------------------------------------------------------------- sequence
-  // The selector is left for clk_i when the capture has been seen, or when
-  // the test clock has not arrived within NK_LN_CLOCK_WAIT cycles. After
-  // the selector reports the test clock off, NK_LN_SETTLE more cycles
+  // The selector is left for clk_i when the capture has been seen, when
+  // the test clock has not arrived within NK_LN_CLOCK_WAIT cycles, or when
+  // it has and the capture has not been seen within NK_LN_CAPTURE_WAIT
+  // cycles of the start. wait_q counts the cycles of ST_RUN from the start.
+  // After the selector reports the test clock off, NK_LN_SETTLE more cycles
   // cover the selector's own synchronizer, which may resolve a cycle later
   // than this one.
+  //
+  // A test that left ST_RUN on the capture limit answers FAIL, even if the
+  // unit pushes later. A unit that took the pattern just before the clock
+  // wait ran out finishes it on clk_i, and its capture is compared. Back on
+  // clk_i, a unit that is empty without a capture has no push left, and the
+  // test answers FAIL.
   //
   // Work that reaches the lane before the capture makes the test yield. The
   // select is dropped only once the test clock has been seen on, so the
@@ -392,6 +400,10 @@ module nk_lane_test (
 
   wire clock_on = clock_seen_q || on_test_sync;
   wire clock_lost = !clock_seen_q && !on_test_sync && (wait_q == NK_LN_CLOCK_WAIT);
+  wire capture_late = clock_on && (wait_q == NK_LN_CAPTURE_WAIT);
+  // In ST_DRAIN of a test that did not yield: only the capture limit leaves
+  // ST_RUN with the clock seen and without the capture seen.
+  wire timed_out = clock_seen_q && !tst_cap_seen_q;
   wire yield_now = (yield_req_q || work_pending_i) && clock_on && !captured_sync;
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -441,13 +453,14 @@ module nk_lane_test (
         ST_RUN: begin
           if (on_test_sync) begin
             clock_seen_q <= 1'b1;
-          end else if (!clock_seen_q) begin
+          end
+          if (wait_q != NK_LN_CAPTURE_WAIT) begin
             wait_q <= wait_q + 1'b1;
           end
           if (work_pending_i) begin
             yield_req_q <= 1'b1;
           end
-          if (captured_sync || clock_lost) begin
+          if (captured_sync || clock_lost || capture_late) begin
             state_q        <= ST_BACK;
             sel_test_o     <= 1'b0;
             tst_cap_seen_q <= captured_sync;
@@ -478,12 +491,12 @@ module nk_lane_test (
               tst_done_o   <= 1'b1;
               tst_result_o <= NK_TST_ABORTED;
             end
-          end else if (unit_idle_i && (captured_q || !started_q)) begin
+          end else if (unit_idle_i) begin
             state_q        <= ST_IDLE;
             busy_o         <= 1'b0;
             tst_cap_seen_q <= 1'b0;
             tst_done_o     <= 1'b1;
-            tst_result_o   <= (captured_q && match) ? NK_TST_PASS : NK_TST_FAIL;
+            tst_result_o   <= (captured_q && match && !timed_out) ? NK_TST_PASS : NK_TST_FAIL;
           end
         end
         default: begin
@@ -496,8 +509,6 @@ module nk_lane_test (
     end
   end
 
-  // tst_cap_seen_q is read only by testbench wear-out models.
-  wire unused_bits = ^{ctrl_q[NK_PAT_MASK-1:NK_PAT_HAS_F+1], ctrl_q[NK_PAT_HAS_D:NK_PAT_HAS_A],
-      tst_cap_seen_q};
+  wire unused_bits = ^{ctrl_q[NK_PAT_MASK-1:NK_PAT_HAS_F+1], ctrl_q[NK_PAT_HAS_D:NK_PAT_HAS_A]};
 
 endmodule

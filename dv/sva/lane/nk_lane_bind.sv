@@ -116,6 +116,22 @@ bind nk_lane nk_lane_test_chk #(
     .tst_done_i    (tst_done_o)
 );
 
+bind nk_lane_test nk_lane_capture_chk #(
+    .LIMIT (NK_LN_CAPTURE_WAIT),
+    .WAIT_W(WAIT_W)
+) u_capture_chk (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .state_q      (state_q),
+    .wait_q       (wait_q),
+    .clock_on     (clock_on),
+    .captured_sync(captured_sync),
+    .sel_test_o   (sel_test_o),
+    .unit_idle_i  (unit_idle_i),
+    .tst_done_o   (tst_done_o),
+    .tst_result_o (tst_result_o)
+);
+
 bind nk_xlane_copy nk_xlane_copy_chk u_copy_chk (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),

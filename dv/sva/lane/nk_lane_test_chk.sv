@@ -84,6 +84,64 @@ module nk_lane_test_chk #(
 
 endmodule
 
+// Capture limit of the lane test: the select is dropped once the capture
+// has not been seen within LIMIT cycles of the start, such a test answers
+// FAIL, and the drain ends in the first cycle in which the units are empty.
+module nk_lane_capture_chk #(
+    parameter int LIMIT  = 32,
+    parameter int WAIT_W = 6
+) (
+    input logic              clk_i,
+    input logic              rst_ni,
+    input logic [       2:0] state_q,
+    input logic [WAIT_W-1:0] wait_q,
+    input logic              clock_on,
+    input logic              captured_sync,
+    input logic              sel_test_o,
+    input logic              unit_idle_i,
+    input logic              tst_done_o,
+    input logic [       1:0] tst_result_o
+);
+
+  localparam logic [2:0] ST_ARMED = 3'd1;
+  localparam logic [2:0] ST_RUN = 3'd2;
+  localparam logic [2:0] ST_DRAIN = 3'd5;
+  localparam logic [1:0] FAIL = 2'd1;
+
+  int  select_cycles;
+  bit  late;
+  wire limit_hit = (state_q == ST_RUN) && (wait_q == LIMIT) && clock_on && !captured_sync;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      select_cycles <= 0;
+      late          <= 1'b0;
+    end else begin
+      select_cycles <= sel_test_o ? select_cycles + 1 : 0;
+      if (state_q == ST_ARMED || tst_done_o) late <= 1'b0;
+      else if (limit_hit) late <= 1'b1;
+    end
+  end
+
+  a_capture_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) select_cycles <= LIMIT + 1)
+  else $error("test select held past the capture limit");
+
+  a_capture_limit_leaves :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) limit_hit |=> !sel_test_o)
+  else $error("test select not dropped at the capture limit");
+
+  a_capture_late_fails :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (tst_done_o && late) |-> (tst_result_o == FAIL))
+  else $error("test whose capture was not seen in time answered other than FAIL");
+
+  a_drain_ends :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == ST_DRAIN && unit_idle_i) |=>
+      (state_q != ST_DRAIN))
+  else $error("drain went on with the units empty");
+
+endmodule
+
 // Slice copy: the engine's dones stay inside while the copy runs, every
 // word is issued once and the copy ends with one done.
 module nk_xlane_copy_chk (

@@ -41,10 +41,12 @@ typedef struct {
 /* One test on the test bus: the pattern words in word-code order (CTRL, A,
  * B, C, D, E0, E1, F), which of them are sent, the slot, IDLE_CYCLES and the
  * answer the lane must give. abort_after sends ABORT that many cycles after
- * the ARM; reset_after resets the array that many cycles after it instead. */
+ * the ARM; reset_after resets the array that many cycles after it instead.
+ * stuck_push holds the result pushes of the lane's ALU and MAC at 0, as its
+ * nk_lane_test receives them, while the test runs. */
 typedef struct {
   uint64_t word[8];
-  int sent, slot, idle, expect, abort_after, reset_after, answered;
+  int sent, slot, idle, expect, abort_after, reset_after, stuck_push, answered;
 } pattern_t;
 
 static item_t *items;
@@ -1519,6 +1521,36 @@ static void test_lhm_yield(void) {
   emit_check();
 }
 
+/* Tests whose unit never pushes its result, on every slot at three test
+ * clocks, ALU and MAC patterns alike and some met by vector work: each
+ * answers FAIL within the limit of 64 cycles, and the next test on the
+ * slot, with its push intact, passes. The VRF is checked untouched. */
+static void test_lhm_stuck_push(void) {
+  int rep;
+  pattern_t p;
+  fill_all();
+  for (rep = 0; rep < 60; rep++) {
+    emit_test_clock(3 + rep % 3);
+    random_pattern(&p, rep & 1);
+    p.slot = (rep / 2) % 5;
+    p.idle = rand_below(3);
+    p.stuck_push = 1;
+    p.expect = TST_FAIL;
+    emit_test(&p);
+    if (rep % 4 == 3 && p.slot != 4) {
+      emit_busy(rand_below(24), 1 + rand_below(12));
+    }
+    random_pattern(&p, rand_below(2));
+    p.slot = (rep / 2) % 5;
+    p.idle = rand_below(3);
+    emit_test(&p);
+    if (rand_below(2)) {
+      random_traffic(2);
+    }
+  }
+  emit_check();
+}
+
 /* Whole-slice copy from each active slot to the spare and back, with the
  * map moved each time. Every word of the copied slice is checked. */
 static void test_lane_copy(void) {
@@ -1565,6 +1597,7 @@ static const test_t tests[] = {
     {"lane_lhm_reset", test_lhm_reset}, {"lane_copy", test_lane_copy},
     {"lane_fence", test_lane_fence},     {"lane_lhm_image", test_lhm_image},
     {"lane_lhm_yield", test_lhm_yield}, {"lane_lhm_position", test_lhm_position},
+    {"lane_lhm_stuck_push", test_lhm_stuck_push},
 };
 
 /* A test passes when every one of its checks passed. */
@@ -1728,9 +1761,10 @@ void lt_perf(int cycles, int uops) {
 }
 
 /* Pattern of test item index: its words, which are sent, the slot,
- * IDLE_CYCLES, and the abort and reset delays. */
+ * IDLE_CYCLES, the abort and reset delays, and whether its pushes are held
+ * at 0. */
 void lt_pattern(int index, svBitVecVal *words, int *sent, int *slot, int *idle, int *abort_after,
-                int *reset_after) {
+                int *reset_after, int *stuck_push) {
   const pattern_t *p = &patterns[index];
   int w;
   for (w = 0; w < 8; w++) {
@@ -1742,6 +1776,7 @@ void lt_pattern(int index, svBitVecVal *words, int *sent, int *slot, int *idle, 
   *idle = p->idle;
   *abort_after = p->abort_after;
   *reset_after = p->reset_after;
+  *stuck_push = p->stuck_push;
 }
 
 void lt_test_answer(int index, int result) {

@@ -40,7 +40,8 @@ module tb_lane;
     output int slot,
     output int idle,
     output int abort_after,
-    output int reset_after
+    output int reset_after,
+    output int stuck_push
   );
   import "DPI-C" function void lt_test_answer(
     input int index,
@@ -361,6 +362,24 @@ module tb_lane;
     yields <= yields + $countones(lane_yielded & ~lane_yielded_q);
   end
 
+  // ---------------------------------------------------------------- stuck result push
+  // While a test marked so runs on slot s, the result pushes of that lane's
+  // ALU and MAC reach its nk_lane_test as 0. The write-back queues take no
+  // push during a test, so only the capture misses them.
+  logic [4:0] stuck_push = '0;
+
+  for (genvar s = 0; s < 5; s++) begin : g_stuck
+    always @(negedge clk) begin
+      if (stuck_push[s] && lane_busy[s]) begin
+        force u_dut.g_lane[s].u_lane.u_test.alu_push_i = 1'b0;
+        force u_dut.g_lane[s].u_lane.u_test.mac_push_i = 1'b0;
+      end else begin
+        release u_dut.g_lane[s].u_lane.u_test.alu_push_i;
+        release u_dut.g_lane[s].u_lane.u_test.mac_push_i;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------- read data backpressure
   // nk_vlsu refuses read data in every third cycle.
   always @(negedge clk) ls_rd_data_ready <= (cycle % 3) != 2;
@@ -483,9 +502,10 @@ module tb_lane;
   // on the way when the pattern asks for it.
   task automatic run_test();
     bit [511:0] words;
-    int index, sent, slot, idle, abort_after, reset_after, waited;
+    int index, sent, slot, idle, abort_after, reset_after, stuck, waited;
     index = test_index;
-    lt_pattern(index, words, sent, slot, idle, abort_after, reset_after);
+    lt_pattern(index, words, sent, slot, idle, abort_after, reset_after, stuck);
+    stuck_push[slot] = stuck != 0;
     tst_slot    = slot[2:0];
     tst_idle    = idle[7:0];
     answer_seen = 1'b0;
@@ -508,6 +528,7 @@ module tb_lane;
       waited++;
     end
     lt_test_answer(index, answer_result);
+    stuck_push[slot] = 1'b0;
     test_running = 1'b0;
   endtask
 
@@ -669,9 +690,9 @@ module tb_lane;
         end
         IT_TEST: begin
           bit [511:0] words;
-          int sent, slot, idle, abort_after, reset_after;
+          int sent, slot, idle, abort_after, reset_after, stuck;
           while (test_running) @(negedge clk);
-          lt_pattern(addr, words, sent, slot, idle, abort_after, reset_after);
+          lt_pattern(addr, words, sent, slot, idle, abort_after, reset_after, stuck);
           test_index = addr;
           if (reset_after != 0) begin
             // Nothing else is in flight when the reset comes.
@@ -762,7 +783,8 @@ module tb_lane;
         "lane_fence",
         "lane_lhm_image",
         "lane_lhm_yield",
-        "lane_lhm_position"
+        "lane_lhm_position",
+        "lane_lhm_stuck_push"
     };
     string only;
     trace = $test$plusargs("trace");

@@ -54,7 +54,10 @@ DEFAULT_POSITION = 0xFF | 64 << 25
 # stages, the MAC up to four passes and three stages
 ALU_CYCLES = 8
 MAC_CYCLES = 12
-PUSH_MARGIN = 3
+
+# The fastest test clock that the capture limit is counted at, as a
+# multiple of clk_i's frequency
+TEST_CLOCK_RATIO = 2
 
 # Fault sites of make lhm-coverage, drawn apart from those of the generator
 COVERAGE_SEED = "lane-coverage-sample"
@@ -539,10 +542,15 @@ class Unit:
                 self.compared[k, 64:width] = False
 
     def run(self, sim, fault_line=-1, fault_model=2):
-        """Output bits of every cycle after a reset cycle, under one fault or none."""
+        """Output bits of every cycle after a reset cycle, under one fault or
+        none, up to the cycle in which every pattern has made the push that
+        the lane captures."""
         trace = []
+        pushes = np.zeros(self.count, dtype=int)
         sim.s[0, :, 0, :] = 0
         for cycle in range(-1, self.cycles):
+            if (pushes >= self.needed).all():
+                break
             slots, packed = self.stimulus[min(cycle + 1, 3)]
             sim.s[0, slots, 0, :] = packed
             sim.s_to_c()
@@ -551,6 +559,7 @@ class Unit:
             if cycle >= 0:
                 trace.append(np.unpackbits(sim.s[1, self.out_slots, 0, :], axis=1,
                                            bitorder="little")[:, :self.count])
+                pushes += trace[-1][0]
             sim.s_ppo_to_ppi()
         return np.array(trace)
 
@@ -561,11 +570,15 @@ class Unit:
         return np.where(reached.any(axis=0), reached.argmax(axis=0), -1)
 
     def fit_cycles(self, trace):
-        """Stops later runs a few cycles after the last good capture, so that
-        a fault that only delays the push is still seen as the lane sees it."""
-        at = self.capture_cycles(trace)
-        if (at >= 0).all():
-            self.cycles = min(int(at.max()) + 1 + PUSH_MARGIN, len(trace))
+        """Runs later runs up to the lane's capture limit (interface Section
+        13.8), counted in edges of the unit's clock at the fastest test clock:
+        the capture must be seen on clk_i, through a two-flop synchronizer,
+        within NK_LN_CAPTURE_WAIT cycles of the start, and the unit takes the
+        pattern at the earliest two cycles of clk_i and two edges of the test
+        clock after the start. Cycle 0 ends with the edge that takes the
+        pattern, and a push in cycle c is captured at edge c."""
+        limit = self.fields["NK_LN_CAPTURE_WAIT"]
+        self.cycles = (limit - 3) * TEST_CLOCK_RATIO - 1
         return trace
 
     def answers(self, trace):
@@ -576,15 +589,19 @@ class Unit:
         return pushed, captured
 
     def detected(self, good, faulty):
-        """Per pattern: the faulty answer differs from the good one."""
+        """Per pattern: the lane answers FAIL under the fault, because the
+        push that it captures has another result or flag, or because that
+        push does not come within the capture limit of fit_cycles. A push
+        that comes late, but within the limit, with the good result and flag
+        is not detected."""
         pushed, captured = good
         f_pushed, f_captured = faulty
         return (pushed != f_pushed) | (pushed & (captured != f_captured).any(axis=1))
 
     def compare_fails(self, good, faulty):
         """Per pattern: both answers push and the captured bits differ, so
-        the lane's compare fails. A push that never comes leaves the lane
-        waiting for its capture, and it answers ABORTED only after a yield."""
+        the lane's compare fails. A push that does not come within the
+        capture limit makes the lane answer FAIL without a compare."""
         pushed, captured = good
         f_pushed, f_captured = faulty
         return pushed & f_pushed & (captured != f_captured).any(axis=1)
@@ -1076,8 +1093,8 @@ def unit_coverage(name):
     notes.append(f"{name}: {len(mine)} patterns, {found} of {tried} simulated stuck-at faults detected "
                  f"({100.0 * found / tried:.2f}%), {faults} faults in the datapath "
                  f"({time.time() - started:.0f} s)")
-    notes.append(f"{name}: {push_only} of the {found} detected only by a push that is missing or more than "
-                 f"{PUSH_MARGIN} cycles late, with no compare failing")
+    notes.append(f"{name}: {push_only} of the {found} detected only by a push that does not come within the "
+                 f"capture limit, with no compare failing")
     return name, len(mine), faults, tried, found, missed, notes
 
 
