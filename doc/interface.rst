@@ -1869,7 +1869,9 @@ test itself is described in Section 13.8.
 The sizes and latencies in the following table were measured by make test-
 lane. The shortest latency is from the cycle a transfer is taken to the cycle
 of its done. The copy, test and map request figures are the longest seen,
-with test clocks from the nominal period to 1.7 times its frequency. A
+with test clocks from the nominal period to 1.7 times its frequency. The
+longest test is one whose result push never comes, answered FAIL on the
+capture limit of Section 13.8. A
 chained vwmacc.vx at SEW 16, eight micro-operations per tap over sixteen
 taps, runs at one micro-operation per cycle as long as the MAC latency is at
 most eight cycles.
@@ -1883,7 +1885,7 @@ Shortest latency, cross-lane               4 cycles
 Shortest latency, VRF write                2 cycles
 Chained vwmacc.vx, 128 micro-operations    130 cycles
 Slice copy, accept to copy_done_o          73 cycles
-Lane test, start to answer                 19 cycles
+Lane test, start to answer                 40 cycles
 Lane map request, map_req_o to map_ack_i   226 cycles, with the drain of up to 13 queued
                                            micro-operations and a 24-cycle stall
 Operand and micro-operation queues         2 entries per unit and stream
@@ -3693,9 +3695,11 @@ coverage. An undecided fault stays among the faults of the test coverage,
 and make lhm-coverage fails while one is left. The committed image was
 generated with --no-proofs, because the solver took minutes for many single
 faults, so it holds no targeted patterns. The results are listed in the
-following table. The test coverage was measured on the first 100 sites of
-the coverage sample per unit, the only part of it that was judged (make
-lhm-coverage LHM_PAT_ARGS="--sample 100 --proof-timeout 40").
+following table. The stuck-at rows are those of make lhm-coverage
+LHM_PAT_ARGS=--no-proofs, which gives the same stuck-at figures without
+judging the missed faults. The test coverage was measured on the first 100
+sites of the coverage sample per unit, the only part of it that was judged
+(make lhm-coverage LHM_PAT_ARGS="--sample 100 --proof-timeout 40").
 
 =================================  ============  ============  =========================
 Figure                             ALU           MAC           Lane datapath
@@ -3714,10 +3718,10 @@ Test coverage                      83.6%         97.3%         90.2% (+/- 3.0%)
 The stuck-at coverage target is missed, and the test coverage is a
 different figure that does not replace it. On the generator's own sample
 the image detects 81.0% of the ALU's faults and 95.0% of the MAC's, and some
-candidate 83.3% and 95.1%. In the coverage sample 2 detected faults are
-detected only by a result push that is missing or more than three cycles
-late, with no compare failing. The lane does not answer FAIL for them: it
-waits for a capture that never comes, or compares a late one. make
+candidate 83.3% and 95.1%. In the coverage sample 2 detected faults (1 of
+the ALU and 1 of the MAC) are detected only because the captured push does
+not come within the capture limit, with no compare failing, and the lane
+answers FAIL for them on that limit. make
 lhm-undetected lists the undetected faults of the coverage sample by kind
 and by the RTL signal they lie on, or by the first register or named signal
 they reach, with their verdicts when the solver is run.

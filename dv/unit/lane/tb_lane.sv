@@ -72,7 +72,7 @@ module tb_lane;
   // Test answers may leave a lane at most this many cycles after the start.
   localparam int TEST_LIMIT = 64;
 
-  // About twice the 157,205 cycles of a full run, so that a hang ends within
+  // About twice the 162,487 cycles of a full run, so that a hang ends within
   // the wall-clock limit of a planted fault's run on a loaded machine.
   localparam int WATCHDOG = 300_000;
 

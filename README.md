@@ -173,7 +173,7 @@ The figures below were measured by the make targets named.
 | nk_axi issue shares, weights 1:2:3:4, 4,096-cycle window | 0.100, 0.200, 0.300, 0.400 | `make test-axi` |
 | nk_axi write to a block under a read stream of three partitions, longest answer | 134 cycles against the bound of 240 of interface Section 12.3, with up to 47 reads of the block in flight | `make test-axi` |
 | Bank arbiter, longest wait of a source that stays one, weights 1, 2, 0, 3 | 98 cycles, against the bound of 1,344 of interface Section 8.9 | `make test-smem` |
-| Lane test, start to answer, longest | 19 cycles (limit 64) | `make test-lane` |
+| Lane test, start to answer, longest | 40 cycles, a test whose result push never comes, answered FAIL at the capture limit (limit 64) | `make test-lane` |
 | Whole-slice copy to the spare, accept to done, longest | 73 cycles | `make test-lane` |
 | Lane map request with copy, request to acknowledge, longest (queued micro-operations drained first) | 226 cycles | `make test-lane` |
 | Line and branch coverage of the RTL, 15 programs and one monitor scenario on the instrumented cluster with the unit testbenches | 98.4% of lines and 98.1% of branches; lowest units nk_core (95.0% of lines, 95.8% of branches) and nk_part (95.8% of branches); all five corner cases reached as cover points; target 90% of lines and of branches | `make cover-cluster` |
@@ -302,12 +302,7 @@ The following are not built, not measured, or built and failing.
   coverage sample such faults are 4.6% of the ALU's and 3.6% of the MAC's
   sampled faults. The remaining missed faults that the solver found testable
   (34 of them in the judged part) need the targeted patterns of a run with
-  the solver. Faults detected only by a result push that is missing or late
-  (2 in the coverage sample) are counted as detected, although the lane then
-  waits for a capture instead of answering FAIL. nk_lane_test has no limit
-  on that wait, so the answer limit of 64 cycles of interface Section 13.8
-  is not kept under such a fault, and the visit ends only when the lane
-  yields to work. The reduction test of Section 13.8 and the seeded operands
+  the solver. The reduction test of Section 13.8 and the seeded operands
   of Section 13.3 changed the design and have not been through a plan
   review. kyupy 0.0.5 is used, because 0.0.6 is not served by the registry.
 - The FIR kernel misses the 80% target (195.1 MACs per cycle, 76.2% of the
