@@ -570,13 +570,14 @@ class Unit:
         return np.where(reached.any(axis=0), reached.argmax(axis=0), -1)
 
     def fit_cycles(self, trace):
-        """Runs later runs up to the lane's capture limit (interface Section
-        13.8), counted in edges of the unit's clock at the fastest test clock:
-        the capture must be seen on clk_i, through a two-flop synchronizer,
-        within NK_LN_CAPTURE_WAIT cycles of the start, and the unit takes the
-        pattern at the earliest two cycles of clk_i and two edges of the test
-        clock after the start. Cycle 0 ends with the edge that takes the
-        pattern, and a push in cycle c is captured at edge c."""
+        """Lets later runs go on up to the lane's capture limit (interface
+        Section 13.8), counted in edges of the unit's clock at the fastest
+        test clock. The limit is NK_LN_CAPTURE_WAIT cycles of clk_i from the
+        start, and a capture made by the end of cycle NK_LN_CAPTURE_WAIT - 1
+        is still seen through the lane's two-flop synchronizer in time. The
+        unit takes the pattern two cycles of clk_i and two edges of the test
+        clock after the start at the earliest. Cycle 0 ends with the edge
+        that takes the pattern, and a push in cycle c is captured at edge c."""
         limit = self.fields["NK_LN_CAPTURE_WAIT"]
         self.cycles = (limit - 3) * TEST_CLOCK_RATIO - 1
         return trace
