@@ -20,51 +20,79 @@
 /* Register use: s0 tile base, s1 input of the current block, s2 its
    outputs, s3 taps, s4 pairs of blocks left, s5 MACs performed and s10 MACs
    per block, s6 and s7 mcycle around the measured blocks, s11 set once a
-   block's outputs are waiting to be narrowed. */
+   block's outputs are waiting to be narrowed. t1 and t3 hold the taps of
+   alternate taps, and a0 to a7 the 32 samples that follow the block, four
+   to a register. */
 
 /* ==========================================================================
  * One block of 128 outputs into accumulator group \acc (LMUL 8, SEW 32)
  * ========================================================================== */
 
-/* Tap k multiplies \source, loaded one tap ahead, and loads the input of
-   the next tap into \next. Tap 31 loads tap 0 of the following block. */
-        .macro  TAP acc, k, source, next
-        lh      t1, (2 * (\k))(s3)
+/* Tap k multiplies its operand x[n + k], held in group k mod 4. An even
+   tap slides its operand down by one element into the operand of the odd
+   tap after it, on the cross-lane port, shifting in sample 128 + k from
+   \sample. An odd tap loads the operand of the even tap after it, and tap
+   31 loads tap 0 of the next block, so nk_vlsu and the cross-lane network
+   each serve every other tap. The tap of tap k + 1 is loaded during tap k,
+   so that its load result is not used by the next instruction. */
+        .macro  TAP acc, k, source, next, sample, tap, tap_next
+        .if ((\k) % 2) == 1
         .if \k == FIR_TAPS - 1
-        addi    t2, s1, 2 * FIR_BLOCK
+        addi    t0, s1, 2 * FIR_BLOCK
         .else
-        addi    t2, s1, 2 * (\k + 1)
+        addi    t0, s1, 2 * (\k + 1)
         .endif
-        vle16.v \next, (t2)
-        .if \k == 0
-        vwmul.vx \acc, \source, t1
+        vle16.v \next, (t0)
         .else
-        vwmacc.vx \acc, t1, \source
+        vslide1down.vx \next, \source, \sample
+        .if ((\k) % 4) == 0
+        srli    \sample, \sample, 32
+        .endif
+        .endif
+        .if \k == 0
+        vwmul.vx \acc, \source, \tap
+        .else
+        vwmacc.vx \acc, \tap, \source
+        .endif
+        .if \k == FIR_TAPS - 1
+        lh      \tap_next, 0(s3)
+        .else
+        lh      \tap_next, (2 * (\k + 1))(s3)
         .endif
         .endm
 
-/* The sources rotate through four groups, so a load is three taps from the
-   last read of its group. nk_vseq allocates in order and frees a load/store
-   slot only when its load completes, so each load is placed ahead of the
-   previous tap's multiply to keep the load unit busy. The previous block in
-   \last is narrowed into v4 after tap 1 reads it and stored before tap 5
-   loads it again. */
+/* taps k to k + 3, from v0 */
+        .macro  TAP4 acc, k, sample
+        TAP     \acc, \k, v0, v4, \sample, t1, t3
+        TAP     \acc, \k + 1, v4, v8, \sample, t3, t1
+        TAP     \acc, \k + 2, v8, v12, \sample, t1, t3
+        TAP     \acc, \k + 3, v12, v0, \sample, t3, t1
+        .endm
+
+/* The samples are read ahead of the block's loads, because a scalar load
+   of bytes that a pending vector load reads waits for it. The previous
+   block in \last is narrowed into v4 after tap 1 reads it and stored
+   before tap 4 slides into v4 again. */
         .macro  BLOCK acc, last
-        TAP     \acc, 0, v0, v4
-        TAP     \acc, 1, v4, v8
+        .irp    j, 0, 1, 2, 3, 4, 5, 6, 7
+        ld      a\j, (2 * FIR_BLOCK + 8 * \j)(s1)
+        .endr
+        TAP     \acc, 0, v0, v4, a0, t1, t3
+        TAP     \acc, 1, v4, v8, a0, t3, t1
         beqz    s11, 1f
         vnclip.wi v4, \last, FIR_SHIFT
-1:      TAP     \acc, 2, v8, v12
-        TAP     \acc, 3, v12, v0
+1:      TAP     \acc, 2, v8, v12, a0, t1, t3
+        TAP     \acc, 3, v12, v0, a0, t3, t1
         beqz    s11, 2f
         vse16.v v4, (s2)
         addi    s2, s2, 2 * FIR_BLOCK
-2:      .irp    k, 4, 8, 12, 16, 20, 24, 28
-        TAP     \acc, \k, v0, v4
-        TAP     \acc, \k + 1, v4, v8
-        TAP     \acc, \k + 2, v8, v12
-        TAP     \acc, \k + 3, v12, v0
-        .endr
+2:      TAP4    \acc, 4, a1
+        TAP4    \acc, 8, a2
+        TAP4    \acc, 12, a3
+        TAP4    \acc, 16, a4
+        TAP4    \acc, 20, a5
+        TAP4    \acc, 24, a6
+        TAP4    \acc, 28, a7
         addi    s1, s1, 2 * FIR_BLOCK
         add     s5, s5, s10
         li      s11, 1
@@ -213,6 +241,7 @@ bad_saturation:
  * ========================================================================== */
         .balign 64
 run_blocks:
+        lh      t1, 0(s3)
         li      s5, 0
         csrr    s6, mcycle
 3:      BLOCK   v16, v24
