@@ -20,9 +20,9 @@
 /* Register use: s0 tile base, s1 input of the current block, s2 its
    outputs, s3 taps, s4 pairs of blocks left, s5 MACs performed and s10 MACs
    per block, s6 and s7 mcycle around the measured blocks, s11 set once a
-   block's outputs are waiting to be narrowed. t1 and t3 hold the taps of
-   alternate taps, and a0 to a7 the 32 samples that follow the block, four
-   to a register. */
+   block's outputs are waiting to be narrowed. t1 and t3 hold four taps
+   each, for alternate groups of four taps, and a0 to a7 the 32 samples
+   that follow the block, four to a register. */
 
 /* ==========================================================================
  * One block of 128 outputs into accumulator group \acc (LMUL 8, SEW 32)
@@ -33,8 +33,9 @@
    tap after it, on the cross-lane port, shifting in sample 128 + k from
    \sample. An odd tap loads the operand of the even tap after it, and tap
    31 loads tap 0 of the next block, so nk_vlsu and the cross-lane network
-   each serve every other tap. The tap of tap k + 1 is loaded during tap k,
-   so that its load result is not used by the next instruction. */
+   each serve every other tap. A .vx operand is the low 16 bits of its
+   register, so \sample and \tap are shifted down after each use, and the
+   next four taps are read into \tap_next during the second tap of four. */
         .macro  TAP acc, k, source, next, sample, tap, tap_next
         .if ((\k) % 2) == 1
         .if \k == FIR_TAPS - 1
@@ -54,19 +55,20 @@
         .else
         vwmacc.vx \acc, \tap, \source
         .endif
-        .if \k == FIR_TAPS - 1
-        lh      \tap_next, 0(s3)
-        .else
-        lh      \tap_next, (2 * (\k + 1))(s3)
+        .if ((\k) % 4) != 3
+        srli    \tap, \tap, 16
+        .endif
+        .if ((\k) % 4) == 1
+        ld      \tap_next, (8 * ((((\k) + 3) / 4) % 8))(s3)
         .endif
         .endm
 
-/* taps k to k + 3, from v0 */
-        .macro  TAP4 acc, k, sample
-        TAP     \acc, \k, v0, v4, \sample, t1, t3
-        TAP     \acc, \k + 1, v4, v8, \sample, t3, t1
-        TAP     \acc, \k + 2, v8, v12, \sample, t1, t3
-        TAP     \acc, \k + 3, v12, v0, \sample, t3, t1
+/* taps k to k + 3, from v0, with their taps in \tap */
+        .macro  TAP4 acc, k, sample, tap, tap_next
+        TAP     \acc, \k, v0, v4, \sample, \tap, \tap_next
+        TAP     \acc, \k + 1, v4, v8, \sample, \tap, \tap_next
+        TAP     \acc, \k + 2, v8, v12, \sample, \tap, \tap_next
+        TAP     \acc, \k + 3, v12, v0, \sample, \tap, \tap_next
         .endm
 
 /* The samples are read ahead of the block's loads, because a scalar load
@@ -78,21 +80,21 @@
         ld      a\j, (2 * FIR_BLOCK + 8 * \j)(s1)
         .endr
         TAP     \acc, 0, v0, v4, a0, t1, t3
-        TAP     \acc, 1, v4, v8, a0, t3, t1
+        TAP     \acc, 1, v4, v8, a0, t1, t3
         beqz    s11, 1f
         vnclip.wi v4, \last, FIR_SHIFT
 1:      TAP     \acc, 2, v8, v12, a0, t1, t3
-        TAP     \acc, 3, v12, v0, a0, t3, t1
+        TAP     \acc, 3, v12, v0, a0, t1, t3
         beqz    s11, 2f
         vse16.v v4, (s2)
         addi    s2, s2, 2 * FIR_BLOCK
-2:      TAP4    \acc, 4, a1
-        TAP4    \acc, 8, a2
-        TAP4    \acc, 12, a3
-        TAP4    \acc, 16, a4
-        TAP4    \acc, 20, a5
-        TAP4    \acc, 24, a6
-        TAP4    \acc, 28, a7
+2:      TAP4    \acc, 4, a1, t3, t1
+        TAP4    \acc, 8, a2, t1, t3
+        TAP4    \acc, 12, a3, t3, t1
+        TAP4    \acc, 16, a4, t1, t3
+        TAP4    \acc, 20, a5, t3, t1
+        TAP4    \acc, 24, a6, t1, t3
+        TAP4    \acc, 28, a7, t3, t1
         addi    s1, s1, 2 * FIR_BLOCK
         add     s5, s5, s10
         li      s11, 1
@@ -241,7 +243,7 @@ bad_saturation:
  * ========================================================================== */
         .balign 64
 run_blocks:
-        lh      t1, 0(s3)
+        ld      t1, 0(s3)
         li      s5, 0
         csrr    s6, mcycle
 3:      BLOCK   v16, v24
