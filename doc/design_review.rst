@@ -174,8 +174,8 @@ The findings of the first reading are listed in the following table.
        vector memory instructions left an idle cycle, so FIR reached about 78%.
      - Five banks in the first cycle of a misaligned access; the next check
        overlaps the current access.
-     - make fir, the FIR kernel on 16 tiles: 195.1 MACs per cycle (76.2%),
-       below the 80% target (README, Known issues).
+     - make fir, the FIR kernel on 16 tiles: 210.3 MACs per cycle (82.2%),
+       target 80%.
    * - DR-15
      - High
      - Aggressors could hold all 64 AXI IDs, so a victim's DRAM read waited

@@ -1682,13 +1682,20 @@ listed in the following table.
 =====================  ===================================================================
 Item                   Value
 =====================  ===================================================================
-Taps                   32, held in tile memory and loaded with lh, one per tap
+Taps                   32, held in tile memory. Four taps are read with one ld during the
+                       second tap of the four before them
 Block                  128 outputs: vtype e16, m4, vl 128
-Per tap k              lh of tap k, vle16.v of the input of tap k + 1 at byte offset
-                       2(k + 1) (eight element groups), then vwmacc.vx of tap k into the
-                       accumulator (vwmul.vx for tap 0). Tap 31 loads tap 0 of the next
+Operands               Tap k multiplies x[n + k] of the block's outputs n, held in group
+                       k mod 4 (v0, v4, v8 and v12)
+Odd tap k              vle16.v of the operand of tap k + 1 at byte offset 2(k + 1) (eight
+                       element groups), then vwmacc.vx. Tap 31 loads tap 0 of the next
                        block
-Source groups          v0, v4, v8 and v12 in turn, tap k in group k mod 4
+Even tap k             vslide1down.vx of its own operand into the operand of tap k + 1,
+                       shifting in sample 128 + k, then vwmacc.vx (vwmul.vx for tap 0)
+Scalar operands        A .vx instruction takes the low 16 bits of its register, so the
+                       registers of taps and samples are shifted down (srli) after each
+                       use. The 32 samples after the block are read with eight ld at its
+                       start
 Accumulator            SEW 32, LMUL 8, two groups (v16 and v24) used by alternate blocks
 Per block              vnclip.wi by 10 with vxrm 0 (round to nearest up) into v4 after
                        tap 1 of the next block, then vse16.v before tap 4 of the next
@@ -1701,39 +1708,23 @@ MAC rate               Sum of the MACs of all harts divided by the cycles from t
                        waits for the last vector store
 =====================  ===================================================================
 
-Each vle16.v is placed ahead of the vwmacc.vx of the tap before it, because
-nk_vseq takes instructions from its queue in order and gives a vector memory
-instruction to nk_vlsu only when one of its two load/store slots is free. A
-source group is loaded again three taps after its last read. The budget of
-the schedule is eight cycles of the load unit per tap and eight more per
-block for the store, which gives 264 cycles per block (97% of the peak). The
-figures measured by make fir are listed in the following table.
+nk_vlsu and the cross-lane network each form the operand of every other
+tap, beside the MAC, which takes eight cycles per tap. A load for every tap
+needs about ten cycles of nk_vlsu, because a load starts only after the
+load two ahead of it has completed, and a slide at every tap takes about
+twelve cycles of the cross-lane port while the MAC runs. The samples are
+read before the block's first vle16.v, because a scalar load of bytes that
+a pending vector load reads waits for it (Section 10.4). The taps are read
+four at a time, because the tile port grants a scalar load and a vector
+group in different cycles. The figures measured by make fir are listed in
+the following table.
 
 =====================================  ==========================================
 Figure                                 Value
 =====================================  ==========================================
-MAC rate, 16 harts                     195.1 MACs per cycle, 76.2% of the peak
-Eight measured blocks                  2,687 cycles, 336 per block
-Cycles per tap, steady state           10
-Store of a block, beyond its taps      About 16 cycles
+MAC rate, 16 harts                     210.3 MACs per cycle, 82.2% of the peak
+Eight measured blocks                  2,493 cycles, about 312 per block
 =====================================  ==========================================
-
-In the steady state nk_vlsu generates the eight groups of a tap in nine
-cycles and is idle for one more. The tile port grants the lh of the tap and
-a vector group in different cycles, so one group request waits a cycle.
-nk_vlsu has two execution slots, one for each load/store slot of nk_vseq, so
-a load starts only after the load two ahead of it has completed. A load
-completes in the cycle that the lanes report the write of its last group,
-nine to ten cycles after that group is generated, and nk_vseq frees the slot
-in the following cycle and hands the next load to nk_vlsu one cycle after
-that. After the store of a block, the load of the next tap sends no local
-group until every group of the store has left the store stages (Section
-10.9). The core holds each vector instruction at WB for one cycle after its
-dispatch handshake, and a vector memory instruction also for one cycle after
-its check result, so it dispatches a tap in no fewer than eight cycles. It
-is not the limit, because each vle16.v waits at WB until the four-entry
-queue of nk_vlsu has room for its check, which it gets when a load
-completes.
 
 The expected outputs and the final vxsat of every hart are computed by
 dv/tests/fir_golden.py, independently of the model. make fir runs the kernel

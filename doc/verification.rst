@@ -1520,23 +1520,25 @@ handler of dv/sw/nk_lhm_test.h began to clear bit 5 as well.
 The FIR kernel was run by make lhm-fir with the monitor off and with the
 shortest setup (TICK 0, interval bounds 0, the other registers at their
 reset values, step 8), on a build with every bound checker. Both runs
-passed against the model, and the monitor made 170 visits, 3 of them
+passed against the model, and the monitor made 162 visits, 3 of them
 skipped. The figures are listed in the following table.
 
 ================================  ==========================  ==================
 Figure                            Result                      Target
 ================================  ==========================  ==================
-MAC rate, monitor off             195.1 MAC/cycle (76.2%)     80% of 256
-MAC rate, shortest interval       195.1 MAC/cycle (76.2%)     None
+MAC rate, monitor off             210.3 MAC/cycle (82.2%)     80% of 256
+MAC rate, shortest interval       210.3 MAC/cycle (82.2%)     None
 Rate lost to the monitor          0.00%                       At most 1%
 ================================  ==========================  ==================
 
-The rate target is missed and the loss target is met. The measured span
-runs from the first hart's start to the last hart's end, and it is 2,687
-cycles in both runs, as is every hart's own span, because a lane test
-starts only while nk_vseq holds no instruction and yields to one that
-arrives. An earlier FIR schedule and RTL lost 1.00% (168.3 against 170.0
-MACs per cycle), all of it in a later start of hart 15.
+Both targets are met. The kernel is the one of interface Section 10.5, in
+which even taps form their operand with vslide1down.vx and odd taps with
+vle16.v. The measured span runs from the first hart's start to the last
+hart's end, and it is 2,493 cycles in both runs, as is every hart's own
+span, because a lane test starts only while nk_vseq holds no instruction
+and yields to one that arrives. An earlier FIR schedule and RTL lost 1.00%
+(168.3 against 170.0 MACs per cycle), all of it in a later start of hart
+15.
 
 make lhm-equiv is part of make test. It runs the programs of
 dv/tests/cases/lhm/equiv_programs.txt, and make lhm-equiv-all in the

@@ -178,8 +178,8 @@ The figures below were measured by the make targets named.
 | Lane map request with copy, request to acknowledge, longest (queued micro-operations drained first) | 226 cycles | `make test-lane` |
 | Line and branch coverage of the RTL, 15 programs and one monitor scenario on the instrumented cluster with the unit testbenches | 98.4% of lines and 98.1% of branches; lowest units nk_core (95.0% of lines, 95.8% of branches) and nk_part (95.8% of branches); all five corner cases reached as cover points; target 90% of lines and of branches | `make cover-cluster` |
 | Stuck-at coverage of one lane's ALU and MAC datapath by the committed pattern image (170 patterns, 512 words), 1,000 random fault sites per unit | 85.6% +/- 1.1% at 95% confidence (ALU 79.3%, MAC 92.6%), target 95%; beside it, not in its place, test coverage over the faults not proven untestable 90.2% +/- 3.0% on the first 100 sites per unit (32 of 400 faults proven untestable, 1 undecided) | `make lhm-coverage` |
-| FIR kernel, 16 tiles, monitor off | 195.1 MACs per cycle, 76.2% of the 256 peak (target 80%) | `make fir` |
-| FIR MAC rate lost with the monitor at its shortest interval | 0.00% (195.1 MACs per cycle in both runs, 170 visits), target at most 1% | `make lhm-fir` |
+| FIR kernel, 16 tiles, monitor off | 210.3 MACs per cycle, 82.2% of the 256 peak (target 80%) | `make fir` |
+| FIR MAC rate lost with the monitor at its shortest interval | 0.00% (210.3 MACs per cycle in both runs, 162 visits), target at most 1% | `make lhm-fir` |
 | NI bucket at 0.5 flit per cycle | 0.49 to 0.50 flits per cycle charged | `make test-ni` |
 | NI response shares, weights 2:4 | 0.667 to the heavier partition | `make test-ni` |
 | Core: CPI of ALU code, local load to the third instruction, branch costs | As in interface Section 10.7 (1, no stall, taken 1 and mispredicted 3 bubbles) | `make test-core` |
@@ -310,32 +310,6 @@ The following are not built, not measured, or built and failing.
   yields to work. The reduction test of Section 13.8 and the seeded operands
   of Section 13.3 changed the design and have not been through a plan
   review. kyupy 0.0.5 is used, because 0.0.6 is not served by the registry.
-- The FIR kernel misses the 80% target (195.1 MACs per cycle, 76.2% of the
-  peak, `make fir`). The eight measured blocks take 2,687 cycles, 336 per
-  block against the 264 of the schedule. In the steady state a tap takes
-  ten cycles of nk_vlsu instead of eight (interface Section 10.5), and the
-  store of each block costs about sixteen. A load can start only once the
-  load two ahead of it has completed, because nk_vlsu has two execution
-  slots, and a load completes nine to ten cycles after its last group is
-  generated. The tile port grants the core's lh of each tap and a vector
-  group in different cycles. A younger local load also waits for every
-  group of an older store to leave the store stages, although its words
-  never meet the store's in this kernel. The following were tried and not
-  kept. Taking a load/store slot of nk_vseq again in the cycle of its
-  completion, one cycle earlier, left the figure at 195.1 (the run of
-  `make fir` on that RTL), because a tap stayed at ten cycles. Loading the
-  coefficients of taps 4 to 11 ahead of the block's store gave 194.1
-  (194.8 with the slot taken one cycle earlier), since with the store
-  range of interface Section 10.4 those loads do not wait for the store.
-  Letting a local load pass an older store whose words it does not meet
-  gave 195.6 (the run of `make fir` on that RTL, which passed against the
-  model), and neither change to the RTL was run with the other vector
-  programs. On earlier RTL, letting a vector memory instruction leave WB
-  in the cycle of its check changed the figure by 0.1, and reading local
-  unit-stride loads as aligned blocks into the four-block ring of the
-  remote path gave 193.5, because the ring held too few blocks to read one
-  every cycle and the lanes' write queues refused about 11% of the group
-  writes.
 - Interface Section 10.4 gives the orders of a vector access behind an
   older scalar load of the same bytes or an older LR, SC or AMO of the same
   word. The cluster kept them in every run made: the ordering probes of
