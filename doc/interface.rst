@@ -1709,15 +1709,25 @@ MAC rate               Sum of the MACs of all harts divided by the cycles from t
 =====================  ===================================================================
 
 nk_vlsu and the cross-lane network each form the operand of every other
-tap, beside the MAC, which takes eight cycles per tap. A load for every tap
-needs about ten cycles of nk_vlsu, because a load starts only after the
-load two ahead of it has completed, and a slide at every tap takes about
-twelve cycles of the cross-lane port while the MAC runs. The samples are
-read before the block's first vle16.v, because a scalar load of bytes that
-a pending vector load reads waits for it (Section 10.4). The taps are read
-four at a time, because the tile port grants a scalar load and a vector
-group in different cycles. The figures measured by make fir are listed in
-the following table.
+tap, beside the MAC, which takes eight cycles per tap, so the budget of the
+schedule is the 256 cycles of the MAC per block. A load for every tap would
+need about ten cycles of nk_vlsu per tap, and a slide at every tap takes
+about twelve cycles of the cross-lane port while the MAC runs. nk_vlsu has
+two execution slots, one for each load/store slot of nk_vseq, so a load
+starts only after the load two ahead of it has completed. A load completes
+in the cycle that the lanes report the write of its last group, nine to ten
+cycles after that group is generated, and nk_vseq frees the slot in the
+following cycle and hands the next load to nk_vlsu one cycle after that.
+After the store of a block, a load sends no local group until every group
+of the store has left the store stages (Section 10.9). The core holds each
+vector instruction at WB for one cycle after its dispatch handshake, and a
+vector memory instruction also for one cycle after its check result.
+
+The samples are read before the block's first vle16.v, because a scalar
+load of bytes that a pending vector load reads waits for it (Section 10.4).
+The taps are read four at a time, because the tile port grants a scalar
+load and a vector group in different cycles. The figures measured by make
+fir are listed in the following table.
 
 =====================================  ==========================================
 Figure                                 Value
