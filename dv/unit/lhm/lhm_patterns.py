@@ -129,10 +129,21 @@ def synthesize(unit, build):
     files = " ".join(["rtl/common/nk_clk_gate.v"] + [f"rtl/vec/{name}.v" for name in spec["sources"]])
     out = os.path.join(build, f"{unit}.json")
     script = os.path.join(build, f"{unit}.ys")
+    text = YOSYS_SCRIPT.format(inc="rtl/include", files=files, top=spec["top"], out=out)
+
+    # Netlist reuse: the script and every source it reads, include files too
+    digest = hashlib.sha1(text.encode())
+    for source in files.split() + sorted(os.path.join("rtl/include", name) for name in os.listdir("rtl/include")):
+        digest.update(open(source, "rb").read())
+    stamp = out + ".sha1"
+    if os.path.exists(out) and os.path.exists(stamp) and open(stamp).read() == digest.hexdigest():
+        return out
     with open(script, "w") as handle:
-        handle.write(YOSYS_SCRIPT.format(inc="rtl/include", files=files, top=spec["top"], out=out))
+        handle.write(text)
     subprocess.run(["yosys", "-q", "-l", os.path.join(build, f"{unit}.yosys.log"), "-s", script],
                    check=True, env=dict(os.environ, TMPDIR="/tmp"))
+    with open(stamp, "w") as handle:
+        handle.write(digest.hexdigest())
     return out
 
 
@@ -375,6 +386,12 @@ def candidate(rng, mac):
             factor = 1 + (op - 36) % 3
             sew = factor + rng.randrange(4 - factor)
             part = rng.randrange(1 << factor)
+    return dressed(rng, mac, op, sew, part)
+
+
+def dressed(rng, mac, op, sew, part):
+    """A candidate of the given operation, element width and part, with
+    random rounding mode, mask, position word and operands."""
     mask = rng.getrandbits(8)
     ctrl = op | (mac << 7) | (sew << 8) | (rng.randrange(4) << 10) | (part << 18) | (mask << 24)
     position = None
@@ -538,8 +555,10 @@ class Unit:
             if self.mac and not wide(p[0]):
                 self.compared[k, 64:width] = False
 
-    def run(self, sim, fault_line=-1, fault_model=2):
-        """Output bits of every cycle after a reset cycle, under one fault or none."""
+    def run(self, sim, fault_line=-1, fault_model=2, states=None):
+        """Output bits of every cycle after a reset cycle, under one fault or
+        none. With states, the packed flip-flop inputs of every cycle are
+        appended to it."""
         trace = []
         sim.s[0, :, 0, :] = 0
         for cycle in range(-1, self.cycles):
@@ -548,6 +567,8 @@ class Unit:
             sim.s_to_c()
             sim.c_prop(fault_line=fault_line, fault_model=fault_model)
             sim.c_to_s()
+            if states is not None:
+                states.append(sim.s[1, :, 0, :].copy())
             if cycle >= 0:
                 trace.append(np.unpackbits(sim.s[1, self.out_slots, 0, :], axis=1,
                                            bitorder="little")[:, :self.count])
@@ -619,6 +640,313 @@ def fault_simulate(unit, sim, good, sites):
         for model in (0, 1):
             rows.append(unit.detected(good, unit.answers(unit.run(sim, site, model))))
     return np.array(rows, dtype=bool)
+
+
+# ==========================================================================
+# Structural untestability
+# ==========================================================================
+
+# Entry fields that a pattern sets, each free in the analysis below
+PATTERN_FIELDS = (("NK_LN_A_OP", 7), ("NK_LN_A_SEW", 2), ("NK_LN_A_VXRM", 2), ("NK_LN_A_VM", 1),
+                  ("NK_LN_A_PART", 3), ("NK_LN_A_LAST", 1), ("NK_LN_A_MIDX", 7), ("NK_LN_A_EN", 8),
+                  ("NK_LN_A_V0", 8))
+
+
+def open_drive(unit, frame):
+    """Inputs of one cycle of the lane test with every pattern field
+    unknown (None): only what the test itself fixes is a constant. Frame
+    -1 is the reset cycle, as in Unit.inputs."""
+    f = unit.fields
+    rst = 0 if frame < 0 else 1
+    step = 0 if frame <= 0 else min(frame, 2)
+    values = {"tie0": 0, "tie1": 1, "rst_ni": rst}
+
+    def put(port, value):
+        for slot in unit.bus(port):
+            values[unit.circuit.s_nodes[slot].name] = value
+
+    if unit.mac:
+        values["start_i"] = 1 if rst and step == 0 else 0
+        put("vd_i", 0)
+        return values
+    entry = {k: 0 for k in range(f["NK_LN_AQ_W"])}
+    for field, width in PATTERN_FIELDS:
+        for k in range(width):
+            entry[f[field] + k] = None
+    for bound in ("NK_LN_R_LO", "NK_LN_R_HI"):
+        for k in range(7):
+            entry[f["NK_LN_A_RANGE"] + f[bound] + k] = None
+    entry[f["NK_LN_A_FIRST"]] = 1 if step == 0 else 0
+    for k, value in entry.items():
+        values[f"entry_i_{k}"] = value
+    values["test_i"] = 1
+    values["red_ready_i"] = 1
+    values["fire_i"] = None if rst and step == 1 else (1 if rst and step == 0 else 0)
+    return values
+
+
+def three_valued(kind, ins):
+    kind = kind.upper()
+    if kind.startswith(("AND", "NAND")):
+        value = 0 if 0 in ins else (1 if all(v == 1 for v in ins) else None)
+        return value if kind.startswith("AND") or value is None else 1 - value
+    if kind.startswith(("OR", "NOR")):
+        value = 1 if 1 in ins else (0 if all(v == 0 for v in ins) else None)
+        return value if kind.startswith("OR") or value is None else 1 - value
+    if kind.startswith(("XOR", "XNOR")):
+        if None in ins:
+            return None
+        value = sum(ins) & 1
+        return value if kind.startswith("XOR") else 1 - value
+    if kind in ("NOT", "INV", "INV1"):
+        return None if ins[0] is None else 1 - ins[0]
+    if kind.startswith("MUX21"):
+        low, high, select = ins
+        if select is not None:
+            return high if select else low
+        return low if low == high else None
+    return ins[0]
+
+
+def constant_lines(unit):
+    """Lines that hold one value in every cycle of every lane test, from a
+    three-valued simulation with the pattern's fields and operands unknown
+    and the flip-flops at zero, as the test starts."""
+    circuit = unit.circuit
+    nodes = [node for node in circuit.nodes if node is not None]
+    pending = {}
+    ready = []
+    for node in nodes:
+        ins = [line for line in node.ins if line is not None]
+        if node.kind == "DFF" or not ins:
+            ready.append(node)
+        else:
+            pending[node.index] = len(ins)
+    order = []
+    while ready:
+        node = ready.pop()
+        order.append(node)
+        for line in node.outs:
+            if line is None or line.reader.kind == "DFF" or line.reader.index not in pending:
+                continue
+            pending[line.reader.index] -= 1
+            if pending[line.reader.index] == 0:
+                del pending[line.reader.index]
+                ready.append(line.reader)
+
+    constant = {}
+    state = {}
+    for frame in range(-1, unit.cycles):
+        drive = open_drive(unit, frame)
+        value = {}
+        for node in order:
+            ins = [line for line in node.ins if line is not None]
+            if node.kind == "DFF":
+                out = state.get(node.index, 0)
+            elif not ins:
+                out = drive.get(node.name)
+            else:
+                out = three_valued(node.kind, [value[line.index] for line in ins])
+            for line in node.outs:
+                if line is not None:
+                    value[line.index] = out
+        for index, bit in value.items():
+            if frame < 0:
+                constant[index] = bit
+            elif constant.get(index) != bit:
+                constant[index] = None
+        state = {node.index: value[node.ins[0].index] for node in order if node.kind == "DFF"}
+    return {index: bit for index, bit in constant.items() if bit is not None}
+
+
+def observable_lines(unit, constant):
+    """Lines from which some path reaches the observed outputs without
+    meeting a gate input held at its controlling value, or a multiplexer
+    input that a constant select never chooses."""
+    circuit = unit.circuit
+    seen_nodes = set()
+    seen = set()
+    work = [node for node in circuit.io_nodes if node is not None and
+            re.sub(r"_\d+$", "", node.name) in unit.outputs]
+    seen_nodes.update(node.index for node in work)
+    while work:
+        node = work.pop()
+        ins = [line for line in node.ins if line is not None]
+        kind = node.kind.upper()
+        for pin, line in enumerate(ins):
+            others = [constant.get(other.index) for other in ins if other is not line]
+            if kind.startswith(("AND", "NAND")) and 0 in others:
+                continue
+            if kind.startswith(("OR", "NOR")) and 1 in others:
+                continue
+            if kind.startswith("MUX21"):
+                select = constant.get(ins[2].index)
+                if (pin == 0 and select == 1) or (pin == 1 and select == 0):
+                    continue
+                if pin == 2 and constant.get(ins[0].index) is not None and \
+                        constant.get(ins[0].index) == constant.get(ins[1].index):
+                    continue
+            if line.index in seen:
+                continue
+            seen.add(line.index)
+            if line.driver.index not in seen_nodes:
+                seen_nodes.add(line.driver.index)
+                work.append(line.driver)
+    return seen
+
+
+def structural_verdicts(unit):
+    """Faults that no lane test can detect, found without a solver: a line
+    held at one value in every test cannot show that value stuck, and a
+    line that is blocked from the outputs cannot show either fault. The
+    hold multiplexer feedback of a clock-gated register is listed apart,
+    because it is untestable by the timing of the test (every stage is read
+    in the cycle after it is loaded), which this check does not see."""
+    constant = constant_lines(unit)
+    observable = observable_lines(unit, constant)
+    verdicts = {}
+    for site in unit.sites:
+        line = unit.circuit.lines[site]
+        for stuck in (0, 1):
+            if site not in observable:
+                verdicts[(site, stuck)] = "unobservable"
+            elif constant.get(site) == stuck:
+                verdicts[(site, stuck)] = "constant"
+            elif fault_kind(line) == "hold feedback":
+                verdicts[(site, stuck)] = "hold feedback"
+    return verdicts
+
+
+# ==========================================================================
+# Focused candidates
+# ==========================================================================
+
+# Candidates kept per missed fault as seeds of its focused candidates
+CARRIERS_KEPT = 48
+
+
+def simulated(unit, patterns):
+    """Fault-free answers of a batch, with the packed flip-flop inputs of
+    every cycle."""
+    sim = LogicSim(unit.circuit, sims=len(patterns), m=2)
+    unit.prepare(sim, patterns)
+    unit.fit_cycles(unit.run(sim))
+    states = []
+    good = unit.answers(unit.run(sim, states=states))
+    return sim, good, states
+
+
+def spread(unit, sim, good, good_states, fault):
+    """One faulty run: the patterns that detect the fault, and those that
+    carry its effect into a flip-flop or an output in some cycle."""
+    states = []
+    seen = unit.detected(good, unit.answers(unit.run(sim, fault[0], fault[1], states)))
+    differ = np.zeros(good_states[0].shape[1], dtype=np.uint8)
+    for clean, faulty in zip(good_states, states):
+        differ |= np.bitwise_or.reduce(clean ^ faulty, axis=0)
+    return seen, np.unpackbits(differ, bitorder="little")[:unit.count].astype(bool)
+
+
+def mutated(rng, mac, parent):
+    """A candidate near parent: the same operation, element width and part
+    with fresh fields, a new seed, another rounding mode, or one operand
+    changed in a few bits or replaced."""
+    ctrl, operands, _, position = parent
+    op, sew, part = ctrl & 0x7F, (ctrl >> 8) & 3, (ctrl >> 18) & 7
+    draw = rng.random()
+    if draw < 0.35:
+        return dressed(rng, mac, op, sew, part)
+    operands = list(operands)
+    seeded = (ctrl >> SEED_LSB) != 0
+    if draw < 0.55 and seeded:
+        seed = 1 + rng.randrange(0xFFFF)
+        ctrl = (ctrl & ~(0xFFFF << SEED_LSB)) | seed << SEED_LSB
+        generated = seeded_operands(seed)
+        for k in range(4):
+            if not (ctrl >> (12 + k)) & 1:
+                operands[k] = generated[k]
+        return ctrl, operands, position
+    if draw < 0.7:
+        ctrl = (ctrl & ~(3 << 10)) | rng.randrange(4) << 10
+        return ctrl, operands, position
+
+    # The ALU reads no D, so a stored D would only take a word
+    k = rng.randrange(4 if mac else 3)
+    if rng.random() < 0.5:
+        for _ in range(rng.randint(1, 3)):
+            operands[k] ^= 1 << rng.randrange(64)
+    else:
+        operands[k] = operand(rng)
+    if seeded:
+        ctrl |= 1 << (12 + k)
+    return ctrl, operands, position
+
+
+def focus(task):
+    """Focused candidates for one unit's sampled faults that the random
+    candidates miss. A candidate that carries a missed fault's effect into
+    some flip-flop reaches its logic, so each round mutates such candidates,
+    a seed for every missed fault in turn, and fault-simulates the round on
+    the faults still missed. Candidates of a round that carry a fault join
+    its seeds."""
+    name, pool, union = task
+    unit, model, args = WORK["units"][name], WORK["model"], WORK["args"]
+    sites = generation_sites(unit, args)
+    row = {(site, fault): 2 * k + fault for k, site in enumerate(sites) for fault in (0, 1)}
+    missed = [fault for fault, at in row.items() if not union[at]]
+    rng = random.Random(f"{args.seed}-{name}-focus")
+    started = time.time()
+
+    def keep(fault, batch, carried):
+        seeds = carriers.setdefault(fault, [])
+        seeds += [batch[j] for j in np.flatnonzero(carried)]
+        if len(seeds) > CARRIERS_KEPT:
+            seeds[:] = rng.sample(seeds, CARRIERS_KEPT)
+
+    # Seeds from the random candidates
+    carriers = {}
+    for start in range(0, len(pool), BATCH):
+        batch = pool[start:start + BATCH]
+        sim, good, states = simulated(unit, batch)
+        for fault in missed:
+            keep(fault, batch, spread(unit, sim, good, states, fault)[1])
+    print(f"{name}: {sum(1 for f in missed if carriers.get(f))} of {len(missed)} missed faults carried into a "
+          f"flip-flop by some candidate ({time.time() - started:.0f} s)", flush=True)
+
+    found = []
+    blocks = []
+    for turn in range(args.focus_rounds):
+        aimed = [fault for fault in missed if carriers.get(fault)]
+        if not aimed:
+            break
+        rng.shuffle(aimed)
+        batch = []
+        while len(batch) < BATCH:
+            for fault in aimed[:BATCH - len(batch)]:
+                ctrl, operands, position = mutated(rng, unit.mac, rng.choice(carriers[fault]))
+                if not issued(ctrl):
+                    raise SystemExit(f"lhm_patterns: focused candidate {ctrl:#x} names an operation nk_vseq "
+                                     f"never issues")
+                batch.append((ctrl, operands, model.expect(ctrl, position, operands), position))
+        sim, good, states = simulated(unit, batch)
+        if check_good(unit, batch, good):
+            raise SystemExit(f"lhm_patterns: {name} netlist disagrees with the model on focused candidates")
+        block = np.zeros((len(row), BATCH), dtype=bool)
+        still = []
+        for fault in missed:
+            seen, carried = spread(unit, sim, good, states, fault)
+            block[row[fault]] = seen
+            if seen.any():
+                continue
+            still.append(fault)
+            keep(fault, batch, carried)
+        print(f"{name} focus round {turn}: {len(missed) - len(still)} of {len(missed)} missed faults detected "
+              f"({time.time() - started:.0f} s)", flush=True)
+        missed = still
+        found += batch
+        blocks.append(block)
+    matrix = np.concatenate(blocks, axis=1) if blocks else np.zeros((len(row), 0), dtype=bool)
+    return name, found, matrix, {fault: carriers.get(fault, [])[:4] for fault in missed}
 
 
 # ==========================================================================
@@ -843,33 +1171,86 @@ def classify(task):
     return name, verdicts
 
 
+# Unrolled paths kept at once, each fixed to one operation, element width
+# and part; an unrolled ALU takes tens of megabytes
+PATHS_KEPT = 3
+
+
+def fixed_path(unit, paths, lead):
+    """The unit unrolled with the lead's operation, element width and part
+    fixed, from the last few built."""
+    ctrl = lead[0]
+    key = (ctrl & 0x7F, (ctrl >> 8) & 3, (ctrl >> 18) & 7)
+    if key not in paths:
+        sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+        import lhm_sat
+        if len(paths) >= PATHS_KEPT:
+            del paths[next(iter(paths))]
+        path = lhm_sat.TestPath(unit, RULES, MAC_CYCLES if unit.mac else ALU_CYCLES,
+                                fixed={"op": key[0], "sew": key[1], "part": key[2]})
+        path.accepted_lit = path.accepted()
+        path.positioned_lit = path.positioned()
+        paths[key] = path
+    return paths[key]
+
+
+def aim(unit, model, paths, site, stuck, leads, timeout):
+    """A pattern for one fault from the solver, on the unit fixed to the
+    operation of a candidate that carries the fault into a flip-flop, with
+    every operand free. Operands that the fault does not need are then
+    dropped, so the pattern is unseeded and a zero operand takes no word."""
+    every = UNIT_OPERANDS[unit.name]
+    for lead in leads:
+        path = fixed_path(unit, paths, lead)
+        aig = path.aig
+        mark = aig.mark()
+        try:
+            exact = path.miter(site, stuck, exact=True)
+            values = aig.solve(aig.all([exact, path.accepted_lit, path.positioned_lit, path.operands(every)]),
+                               timeout)
+            if not isinstance(values, dict):
+                continue
+            ctrl, operands, position = path.pattern(values, every)
+        finally:
+            aig.release(mark)
+        ctrl &= ~(0xFFFF << SEED_LSB | 0xF << 12)
+        operands = list(operands)
+        pattern = detects(unit, model, site, stuck, ctrl, operands, position)
+        if pattern is None:
+            continue
+        for k in range(4):
+            trial = operands[:k] + [0] + operands[k + 1:]
+            if operands[k] and detects(unit, model, site, stuck, ctrl, trial, position) is not None:
+                operands = trial
+        return detects(unit, model, site, stuck, ctrl, operands, position) or pattern
+    return None
+
+
 def target(task):
     """Targeted patterns for one unit's sampled faults that no candidate
-    detects, each the cheapest the solver finds for its fault. A fault that
-    an earlier targeted pattern detects gets none of its own."""
-    name, faults = task
+    detects. Only faults that some candidate carries into a flip-flop are
+    aimed at, each solver call is cut at --proof-timeout seconds and the
+    unit's search at --target-budget seconds. A fault that an earlier
+    targeted pattern detects gets none of its own."""
+    name, faults, leads = task
     unit, model, args = WORK["units"][name], WORK["model"], WORK["args"]
-    path = test_path(unit)
-    print(f"{name}: unrolled netlist agrees with kyupy on 6 patterns and 80 faults, "
-          f"{verify_path(path, unit, model)} of them detected", flush=True)
-    cache_path, cache = proof_cache(args.build, unit)
     patterns = []
     verdicts = {}
-    remaining = list(faults)
+    paths = {}
+    remaining = [fault for fault in faults if leads.get(fault)]
+    skipped = len(faults) - len(remaining)
     started = time.time()
     while remaining:
+        if time.time() - started > args.target_budget:
+            print(f"{name}: targeted search stopped after {args.target_budget} s with {len(remaining)} faults "
+                  f"left", flush=True)
+            break
         site, stuck = remaining.pop(0)
-        known = cache["verdicts"].get(f"{site}:{stuck}")
-        if known in PROVEN:
-            verdicts[(site, stuck)] = known
+        pattern = aim(unit, model, paths, site, stuck, leads[(site, stuck)][:2], args.proof_timeout)
+        if pattern is None:
+            verdicts[(site, stuck)] = UNDECIDED
             continue
-        verdict, pattern = search(path, model, site, stuck, args.proof_timeout, True)
-        verdicts[(site, stuck)] = verdict
-        if verdict in PROVEN:
-            cache["verdicts"][f"{site}:{stuck}"] = verdict
-            json.dump(cache, open(cache_path, "w"))
-        if verdict != TESTABLE:
-            continue
+        verdicts[(site, stuck)] = TESTABLE
         patterns.append(pattern)
         _, sim, good = one_pattern(unit, model, pattern[0], pattern[1], pattern[3])
         kept = []
@@ -879,9 +1260,11 @@ def target(task):
             else:
                 kept.append(other)
         remaining = kept
-    tally = {v: sum(1 for x in verdicts.values() if x == v) for v in VERDICTS}
-    print(f"{name}: {len(patterns)} targeted patterns for {len(faults)} missed faults, "
-          + ", ".join(f"{tally[v]} {v}" for v in VERDICTS) + f" ({time.time() - started:.0f} s)", flush=True)
+    found = sum(1 for verdict in verdicts.values() if verdict == TESTABLE)
+    print(f"{name}: {len(patterns)} targeted patterns detect {found} of {len(faults)} missed faults, "
+          f"{sum(1 for v in verdicts.values() if v == UNDECIDED)} without a pattern in time, {skipped} carried "
+          f"by no candidate and not aimed at, {len(remaining)} left at the budget "
+          f"({time.time() - started:.0f} s)", flush=True)
     if not patterns:
         return name, patterns, verdicts, None
     sim = LogicSim(unit.circuit, sims=len(patterns), m=2)
@@ -970,7 +1353,7 @@ def read_header(path):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("mode", choices=["generate", "coverage", "undetected", "stamp", "subset"])
+    parser.add_argument("mode", choices=["generate", "coverage", "undetected", "untestable", "stamp", "subset"])
     parser.add_argument("--build", default="build/lhm/patterns")
     parser.add_argument("--image", default="sw/include/nk_lhm_patterns.h")
     parser.add_argument("--seed", default="lane-patterns-one")
@@ -982,8 +1365,13 @@ def main():
     parser.add_argument("--no-proofs", dest="proofs", action="store_false",
                         help="leave the missed faults unjudged and generate without targeted patterns")
     parser.add_argument("--proof-timeout", type=int, default=300, help="seconds per solver call")
+    parser.add_argument("--focus-rounds", type=int, default=12,
+                        help="rounds of focused candidates on the faults that random candidates miss")
+    parser.add_argument("--target-budget", type=int, default=1200,
+                        help="seconds of targeted search per unit")
     parser.add_argument("--count", type=int, default=None, help="patterns of a subset image")
     parser.add_argument("--out", default=None, help="file of a subset image")
+    parser.add_argument("--top", type=int, default=25, help="signal groups listed per unit")
     args = parser.parse_args()
 
     # Image modes: restamp the image, or write its first patterns as an image
@@ -1021,6 +1409,8 @@ def main():
         return report(units, model, read_header(args.image), args)
     if args.mode == "undetected":
         return undetected(units, model, read_header(args.image), args)
+    if args.mode == "untestable":
+        return untestable(units, args)
     if args.sample is None:
         args.sample = 1200
     return generate(units, model, args)
@@ -1229,6 +1619,7 @@ def undetected(units, model, patterns, args):
         results = [unit_coverage(name) for name in units]
     missed = {result[0]: result[5] for result in results}
     verdicts = judge(units, missed, args) if args.proofs else {}
+    structural = {name: structural_verdicts(unit) for name, unit in units.items()}
     short = {UNTESTABLE: "untst", RULED_OUT: "untpos", TESTABLE: "test", UNDECIDED: "undec", UNCONFIRMED: "uncnf"}
     for name, count, faults, tried, found, misses, notes in results:
         for note in notes:
@@ -1243,21 +1634,53 @@ def undetected(units, model, patterns, args):
             kind = fault_kind(line)
             label = re.sub(r"\[\d+\]", "", fault_label(line, names))
             verdict = mine.get((site, fault), "not judged")
+            reason = structural[name].get((site, fault))
             for table, key in ((kinds, kind), (groups, (label, kind))):
                 entry = table.setdefault(key, {"sa0": 0, "sa1": 0})
                 entry[f"sa{fault}"] += 1
                 entry[verdict] = entry.get(verdict, 0) + 1
+                if reason in ("constant", "unobservable"):
+                    entry["structural"] = entry.get("structural", 0) + 1
         print(f"{name}: {len(misses)} of {tried} sampled faults undetected")
-        header = "  ".join(f"{short[v]:>6}" for v in VERDICTS)
+        header = "  ".join(f"{short[v]:>6}" for v in VERDICTS) + f"  {'struct':>6}"
         print(f"  {'faults':>6}  {'sa0':>5}  {'sa1':>5}  {header}  kind")
         for kind, entry in sorted(kinds.items(), key=lambda item: -item[1]["sa0"] - item[1]["sa1"]):
-            counts = "  ".join(f"{entry.get(v, 0):6d}" for v in VERDICTS)
+            counts = "  ".join(f"{entry.get(v, 0):6d}" for v in VERDICTS + ("structural",))
             print(f"  {entry['sa0'] + entry['sa1']:6d}  {entry['sa0']:5d}  {entry['sa1']:5d}  {counts}  {kind}")
         print(f"  {'faults':>6}  {'sa0':>5}  {'sa1':>5}  {header}  signal (kind)")
         for (label, kind), entry in sorted(groups.items(), key=lambda item: -item[1]["sa0"] - item[1]["sa1"]):
-            counts = "  ".join(f"{entry.get(v, 0):6d}" for v in VERDICTS)
+            counts = "  ".join(f"{entry.get(v, 0):6d}" for v in VERDICTS + ("structural",))
             print(f"  {entry['sa0'] + entry['sa1']:6d}  {entry['sa0']:5d}  {entry['sa1']:5d}  {counts}  "
                   f"{label} ({kind})")
+    return 0
+
+
+def untestable(units, args):
+    """Counts over every fault of each unit of the faults that the
+    structural check finds untestable, by reason and by signal. Every such
+    fault counts against the stuck-at coverage."""
+    parts = []
+    for name, unit in units.items():
+        verdicts = structural_verdicts(unit)
+        faults = 2 * len(unit.sites)
+        names = signal_names(os.path.join(args.build, f"{name}.json"), name)
+        reasons = {}
+        groups = {}
+        for (site, stuck), reason in verdicts.items():
+            reasons[reason] = reasons.get(reason, 0) + 1
+            label = re.sub(r"\[\d+\]", "", fault_label(unit.circuit.lines[site], names))
+            groups[(label, reason)] = groups.get((label, reason), 0) + 1
+        proven = reasons.get("constant", 0) + reasons.get("unobservable", 0)
+        print(f"{name}: {faults} faults, {proven} ({100.0 * proven / faults:.2f}%) untestable by structure, "
+              + ", ".join(f"{count} {reason}" for reason, count in sorted(reasons.items())))
+        for (label, reason), count in sorted(groups.items(), key=lambda item: -item[1])[:args.top]:
+            print(f"  {count:6d}  {reason:>13}  {label}")
+        parts.append((faults, proven, reasons.get("hold feedback", 0)))
+    total = sum(part[0] for part in parts)
+    proven = sum(part[1] for part in parts)
+    held = sum(part[2] for part in parts)
+    print(f"lane datapath: {proven} of {total} faults ({100.0 * proven / total:.2f}%) untestable by structure, "
+          f"{held} more ({100.0 * held / total:.2f}%) on hold multiplexer feedback")
     return 0
 
 
@@ -1405,6 +1828,25 @@ def generate(units, model, args):
         union = entry["matrix"].any(axis=1)
         print(f"{name}: {int(union.sum())} of {len(union)} sampled faults detected by some candidate")
 
+    # Focused candidates for the faults that every candidate misses
+    leads = {name: {} for name in found}
+    if args.focus_rounds:
+        tasks = [(name, entry["pool"], entry["matrix"].any(axis=1)) for name, entry in sorted(found.items())]
+        if args.jobs > 1:
+            import multiprocessing
+            with multiprocessing.get_context("fork").Pool(min(args.jobs, len(tasks))) as workers:
+                focused = workers.map(focus, tasks, chunksize=1)
+        else:
+            focused = [focus(task) for task in tasks]
+        for name, extra, matrix, carried in focused:
+            entry = found[name]
+            entry["pool"] += extra
+            entry["matrix"] = np.concatenate([entry["matrix"], matrix], axis=1)
+            leads[name] = carried
+            union = entry["matrix"].any(axis=1)
+            print(f"{name}: {int(union.sum())} of {len(union)} sampled faults detected by some random or "
+                  f"focused candidate")
+
     # Targeted patterns for the faults that every candidate misses
     if args.proofs:
         targets = []
@@ -1412,7 +1854,7 @@ def generate(units, model, args):
             sites = generation_sites(units[name], args)
             union = entry["matrix"].any(axis=1)
             faults = [(site, fault) for k, site in enumerate(sites) for fault in (0, 1) if not union[2 * k + fault]]
-            targets.append((name, faults))
+            targets.append((name, faults, leads[name]))
         if args.jobs > 1:
             import multiprocessing
             with multiprocessing.get_context("fork").Pool(min(args.jobs, len(targets))) as workers:
@@ -1459,7 +1901,8 @@ def generate(units, model, args):
     for chosen_pattern in chosen:
         words += pattern_words(*chosen_pattern)
     note = (f"{len(chosen)} patterns in {len(words)} of {REPO_WORDS} words, from seed "
-            f"{args.seed}, {args.batches} ALU and {args.mac_batches} MAC batches on {args.sample} sites per unit, "
+            f"{args.seed}, {args.batches} ALU and {args.mac_batches} MAC batches and {args.focus_rounds} focused "
+            f"rounds on {args.sample} sites per unit, "
             + ("with targeted patterns" if args.proofs else "without targeted patterns (--no-proofs)"))
     write_header(args.image, words, len(chosen), note)
     print(f"{args.image}: {len(chosen)} patterns, {len(words)} words")

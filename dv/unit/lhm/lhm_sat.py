@@ -308,22 +308,26 @@ class TestPath:
     the control and position fields held, FIRST only in the start cycle,
     and the second fire of a reduction in the next cycle."""
 
-    def __init__(self, unit, rules, frames):
+    WIDTHS = {"op": 7, "sew": 2, "vxrm": 2, "part": 3, "mask": 8, "en": 8, "vm": 1, "midx": 7, "lane": 2,
+              "lo": 7, "hi": 7, "has_f": 1, "seed": 16, "A": 64, "B": 64, "C": 64, "D": 64}
+
+    def __init__(self, unit, rules, frames, fixed=None):
         self.unit = unit
         self.rules = rules
         self.mac = unit.mac
         self.frames = frames
         self.circuit = unit.circuit
         aig = self.aig = Aig()
-        f = self.field = {
-            "op": aig.inputs(7, "op"), "sew": aig.inputs(2, "sew"), "vxrm": aig.inputs(2, "vxrm"),
-            "part": aig.inputs(3, "part"), "mask": aig.inputs(8, "mask"), "en": aig.inputs(8, "en"),
-            "vm": aig.inputs(1, "vm"), "midx": aig.inputs(7, "midx"), "lane": aig.inputs(2, "lane"),
-            "lo": aig.inputs(7, "lo"), "hi": aig.inputs(7, "hi"), "has_f": aig.inputs(1, "has_f"),
-            "seed": aig.inputs(16, "seed"),
-        }
-        for k, name in enumerate("ABCD"):
-            f[name] = aig.inputs(64, name)
+
+        # A fixed field is a constant, so the unrolled netlist shrinks to
+        # the logic that its values can reach.
+        self.fixed = dict(fixed or {})
+        f = self.field = {}
+        for name, width in self.WIDTHS.items():
+            if name in self.fixed:
+                f[name] = [(self.fixed[name] >> k) & 1 for k in range(width)]
+            else:
+                f[name] = aig.inputs(width, name)
         self.op_is = {code: aig.equal(f["op"], code) for code in range(128)}
         self.reduction = aig.any(self.op_is[code] for code in rules["reductions"]) if not self.mac else 0
         self.compared_high = aig.any(self.op_is[code] for code in rules["wide"]) if self.mac else 0
@@ -648,7 +652,11 @@ class TestPath:
 
     def pattern(self, values, stored):
         """Control word, operands and position word of a solution."""
-        number = lambda name, width: sum(values.get(f"{name}[{k}]", 0) << k for k in range(width))
+        def number(name, width):
+            if name in self.fixed:
+                return self.fixed[name]
+            return sum(values.get(f"{name}[{k}]", 0) << k for k in range(width))
+
         seed = number("seed", 16)
         functions = seeded_bits()
         operands = []
@@ -684,7 +692,8 @@ class TestPath:
         values = {}
         for name, bits in self.field.items():
             for k, lit in enumerate(bits):
-                values[lit >> 1] = (words[name] >> k) & 1
+                if lit > 1:
+                    values[lit >> 1] = (words[name] >> k) & 1
         return values
 
     def trace(self, assignments):

@@ -30,13 +30,15 @@ test-lhm: build-lhm
 # the sample with the solver and prints the test coverage over the faults
 # not proven untestable beside the stuck-at coverage. lhm-undetected lists
 # the missed faults of that sample by kind and by signal, with their
-# verdicts. None of them runs in make test, because each runs for tens of
+# verdicts. lhm-untestable counts over every fault those that no lane test
+# can detect by the structure of the netlist under the test's fixed inputs.
+# None of them runs in make test, because each runs for minutes to tens of
 # minutes. LHM_PAT_ARGS passes options such as --sample or --no-proofs.
 LHM_PAT_TOOL  := dv/unit/lhm/lhm_patterns.py
 LHM_PAT_IMAGE := sw/include/nk_lhm_patterns.h
 LHM_PAT_ARGS  ?=
 
-.PHONY: lhm-patterns lhm-coverage lhm-undetected lhm-tools
+.PHONY: lhm-patterns lhm-coverage lhm-undetected lhm-untestable lhm-tools
 lhm-tools:
 	@python3 -c "import kyupy, numba" 2>/dev/null || python3 -m pip install kyupy==0.0.5 numba
 	@command -v yices-sat >/dev/null || { echo "lhm-tools: yices-sat is not on PATH"; exit 1; }
@@ -53,3 +55,8 @@ lhm-undetected: lhm-tools
 	@mkdir -p $(BUILD)/lhm/patterns
 	python3 $(LHM_PAT_TOOL) undetected --build $(BUILD)/lhm/patterns --image $(LHM_PAT_IMAGE) $(LHM_PAT_ARGS) \
 	  | tee $(BUILD)/lhm/patterns/undetected.txt; exit $${PIPESTATUS[0]}
+
+lhm-untestable: lhm-tools
+	@mkdir -p $(BUILD)/lhm/patterns
+	python3 $(LHM_PAT_TOOL) untestable --build $(BUILD)/lhm/patterns $(LHM_PAT_ARGS) \
+	  | tee $(BUILD)/lhm/patterns/untestable.txt; exit $${PIPESTATUS[0]}
