@@ -3636,16 +3636,33 @@ clips and averaging adds, vid, the compares, the reductions, the extensions
 and the widening adds. Six in ten carry a position word with a random lane,
 mask index, body and vm, and seven in ten are seeded, storing each operand
 only with a chance of 0.15. It fault-simulates four batches of 256 per unit
-on a random sample of 1,200 fault sites (2,400 faults) per unit. Unless
---no-proofs is given, every sampled fault that no candidate detects is then
-handed to a SAT solver (yices-sat, then ABC's iprove for the hard ones) on
-the unit unrolled over the lane test from its reset state, with the fields of
-the control and position words as free inputs under the rules of Section
-13.3. A pattern that the solver finds is checked in kyupy and against the
-model and joins the candidates. A fault for which no pattern exists is
-proven untestable. The generator then fills the 512 words, first with the
-best candidate at the last v0 window of a register and the best at the
-second word of a mask logical operation, and then greedily with the
+on a random sample of 1,200 fault sites (2,400 faults) per unit.
+
+Focused rounds follow for the sampled faults that no candidate detects (12
+rounds unless --focus-rounds gives another number). A candidate carries a
+fault when the fault changes a flip-flop input or an output in some cycle
+of its test, because its operation then reaches the fault's logic. Each
+round draws 256 candidates near the carriers, taking the missed faults in
+turn: the carrier's operation, element width and part with fresh fields, a
+new seed, another rounding mode, or one operand with a few bits flipped or
+replaced. The round is fault-simulated on the faults still missed, and its
+own carriers join the seeds of the next round.
+
+Unless --no-proofs is given, every sampled fault that is still missed and
+that some candidate carries is then handed to yices-sat on the unit
+unrolled over the lane test from its reset state. The operation, element
+width and part are fixed to those of a carrier, so constant propagation
+cuts the unrolled netlist down to the logic that the operation reaches, and
+the other fields of the control and position words are free under the
+rules of Section 13.3. Each call is cut at --target-timeout seconds (20 by
+default), and the search of a unit at --target-budget seconds (1,200), so a hard
+fault costs a bounded time and is left without a pattern. A pattern that
+the solver finds is checked in kyupy and against the model, its operands
+that the fault does not need are set to zero, and it joins the candidates.
+
+The generator then fills the 512 words, first with the best candidate at
+the last v0 window of a register and the best at the second word of a mask
+logical operation, and then greedily with the
 candidate that detects the most faults not yet detected per word, each
 sampled fault weighted by the number of its unit's faults it stands for.
 Patterns whose faults the others also detect are dropped and the words
@@ -3659,9 +3676,10 @@ missed fault of its sample with the solver and gives the test coverage, the
 detected share of the faults not proven untestable, beside the stuck-at
 coverage. An undecided fault stays among the faults of the test coverage,
 and make lhm-coverage fails while one is left. The committed image was
-generated with --no-proofs, because the solver took minutes for many single
-faults, so it holds no targeted patterns. The results are listed in the
-following table. The test coverage was measured on the first 100 sites of
+generated with --no-proofs and before the generator had focused rounds, so
+it holds neither focused nor targeted patterns. No image has been generated
+with them yet, so the results, listed in the following table, are those of
+the committed image. The test coverage was measured on the first 100 sites of
 the coverage sample per unit, the only part of it that was judged (make
 lhm-coverage LHM_PAT_ARGS="--sample 100 --proof-timeout 40").
 
@@ -3708,6 +3726,42 @@ rounding increment and its operand preparation in E1. A proof of
 untestability holds for a unit that starts from its reset state, as the
 measurement assumes. Every such fault is counted as undetected in the
 stuck-at coverage.
+
+make lhm-untestable counts, over every fault of the two netlists, the faults
+that no lane test can detect because of the structure alone. A three-valued
+simulation of the test from the reset state, with every pattern field and
+operand unknown and only what the test fixes held constant (test_i,
+red_ready_i, FIRST, the fire or start cycles and the zero destination),
+finds the lines that keep one value in every cycle, and such a line stuck
+at that value is untestable. A line is unobservable when every path from it
+to the result word, the flag and the push meets a gate input whose other
+input is held at its controlling value, or a multiplexer input that a
+constant select never chooses, and both of its faults are then untestable.
+The faults on the fed-back input of a hold multiplexer are counted apart,
+because their untestability follows from the timing of the test, which the
+check does not see. The counts are listed in the following table.
+
+=================================  ===============  ===============  ===============
+Figure                             ALU              MAC              Lane datapath
+=================================  ===============  ===============  ===============
+Stuck-at faults                    86,158           78,700           164,858
+Constant line                      773              0                773
+Unobservable line                  390              0                390
+Untestable by structure            1,163 (1.35%)    0                1,163 (0.71%)
+On hold multiplexer feedback       1,852 (2.15%)    1,542 (1.96%)    3,394 (2.06%)
+=================================  ===============  ===============  ===============
+
+Of the ALU's faults that are untestable by structure, 838 lie on the compare
+mask word and the narrowing half (mask_word_q and mask_new, hold_data_q,
+narrow_half and hold_mask_q), which only a word after the first of an
+instruction reads and which a test leaves alone (Section 13.8). The check
+gives a lower bound, because it sees neither the rules of Section 13.3 nor
+the correlation between the unknown fields. The solver's proofs on the
+judged sites give the fuller figure: 32 of the 400 judged faults, 8.0% +/-
+2.7% of the lane datapath when the units are combined by their fault
+counts, are untestable. The stuck-at coverage that any image in the format
+of Section 13.3 can reach under the test of Section 13.8 is therefore about
+92%, and it lies below the 95% target at 95% confidence.
 
 14 Where requests meet
 ======================

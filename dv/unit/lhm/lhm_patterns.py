@@ -1229,7 +1229,7 @@ def aim(unit, model, paths, site, stuck, leads, timeout):
 def target(task):
     """Targeted patterns for one unit's sampled faults that no candidate
     detects. Only faults that some candidate carries into a flip-flop are
-    aimed at, each solver call is cut at --proof-timeout seconds and the
+    aimed at, each solver call is cut at --target-timeout seconds and the
     unit's search at --target-budget seconds. A fault that an earlier
     targeted pattern detects gets none of its own."""
     name, faults, leads = task
@@ -1246,7 +1246,7 @@ def target(task):
                   f"left", flush=True)
             break
         site, stuck = remaining.pop(0)
-        pattern = aim(unit, model, paths, site, stuck, leads[(site, stuck)][:2], args.proof_timeout)
+        pattern = aim(unit, model, paths, site, stuck, leads[(site, stuck)][:2], args.target_timeout)
         if pattern is None:
             verdicts[(site, stuck)] = UNDECIDED
             continue
@@ -1262,7 +1262,7 @@ def target(task):
         remaining = kept
     found = sum(1 for verdict in verdicts.values() if verdict == TESTABLE)
     print(f"{name}: {len(patterns)} targeted patterns detect {found} of {len(faults)} missed faults, "
-          f"{sum(1 for v in verdicts.values() if v == UNDECIDED)} without a pattern in time, {skipped} carried "
+          f"{sum(1 for v in verdicts.values() if v == UNDECIDED)} without a solver pattern, {skipped} carried "
           f"by no candidate and not aimed at, {len(remaining)} left at the budget "
           f"({time.time() - started:.0f} s)", flush=True)
     if not patterns:
@@ -1367,6 +1367,7 @@ def main():
     parser.add_argument("--proof-timeout", type=int, default=300, help="seconds per solver call")
     parser.add_argument("--focus-rounds", type=int, default=12,
                         help="rounds of focused candidates on the faults that random candidates miss")
+    parser.add_argument("--target-timeout", type=int, default=20, help="seconds per targeted solver call")
     parser.add_argument("--target-budget", type=int, default=1200,
                         help="seconds of targeted search per unit")
     parser.add_argument("--count", type=int, default=None, help="patterns of a subset image")

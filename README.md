@@ -178,6 +178,7 @@ The figures below were measured by the make targets named.
 | Lane map request with copy, request to acknowledge, longest (queued micro-operations drained first) | 226 cycles | `make test-lane` |
 | Line and branch coverage of the RTL, 15 programs and one monitor scenario on the instrumented cluster with the unit testbenches | 98.4% of lines and 98.1% of branches; lowest units nk_core (95.0% of lines, 95.8% of branches) and nk_part (95.8% of branches); all five corner cases reached as cover points; target 90% of lines and of branches | `make cover-cluster` |
 | Stuck-at coverage of one lane's ALU and MAC datapath by the committed pattern image (170 patterns, 512 words), 1,000 random fault sites per unit | 85.6% +/- 1.1% at 95% confidence (ALU 79.3%, MAC 92.6%), target 95%; beside it, not in its place, test coverage over the faults not proven untestable 90.2% +/- 3.0% on the first 100 sites per unit (32 of 400 faults proven untestable, 1 undecided) | `make lhm-coverage` |
+| Faults of one lane's ALU and MAC datapath that no lane test can detect by the structure of the netlist, over all 164,858 faults | 1,163 (0.71%) on constant or unobservable lines, all in the ALU; 3,394 more (2.06%) on hold multiplexer feedback | `make lhm-untestable` |
 | FIR kernel, 16 tiles, monitor off | 195.1 MACs per cycle, 76.2% of the 256 peak (target 80%) | `make fir` |
 | FIR MAC rate lost with the monitor at its shortest interval | 0.00% (195.1 MACs per cycle in both runs, 170 visits), target at most 1% | `make lhm-fir` |
 | NI bucket at 0.5 flit per cycle | 0.49 to 0.50 flits per cycle charged | `make test-ni` |
@@ -281,35 +282,12 @@ The following are not built, not measured, or built and failing.
   issues, and the image check does not read position words.
 - While a lane with a pending retest stays busy, no other lane is visited
   (interface Section 13.4).
-- The committed pattern image misses the 95% stuck-at coverage target (85.6%
-  +/- 1.1%, ALU 79.3%, MAC 92.6%, `make lhm-coverage`, estimated on 1,000
-  random fault sites per unit, 86,158 ALU and 78,700 MAC faults). The image
-  before it gave 85.7% +/- 1.1% (ALU 79.8%, MAC 92.2%), the same within the
-  interval. The image was generated with `make lhm-patterns
-  LHM_PAT_ARGS=--no-proofs`, so it holds no targeted patterns: with the
-  solver, single calls ran for minutes on miters of up to 11 MB of CNF.
-  After ten minutes of the targeted search over the 402 ALU and 117 MAC
-  sampled faults that no candidate detects, 3 ALU and 26 MAC faults were
-  proven untestable and the run was stopped (the faults found testable by
-  then are not recorded). The test coverage over the faults not proven
-  untestable (90.2% +/- 3.0%, ALU 83.6%, MAC 97.3%) was judged on the first
-  100 sites per unit of the coverage sample only (`make lhm-coverage
-  LHM_PAT_ARGS="--sample 100 --proof-timeout 40"`): of its 400 faults 32 are
-  proven untestable and 1 is undecided, and an undecided fault is counted as
-  testable. On that part the solver proved every missed fault on the hold
-  multiplexer of a clock-gated register untestable (13 ALU and 10 MAC
-  faults), because the lane test holds its operands still, and in the whole
-  coverage sample such faults are 4.6% of the ALU's and 3.6% of the MAC's
-  sampled faults. The remaining missed faults that the solver found testable
-  (34 of them in the judged part) need the targeted patterns of a run with
-  the solver. Faults detected only by a result push that is missing or late
-  (2 in the coverage sample) are counted as detected, although the lane then
-  waits for a capture instead of answering FAIL. nk_lane_test has no limit
-  on that wait, so the answer limit of 64 cycles of interface Section 13.8
-  is not kept under such a fault, and the visit ends only when the lane
-  yields to work. The reduction test of Section 13.8 and the seeded operands
-  of Section 13.3 changed the design and have not been through a plan
-  review. kyupy 0.0.5 is used, because 0.0.6 is not served by the registry.
+- The pattern image misses the 95% stuck-at coverage target at 85.6% +/- 1.1% (`make lhm-coverage`), because about 8% of the lane datapath's faults cannot be detected by any lane test (interface Section 13.12) and the committed image holds no focused or targeted patterns.
+- The committed image was generated with `make lhm-patterns LHM_PAT_ARGS=--no-proofs` before the generator had focused rounds and a bounded targeted search, and an image with both has not been measured with `make lhm-coverage`.
+- The test coverage over the faults not proven untestable (90.2% +/- 3.0%, ALU 83.6%, MAC 97.3%) was judged on the first 100 sites per unit of the coverage sample only (`make lhm-coverage LHM_PAT_ARGS="--sample 100 --proof-timeout 40"`), and an undecided fault is counted as testable there.
+- Faults detected only by a result push that is missing or late (2 in the coverage sample) are counted as detected, although the lane then waits for a capture instead of answering FAIL. nk_lane_test has no limit on that wait, so the answer limit of 64 cycles of interface Section 13.8 is not kept under such a fault, and the visit ends only when the lane yields to work.
+- The reduction test of interface Section 13.8 and the seeded operands of Section 13.3 changed the design and have not been through a plan review.
+- kyupy 0.0.5 is used, because 0.0.6 is not served by the registry.
 - The FIR kernel misses the 80% target (195.1 MACs per cycle, 76.2% of the
   peak, `make fir`). The eight measured blocks take 2,687 cycles, 336 per
   block against the 264 of the schedule. In the steady state a tap takes
