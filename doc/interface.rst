@@ -3727,6 +3727,28 @@ untestability holds for a unit that starts from its reset state, as the
 measurement assumes. Every such fault is counted as undetected in the
 stuck-at coverage.
 
+The missed faults of the first 150 sites per unit of the coverage sample
+(make lhm-undetected LHM_PAT_ARGS="--no-proofs --sample 150") are grouped
+in the following table.
+
+=====================================================  =====  =====
+Group of missed faults                                 ALU    MAC
+=====================================================  =====  =====
+Sampled faults                                         300    300
+Missed                                                 68     23
+On a hold multiplexer (feedback, enable or data)       18     11
+Shifter rounding increment (input of e2_rnd_q)         12
+E1 operand preparation (cone of x_e1 and y_e1)         11
+Shift and logic word, reduction step, E3 selection     13
+Narrowing half and compare mask word cones             7
+Other ALU logic                                        7
+Rounded and saturated result (cone of result_r)               7
+Multiplier products, sign and accumulator add                 5
+=====================================================  =====  =====
+
+Three of the ALU's missed faults on hold inputs are untestable by structure
+(below), and the structural check finds no other missed fault of the listing.
+
 make lhm-untestable counts, over every fault of the two netlists, the faults
 that no lane test can detect because of the structure alone. A three-valued
 simulation of the test from the reset state, with every pattern field and

@@ -1200,7 +1200,12 @@ def aim(unit, model, paths, site, stuck, leads, timeout):
     every operand free. Operands that the fault does not need are then
     dropped, so the pattern is unseeded and a zero operand takes no word."""
     every = UNIT_OPERANDS[unit.name]
+    tried = set()
     for lead in leads:
+        key = (lead[0] & 0x7F, (lead[0] >> 8) & 3, (lead[0] >> 18) & 7)
+        if key in tried:
+            continue
+        tried.add(key)
         path = fixed_path(unit, paths, lead)
         aig = path.aig
         mark = aig.mark()
@@ -1411,7 +1416,7 @@ def main():
     if args.mode == "undetected":
         return undetected(units, model, read_header(args.image), args)
     if args.mode == "untestable":
-        return untestable(units, args)
+        return untestable(units, model, read_header(args.image), args)
     if args.sample is None:
         args.sample = 1200
     return generate(units, model, args)
@@ -1656,13 +1661,30 @@ def undetected(units, model, patterns, args):
     return 0
 
 
-def untestable(units, args):
+def untestable(units, model, patterns, args):
     """Counts over every fault of each unit of the faults that the
     structural check finds untestable, by reason and by signal. Every such
-    fault counts against the stuck-at coverage."""
+    fault counts against the stuck-at coverage. As a check of the analysis,
+    the image is fault-simulated on every fault it calls untestable, and
+    one that the image detects fails the run."""
     parts = []
+    status = 0
     for name, unit in units.items():
         verdicts = structural_verdicts(unit)
+        claimed = [fault for fault, reason in verdicts.items() if reason in ("constant", "unobservable")]
+        mine = [p for p in patterns if ((p[0] >> 7) & 1) == unit.mac]
+        if mine and claimed:
+            sim = LogicSim(unit.circuit, sims=len(mine), m=2)
+            unit.prepare(sim, mine)
+            good = unit.answers(unit.fit_cycles(unit.run(sim)))
+            if check_good(unit, mine, good):
+                print(f"{name}: the fault-free netlist disagrees with the image")
+                status = 1
+            caught = [fault for fault in claimed if unit.detected(good, unit.answers(unit.run(sim, *fault))).any()]
+            print(f"{name}: {len(caught)} of the {len(claimed)} faults untestable by structure detected by the "
+                  f"image's {len(mine)} patterns")
+            if caught:
+                status = 1
         faults = 2 * len(unit.sites)
         names = signal_names(os.path.join(args.build, f"{name}.json"), name)
         reasons = {}
@@ -1682,7 +1704,7 @@ def untestable(units, args):
     held = sum(part[2] for part in parts)
     print(f"lane datapath: {proven} of {total} faults ({100.0 * proven / total:.2f}%) untestable by structure, "
           f"{held} more ({100.0 * held / total:.2f}%) on hold multiplexer feedback")
-    return 0
+    return status
 
 
 def simulate_candidates(task):

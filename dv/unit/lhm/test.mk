@@ -31,7 +31,8 @@ test-lhm: build-lhm
 # not proven untestable beside the stuck-at coverage. lhm-undetected lists
 # the missed faults of that sample by kind and by signal, with their
 # verdicts. lhm-untestable counts over every fault those that no lane test
-# can detect by the structure of the netlist under the test's fixed inputs.
+# can detect by the structure of the netlist under the test's fixed inputs,
+# and fails if the image detects one of them.
 # None of them runs in make test, because each runs for minutes to tens of
 # minutes. LHM_PAT_ARGS passes options such as --sample or --no-proofs.
 LHM_PAT_TOOL  := dv/unit/lhm/lhm_patterns.py
@@ -58,5 +59,5 @@ lhm-undetected: lhm-tools
 
 lhm-untestable: lhm-tools
 	@mkdir -p $(BUILD)/lhm/patterns
-	python3 $(LHM_PAT_TOOL) untestable --build $(BUILD)/lhm/patterns $(LHM_PAT_ARGS) \
+	python3 $(LHM_PAT_TOOL) untestable --build $(BUILD)/lhm/patterns --image $(LHM_PAT_IMAGE) $(LHM_PAT_ARGS) \
 	  | tee $(BUILD)/lhm/patterns/untestable.txt; exit $${PIPESTATUS[0]}
