@@ -3638,7 +3638,7 @@ mask index, body and vm, and seven in ten are seeded, storing each operand
 only with a chance of 0.15. It fault-simulates four batches of 256 per unit
 on a random sample of 1,200 fault sites (2,400 faults) per unit.
 
-Focused rounds follow for the sampled faults that no candidate detects (12
+Focused rounds follow for the sampled faults that no candidate detects (8
 rounds unless --focus-rounds gives another number). A candidate carries a
 fault when the fault changes a flip-flop input or an output in some cycle
 of its test, because its operation then reaches the fault's logic. Each
@@ -3655,7 +3655,7 @@ width and part are fixed to those of a carrier, so constant propagation
 cuts the unrolled netlist down to the logic that the operation reaches, and
 the other fields of the control and position words are free under the
 rules of Section 13.3. Each call is cut at --target-timeout seconds (20 by
-default), and the search of a unit at --target-budget seconds (1,200), so a hard
+default), and the search of a unit at --target-budget seconds (600), so a hard
 fault costs a bounded time and is left without a pattern. A pattern that
 the solver finds is checked in kyupy and against the model, its operands
 that the fault does not need are set to zero, and it joins the candidates.
@@ -3677,9 +3677,9 @@ detected share of the faults not proven untestable, beside the stuck-at
 coverage. An undecided fault stays among the faults of the test coverage,
 and make lhm-coverage fails while one is left. The committed image was
 generated with --no-proofs and before the generator had focused rounds, so
-it holds neither focused nor targeted patterns. No image has been generated
-with them yet, so the results, listed in the following table, are those of
-the committed image. The test coverage was measured on the first 100 sites of
+it holds neither focused nor targeted patterns. An image generated with
+them reached no higher coverage (below), so the results, listed in the
+following table, are those of the committed image. The test coverage was measured on the first 100 sites of
 the coverage sample per unit, the only part of it that was judged (make
 lhm-coverage LHM_PAT_ARGS="--sample 100 --proof-timeout 40").
 
@@ -3700,7 +3700,23 @@ Test coverage                      83.6%         97.3%         90.2% (+/- 3.0%)
 The stuck-at coverage target is missed, and the test coverage is a
 different figure that does not replace it. On the generator's own sample
 the image detects 81.0% of the ALU's faults and 95.0% of the MAC's, and some
-candidate 83.3% and 95.1%. In the coverage sample 2 detected faults are
+candidate 83.3% and 95.1%.
+
+An image generated with focused rounds and the targeted search (make
+lhm-patterns LHM_PAT_ARGS="--sample 600 --focus-rounds 8 --target-budget
+300", 24 minutes on two cores) holds 167 patterns in 511 words. The focused
+rounds raised the ALU faults of the generator's sample that some candidate
+detects from 1,002 to 1,059 of 1,200 and left the MAC at 1,150, and the
+image detects 1,026 and 1,150 of them. On the coverage sample it detects
+1,598 of the ALU's 2,000 faults (79.9%) and 1,825 of the MAC's (91.3%), so
+85.3% +/- 1.1% of the lane datapath, which is no higher than the committed
+image. A focused pattern is drawn to detect one sampled fault, and few
+faults outside the sample share its path, so the gain does not carry over,
+and the MAC lost six patterns to it in the selection. The targeted search
+found no pattern within its budget: of the ALU's 141 sampled faults still
+missed, 83 are carried by no candidate and were not aimed at, and none of
+the other 58 gave a pattern with the operation of one of its carriers (the
+MAC's 50 alike, 21 and 29). In the coverage sample 2 detected faults are
 detected only by a result push that is missing or more than three cycles
 late, with no compare failing. The lane does not answer FAIL for them: it
 waits for a capture that never comes, or compares a late one. make

@@ -1198,8 +1198,11 @@ def aim(unit, model, paths, site, stuck, leads, timeout):
     """A pattern for one fault from the solver, on the unit fixed to the
     operation of a candidate that carries the fault into a flip-flop, with
     every operand free. Operands that the fault does not need are then
-    dropped, so the pattern is unseeded and a zero operand takes no word."""
+    dropped, so the pattern is unseeded and a zero operand takes no word.
+    Without a pattern, the answer is UNDECIDED when a call ran out of time
+    and UNCONFIRMED when no fixed operation detects the fault."""
     every = UNIT_OPERANDS[unit.name]
+    late = False
     tried = set()
     for lead in leads:
         key = (lead[0] & 0x7F, (lead[0] >> 8) & 3, (lead[0] >> 18) & 7)
@@ -1214,6 +1217,7 @@ def aim(unit, model, paths, site, stuck, leads, timeout):
             values = aig.solve(aig.all([exact, path.accepted_lit, path.positioned_lit, path.operands(every)]),
                                timeout)
             if not isinstance(values, dict):
+                late |= values == "undecided"
                 continue
             ctrl, operands, position = path.pattern(values, every)
         finally:
@@ -1228,7 +1232,7 @@ def aim(unit, model, paths, site, stuck, leads, timeout):
             if operands[k] and detects(unit, model, site, stuck, ctrl, trial, position) is not None:
                 operands = trial
         return detects(unit, model, site, stuck, ctrl, operands, position) or pattern
-    return None
+    return UNDECIDED if late else UNCONFIRMED
 
 
 def target(task):
@@ -1252,8 +1256,8 @@ def target(task):
             break
         site, stuck = remaining.pop(0)
         pattern = aim(unit, model, paths, site, stuck, leads[(site, stuck)][:2], args.target_timeout)
-        if pattern is None:
-            verdicts[(site, stuck)] = UNDECIDED
+        if pattern in VERDICTS:
+            verdicts[(site, stuck)] = pattern
             continue
         verdicts[(site, stuck)] = TESTABLE
         patterns.append(pattern)
@@ -1267,7 +1271,8 @@ def target(task):
         remaining = kept
     found = sum(1 for verdict in verdicts.values() if verdict == TESTABLE)
     print(f"{name}: {len(patterns)} targeted patterns detect {found} of {len(faults)} missed faults, "
-          f"{sum(1 for v in verdicts.values() if v == UNDECIDED)} without a solver pattern, {skipped} carried "
+          f"{sum(1 for v in verdicts.values() if v == UNCONFIRMED)} undetectable with the carriers' operations, "
+          f"{sum(1 for v in verdicts.values() if v == UNDECIDED)} out of time, {skipped} carried "
           f"by no candidate and not aimed at, {len(remaining)} left at the budget "
           f"({time.time() - started:.0f} s)", flush=True)
     if not patterns:
@@ -1370,10 +1375,10 @@ def main():
     parser.add_argument("--no-proofs", dest="proofs", action="store_false",
                         help="leave the missed faults unjudged and generate without targeted patterns")
     parser.add_argument("--proof-timeout", type=int, default=300, help="seconds per solver call")
-    parser.add_argument("--focus-rounds", type=int, default=12,
+    parser.add_argument("--focus-rounds", type=int, default=8,
                         help="rounds of focused candidates on the faults that random candidates miss")
     parser.add_argument("--target-timeout", type=int, default=20, help="seconds per targeted solver call")
-    parser.add_argument("--target-budget", type=int, default=1200,
+    parser.add_argument("--target-budget", type=int, default=600,
                         help="seconds of targeted search per unit")
     parser.add_argument("--count", type=int, default=None, help="patterns of a subset image")
     parser.add_argument("--out", default=None, help="file of a subset image")
