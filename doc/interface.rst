@@ -3789,11 +3789,14 @@ Untestable by structure            1,163 (1.35%)    0                1,163 (0.71
 On hold multiplexer feedback       1,852 (2.15%)    1,542 (1.96%)    3,394 (2.06%)
 =================================  ===============  ===============  ===============
 
-Of the ALU's faults that are untestable by structure, 838 lie on the compare
-mask word and the narrowing half (mask_word_q and mask_new, hold_data_q,
-narrow_half and hold_mask_q), which only a word after the first of an
-instruction reads and which a test leaves alone (Section 13.8). The check
-gives a lower bound, because it sees neither the rules of Section 13.3 nor
+Of the ALU's faults that are untestable by structure, 860 lie on the compare
+mask word and the narrowing half or in the logic that feeds only them
+(mask_word_q and mask_new, hold_data_q, narrow_half and hold_mask_q), which
+only a word after the first of an instruction reads and which a test leaves
+alone (Section 13.8). As a check of the analysis, make lhm-untestable
+fault-simulates the image on every fault that it calls untestable and fails
+if one is detected, and the committed image detects none of the 1,163. The
+check gives a lower bound, because it sees neither the rules of Section 13.3 nor
 the correlation between the unknown fields. The solver's proofs on the
 judged sites give the fuller figure: 32 of the 400 judged faults, 8.0% +/-
 2.7% of the lane datapath when the units are combined by their fault

@@ -282,7 +282,7 @@ The following are not built, not measured, or built and failing.
   issues, and the image check does not read position words.
 - While a lane with a pending retest stays busy, no other lane is visited
   (interface Section 13.4).
-- The pattern image misses the 95% stuck-at coverage target at 85.6% +/- 1.1% (`make lhm-coverage`), because about 8% of the lane datapath's faults cannot be detected by any lane test (interface Section 13.12) and the committed image holds no focused or targeted patterns.
+- The pattern image misses the 95% stuck-at coverage target at 85.6% +/- 1.1% (`make lhm-coverage`), because about 8% of the lane datapath's faults cannot be detected by any lane test, which caps any image near 92% (interface Section 13.12), and the candidates miss most of the ALU's remaining testable faults.
 - The committed image was generated with `make lhm-patterns LHM_PAT_ARGS=--no-proofs` before the generator had focused rounds and a bounded targeted search. An image with both (`make lhm-patterns LHM_PAT_ARGS="--sample 600 --focus-rounds 8 --target-budget 300"`, 24 minutes on two cores) reached 85.3% +/- 1.1% (ALU 79.9%, MAC 91.3%, `make lhm-coverage`), no higher, because its focused patterns detect sampled faults that few unsampled faults share, so it is not committed. The generator's default run (1,200 sites per unit) has not been timed with these phases.
 - The test coverage over the faults not proven untestable (90.2% +/- 3.0%, ALU 83.6%, MAC 97.3%) was judged on the first 100 sites per unit of the coverage sample only (`make lhm-coverage LHM_PAT_ARGS="--sample 100 --proof-timeout 40"`), and an undecided fault is counted as testable there.
 - Faults detected only by a result push that is missing or late (2 in the coverage sample) are counted as detected, although the lane then waits for a capture instead of answering FAIL. nk_lane_test has no limit on that wait, so the answer limit of 64 cycles of interface Section 13.8 is not kept under such a fault, and the visit ends only when the lane yields to work.
