@@ -3649,25 +3649,24 @@ replaced. The round is fault-simulated on the faults still missed, and its
 own carriers join the seeds of the next round.
 
 Unless --no-proofs is given, every sampled fault that is still missed and
-that some candidate carries is then handed to yices-sat on the unit
-unrolled over the lane test from its reset state. The operation, element
-width and part are fixed to those of a carrier, so constant propagation
-cuts the unrolled netlist down to the logic that the operation reaches, and
-the other fields of the control and position words are free under the
-rules of Section 13.3. Each call is cut at --target-timeout seconds (20 by
-default), and the search of a unit at --target-budget seconds (600), so a hard
-fault costs a bounded time and is left without a pattern. A pattern that
-the solver finds is checked in kyupy and against the model, its operands
-that the fault does not need are set to zero, and it joins the candidates.
+that some candidate carries is then handed to yices-sat on the unit unrolled
+over the lane test from its reset state. The operation, element width and
+part are fixed to those of a carrier, so constant propagation cuts the
+unrolled netlist down to the logic that the operation reaches, and the other
+fields of the control and position words are free under the rules of Section
+13.3. Each call is cut at --target-timeout seconds (20 by default), and the
+search of a unit at --target-budget seconds (600), so a hard fault costs a
+bounded time and is left without a pattern. A pattern that the solver finds
+is checked in kyupy and against the model, its operands that the fault does
+not need are set to zero, and it joins the candidates.
 
-The generator then fills the 512 words, first with the best candidate at
-the last v0 window of a register and the best at the second word of a mask
-logical operation, and then greedily with the
-candidate that detects the most faults not yet detected per word, each
-sampled fault weighted by the number of its unit's faults it stands for.
-Patterns whose faults the others also detect are dropped and the words
-refilled, and words left over go to candidates that detect faults found
-only once.
+The generator then fills the 512 words, first with the best candidate at the
+last v0 window of a register and the best at the second word of a mask
+logical operation, and then greedily with the candidate that detects the
+most faults not yet detected per word, each sampled fault weighted by the
+number of its unit's faults it stands for. Patterns whose faults the others
+also detect are dropped and the words refilled, and words left over go to
+candidates that detect faults found only once.
 
 make lhm-coverage simulates the image on another random sample of 1,000
 fault sites per unit and combines the units by their fault counts, with a
@@ -3677,11 +3676,12 @@ detected share of the faults not proven untestable, beside the stuck-at
 coverage. An undecided fault stays among the faults of the test coverage,
 and make lhm-coverage fails while one is left. The committed image was
 generated with --no-proofs and before the generator had focused rounds, so
-it holds neither focused nor targeted patterns. An image generated with
-them reached no higher coverage (below), so the results, listed in the
-following table, are those of the committed image. The test coverage was measured on the first 100 sites of
-the coverage sample per unit, the only part of it that was judged (make
-lhm-coverage LHM_PAT_ARGS="--sample 100 --proof-timeout 40").
+it holds neither focused nor targeted patterns. An image generated with them
+reached no higher coverage (below), so the results, listed in the following
+table, are those of the committed image. The test coverage was measured on
+the first 100 sites of the coverage sample per unit, the only part of it
+that was judged (make lhm-coverage LHM_PAT_ARGS="--sample 100 --proof-
+timeout 40").
 
 =================================  ============  ============  =========================
 Figure                             ALU           MAC           Lane datapath
@@ -3697,32 +3697,32 @@ Undecided                          0             1             1
 Test coverage                      83.6%         97.3%         90.2% (+/- 3.0%)
 =================================  ============  ============  =========================
 
-The stuck-at coverage target is missed, and the test coverage is a
-different figure that does not replace it. On the generator's own sample
-the image detects 81.0% of the ALU's faults and 95.0% of the MAC's, and some
-candidate 83.3% and 95.1%.
+The stuck-at coverage target is missed, and the test coverage is a different
+figure that does not replace it. On the generator's own sample the image
+detects 81.0% of the ALU's faults and 95.0% of the MAC's, and some candidate
+83.3% and 95.1%. In the coverage sample 2 detected faults are detected only
+by a result push that is missing or more than three cycles late, with no
+compare failing. The lane does not answer FAIL for them: it waits for a
+capture that never comes, or compares a late one. make lhm-undetected lists
+the undetected faults of the coverage sample by kind and by the RTL signal
+they lie on, or by the first register or named signal they reach, with their
+verdicts when the solver is run.
 
-An image generated with focused rounds and the targeted search (make
-lhm-patterns LHM_PAT_ARGS="--sample 600 --focus-rounds 8 --target-budget
-300", 24 minutes on two cores) holds 167 patterns in 511 words. The focused
-rounds raised the ALU faults of the generator's sample that some candidate
-detects from 1,002 to 1,059 of 1,200 and left the MAC at 1,150, and the
-image detects 1,026 and 1,150 of them. On the coverage sample it detects
-1,598 of the ALU's 2,000 faults (79.9%) and 1,825 of the MAC's (91.3%), so
-85.3% +/- 1.1% of the lane datapath, which is no higher than the committed
-image. A focused pattern is drawn to detect one sampled fault, and few
-faults outside the sample share its path, so the gain does not carry over,
-and the MAC lost six patterns to it in the selection. The targeted search
-found no pattern within its budget: of the ALU's 141 sampled faults still
-missed, 83 are carried by no candidate and were not aimed at, and none of
-the other 58 gave a pattern with the operation of one of its carriers (the
-MAC's 50 alike, 21 and 29). In the coverage sample 2 detected faults are
-detected only by a result push that is missing or more than three cycles
-late, with no compare failing. The lane does not answer FAIL for them: it
-waits for a capture that never comes, or compares a late one. make
-lhm-undetected lists the undetected faults of the coverage sample by kind
-and by the RTL signal they lie on, or by the first register or named signal
-they reach, with their verdicts when the solver is run.
+An image generated with focused rounds and the targeted search (make lhm-
+patterns LHM_PAT_ARGS="--sample 600 --focus-rounds 8 --target-budget 300",
+24 minutes on two cores) holds 167 patterns in 511 words. The focused rounds
+raised the ALU faults of the generator's sample that some candidate detects
+from 1,002 to 1,059 of 1,200 and left the MAC at 1,150, and the image
+detects 1,026 and 1,150 of them. On the coverage sample it detects 1,598 of
+the ALU's 2,000 faults (79.9%) and 1,825 of the MAC's (91.3%), so 85.3% +/-
+1.1% of the lane datapath, which is no higher than the committed image. A
+focused pattern is drawn to detect one sampled fault, and few faults outside
+the sample share its path, so the gain does not carry over, and the MAC lost
+six patterns to it in the selection. The targeted search found no pattern
+within its budget: of the ALU's 141 sampled faults still missed, 83 are
+carried by no candidate and were not aimed at, and none of the other 58 gave
+a pattern with the operation of one of its carriers. The MAC's 50 split into
+21 not aimed at and 29 without a pattern.
 
 A fault on the hold multiplexer of a clock-gated flip-flop (its fed-back
 output, or the gate's enable stuck at one) changes a register only after its
@@ -3793,15 +3793,15 @@ Of the ALU's faults that are untestable by structure, 860 lie on the compare
 mask word and the narrowing half or in the logic that feeds only them
 (mask_word_q and mask_new, hold_data_q, narrow_half and hold_mask_q), which
 only a word after the first of an instruction reads and which a test leaves
-alone (Section 13.8). As a check of the analysis, make lhm-untestable
-fault-simulates the image on every fault that it calls untestable and fails
-if one is detected, and the committed image detects none of the 1,163. The
-check gives a lower bound, because it sees neither the rules of Section 13.3 nor
+alone (Section 13.8). As a check of the analysis, make lhm-untestable fault-
+simulates the image on every fault that it calls untestable and fails if one
+is detected, and the committed image detects none of the 1,163. The check
+gives a lower bound, because it sees neither the rules of Section 13.3 nor
 the correlation between the unknown fields. The solver's proofs on the
 judged sites give the fuller figure: 32 of the 400 judged faults, 8.0% +/-
-2.7% of the lane datapath when the units are combined by their fault
-counts, are untestable. The stuck-at coverage that any image in the format
-of Section 13.3 can reach under the test of Section 13.8 is therefore about
+2.7% of the lane datapath when the units are combined by their fault counts,
+are untestable. The stuck-at coverage that any image in the format of
+Section 13.3 can reach under the test of Section 13.8 is therefore about
 92%, and it lies below the 95% target at 95% confidence.
 
 14 Where requests meet
