@@ -736,7 +736,7 @@ def constant_lines(unit):
 
     constant = {}
     state = {}
-    for frame in range(-1, unit.cycles):
+    for frame in range(-1, MAC_CYCLES if unit.mac else ALU_CYCLES):
         drive = open_drive(unit, frame)
         value = {}
         for node in order:
