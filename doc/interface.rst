@@ -3673,21 +3673,37 @@ clips and averaging adds, vid, the compares, the reductions, the extensions
 and the widening adds. Six in ten carry a position word with a random lane,
 mask index, body and vm, and seven in ten are seeded, storing each operand
 only with a chance of 0.15. It fault-simulates four batches of 256 per unit
-on a random sample of 1,200 fault sites (2,400 faults) per unit. Unless
---no-proofs is given, every sampled fault that no candidate detects is then
-handed to a SAT solver (yices-sat, then ABC's iprove for the hard ones) on
-the unit unrolled over the lane test from its reset state, with the fields of
-the control and position words as free inputs under the rules of Section
-13.3. A pattern that the solver finds is checked in kyupy and against the
-model and joins the candidates. A fault for which no pattern exists is
-proven untestable. The generator then fills the 512 words, first with the
-best candidate at the last v0 window of a register and the best at the
-second word of a mask logical operation, and then greedily with the
-candidate that detects the most faults not yet detected per word, each
-sampled fault weighted by the number of its unit's faults it stands for.
-Patterns whose faults the others also detect are dropped and the words
-refilled, and words left over go to candidates that detect faults found
-only once.
+on a random sample of 1,200 fault sites (2,400 faults) per unit.
+
+Focused rounds follow for the sampled faults that no candidate detects (8
+rounds unless --focus-rounds gives another number). A candidate carries a
+fault when the fault changes a flip-flop input or an output in some cycle
+of its test, because its operation then reaches the fault's logic. Each
+round draws 256 candidates near the carriers, taking the missed faults in
+turn: the carrier's operation, element width and part with fresh fields, a
+new seed, another rounding mode, or one operand with a few bits flipped or
+replaced. The round is fault-simulated on the faults still missed, and its
+own carriers join the seeds of the next round.
+
+Unless --no-proofs is given, every sampled fault that is still missed and
+that some candidate carries is then handed to yices-sat on the unit unrolled
+over the lane test from its reset state. The operation, element width and
+part are fixed to those of a carrier, so constant propagation cuts the
+unrolled netlist down to the logic that the operation reaches, and the other
+fields of the control and position words are free under the rules of Section
+13.3. Each call is cut at --target-timeout seconds (20 by default), and the
+search of a unit at --target-budget seconds (600), so a hard fault costs a
+bounded time and is left without a pattern. A pattern that the solver finds
+is checked in kyupy and against the model, its operands that the fault does
+not need are set to zero, and it joins the candidates.
+
+The generator then fills the 512 words, first with the best candidate at the
+last v0 window of a register and the best at the second word of a mask
+logical operation, and then greedily with the candidate that detects the
+most faults not yet detected per word, each sampled fault weighted by the
+number of its unit's faults it stands for. Patterns whose faults the others
+also detect are dropped and the words refilled, and words left over go to
+candidates that detect faults found only once.
 
 make lhm-coverage simulates the image on another random sample of 1,000
 fault sites per unit and combines the units by their fault counts, with a
@@ -3696,13 +3712,15 @@ missed fault of its sample with the solver and gives the test coverage, the
 detected share of the faults not proven untestable, beside the stuck-at
 coverage. An undecided fault stays among the faults of the test coverage,
 and make lhm-coverage fails while one is left. The committed image was
-generated with --no-proofs, because the solver took minutes for many single
-faults, so it holds no targeted patterns. The results are listed in the
-following table. The stuck-at rows are those of make lhm-coverage
-LHM_PAT_ARGS=--no-proofs, which gives the same stuck-at figures without
-judging the missed faults. The test coverage was measured on the first 100
-sites of the coverage sample per unit, the only part of it that was judged
-(make lhm-coverage LHM_PAT_ARGS="--sample 100 --proof-timeout 40").
+generated with --no-proofs and before the generator had focused rounds, so
+it holds neither focused nor targeted patterns. An image generated with them
+reached no higher coverage (below), so the results, listed in the following
+table, are those of the committed image. The stuck-at rows are those of make
+lhm-coverage LHM_PAT_ARGS=--no-proofs, which gives the same stuck-at figures
+without judging the missed faults. The test coverage was measured on the
+first 100 sites of the coverage sample per unit, the only part of it that
+was judged (make lhm-coverage LHM_PAT_ARGS="--sample 100 --proof-timeout
+40").
 
 =================================  ============  ============  =========================
 Figure                             ALU           MAC           Lane datapath
@@ -3718,16 +3736,32 @@ Undecided                          0             1             1
 Test coverage                      83.6%         97.3%         90.2% (+/- 3.0%)
 =================================  ============  ============  =========================
 
-The stuck-at coverage target is missed, and the test coverage is a
-different figure that does not replace it. On the generator's own sample
-the image detects 81.0% of the ALU's faults and 95.0% of the MAC's, and some
-candidate 83.3% and 95.1%. In the coverage sample 2 detected faults (1 of
-the ALU and 1 of the MAC) are detected only because the captured push does
-not come within the capture limit, with no compare failing, and the lane
-answers FAIL for them on that limit. make
-lhm-undetected lists the undetected faults of the coverage sample by kind
-and by the RTL signal they lie on, or by the first register or named signal
-they reach, with their verdicts when the solver is run.
+The stuck-at coverage target is missed, and the test coverage is a different
+figure that does not replace it. On the generator's own sample the image
+detects 81.0% of the ALU's faults and 95.0% of the MAC's, and some candidate
+83.3% and 95.1%. In the coverage sample 2 detected faults (1 of the ALU and 1
+of the MAC) are detected only because the captured push does not come within
+the capture limit, with no compare failing, and the lane answers FAIL for
+them on that limit. make lhm-undetected lists the undetected faults of the
+coverage sample by kind and by the RTL signal they lie on, or by the first
+register or named signal they reach, with their verdicts when the solver is
+run.
+
+An image generated with focused rounds and the targeted search (make lhm-
+patterns LHM_PAT_ARGS="--sample 600 --focus-rounds 8 --target-budget 300",
+24 minutes on two cores) holds 167 patterns in 511 words. The focused rounds
+raised the ALU faults of the generator's sample that some candidate detects
+from 1,002 to 1,059 of 1,200 and left the MAC at 1,150, and the image
+detects 1,026 and 1,150 of them. On the coverage sample it detects 1,598 of
+the ALU's 2,000 faults (79.9%) and 1,825 of the MAC's (91.3%), so 85.3% +/-
+1.1% of the lane datapath, which is no higher than the committed image. A
+focused pattern is drawn to detect one sampled fault, and few faults outside
+the sample share its path, so the gain does not carry over, and the MAC lost
+six patterns to it in the selection. The targeted search found no pattern
+within its budget: of the ALU's 141 sampled faults still missed, 83 are
+carried by no candidate and were not aimed at, and none of the other 58 gave
+a pattern with the operation of one of its carriers. The MAC's 50 split into
+21 not aimed at and 29 without a pattern.
 
 A fault on the hold multiplexer of a clock-gated flip-flop (its fed-back
 output, or the gate's enable stuck at one) changes a register only after its
@@ -3747,6 +3781,67 @@ rounding increment and its operand preparation in E1. A proof of
 untestability holds for a unit that starts from its reset state, as the
 measurement assumes. Every such fault is counted as undetected in the
 stuck-at coverage.
+
+The missed faults of the first 150 sites per unit of the coverage sample
+(make lhm-undetected LHM_PAT_ARGS="--no-proofs --sample 150") are grouped
+in the following table.
+
+=====================================================  =====  =====
+Group of missed faults                                 ALU    MAC
+=====================================================  =====  =====
+Sampled faults                                         300    300
+Missed                                                 68     23
+On a hold multiplexer (feedback, enable or data)       18     11
+Shifter rounding increment (input of e2_rnd_q)         12
+E1 operand preparation (cone of x_e1 and y_e1)         11
+Shift and logic word, reduction step, E3 selection     13
+Narrowing half and compare mask word cones             7
+Other ALU logic                                        7
+Rounded and saturated result (cone of result_r)               7
+Multiplier products, sign and accumulator add                 5
+=====================================================  =====  =====
+
+Three of the ALU's missed faults on hold inputs are untestable by structure
+(below), and the structural check finds no other missed fault of the listing.
+
+make lhm-untestable counts, over every fault of the two netlists, the faults
+that no lane test can detect because of the structure alone. A three-valued
+simulation of the test from the reset state, with every pattern field and
+operand unknown and only what the test fixes held constant (test_i,
+red_ready_i, FIRST, the fire or start cycles and the zero destination),
+finds the lines that keep one value in every cycle, and such a line stuck
+at that value is untestable. A line is unobservable when every path from it
+to the result word, the flag and the push meets a gate input whose other
+input is held at its controlling value, or a multiplexer input that a
+constant select never chooses, and both of its faults are then untestable.
+The faults on the fed-back input of a hold multiplexer are counted apart,
+because their untestability follows from the timing of the test, which the
+check does not see. The counts are listed in the following table.
+
+=================================  ===============  ===============  ===============
+Figure                             ALU              MAC              Lane datapath
+=================================  ===============  ===============  ===============
+Stuck-at faults                    86,158           78,700           164,858
+Constant line                      773              0                773
+Unobservable line                  390              0                390
+Untestable by structure            1,163 (1.35%)    0                1,163 (0.71%)
+On hold multiplexer feedback       1,852 (2.15%)    1,542 (1.96%)    3,394 (2.06%)
+=================================  ===============  ===============  ===============
+
+Of the ALU's faults that are untestable by structure, 860 lie on the compare
+mask word and the narrowing half or in the logic that feeds only them
+(mask_word_q and mask_new, hold_data_q, narrow_half and hold_mask_q), which
+only a word after the first of an instruction reads and which a test leaves
+alone (Section 13.8). As a check of the analysis, make lhm-untestable fault-
+simulates the image on every fault that it calls untestable and fails if one
+is detected, and the committed image detects none of the 1,163. The check
+gives a lower bound, because it sees neither the rules of Section 13.3 nor
+the correlation between the unknown fields. The solver's proofs on the
+judged sites give the fuller figure: 32 of the 400 judged faults, 8.0% +/-
+2.7% of the lane datapath when the units are combined by their fault counts,
+are untestable. The stuck-at coverage that any image in the format of
+Section 13.3 can reach under the test of Section 13.8 is therefore about
+92%, and it lies below the 95% target at 95% confidence.
 
 14 Where requests meet
 ======================
