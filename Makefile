@@ -93,7 +93,7 @@ test-builds:
 
 test:
 	@mkdir -p $(BUILD)/test
-	@rm -f $(BUILD)/test/*.log $(BUILD)/test/*.seconds
+	@rm -f $(BUILD)/test/*.log $(BUILD)/test/*.seconds $(BUILD)/test/*.time
 	@start=$$(date +%s); $(MAKE) --no-print-directory test-builds > $(BUILD)/test/builds.log 2>&1; \
 	  status=$$?; echo "test builds: $$(( $$(date +%s) - start )) s, see $(BUILD)/test/builds.log"; \
 	  [ $$status -eq 0 ] || { tail -n 40 $(BUILD)/test/builds.log; echo "test builds: FAILED"; }
@@ -113,24 +113,31 @@ TEST_ELSEWHERE = $(if $(filter test-top,$*),TOP_ELSEWHERE="$(COVER_PROGS) $(TOP_
 # test-top holds the longest simulations, so the other suites run at a lower
 # priority and fill the cores around them.
 $(filter-out $(TEST_COVER),$(TEST_RUNS)): $(BUILD)/test/%.run:
-	@start=$$(date +%s); $(if $(filter test-top,$*),,nice -n 5) \
+	@$(RUN_TIME) -o $(BUILD)/test/$*.time $(if $(filter test-top,$*),,nice -n 5) \
 	  $(MAKE) --no-print-directory $* $(TEST_ELSEWHERE) > $(BUILD)/test/$*.log 2>&1; \
-	  status=$$?; echo $$(( $$(date +%s) - start )) > $(BUILD)/test/$*.seconds; \
+	  status=$$?; $(RUN_SECONDS) $(BUILD)/test/$*.time > $(BUILD)/test/$*.seconds; \
 	  [ $$status -eq 0 ] || echo "$*: FAILED" >> $(BUILD)/test/$*.log; \
-	  echo "$*: exit $$status after $$(cat $(BUILD)/test/$*.seconds) s"
+	  echo "$*: exit $$status after $$(cat $(BUILD)/test/$*.seconds)"
+
+# Each suite's wall and CPU seconds, the CPU time of every process it waited for
+RUN_TIME    := /usr/bin/time -q -f "%e %U %S"
+RUN_SECONDS := awk '{printf "%.0f s, %.0f CPU s\n", $$1, $$2 + $$3}'
 
 # cover-cluster builds and runs beside the other suites, and its report,
 # which merges the data of the unit testbenches, waits for their suites.
 $(BUILD)/test/cover-cluster-runs.run:
 	@date +%s > $(BUILD)/test/cover-cluster.start; \
-	  nice -n 5 $(MAKE) --no-print-directory cover-cluster-runs > $(BUILD)/test/cover-cluster.log 2>&1
+	  $(RUN_TIME) -o $(BUILD)/test/cover-cluster.time nice -n 5 \
+	    $(MAKE) --no-print-directory cover-cluster-runs > $(BUILD)/test/cover-cluster.log 2>&1
 
 $(TEST_COVER): $(BUILD)/test/cover-cluster-runs.run $(UNIT_RUNS)
-	@nice -n 5 $(MAKE) --no-print-directory cover-cluster-report >> $(BUILD)/test/cover-cluster.log 2>&1; \
-	  status=$$?; echo $$(( $$(date +%s) - $$(cat $(BUILD)/test/cover-cluster.start) )) \
+	@$(RUN_TIME) -a -o $(BUILD)/test/cover-cluster.time nice -n 5 \
+	    $(MAKE) --no-print-directory cover-cluster-report >> $(BUILD)/test/cover-cluster.log 2>&1; \
+	  status=$$?; awk -v wall=$$(( $$(date +%s) - $$(cat $(BUILD)/test/cover-cluster.start) )) \
+	    '{cpu += $$2 + $$3} END {printf "%.0f s, %.0f CPU s\n", wall, cpu}' $(BUILD)/test/cover-cluster.time \
 	    > $(BUILD)/test/cover-cluster.seconds; \
 	  [ $$status -eq 0 ] || echo "cover-cluster: FAILED" >> $(BUILD)/test/cover-cluster.log; \
-	  echo "cover-cluster: exit $$status after $$(cat $(BUILD)/test/cover-cluster.seconds) s"
+	  echo "cover-cluster: exit $$status after $$(cat $(BUILD)/test/cover-cluster.seconds)"
 
 # ---------------------------------------------------------------- release run
 # The checks that only a release run makes: the monitor-equivalence run over
@@ -192,14 +199,16 @@ mutants-vec:
 ci:
 	@mkdir -p $(BUILD)
 	@date +%s > $(BUILD)/ci.start
-	$(MAKE) --no-print-directory test-builds
-	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target test mutants lint elab 2>&1 | tee $(BUILD)/ci.log; \
+	$(RUN_TIME) -o $(BUILD)/ci.time $(MAKE) --no-print-directory test-builds
+	@$(RUN_TIME) -a -o $(BUILD)/ci.time $(MAKE) --no-print-directory -j$(JOBS) --output-sync=target \
+	    test mutants lint elab 2>&1 | tee $(BUILD)/ci.log; \
 	  status=$${PIPESTATUS[0]}; \
 	  lines=$$(grep -E '^(test|mutants): [0-9]+ passed, [0-9]+ failed' $(BUILD)/ci.log); \
 	  [ $$(grep -c . <<< "$$lines") -eq 2 ] || { echo "ci: a result line is missing"; status=1; }; \
 	  passed=$$(awk '{for (i = 1; i < NF; i++) if ($$(i + 1) ~ /^passed/) s += $$i} END {print s + 0}' <<< "$$lines"); \
 	  failed=$$(awk '{for (i = 1; i < NF; i++) if ($$(i + 1) ~ /^failed/) s += $$i} END {print s + 0}' <<< "$$lines"); \
-	  echo "ci: $$(( $$(date +%s) - $$(cat $(BUILD)/ci.start) )) s on $(JOBS) cores"; \
+	  echo "ci: $$(( $$(date +%s) - $$(cat $(BUILD)/ci.start) )) s on $(JOBS) cores," \
+	    "$$(awk '{cpu += $$2 + $$3} END {printf "%.0f", cpu}' $(BUILD)/ci.time) CPU s"; \
 	  echo "$$passed passed, $$failed failed"; \
 	  [ $$status -eq 0 ] && [ $$failed -eq 0 ]
 

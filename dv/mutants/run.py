@@ -82,6 +82,8 @@ def run(row, top_programs):
     started = time.monotonic()
     copy = os.path.join(WORK, row["id"])
     shutil.rmtree(copy, ignore_errors=True)
+    if os.path.exists(copy + ".time"):
+        os.remove(copy + ".time")
     shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
     problem = plant(copy, row)
     if problem:
@@ -90,11 +92,12 @@ def run(row, top_programs):
     if build_args is None:
         return row, "no program list", time.monotonic() - started
     env = dict(os.environ, MAKEFLAGS="", NK_FIRST_FAIL="1")
-    build = subprocess.run(["make", "-C", copy] + build_args, capture_output=True, env=env)
+    timed = ["/usr/bin/time", "-q", "-a", "-f", "%U %S", "-o", copy + ".time", "make", "-C", copy]
+    build = subprocess.run(timed + build_args, capture_output=True, env=env)
     if build.returncode != 0:
         return row, "no build", time.monotonic() - started
     try:
-        test = subprocess.run(["make", "-C", copy] + test_args, capture_output=True, env=env, timeout=limit)
+        test = subprocess.run(timed + test_args, capture_output=True, env=env, timeout=limit)
     except subprocess.TimeoutExpired:
         return row, "wall-clock time-out", time.monotonic() - started
     output = test.stdout.decode(errors="replace") + test.stderr.decode(errors="replace")
@@ -133,6 +136,15 @@ def kill_reasons(copy, output):
 
     # A unit test prints one FAIL line per failing check, often the same one.
     return list(dict.fromkeys(reasons))
+
+
+def cpu_seconds(row):
+    """CPU time of a row's build and test, as /usr/bin/time wrote it."""
+    try:
+        with open(os.path.join(WORK, row["id"] + ".time")) as handle:
+            return sum(float(field) for line in handle for field in line.split())
+    except (OSError, ValueError):
+        return float("nan")
 
 
 # ---------------------------------------------------------------- all rows
@@ -177,7 +189,8 @@ def main():
             # a known survivor is listed as an open issue and counts neither way
             known = row["status"].startswith("known") and result == "survived"
             ok = result.startswith("killed") or (result == "survived" and waived)
-            print(f"{row['id']} {row['unit']:6} {row['file']}:{row['line']} {result} ({seconds:.0f} s)"
+            print(f"{row['id']} {row['unit']:6} {row['file']}:{row['line']} {result} ({seconds:.0f} s, "
+                  f"{cpu_seconds(row):.0f} CPU s)"
                   + (" (waived)" if waived and result == "survived" else "")
                   + (" (known: " + row["status"].partition(":")[2].strip() + ")" if known else ""), flush=True)
             if known:
