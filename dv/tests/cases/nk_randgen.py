@@ -1060,6 +1060,437 @@ def generate_vord(name, seed, length):
     return "\n".join(lines) + "\n"
 
 
+# ---------------------------------------------------------------- sequencer hazard streams
+# Every instruction of the subset on random register groups at LMUL 1 to 8,
+# with no store between them, so that dependent instructions meet in the
+# sequencer: reductions whose vd and vs1 lie in vs2 or in v0, masked
+# results into v0, widening and narrowing onto their own sources, slides,
+# whole-register moves, vector loads and stores to a DRAM buffer, and vtype
+# changes (vl 0 and the agnostic policies included) between them. Sources
+# lean on the last few destinations. Kind vhaz keeps to what RVV 1.0 allows.
+# Kind vhazx adds the overlaps that RVV 1.0 reserves and the specification
+# defines, vtype ratio changes that keep vl, and illegal encodings whose
+# traps a handler records. Every register, vl, vtype, vstart, vxsat and
+# vxrm go to a signature at the end.
+VHAZ_SCALARS = ["a3", "a4", "a5", "a6", "a7", "s2", "s3", "s4", "s5", "s6", "s7", "s8"]
+VHAZ_BUFFER = 4096
+VHAZ_SLIDE = ["vslideup.vx", "vslideup.vi", "vslide1up.vx",
+              "vslidedown.vx", "vslidedown.vi", "vslide1down.vx"]
+VHAZ_ILLEGAL = ["vrgather.vv", "vrgather.vx", "vrgather.vi", "vrgatherei16.vv", "vcompress.vm"]
+
+
+def overlaps(a, an, b, bn):
+    return a < b + bn and b < a + an
+
+
+class HazardState:
+    def __init__(self, rng, reserved):
+        self.rng = rng
+        self.reserved = reserved
+        self.sew = 64
+        self.lmul = 8
+        self.vl = 64
+        self.policy = "tu, mu"
+        self.recent = [0, 8, 16, 24]
+        self.scalar = 0
+
+    def vlmax(self):
+        return 512 // self.sew * self.lmul
+
+    def wrote(self, reg):
+        self.recent = ([reg] + [r for r in self.recent if r != reg])[:6]
+
+    def pick(self, regs, bad=lambda r: False, hot=0.55):
+        """An aligned group base of regs registers, often one just written."""
+        rng = self.rng
+        if rng.random() < 0.12:
+            candidates = [0]
+        elif rng.random() < hot:
+            candidates = [r // regs * regs for r in self.recent]
+        else:
+            candidates = list(range(0, 32, regs))
+        candidates = [r for r in candidates if r + regs <= 32 and not bad(r)]
+        if not candidates:
+            candidates = [r for r in range(0, 32, regs) if not bad(r)]
+        return rng.choice(candidates)
+
+    def next_scalar(self):
+        reg = VHAZ_SCALARS[self.scalar % len(VHAZ_SCALARS)]
+        self.scalar += 1
+        return reg
+
+
+def vhaz_op(state, masked):
+    """Returns (text, destination base or None, honours vstart)."""
+    rng = state.rng
+    sew, lmul = state.sew, state.lmul
+    mask = ", v0.t" if masked else ""
+    # A masked instruction reads v0 as data only in vhazx, and only in the
+    # single-width and merge forms, where v0 is converted through the scratch
+    # words. Elsewhere that read meets another overlap that is not converted.
+    free = lambda r, n: not masked or not overlaps(r, n, 0, 1)
+    data = lambda r, n: free(r, n) or state.reserved and rng.random() < 0.3
+    wide = sew < 64 and lmul < 8
+    roll = rng.random()
+
+    if roll < 0.20:
+        vd = state.pick(lmul, lambda r: masked and r == 0, hot=0.3)
+        vs2 = state.pick(lmul, lambda r: not data(r, lmul))
+        vs1 = state.pick(lmul, lambda r: not data(r, lmul))
+        form = rng.random()
+        if form < 0.45:
+            op = rng.choice(VEC_SAME)
+            if sew == 64 and op in MUL_HIGH:
+                op = "vmul"
+            return f"{op}.vv v{vd}, v{vs2}, v{vs1}{mask}", vd, True
+        if form < 0.65:
+            op = rng.choice(VEC_SAME + VEXT_VX_ONLY)
+            if sew == 64 and op in MUL_HIGH:
+                op = "vdivu"
+            return f"{op}.vx v{vd}, v{vs2}, x5{mask}", vd, True
+        if form < 0.80:
+            op = rng.choice(VEC_VI)
+            imm = rng.randrange(0, 32) if op in UNSIGNED_IMM else rng.randrange(-16, 16)
+            return f"{op}.vi v{vd}, v{vs2}, {imm}{mask}", vd, True
+        op = rng.choice(VEC_ACC)
+        if rng.random() < 0.5:
+            return f"{op}.vv v{vd}, v{vs1}, v{vs2}{mask}", vd, True
+        return f"{op}.vx v{vd}, x5, v{vs2}{mask}", vd, True
+
+    if roll < 0.33:
+        # mask results, v0 included as destination under a mask or carry
+        vs2 = state.pick(lmul, lambda r: not free(r, lmul))
+        vs1 = state.pick(lmul, lambda r: not free(r, lmul))
+        low = lambda r: lmul > 1 and (overlaps(r, 1, vs2, lmul) and r != vs2 or
+                                      overlaps(r, 1, vs1, lmul) and r != vs1)
+        vd = state.pick(1, low, hot=0.4)
+        form = rng.random()
+        if form < 0.35:
+            return f"{rng.choice(VEC_CMP)}.vv v{vd}, v{vs2}, v{vs1}{mask}", vd, True
+        if form < 0.55:
+            return f"{rng.choice(VEXT_CMP_VX)}.vx v{vd}, v{vs2}, x5{mask}", vd, True
+        if form < 0.70:
+            return f"{rng.choice(VEXT_CMP_VI)}.vi v{vd}, v{vs2}, {rng.randrange(-16, 16)}{mask}", vd, True
+        if form < 0.85:
+            if masked:
+                carry = rng.choice([f"vmadc.vvm v{vd}, v{vs2}, v{vs1}, v0", f"vmadc.vxm v{vd}, v{vs2}, x5, v0",
+                                    f"vmadc.vim v{vd}, v{vs2}, {rng.randrange(-16, 16)}, v0",
+                                    f"vmsbc.vvm v{vd}, v{vs2}, v{vs1}, v0", f"vmsbc.vxm v{vd}, v{vs2}, x5, v0"])
+                return carry, vd, True
+            return rng.choice([f"vmadc.vv v{vd}, v{vs2}, v{vs1}", f"vmadc.vx v{vd}, v{vs2}, x5",
+                               f"vmsbc.vv v{vd}, v{vs2}, v{vs1}"]), vd, True
+        a, b = state.pick(1), state.pick(1)
+        vd = state.pick(1, hot=0.4)
+        return f"{rng.choice(VEXT_MASK_LOGIC)}.mm v{vd}, v{a}, v{b}", vd, True
+
+    if roll < 0.48:
+        # reductions, single-width and widening, into any register of the file
+        vs2 = state.pick(lmul, lambda r: not free(r, lmul), hot=0.6)
+        widening = sew < 64 and rng.random() < 0.4
+        if widening and not state.reserved:
+            # vs1 is read at twice SEW, so it stays out of the vs2 group
+            vs1 = state.pick(1, lambda r: overlaps(r, 1, vs2, lmul) or not free(r, 1))
+        elif widening:
+            # vs1 inside vs2 is converted for the seed only while vd is outside
+            vs1 = state.pick(1, lambda r: r == vs2 or not free(r, 1))
+        else:
+            vs1 = state.pick(1, lambda r: not free(r, 1))
+        inside = widening and overlaps(vs1, 1, vs2, lmul)
+        vd = state.pick(1, lambda r: inside and overlaps(r, 1, vs2, lmul), hot=0.7)
+        if masked and rng.random() < 0.35 and not (inside and vs2 == 0):
+            vd = 0
+        op = rng.choice(VEXT_WRED) if widening else rng.choice(VEC_RED)
+        return f"{op}.vs v{vd}, v{vs2}, v{vs1}{mask}", vd, False
+
+    if wide and roll < 0.58:
+        # widening: a narrow source may sit in the upper half of vd
+        vd = state.pick(2 * lmul, lambda r: masked and r == 0, hot=0.3)
+        upper = vd + lmul
+        narrow = lambda r: overlaps(r, lmul, vd, 2 * lmul) and r != upper or not free(r, lmul)
+        form = rng.random()
+        if form < 0.45:
+            vs2, vs1 = state.pick(lmul, narrow), state.pick(lmul, narrow)
+            return f"{rng.choice(VEC_WIDE)}.vv v{vd}, v{vs2}, v{vs1}{mask}", vd, True
+        if form < 0.60:
+            vs2 = state.pick(lmul, narrow)
+            return f"{rng.choice(VEC_WIDE)}.vx v{vd}, v{vs2}, x5{mask}", vd, True
+        if form < 0.80:
+            vs2 = state.pick(2 * lmul, lambda r: not free(r, 2 * lmul))
+            if rng.random() < 0.5:
+                return f"{rng.choice(VEXT_WIDE_W)}.wx v{vd}, v{vs2}, x5{mask}", vd, True
+            vs1 = state.pick(lmul, lambda r: narrow(r) or overlaps(r, lmul, vs2, 2 * lmul))
+            return f"{rng.choice(VEXT_WIDE_W)}.wv v{vd}, v{vs2}, v{vs1}{mask}", vd, True
+        # the accumulator is read at twice SEW, so no narrow source touches it
+        apart = lambda r: overlaps(r, lmul, vd, 2 * lmul) or not free(r, lmul)
+        vs2 = state.pick(lmul, apart)
+        if rng.random() < 0.5:
+            vs1 = state.pick(lmul, apart)
+            return f"{rng.choice(VEC_WIDE_ACC)}.vv v{vd}, v{vs1}, v{vs2}{mask}", vd, True
+        return f"{rng.choice(VEC_WIDE_ACC + ['vwmaccus'])}.vx v{vd}, x5, v{vs2}{mask}", vd, True
+
+    if wide and roll < 0.64:
+        # narrowing: vd may be the low part of vs2
+        vs2 = state.pick(2 * lmul, lambda r: not free(r, 2 * lmul), hot=0.6)
+        vd = state.pick(lmul, lambda r: overlaps(r, lmul, vs2, 2 * lmul) and r != vs2 or masked and r == 0)
+        if rng.random() < 0.3 and not (masked and vs2 == 0):
+            vd = vs2
+        op = rng.choice(VEC_NARROW)
+        form = rng.random()
+        if form < 0.4:
+            vs1 = state.pick(lmul, lambda r: overlaps(r, lmul, vs2, 2 * lmul) or not free(r, lmul))
+            return f"{op}.wv v{vd}, v{vs2}, v{vs1}{mask}", vd, True
+        if form < 0.7:
+            return f"{op}.wx v{vd}, v{vs2}, x6{mask}", vd, True
+        return f"{op}.wi v{vd}, v{vs2}, {rng.randrange(0, 32)}{mask}", vd, True
+
+    if roll < 0.68:
+        factors = [f for f in (2, 4, 8) if sew // f >= 8]
+        if factors:
+            factor = rng.choice(factors)
+            vd = state.pick(lmul, lambda r: masked and r == 0)
+            if lmul >= factor:
+                sregs = lmul // factor
+                top = vd + lmul - sregs
+                vs2 = state.pick(sregs, lambda r: overlaps(r, sregs, vd, lmul) and r != top or
+                                 not free(r, sregs))
+            else:
+                vs2 = state.pick(1, lambda r: overlaps(r, 1, vd, lmul) or not free(r, 1))
+            return f"{rng.choice(['vzext', 'vsext'])}.vf{factor} v{vd}, v{vs2}{mask}", vd, True
+
+    if roll < 0.77:
+        op = rng.choice(VHAZ_SLIDE)
+        vs2 = state.pick(lmul, lambda r: not free(r, lmul), hot=0.6)
+        up = "up" in op
+        vd = state.pick(lmul, lambda r: up and overlaps(r, lmul, vs2, lmul) or masked and r == 0)
+        if op.endswith(".vi"):
+            return f"{op} v{vd}, v{vs2}, {rng.randrange(0, 32)}{mask}", vd, True
+        scalar = "x5" if "slide1" in op else "x6"
+        return f"{op} v{vd}, v{vs2}, {scalar}{mask}", vd, True
+
+    if roll < 0.83:
+        form = rng.random()
+        if form < 0.3:
+            vd = state.pick(lmul, hot=0.3)
+            return rng.choice([f"vmv.v.v v{vd}, v{state.pick(lmul)}", f"vmv.v.x v{vd}, x5",
+                               f"vmv.v.i v{vd}, {rng.randrange(-16, 16)}"]), vd, True
+        if form < 0.45:
+            vd = state.pick(1, hot=0.4)
+            return f"vmv.s.x v{vd}, x5", vd, True
+        carry = lambda r: r == 0
+        vd = state.pick(lmul, carry, hot=0.3)
+        masked = True
+        vs2 = state.pick(lmul, lambda r: not data(r, lmul))
+        vs1 = state.pick(lmul, lambda r: not data(r, lmul))
+        return rng.choice([f"vmerge.vvm v{vd}, v{vs2}, v{vs1}, v0", f"vmerge.vxm v{vd}, v{vs2}, x5, v0",
+                           f"vmerge.vim v{vd}, v{vs2}, {rng.randrange(-16, 16)}, v0",
+                           f"vadc.vvm v{vd}, v{vs2}, v{vs1}, v0", f"vsbc.vxm v{vd}, v{vs2}, x5, v0"]), vd, True
+
+    if roll < 0.87:
+        regs = rng.choice([1, 2, 4, 8])
+        vd = state.pick(regs, hot=0.3)
+        return f"vmv{regs}r.v v{vd}, v{state.pick(regs)}", vd, False
+
+    if roll < 0.91:
+        rd = state.next_scalar()
+        form = rng.random()
+        if form < 0.4:
+            return f"vmv.x.s {rd}, v{state.pick(1)}", None, False
+        return f"{rng.choice(['vcpop.m', 'vfirst.m'])} {rd}, v{state.pick(1)}{mask}", None, False
+
+    if roll < 0.95:
+        form = rng.random()
+        if form < 0.3:
+            vd = state.pick(lmul, lambda r: masked and r == 0)
+            return f"vid.v v{vd}{mask}", vd, True
+        vs2 = state.pick(1)
+        if form < 0.6:
+            vd = state.pick(lmul, lambda r: overlaps(r, lmul, vs2, 1) or masked and r == 0)
+            return f"viota.m v{vd}, v{vs2}{mask}", vd, False
+        vd = state.pick(1, lambda r: r == vs2 or masked and r == 0)
+        return f"{rng.choice(VEXT_MASK_SCAN)}.m v{vd}, v{vs2}{mask}", vd, False
+
+    # loads and stores at EEW SEW, so their groups follow LMUL
+    # Strides reach at most twice the group's bytes, and a negative one starts
+    # a group above the base, so every element stays in the buffer.
+    eb = sew // 8
+    offset = rng.randrange(0, (VHAZ_BUFFER - 256 * lmul) // eb) * eb
+    stride = rng.choice([eb, 2 * eb, -eb, -2 * eb])
+    if stride < 0:
+        offset += 128 * lmul
+    prefix = f"li      t3, {offset}\n        add     t3, t3, s10\n        "
+    if rng.random() < 0.5:
+        vs3 = state.pick(lmul, lambda r: not free(r, lmul), hot=0.7)
+        if rng.random() < 0.3:
+            return prefix + f"li      t4, {stride}\n        vsse{sew}.v v{vs3}, (t3), t4{mask}", None, True
+        return prefix + f"vse{sew}.v v{vs3}, (t3){mask}", None, True
+    if rng.random() < 0.3:
+        vd = state.pick(lmul, lambda r: masked and r == 0, hot=0.4)
+        return prefix + f"li      t4, {stride}\n        vlse{sew}.v v{vd}, (t3), t4{mask}", vd, True
+    vd = state.pick(lmul, lambda r: masked and r == 0, hot=0.4)
+    return prefix + f"vle{sew}.v v{vd}, (t3){mask}", vd, True
+
+
+def vhaz_vtype(state):
+    """A vtype change of one of the four forms."""
+    rng = state.rng
+    old_ratio = state.sew // state.lmul
+    sew = rng.choice([8, 16, 32, 64])
+    lmul = rng.choice([1, 2, 4, 8])
+    policy = f"{rng.choice(['tu', 'ta'])}, {rng.choice(['mu', 'ma'])}"
+    form = rng.random()
+    if form < 0.2 and state.vl > 0:
+        # vsetvli x0, x0 keeps vl; vhaz keeps the ratio, which RVV 1.0 asks for
+        if not state.reserved:
+            pairs = [(s, l) for s in (8, 16, 32, 64) for l in (1, 2, 4, 8) if s // l == old_ratio]
+            if pairs:
+                sew, lmul = rng.choice(pairs)
+        state.sew, state.lmul, state.policy = sew, lmul, policy
+        state.vl = min(state.vl, state.vlmax())
+        return [f"        vsetvli x0, x0, e{sew}, m{lmul}, {policy}"]
+    state.sew, state.lmul, state.policy = sew, lmul, policy
+    vlmax = state.vlmax()
+    avl = rng.choice([0, 1, rng.randrange(1, vlmax + 1), vlmax, vlmax + rng.randrange(1, 9),
+                      rng.randrange(1, vlmax + 1)])
+    if form < 0.4 and avl < 32:
+        state.vl = avl
+        return [f"        vsetivli t1, {avl}, e{sew}, m{lmul}, {policy}"]
+    state.vl = min(avl, vlmax)
+    if form < 0.55:
+        vtype = {8: 0, 16: 1, 32: 2, 64: 3}[sew] << 3 | {1: 0, 2: 1, 4: 2, 8: 3}[lmul]
+        vtype |= (0x40 if "ta" in policy else 0) | (0x80 if "ma" in policy else 0)
+        return [f"        li      t0, {avl}", f"        li      t2, {vtype:#x}", "        vsetvl  t1, t0, t2"]
+    return [f"        li      t0, {avl}", f"        vsetvli t1, t0, e{sew}, m{lmul}, {policy}"]
+
+
+def generate_vhaz(name, seed, length, kind):
+    rng = random.Random(seed)
+    reserved = kind == "vhazx"
+    state = HazardState(rng, reserved)
+    lines = [f"/* {name}: seed {seed}, kind {kind}, {length} instructions */",
+             '#include "nk_test.h"', "", "        .text", "        .globl main", "main:",
+             "        NK_VECTOR_INIT",
+             "        addi    sp, sp, -16", "        sd      ra, 0(sp)",
+             "        la      a2, rbuf",
+             "        vsetvli t0, x0, e64, m8, tu, mu"]
+    for group in (0, 8, 16, 24):
+        lines += [f"        vle64.v v{group}, (a2)", "        addi    a2, a2, 512"]
+    lines += ["        la      s10, vbuf",
+              f"        li      x5, {rng.getrandbits(64):#x}",
+              f"        li      x6, {rng.choice([0, 1, 5, 17, 64])}",
+              f"        csrwi   vxrm, {rng.randrange(0, 4)}"]
+    for reg in VHAZ_SCALARS:
+        lines.append(f"        li      {reg}, 0")
+    lines += vhaz_vtype(state)
+    step = 0
+    while step < length:
+        roll = rng.random()
+        if roll < 0.08:
+            lines += vhaz_vtype(state)
+            step += 1
+            continue
+        if roll < 0.11:
+            lines += [f"        li      x5, {rng.getrandbits(64):#x}",
+                      f"        li      x6, {rng.choice([0, 1, 2, 3, 7, 8, 15, 31, 33, 64, 100, 511, -1])}"]
+            if rng.random() < 0.3:
+                lines.append(f"        csrwi   vxrm, {rng.randrange(0, 4)}")
+            continue
+        if roll < 0.12:
+            lines.append("        csrr    t5, vxsat")
+            continue
+        if reserved and roll < 0.14:
+            lines += vhaz_illegal(state)
+            step += 1
+            continue
+        # bursts of one class put several instructions of one unit in flight
+        burst = rng.choice([1, 1, 1, 2, 3, 4])
+        for _ in range(burst):
+            text, vd, honours = vhaz_op(state, rng.random() < 0.35)
+            if honours and state.vl > 1 and rng.random() < 0.08:
+                lines += [f"        li      t2, {rng.randrange(1, state.vl + 2)}", "        csrw    vstart, t2"]
+            lines.append(f"        {text}")
+            if vd is not None:
+                state.wrote(vd)
+            step += 1
+
+    lines += ["        la      t0, signature",
+              "        csrr    t1, vl", "        sd      t1, 0(t0)",
+              "        csrr    t1, vtype", "        sd      t1, 8(t0)",
+              "        csrr    t1, vstart", "        sd      t1, 16(t0)",
+              "        csrr    t1, vxsat", "        sd      t1, 24(t0)",
+              "        csrr    t1, vxrm", "        sd      t1, 32(t0)"]
+    for k, reg in enumerate(VHAZ_SCALARS):
+        lines.append(f"        sd      {reg}, {40 + 8 * k}(t0)")
+    lines.append("        la      t0, vsig")
+    for group in (0, 8, 16, 24):
+        lines += [f"        vs8r.v  v{group}, (t0)", "        addi    t0, t0, 512"]
+    lines += ["        ld      ra, 0(sp)", "        addi    sp, sp, 16", "        li      a0, 0",
+              "        ret", ""]
+    if reserved:
+        # Illegal instructions are skipped and each trap's cause and word are
+        # logged. The log wraps after 64 entries, because a vstart left by an
+        # illegal reduction can make the next few instructions trap as well.
+        lines += ["        .globl  nk_handle_trap",
+                  "nk_handle_trap:",
+                  "        li      t0, 2",
+                  "        bne     a1, t0, 1f",
+                  "        la      t0, traps",
+                  "        ld      t1, 0(t0)",
+                  "        addi    t1, t1, 1",
+                  "        sd      t1, 0(t0)",
+                  "        andi    t1, t1, 63",
+                  "        slli    t1, t1, 4",
+                  "        add     t1, t1, t0",
+                  "        sd      a1, 16(t1)",
+                  "        sd      a3, 24(t1)",
+                  "        addi    a0, a2, 4",
+                  "        ret",
+                  "1:      andi    a0, a1, 0xff",
+                  "        addi    a0, a0, 0x100",
+                  "        j       nk_exit", ""]
+    lines += ["        .data", "        .balign 64", "signature:", f"        .zero   {40 + 8 * len(VHAZ_SCALARS)}",
+              "        .balign 64", "traps:", f"        .zero   {16 * 65}",
+              "        .balign 64", "vsig:", "        .fill   2048, 1, 0xa5",
+              "        .balign 64", "rbuf:"]
+    for _ in range(256):
+        lines.append(f"        .dword  {rng.getrandbits(64):#x}")
+    lines += ["        .balign 64", "vbuf:"]
+    for _ in range(VHAZ_BUFFER // 8):
+        lines.append(f"        .dword  {rng.getrandbits(64):#x}")
+    return "\n".join(lines) + "\n"
+
+
+def vhaz_illegal(state):
+    """One encoding that the specification makes illegal, with its vtype intact."""
+    rng = state.rng
+    lmul = state.lmul
+    roll = rng.random()
+    if roll < 0.35:
+        op = rng.choice(VHAZ_ILLEGAL)
+        vd = state.pick(lmul, lambda r: r == 0)
+        vs2 = state.pick(lmul, lambda r: overlaps(r, lmul, vd, lmul))
+        vs1 = state.pick(lmul, lambda r: overlaps(r, lmul, vd, lmul))
+        text = {"vrgather.vv": f"vrgather.vv v{vd}, v{vs2}, v{vs1}",
+                "vrgather.vx": f"vrgather.vx v{vd}, v{vs2}, x6",
+                "vrgather.vi": f"vrgather.vi v{vd}, v{vs2}, 3",
+                "vrgatherei16.vv": f"vrgatherei16.vv v{vd}, v{vs2}, v{vs1}",
+                "vcompress.vm": f"vcompress.vm v{vd}, v{vs2}, v{state.pick(1, lambda r: overlaps(r, 1, vd, lmul))}"}[op]
+        return [f"        {text}"]
+    if roll < 0.55 and lmul > 1:
+        vd = state.pick(1, lambda r: r % lmul == 0)
+        return [f"        vadd.vv v{vd}, v{state.pick(lmul)}, v{state.pick(lmul)}"]
+    if roll < 0.70:
+        return [f"        vadd.vv v0, v{state.pick(lmul)}, v{state.pick(lmul)}, v0.t"]
+    if roll < 0.85 and state.vl > 1:
+        # a reduction with vstart set traps, and vstart stays for the next instruction
+        return ["        csrwi   vstart, 1", f"        vredsum.vs v{state.pick(1)}, v{state.pick(lmul)}, v{state.pick(1)}"]
+    # a fractional LMUL sets vill, so the next arithmetic traps and a whole-register move runs
+    old = [f"        li      t0, {state.vl}",
+           f"        vsetvli t1, t0, e{state.sew}, m{state.lmul}, {state.policy}"]
+    return ["        vsetvli t1, x0, e32, mf2, ta, ma",
+            f"        vadd.vv v{state.pick(1)}, v{state.pick(1)}, v{state.pick(1)}",
+            f"        vmv1r.v v{state.pick(1)}, v{state.pick(1)}"] + old
+
+
 def main():
     seeds_file, name, output = sys.argv[1:4]
     with open(seeds_file) as table:
@@ -1077,6 +1508,8 @@ def main():
                 text = generate_vmem(name, int(fields[1], 0), fields[2], int(fields[3]))
             elif fields[2] == "vord":
                 text = generate_vord(name, int(fields[1], 0), int(fields[3]))
+            elif fields[2] in ("vhaz", "vhazx"):
+                text = generate_vhaz(name, int(fields[1], 0), int(fields[3]), fields[2])
             elif fields[2] == "share":
                 text = generate_shared(name, int(fields[1], 0), int(fields[3]))
             else:
