@@ -826,6 +826,78 @@ vector unit before nk_vseq kept v0 in the mask layout for their steps and
 converted it behind them (Section 10.8 of the specification), so they come
 last in the program.
 
+The hazard streams (kinds vhaz and vhazx of dv/tests/cases/nk_randgen.py)
+aim at the sequencer of interface Section 10.8 rather than at the forms.
+The vec, vext and vpol streams store every result before the next
+instruction, so the queue of nk_vseq rarely holds more than one of their
+instructions. The hazard streams store nothing until the end. Each
+instruction takes aligned register groups at random from the whole file at
+the LMUL in force, and a source is one of the last six destinations more
+often than not, so most instructions depend on one still in flight. About
+one instruction in three is masked, and instructions come in bursts of one
+to four of one group, so that one functional unit takes them back to back.
+The groups are listed in the following table with their share of the
+draw. A widening or narrowing draw at SEW 64 or LMUL 8 falls through to
+the extensions.
+
+=========================  =====  ==============================================================
+Group                      Share  Registers
+=========================  =====  ==============================================================
+Single-width integer,      20%    vd, vs2 and vs1 anywhere, overlapping freely, vd never v0
+fixed point, multiply-add         under a mask
+Compares, vmadc, vmsbc     13%    vd anywhere, v0 included under a mask or carry; at LMUL 2 to 8
+and mask logic                    only on the lowest register of a source group
+Reductions, single-width   15%    vd and vs1 anywhere, inside vs2 or in v0, and a masked one
+and widening                      writes v0 one time in three; widening ones at LMUL 1 to 8
+Widening                   10%    Narrow sources in the upper half of vd or apart from it; the
+                                  sources of vwmacc forms apart from the accumulator
+Narrowing                  6%     vd on the low part of vs2 in three cases of ten
+Extensions                 4%     Source in the top of vd, or apart when below one register
+Slides                     9%     Slide-up apart from vs2, slide-down anywhere, offsets from 0 to
+                                  511 and -1
+Moves, merges, vadc, vsbc  6%     vmv.v.v, vmv.v.x, vmv.v.i, vmv.s.x, and the v0 forms with vd
+                                  never v0
+Whole-register moves       4%     One, two, four or eight registers
+Scalar results             4%     vmv.x.s, vcpop.m and vfirst.m into twelve scalar registers
+vid, viota, vmsbf, vmsif,  4%     vd apart from vs2, never v0 under a mask
+vmsof
+Loads and stores           5%     Unit-stride and strided at EEW SEW in a 4 KiB DRAM buffer
+=========================  =====  ==============================================================
+
+Between the instructions, 8% of the steps change vtype with vsetvli,
+vsetivli or vsetvl, to any SEW, LMUL 1 to 8 and any tail and mask policy,
+with AVL 0, 1, random, VLMAX or above it. One change in five is ``vsetvli
+x0, x0``, which keeps vl. While vl is above 1, vstart is set before 8% of
+the instructions that honour it, and vxsat is read, which waits for every
+older instruction, at 1% of the steps. A masked instruction in the vhaz
+kind never reads v0 as data, and vs1 of a widening reduction stays out of
+vs2, so a vhaz stream is legal RVV 1.0 and is also compared with QEMU.
+vhazx adds the cases that RVV 1.0 reserves and Section 10.8 of the
+specification defines: masked single-width, multiply-add, merge and carry
+forms that read v0 as data, widening reductions whose vs1 lies inside vs2
+(with vd outside it), and ``vsetvli x0, x0`` with a new ratio. It also
+places illegal encodings at 2% of the steps (vrgather, vrgatherei16,
+vcompress, a misaligned group, a masked vadd into v0, a reduction after
+vstart is set to 1, which leaves vstart for the next instruction, and a
+fractional LMUL that sets vill, followed by an arithmetic instruction,
+which traps, and a vmv1r.v, which runs). Its handler logs mcause and mtval
+of each trap and resumes after the instruction. A stream ends by storing
+vl, vtype, vstart, vxsat, vxrm and the scalar results to a signature and
+every vector register with vs8r.v to an area filled with 0xa5, which the
+final memory comparison covers together with the buffer.
+
+The hazard streams leave out indexed, fault-only-first, mask and
+whole-register accesses, EEW other than SEW, tile memory, faults and the
+restart from vstart, more than one hart, the monitor and the overlaps that
+Section 10.8 lists as not converted, whose results are not the model's.
+The vmem, vtile, vfault and vord streams and the directed programs
+exercise those accesses, faults and harts, and no program exercises the
+overlaps that are not converted. make vec-sweep (dv/tests/vec_sweep.mk, outside make
+test and the release run) runs SWEEP_COUNT streams of each kind, named
+vhaz_sweep_n and vhazx_sweep_n with seed n from SWEEP_FIRST, of
+SWEEP_LENGTH steps, on the model and the cluster under a watchdog of
+SWEEP_MAX_CYCLES.
+
 2.8 Ordering probes
 -------------------
 

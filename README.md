@@ -152,7 +152,9 @@ runs `make gls` and `make gls-rtl`) and the line and branch coverage of
 every program and monitor scenario on the instrumented cluster (`make
 cover-all`). It ends with one summary of every
 step's verdict and figures. `make model` runs the Murphi protocol models
-with rumur, outside both runs.
+with rumur, and `make vec-sweep` runs the vector sequencer hazard streams
+over many seeds on the model and the cluster (Nootka-MC Verification,
+Section 2.7), outside both runs.
 
 The tools are those of the rtl-flow machine: Verilator 5.052, slang, Yosys
 with read_slang, rumur, gcc-riscv64-unknown-elf, QEMU and ccache. `.ci/run` installs
