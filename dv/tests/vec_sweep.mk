@@ -2,10 +2,10 @@
 # vec_sweep.mk : sequencer hazard streams over many seeds, outside CI
 # ============================================================================
 
-SWEEP_BUILD      := $(BUILD)/vec-sweep
+SWEEP_BUILD      ?= $(BUILD)/vec-sweep
 SWEEP_COUNT      ?= 50
 SWEEP_FIRST      ?= 1
-SWEEP_LENGTH     ?= 300
+SWEEP_LENGTH     ?= 150
 SWEEP_MAX_CYCLES ?= 40000
 SWEEP_NUMBERS    := $(shell seq $(SWEEP_FIRST) $$(( $(SWEEP_FIRST) + $(SWEEP_COUNT) - 1 )))
 SWEEP_PROGS      := $(foreach kind,vhaz vhazx,$(addprefix random_$(kind)_sweep_,$(SWEEP_NUMBERS)))

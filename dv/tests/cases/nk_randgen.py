@@ -1120,7 +1120,7 @@ class HazardState:
         return reg
 
 
-def vhaz_op(state, masked):
+def vhaz_op(state, masked, roll):
     """Returns (text, destination base or None, honours vstart)."""
     rng = state.rng
     sew, lmul = state.sew, state.lmul
@@ -1131,7 +1131,6 @@ def vhaz_op(state, masked):
     free = lambda r, n: not masked or not overlaps(r, n, 0, 1)
     data = lambda r, n: free(r, n) or state.reserved and rng.random() < 0.3
     wide = sew < 64 and lmul < 8
-    roll = rng.random()
 
     if roll < 0.20:
         vd = state.pick(lmul, lambda r: masked and r == 0, hot=0.3)
@@ -1401,10 +1400,10 @@ def generate_vhaz(name, seed, length, kind):
             lines += vhaz_illegal(state)
             step += 1
             continue
-        # bursts of one class put several instructions of one unit in flight
-        burst = rng.choice([1, 1, 1, 2, 3, 4])
-        for _ in range(burst):
-            text, vd, honours = vhaz_op(state, rng.random() < 0.35)
+        # bursts of one group put several instructions of one unit in flight
+        draw = rng.random()
+        for _ in range(rng.choice([1, 1, 1, 2, 3, 4])):
+            text, vd, honours = vhaz_op(state, rng.random() < 0.35, draw)
             if honours and state.vl > 1 and rng.random() < 0.08:
                 lines += [f"        li      t2, {rng.randrange(1, state.vl + 2)}", "        csrw    vstart, t2"]
             lines.append(f"        {text}")
