@@ -667,74 +667,81 @@ older load, differs in the final memory comparison. The programs are listed
 in the following table with their cluster runs at their make test-top
 seeds, run one by one on the integration RTL.
 
-=====================  =======  =============================================================  ======
-Program                Cycles   Content                                                        Result
-=====================  =======  =============================================================  ======
-vec_ord_scalar         18,349   Scalar loads and stores right behind unit-stride, strided      Pass
-                                (both signs), indexed and masked vector stores and loads to
-                                the same, overlapping and disjoint bytes, both directions and
-                                write after write, local, remote and DRAM
-vec_ord_vector         13,902   Vector loads after vector stores of other kinds, widths and    Pass
-                                misalignments over shared bytes, load, store, load over one
-                                range, whole-register, mask and fault-only-first loads
-vec_ord_amo            37,339   Every AMO kind after vector stores of its word; LR, then a     Pass
-                                vector store over the word, over the other half of the word,
-                                over the block with the word masked off, a vector load, and a
-                                store of the next word, then SC; AMO and SC followed by
-                                vector accesses; hart 0 counts with LR/SC while hart 5 stores
-                                the other words of both blocks with masked vector stores
-vec_ord_flag           54,354   Hart 0 writes vector data (unit-stride, strided, indexed,      Pass
-                                twice written under a mask), FENCE w,w or rw,rw and a scalar
-                                or vector flag; hart 6 reads every element with scalar loads;
-                                data in either tile, a third tile, DRAM and across the end of
-                                tiles 0, 2 and 5
-vec_ord_home           7,619    Hart 1 at the end of tile 0 (remote, then local) and tile 4,   Pass
-                                hart 0 at the end of tile 7: scalar, vector, AMO and LR/SC
-                                accesses on either side right behind stores over the boundary
-vec_ord_war            22,367   A local ld, lwu, lr.d, amoadd.d and amoswap.d, each followed   Pass
-                                by a vector access of its word, behind a tile-port bucket of
-                                one word refilled at 1/16 word a cycle
-vec_ord_loads          13,812   ld, then vle64.v of a word that hart 1 counts up, local        Pass
-                                behind the same bucket and remote; the vector load must not
-                                return an older count
-vec_sub_forms          30,440   The forms that no program reached and those reached at few     Pass
-                                SEW and LMUL, at all 16 pairs, masked, with vstart, under the
-                                four tail and mask policies
-vec_sub_mem            168,974  Unit-stride, strided, indexed, fault-only-first and            Pass
-                                whole-register loads and unit-stride, strided and indexed
-                                stores at all 16 pairs, masked, with vstart, under the four
-                                policies
-vec_sub_illegal        7,178    Encodings outside the subset and the ones RVV 1.0 reserves,    Pass
-                                which trap with mtval holding the instruction, and the
-                                whole-register work that runs while vill is set
-vec_sub_group_rules    16,979   Every rule of the illegal-instruction table of interface       Pass
-                                Section 10.8 at two or three LMULs, broken (51 traps, the
-                                handler checking mcause 2 and that mtval holds the word at
-                                mepc) and in its nearest legal form, whose result is kept
-vec_sub_group_edges    3,600    Mask results, vmadc and vmsbc writing v0 under a mask or       Pass
-                                carry, vmsbf, vmsif, vmsof, viota and vid into v0 under a
-                                mask, extensions whose source is less than one register, and
-                                masked reductions into v0
-vec_sub_masked_forms   17,032   The forms that ran only unmasked, and vmsleu.vx, which no      Pass
-                                program ran, masked and unmasked at eight SEW and LMUL pairs,
-                                under the four policies and vxrm modes, with vstart, vxsat
-                                and the vl of every fault-only-first load kept
-vec_sub_policy_forms   21,395   The forms that ran only under tu, mu, masked with a tail       Pass
-                                under ta, ma, and at SEW 32 and 64 under ta, mu and tu, ma
-vec_sub_pairs          15,568   Ten forms that ran at few pairs, at all 16 pairs, masked       Pass
-                                and unmasked, policies in a Latin square, vxrm stepping
-vec_sub_pairs_fixed    15,515   Six fixed-point forms and four mask results that ran at few     Pass
-                                pairs, at all 16 pairs in the same way as vec_sub_pairs
-vec_sub_pairs_int      16,159   Seven single-width integer and fixed-point forms and vmor.mm   Pass
-                                that ran at few pairs, at all 16 pairs in the same way
-vec_sub_mem_eew        14,243   Unit-stride, strided and indexed loads and stores of every     Pass
-                                EEW against SEW 8 to 64 at LMUL 1 wherever EMUL is at most
-                                8, at vl 3, masked and not, with vstart
-vec_sub_mem_eew_m2     13,516   The same at LMUL 2                                             Pass
-random_vpol_grunion    23,676   vext stream under random tail and mask policies, vstart        Pass
-                                before 35% of the instructions that honour it
-random_vpol_tautog     23,005   The same with another seed                                     Pass
-=====================  =======  =============================================================  ======
+======================  =======  =============================================================  ======
+Program                 Cycles   Content                                                        Result
+======================  =======  =============================================================  ======
+vec_ord_scalar          18,349   Scalar loads and stores right behind unit-stride, strided      Pass
+                                 (both signs), indexed and masked vector stores and loads to
+                                 the same, overlapping and disjoint bytes, both directions and
+                                 write after write, local, remote and DRAM
+vec_ord_vector          13,902   Vector loads after vector stores of other kinds, widths and    Pass
+                                 misalignments over shared bytes, load, store, load over one
+                                 range, whole-register, mask and fault-only-first loads
+vec_ord_amo             37,339   Every AMO kind after vector stores of its word; LR, then a     Pass
+                                 vector store over the word, over the other half of the word,
+                                 over the block with the word masked off, a vector load, and a
+                                 store of the next word, then SC; AMO and SC followed by
+                                 vector accesses; hart 0 counts with LR/SC while hart 5 stores
+                                 the other words of both blocks with masked vector stores
+vec_ord_flag            54,354   Hart 0 writes vector data (unit-stride, strided, indexed,      Pass
+                                 twice written under a mask), FENCE w,w or rw,rw and a scalar
+                                 or vector flag; hart 6 reads every element with scalar loads;
+                                 data in either tile, a third tile, DRAM and across the end of
+                                 tiles 0, 2 and 5
+vec_ord_home            7,619    Hart 1 at the end of tile 0 (remote, then local) and tile 4,   Pass
+                                 hart 0 at the end of tile 7: scalar, vector, AMO and LR/SC
+                                 accesses on either side right behind stores over the boundary
+vec_ord_war             22,367   A local ld, lwu, lr.d, amoadd.d and amoswap.d, each followed   Pass
+                                 by a vector access of its word, behind a tile-port bucket of
+                                 one word refilled at 1/16 word a cycle
+vec_ord_loads           13,812   ld, then vle64.v of a word that hart 1 counts up, local        Pass
+                                 behind the same bucket and remote; the vector load must not
+                                 return an older count
+vec_sub_forms           30,440   The forms that no program reached and those reached at few     Pass
+                                 SEW and LMUL, at all 16 pairs, masked, with vstart, under the
+                                 four tail and mask policies
+vec_sub_mem             168,974  Unit-stride, strided, indexed, fault-only-first and            Pass
+                                 whole-register loads and unit-stride, strided and indexed
+                                 stores at all 16 pairs, masked, with vstart, under the four
+                                 policies
+vec_sub_illegal         7,178    Encodings outside the subset and the ones RVV 1.0 reserves,    Pass
+                                 which trap with mtval holding the instruction, and the
+                                 whole-register work that runs while vill is set
+vec_sub_group_rules     16,979   Every rule of the illegal-instruction table of interface       Pass
+                                 Section 10.8 at two or three LMULs, broken (51 traps, the
+                                 handler checking mcause 2 and that mtval holds the word at
+                                 mepc) and in its nearest legal form, whose result is kept
+vec_sub_group_edges     3,600    Mask results, vmadc and vmsbc writing v0 under a mask or       Pass
+                                 carry, vmsbf, vmsif, vmsof, viota and vid into v0 under a
+                                 mask, extensions whose source is less than one register, and
+                                 masked reductions into v0
+vec_sub_masked_forms    17,032   The forms that ran only unmasked, and vmsleu.vx, which no      Pass
+                                 program ran, masked and unmasked at eight SEW and LMUL pairs,
+                                 under the four policies and vxrm modes, with vstart, vxsat
+                                 and the vl of every fault-only-first load kept
+vec_sub_policy_forms    21,395   The forms that ran only under tu, mu, masked with a tail       Pass
+                                 under ta, ma, and at SEW 32 and 64 under ta, mu and tu, ma
+vec_sub_pairs           15,568   Ten forms that ran at few pairs, at all 16 pairs, masked       Pass
+                                 and unmasked, policies in a Latin square, vxrm stepping
+vec_sub_pairs_fixed     15,515   Six fixed-point forms and four mask results that ran at few     Pass
+                                 pairs, at all 16 pairs in the same way as vec_sub_pairs
+vec_sub_pairs_int       16,159   Seven single-width integer and fixed-point forms and vmor.mm   Pass
+                                 that ran at few pairs, at all 16 pairs in the same way
+vec_sub_mem_eew         14,243   Unit-stride, strided and indexed loads and stores of every     Pass
+                                 EEW against SEW 8 to 64 at LMUL 1 wherever EMUL is at most
+                                 8, at vl 3, masked and not, with vstart
+vec_sub_mem_eew_m2      13,516   The same at LMUL 2                                             Pass
+random_vpol_grunion     23,676   vext stream under random tail and mask policies, vstart        Pass
+                                 before 35% of the instructions that honour it
+random_vpol_tautog      23,005   The same with another seed                                     Pass
+random_vhaz_pilchard    9,660    Sequencer hazard stream of 300 steps (kind vhaz), legal RVV    Pass
+                                 1.0 on random overlapping groups with no store until the end
+random_vhaz_sablefish   10,557   The same with another seed                                     Pass
+random_vhazx_greenling  16,452   Hazard stream of 300 steps with the reserved overlaps and      Pass
+                                 illegal encodings (kind vhazx)
+random_vhaz_wolffish    12,000   vhaz stream of 150 steps (seed 12); the vector unit hangs      Hang
+                                 after 132 retirements and the watchdog ends the run
+======================  =======  =============================================================  ======
 
 Every program passes the model, ordered and cosim checks. The ordered
 check of vec_ord_loads failed until Section 10.4 of the interface gave the

@@ -8,7 +8,7 @@ SWEEP_FIRST      ?= 1
 SWEEP_LENGTH     ?= 150
 SWEEP_MAX_CYCLES ?= 40000
 SWEEP_NUMBERS    := $(shell seq $(SWEEP_FIRST) $$(( $(SWEEP_FIRST) + $(SWEEP_COUNT) - 1 )))
-SWEEP_PROGS      := $(foreach kind,vhaz vhazx,$(addprefix random_$(kind)_sweep_,$(SWEEP_NUMBERS)))
+SWEEP_PROGS      := $(foreach number,$(SWEEP_NUMBERS),random_vhaz_sweep_$(number) random_vhazx_sweep_$(number))
 
 # the seed list is rewritten only when the sweep's settings change
 $(SWEEP_BUILD)/seeds.txt: FORCE
