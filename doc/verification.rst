@@ -905,6 +905,45 @@ vhaz_sweep_n and vhazx_sweep_n with seed n from SWEEP_FIRST, of
 SWEEP_LENGTH steps, on the model and the cluster under a watchdog of
 SWEEP_MAX_CYCLES.
 
+The hazard streams were run on the cluster outside CI, one or two at a
+time, with make vec-sweep at its default length of 150 steps and a
+watchdog of 40,000 cycles: seeds 1 to 48 of kind vhaz and 23 to 47 of
+kind vhazx, 73 streams in all. The sweep was stopped there, so its model
+checks outside the cluster did not run. No stream differed from the
+model. Eight streams hung (3 of vhaz, 5 of vhazx), each ending at the
+cycle watchdog with no mismatch, and each of the four that were read
+stops in a run of back-to-back reductions. The 65 passing streams took
+5,216 to 30,872 cycles (median 8,073). Two of the hangs were cut down by
+removing lines of the stream for as long as the model still ended the
+program and the cluster still hung. The shortest programs follow, after
+the setup of their stream, which loads every register from its random
+table. In both, the last vector instruction is dispatched at cycle 1,571
+and the csrr of vl behind it never completes. The model ends both programs.
+The first, from vhaz_sweep_12 (random_vhaz_wolffish), needs no reduction
+into v0, and the model gives element 0 of v23 as 0x80f3cbb4 and element 0
+of v1 as 0x7fd8. It runs at e16, m8, tu, ma and vl 256::
+
+   vremu.vv     v8, v24, v8, v0.t
+   vredminu.vs  v1, v16, v13, v0.t
+   vredor.vs    v23, v16, v14, v0.t
+   vredmax.vs   v1, v16, v24, v0.t
+   vwredsumu.vs v23, v16, v1
+
+The second, from vhaz_sweep_10, ends in a masked reduction into v0, for
+which the model gives element 0 of v0 as 0x2bafde5bd64aad7a. It starts at
+e32, m1, ta, mu and vl 16::
+
+   vwsubu.vv    v2, v6, v8
+   vsetvli      x0, x0, e64, m2, ta, ma
+   vmsif.m      v4, v0
+   vredmaxu.vs  v6, v26, v21, v0.t
+   vredminu.vs  v10, v6, v6, v0.t
+   vredminu.vs  v0, v22, v4, v0.t
+
+Every instruction of both cases is legal under Section 10.8 of the
+specification and RVV 1.0, and the specification gives no case in which
+an instruction does not complete, so the design is at fault.
+
 2.8 Ordering probes
 -------------------
 
