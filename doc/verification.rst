@@ -672,74 +672,81 @@ older load, differs in the final memory comparison. The programs are listed
 in the following table with their cluster runs at their make test-top
 seeds, run one by one on the integration RTL.
 
-=====================  =======  =============================================================  ======
-Program                Cycles   Content                                                        Result
-=====================  =======  =============================================================  ======
-vec_ord_scalar         18,349   Scalar loads and stores right behind unit-stride, strided      Pass
-                                (both signs), indexed and masked vector stores and loads to
-                                the same, overlapping and disjoint bytes, both directions and
-                                write after write, local, remote and DRAM
-vec_ord_vector         13,902   Vector loads after vector stores of other kinds, widths and    Pass
-                                misalignments over shared bytes, load, store, load over one
-                                range, whole-register, mask and fault-only-first loads
-vec_ord_amo            37,339   Every AMO kind after vector stores of its word; LR, then a     Pass
-                                vector store over the word, over the other half of the word,
-                                over the block with the word masked off, a vector load, and a
-                                store of the next word, then SC; AMO and SC followed by
-                                vector accesses; hart 0 counts with LR/SC while hart 5 stores
-                                the other words of both blocks with masked vector stores
-vec_ord_flag           54,354   Hart 0 writes vector data (unit-stride, strided, indexed,      Pass
-                                twice written under a mask), FENCE w,w or rw,rw and a scalar
-                                or vector flag; hart 6 reads every element with scalar loads;
-                                data in either tile, a third tile, DRAM and across the end of
-                                tiles 0, 2 and 5
-vec_ord_home           7,619    Hart 1 at the end of tile 0 (remote, then local) and tile 4,   Pass
-                                hart 0 at the end of tile 7: scalar, vector, AMO and LR/SC
-                                accesses on either side right behind stores over the boundary
-vec_ord_war            22,367   A local ld, lwu, lr.d, amoadd.d and amoswap.d, each followed   Pass
-                                by a vector access of its word, behind a tile-port bucket of
-                                one word refilled at 1/16 word a cycle
-vec_ord_loads          13,812   ld, then vle64.v of a word that hart 1 counts up, local        Pass
-                                behind the same bucket and remote; the vector load must not
-                                return an older count
-vec_sub_forms          30,440   The forms that no program reached and those reached at few     Pass
-                                SEW and LMUL, at all 16 pairs, masked, with vstart, under the
-                                four tail and mask policies
-vec_sub_mem            168,974  Unit-stride, strided, indexed, fault-only-first and            Pass
-                                whole-register loads and unit-stride, strided and indexed
-                                stores at all 16 pairs, masked, with vstart, under the four
-                                policies
-vec_sub_illegal        7,178    Encodings outside the subset and the ones RVV 1.0 reserves,    Pass
-                                which trap with mtval holding the instruction, and the
-                                whole-register work that runs while vill is set
-vec_sub_group_rules    16,979   Every rule of the illegal-instruction table of interface       Pass
-                                Section 10.8 at two or three LMULs, broken (51 traps, the
-                                handler checking mcause 2 and that mtval holds the word at
-                                mepc) and in its nearest legal form, whose result is kept
-vec_sub_group_edges    3,600    Mask results, vmadc and vmsbc writing v0 under a mask or       Pass
-                                carry, vmsbf, vmsif, vmsof, viota and vid into v0 under a
-                                mask, extensions whose source is less than one register, and
-                                masked reductions into v0
-vec_sub_masked_forms   17,032   The forms that ran only unmasked, and vmsleu.vx, which no      Pass
-                                program ran, masked and unmasked at eight SEW and LMUL pairs,
-                                under the four policies and vxrm modes, with vstart, vxsat
-                                and the vl of every fault-only-first load kept
-vec_sub_policy_forms   21,395   The forms that ran only under tu, mu, masked with a tail       Pass
-                                under ta, ma, and at SEW 32 and 64 under ta, mu and tu, ma
-vec_sub_pairs          15,568   Ten forms that ran at few pairs, at all 16 pairs, masked       Pass
-                                and unmasked, policies in a Latin square, vxrm stepping
-vec_sub_pairs_fixed    15,515   Six fixed-point forms and four mask results that ran at few     Pass
-                                pairs, at all 16 pairs in the same way as vec_sub_pairs
-vec_sub_pairs_int      16,159   Seven single-width integer and fixed-point forms and vmor.mm   Pass
-                                that ran at few pairs, at all 16 pairs in the same way
-vec_sub_mem_eew        14,243   Unit-stride, strided and indexed loads and stores of every     Pass
-                                EEW against SEW 8 to 64 at LMUL 1 wherever EMUL is at most
-                                8, at vl 3, masked and not, with vstart
-vec_sub_mem_eew_m2     13,516   The same at LMUL 2                                             Pass
-random_vpol_grunion    23,676   vext stream under random tail and mask policies, vstart        Pass
-                                before 35% of the instructions that honour it
-random_vpol_tautog     23,005   The same with another seed                                     Pass
-=====================  =======  =============================================================  ======
+======================  =======  =============================================================  ======
+Program                 Cycles   Content                                                        Result
+======================  =======  =============================================================  ======
+vec_ord_scalar          18,349   Scalar loads and stores right behind unit-stride, strided      Pass
+                                 (both signs), indexed and masked vector stores and loads to
+                                 the same, overlapping and disjoint bytes, both directions and
+                                 write after write, local, remote and DRAM
+vec_ord_vector          13,902   Vector loads after vector stores of other kinds, widths and    Pass
+                                 misalignments over shared bytes, load, store, load over one
+                                 range, whole-register, mask and fault-only-first loads
+vec_ord_amo             37,339   Every AMO kind after vector stores of its word; LR, then a     Pass
+                                 vector store over the word, over the other half of the word,
+                                 over the block with the word masked off, a vector load, and a
+                                 store of the next word, then SC; AMO and SC followed by
+                                 vector accesses; hart 0 counts with LR/SC while hart 5 stores
+                                 the other words of both blocks with masked vector stores
+vec_ord_flag            54,354   Hart 0 writes vector data (unit-stride, strided, indexed,      Pass
+                                 twice written under a mask), FENCE w,w or rw,rw and a scalar
+                                 or vector flag; hart 6 reads every element with scalar loads;
+                                 data in either tile, a third tile, DRAM and across the end of
+                                 tiles 0, 2 and 5
+vec_ord_home            7,619    Hart 1 at the end of tile 0 (remote, then local) and tile 4,   Pass
+                                 hart 0 at the end of tile 7: scalar, vector, AMO and LR/SC
+                                 accesses on either side right behind stores over the boundary
+vec_ord_war             22,367   A local ld, lwu, lr.d, amoadd.d and amoswap.d, each followed   Pass
+                                 by a vector access of its word, behind a tile-port bucket of
+                                 one word refilled at 1/16 word a cycle
+vec_ord_loads           13,812   ld, then vle64.v of a word that hart 1 counts up, local        Pass
+                                 behind the same bucket and remote; the vector load must not
+                                 return an older count
+vec_sub_forms           30,440   The forms that no program reached and those reached at few     Pass
+                                 SEW and LMUL, at all 16 pairs, masked, with vstart, under the
+                                 four tail and mask policies
+vec_sub_mem             168,974  Unit-stride, strided, indexed, fault-only-first and            Pass
+                                 whole-register loads and unit-stride, strided and indexed
+                                 stores at all 16 pairs, masked, with vstart, under the four
+                                 policies
+vec_sub_illegal         7,178    Encodings outside the subset and the ones RVV 1.0 reserves,    Pass
+                                 which trap with mtval holding the instruction, and the
+                                 whole-register work that runs while vill is set
+vec_sub_group_rules     16,979   Every rule of the illegal-instruction table of interface       Pass
+                                 Section 10.8 at two or three LMULs, broken (51 traps, the
+                                 handler checking mcause 2 and that mtval holds the word at
+                                 mepc) and in its nearest legal form, whose result is kept
+vec_sub_group_edges     3,600    Mask results, vmadc and vmsbc writing v0 under a mask or       Pass
+                                 carry, vmsbf, vmsif, vmsof, viota and vid into v0 under a
+                                 mask, extensions whose source is less than one register, and
+                                 masked reductions into v0
+vec_sub_masked_forms    17,032   The forms that ran only unmasked, and vmsleu.vx, which no      Pass
+                                 program ran, masked and unmasked at eight SEW and LMUL pairs,
+                                 under the four policies and vxrm modes, with vstart, vxsat
+                                 and the vl of every fault-only-first load kept
+vec_sub_policy_forms    21,395   The forms that ran only under tu, mu, masked with a tail       Pass
+                                 under ta, ma, and at SEW 32 and 64 under ta, mu and tu, ma
+vec_sub_pairs           15,568   Ten forms that ran at few pairs, at all 16 pairs, masked       Pass
+                                 and unmasked, policies in a Latin square, vxrm stepping
+vec_sub_pairs_fixed     15,515   Six fixed-point forms and four mask results that ran at few     Pass
+                                 pairs, at all 16 pairs in the same way as vec_sub_pairs
+vec_sub_pairs_int       16,159   Seven single-width integer and fixed-point forms and vmor.mm   Pass
+                                 that ran at few pairs, at all 16 pairs in the same way
+vec_sub_mem_eew         14,243   Unit-stride, strided and indexed loads and stores of every     Pass
+                                 EEW against SEW 8 to 64 at LMUL 1 wherever EMUL is at most
+                                 8, at vl 3, masked and not, with vstart
+vec_sub_mem_eew_m2      13,516   The same at LMUL 2                                             Pass
+random_vpol_grunion     23,676   vext stream under random tail and mask policies, vstart        Pass
+                                 before 35% of the instructions that honour it
+random_vpol_tautog      23,005   The same with another seed                                     Pass
+random_vhaz_pilchard    9,660    Sequencer hazard stream of 300 steps (kind vhaz), legal RVV    Pass
+                                 1.0 on random overlapping groups with no store until the end
+random_vhaz_sablefish   10,557   The same with another seed                                     Pass
+random_vhazx_greenling  16,452   Hazard stream of 300 steps with the reserved overlaps and      Pass
+                                 illegal encodings (kind vhazx)
+random_vhaz_wolffish    12,000   vhaz stream of 150 steps (seed 12); the vector unit hangs      Hang
+                                 after 132 retirements and the watchdog ends the run
+======================  =======  =============================================================  ======
 
 Every program passes the model, ordered and cosim checks. The ordered
 check of vec_ord_loads failed until Section 10.4 of the interface gave the
@@ -830,6 +837,117 @@ and a masked reduction may write v0. The masked reductions into v0 hung the
 vector unit before nk_vseq kept v0 in the mask layout for their steps and
 converted it behind them (Section 10.8 of the specification), so they come
 last in the program.
+
+The hazard streams (kinds vhaz and vhazx of dv/tests/cases/nk_randgen.py)
+aim at the sequencer of interface Section 10.8 rather than at the forms.
+The vec, vext and vpol streams store every result before the next
+instruction, so the queue of nk_vseq rarely holds more than one of their
+instructions. The hazard streams store nothing until the end. Each
+instruction takes aligned register groups at random from the whole file at
+the LMUL in force, and a source is one of the last six destinations more
+often than not, so most instructions depend on one still in flight. About
+one instruction in three is masked, and instructions come in bursts of one
+to four of one group, so that one functional unit takes them back to back.
+The groups are listed in the following table with their share of the
+draw. A widening or narrowing draw at SEW 64 or LMUL 8 falls through to
+the extensions.
+
+=========================  =====  ==============================================================
+Group                      Share  Registers
+=========================  =====  ==============================================================
+Single-width integer,      20%    vd, vs2 and vs1 anywhere, overlapping freely, vd never v0
+fixed point, multiply-add         under a mask
+Compares, vmadc, vmsbc     13%    vd anywhere, v0 included under a mask or carry; at LMUL 2 to 8
+and mask logic                    only on the lowest register of a source group
+Reductions, single-width   15%    vd and vs1 anywhere, inside vs2 or in v0, and a masked one
+and widening                      writes v0 one time in three; widening ones at LMUL 1 to 8
+Widening                   10%    Narrow sources in the upper half of vd or apart from it; the
+                                  sources of vwmacc forms apart from the accumulator
+Narrowing                  6%     vd on the low part of vs2 in three cases of ten
+Extensions                 4%     Source in the top of vd, or apart when below one register
+Slides                     9%     Slide-up apart from vs2, slide-down anywhere, offsets from 0 to
+                                  511 and -1
+Moves, merges, vadc, vsbc  6%     vmv.v.v, vmv.v.x, vmv.v.i, vmv.s.x, and the v0 forms with vd
+                                  never v0
+Whole-register moves       4%     One, two, four or eight registers
+Scalar results             4%     vmv.x.s, vcpop.m and vfirst.m into twelve scalar registers
+vid, viota, vmsbf, vmsif,  4%     vd apart from vs2, never v0 under a mask
+vmsof
+Loads and stores           5%     Unit-stride and strided at EEW SEW in a 4 KiB DRAM buffer
+=========================  =====  ==============================================================
+
+Between the instructions, 8% of the steps change vtype with vsetvli,
+vsetivli or vsetvl, to any SEW, LMUL 1 to 8 and any tail and mask policy,
+with AVL 0, 1, random, VLMAX or above it. One change in five is ``vsetvli
+x0, x0``, which keeps vl. While vl is above 1, vstart is set before 8% of
+the instructions that honour it, and vxsat is read, which waits for every
+older instruction, at 1% of the steps. A masked instruction in the vhaz
+kind never reads v0 as data, and vs1 of a widening reduction stays out of
+vs2, so a vhaz stream is legal RVV 1.0 and is also compared with QEMU.
+vhazx adds the cases that RVV 1.0 reserves and Section 10.8 of the
+specification defines: masked single-width, multiply-add, merge and carry
+forms that read v0 as data, widening reductions whose vs1 lies inside vs2
+(with vd outside it), and ``vsetvli x0, x0`` with a new ratio. It also
+places illegal encodings at 2% of the steps (vrgather, vrgatherei16,
+vcompress, a misaligned group, a masked vadd into v0, a reduction after
+vstart is set to 1, which leaves vstart for the next instruction, and a
+fractional LMUL that sets vill, followed by an arithmetic instruction,
+which traps, and a vmv1r.v, which runs). Its handler logs mcause and mtval
+of each trap and resumes after the instruction. A stream ends by storing
+vl, vtype, vstart, vxsat, vxrm and the scalar results to a signature and
+every vector register with vs8r.v to an area filled with 0xa5, which the
+final memory comparison covers together with the buffer.
+
+The hazard streams leave out indexed, fault-only-first, mask and
+whole-register accesses, EEW other than SEW, tile memory, faults and the
+restart from vstart, more than one hart, the monitor and the overlaps that
+Section 10.8 lists as not converted, whose results are not the model's.
+The vmem, vtile, vfault and vord streams and the directed programs
+exercise those accesses, faults and harts, and no program exercises the
+overlaps that are not converted. make vec-sweep (dv/tests/vec_sweep.mk, outside make
+test and the release run) runs SWEEP_COUNT streams of each kind, named
+vhaz_sweep_n and vhazx_sweep_n with seed n from SWEEP_FIRST, of
+SWEEP_LENGTH steps, on the model and the cluster under a watchdog of
+SWEEP_MAX_CYCLES.
+
+The hazard streams were run on the cluster outside CI, one or two at a
+time, with make vec-sweep at its default length of 150 steps and a
+watchdog of 40,000 cycles: seeds 1 to 48 of kind vhaz and 23 to 47 of
+kind vhazx, 73 streams in all. The sweep was stopped there, so its model
+checks outside the cluster did not run. No stream differed from the
+model. Eight streams hung (3 of vhaz, 5 of vhazx), each ending at the
+cycle watchdog with no mismatch, and each of the four that were read
+stops in a run of back-to-back reductions. The 65 passing streams took
+5,216 to 30,872 cycles (median 8,073). Two of the hangs were cut down by
+removing lines of the stream for as long as the model still ended the
+program and the cluster still hung. The shortest programs follow, after
+the setup of their stream, which loads every register from its random
+table. In both, the last vector instruction is dispatched at cycle 1,571
+and the csrr of vl behind it never completes. The model ends both programs.
+The first, from vhaz_sweep_12 (random_vhaz_wolffish), needs no reduction
+into v0, and the model gives element 0 of v23 as 0x80f3cbb4 and element 0
+of v1 as 0x7fd8. It runs at e16, m8, tu, ma and vl 256::
+
+   vremu.vv     v8, v24, v8, v0.t
+   vredminu.vs  v1, v16, v13, v0.t
+   vredor.vs    v23, v16, v14, v0.t
+   vredmax.vs   v1, v16, v24, v0.t
+   vwredsumu.vs v23, v16, v1
+
+The second, from vhaz_sweep_10, ends in a masked reduction into v0, for
+which the model gives element 0 of v0 as 0x2bafde5bd64aad7a. It starts at
+e32, m1, ta, mu and vl 16::
+
+   vwsubu.vv    v2, v6, v8
+   vsetvli      x0, x0, e64, m2, ta, ma
+   vmsif.m      v4, v0
+   vredmaxu.vs  v6, v26, v21, v0.t
+   vredminu.vs  v10, v6, v6, v0.t
+   vredminu.vs  v0, v22, v4, v0.t
+
+Every instruction of both cases is legal under Section 10.8 of the
+specification and RVV 1.0, and the specification gives no case in which
+an instruction does not complete, so the design is at fault.
 
 2.8 Ordering probes
 -------------------
