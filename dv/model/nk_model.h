@@ -157,6 +157,7 @@ typedef struct {
   uint64_t before;
   uint64_t epoch;
   uint64_t order;
+  uint8_t  own_new;       /* bytes from the hart's own store not yet stepped */
 } nk_vload_read_t;
 
 /* A tile memory word as it was before a vector store of a hart applied to

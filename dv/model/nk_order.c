@@ -386,17 +386,23 @@ static void store_old_word(nk_model_t *m, int hart, uint64_t addr, unsigned mask
                 (((uint32_t)nk_mem_peek(m, m->hart[hart].pc, 4) >> 26) & 3) != 0;
 }
 
-/* The entry stays, marked written, so that a later bank write of the same
-   store to the word is known to follow the model's step. On the cluster a
-   unit-stride store writes each word once, so there a later write of the
-   word belongs to a younger store. */
+/* The oldest store of the hart to the word that the bank has not written
+   yet is the one written now. Its entry stays, marked written, so that a
+   later bank write of the same store to the word is known to follow the
+   model's step. On the cluster a unit-stride store writes each word once,
+   so there a later write of the word belongs to a younger store. */
 static void vold_release(nk_model_t *m, int hart, uint64_t word)
 {
+  nk_vold_t *oldest_store = NULL;
+
   for (int i = 0; i < NK_VOLD; i++) {
     nk_vold_t *o = &m->vold[i];
-    if (o->used && o->hart == hart && o->word == word)
-      o->written = 1;
+    if (o->used && !o->written && o->hart == hart && o->word == word &&
+        (!oldest_store || o->stamp < oldest_store->stamp))
+      oldest_store = o;
   }
+  if (oldest_store)
+    oldest_store->written = 1;
 }
 
 /* A read that found the word as it was before another hart's vector store
@@ -696,11 +702,15 @@ static int in_vector_range(nk_hart_t *h, uint64_t word)
 /* The word as the bank holds it at this point of the bank order: the
  * model's word, less the bytes of another hart's vector store that the
  * model applied at its step but the bank has not written yet, and with the
- * bytes of one that the bank wrote before the model stepped it. */
-static uint64_t bank_view(nk_model_t *m, int hart, uint64_t word, uint64_t model_old)
+ * bytes of a vector store, of any hart, that the bank wrote before the
+ * model stepped it. */
+static uint64_t bank_view(nk_model_t *m, int hart, uint64_t word, uint64_t model_old,
+                          uint8_t *own_new)
 {
   uint64_t value = model_old;
   uint8_t claimed = 0;
+
+  *own_new = 0;
 
   for (;;) {
     nk_vold_t *oldest_store = NULL;
@@ -722,7 +732,7 @@ static uint64_t bank_view(nk_model_t *m, int hart, uint64_t word, uint64_t model
   }
   for (int i = 0; i < NK_VOLD; i++) {
     nk_vold_t *o = &m->vnew[i];
-    if (!o->used || o->hart == hart || o->word != word || o->inst != ~0ull)
+    if (!o->used || o->word != word || o->inst != ~0ull)
       continue;
     for (int b = 0; b < 8; b++) {
       if (o->mask & (1u << b)) {
@@ -730,8 +740,23 @@ static uint64_t bank_view(nk_model_t *m, int hart, uint64_t word, uint64_t model
         value = (value & ~field) | (o->value & field);
       }
     }
+    if (o->hart == hart)
+      *own_new |= o->mask;
   }
   return value;
+}
+
+/* A read that found bytes of its own hart's vector store before the model
+ * stepped the store is in order only if that store is older than the load,
+ * and so stepped by the time the load is. */
+static int own_store_pending(nk_model_t *m, int hart, uint64_t word, uint8_t bytes)
+{
+  for (int i = 0; i < NK_VOLD; i++) {
+    nk_vold_t *o = &m->vnew[i];
+    if (o->used && o->hart == hart && o->word == word && o->inst == ~0ull && (o->mask & bytes))
+      return 1;
+  }
+  return 0;
 }
 
 static void vload_record(nk_model_t *m, int hart, uint64_t word, uint64_t model_old,
@@ -750,7 +775,7 @@ static void vload_record(nk_model_t *m, int hart, uint64_t word, uint64_t model_
   }
   slot->used = 1;
   slot->word = word;
-  slot->value = bank_view(m, hart, word, model_old);
+  slot->value = bank_view(m, hart, word, model_old, &slot->own_new);
   slot->before = before;
   slot->epoch = epoch;
   slot->order = h->vload_order++;
@@ -910,6 +935,11 @@ void nk_vload_take(nk_model_t *m, int hart, uint64_t number, int trapped)
   for (int i = 0; i < words; i++) {
     nk_vload_read_t *r = oldest_read(h, list[i].word);
     if (r) {
+      if (list[i].bytes & r->own_new && own_store_pending(m, hart, r->word, list[i].bytes))
+        nk_model_report(m, "hart %d pc 0x%llx: vector load read bytes 0x%02x of word 0x%010llx "
+                           "after a younger vector store of the hart wrote them",
+                        hart, (unsigned long long)h->pc, list[i].bytes & r->own_new,
+                        (unsigned long long)r->word);
       if (list[i].bytes) {
         int k = h->vtake_count++;
         h->vtake_word[k] = r->word;
