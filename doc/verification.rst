@@ -989,8 +989,8 @@ that copy.
 The order and cosim checks draw the timing of their bank events from
 their seed, so make order-seeds runs both checks of the programs above
 with seeds 1 to 10, beside the make test-top seed of each. The programs
-are vec_ord_*, fence_*, the vord streams, vec_order_span, vec_scalar_*
-and vec_load_order, 23 in all. It runs on the model alone
+are vec_ord_*, fence_*, the vord streams, vec_order_span, vec_scalar_*,
+vec_load_order and lrsc_window, 24 in all. It runs on the model alone
 (dv/tb/run_programs.sh with NK_SEEDS) and is a suite of make test. On the
 eight-core machine with SIM_JOBS=2 it took 62 s of wall time and 98 CPU
 seconds, program builds included, before the model changes below, and 83 s
@@ -1051,9 +1051,13 @@ The model accepts it now, and both programs pass with seeds 1 to 10 (make
 order-seeds). Before the second model's change above they also passed with
 40 further seeds each.
 
-The cosim check of lrsc_window, which is not an ordering program, has no
-end after 20 million cycles with seeds 1 and 2 and passes with its make
-test-top seed and seeds 3 and 4 (README, Known issues).
+The cosim check of lrsc_window had no end with seeds 1 and 2, with no
+mismatch. Hart 3 stores 3 and then 4 to its handshake flag without waiting
+for hart 1, and hart 1 waited for the value 3 alone, so it polled for good
+whenever both stores fell between two of its loads. The order of the two
+harts' accesses is free (interface Section 14), so the program was at
+fault, not the model or the design. Hart 1 now waits for a value of 3 or
+more, and lrsc_window is one of the programs of make order-seeds.
 
 3 Formal proofs
 ===============
