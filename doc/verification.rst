@@ -1051,6 +1051,10 @@ The model accepts it now, and both programs pass with seeds 1 to 10 (make
 order-seeds). Before the second model's change above they also passed with
 40 further seeds each.
 
+With lrsc_window added and the model of Section 2.10, make order-seeds
+passed 480 checks with none failed, in 119 s of wall time and 91 CPU
+seconds on the loaded machine.
+
 The cosim check of lrsc_window had no end with seeds 1 and 2, with no
 mismatch. Hart 3 stores 3 and then 4 to its handshake flag without waiting
 for hart 1, and hart 1 waited for the value 3 alone, so it polled for good
@@ -1058,6 +1062,49 @@ whenever both stores fell between two of its loads. The order of the two
 harts' accesses is free (interface Section 14), so the program was at
 fault, not the model or the design. Hart 1 now waits for a value of 3 or
 more, and lrsc_window is one of the programs of make order-seeds.
+
+2.10 Vector load values
+-----------------------
+
+nk_vlsu may read a word of a vector load before or after the load retires,
+and another hart's store to the word may reach the bank in between, an
+order that interface Section 14 leaves free. The model therefore takes
+each word of a vector load from its hart's read of that word in the bank
+trace, as the model's own memory held the word at that point of the bank
+order, and checks the bank's word against it on the bytes that the
+elements read (Top-Level Verification, Section 4). It steps the hart past
+the load only once those reads have been seen. The earlier model read the
+words at retirement, reported a read that matched none of its copies as a
+race, and then took the hart's next vmv.x.s, vcpop.m and vfirst.m results
+from the design. That path is removed, and no value of a vector load is
+taken from the design.
+
+Before the change, the cluster runs of the programs in the following table
+took results from the design. They were run with their make test-top seeds
+through dv/tb/run_programs.sh on a cluster build linked with the earlier
+model.
+
+=====================  ==========================  ========================
+Program                Results taken from design   Reads reported as races
+=====================  ==========================  ========================
+vec_load_order         12                          12
+vec_ord_loads          62                          80
+vec_ord_loads_paths    112                         656
+vec_ord_fence_ports    2                           308
+fence_vector_flag      0                           0
+vec_ord_flag           0                           0
+vec_scalar_order       0                           2
+=====================  ==========================  ========================
+
+Every run passed, so each result taken from the design agreed with the
+program's own check of its loaded values. No other program was run on that
+build.
+
+A unit-stride load is also given the words that its path reads around its
+elements (the rest of its span on the local port, whole 64-byte blocks on
+the remote port), so that a younger load does not take them. The cosim
+check's second model read only the words of the elements, so its
+unit-stride loads now read those words too, as nk_vlsu does.
 
 3 Formal proofs
 ===============
