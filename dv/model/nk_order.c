@@ -290,7 +290,8 @@ static void vnew_release_word(nk_model_t *m, uint64_t word)
 }
 
 /* A bank write of a vector store whose old copy the model has not taken
-   yet, because it has not stepped the store. */
+   yet, because it has not stepped the store. Further writes of the word
+   before the step (element requests of one store) join its entry. */
 static void vnew_note(nk_model_t *m, int hart, uint64_t word, uint64_t after, unsigned mask)
 {
   for (int i = 0; i < NK_VOLD; i++) {
@@ -298,6 +299,14 @@ static void vnew_note(nk_model_t *m, int hart, uint64_t word, uint64_t after, un
     if (o->used && o->hart == hart && o->word == word &&
         (!o->written || (o->multiple && o->inst == m->hart[hart].vinst)))
       return;
+  }
+  for (int i = 0; i < NK_VOLD; i++) {
+    nk_vold_t *o = &m->vnew[i];
+    if (o->used && o->hart == hart && o->word == word && o->inst == ~0ull) {
+      o->value = after;
+      o->mask |= (uint8_t)mask;
+      return;
+    }
   }
   nk_vold_t *o = &m->vnew[m->vnew_next];
   m->vnew_next = (m->vnew_next + 1) % NK_VOLD;
@@ -313,14 +322,16 @@ static void vnew_note(nk_model_t *m, int hart, uint64_t word, uint64_t after, un
    is kept for it; further elements of the store in the word find it too. */
 static int vnew_stepped(nk_model_t *m, int hart, uint64_t word, uint64_t inst)
 {
+  int found = 0;
+
   for (int i = 0; i < NK_VOLD; i++) {
     nk_vold_t *o = &m->vnew[i];
     if (o->used && o->hart == hart && o->word == word && (o->inst == ~0ull || o->inst == inst)) {
       o->inst = inst;
-      return 1;
+      found = 1;
     }
   }
-  return 0;
+  return found;
 }
 
 /* Keeps the word as it was before the current vector store of the hart
