@@ -292,8 +292,14 @@ static void vnew_release_word(nk_model_t *m, uint64_t word)
 /* A bank write of a vector store whose old copy the model has not taken
    yet, because it has not stepped the store. Further writes of the word
    before the step (element requests of one store) join its entry. */
-static void vnew_note(nk_model_t *m, int hart, uint64_t word, uint64_t after, unsigned mask)
+static void vnew_note(nk_model_t *m, int hart, uint64_t word, uint64_t after, unsigned mask,
+                      uint64_t epoch)
 {
+  /* A store's requests follow the retirement of the vector memory
+     instruction before it, so a write requested when every store it can
+     belong to is stepped is a late element write of a stepped store. */
+  if (m->opt.vreq_observed && epoch + 1 <= m->hart[hart].vinst)
+    return;
   for (int i = 0; i < NK_VOLD; i++) {
     nk_vold_t *o = &m->vold[i];
     if (o->used && o->hart == hart && o->word == word &&
@@ -1197,7 +1203,7 @@ int nk_model_bank_event(nk_model_t *m, int hart, int is_hart, int src, int op, u
       check_vector_read_order(m, hart, word, vector->seq);
     if (op == NK_MOP_WRITE && mask) {
       check_vector_store_order(m, hart, word, mask, vector->seq);
-      vnew_note(m, hart, word, after, mask);
+      vnew_note(m, hart, word, after, mask, vector->epoch);
     }
     vector->used = 0;
     if (op == NK_MOP_WRITE)
