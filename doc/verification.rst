@@ -1052,8 +1052,9 @@ order-seeds). Before the second model's change above they also passed with
 40 further seeds each.
 
 With lrsc_window added and the model of Section 2.10, make order-seeds
-passed 480 checks with none failed, in 119 s of wall time and 91 CPU
-seconds on the loaded machine.
+passed 480 checks with none failed, in 78 s of wall time and 93 CPU
+seconds beside a cluster run. lrsc_window's 20 checks took about 5 s of
+that.
 
 The cosim check of lrsc_window had no end with seeds 1 and 2, with no
 mismatch. Hart 3 stores 3 and then 4 to its handshake flag without waiting
@@ -1105,6 +1106,20 @@ elements (the rest of its span on the local port, whole 64-byte blocks on
 the remote port), so that a younger load does not take them. The cosim
 check's second model read only the words of the elements, so its
 unit-stride loads now read those words too, as nk_vlsu does.
+
+The model also keeps, for the view of a word at a vector read, the bytes
+of each vector store that the bank wrote before the model stepped it. The
+element requests of a strided or indexed store that reach their bank after
+the store's step are told from a younger store's writes by the request's
+place among the hart's retirements, because a store's requests follow the
+retirement of the vector memory instruction before it. Without that rule
+random_vord_skate failed on the cluster with 15 reports of a vector load
+reading bytes of a younger store of its hart, with no data difference.
+
+With the changed model, make test-top TOP_KINDS='iss order cosim qemu'
+over every program passed 543 checks with none failed (3 min 20 s of wall
+time, 327 CPU seconds), and make order-seeds passed as given in Section
+2.9.
 
 3 Formal proofs
 ===============
