@@ -1121,6 +1121,52 @@ over every program passed 543 checks with none failed (3 min 20 s of wall
 time, 327 CPU seconds), and make order-seeds passed as given in Section
 2.9.
 
+On the cluster, the programs in the following table were run with the
+changed model by make test-top TOP_KINDS=cluster SIM_JOBS=2 with their make
+test-top seeds: every ordering program of make order-seeds, lrsc_window,
+and the vector programs whose loads take the local, remote and element
+paths. All 31 passed with no model mismatch, in 21.5 minutes of wall time
+and 2,506 CPU seconds. The other programs with vector loads (among them
+random_vtile_sturgeon, the vec_sub_*, vec_overlap_* and vec_lmul_*
+programs, fir and the svc and part programs) were not run on the cluster
+with this model.
+
+=====================  =======  ======
+Program                Cycles   Result
+=====================  =======  ======
+vec_load_order           6,981  Pass
+lrsc_window             11,344  Pass
+fence_remote             5,216  Pass
+fence_vector_flag       14,101  Pass
+vec_ord_amo             37,443  Pass
+vec_ord_amo_ports       95,059  Pass
+vec_ord_atomic_paths    70,537  Pass
+vec_ord_fence_ports     36,203  Pass
+vec_ord_flag            54,262  Pass
+vec_ord_home             7,679  Pass
+vec_ord_loads           13,291  Pass
+vec_ord_loads_paths     44,326  Pass
+vec_ord_ports           98,234  Pass
+vec_ord_scalar          18,401  Pass
+vec_ord_vector          14,241  Pass
+vec_ord_war             22,241  Pass
+vec_ord_war_paths       56,700  Pass
+vec_order_span          15,352  Pass
+vec_scalar_order         2,584  Pass
+vec_scalar_range        31,008  Pass
+vec_scalar_word          6,207  Pass
+random_vord_eelpout     40,989  Pass
+random_vord_skate       51,038  Pass
+random_vord_urchin      44,712  Pass
+vec_chain_remote         4,633  Pass
+vec_strided_indexed     12,710  Pass
+vec_unit_stride         24,072  Pass
+vec_chain_tile          11,226  Pass
+vec_misaligned           8,736  Pass
+commit_traffic          16,489  Pass
+random_vtile_grouper   110,172  Pass
+=====================  =======  ======
+
 3 Formal proofs
 ===============
 
