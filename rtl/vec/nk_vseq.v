@@ -343,7 +343,6 @@ module nk_vseq (
   reg [NK_VSTART_W-1:0] queue_vstart[0:QUEUE_DEPTH-1];
   reg [1:0] queue_vxrm[0:QUEUE_DEPTH-1];
   reg [QUEUE_DEPTH-1:0] queue_store;
-  reg [2:0] queue_mode[0:QUEUE_DEPTH-1];
   reg [NK_VOVL_W-1:0] queue_overlap[0:QUEUE_DEPTH-1];
   reg [QUEUE_PTR_W-1:0] queue_head_q;
   reg [QUEUE_PTR_W-1:0] queue_tail_q;
@@ -353,11 +352,13 @@ module nk_vseq (
   wire queue_pop = head_valid && head_ready;
   wire issue_idle;
 
+  // A memory instruction has no operation code, so its op field holds the
+  // access mode.
   always @(posedge clk_i) begin
     if (queue_push) begin
       queue_unit[queue_tail_q]    <= dec_unit;
       queue_cls[queue_tail_q]     <= dec_cls;
-      queue_op[queue_tail_q]      <= dec_op;
+      queue_op[queue_tail_q]      <= is_mem ? {4'd0, dec_mode} : dec_op;
       queue_sew[queue_tail_q]     <= dec_sew;
       queue_emul[queue_tail_q]    <= dec_emul;
       queue_vd[queue_tail_q]      <= dec_vd;
@@ -368,7 +369,6 @@ module nk_vseq (
       queue_vl[queue_tail_q]      <= is_mem ? dec_evl : vl_q;
       queue_vstart[queue_tail_q]  <= vstart_q;
       queue_vxrm[queue_tail_q]    <= vxrm_q;
-      queue_mode[queue_tail_q]    <= dec_mode;
       queue_overlap[queue_tail_q] <= dec_overlap;
     end
   end
@@ -423,7 +423,7 @@ module nk_vseq (
       .head_vstart_i (queue_vstart[queue_head_q]),
       .head_vxrm_i   (queue_vxrm[queue_head_q]),
       .head_store_i  (queue_store[queue_head_q]),
-      .head_mode_i   (queue_mode[queue_head_q]),
+      .head_mode_i   (queue_op[queue_head_q][2:0]),
       .head_overlap_i(queue_overlap[queue_head_q]),
       .idle_o        (issue_idle),
       .sr_valid_o    (vr_valid_o),

@@ -192,6 +192,11 @@ module nk_vseq_head (
   reg [2:0] link_from;
   reg [2:0] link_to;
   reg [GROUPS_W:0] full_groups;
+  reg [NK_VREGS-1:0] conv_hit;
+  reg [NK_VREGS-1:0] conv_src1;
+  reg [NK_VREGS-1:0] conv_src2;
+  reg [NK_VREGS-1:0] conv_first;
+  reg conv_mask;
 
   function automatic [3:0] group_regs;
     input [2:0] emul;
@@ -218,15 +223,17 @@ module nk_vseq_head (
     end
   endfunction
 
-  // registers of a group, cut at the last register
+  // registers of a group of at most eight, cut at the last register
   function automatic [NK_VREGS-1:0] group_mask;
     input [4:0] first;
     input [3:0] count;
-    reg [NK_VREGS+8:0] ones;
+    reg [7:0] ones;
+    integer i;
     begin
-      ones       = ({{NK_VREGS{1'b0}}, 9'd1} << count) - 1'b1;
-      ones       = ones << first;
-      group_mask = ones[NK_VREGS-1:0];
+      for (i = 0; i < 8; i = i + 1) begin
+        ones[i] = i < count;
+      end
+      group_mask = {{(NK_VREGS - 8) {1'b0}}, ones} << first;
     end
   endfunction
 
@@ -463,11 +470,9 @@ module nk_vseq_head (
     // the group is aligned.
     index_shared = (indexed && !head_store_i) ? (vd_mask & index_mask) : {NK_VREGS{1'b0}};
     index_align = ~({1'b0, index_regs} - 5'd1);
-    conv_need_o = 1'b0;
     defer_need_o = 1'b0;
-    conv_reg_o = 5'd0;
-    conv_to = 3'd0;
-    for (k = NK_VREGS - 1; k >= 0; k = k - 1) begin
+    conv_mask = 1'b0;
+    for (k = 0; k < NK_VREGS; k = k + 1) begin
       in_src2 = vs2_mask[k] && (head_cls_i != NK_VC_MVSX);
       if (head_cls_i == NK_VC_MEM) begin
         in_src2 = head_store_i && (head_mode_i != NK_VMODE_WHOLE) && vd_mask[k];
@@ -480,25 +485,13 @@ module nk_vseq_head (
       in_dst  = writes && (partial || reads_dst) && vd_mask[k] && (head_cls_i != NK_VC_WHOLE) && !red_v0;
       in_mask = !head_vm_i && (k == 0);
       split   = seed_split && in_src1 && in_src2;
-      if (in_dst && !in_src1 && !in_src2 && needs_conv(layout_q[k], dst_layout)) begin
-        conv_need_o = 1'b1;
-        conv_reg_o = k[4:0];
-        conv_to = dst_layout;
-      end
+      conv_src1[k] = in_src1 && (!in_src2 || split) && needs_conv(layout_q[k], src1_layout);
+      conv_src2[k] = in_src2 && !split && needs_conv(layout_q[k], src2_layout);
+      conv_hit[k] = conv_src1[k] || conv_src2[k] ||
+          (in_dst && !in_src1 && !in_src2 && needs_conv(layout_q[k], dst_layout));
       if (in_mask && !in_src1 && !in_src2 && needs_conv(layout_q[k], NK_VLAY_MASK)) begin
-        conv_need_o = 1'b1;
-        conv_reg_o = k[4:0];
-        conv_to = NK_VLAY_MASK;
-      end
-      if (in_src1 && (!in_src2 || split) && needs_conv(layout_q[k], src1_layout)) begin
-        conv_need_o = 1'b1;
-        conv_reg_o = k[4:0];
-        conv_to = src1_layout;
-      end
-      if (in_src2 && !split && needs_conv(layout_q[k], src2_layout)) begin
-        conv_need_o = 1'b1;
-        conv_reg_o = k[4:0];
-        conv_to = src2_layout;
+        conv_mask   = 1'b1;
+        conv_hit[k] = 1'b1;
       end
       if (narrow_onto && in_dst && in_src2 && needs_conv(layout_q[k], dst_layout)) begin
         defer_need_o = 1'b1;
@@ -506,6 +499,26 @@ module nk_vseq_head (
       if (split && needs_conv(layout_q[k], src2_layout)) begin
         defer_need_o = 1'b1;
       end
+    end
+
+    // The lowest register that needs a conversion goes first. At one
+    // register a read layout wins over the mask layout, and that over the
+    // destination layout.
+    conv_first  = conv_hit & (~conv_hit + 1'b1);
+    conv_need_o = conv_hit != {NK_VREGS{1'b0}};
+    conv_reg_o  = 5'd0;
+    for (k = 0; k < NK_VREGS; k = k + 1) begin
+      conv_reg_o = conv_reg_o | ({5{conv_first[k]}} & k[4:0]);
+    end
+    conv_to = 3'd0;
+    if ((conv_first & conv_src2) != {NK_VREGS{1'b0}}) begin
+      conv_to = src2_layout;
+    end else if ((conv_first & conv_src1) != {NK_VREGS{1'b0}}) begin
+      conv_to = src1_layout;
+    end else if (conv_first[0] && conv_mask) begin
+      conv_to = NK_VLAY_MASK;
+    end else if (conv_need_o) begin
+      conv_to = dst_layout;
     end
 
     // A widening with its source in the top of vd, a mask result onto its

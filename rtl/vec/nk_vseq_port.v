@@ -153,7 +153,7 @@ module nk_vseq_port #(
   input wire [UOP_W-1:0] tail_uop_i;
   output reg uop_valid_o;
   input wire uop_ready_i;
-  output reg [UOP_W-1:0] uop_o;
+  output wire [UOP_W-1:0] uop_o;
   output wire free_o;
   output wire load_o;
   output wire load_pick_o;
@@ -183,6 +183,9 @@ module nk_vseq_port #(
   // Slot payload
   // ==========================================================================
 
+  // The destination range always starts at word {vd, 0}, and on the
+  // cross-lane port, the only one that reads it, the vs2 range at word
+  // {vs2, 0}, so these two ends are formed from the register fields.
   reg [3:0] cls_q[0:1];
   reg [6:0] op_q[0:1];
   reg [1:0] sew_q[0:1];
@@ -203,10 +206,8 @@ module nk_vseq_port #(
   reg [NK_VSTART_W-1:0] slide_vstart_q[0:1];
   reg [GROUPS_W-1:0] last_group_q[0:1];
   reg [NK_XL_SHIFT_W-1:0] last_pos_q[0:1];
-  reg [PTR_W-1:0] dst_lo_q[0:1];
   reg [PTR_W-1:0] dst_hi_q[0:1];
   reg [PTR_W-1:0] src1_hi_q[0:1];
-  reg [PTR_W-1:0] src2_lo_q[0:1];
   reg [PTR_W-1:0] src2_hi_q[0:1];
   reg [1:0] vs1_vec_q;
   reg [1:0] ascalar_q;
@@ -238,10 +239,8 @@ module nk_vseq_port #(
       slide_vstart_q[alloc_pick_i] <= alloc_slide_vstart_i;
       last_group_q[alloc_pick_i]   <= alloc_last_group_i;
       last_pos_q[alloc_pick_i]     <= alloc_last_pos_i;
-      dst_lo_q[alloc_pick_i]       <= alloc_dst_lo_i;
       dst_hi_q[alloc_pick_i]       <= alloc_dst_hi_i;
       src1_hi_q[alloc_pick_i]      <= alloc_src1_hi_i;
-      src2_lo_q[alloc_pick_i]      <= alloc_src2_lo_i;
       src2_hi_q[alloc_pick_i]      <= alloc_src2_hi_i;
     end
   end
@@ -307,10 +306,10 @@ module nk_vseq_port #(
       .slide_vstart_i(slide_vstart_q[feed]),
       .last_group_i  (last_group_q[feed]),
       .last_pos_i    (last_pos_q[feed]),
-      .dst_lo_i      (dst_lo_q[feed]),
+      .dst_lo_i      ({1'b0, vd_q[feed], 1'b0}),
       .dst_hi_i      (dst_hi_q[feed]),
       .src1_hi_i     (src1_hi_q[feed]),
-      .src2_lo_i     (src2_lo_q[feed]),
+      .src2_lo_i     ({1'b0, vs2_q[feed], 1'b0}),
       .src2_hi_i     (src2_hi_q[feed]),
       .group_i       (group_q[feed]),
       .part_i        (part_q[feed]),
@@ -628,16 +627,20 @@ module nk_vseq_port #(
   // Micro-operation format
   // ==========================================================================
 
+  // Fields that stay fixed for the life of a slot are read from the slot
+  // behind the output register. A slot stays valid until the done of its
+  // last micro-operation, so these fields hold still while one waits there.
   reg [UOP_W-1:0] issue_uop;
+  reg [UOP_W-1:0] slot_uop;
+  reg out_pick_q;
+  reg out_tail_q;
 
   generate
     if (UNIT == NK_VU_XL) begin : g_xl_format
       always @(*) begin
         issue_uop                                 = {UOP_W{1'b0}};
-        issue_uop[NK_XL_U_SCALAR+:64]             = scalar_q[issue_pick_q];
         issue_uop[NK_XL_U_OP+:NK_XL_OP_W]         = op_q[issue_pick_q][NK_XL_OP_W-1:0];
         issue_uop[NK_XL_U_SEW+:NK_SEW_W]          = sew_q[issue_pick_q];
-        issue_uop[NK_XL_U_SEW_TO+:NK_SEW_W]       = sew_to_q[issue_pick_q];
         issue_uop[NK_XL_U_TAG+:NK_LN_TAG_W]       = {1'b0, issue_pick_q};
         issue_uop[NK_XL_U_VD+:NK_VRF_ADDR_W]      = issue_dst_q[NK_VRF_ADDR_W-1:0];
         issue_uop[NK_XL_U_VS1+:NK_VRF_ADDR_W]     = issue_src1_q[NK_VRF_ADDR_W-1:0];
@@ -652,31 +655,40 @@ module nk_vseq_port #(
         issue_uop[NK_XL_U_MIDX+:NK_LN_MIDX_W]     = issue_mask_index_q;
         issue_uop[NK_XL_U_VSTART+:NK_VSTART_W]    = issue_vstart_q;
         issue_uop[NK_XL_U_VL+:NK_VL_W]            = vl_q[issue_pick_q];
-        issue_uop[NK_XL_U_MASK]                   = mask_from_q[issue_pick_q];
-        issue_uop[NK_XL_U_MASK_TO]                = mask_to_q[issue_pick_q];
         issue_uop[NK_XL_U_SCR]                    = issue_scratch_q;
+
+        // a reduction's final step carries none of these
+        slot_uop = {UOP_W{1'b0}};
+        if (!out_tail_q) begin
+          slot_uop[NK_XL_U_SCALAR+:64]       = scalar_q[out_pick_q];
+          slot_uop[NK_XL_U_SEW_TO+:NK_SEW_W] = sew_to_q[out_pick_q];
+          slot_uop[NK_XL_U_MASK]             = mask_from_q[out_pick_q];
+          slot_uop[NK_XL_U_MASK_TO]          = mask_to_q[out_pick_q];
+        end
       end
     end else begin : g_lane_format
       always @(*) begin
         issue_uop                              = {UOP_W{1'b0}};
-        issue_uop[NK_LN_U_SCALAR+:64]          = scalar_q[issue_pick_q];
-        issue_uop[NK_LN_U_OP+:NK_LN_OP_W]      = op_q[issue_pick_q];
-        issue_uop[NK_LN_U_SEW+:NK_SEW_W]       = sew_q[issue_pick_q];
-        issue_uop[NK_LN_U_VXRM+:NK_VXRM_W]     = vxrm_q[issue_pick_q];
-        issue_uop[NK_LN_U_TAG+:NK_LN_TAG_W]    = {UNIT[0], issue_pick_q};
         issue_uop[NK_LN_U_VD+:NK_VRF_ADDR_W]   = issue_dst_q[NK_VRF_ADDR_W-1:0];
         issue_uop[NK_LN_U_VS1+:NK_VRF_ADDR_W]  = issue_src1_q[NK_VRF_ADDR_W-1:0];
         issue_uop[NK_LN_U_VS2+:NK_VRF_ADDR_W]  = issue_src2_q[NK_VRF_ADDR_W-1:0];
-        issue_uop[NK_LN_U_ASCALAR]             = ascalar_q[issue_pick_q];
-        issue_uop[NK_LN_U_VM]                  = vm_q[issue_pick_q];
         issue_uop[NK_LN_U_PART+:NK_LN_PART_W]  = issue_part_q;
         issue_uop[NK_LN_U_FIRST]               = issue_first_q;
         issue_uop[NK_LN_U_LAST]                = issue_lane_last_q;
         issue_uop[NK_LN_U_MIDX+:NK_LN_MIDX_W]  = issue_mask_index_q;
         issue_uop[NK_LN_U_VSTART+:NK_VSTART_W] = issue_vstart_q;
-        issue_uop[NK_LN_U_VL+:NK_VL_W]         = vl_q[issue_pick_q];
         issue_uop[NK_LN_U_SCR_OLD]             = issue_scratch_q;
-        issue_uop[NK_LN_U_SCR_V0]              = scratch_q[issue_pick_q];
+
+        slot_uop                               = {UOP_W{1'b0}};
+        slot_uop[NK_LN_U_SCALAR+:64]           = scalar_q[out_pick_q];
+        slot_uop[NK_LN_U_OP+:NK_LN_OP_W]       = op_q[out_pick_q];
+        slot_uop[NK_LN_U_SEW+:NK_SEW_W]        = sew_q[out_pick_q];
+        slot_uop[NK_LN_U_VXRM+:NK_VXRM_W]      = vxrm_q[out_pick_q];
+        slot_uop[NK_LN_U_TAG+:NK_LN_TAG_W]     = {UNIT[0], out_pick_q};
+        slot_uop[NK_LN_U_ASCALAR]              = ascalar_q[out_pick_q];
+        slot_uop[NK_LN_U_VM]                   = vm_q[out_pick_q];
+        slot_uop[NK_LN_U_VL+:NK_VL_W]          = vl_q[out_pick_q];
+        slot_uop[NK_LN_U_SCR_V0]               = scratch_q[out_pick_q];
       end
     end
   endgenerate
@@ -691,6 +703,7 @@ module nk_vseq_port #(
   reg [DONE_PTR_W-1:0] done_rd_q;
   reg [DONE_PTR_W-1:0] done_wr_q;
   reg [DONE_ENTRY_W-1:0] out_entry_q;
+  reg [UOP_W-1:0] out_uop_q;
 
   wire issue_reduces = (cls_q[issue_pick_q] == NK_VC_RED) || (cls_q[issue_pick_q] == NK_VC_WRED);
   wire issue_done_last = issue_last_q && !issue_reduces;
@@ -713,6 +726,8 @@ module nk_vseq_port #(
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       uop_valid_o  <= 1'b0;
+      out_pick_q   <= 1'b0;
+      out_tail_q   <= 1'b0;
       out_entry_q  <= {DONE_ENTRY_W{1'b0}};
       done_rd_q    <= {DONE_PTR_W{1'b0}};
       done_wr_q    <= {DONE_PTR_W{1'b0}};
@@ -723,6 +738,8 @@ module nk_vseq_port #(
       end
       if (go || tail_go_i) begin
         uop_valid_o <= 1'b1;
+        out_pick_q  <= tail_go_i ? tail_slot_i[0] : issue_pick_q;
+        out_tail_q  <= tail_go_i;
         out_entry_q <= tail_go_i ? tail_entry : issue_entry;
       end
       if (take) begin
@@ -737,12 +754,14 @@ module nk_vseq_port #(
 
   always @(posedge clk_i) begin
     if (go || tail_go_i) begin
-      uop_o <= tail_go_i ? tail_uop_i : issue_uop;
+      out_uop_q <= tail_go_i ? tail_uop_i : issue_uop;
     end
     if (take) begin
       done_fifo_q[done_wr_q] <= out_entry_q;
     end
   end
+
+  assign uop_o = out_uop_q | slot_uop;
 
   wire [DONE_ENTRY_W-1:0] done_entry = done_fifo_q[done_rd_q];
 
@@ -757,6 +776,9 @@ module nk_vseq_port #(
   // every port uses part of the fields
   wire unused_fields = ^{
     issue_ok,
+    alloc_dst_lo_i,
+    alloc_src2_lo_i,
+    out_tail_q,
     mask_from_q,
     mask_to_q,
     vxrm_q[0],

@@ -73,7 +73,17 @@ bind nk_vseq_port nk_vseq_port_chk u_nk_vseq_port_chk (
     .issue_pick_q (issue_pick_q),
     .issue_ok     (issue_ok),
     .done_i      (done_i),
-    .done_count_q  (done_count_q)
+    .done_count_q  (done_count_q),
+    .cross_lane     (UNIT == NK_VU_XL),
+    .alloc_i        (alloc_i),
+    .alloc_pick_i   (alloc_pick_i),
+    .alloc_vd_i     (alloc_vd_i),
+    .alloc_vs2_i    (alloc_vs2_i),
+    .alloc_dst_lo_i (alloc_dst_lo_i),
+    .alloc_src2_lo_i(alloc_src2_lo_i),
+    .uop_valid_o    (uop_valid_o),
+    .out_pick_q     (out_pick_q),
+    .out_tail_q     (out_tail_q)
 );
 
 bind nk_vseq_port nk_vseq_release_chk u_nk_vseq_release_chk (

@@ -15,7 +15,17 @@ module nk_vseq_port_chk (
     input logic       issue_pick_q,
     input logic       issue_ok,
     input logic       done_i,
-    input logic [3:0] done_count_q
+    input logic [3:0] done_count_q,
+    input logic       cross_lane,
+    input logic       alloc_i,
+    input logic       alloc_pick_i,
+    input logic [4:0] alloc_vd_i,
+    input logic [4:0] alloc_vs2_i,
+    input logic [6:0] alloc_dst_lo_i,
+    input logic [6:0] alloc_src2_lo_i,
+    input logic       uop_valid_o,
+    input logic       out_pick_q,
+    input logic       out_tail_q
 );
 
   localparam int DF_DEPTH = 8;
@@ -41,4 +51,15 @@ module nk_vseq_port_chk (
   a_done_fifo_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_count_q <= DF_DEPTH);
 
+  // ---------------------------------------------------------------- slot fields
+  // The output register reads a slot's fixed fields from the slot, and the
+  // step logic forms the low range ends from vd and vs2.
+  a_slot_held_at_output :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    uop_valid_o && !out_tail_q |-> valid_i[out_pick_q] && !(alloc_i && (alloc_pick_i == out_pick_q)));
+  a_dst_low_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> alloc_dst_lo_i == {1'b0, alloc_vd_i, 1'b0});
+  a_src2_low_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_i && cross_lane |-> alloc_src2_lo_i == {1'b0, alloc_vs2_i, 1'b0});
 endmodule
