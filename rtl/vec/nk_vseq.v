@@ -342,7 +342,6 @@ module nk_vseq (
   reg [NK_VL_W-1:0] queue_vl[0:QUEUE_DEPTH-1];
   reg [NK_VSTART_W-1:0] queue_vstart[0:QUEUE_DEPTH-1];
   reg [1:0] queue_vxrm[0:QUEUE_DEPTH-1];
-  reg [QUEUE_DEPTH-1:0] queue_store;
   reg [NK_VOVL_W-1:0] queue_overlap[0:QUEUE_DEPTH-1];
   reg [QUEUE_PTR_W-1:0] queue_head_q;
   reg [QUEUE_PTR_W-1:0] queue_tail_q;
@@ -353,12 +352,12 @@ module nk_vseq (
   wire issue_idle;
 
   // A memory instruction has no operation code, so its op field holds the
-  // access mode.
+  // store flag and the access mode.
   always @(posedge clk_i) begin
     if (queue_push) begin
       queue_unit[queue_tail_q]    <= dec_unit;
       queue_cls[queue_tail_q]     <= dec_cls;
-      queue_op[queue_tail_q]      <= is_mem ? {4'd0, dec_mode} : dec_op;
+      queue_op[queue_tail_q]      <= is_mem ? {3'd0, dec_store, dec_mode} : dec_op;
       queue_sew[queue_tail_q]     <= dec_sew;
       queue_emul[queue_tail_q]    <= dec_emul;
       queue_vd[queue_tail_q]      <= dec_vd;
@@ -381,14 +380,12 @@ module nk_vseq (
       queue_vm      <= {QUEUE_DEPTH{1'b1}};
       queue_vs1_vec <= {QUEUE_DEPTH{1'b0}};
       queue_ascalar <= {QUEUE_DEPTH{1'b0}};
-      queue_store   <= {QUEUE_DEPTH{1'b0}};
     end else begin
       if (queue_push) begin
         queue_tail_q                <= queue_tail_q + 1'b1;
         queue_vm[queue_tail_q]      <= dec_vm;
         queue_vs1_vec[queue_tail_q] <= dec_vs1_vec;
         queue_ascalar[queue_tail_q] <= dec_ascalar;
-        queue_store[queue_tail_q]   <= dec_store && is_mem;
       end
       if (queue_pop) begin
         queue_head_q <= queue_head_q + 1'b1;
@@ -422,7 +419,7 @@ module nk_vseq (
       .head_vl_i     (queue_vl[queue_head_q]),
       .head_vstart_i (queue_vstart[queue_head_q]),
       .head_vxrm_i   (queue_vxrm[queue_head_q]),
-      .head_store_i  (queue_store[queue_head_q]),
+      .head_store_i  ((queue_unit[queue_head_q] == U_LSU) && queue_op[queue_head_q][3]),
       .head_mode_i   (queue_op[queue_head_q][2:0]),
       .head_overlap_i(queue_overlap[queue_head_q]),
       .idle_o        (issue_idle),

@@ -587,7 +587,7 @@ module nk_vseq_issue (
   wire [PORTS-1:0] port_scalar_go;
   wire [2*TAIL_INFO_W-1:0] tail_info;
   wire [2*TAIL_INFO_W-1:0] unused_tail_info_mac;
-  wire [2*TAIL_INFO_W-1:0] unused_tail_info_xl;
+  wire [2*TAIL_INFO_W-1:0] xl_tail_info;
 
   reg tail_go;
   reg [SL_W-1:0] tail_slot;
@@ -623,7 +623,7 @@ module nk_vseq_issue (
         assign port_done           = xl_done_i;
         assign xl_valid_o          = port_valid;
         assign xl_uop_o            = port_uop;
-        assign unused_tail_info_xl = port_tail_info;
+        assign xl_tail_info = port_tail_info;
       end
       assign port_tail_uop = tail_uop[UOP_W-1:0];
 
@@ -794,8 +794,6 @@ module nk_vseq_issue (
   // Slot state
   // ==========================================================================
 
-  reg [4:0] xl_vd_q[0:1];
-
   assign idle_o = (valid_q == {SLOTS{1'b0}}) && !head_valid_i;
 
   always @(posedge clk_i or negedge rst_ni) begin : slot_state
@@ -814,7 +812,6 @@ module nk_vseq_issue (
       for (k = 0; k < 2; k = k + 1) begin
         mem_vreg_q[k]  <= 5'd0;
         mem_words_q[k] <= {GROUPS_W{1'b0}};
-        xl_vd_q[k]     <= 5'd0;
       end
       mem_store_q <= 2'b00;
       mem_vm_q    <= 2'b11;
@@ -861,9 +858,6 @@ module nk_vseq_issue (
             (head_go && (stage_q || (defer_q && link_scratch_q)));
         issued_q[alloc_slot] <= (head_go && (head_unit_i == NK_VU_LSU)) || (new_group_end <= new_group_first);
         tail_q[alloc_slot] <= 1'b0;
-        if (alloc_unit == NK_VU_XL) begin
-          xl_vd_q[alloc_pick] <= new_vd;
-        end
       end
 
       // ---------------------------------------------------------------- memory issue
@@ -896,12 +890,14 @@ module nk_vseq_issue (
       lx_avail_o <= mem_avail;
 
       // ---------------------------------------------------------------- scalar results
+      // The destination register comes from the field of the cross-lane
+      // slot, which stays valid until this done.
       if (port_scalar_go[2]) begin
         sr_busy_q <= 1'b1;
       end
       if (done[2] && done_scalar[2]) begin
         sr_valid_o <= 1'b1;
-        sr_rd_o    <= xl_vd_q[done_slot[2*SL_W]];
+        sr_rd_o    <= xl_tail_info[done_slot[2*SL_W]*TAIL_INFO_W+:5];
         sr_data_o  <= xl_done_data_i;
         sr_busy_q  <= 1'b0;
       end
@@ -918,7 +914,7 @@ module nk_vseq_issue (
     older_pair[1],
     port_free[1:0],
     unused_tail_info_mac,
-    unused_tail_info_xl,
+    xl_tail_info,
     port_load_last[2],
     port_load_tail[2:1],
     port_scalar_go[1:0],

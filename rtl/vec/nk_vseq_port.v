@@ -179,6 +179,15 @@ module nk_vseq_port #(
     end
   endfunction
 
+  // both words of the even pair that holds a word
+  function automatic [1:0] pair_blocked;
+    input [WORDS-1:0] words;
+    input [PTR_W-1:0] word;
+    begin
+      pair_blocked = word[PTR_W-1] ? 2'b00 : words[{word[PTR_W-2:1], 1'b0}+:2];
+    end
+  endfunction
+
   // ==========================================================================
   // Slot payload
   // ==========================================================================
@@ -473,19 +482,17 @@ module nk_vseq_port #(
       check_src2, gate_lo_i, gate_hi_i
   )))));
 
-  wire check_ok = !check_gated && !(check_writes ? blocked(
-      write_blocked, check_dst
-  ) : blocked(
+  // A pair of destination words or of vs2 words always starts on an even
+  // word, so each pair is selected once and its odd word taken from there.
+  wire [1:0] check_dst_words = pair_blocked(write_blocked, check_dst);
+  wire [1:0] check_src2_words = pair_blocked(read_blocked, check_src2);
+
+  wire check_ok = !check_gated && !(check_writes ? check_dst_words[check_dst[0]] : blocked(
       read_blocked, check_dst
-  )) && !(check_dst_pair && blocked(
-      write_blocked, check_dst + 1'b1
-  )) && !(check_reads1 && blocked(
+  )) && !(check_dst_pair && check_dst_words[1]) && !(check_reads1 && blocked(
       read_blocked, check_src1
-  )) && !(check_reads2 && blocked(
-      read_blocked, check_src2
-  )) && !(check_reads2_pair && blocked(
-      read_blocked, check_src2 + 1'b1
-  )) && (vm_q[check_pick] || (read_blocked[1:0] == 2'b00)) && !(check_guard && blocked(
+  )) && !(check_reads2 && check_src2_words[check_src2[0]]) && !(check_reads2_pair && check_src2_words[1]) &&
+      (vm_q[check_pick] || (read_blocked[1:0] == 2'b00)) && !(check_guard && blocked(
       write_blocked, check_guard_word
   ));
 
@@ -698,11 +705,13 @@ module nk_vseq_port #(
   // ==========================================================================
 
   // The done FIFO records, in issue order, the slot of each micro-operation
-  // and the pointers that its done makes true.
+  // and the pointers that its done makes true. An entry is written when its
+  // micro-operation enters the output register. The lanes answer only taken
+  // micro-operations, so a done never reaches the entry of the one still
+  // waiting there, and done_room leaves a place for it.
   reg [DONE_ENTRY_W-1:0] done_fifo_q[0:DONE_DEPTH-1];
   reg [DONE_PTR_W-1:0] done_rd_q;
   reg [DONE_PTR_W-1:0] done_wr_q;
-  reg [DONE_ENTRY_W-1:0] out_entry_q;
   reg [UOP_W-1:0] out_uop_q;
 
   wire issue_reduces = (cls_q[issue_pick_q] == NK_VC_RED) || (cls_q[issue_pick_q] == NK_VC_WRED);
@@ -728,7 +737,6 @@ module nk_vseq_port #(
       uop_valid_o  <= 1'b0;
       out_pick_q   <= 1'b0;
       out_tail_q   <= 1'b0;
-      out_entry_q  <= {DONE_ENTRY_W{1'b0}};
       done_rd_q    <= {DONE_PTR_W{1'b0}};
       done_wr_q    <= {DONE_PTR_W{1'b0}};
       done_count_q <= {(DONE_PTR_W + 1) {1'b0}};
@@ -740,10 +748,7 @@ module nk_vseq_port #(
         uop_valid_o <= 1'b1;
         out_pick_q  <= tail_go_i ? tail_slot_i[0] : issue_pick_q;
         out_tail_q  <= tail_go_i;
-        out_entry_q <= tail_go_i ? tail_entry : issue_entry;
-      end
-      if (take) begin
-        done_wr_q <= done_wr_q + 1'b1;
+        done_wr_q   <= done_wr_q + 1'b1;
       end
       if (done_i) begin
         done_rd_q <= done_rd_q + 1'b1;
@@ -756,8 +761,8 @@ module nk_vseq_port #(
     if (go || tail_go_i) begin
       out_uop_q <= tail_go_i ? tail_uop_i : issue_uop;
     end
-    if (take) begin
-      done_fifo_q[done_wr_q] <= out_entry_q;
+    if (go || tail_go_i) begin
+      done_fifo_q[done_wr_q] <= tail_go_i ? tail_entry : issue_entry;
     end
   end
 

@@ -47,6 +47,7 @@ module nk_vseq_score (
   localparam MEM_SLOT = 6;
   localparam WINDOW = 16;
   localparam XL_PORT = 2;
+  localparam XL_SLOT = 2 * XL_PORT;
 
   input wire clk_i;
   input wire rst_ni;
@@ -263,12 +264,21 @@ module nk_vseq_score (
   // checks.
   reg [WORDS-1:0] read_pend[0:SLOTS-1];
 
+  // The cross-lane slots keep no vs1 set, because no cross-lane operation
+  // reads vs1. A slide reads vs2 words as both of its sources, a reshuffle
+  // its own register, and vmv.x.s, vcpop.m and vfirst.m hold a function code
+  // in that field.
   always @(*) begin : read_sets
     integer i;
 
     for (i = 0; i < SLOTS; i = i + 1) begin
-      read_pend[i] = (i < MEM_SLOT) ? src1_pend_q[i] | src2_pend_q[i] :
-          index_words(index_pend_q[i-MEM_SLOT]) | src2_pend_q[i];
+      if (i < XL_SLOT) begin
+        read_pend[i] = src1_pend_q[i] | src2_pend_q[i];
+      end else if (i < MEM_SLOT) begin
+        read_pend[i] = src2_pend_q[i];
+      end else begin
+        read_pend[i] = index_words(index_pend_q[i-MEM_SLOT]) | src2_pend_q[i];
+      end
       if (v0_pend_q[i]) begin
         read_pend[i][1:0] = 2'b11;
       end

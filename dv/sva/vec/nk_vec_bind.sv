@@ -72,6 +72,10 @@ bind nk_vseq_port nk_vseq_port_chk u_nk_vseq_port_chk (
     .issue_valid_q(issue_valid_q),
     .issue_pick_q (issue_pick_q),
     .issue_ok     (issue_ok),
+    .issue_dst_q  (issue_dst_q),
+    .issue_src2_q (issue_src2_q),
+    .issue_dst_pair_q   (issue_dst_pair_q),
+    .issue_reads2_pair_q(issue_reads2_pair_q),
     .done_i      (done_i),
     .done_count_q  (done_count_q),
     .cross_lane     (UNIT == NK_VU_XL),
@@ -114,7 +118,9 @@ bind nk_vseq_port nk_vseq_release_chk u_nk_vseq_release_chk (
     .issue_write_en     (!end_write_q[issue_pick_q] || issue_done_last),
     .issue_written_q    (issue_written_q),
     .issue_read1_q      (issue_read1_q),
-    .issue_read2_q      (issue_read2_q)
+    .issue_read2_q      (issue_read2_q),
+    .keeps_vs1          (UNIT != NK_VU_XL),
+    .issue_scalar       (issue_scalar)
 );
 
 bind nk_vlsu nk_vlsu_chk u_nk_vlsu_chk (

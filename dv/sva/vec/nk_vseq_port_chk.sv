@@ -14,6 +14,10 @@ module nk_vseq_port_chk (
     input logic       issue_valid_q,
     input logic       issue_pick_q,
     input logic       issue_ok,
+    input logic [6:0] issue_dst_q,
+    input logic [6:0] issue_src2_q,
+    input logic       issue_dst_pair_q,
+    input logic       issue_reads2_pair_q,
     input logic       done_i,
     input logic [3:0] done_count_q,
     input logic       cross_lane,
@@ -59,6 +63,12 @@ module nk_vseq_port_chk (
     uop_valid_o && !out_tail_q |-> valid_i[out_pick_q] && !(alloc_i && (alloc_pick_i == out_pick_q)));
   a_dst_low_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> alloc_dst_lo_i == {1'b0, alloc_vd_i, 1'b0});
+  // the hazard check takes the second word of a pair from an even pair
+  a_dst_pair_even :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_valid_q && issue_dst_pair_q |-> !issue_dst_q[0]);
+  a_src2_pair_even :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue_valid_q && issue_reads2_pair_q |-> !issue_src2_q[0]);
   a_src2_low_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     alloc_i && cross_lane |-> alloc_src2_lo_i == {1'b0, alloc_vs2_i, 1'b0});

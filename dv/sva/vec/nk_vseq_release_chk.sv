@@ -30,7 +30,9 @@ module nk_vseq_release_chk (
     input logic       issue_write_en,
     input logic [6:0] issue_written_q,
     input logic [6:0] issue_read1_q,
-    input logic [6:0] issue_read2_q
+    input logic [6:0] issue_read2_q,
+    input logic       keeps_vs1,
+    input logic       issue_scalar
 );
 
   localparam int WORDS = 64;
@@ -78,7 +80,7 @@ module nk_vseq_release_chk (
         end
       end
       if (alloc_i) begin
-        src1_range[alloc_pick_i]  <= word_range({1'b0, alloc_vs1_i, 1'b0}, alloc_src1_hi_i);
+        src1_range[alloc_pick_i]  <= keeps_vs1 ? word_range({1'b0, alloc_vs1_i, 1'b0}, alloc_src1_hi_i) : '0;
         src2_range[alloc_pick_i]  <= word_range(alloc_src2_lo_i, alloc_src2_hi_i);
         dst_range[alloc_pick_i]   <= word_range(alloc_dst_lo_i, alloc_dst_hi_i);
         read1_max[alloc_pick_i]   <= '0;
@@ -99,14 +101,17 @@ module nk_vseq_release_chk (
 
   // ---------------------------------------------------------------- words touched
   // A reduction step after the first leaves its vs1 word unread, because the
-  // lane takes the seed on the first step only.
+  // lane takes the seed on the first step only. The cross-lane slots keep no
+  // vs1 set, and a scalar result there holds a function code in vs1.
   logic [WORDS-1:0] touch_read;
   logic [WORDS-1:0] touch_write;
 
   always_comb begin
     touch_read  = '0;
     touch_write = '0;
-    if (issue_reads1_q && !(issue_reduces && !issue_first_q)) touch_read |= word_bit(issue_src1_q);
+    if (issue_reads1_q && !(issue_reduces && !issue_first_q) && (keeps_vs1 || !issue_scalar)) begin
+      touch_read |= word_bit(issue_src1_q);
+    end
     if (issue_reads2_q) touch_read |= word_bit(issue_src2_q);
     if (issue_reads2_pair_q) touch_read |= word_bit(issue_src2_q + 7'd1);
     if (issue_writes_q) touch_write |= word_bit(issue_dst_q);
