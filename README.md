@@ -215,7 +215,7 @@ in parentheses.
 | nk_axi | 94,730 (91,812 before reads of one block could be in flight together) | +354 ps | 100,000 |
 | nk_part | 52,322 | +1,151 ps | 60,000 |
 | nk_core | 59,789 with the store range and its shared compares (60,317 with one set of compares per source, 59,509 before the store range) | +304 ps before the store range; under the even split, -857.5 ps (59,509 cells before: -758.0 ps), both on paths from input to output ports | 60,000 |
-| nk_vseq | 40,953 (40,631 before the indexed loads onto their index group, 39,821 before the scratch-word conversion of the overlaps) | +89 ps (+8 ps) | 40,000 |
+| nk_vseq | 38,874 after its area rework (`make synth-vseq SYN_MODULES=0`; 40,846 after the first of its two attempts, 41,224 before it in `make synth-vseq`, listed earlier as 40,953) | Under the even split -1,140.0 ps, vd_insn_i to ck_valid_o (-1,061.7 ps before the rework), on paths from input to output ports; +89 ps on earlier RTL with the earlier budget | 40,000 |
 | nk_vlsu | 67,986 with a load completing at its last write (67,671 before it; 67,186 on earlier RTL, 66,915 before the 64-bit fault address, 97,050 before its area rework) | +373 ps on earlier RTL; under the even split, -586.0 ps (67,671 cells before: -710.6 ps), on paths from input to output ports | 60,000 |
 | nk_xlane | 58,418 with the registered ALU and MAC ports (58,306 with the registered readies before them) | -69.4 ps, vec_busy_i to lane_pending_o (-501.9 ps, lane_xw_ready_i to lane_xr_data_ready_o); before them -111.7 ps, alu_uop_i to lane_alu_range_o (-982.7 ps) | 60,000 |
 | nk_lane (one of five) | 74,698 after its area rework (79,141 before it) | +354 ps (+509 ps) | 60,000 |
@@ -390,12 +390,15 @@ The following are not built, not measured, or built and failing.
   compares sits behind the multiplexer of the shown request. The figures
   other than the worst slack come from an OpenSTA run of the same netlist
   with reports added.
-- Over their cell ceilings (`make synth-<unit>`): nk_vseq 40,953 against
-  40,000, of which about 800 cells are the overlap classes in the queue, the
-  linked reshuffle schedule and the scratch flags (39,821 before them) and
-  about 320 the index layout of registers that an indexed load shares with
-  its index group (40,631 before it), with no area rework of the unit
-  attempted; nk_lane 74,698 after two attempts of area rework (79,141
+- The worst setup slack of the reworked nk_vseq (`make synth-vseq
+  SYN_MODULES=0`, 38,874 cells) is on a path from input to output ports
+  that the rework did not change, vd_insn_i through the legality check to
+  ck_valid_o. It is -1,140.0 ps under the even split, against -1,061.7 ps
+  before the rework (`make synth-vseq`), because the area mapping of the
+  whole unit moved that path. An OpenSTA run of the same two netlists with
+  750 ps on every port, as in the earlier budget, gives -140 ps against
+  -62 ps on that path and +620 ps against +214 ps register to register.
+- Over their cell ceilings (`make synth-<unit>`): nk_lane 74,698 after two attempts of area rework (79,141
   before them, with the two scratch words and 7-bit VRF addresses inside the
   lane), nk_vlsu 67,986 after three attempts (flip-flops about a
   sixth, the rest mostly the load window and byte shifter, the remote
