@@ -619,10 +619,10 @@ module nk_vseq_issue (
         assign mac_uop_o            = port_uop;
         assign unused_tail_info_mac = port_tail_info;
       end else begin : g_xl
-        assign port_ready          = xl_ready_i;
-        assign port_done           = xl_done_i;
-        assign xl_valid_o          = port_valid;
-        assign xl_uop_o            = port_uop;
+        assign port_ready   = xl_ready_i;
+        assign port_done    = xl_done_i;
+        assign xl_valid_o   = port_valid;
+        assign xl_uop_o     = port_uop;
         assign xl_tail_info = port_tail_info;
       end
       assign port_tail_uop = tail_uop[UOP_W-1:0];

@@ -491,7 +491,8 @@ module nk_vseq_port #(
       read_blocked, check_dst
   )) && !(check_dst_pair && check_dst_words[1]) && !(check_reads1 && blocked(
       read_blocked, check_src1
-  )) && !(check_reads2 && check_src2_words[check_src2[0]]) && !(check_reads2_pair && check_src2_words[1]) &&
+  )) && !(check_reads2 && check_src2_words[check_src2[0]]) &&
+      !(check_reads2_pair && check_src2_words[1]) &&
       (vm_q[check_pick] || (read_blocked[1:0] == 2'b00)) && !(check_guard && blocked(
       write_blocked, check_guard_word
   ));
@@ -665,7 +666,7 @@ module nk_vseq_port #(
         issue_uop[NK_XL_U_SCR]                    = issue_scratch_q;
 
         // a reduction's final step carries none of these
-        slot_uop = {UOP_W{1'b0}};
+        slot_uop                                  = {UOP_W{1'b0}};
         if (!out_tail_q) begin
           slot_uop[NK_XL_U_SCALAR+:64]       = scalar_q[out_pick_q];
           slot_uop[NK_XL_U_SEW_TO+:NK_SEW_W] = sew_to_q[out_pick_q];
