@@ -395,7 +395,9 @@ The following are not built, not measured, or built and failing.
   that the rework did not change, vd_insn_i through the legality check to
   ck_valid_o. It is -1,140.0 ps under the even split, against -1,061.7 ps
   before the rework (`make synth-vseq`), because the area mapping of the
-  whole unit moved that path.
+  whole unit moved that path. The reworked unit passes the cluster checks
+  of all 75 vector programs (`make test-top TOP_KINDS=cluster`); its
+  planted-fault rows, whose lines are unchanged, have not been run again.
 - Over their cell ceilings (`make synth-<unit>`): nk_lane 74,698 after two attempts of area rework (79,141
   before them, with the two scratch words and 7-bit VRF addresses inside the
   lane), nk_vlsu 67,986 after three attempts (flip-flops about a
