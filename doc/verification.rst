@@ -744,8 +744,8 @@ random_vhaz_pilchard    9,660    Sequencer hazard stream of 300 steps (kind vhaz
 random_vhaz_sablefish   10,557   The same with another seed                                     Pass
 random_vhazx_greenling  16,452   Hazard stream of 300 steps with the reserved overlaps and      Pass
                                  illegal encodings (kind vhazx)
-random_vhaz_wolffish    12,000   vhaz stream of 150 steps (seed 12); the vector unit hangs      Hang
-                                 after 132 retirements and the watchdog ends the run
+random_vhaz_wolffish    6,343    vhaz stream of 150 steps (seed 12), a run of back-to-back      Pass
+                                 reductions ending in a vwredsumu.vs with vd inside vs2
 ======================  =======  =============================================================  ======
 
 Every program passes the model, ordered and cosim checks. The ordered
@@ -947,7 +947,12 @@ e32, m1, ta, mu and vl 16::
 
 Every instruction of both cases is legal under Section 10.8 of the
 specification and RVV 1.0, and the specification gives no case in which
-an instruction does not complete, so the design is at fault.
+an instruction does not complete, so the design was at fault. Both hangs
+came from the hold of a tail-linked reduction's final step, which latched
+onto an older reduction's slot (vec_sub_red_link, Section 2.6). With that
+hold mended, the eight streams were run again on the cluster: vhaz_sweep_10,
+12 and 23 and vhazx_sweep_26 and 29 pass, and vhazx_sweep_25, 41 and 47
+still hang at the watchdog, listed in dv/tests/cases/known_issues.txt.
 
 2.8 Ordering probes
 -------------------

@@ -493,14 +493,11 @@ The following are not built, not measured, or built and failing.
   bursts under the specification (four core loads, four vector reads and
   one refill each), so the quota of 61 is out of reach for this program,
   which is kept as written.
-- The vector unit hangs on runs of back-to-back reductions found by the
-  sequencer hazard streams: random_vhaz_wolffish in `make test-top` and
-  eight of the 73 streams run with `make vec-sweep`, listed in
-  dv/tests/cases/known_issues.txt, end at the cycle watchdog with no model
-  mismatch (Nootka-MC Verification, Section 2.7). Most of them hold masked
-  reductions into v0, and the shortest, cut down from
-  random_vhaz_wolffish, ends in a vwredsumu.vs whose vd lies inside its vs2
-  group at e16, m8. The cause is not traced.
+- The vector unit hangs on three of the 73 sequencer hazard streams run
+  with `make vec-sweep` (vhazx_sweep_25, 41 and 47, listed in
+  dv/tests/cases/known_issues.txt), each ending at the cycle watchdog with
+  no model mismatch among reductions and reserved overlaps; the cause is
+  not traced (Nootka-MC Verification, Section 2.7).
 - `vsetvli x0, x0` with a new SEW/LMUL ratio keeps vl, clamped to the new
   VLMAX, where RVV 1.0 reserves the case (interface Section 10.8);
   vec_fault_resume relies on it.
