@@ -227,8 +227,9 @@ if {[dict get $table_flow SYNTH_HIERARCHICAL]} {
 # ---------------------------------------------------------------- options
 # A unit is timed for setup at the slow corner. A block of the tile or the
 # cluster adds the fast corner, reads its black boxes as extracted models
-# (NK_MODELS) or as their own netlists (NK_LINKED), and can write its own
-# model (NK_MODEL). Hold is part of the verdict of the cluster only.
+# (NK_MODELS) or as their own netlists (NK_LINKED). A model run (NK_MODEL)
+# writes the block's model instead of its reports. Hold is part of the
+# verdict of the cluster only.
 proc option {name default} {
   if {[info exists ::env($name)] && $::env($name) ne ""} {
     return $::env($name)
@@ -292,13 +293,70 @@ read_sdc $root/syn/nk.sdc
 # Resets are unbuffered until placement, so only data pins are timed here.
 set sta_recovery_removal_checks_enabled 0
 
-# An extracted model carries its clock insertion, and with an ideal clock
-# OpenSTA takes that insertion off the model's output arcs (nk_ni's
-# clk_i to tprsp_id_o gave -1,559 ps instead of its 287 ps table). A parent
-# that reads models therefore propagates its clocks. Its own netlist and any
-# linked block then see their clock nets unbuffered, as before placement.
-if {[llength $models] > 0} {
-  set_propagated_clock [all_clocks]
+# ---------------------------------------------------------------- model
+# A model run writes the model of each corner in NK_CORNERS and nothing
+# else, so that make runs the corners side by side. The model holds the
+# block's own port timing with ideal clocks. Port delays of the SDC are not
+# part of it, because the parent supplies the neighbours.
+#
+# write_timing_model also writes the delay of the unbuffered clock net as
+# min_clock_tree_path and max_clock_tree_path arcs, although the other arcs
+# were found with an ideal clock and hold none of it. A parent with an ideal
+# clock subtracts that delay from every arc of the model (nk_ni's clk_i to
+# tprsp_id_o[0] arc of 287 ps was timed as -1,559 ps), so the two arcs are
+# removed from the written library. Every run then keeps its clocks ideal,
+# and the gated clocks of a linked netlist add no insertion before clock
+# tree synthesis.
+proc strip_clock_tree {path} {
+  set fh [open $path r]
+  set lines [split [read $fh] "\n"]
+  close $fh
+  set kept {}
+  set group {}
+  set depth 0
+  set removed 0
+  foreach line $lines {
+    if {$depth == 0 && [regexp {^\s*timing\(\)\s*\{\s*$} $line]} {
+      set group [list $line]
+      set depth 1
+      continue
+    }
+    if {$depth == 0} {
+      lappend kept $line
+      continue
+    }
+    lappend group $line
+    incr depth [regexp -all {\{} $line]
+    incr depth -[regexp -all {\}} $line]
+    if {$depth == 0} {
+      if {[regexp {timing_type\s*:\s*(min|max)_clock_tree_path} [join $group "\n"]]} {
+        incr removed
+      } else {
+        lappend kept {*}$group
+      }
+    }
+  }
+  if {$depth != 0} {
+    puts "sta_synth: unbalanced timing group in $path"
+    exit 1
+  }
+  set fh [open $path w]
+  puts -nonewline $fh [join $kept "\n"]
+  close $fh
+  return $removed
+}
+
+if {$write_model} {
+  foreach corner $corners {
+    set start [clock seconds]
+    write_timing_model -scene $corner -library_name ${design}_$corner -cell_name $design \
+      $out/${design}_$corner.lib.part
+    set removed [strip_clock_tree $out/${design}_$corner.lib.part]
+    file rename -force $out/${design}_$corner.lib.part $out/${design}_$corner.lib
+    puts [format "model %s %s written in %d s, %d clock tree arcs removed" \
+      $design $corner [expr {[clock seconds] - $start}] $removed]
+  }
+  exit 0
 }
 
 # ---------------------------------------------------------------- reports
@@ -426,7 +484,15 @@ foreach {box count} [box_count $design_stat $design] {
       }
     }
   }
-  if {$count > 1} {
+  # A linked block has hierarchical pins, which start no path, so its
+  # instances are joined through their outputs instead of from their clocks.
+  if {$count > 1 && [get_property [lindex $instances 0] is_hierarchical]} {
+    set outputs {}
+    foreach item [dict get $box_pins [list $box out]] {
+      lappend outputs [lindex $item 0]
+    }
+    puts $sum "paths $box to $box worst_setup_ps [worst_path -through $outputs -through $data_in]"
+  } elseif {$count > 1} {
     puts $sum "paths $box to $box worst_setup_ps [worst_path -from $clocks -to $data_in]"
   }
   # A path that ends at a model's input pin is not matched by -through.
@@ -483,19 +549,7 @@ foreach row $rows {
 puts $sum "result $unit [expr {$failed ? "FAIL" : "PASS"}]"
 close $sum
 
-# ---------------------------------------------------------------- model and count
-# The model holds the block's own port timing with ideal clocks. Port delays
-# of the SDC are not part of it, because the parent supplies the neighbours.
-if {$write_model} {
-  foreach corner $corners {
-    set start [clock seconds]
-    write_timing_model -scene $corner -library_name ${design}_$corner -cell_name $design \
-      $out/${design}_$corner.lib.part
-    file rename -force $out/${design}_$corner.lib.part $out/${design}_$corner.lib
-    puts [format "model %s %s written in %d s" $design $corner [expr {[clock seconds] - $start}]]
-  }
-}
-
+# ---------------------------------------------------------------- count
 set fh [open $out/summary.txt r]
 puts [read $fh]
 close $fh

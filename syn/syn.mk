@@ -15,23 +15,24 @@ SYN_UNITS    := $(sort $(filter-out cluster tile,$(patsubst nk_%,%,$(BUILDS))) \
                   rtr ni smem core vseq vlsu xlane lane lane_array)
 
 # Blocks that the tile and the cluster keep as black boxes. Each is
-# synthesized once, the tile units become timing models, and the edge nodes of
-# the cluster are linked as netlists.
+# synthesized once. A tile unit becomes a timing model unless TILE_LINKED
+# names it, in which case the tile links its netlist. The tile becomes a
+# timing model of its own, and the edge nodes of the cluster are linked as
+# netlists.
 SYN_BLOCKS   := $(SYN_BUILD)/blocks
 TILE_UNITS   := core vseq lane xlane vlsu smem ni rtr
 EDGE_UNITS   := axi part lhm
 
-# A tile unit named in TILE_LINKED is linked into the tile as its netlist
-# instead of its model, for a block whose model takes too long to extract.
-TILE_LINKED  ?=
-
-# The tile's own model is read by make synth only. TILE_MODEL=0 leaves it out
-# of make synth-tile, because with a linked unit it takes longer than the run.
-TILE_MODEL   ?= 1
+# write_timing_model pays a search of the whole block for every input bit,
+# and nk_smem has 6,815 of them, so its model would take longer than the
+# tile's with nk_smem linked (Nootka-MC Implementation, Section 5).
+TILE_LINKED  ?= smem
 TILE_MODELED  = $(filter-out $(TILE_LINKED),$(TILE_UNITS))
 TILE_BOXES    = NK_MODELS="$(foreach unit,$(TILE_MODELED),$(SYN_BLOCKS)/$(unit)/nk_$(unit))" \
                 NK_LINKED="$(foreach unit,$(TILE_LINKED),$(SYN_BLOCKS)/$(unit)/flow.txt)" \
                 NK_BOXES="$(foreach unit,$(TILE_UNITS),$(SYN_BLOCKS)/$(unit)/count.txt)"
+SYN_MODELS_WC = $(addprefix syn-model-,$(addsuffix -WC,$(TILE_MODELED)))
+SYN_MODELS_BC = $(addprefix syn-model-,$(addsuffix -BC,$(TILE_MODELED)))
 
 # One tile and its router, laid out unit by unit.
 PNR_UNITS    ?= rtr ni smem core vseq vlsu xlane lane
@@ -68,7 +69,8 @@ TMPDIR=/tmp $(ORFS_MAKE) NK_UNIT=$(1) $(2) \
 endef
 
 .PHONY: synth pnr syn-tools $(addprefix synth-,$(SYN_UNITS) tile cluster) $(addprefix syn-netlist-,$(SYN_UNITS)) \
-        $(addprefix syn-block-,$(TILE_UNITS) $(EDGE_UNITS) tile) $(addprefix pnr-,$(PNR_UNITS))
+        $(addprefix syn-block-,$(TILE_UNITS) $(EDGE_UNITS) tile) $(addprefix pnr-,$(PNR_UNITS)) \
+        $(SYN_MODELS_WC) $(SYN_MODELS_BC) syn-model-tile-WC syn-model-tile-BC
 
 # ---------------------------------------------------------------- tools
 syn-tools:
@@ -111,18 +113,15 @@ $(addprefix syn-netlist-,$(SYN_UNITS)): syn-netlist-%: syn-tools
 
 # ---------------------------------------------------------------- blocks
 # A block run stops at the Yosys netlist, times it at both corners and writes
-# its count, and its timing model where a parent reads one. The timing is
-# redone only when the count is older than the netlist, the scripts or the
-# counts of the blocks inside. Negative slack of a block is left to its own
-# synth-<unit> target.
+# its count. The timing is redone only when the count is older than the
+# netlist, the scripts or the counts of the blocks inside. Negative slack of a
+# block is left to its own synth-<unit> target.
 define syn_block_sta
 @count=$(SYN_BLOCKS)/$(1)/count.txt; \
   netlist=$$(sed -n 's/^RESULTS_DIR: //p' $(SYN_BLOCKS)/$(1)/flow.txt)/1_2_yosys.v; \
   for input in $$netlist syn/sta_synth.tcl syn/nk.sdc syn/nk_ports.sdc $(3); do \
     [ $$count -nt $$input ] || stale=1; \
   done; \
-  model=$(if $(filter $(1),$(TILE_MODELED) $(if $(filter 1,$(TILE_MODEL)),tile)),$(SYN_BLOCKS)/$(1)/nk_$(1)_WC.lib); \
-  [ -z "$$model" ] || [ -f "$$model" ] || stale=1; \
   [ -z "$$stale" ] && echo "syn-block-$(1): timing up to date"; \
   [ -z "$$stale" ] || { \
     echo "syn-block-$(1): timing at WC and BC"; \
@@ -130,7 +129,6 @@ define syn_block_sta
     NK_UNIT=$(1) \
     NK_FLOW=$(SYN_BLOCKS)/$(1)/flow.txt \
     NK_CORNERS="WC BC" \
-    NK_MODEL=$(if $(filter $(1),$(TILE_MODELED) $(if $(filter 1,$(TILE_MODEL)),tile)),1,0) \
     NK_OUT=$(SYN_BLOCKS)/$(1) \
     NK_THREADS=$(SYN_THREADS) \
     $(2) \
@@ -141,17 +139,48 @@ define syn_block_sta
   { echo "syn-block-$(1): no count or summary"; exit 1; }
 endef
 
+# The model of block $(1) at corner $(2), with extra settings $(3). It is
+# written again when it is older than the block's count.
+define syn_model
+@model=$(SYN_BLOCKS)/$(1)/nk_$(1)_$(2).lib; \
+  if [ -f $$model ] && [ $$model -nt $(SYN_BLOCKS)/$(1)/count.txt ]; then \
+    echo "syn-model-$(1)-$(2): model up to date"; \
+  else \
+    echo "syn-model-$(1)-$(2): writing $$model"; \
+    rm -f $$model; \
+    NK_UNIT=$(1) \
+    NK_FLOW=$(SYN_BLOCKS)/$(1)/flow.txt \
+    NK_CORNERS=$(2) \
+    NK_MODEL=1 \
+    NK_OUT=$(SYN_BLOCKS)/$(1) \
+    NK_THREADS=$(SYN_THREADS) \
+    $(3) \
+      $(STA) -no_init -no_splash -exit syn/sta_synth.tcl > $(SYN_BLOCKS)/$(1)/model_$(2).log 2>&1 || \
+      { tail $(SYN_BLOCKS)/$(1)/model_$(2).log; exit 1; }; \
+    test -f $$model || { echo "syn-model-$(1)-$(2): no model written"; exit 1; }; \
+  fi
+endef
+
 $(addprefix syn-block-,$(TILE_UNITS) $(EDGE_UNITS)): syn-block-%: syn-tools
 	@mkdir -p $(SYN_BLOCKS)/$*
 	$(call syn_flow,$*,,$(SYN_BLOCKS)/$*/flow.txt,netlist)
 	$(call syn_block_sta,$*)
 
+$(SYN_MODELS_WC): syn-model-%-WC: syn-block-%
+	$(call syn_model,$*,WC)
+
+$(SYN_MODELS_BC): syn-model-%-BC: syn-block-%
+	$(call syn_model,$*,BC)
+
 # The tile netlist holds the glue between its units, with every unit a black
-# box read as its model.
-syn-block-tile: syn-tools $(addprefix syn-block-,$(TILE_UNITS))
+# box read as its model or linked as its netlist.
+syn-block-tile: syn-tools $(SYN_MODELS_WC) $(SYN_MODELS_BC) $(addprefix syn-block-,$(TILE_UNITS))
 	@mkdir -p $(SYN_BLOCKS)/tile
 	$(call syn_flow,tile,,$(SYN_BLOCKS)/tile/flow.txt,netlist)
-	$(call syn_block_sta,tile,$(TILE_BOXES) NK_BUDGET_OUT=$(SYN_BUDGET_TABLE),syn/sta_links.tcl $(foreach unit,$(TILE_UNITS),$(SYN_BLOCKS)/$(unit)/count.txt))
+	$(call syn_block_sta,tile,$(TILE_BOXES) NK_BUDGET_OUT=$(SYN_BUDGET_TABLE),syn/sta_links.tcl $(foreach unit,$(TILE_UNITS),$(SYN_BLOCKS)/$(unit)/count.txt $(if $(filter $(unit),$(TILE_MODELED)),$(SYN_BLOCKS)/$(unit)/nk_$(unit)_WC.lib $(SYN_BLOCKS)/$(unit)/nk_$(unit)_BC.lib)))
+
+syn-model-tile-WC syn-model-tile-BC: syn-model-tile-%: syn-block-tile
+	$(call syn_model,tile,$*,$(TILE_BOXES))
 
 synth-tile: syn-block-tile
 	@cat $(SYN_BLOCKS)/tile/summary.txt
@@ -160,9 +189,9 @@ synth-tile: syn-block-tile
 
 # The cluster netlist holds the reset synchronizer and the wiring, with the
 # sixteen tiles read as the tile model and nk_axi, nk_part and nk_lhm linked
-# in full from their own netlists. The longest blocks are listed first, so
-# that make -j starts them first.
-synth-cluster: syn-tools $(addprefix syn-block-,lane axi vlsu $(EDGE_UNITS) $(TILE_UNITS) tile)
+# in full from their own netlists. The tile's models are listed first, so
+# that make -j starts their longer chain first.
+synth-cluster: syn-tools syn-model-tile-WC syn-model-tile-BC $(addprefix syn-block-,$(EDGE_UNITS))
 	@mkdir -p $(SYN_BUILD)/cluster
 	$(call syn_flow,cluster,,$(SYN_BUILD)/cluster/flow.txt,netlist)
 	@rm -f $(SYN_BUILD)/cluster/summary.txt
