@@ -23,9 +23,8 @@ SYN_BLOCKS   := $(SYN_BUILD)/blocks
 TILE_UNITS   := core vseq lane xlane vlsu smem ni rtr
 EDGE_UNITS   := axi part lhm
 
-# write_timing_model pays a search of the whole block for every input bit,
-# and nk_smem has 6,815 of them, so its model would take longer than the
-# tile's with nk_smem linked (Nootka-MC Implementation, Section 5).
+# nk_smem is linked, so that the tile and the tile's model hold its netlist
+# rather than its model (Nootka-MC Implementation, Section 5).
 TILE_LINKED  ?= smem
 TILE_MODELED  = $(filter-out $(TILE_LINKED),$(TILE_UNITS))
 TILE_BOXES    = NK_MODELS="$(foreach unit,$(TILE_MODELED),$(SYN_BLOCKS)/$(unit)/nk_$(unit))" \
