@@ -108,6 +108,12 @@ clk_i and clk_test_i asynchronous      No data crosses between the running clock
 False path from rst_ni of nk_cluster   It reaches only the clear pins of nk_rst_sync. Inside
                                        the cluster every rst_ni is the synchronizer output and
                                        is timed as data
+False path through the rst_ni pins of  Before placement the synchronizer output drives about
+the blocks in nk_cluster               216 pF through one INVx3, 459 ns at the slow corner.
+                                       Each block times the release from its own rst_ni port
+Clock tree arcs removed from the       The other arcs of a model are found with an ideal
+timing models                          clock, and a parent with an ideal clock would subtract
+                                       the unbuffered clock net's delay from them (Section 5)
 No recovery and removal checks         Resets are unbuffered until placement. The layout check
 before placement                       times them from rst_ni with its port budget (Section 6)
 nk_clk_sel kept as a module            With its select tied to clk_i, a flattened selector
@@ -121,8 +127,9 @@ net, from its rst_ni port to the clear and set pins, is timed for recovery
 and removal in that block's layout, with the release arriving at its port
 budget (1,250 ps). The net from nk_rst_sync to the rst_ni ports of the
 sixteen tiles, nk_axi, nk_part and nk_lhm, and inside the tile to its units,
-is not timed by any run. Interface Section 16 (release on the second rising
-edge of clk_i) therefore rests on that net meeting the half period left to it.
+is not timed by any run, and make synth cuts it at the blocks' rst_ni pins.
+Interface Section 16 (release on the second rising edge of clk_i) therefore
+rests on that net meeting the half period left to it.
 
 3 Make targets
 ==============
@@ -137,12 +144,15 @@ make synth-<unit>        Synthesizes one unit (nk_<unit>), times setup at the sl
                          placement with the port budgets of Section 2.2 and writes
                          build/syn/<unit>/summary.txt and timing.rpt. SYN_MODULES=0 leaves out the
                          module table
-make synth-tile          Synthesizes the tile units and the tile glue, times the tile at both
-                         corners with the unit models, writes build/syn/blocks/tile/summary.txt and
-                         the budget table (Section 5.2)
-make synth               Runs the blocks of make synth-tile and nk_axi, nk_part and nk_lhm,
-                         times the cluster at both corners and writes build/syn/cluster/summary.txt
+make synth-tile          Synthesizes the tile units and the tile glue, writes the unit models, times
+                         the tile at both corners, writes build/syn/blocks/tile/summary.txt and the
+                         budget table (Section 5.2)
+make synth               Runs the blocks of make synth-tile and nk_axi, nk_part and nk_lhm, writes
+                         the tile's model, times the cluster at both corners and writes
+                         build/syn/cluster/summary.txt (Section 5.5)
 make syn-netlist-<unit>  Synthesizes one unit to its netlist without timing
+make syn-model-<block>-  Writes the timing model of a tile unit or of the tile (block tile) at the
+<corner>                 slow (WC) or fast (BC) corner, after the block's own timing (Section 5)
 make pnr-<unit>          Lays out one unit to the end of the flow and checks it (Section 6)
 make pnr                 Runs make pnr-<unit> for the units of one tile and its router in turn
 make gls                 Simulates the gate-level boot run in Icarus Verilog (Section 7)
@@ -163,10 +173,8 @@ table.
 =============  =======  ===========================================================================
 Setting        Default  Effect
 =============  =======  ===========================================================================
-TILE_LINKED    empty    Tile units linked into the tile as netlists instead of models. The model of
-                        nk_smem was not written within 25 minutes, so TILE_LINKED=smem is used
-TILE_MODEL     1        0 leaves out the tile's own model, which only make synth reads and which
-                        takes longer than the run with a linked unit
+TILE_LINKED    smem     Tile units linked into the tile and its model as netlists instead of
+                        models. TILE_LINKED= reads nk_smem as a model too
 SYN_BUDGET     table    The budget table that a unit run and a layout use. It is
                         build/syn/blocks/tile/budget.tcl where that exists. SYN_BUDGET= forces the
                         even split
@@ -213,22 +221,24 @@ hierarchical netlist.
 5 Tile and cluster timing
 =========================
 
-A whole tile adds up to about 870,000 cells, and a Yosys run of it had not
+A whole tile adds up to about 760,000 cells, and a Yosys run of it had not
 written its netlist after 36 minutes in ABC, so the tile and the cluster are
-timed from their blocks. Each
-block is synthesized once, flat, into build/syn/blocks/<unit> and timed at
-the slow (WC) and fast (BC) corners, and OpenSTA extracts the block's model
-at both corners with write_timing_model. A model holds the block's own port
-timing with ideal clocks and without the port delays of Section 2.2. The
-blocks are listed in the following table.
+timed from their blocks. Each block is synthesized once, flat, into
+build/syn/blocks/<unit> and timed at the slow (WC) and fast (BC) corners.
+OpenSTA then extracts the model of every tile unit but nk_smem, and of the
+tile, with write_timing_model, in one run per corner, so that make -j writes
+the corners side by side. A model holds the block's own port timing with
+ideal clocks and without the port delays of Section 2.2. The blocks are
+listed in the following table.
 
 ==========  =====================================  ================================
 Parent      Black boxes                            Read as
 ==========  =====================================  ================================
 nk_tile     nk_core, nk_vseq, nk_lane (five),      Timing models
-            nk_xlane, nk_vlsu, nk_smem, nk_ni,
-            nk_rtr
-nk_cluster  nk_tile (sixteen)                      The tile's timing model
+            nk_xlane, nk_vlsu, nk_ni, nk_rtr
+nk_tile     nk_smem                                Its netlist, linked in full
+nk_cluster  nk_tile (sixteen)                      The tile's timing model, with
+                                                   nk_smem's netlist inside
 nk_cluster  nk_axi, nk_part, nk_lhm                Their netlists, linked in full
 ==========  =====================================  ================================
 
@@ -240,21 +250,53 @@ block's default parameters, which the tile and the cluster do not override.
 
 The cells, flip-flops and macros of a parent count each black box at the
 figures of its own netlist (blocks/<unit>/count.txt), and its area adds the
-blocks' areas. A model does not time the paths inside its block, which are
-timed by the block's own run and by make synth-<unit>. The cluster summary
-adds the worst setup slack at the slow corner of the paths from one tile to
-another (the mesh links), and of the paths through the boundary of the tile
-model, nk_axi, nk_part and nk_lhm. The cluster passes when no setup or hold
-slack is negative at either corner and no endpoint is left unconstrained.
+blocks' areas. The cluster summary adds the worst setup slack at the slow
+corner of the paths from one tile to another (the mesh links), and of the
+paths through the boundary of the tile model, nk_axi, nk_part and nk_lhm.
+The cluster passes when no setup or hold slack is negative at either corner
+and no endpoint is left unconstrained.
 
-An extracted model carries the insertion delay of its own clock net, which
-is unbuffered before placement (1,846 ps in nk_ni). With an ideal clock,
-OpenSTA takes that insertion off the model's output arcs, so nk_ni's clk_i to
-tprsp_id_o[0] arc of 287 ps was timed as -1,559 ps. A parent that reads
-models therefore propagates its clocks. The clock nets of its own netlist and
-of a linked block are then unbuffered as well, which makes the hold slack of
-such a run and the setup slack inside a linked block meaningless before
-placement.
+Every run keeps its clocks ideal. write_timing_model writes the arcs of a
+model from an ideal clock, but it also writes the delay of the block's
+unbuffered clock net (1,846 ps in nk_ni) as min_clock_tree_path and
+max_clock_tree_path arcs, and a parent with an ideal clock subtracts that
+delay from every arc of the model. nk_ni's clk_i to tprsp_id_o[0] arc of
+287 ps was timed as -1,559 ps in that way. syn/sta_synth.tcl therefore
+removes the two arcs from every model it writes. A linked netlist, with the
+clock gates of nk_smem, then sees an ideal clock in its parent as it does
+in its own run. The parents propagated their clocks before, which put the
+unbuffered gated clocks of the linked nk_smem into the tile's links (about
+-1,700 ps on the links leaving nk_smem).
+
+nk_smem is linked into the tile, so that the tile's run and its model time
+its netlist against the other units. Its model can be read instead
+(TILE_LINKED=), and make syn-model-smem-WC syn-model-smem-BC TILE_LINKED=
+writes it in 38 s and 39 s. write_timing_model runs one search per input bit
+and edge, 13,630 searches for the 6,815 input bits of nk_smem, of which 46%
+are write data and 33% the partition configuration cfg_i. A make synth run
+on the earlier RTL (65,543 cells) had not written that model at the slow
+corner within 25 minutes. The same netlist, synthesized again, was modelled
+outside the make targets in 69 s at the slow corner in a block run like
+that one (both corners, every report, two threads), and the present netlist
+in 32 s with three threads on one core. The time-out therefore does not
+follow from the netlist, its three clock gates, its sixteen macros, the
+corner or the threads, and its cause was not found. The tile's own model,
+with nk_smem inside, is written in 9 to 16 s per corner.
+
+The models and the cuts leave the following out of make synth:
+
+- The paths inside a block read as a model, which its own run and make
+  synth-<unit> time, and the paths inside the tile, which the tile's own
+  run times (Section 5.1).
+- Hold slack through a model's delay arcs. write_timing_model keeps one
+  delay per arc, that of the latest path, and a hold check uses it as well.
+  A test block whose input reached its output through 21 ps and through
+  62 ps, modelled outside the make targets, got an arc of 62 ps. Setup
+  and hold checks at a model's inputs keep the worst margin of each.
+- The clock tree. Setup and hold are those of ideal clocks before placement,
+  at the cluster as in every block.
+- The reset net from nk_rst_sync to the blocks' rst_ni pins, which the
+  cluster cuts (Section 2.3).
 
 5.1 Links between the tile's units
 ----------------------------------
@@ -263,47 +305,44 @@ make synth-tile reports, for every pair of black boxes, the worst setup
 slack at the slow corner of the paths from the outputs of one into the
 inputs of the other, whether they end at those inputs or run on through the
 receiving unit. The tile's ports take the even split of Section 2.2. The
-run measured with TILE_LINKED=smem and TILE_MODEL=0 on the RTL with the
-registered readies of nk_smem and nk_xlane is listed in the following
-table, in ps, with nk_smem linked as its netlist and every other unit read
-as its model. It took 2,600 s with make -j2 and SYN_THREADS=2.
+tile timed by make synth is listed in the following table, in ps, with
+nk_smem linked as its netlist and every other unit read as its model.
 
 ==========  =========================================================================
 From        To, worst setup slack (ps)
 ==========  =========================================================================
-nk_core     nk_core +1,006, nk_lane +1,458, nk_ni +2,020, nk_smem +907, nk_vlsu +962,
-            nk_vseq +962, nk_xlane +1,458
-nk_lane     nk_core +1,118, nk_lane +726, nk_vlsu +1,786, nk_vseq +1,118, nk_xlane +726
-nk_ni       nk_core +758, nk_lane +1,543, nk_ni +1,611, nk_rtr +1,172, nk_smem +758,
-            nk_vlsu +1,413, nk_xlane +1,543, ports +1,042
+nk_core     nk_core +1,032, nk_lane +1,435, nk_ni +2,017, nk_smem +865, nk_vlsu +878,
+            nk_vseq +878, nk_xlane +1,435
+nk_lane     nk_core +1,070, nk_lane +767, nk_vlsu +1,673, nk_vseq +1,070, nk_xlane +767
+nk_ni       nk_core +758, nk_lane +1,555, nk_ni +1,611, nk_rtr +1,172, nk_smem +758,
+            nk_vlsu +1,438, nk_xlane +1,555, ports +1,042
 nk_rtr      nk_ni +2,103, ports +1,076
-nk_smem     nk_core -1,733, nk_lane +909, nk_ni -1,738, nk_vlsu -1,695, nk_vseq +925,
-            nk_xlane +909
-nk_vlsu     nk_core +1,354, nk_lane +100, nk_ni +1,997, nk_smem +951, nk_vlsu +951,
-            nk_vseq +538, nk_xlane +100
-nk_vseq     nk_core +826, nk_lane +261, nk_vlsu +760, nk_vseq +760, nk_xlane +261
-nk_xlane    nk_core +966, nk_lane +100, nk_vlsu +1,045, nk_vseq +846, nk_xlane +1,112
-ports       nk_core +705, nk_ni -89, nk_rtr -11, nk_smem +364, nk_vlsu +364, nk_vseq
-            +709
+nk_smem     nk_core +543, nk_lane +1,390, nk_ni +650, nk_vlsu +352, nk_vseq +1,035,
+            nk_xlane +1,390
+nk_vlsu     nk_core +1,329, nk_lane +67, nk_ni +2,007, nk_smem +1,295, nk_vlsu +1,347,
+            nk_vseq +636, nk_xlane +67
+nk_vseq     nk_core +821, nk_lane +782, nk_vlsu +782, nk_vseq +923, nk_xlane +782
+nk_xlane    nk_core +984, nk_lane +67, nk_vlsu +980, nk_vseq +947, nk_xlane +1,126
+ports       nk_core +705, nk_ni -84, nk_rtr -11, nk_smem +352, nk_vlsu +352, nk_vseq
+            +689
 ==========  =========================================================================
 
-The links into nk_vseq are positive now that vlreq_ready_o of nk_smem and
-the readies of the lane array come from flip-flops (-858 ps and -171 ps in
-the run before them). The three negative links from nk_smem are not
-measured as logic. Its request registers are loaded through clock gates,
-and the gated clock of a linked block is unbuffered in this run. The worst
-path of the tile (-2,167 ps) starts at vl_bank_q of the tile port, whose
-clock arrives 1,917 ps late with a slew of 4,200 ps, and runs through the
-bank arbiter's grant to the home queue decode (2,034 ps of logic and
-clock-to-output). The links to nk_core, nk_ni and nk_vlsu leave nk_smem
-through the same grant (dgrant_o, hreq_ready_o, vlgrant_o), and their
-launch clocks were not broken down further. The links from the tile's
-ports into nk_ni and nk_rtr (-89 ps and -11 ps) have not been analysed. The
-tile has 124 unconstrained endpoints: 107 bits of vd_vl_i and vc_rdata_i of
-nk_core, six of rtr_in_flit_i, eight uop inputs of nk_xlane, vm_chk_cause_i,
-the tile output err_kind_o[1] and one bit of d_size_q in nk_smem's tile
-port. make synth-tile therefore fails on them as well as on its slack. The hold slack (-2,359 ps at the slow corner) comes from the same
-unbuffered clock gates.
+Every link between two units is positive. The links leaving nk_smem
+(dgrant_o, hreq_ready_o and vlgrant_o among them) are measured as logic now
+that the tile keeps its clocks ideal, and they had shown -1,733, -1,738 and
+-1,695 ps to nk_core, nk_ni and nk_vlsu while the unbuffered gated clocks of
+the linked netlist were propagated. The worst setup slack of the tile is
+-84.3 ps, from the tile port tile_id_i into nk_ni's model, followed by
+tile_out_credit_vc_i into nk_rtr (-10.5 ps). Both start at a tile port with
+the even split, and the cluster ties tile_id_i to a constant. Hold slack is
++5.3 ps at the slow corner and +11.4 ps at the fast corner.
+
+The tile has 124 unconstrained endpoints, all of them pins that no arc of
+the block behind them times: 54 bits of vd_vl_i and 53 of vc_rdata_i of
+nk_core, six of rtr_in_flit_i of nk_rtr, eight uop inputs of nk_xlane,
+vm_chk_cause_i of nk_core, the tile output err_kind_o[1] and the data pin
+of one bit of d_size_q in nk_smem's tile port. make synth-tile therefore
+fails on them as well as on its slack.
 
 5.2 Budget table
 ----------------
@@ -324,55 +363,55 @@ The table is written at build time and is not part of the repository.
 
 The port delays of Section 2.2 and the budget table apply to make
 synth-<unit> and to make pnr-<unit>. nk_axi, nk_part and nk_lhm sit between
-the tiles and the cluster's ports and keep the even split. make synth has not
-timed the cluster, so the nets between the tiles and the edge nodes have no
-measured budget.
+the tiles and the cluster's ports and keep the even split, because the
+cluster run writes no table.
 
 5.3 Units under the budgets
 ---------------------------
 
 The worst setup slack of every unit at the slow corner before placement is
 listed in the following table, in ps. The even split was measured by the
-unit's block run inside the make synth-tile run of Section 5.1
-(build/syn/blocks/<unit>). The measured budgets were taken by make
-synth-<unit> SYN_MODULES=0 with the table of that run for nk_smem and
-nk_xlane, before the changes of Section 5.4, and with the table of the run
-before the registered readies for the other tile units, whose figures under
-the new table are not measured.
+unit's block run in make synth (build/syn/blocks/<unit>). The budgets were
+taken by make synth-<unit> SYN_MODULES=0 under earlier tables, written while
+the tile propagated its clocks: for nk_smem and nk_xlane the table of the
+run with the registered readies, before the changes of Section 5.4, and for
+the other tile units the table of the run before them. No unit has been run
+under the table that make synth writes now.
 
 ==========  ==========  ========  ===========================================================
 Unit        Even split  Budgets   Worst path under the budgets
 ==========  ==========  ========  ===========================================================
 nk_core     -858        -63       hold_i to dreq_valid_o (earlier table)
-nk_vseq     -1,005      -444      lx_ready_i to the lx_avail state of the issue stage
+nk_vseq     -1,009      -444      lx_ready_i to the lx_avail state of the issue stage
                                   (earlier table)
-nk_lane     -146        -14       mac_valid_i to VRF bank 5 read data (earlier table)
-nk_xlane    -983        -112      alu_uop_i to lane_alu_range_o
-nk_vlsu     -711        -121      vlgrant_tag_i to the load response enables (earlier table)
-nk_smem     -939        -69       tprsp_src_i to drsp_valid_o
+nk_lane     -45         -14       mac_valid_i to VRF bank 5 read data (earlier table)
+nk_xlane    -502        -112      alu_uop_i to lane_alu_range_o
+nk_vlsu     -586        -121      vlgrant_tag_i to the load response enables (earlier table)
+nk_smem     -676        -69       tprsp_src_i to drsp_valid_o
 nk_ni       -49         -41       tile_id_i to the home response row (earlier table)
 nk_rtr      -5          -6        rtr_out_credit_vc_i to an input buffer age (earlier table)
 nk_axi      +354        +354      cfg weight to the queue hold state (even split, no table
                                   entries)
-nk_part     +640        +640      in_flit_valid_i to the ejection count (even split)
-nk_lhm      +533        +533      reg_addr_i to the history ring (even split)
+nk_part     +656        +656      err_valid_i to the error log pointer (even split)
+nk_lhm      +446        +446      hold_i to the endpoint's token bucket (even split)
 ==========  ==========  ========  ===========================================================
 
 With the even split a path that passes through a unit from input to output
 has no time at all, which is why nk_core, nk_vseq, nk_xlane, nk_vlsu and
-nk_smem fail by up to 1,005 ps there. The tile run applies no BUFx2 driver
+nk_smem fail by up to 1,009 ps there. The tile run applies no BUFx2 driver
 and no 10 fF load at the units' pins, which is the expected cause of misses
 of a few tens of ps on links with positive slack in the tile, such as
-nk_smem's NI responses passed through to the core. The table's entries at
-nk_smem's pins carry the late gated clocks of Section 5.1, so nk_smem's
-outputs get too much time and the inputs of their receivers too little.
+nk_smem's NI responses passed through to the core. The earlier tables'
+entries at nk_smem's pins carried the late gated clocks, so nk_smem's
+outputs got too much time and the inputs of their receivers too little.
 
 5.4 Changes for the budgets
 ---------------------------
 
 The changes made against the figures of Section 5.3 are listed in the
 following table, each measured by make synth-<unit> SYN_MODULES=0 under the
-table of Section 5.1 and, in parentheses, under the even split (SYN_BUDGET=).
+earlier table of Section 5.3 and, in parentheses, under the even split
+(SYN_BUDGET=).
 
 ==========  ===================================  ======  ===============  ============================
 Unit        Change                               Cells   Worst (ps)       Worst path under the table
@@ -395,6 +434,52 @@ appears at the array. The two-page check moved
 vlreq_addr_i to vlreq_fault_o from -939.3 to -587.5 ps under the even split.
 The worst path of nk_smem under the table, the core's window check, is not
 changed by it and moved by about 150 ps with the new mapping.
+
+5.5 Cluster
+-----------
+
+make synth times the cluster at both corners with the sixteen tiles read as
+the tile's model and nk_axi, nk_part and nk_lhm linked as their netlists.
+Its figures before placement are listed in the following table.
+
+==============================  ====================================================================
+Figure                          Result
+==============================  ====================================================================
+Cells                           12,297,338: sixteen tiles of 758,499, nk_axi 94,730, nk_part 49,759,
+                                nk_lhm 16,859 and 6 of glue
+Flip-flops and macros           1,934,719 and 568
+Setup, slow corner              +353.5 ps, inside nk_axi from cfg_weight_q to the queue's hold_q
+Setup, fast corner              +1,467.2 ps
+Hold, slow corner               +5.3 ps
+Hold, fast corner               -2.3 ps, inside nk_axi from r_data_q to the write data of the read
+                                buffer's fakeregfile_128x64
+Mesh links, tile to tile        +1,127.3 ps at the slow corner
+Paths through nk_axi            +1,157.8 ps at the slow corner
+Paths through nk_part           +1,131.0 ps at the slow corner
+Paths through nk_lhm            +1,131.0 ps at the slow corner
+Unconstrained endpoints         0
+==============================  ====================================================================
+
+The worst setup slack of every link between two black boxes at the slow
+corner is listed in the following table, in ps.
+
+==========  =========================================================================
+From        To, worst setup slack (ps)
+==========  =========================================================================
+nk_tile     nk_tile +1,127, nk_axi +1,749, nk_part +1,746, nk_lhm +1,769
+nk_axi      nk_tile +1,158, ports +1,493
+nk_part     nk_tile +1,131, ports +1,382
+nk_lhm      nk_tile +1,131, ports +1,567
+ports       nk_axi +1,517, nk_part +1,616, nk_lhm +1,715
+==========  =========================================================================
+
+The cluster fails on the hold slack at the fast corner. r_data_q of nk_axi
+drives the write data of the macro with no logic between, and the macro's
+library asks for 50 ps of hold while the flip-flop switches after 47.7 ps
+with an ideal clock. The margin is the kind that the hold repair of a
+layout adds, and nk_axi is not laid out by make pnr. Without the cut of
+Section 2.3 the reset net from nk_rst_sync gave -456,686.5 ps of setup
+slack into every tile.
 
 6 Layout
 ========

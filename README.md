@@ -206,9 +206,9 @@ each side of a net between blocks, which let a path between two units spend
 1,750 ps in each. The present budgets add up to the period on every such
 net, and the units' slack under them is listed in the known issues. The
 nk_smem and nk_xlane rows were measured with `make synth-<unit>
-SYN_MODULES=0` under the budget table of `make synth-tile TILE_LINKED=smem
-TILE_MODEL=0` (Nootka-MC Implementation, Section 5.2), with the even split
-in parentheses.
+SYN_MODULES=0` under the budget table of an earlier `make synth-tile` run,
+written while the tile propagated its clocks (Nootka-MC Implementation,
+Section 5.3), with the even split in parentheses.
 
 | Unit | Cells | Setup slack | Budget (cells) |
 |---|---|---|---|
@@ -226,33 +226,47 @@ in parentheses.
 
 `make synth` times the cluster from its blocks (Nootka-MC Implementation,
 Section 5). Every tile unit and nk_axi, nk_part and nk_lhm is synthesized
-once, the tile units are read as timing models, the sixteen tiles as the
-tile's model, and nk_axi, nk_part and nk_lhm as their netlists. Its cluster
-figures are not measured yet (Known issues). The blocks that it timed are
-listed in the following table, at the slow corner before placement with the
-area mapping. They were timed before the latest nk_smem, nk_core, nk_axi,
-nk_vseq and nk_vlsu changes, whose newer `make synth-<unit>` figures are in
-the table above where they were measured. The nk_smem and nk_xlane rows are
-their block runs inside `make synth-tile TILE_LINKED=smem TILE_MODEL=0`
-under the even split, before the two-page check and the registered ALU and
-MAC ports.
+once. The tile links the netlist of nk_smem and reads the other units as
+timing models, the cluster reads the sixteen tiles as the tile's model and
+links nk_axi, nk_part and nk_lhm as their netlists, and every run keeps its
+clocks ideal. The cluster's figures are listed in the following table,
+before placement with the area mapping. From synthesized netlists, `make
+-j3 synth SYN_THREADS=1` took 15 min 37 s: 7 min 33 s for the blocks' timing
+and models, 6 min for the tile's timing and 2 min for the tile's model and
+the cluster.
+
+| Figure | Result | Target |
+|---|---|---|
+| Cells, flip-flops and macros of the cluster | 12,297,338 cells, 1,934,719 flip-flops, 568 macros | none given |
+| Cells of one tile (nk_tile with its units) | 758,499 cells, 118,904 flip-flops, 35 macros | 700,000 |
+| Worst setup slack, slow corner | +353.5 ps, inside nk_axi (cfg_weight_q to the queue's hold_q) | 0 or more |
+| Worst setup slack, fast corner | +1,467.2 ps | 0 or more |
+| Worst hold slack, slow corner | +5.3 ps | 0 or more |
+| Worst hold slack, fast corner | -2.3 ps, inside nk_axi (r_data_q to the write data of its read buffer's fakeregfile_128x64) | 0 or more |
+| Mesh links, tile to tile, slow corner | +1,127.3 ps | 0 or more |
+| Paths through nk_axi, nk_part and nk_lhm, slow corner | +1,157.8 ps, +1,131.0 ps and +1,131.0 ps | 0 or more |
+| Untimed endpoints | 0 (the tile's own run has 124, Known issues) | 0 |
+
+The blocks that `make synth` timed are listed in the following table, at
+the slow corner under the even split of every port net.
 
 | Block | Cells | Flip-flops | Macros | Setup slack | Untimed endpoints |
 |---|---|---|---|---|---|
-| nk_rtr | 53,135 | 13,705 | 0 | +506 ps | 0 |
-| nk_ni | 40,581 | 10,261 | 14 | +437 ps | 0 |
-| nk_smem | 65,543 | 6,924 | 16 | -939.3 ps | 0 |
-| nk_core | 66,796 | 6,387 | 5 | +343 ps | 0 |
-| nk_vseq | 40,502 | 5,112 | 0 | +41 ps | 0 |
-| nk_xlane | 58,306 | 3,000 | 0 | -982.7 ps | 0 |
-| nk_lane | 88,468 | 12,435 | 0 | +542 ps | 0 |
-| nk_vlsu | 99,596 | 11,528 | 0 | +521 ps | 0 |
-| nk_axi | 134,551 | 19,950 | 4 | +844 ps | 0 |
-| nk_part | 52,103 | 8,834 | 0 | +1,172 ps | 0 |
-| nk_lhm | 14,935 | 2,398 | 4 | +1,025 ps | 0 |
+| nk_rtr | 53,135 | 13,705 | 0 | -5.3 ps | 0 |
+| nk_ni | 42,141 | 10,265 | 14 | -48.7 ps | 0 |
+| nk_smem | 64,953 | 6,924 | 16 | -675.6 ps | 0 |
+| nk_core | 59,789 | 6,413 | 5 | -857.5 ps | 0 |
+| nk_vseq | 38,408 | 4,667 | 0 | -1,009.0 ps | 0 |
+| nk_xlane | 58,418 | 3,262 | 0 | -501.9 ps | 0 |
+| nk_lane | 74,629 | 12,537 | 0 | -44.5 ps | 0 |
+| nk_vlsu | 67,986 | 10,857 | 0 | -586.0 ps | 0 |
+| nk_axi | 94,730 | 20,752 | 4 | +353.5 ps | 0 |
+| nk_part | 49,759 | 8,837 | 0 | +656.3 ps | 0 |
+| nk_lhm | 16,859 | 2,664 | 4 | +445.7 ps | 0 |
+| nk_tile | 758,499 | 118,904 | 35 | -84.3 ps | 124 |
 
 The tile glue (nk_tile, nk_lane_array and nk_xlane_spare without the units)
-maps to 534 cells and the cluster glue (nk_cluster and nk_rst_sync) to 25.
+maps to 524 cells and the cluster glue (nk_cluster and nk_rst_sync) to 6.
 
 ## Known issues
 
@@ -320,8 +334,8 @@ The following are not built, not measured, or built and failing.
   passes the late write through in the response cycle: the load table frees
   the register only at the next clock edge.
 - Timing at 2.5 ns is not met in nk_smem (`make synth-smem SYN_MODULES=0`
-  under the budget table of `make synth-tile TILE_LINKED=smem
-  TILE_MODEL=0`): -215.7 ps from dreq_addr_i through the core's window check
+  under the earlier budget table of Nootka-MC Implementation, Section 5.3):
+  -215.7 ps from dreq_addr_i through the core's window check
   to dreq_fault_o, and 64,953 cells against 60,000. The two-page check of
   the vector local port moved vlreq_addr_i to vlreq_fault_o from -939.3 to
   -587.5 ps under the even split, but the worst slack under the table went
@@ -351,6 +365,8 @@ The following are not built, not measured, or built and failing.
   whole unit moved that path. The reworked unit passes the cluster checks
   of all 75 vector programs (`make test-top TOP_KINDS=cluster`); its
   planted-fault rows, whose lines are unchanged, have not been run again.
+- One tile adds up to 758,499 cells against its 700,000 (`make synth`),
+  with the units over their ceilings below.
 - Over their cell ceilings (`make synth-<unit>`): nk_lane 74,698 after two attempts of area rework (79,141
   before them, with the two scratch words and 7-bit VRF addresses inside the
   lane), nk_vlsu 67,986 after three attempts (flip-flops about a
@@ -384,13 +400,15 @@ The following are not built, not measured, or built and failing.
   port at the earlier 30% budget, applied through a budget table that is
   not in the repository, the same netlist has +354 ps on that path (the
   figure in the synthesis table).
-- `make synth` has not completed. On its last run the tile and cluster glue
-  were synthesized and all eleven blocks were timed, none with an untimed
-  endpoint, but the timing model of nk_smem was not written in 25 minutes at
-  the slow corner. The tile and the cluster were therefore not timed, and the
-  cluster's cells, flip-flops and macros and the setup slack of the mesh
-  links and of the paths through nk_axi, nk_part and nk_lhm are not
-  measured.
+- `make synth` fails on hold at the fast corner by -2.3 ps, from r_data_q
+  of nk_axi straight into the write data of its read buffer's
+  fakeregfile_128x64, whose library asks for 50 ps of hold against the
+  flip-flop's 47.7 ps with ideal clocks. No logic lies between them, and the
+  margin is left to the hold repair of a layout, which make pnr does not
+  run for nk_axi. Setup is met at both corners and no endpoint is untimed.
+  Hold through the delay arcs of the tile's model is optimistic, because a
+  model arc keeps the delay of its latest path (Nootka-MC Implementation,
+  Section 5).
 - `make pnr` has laid out only the clock selector wrapper. The first runs of
   `make pnr-ni` and `make pnr-rtr` stopped at clock tree synthesis: hold
   repair reached the resizer's buffer limit, because the port delays
@@ -402,34 +420,34 @@ The following are not built, not measured, or built and failing.
   peak while other builds ran). No unit has been routed to the end, and no
   layout has run under the present budgets, under which the placed nk_rtr
   of that run shows -394 ps of setup slack.
-- Timing between the tile's units misses 2.5 ns (`make synth-tile
-  TILE_LINKED=smem TILE_MODEL=0`, slow corner before placement), and the
-  run does not measure the links that leave nk_smem as logic. nk_smem's
-  request registers are loaded through clock gates, whose clock nets are
-  unbuffered in the linked netlist, so vl_bank_q's clock arrives 1,917 ps
-  late and the tile's worst path, through the bank arbiter's grant into the
-  home queue decode, shows -2,167 ps. The links from nk_smem to nk_core,
-  nk_ni and nk_vlsu (-1,733, -1,738 and -1,695 ps) leave through the same
-  grant. The budget table that the run writes carries that delay on nk_smem's
-  pins (dgrant_o has an output delay of -705 ps), so `make synth-smem` under
-  it is optimistic at those pins and the units that receive them would be
-  pessimistic there. The other links are positive except the tile ports to
-  nk_ni and nk_rtr (-89 and -11 ps), and 124 tile endpoints are untimed
-  (Nootka-MC Implementation, Section 5.1). Only nk_smem and nk_xlane were run
-  under the new table. With its ALU and MAC ports registered, nk_xlane
-  fails it by -69.4 ps on vec_busy_i to lane_pending_o, the flag that keeps
-  the lanes from starting a test. A registered copy of that flag moved the
-  worst slack to -81.3 ps (lane_xw_done_i to xl_done_o, after a new mapping)
-  and was not kept, because it lets a lane start a test in the cycle in
-  which work first appears at the array. The lanes' readies and dones passed
-  through nk_xlane to nk_vseq, nk_vlsu and the other lanes also miss the
-  table by a few tens of ps, on links that are positive in the tile (+100 ps
-  and more). The nets between the tiles and
-  nk_axi, nk_part and nk_lhm keep the even split, because `make synth` of
-  the cluster has not run.
+- The tile misses 2.5 ns on two paths from its ports (`make synth-tile`,
+  slow corner before placement): -84.3 ps from tile_id_i into nk_ni, which
+  the cluster ties to a constant, and -10.5 ps from tile_out_credit_vc_i into
+  nk_rtr, both with the even split at the port. Every link between two units
+  is positive, the links leaving nk_smem included. 124 tile endpoints are
+  untimed, all of them model pins and one data pin of nk_smem that no arc of
+  the block behind them times (Nootka-MC Implementation, Section 5.1).
+  The units were last run under earlier budget tables, written while the
+  tile propagated its clocks. Their entries at nk_smem's pins carried the
+  late gated clocks of the linked netlist (dgrant_o had an output delay of
+  -705 ps), so `make synth-smem` under them was optimistic at those pins and
+  the units that receive them pessimistic there. No unit has been run under
+  the table that `make synth` writes now. Only nk_smem and nk_xlane were run
+  under the last of the earlier tables. With its ALU and MAC ports
+  registered, nk_xlane fails it by -69.4 ps on vec_busy_i to lane_pending_o,
+  the flag that keeps the lanes from starting a test. A registered copy of
+  that flag moved the worst slack to -81.3 ps (lane_xw_done_i to xl_done_o,
+  after a new mapping) and was not kept, because it lets a lane start a
+  test in the cycle in which work first appears at the array. The lanes'
+  readies and dones passed through nk_xlane to nk_vseq, nk_vlsu and the
+  other lanes also miss that table by a few tens of ps. The nets between
+  the tiles and nk_axi, nk_part and nk_lhm keep the even split, because the
+  cluster run writes no budget table.
 - The release of the cluster reset from nk_rst_sync to the blocks' rst_ni
-  ports is not timed. Each block's own reset net is checked for recovery
-  and removal in its layout only.
+  ports is not timed. Before placement it is one net of about 216 pF, which
+  its INVx3 driver takes 459 ns to charge at the slow corner, so `make synth`
+  cuts it at the blocks' rst_ni pins. Each block's own reset net is checked
+  for recovery and removal in its layout only.
 - The gate-level runs use a reduced top level, tile 0 with nk_axi, nk_part
   and nk_lhm from their netlists and nk_core from its netlist (`make gls`)
   or its RTL (`make gls-rtl`), because the full cluster's RTL took 16
