@@ -281,7 +281,7 @@ that one (both corners, every report, two threads), and the present netlist
 in 32 s with three threads on one core. The time-out therefore does not
 follow from the netlist, its three clock gates, its sixteen macros, the
 corner or the threads, and its cause was not found. The tile's own model,
-with nk_smem inside, is written in 9 to 16 s per corner.
+with nk_smem inside, is written in 7 to 16 s per corner.
 
 The models and the cuts leave the following out of make synth:
 

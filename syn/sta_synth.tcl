@@ -484,15 +484,7 @@ foreach {box count} [box_count $design_stat $design] {
       }
     }
   }
-  # A linked block has hierarchical pins, which start no path, so its
-  # instances are joined through their outputs instead of from their clocks.
-  if {$count > 1 && [get_property [lindex $instances 0] is_hierarchical]} {
-    set outputs {}
-    foreach item [dict get $box_pins [list $box out]] {
-      lappend outputs [lindex $item 0]
-    }
-    puts $sum "paths $box to $box worst_setup_ps [worst_path -through $outputs -through $data_in]"
-  } elseif {$count > 1} {
+  if {$count > 1} {
     puts $sum "paths $box to $box worst_setup_ps [worst_path -from $clocks -to $data_in]"
   }
   # A path that ends at a model's input pin is not matched by -through.

@@ -172,11 +172,15 @@ $(SYN_MODELS_BC): syn-model-%-BC: syn-block-%
 	$(call syn_model,$*,BC)
 
 # The tile netlist holds the glue between its units, with every unit a black
-# box read as its model or linked as its netlist.
+# box read as its model or linked as its netlist. linked.txt changes only
+# with TILE_LINKED, so that another choice of linked units times the tile
+# again.
 syn-block-tile: syn-tools $(SYN_MODELS_WC) $(SYN_MODELS_BC) $(addprefix syn-block-,$(TILE_UNITS))
 	@mkdir -p $(SYN_BLOCKS)/tile
+	@echo "$(TILE_LINKED)" | cmp -s - $(SYN_BLOCKS)/tile/linked.txt || \
+	  echo "$(TILE_LINKED)" > $(SYN_BLOCKS)/tile/linked.txt
 	$(call syn_flow,tile,,$(SYN_BLOCKS)/tile/flow.txt,netlist)
-	$(call syn_block_sta,tile,$(TILE_BOXES) NK_BUDGET_OUT=$(SYN_BUDGET_TABLE),syn/sta_links.tcl $(foreach unit,$(TILE_UNITS),$(SYN_BLOCKS)/$(unit)/count.txt $(if $(filter $(unit),$(TILE_MODELED)),$(SYN_BLOCKS)/$(unit)/nk_$(unit)_WC.lib $(SYN_BLOCKS)/$(unit)/nk_$(unit)_BC.lib)))
+	$(call syn_block_sta,tile,$(TILE_BOXES) NK_BUDGET_OUT=$(SYN_BUDGET_TABLE),syn/sta_links.tcl $(SYN_BLOCKS)/tile/linked.txt $(foreach unit,$(TILE_UNITS),$(SYN_BLOCKS)/$(unit)/count.txt $(if $(filter $(unit),$(TILE_MODELED)),$(SYN_BLOCKS)/$(unit)/nk_$(unit)_WC.lib $(SYN_BLOCKS)/$(unit)/nk_$(unit)_BC.lib)))
 
 syn-model-tile-WC syn-model-tile-BC: syn-model-tile-%: syn-block-tile
 	$(call syn_model,tile,$*,$(TILE_BOXES))

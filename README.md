@@ -198,6 +198,11 @@ The figures below were measured by the make targets named.
 | SymbiYosys proofs and covers of the bank arbiter, every weight 0 to 255 (Nootka-MC Verification, Section 3.5) | 9 proved or reached, none failed or undecided: four turns of each partition, grants and turn length by induction, the wait bound 192 x (W(0)+W(1)+W(2)+W(3)) cycles (W = 0 read as 1) as per-partition budgets, one AMO grant a cycle with operations free, two bounded lasso searches at depth 12 | `make formal-smem` |
 | SymbiYosys proofs of the router allocator (Nootka-MC Verification, Section 3.3) | Proved by k-induction at depth 3, inputs on all five ports (498 s of CPU time) and on three ports for CI (148 s): the VC wait of at most 67 cycles and the picked-run lemma; the switch wait of 655 cycles is composed from proved lemmas with two steps by hand | `make formal-rtr` |
 | Proofs run in CI | 17 proved or reached, none failed or undecided, in 1,293 s of wall time beside the other suites of a clean-clone CI run | `make formal-ci` |
+| Cells, flip-flops and macros of the cluster, before placement | 12,297,338 cells, 1,934,719 flip-flops and 568 macros; one tile 758,499 cells against 700,000 | `make synth` |
+| Setup slack of the cluster before placement | +353.5 ps at the slow corner, inside nk_axi (cfg_weight_q to the queue's hold_q), and +1,467.2 ps at the fast corner | `make synth` |
+| Hold slack of the cluster before placement | +5.3 ps at the slow corner and -2.3 ps at the fast corner, inside nk_axi (r_data_q to the write data of its read buffer's fakeregfile_128x64); target 0 or more | `make synth` |
+| Setup slack of the mesh links and of the paths through nk_axi, nk_part and nk_lhm, slow corner | +1,127.3 ps tile to tile; +1,157.8 ps, +1,131.0 ps and +1,131.0 ps | `make synth` |
+| Untimed endpoints of the cluster | 0 (124 in the tile's own run, Known issues) | `make synth` |
 
 Synthesis figures follow, in ASAP7 cells and slow-corner setup slack before
 placement, from `make synth-<unit>` with the area mapping unless noted. The
@@ -229,23 +234,11 @@ Section 5). Every tile unit and nk_axi, nk_part and nk_lhm is synthesized
 once. The tile links the netlist of nk_smem and reads the other units as
 timing models, the cluster reads the sixteen tiles as the tile's model and
 links nk_axi, nk_part and nk_lhm as their netlists, and every run keeps its
-clocks ideal. The cluster's figures are listed in the following table,
-before placement with the area mapping. From synthesized netlists, `make
--j3 synth SYN_THREADS=1` took 15 min 37 s: 7 min 33 s for the blocks' timing
-and models, 6 min for the tile's timing and 2 min for the tile's model and
-the cluster.
-
-| Figure | Result | Target |
-|---|---|---|
-| Cells, flip-flops and macros of the cluster | 12,297,338 cells, 1,934,719 flip-flops, 568 macros | none given |
-| Cells of one tile (nk_tile with its units) | 758,499 cells, 118,904 flip-flops, 35 macros | 700,000 |
-| Worst setup slack, slow corner | +353.5 ps, inside nk_axi (cfg_weight_q to the queue's hold_q) | 0 or more |
-| Worst setup slack, fast corner | +1,467.2 ps | 0 or more |
-| Worst hold slack, slow corner | +5.3 ps | 0 or more |
-| Worst hold slack, fast corner | -2.3 ps, inside nk_axi (r_data_q to the write data of its read buffer's fakeregfile_128x64) | 0 or more |
-| Mesh links, tile to tile, slow corner | +1,127.3 ps | 0 or more |
-| Paths through nk_axi, nk_part and nk_lhm, slow corner | +1,157.8 ps, +1,131.0 ps and +1,131.0 ps | 0 or more |
-| Untimed endpoints | 0 (the tile's own run has 124, Known issues) | 0 |
+clocks ideal. The cluster's figures are in the results table above, before
+placement with the area mapping. From synthesized netlists,
+`make -j3 synth SYN_THREADS=1` took 14 min 23 s: 8 min 45 s for the blocks'
+timing and models, 4 min 4 s for the tile's timing and 1 min 34 s for the
+tile's model and the cluster.
 
 The blocks that `make synth` timed are listed in the following table, at
 the slow corner under the even split of every port net.
