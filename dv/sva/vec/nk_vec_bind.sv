@@ -41,23 +41,29 @@ bind nk_vseq nk_vseq_chk u_nk_vseq_chk (
 );
 
 bind nk_vseq_issue nk_vseq_issue_chk u_nk_vseq_issue_chk (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .alu_valid_o(alu_valid_o),
-    .alu_ready_i(alu_ready_i),
-    .mac_valid_o(mac_valid_o),
-    .mac_ready_i(mac_ready_i),
-    .xl_valid_o (xl_valid_o),
-    .xl_ready_i (xl_ready_i),
-    .alu_done_i (alu_done_i),
-    .mac_done_i (mac_done_i),
-    .xl_done_i  (xl_done_i),
-    .lx_done_i  (lx_done_i),
-    .valid_q    (valid_q),
-    .issued_q   (issued_q),
-    .mem_exec_q (mem_exec_q),
-    .tail_go    (tail_go),
-    .tail_slot  (tail_slot)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .alu_valid_o (alu_valid_o),
+    .alu_ready_i (alu_ready_i),
+    .mac_valid_o (mac_valid_o),
+    .mac_ready_i (mac_ready_i),
+    .xl_valid_o  (xl_valid_o),
+    .xl_ready_i  (xl_ready_i),
+    .alu_done_i  (alu_done_i),
+    .mac_done_i  (mac_done_i),
+    .xl_done_i   (xl_done_i),
+    .lx_done_i   (lx_done_i),
+    .valid_q     (valid_q),
+    .issued_q    (issued_q),
+    .mem_exec_q  (mem_exec_q),
+    .tail_go     (tail_go),
+    .tail_slot   (tail_slot),
+    .head_valid_i(head_valid_i),
+    .alloc       (alloc),
+    .sr_valid_o  (sr_valid_o),
+    .lx_prog_i   (lx_prog_i),
+    .lx_avail_o  (lx_avail_o),
+    .mem_words   ({mem_words_q[1], mem_words_q[0]})
 );
 
 bind nk_vseq_port nk_vseq_port_chk u_nk_vseq_port_chk (
