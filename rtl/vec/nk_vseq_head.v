@@ -41,6 +41,9 @@ module nk_vseq_head (
     defer_scratch_o,
     defer_scratch_last_o,
     defer_tail_o,
+    defer_v0_o,
+    v0_from_o,
+    v0_from_mask_o,
     conv_reg_o,
     conv_to_sew_o,
     conv_to_mask_o,
@@ -113,6 +116,9 @@ module nk_vseq_head (
   output reg defer_scratch_o;
   output wire defer_scratch_last_o;
   output wire defer_tail_o;
+  output wire defer_v0_o;
+  output wire [1:0] v0_from_o;
+  output wire v0_from_mask_o;
   output reg [4:0] conv_reg_o;
   output wire [1:0] conv_to_sew_o;
   output wire conv_to_mask_o;
@@ -187,6 +193,7 @@ module nk_vseq_head (
   reg ovl_red;
   reg ovl_v0;
   reg red_v0;
+  reg v0_behind;
   reg [4:0] link_reg;
   reg [3:0] link_regs;
   reg [2:0] link_from;
@@ -537,6 +544,11 @@ module nk_vseq_head (
         (red_v0 && needs_conv(layout_q[0], dst_layout))) begin
       defer_need_o = 1'b1;
     end
+
+    // A masked vwredsum into v0 whose vs1 lies in vs2 needs both the vs1
+    // link and the conversion of v0 behind its steps. The link takes vs1,
+    // and v0 gets a second reshuffle that waits for every step.
+    v0_behind = red_v0 && seed_link && needs_conv(layout_q[0], dst_layout);
     conv_scratch_o = 1'b0;
     if (ovl_v0 && !staged_i) begin
       conv_need_o    = 1'b1;
@@ -629,7 +641,10 @@ module nk_vseq_head (
   assign defer_to_o = link_to[1:0];
   assign defer_to_mask_o = link_to == NK_VLAY_MASK;
   assign defer_scratch_last_o = ovl_wide;
-  assign defer_tail_o = ovl_red || red_v0;
+  assign defer_tail_o = ovl_red || (red_v0 && !seed_link);
+  assign defer_v0_o = v0_behind;
+  assign v0_from_o = layout_q[0][1:0];
+  assign v0_from_mask_o = layout_q[0] == NK_VLAY_MASK;
 
   // ==========================================================================
   // Record updates

@@ -133,6 +133,12 @@ module nk_vseq_issue (
   wire [SL_W-1:0] link_r_id = {NK_VU_XL, link_r_pick_q};
   wire [SLOTS-1:0] link_r_slot = {{(SLOTS - 1) {1'b0}}, 1'b1} << link_r_id;
 
+  reg v0_link_q;
+  reg v0_link_pick_q;
+
+  wire [SL_W-1:0] v0_link_id = {NK_VU_XL, v0_link_pick_q};
+  wire [SLOTS-1:0] v0_link_slot = v0_link_q ? ({{(SLOTS - 1) {1'b0}}, 1'b1} << v0_link_id) : {SLOTS{1'b0}};
+
   wire conv_need;
   wire conv_scratch;
   wire defer_need;
@@ -148,6 +154,9 @@ module nk_vseq_issue (
   wire defer_scratch;
   wire defer_scratch_last;
   wire defer_tail;
+  wire defer_v0;
+  wire [1:0] v0_from;
+  wire v0_from_mask;
   wire [4:0] conv_reg;
   wire [1:0] conv_to;
   wire conv_to_mask;
@@ -215,6 +224,9 @@ module nk_vseq_issue (
       .defer_scratch_o     (defer_scratch),
       .defer_scratch_last_o(defer_scratch_last),
       .defer_tail_o        (defer_tail),
+      .defer_v0_o          (defer_v0),
+      .v0_from_o           (v0_from),
+      .v0_from_mask_o      (v0_from_mask),
       .conv_reg_o          (conv_reg),
       .conv_to_sew_o       (conv_to),
       .conv_to_mask_o      (conv_to_mask),
@@ -260,22 +272,26 @@ module nk_vseq_issue (
 
   // An instruction that needs one register in two layouts is preceded by a
   // deferred reshuffle of that register, linked to it through the issue
-  // gates below instead of the age order.
+  // gates below instead of the age order. A masked vwredsum into v0 with
+  // its vs1 link takes a second one, of v0, between the link's reshuffle
+  // and the instruction.
   wire defer_want = defer_need && !defer_q;
-  wire [1:0] alloc_unit = (conv_need || defer_want) ? NK_VU_XL : head_unit_i;
+  wire v0_want = defer_v0 && defer_q && !v0_link_q;
+  wire [1:0] alloc_unit = (conv_need || defer_want || v0_want) ? NK_VU_XL : head_unit_i;
   wire pair_free_lo = !valid_q[{alloc_unit, 1'b0}];
   wire pair_free_hi = !valid_q[{alloc_unit, 1'b1}];
   wire alloc_pick = !pair_free_lo;
   wire [SL_W-1:0] alloc_slot = {alloc_unit, alloc_pick};
   wire alloc_ok = (pair_free_lo || pair_free_hi) && !((alloc_unit == NK_VU_LSU) && lx_valid_o);
   wire defer_go = head_valid_i && alloc_ok && !conv_need && defer_want && !link_q && !link_i_alive_q &&
-      !(defer_scratch && scratch_busy);
+      !v0_link_q && !(defer_scratch && scratch_busy);
+  wire v0_go = head_valid_i && alloc_ok && !conv_need && v0_want;
 
-  assign head_ready_o = head_valid_i && alloc_ok && !conv_need && !defer_want;
+  assign head_ready_o = head_valid_i && alloc_ok && !conv_need && !defer_want && !v0_want;
   assign conv_go      = head_valid_i && alloc_ok && conv_need && !(conv_scratch && scratch_busy);
   assign head_go      = head_ready_o;
 
-  wire alloc = conv_go || defer_go || head_go;
+  wire alloc = conv_go || defer_go || v0_go || head_go;
   wire head_reduces = (head_cls_i == NK_VC_RED) || (head_cls_i == NK_VC_WRED);
 
   // ---------------------------------------------------------------- payload of the new slot
@@ -310,7 +326,7 @@ module nk_vseq_issue (
   wire head_whole = head_cls_i == NK_VC_WHOLE;
 
   always @(*) begin
-    if (conv_need || defer_want) begin
+    if (conv_need || defer_want || v0_want) begin
       new_cls         = NK_VC_RESHUF;
       new_op          = {2'b00, NK_XL_RESHUF};
       new_sew         = conv_from;
@@ -334,7 +350,17 @@ module nk_vseq_issue (
       new_dst_hi      = {1'b0, conv_reg, 1'b0} + 7'd2;
       new_src1_lo     = {PTR_W{1'b0}};
       new_src1_hi     = {PTR_W{1'b0}};
-      if (!conv_need) begin
+      if (v0_want) begin
+        new_sew       = v0_from;
+        new_sew_to    = head_layout_sew;
+        new_vd        = 5'd0;
+        new_vs1       = 5'd0;
+        new_vs2       = 5'd0;
+        new_mask_from = v0_from_mask;
+        new_mask_to   = 1'b0;
+        new_dst_lo    = {PTR_W{1'b0}};
+        new_dst_hi    = 7'd2;
+      end else if (!conv_need) begin
         new_sew       = defer_from;
         new_sew_to    = defer_to;
         new_vd        = defer_reg;
@@ -428,7 +454,7 @@ module nk_vseq_issue (
       .alloc_i        (alloc),
       .alloc_slot_i   (alloc_slot),
       .alloc_v0_i     (head_go && !head_vm_i),
-      .alloc_hide_i   ((head_go && defer_q) ? link_r_slot : {SLOTS{1'b0}}),
+      .alloc_hide_i   ((head_go && defer_q) ? (link_r_slot | v0_link_slot) : {SLOTS{1'b0}}),
       .alloc_dst_lo_i (new_dst_lo),
       .alloc_dst_hi_i (new_dst_hi),
       .alloc_src1_lo_i(new_src1_lo),
@@ -490,7 +516,11 @@ module nk_vseq_issue (
   // link_i_pick_q, because the reshuffle is allocated first and until then
   // the slot may hold an older reduction that the new one waits behind.
   wire link_red_done;
-  wire link_tail_hold = link_q && link_tail_q && link_i_alive_q;
+  wire link_tail_hold = link_i_alive_q && ((link_q && link_tail_q) || v0_link_q);
+
+  // The v0 reshuffle behind a linked vwredsum converts nothing until every
+  // accumulation step is done, or the reduction has left.
+  wire v0_hold = v0_link_q && !(link_i_on_q && (!link_i_alive_q || link_red_done));
 
   reg [PORTS-1:0] gate_en;
   reg [PORTS-1:0] gate_pick;
@@ -507,10 +537,14 @@ module nk_vseq_issue (
     gate_lo[NK_VU_ALU*(PTR_W+1)+:PTR_W+1] = {1'b0, link_base_q}
                                            + {{(PTR_W - GROUPS_W + 1) {1'b0}}, link_r_done_q};
     gate_lo[NK_VU_MAC*(PTR_W+1)+:PTR_W+1] = gate_lo[NK_VU_ALU*(PTR_W+1)+:PTR_W+1];
+    // A reduction reads no source after its accumulation steps, so a vs1
+    // link releases its last words there. Waiting for the reduction to leave
+    // would deadlock against a v0 reshuffle, which its final step waits for.
     gate_en[NK_VU_XL] = link_q && (!link_i_on_q || link_i_alive_q);
     gate_pick[NK_VU_XL] = link_r_pick_q;
     gate_lo[NK_VU_XL*(PTR_W+1)+:PTR_W+1] = !link_i_on_q ? {1'b0, link_base_q} :
-        !link_tail_q ? link_i_limit : link_red_done ? {1'b0, link_end_q} : {1'b0, link_base_q};
+        (link_tail_q || link_reads_q) && link_red_done ? {1'b0, link_end_q} :
+        !link_tail_q ? link_i_limit : {1'b0, link_base_q};
   end
 
   always @(posedge clk_i or negedge rst_ni) begin : link_state
@@ -533,6 +567,8 @@ module nk_vseq_issue (
       link_i_done_q       <= {(GROUPS_W + 2) {1'b0}};
       link_r_done_q       <= {GROUPS_W{1'b0}};
       stage_q             <= 1'b0;
+      v0_link_q           <= 1'b0;
+      v0_link_pick_q      <= 1'b0;
     end else begin
       if (conv_go && conv_scratch) begin
         stage_q <= 1'b1;
@@ -551,6 +587,13 @@ module nk_vseq_issue (
       end
       if (link_q && !valid_q[link_r_id] && !defer_q) begin
         link_q <= 1'b0;
+      end
+      if (v0_link_q && !valid_q[v0_link_id]) begin
+        v0_link_q <= 1'b0;
+      end
+      if (v0_go) begin
+        v0_link_q      <= 1'b1;
+        v0_link_pick_q <= alloc_pick;
       end
       if (defer_go) begin
         defer_q             <= 1'b1;
@@ -683,6 +726,8 @@ module nk_vseq_issue (
           .gate_reads_i((port == NK_VU_ALU) && link_reads_q),
           .gate_lo_i(gate_lo[port*(PTR_W+1)+:PTR_W+1]),
           .gate_hi_i({1'b0, link_end_q}),
+          .hold_en_i((port == NK_VU_XL) && v0_hold),
+          .hold_pick_i(v0_link_pick_q),
           .alloc_scratch_i     (((port == NK_VU_XL) && conv_go && conv_scratch) ||
                                 ((port != NK_VU_XL) && head_go && stage_q)),
           .scratch_en_i        ((port == NK_VU_XL) ? (link_q && link_scratch_q) :

@@ -55,6 +55,8 @@ module nk_vseq_port #(
     gate_reads_i,
     gate_lo_i,
     gate_hi_i,
+    hold_en_i,
+    hold_pick_i,
     alloc_scratch_i,
     scratch_en_i,
     scratch_pick_i,
@@ -144,6 +146,8 @@ module nk_vseq_port #(
   input wire gate_reads_i;
   input wire [PTR_W:0] gate_lo_i;
   input wire [PTR_W:0] gate_hi_i;
+  input wire hold_en_i;
+  input wire hold_pick_i;
   input wire alloc_scratch_i;
   input wire scratch_en_i;
   input wire scratch_pick_i;
@@ -487,7 +491,10 @@ module nk_vseq_port #(
   wire [1:0] check_dst_words = pair_blocked(write_blocked, check_dst);
   wire [1:0] check_src2_words = pair_blocked(read_blocked, check_src2);
 
-  wire check_ok = !check_gated && !(check_writes ? check_dst_words[check_dst[0]] : blocked(
+  // A held slot issues nothing at all.
+  wire check_held = hold_en_i && (check_pick == hold_pick_i);
+
+  wire check_ok = !check_gated && !check_held && !(check_writes ? check_dst_words[check_dst[0]] : blocked(
       read_blocked, check_dst
   )) && !(check_dst_pair && check_dst_words[1]) && !(check_reads1 && blocked(
       read_blocked, check_src1
@@ -510,7 +517,7 @@ module nk_vseq_port #(
       issue_src2_q, gate_lo_i, gate_hi_i
   )))));
 
-  wire issue_ok = !issue_gated && !(issue_writes_q ? blocked(
+  wire issue_ok = !issue_gated && !(hold_en_i && (issue_pick_q == hold_pick_i)) && !(issue_writes_q ? blocked(
       write_blocked, issue_dst_q
   ) : blocked(
       read_blocked, issue_dst_q
