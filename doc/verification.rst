@@ -746,6 +746,11 @@ random_vhazx_greenling  16,452   Hazard stream of 300 steps with the reserved ov
                                  illegal encodings (kind vhazx)
 random_vhaz_wolffish    6,343    vhaz stream of 150 steps (seed 12), a run of back-to-back      Pass
                                  reductions ending in a vwredsumu.vs with vd inside vs2
+vec_red_v0_seed_e32m8   1,784    Masked vwredsum.vs into v0 with vs1 in the second register of  Pass
+                                 vs2, at e32, m8 and vl 64 after a vsetvli x0, x0
+vec_red_v0_seed_e8m8    1,780    The same with vwredsumu.vs and vs1 in the third register of    Pass
+                                 vs2, at e8, m8
+vec_red_v0_seed_e8m4    1,573    The same with vs1 in the second register of vs2, at e8, m4     Pass
 ======================  =======  =============================================================  ======
 
 Every program passes the model, ordered and cosim checks. The ordered
@@ -753,7 +758,8 @@ check of vec_ord_loads failed until Section 10.4 of the interface gave the
 order of a vector load behind an older scalar load of the same bytes and
 the bank emulator of that check kept it (Subsection 2.8). vec_sub_forms,
 vec_sub_mem, the vpol streams and the nine programs from
-vec_sub_group_rules to vec_sub_mem_eew_m2 also pass the QEMU comparison. The others use tile memory, two harts or encodings that
+vec_sub_group_rules to vec_sub_mem_eew_m2 and the three vec_red_v0_seed
+programs also pass the QEMU comparison. The others use tile memory, two harts or encodings that
 QEMU executes and the specification makes illegal, and are listed in
 dv/tests/cases/qemu_excluded.txt. QEMU's fault-only-first load may shorten
 vl when an element lies in a page that its TLB does not hold, which RVV 1.0
@@ -910,23 +916,23 @@ vhaz_sweep_n and vhazx_sweep_n with seed n from SWEEP_FIRST, of
 SWEEP_LENGTH steps, on the model and the cluster under a watchdog of
 SWEEP_MAX_CYCLES.
 
-The hazard streams were run on the cluster outside CI, one or two at a
-time, with make vec-sweep at its default length of 150 steps and a
-watchdog of 40,000 cycles: seeds 1 to 48 of kind vhaz and 23 to 47 of
-kind vhazx, 73 streams in all. The sweep was stopped there, so its model
-checks outside the cluster did not run. No stream differed from the
-model. Eight streams hung (3 of vhaz, 5 of vhazx), each ending at the
-cycle watchdog with no mismatch, and each of the four that were read
-stops in a run of back-to-back reductions. The 65 passing streams took
-5,216 to 30,872 cycles (median 8,073). Two of the hangs were cut down by
-removing lines of the stream for as long as the model still ended the
-program and the cluster still hung. The shortest programs follow, after
-the setup of their stream, which loads every register from its random
-table. In both, the last vector instruction is dispatched at cycle 1,571
-and the csrr of vl behind it never completes. The model ends both programs.
-The first, from vhaz_sweep_12 (random_vhaz_wolffish), needs no reduction
-into v0, and the model gives element 0 of v23 as 0x80f3cbb4 and element 0
-of v1 as 0x7fd8. It runs at e16, m8, tu, ma and vl 256::
+make vec-sweep was run at its defaults (150 steps, a watchdog of 40,000
+cycles) for seeds 1 to 50 of both kinds, two streams at a time, 100 streams
+on the model and on the cluster. Every stream passes the model. 99 pass on
+the cluster in 4,285 to 30,872 cycles (median 8,251) with no difference
+from the model. random_vhazx_sweep_3 reaches the watchdog after 234
+retirements with no mismatch and is listed in
+dv/tests/cases/known_issues.txt. It passes in 57,443 cycles under a
+watchdog of 200,000, of which its three strided byte stores to DRAM
+(vsse8.v of 64 elements, one element request at a time as Section 10.9 of
+the specification gives) take about 49,000.
+
+The programs below were cut down from streams that hung, by removing lines
+for as long as the model still ended the program and the cluster still
+stopped. Each keeps the setup of its stream, which loads every register
+from a random table at EEW 64. random_vhaz_wolffish (vhaz_sweep_12) needs
+no reduction into v0, and the model gives element 0 of v23 as 0x80f3cbb4
+and element 0 of v1 as 0x7fd8. It runs at e16, m8, tu, ma and vl 256::
 
    vremu.vv     v8, v24, v8, v0.t
    vredminu.vs  v1, v16, v13, v0.t
@@ -934,9 +940,9 @@ of v1 as 0x7fd8. It runs at e16, m8, tu, ma and vl 256::
    vredmax.vs   v1, v16, v24, v0.t
    vwredsumu.vs v23, v16, v1
 
-The second, from vhaz_sweep_10, ends in a masked reduction into v0, for
-which the model gives element 0 of v0 as 0x2bafde5bd64aad7a. It starts at
-e32, m1, ta, mu and vl 16::
+The case of vhaz_sweep_10 ends in a masked reduction into v0, for which
+the model gives element 0 of v0 as 0x2bafde5bd64aad7a. It starts at e32,
+m1, ta, mu and vl 16::
 
    vwsubu.vv    v2, v6, v8
    vsetvli      x0, x0, e64, m2, ta, ma
@@ -945,14 +951,39 @@ e32, m1, ta, mu and vl 16::
    vredminu.vs  v10, v6, v6, v0.t
    vredminu.vs  v0, v22, v4, v0.t
 
-Every instruction of both cases is legal under Section 10.8 of the
-specification and RVV 1.0, and the specification gives no case in which
-an instruction does not complete, so the design was at fault. Both hangs
-came from the hold of a tail-linked reduction's final step, which latched
-onto an older reduction's slot (vec_sub_red_link, Section 2.6). With that
-hold mended, the eight streams were run again on the cluster: vhaz_sweep_10,
-12 and 23 and vhazx_sweep_26 and 29 pass, and vhazx_sweep_25, 41 and 47
-still hang at the watchdog, listed in dv/tests/cases/known_issues.txt.
+Both of these stopped on the hold of a tail-linked reduction's final step,
+which vec_sub_red_link (Subsection 2.6) checks behind two older reductions.
+vec_red_v0_seed_e32m8, vec_red_v0_seed_e8m8 and vec_red_v0_seed_e8m4 come
+from vhazx_sweep_25, 41 and 47. In each, a vsetvli x0, x0 that changes the
+ratio keeps vl at 64, and one masked widening reduction into v0 follows,
+whose vs1 lies in its vs2 group::
+
+   vsetvli      x0, x0, e32, m8, tu, ma
+   vwredsum.vs  v0, v24, v25, v0.t
+
+The other two run vwredsumu.vs v0, v24, v26, v0.t at e8, m8, tu, ma and
+vwredsumu.vs v0, v12, v13, v0.t at e8, m4, ta, mu. Such a reduction needs
+both deferred conversions of Section 10.8 of the specification, vs1 to
+2 x SEW for the seed and back before a later step reads it, and v0 to the
+destination width behind the accumulation steps. nk_vseq converts vs1
+through the link and v0 through a second reshuffle on the other
+cross-lane slot, which waits for every accumulation step, and the final
+step waits for that reshuffle. Every instruction of these cases is legal
+RVV 1.0 or a reserved case that Section 10.8 of the specification
+defines, and the specification gives no case in which an instruction does
+not complete.
+
+Assertion a_issue_progress of nk_vseq_issue_chk fails when the queue head
+or a lane slot holds work and 256 cycles pass with no micro-operation done,
+no memory group moved and no slot allocated, while no memory slot waits on
+nk_vlsu or memory and no scalar result waits for the core. The longest
+micro-operation, a SEW-64 divide, is done in under 80 cycles, after at most
+one lane test of 64 cycles (Section 13.8 of the specification). The
+assertion stops each of the three programs above on RTL that lacks the
+second reshuffle, about 1,200 cycles into the run, and it did not fail in
+the sweep or in the vector programs. A stall that leaves a memory slot
+waiting on nk_vlsu or memory is left to the watchdog, because the
+specification bounds no memory latency.
 
 2.8 Ordering probes
 -------------------

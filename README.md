@@ -60,7 +60,7 @@ in the known issues.
 | nk_vseq, nk_vlsu | Decode and legality, vtype/vl, queue, chaining in elements, EEW record and reshuffle, unit-stride/mask/whole-register accesses with read-ahead of remote loads, strided and indexed accesses through an element engine, every byte on the path of its home (own tile local, every other block remote), element addresses modulo 2^64, element check over active elements in element order, tile-port blocks reported precisely, vstart restart, load and store ranges for scalar loads | `make test-top` (vector programs on the cluster) |
 | nk_lhm | Pattern repository with an image check and seeded operands, per-lane schedule with adaptive interval and depth, clock step and temperature handshakes, visit sequencer with nominal retest and a pending retest ahead of due lanes, untested-lane report with its interrupt, lane maps and fence requests, 256-entry history drained to a ring over its own mesh endpoint; placed on the east port of row 1 with the clock step and temperature ports at the top level | `make test-lhm` (unit testbench with an independent model), `make lhm-top` (scenarios on the cluster) |
 
-The C reference model (`dv/model`), 128 written test programs and 29 random
+The C reference model (`dv/model`), 131 written test programs and 29 random
 streams on fixed seeds (`dv/tests/cases`) and the cluster testbench (`dv/tb`,
 with nk_tile as a Verilator hierarchical block) are in place. `make test-top`
 runs every program on the model, with bank reordering and co-simulation
@@ -218,7 +218,7 @@ in parentheses.
 | nk_axi | 94,730 (91,812 before reads of one block could be in flight together) | +354 ps | 100,000 |
 | nk_part | 52,322 | +1,151 ps | 60,000 |
 | nk_core | 59,789 with the store range and its shared compares (60,317 with one set of compares per source, 59,509 before the store range) | +304 ps before the store range; under the even split, -857.5 ps (59,509 cells before: -758.0 ps), both on paths from input to output ports | 60,000 |
-| nk_vseq | 38,874 after its area rework (`make synth-vseq SYN_MODULES=0`; 40,846 after the first of its two attempts, 41,224 before it in `make synth-vseq`, listed earlier as 40,953) | Under the even split -1,140.0 ps, vd_insn_i to ck_valid_o (-1,061.7 ps before the rework), on paths from input to output ports; +89 ps on earlier RTL with the earlier budget | 40,000 |
+| nk_vseq | 39,264 with the second reshuffle of a masked vwredsum into v0 (`make synth-vseq SYN_MODULES=0`; 38,874 before it, after the area rework; 40,846 after the first of the rework's two attempts, 41,224 before it in `make synth-vseq`, listed earlier as 40,953) | Under the even split -1,061.9 ps, vd_insn_i to vd_ready_o (-1,140.0 ps before the second reshuffle, -1,061.7 ps before the rework), on paths from input to output ports; +89 ps on earlier RTL with the earlier budget | 40,000 |
 | nk_vlsu | 67,986 with a load completing at its last write (67,671 before it; 67,186 on earlier RTL, 66,915 before the 64-bit fault address, 97,050 before its area rework) | +373 ps on earlier RTL; under the even split, -586.0 ps (67,671 cells before: -710.6 ps), on paths from input to output ports | 60,000 |
 | nk_xlane | 58,418 with the registered ALU and MAC ports (58,306 with the registered readies before them) | -69.4 ps, vec_busy_i to lane_pending_o (-501.9 ps, lane_xw_ready_i to lane_xr_data_ready_o); before them -111.7 ps, alu_uop_i to lane_alu_range_o (-982.7 ps) | 60,000 |
 | nk_lane (one of five) | 74,698 after its area rework (79,141 before it) | +354 ps (+509 ps) | 60,000 |
@@ -343,14 +343,18 @@ The following are not built, not measured, or built and failing.
   compares sits behind the multiplexer of the shown request. The figures
   other than the worst slack come from an OpenSTA run of the same netlist
   with reports added.
-- The worst setup slack of the reworked nk_vseq (`make synth-vseq
-  SYN_MODULES=0`, 38,874 cells) is on a path from input to output ports
-  that the rework did not change, vd_insn_i through the legality check to
-  ck_valid_o. It is -1,140.0 ps under the even split, against -1,061.7 ps
-  before the rework (`make synth-vseq`), because the area mapping of the
-  whole unit moved that path. The reworked unit passes the cluster checks
-  of all 75 vector programs (`make test-top TOP_KINDS=cluster`); its
-  planted-fault rows, whose lines are unchanged, have not been run again.
+- The worst setup slack of nk_vseq (`make synth-vseq SYN_MODULES=0`,
+  39,264 cells) is on a path from input to output ports that neither the
+  area rework nor the second reshuffle of a masked vwredsum into v0
+  changed, vd_insn_i through the legality check to vd_ready_o. It is
+  -1,061.9 ps under the even split, against -1,140.0 ps before the second
+  reshuffle and -1,061.7 ps before the rework (`make synth-vseq`), because
+  the area mapping of the whole unit moves that path. Register to register
+  the worst slack is +518.3 ps, from the queue head to the scoreboard,
+  measured by an OpenSTA run of the same netlist with reports added. The
+  unit passes the cluster checks of all 79 vector programs and 23 vector
+  streams (`make test-top TOP_KINDS=cluster`); its planted-fault rows,
+  whose lines are unchanged, have not been run again.
 - Over their cell ceilings (`make synth-<unit>`): nk_lane 74,698 after two attempts of area rework (79,141
   before them, with the two scratch words and 7-bit VRF addresses inside the
   lane), nk_vlsu 67,986 after three attempts (flip-flops about a
@@ -493,11 +497,14 @@ The following are not built, not measured, or built and failing.
   bursts under the specification (four core loads, four vector reads and
   one refill each), so the quota of 61 is out of reach for this program,
   which is kept as written.
-- The vector unit hangs on three of the 73 sequencer hazard streams run
-  with `make vec-sweep` (vhazx_sweep_25, 41 and 47, listed in
-  dv/tests/cases/known_issues.txt), each ending at the cycle watchdog with
-  no model mismatch among reductions and reserved overlaps; the cause is
-  not traced (Nootka-MC Verification, Section 2.7).
+- One of the 100 sequencer hazard streams of `make vec-sweep` at its
+  defaults, seeds 1 to 50, fails its cluster check: random_vhazx_sweep_3
+  (listed in dv/tests/cases/known_issues.txt) reaches the watchdog of
+  40,000 cycles after 234 retirements with no model mismatch. It passes in
+  57,443 cycles under a watchdog of 200,000, of which its three strided
+  byte stores to DRAM (vsse8.v of 64 elements, one element request at a
+  time, interface Section 10.9) take about 49,000. The other 99 pass on the
+  model and the cluster (Nootka-MC Verification, Section 2.7).
 - `vsetvli x0, x0` with a new SEW/LMUL ratio keeps vl, clamped to the new
   VLMAX, where RVV 1.0 reserves the case (interface Section 10.8);
   vec_fault_resume relies on it.
