@@ -2003,7 +2003,11 @@ move                                 destination then records
 
 A masked reduction whose vd is v0 reads v0 in the mask layout in its
 accumulation steps, and v0 is converted to the destination width behind
-them, before the final step writes element 0.
+them, before the final step writes element 0. Where a masked vwredsum or
+vwredsumu into v0 also has its vs1 inside its vs2 group, the deferred
+reshuffle of vs1 below is linked to it as usual, and the conversion of v0
+is a second reshuffle on the other cross-lane slot, held until every
+accumulation step is done.
 
 A whole-register store unpacks each register in its own recorded layout, and
 vlm.v writes its bytes in the EEW 8 layout, because in the mask layout one
