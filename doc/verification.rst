@@ -1148,8 +1148,8 @@ that copy.
 The order and cosim checks draw the timing of their bank events from
 their seed, so make order-seeds runs both checks of the programs above
 with seeds 1 to 10, beside the make test-top seed of each. The programs
-are vec_ord_*, fence_*, the vord streams, vec_order_span, vec_scalar_*
-and vec_load_order, 23 in all. It runs on the model alone
+are vec_ord_*, fence_*, the vord streams, vec_order_span, vec_scalar_*,
+vec_load_order and lrsc_window, 24 in all. It runs on the model alone
 (dv/tb/run_programs.sh with NK_SEEDS) and is a suite of make test. On the
 eight-core machine with SIM_JOBS=2 it took 62 s of wall time and 98 CPU
 seconds, program builds included, before the model changes below, and 83 s
@@ -1210,9 +1210,121 @@ The model accepts it now, and both programs pass with seeds 1 to 10 (make
 order-seeds). Before the second model's change above they also passed with
 40 further seeds each.
 
-The cosim check of lrsc_window, which is not an ordering program, has no
-end after 20 million cycles with seeds 1 and 2 and passes with its make
-test-top seed and seeds 3 and 4 (README, Known issues).
+With lrsc_window added and the model of Section 2.10, make order-seeds
+passed 480 checks with none failed, in 78 s of wall time and 93 CPU
+seconds beside a cluster run. lrsc_window's 20 checks took about 5 s of
+that.
+
+The cosim check of lrsc_window had no end with seeds 1 and 2, with no
+mismatch. Hart 3 stores 3 and then 4 to its handshake flag without waiting
+for hart 1, and hart 1 waited for the value 3 alone, so it polled for good
+whenever both stores fell between two of its loads. The order of the two
+harts' accesses is free (interface Section 14), so the program was at
+fault, not the model or the design. Hart 1 now waits for a value of 3 or
+more, and lrsc_window is one of the programs of make order-seeds.
+
+2.10 Vector load values
+-----------------------
+
+nk_vlsu may read a word of a vector load before or after the load retires,
+and another hart's store to the word may reach the bank in between, an
+order that interface Section 14 leaves free. The model therefore takes
+each word of a vector load from its hart's read of that word in the bank
+trace, as the model's own memory held the word at that point of the bank
+order, and checks the bank's word against it on the bytes that the
+elements read (Top-Level Verification, Section 4). It steps the hart past
+the load only once those reads have been seen. The earlier model read the
+words at retirement, reported a read that matched none of its copies as a
+race, and then took the hart's next vmv.x.s, vcpop.m and vfirst.m results
+from the design. That path is removed, and no value of a vector load is
+taken from the design.
+
+Before the change, the cluster runs of the programs in the following table
+took results from the design. They were run with their make test-top seeds
+through dv/tb/run_programs.sh on a cluster build linked with the earlier
+model.
+
+=====================  ==========================  ========================
+Program                Results taken from design   Reads reported as races
+=====================  ==========================  ========================
+vec_load_order         12                          12
+vec_ord_loads          62                          80
+vec_ord_loads_paths    112                         656
+vec_ord_fence_ports    2                           308
+fence_vector_flag      0                           0
+vec_ord_flag           0                           0
+vec_scalar_order       0                           2
+=====================  ==========================  ========================
+
+Every run passed, so each result taken from the design agreed with the
+program's own check of its loaded values. No other program was run on that
+build.
+
+A unit-stride load is also given the words that its path reads around its
+elements (the rest of its span on the local port, whole 64-byte blocks on
+the remote port), so that a younger load does not take them. The cosim
+check's second model read only the words of the elements, so its
+unit-stride loads now read those words too, as nk_vlsu does.
+
+The model also keeps, for the view of a word at a vector read, the bytes
+of each vector store that the bank wrote before the model stepped it. The
+element requests of a strided or indexed store that reach their bank after
+the store's step are told from a younger store's writes by the request's
+place among the hart's retirements, because a store's requests follow the
+retirement of the vector memory instruction before it. Without that rule
+random_vord_skate failed on the cluster with 15 reports of a vector load
+reading bytes of a younger store of its hart, with no data difference.
+
+With the changed model, make test-top TOP_KINDS='iss order cosim qemu'
+over every program passed 543 checks with none failed (3 min 20 s of wall
+time, 327 CPU seconds), and make order-seeds passed as given in Section
+2.9.
+
+On the cluster, the programs in the following table were run with the
+changed model by make test-top TOP_KINDS=cluster SIM_JOBS=2 with their make
+test-top seeds: every ordering program of make order-seeds, lrsc_window,
+and the vector programs whose loads take the local, remote and element
+paths. All 31 passed with no model mismatch, in 21.5 minutes of wall time
+and 2,506 CPU seconds. The other programs with vector loads (among them
+random_vtile_sturgeon, the vec_sub_*, vec_overlap_* and vec_lmul_*
+programs, fir and the svc and part programs) were not run on the cluster
+with this model.
+
+=====================  =======  ======
+Program                Cycles   Result
+=====================  =======  ======
+vec_load_order           6,981  Pass
+lrsc_window             11,344  Pass
+fence_remote             5,216  Pass
+fence_vector_flag       14,101  Pass
+vec_ord_amo             37,443  Pass
+vec_ord_amo_ports       95,059  Pass
+vec_ord_atomic_paths    70,537  Pass
+vec_ord_fence_ports     36,203  Pass
+vec_ord_flag            54,262  Pass
+vec_ord_home             7,679  Pass
+vec_ord_loads           13,291  Pass
+vec_ord_loads_paths     44,326  Pass
+vec_ord_ports           98,234  Pass
+vec_ord_scalar          18,401  Pass
+vec_ord_vector          14,241  Pass
+vec_ord_war             22,241  Pass
+vec_ord_war_paths       56,700  Pass
+vec_order_span          15,352  Pass
+vec_scalar_order         2,584  Pass
+vec_scalar_range        31,008  Pass
+vec_scalar_word          6,207  Pass
+random_vord_eelpout     40,989  Pass
+random_vord_skate       51,038  Pass
+random_vord_urchin      44,712  Pass
+vec_chain_remote         4,633  Pass
+vec_strided_indexed     12,710  Pass
+vec_unit_stride         24,072  Pass
+vec_chain_tile          11,226  Pass
+vec_misaligned           8,736  Pass
+commit_traffic          16,489  Pass
+random_vtile_grouper   110,172  Pass
+=====================  =======  ======
 
 3 Formal proofs
 ===============

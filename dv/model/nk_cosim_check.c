@@ -411,6 +411,34 @@ static void step_hart(nk_model_t *design, int hart, uint64_t cycle)
   step_count++;
   nk_hart_step(design, hart, &c);
 
+  /* A unit-stride load also reads the words around its elements that its
+     path reads: the rest of its span in the tile's own memory, or whole
+     64-byte blocks outside it. */
+  if (vector_memory && !vector_store && !c.trap && !(((insn >> 26) & 3) != 0) &&
+      range_lo <= range_hi && range_hi != ~0ull) {
+    uint64_t own = NK_SMEM_BASE + (uint64_t)hart * NK_TILE_MEM_SIZE;
+    int inside = range_lo >= own && range_hi < own + NK_TILE_MEM_SIZE;
+    int outside = range_hi < own || range_lo >= own + NK_TILE_MEM_SIZE;
+    uint64_t first = inside ? range_lo & ~7ull : range_lo & ~63ull;
+    uint64_t last = inside ? range_hi : range_hi | 63ull;
+    for (uint64_t word = first; (inside || outside) && word <= last; word += 8) {
+      if (!nk_mem_is_smem(word) || step_bank_count == 256)
+        continue;
+      int seen = 0;
+      for (int i = 0; i < step_bank_count && !seen; i++)
+        seen = step_banks[i].word == word && step_banks[i].op == NK_MOP_READ;
+      if (seen)
+        continue;
+      event_t *e = &step_banks[step_bank_count++];
+      e->hart = hart;
+      e->op = NK_MOP_READ;
+      e->word = word;
+      e->before = nk_mem_peek(design, word, 8);
+      e->after = e->before;
+      e->mask = 0;
+    }
+  }
+
   /* nk_vlsu sees a vector instruction only after every older instruction
      of the hart has left WB, so its requests and accesses come after their
      retirements */

@@ -22,6 +22,8 @@ static uint64_t    tohost_value;
 static uint64_t    retired[NK_HARTS];
 static int         trace_on;
 
+static void held_clear(void);
+
 /* ==========================================================================
  * Setup
  * ========================================================================== */
@@ -40,6 +42,7 @@ int nk_dpi_init(const char *elf, int ordered, int trace)
   model->log = stdout;
   trace_on = trace;
   memset(retired, 0, sizeof retired);
+  held_clear();
   tohost_seen = 0;
   nk_cover_clear();
 
@@ -392,10 +395,13 @@ long long nk_dpi_mismatches(void) { return (long long)model->mismatches; }
 nk_model_t *nk_dpi_model(void) { return model; }
 long long nk_dpi_retired(int hart) { return (long long)retired[hart]; }
 
-/* Harts whose accesses still wait for a bank event at the end. */
+/* Accesses that still wait for a bank event at the end, and retirements
+ * held behind a vector load whose reads never came. */
+static int held_total(void);
+
 int nk_dpi_unperformed(void)
 {
-  int count = 0;
+  int count = held_total();
   for (int t = 0; t < NK_HARTS; t++)
     for (int i = 0; i < NK_MOP_QUEUE; i++)
       count += model->hart[t].ops[i].used;
@@ -486,6 +492,116 @@ void nk_dpi_push_late(int hart, int rd, long long data)
   e->a = data;
 }
 
+/* ==========================================================================
+ * Retirements held behind a vector load whose bank reads are still to come
+ * ========================================================================== */
+
+/* A vector load may retire before or after its bank reads, and the model
+ * takes each word from its read, so a hart is not stepped past such a load
+ * until the words its elements need have been read. Its later retirements
+ * and late writes wait in order. */
+#define HELD_MAX 4096
+
+typedef struct {
+  int      late;
+  event_t  e;
+  uint64_t number;        /* vector memory instructions retired up to this one */
+  long long cycle;
+} held_t;
+
+static held_t held[NK_HARTS][HELD_MAX];
+static int    held_head[NK_HARTS];
+static int    held_count[NK_HARTS];
+
+static void held_clear(void)
+{
+  memset(held_head, 0, sizeof held_head);
+  memset(held_count, 0, sizeof held_count);
+}
+
+static int vector_memory_insn(uint32_t insn)
+{
+  int width = (insn >> 12) & 7;
+  return ((insn & 0x7f) == 0x07 || (insn & 0x7f) == 0x27) && (width == 0 || width >= 5);
+}
+
+static int retire_ready(const event_t *e, uint64_t number)
+{
+  return e->i1 || nk_vload_ready(model, e->hart, number);
+}
+
+static int retire_now(const event_t *e, uint64_t number, long long cycle)
+{
+  int step = !(e->i1 && e->i2);
+
+  if (step)
+    nk_vload_take(model, e->hart, number, e->i1 != 0);
+  int bad = nk_dpi_retire(e->hart, e->a, e->i0, e->i1, e->i2, e->b, e->c, e->i3, e->i4, e->d,
+                          e->i5, cycle);
+  nk_vload_done(model, e->hart);
+  return bad;
+}
+
+static int hold(int hart, int late, const event_t *e, uint64_t number, long long cycle)
+{
+  if (held_count[hart] == HELD_MAX) {
+    nk_model_report(model, "hart %d: more than %d events held behind a vector load", hart,
+                    HELD_MAX);
+    return 1;
+  }
+  held_t *slot = &held[hart][(held_head[hart] + held_count[hart]) % HELD_MAX];
+  slot->late = late;
+  slot->e = *e;
+  slot->number = number;
+  slot->cycle = cycle;
+  held_count[hart]++;
+  return 0;
+}
+
+static int held_total(void)
+{
+  int count = 0;
+  for (int t = 0; t < NK_HARTS; t++)
+    count += held_count[t];
+  return count;
+}
+
+static int release_held(int hart)
+{
+  int bad = 0;
+
+  while (held_count[hart]) {
+    held_t *head = &held[hart][held_head[hart]];
+    if (head->late)
+      bad += nk_dpi_late(hart, head->e.i0, head->e.a);
+    else if (retire_ready(&head->e, head->number))
+      bad += retire_now(&head->e, head->number, head->cycle);
+    else
+      break;
+    held_head[hart] = (held_head[hart] + 1) % HELD_MAX;
+    held_count[hart]--;
+  }
+  return bad;
+}
+
+static int retire_arrived(const event_t *e, long long cycle)
+{
+  nk_hart_t *h = &model->hart[e->hart];
+
+  if (!(e->i1 && e->i2) && vector_memory_insn((uint32_t)e->i0))
+    h->vm_retired++;
+  if (held_count[e->hart] || !retire_ready(e, h->vm_retired))
+    return hold(e->hart, 0, e, h->vm_retired, cycle);
+  return retire_now(e, h->vm_retired, cycle);
+}
+
+static int late_arrived(const event_t *e, long long cycle)
+{
+  if (held_count[e->hart])
+    return hold(e->hart, 1, e, 0, cycle);
+  return nk_dpi_late(e->hart, e->i0, e->a);
+}
+
 /* Memory events (bank accesses, vector requests, late writes) so far, which
  * the testbench watches to see the cluster go quiet after the program end. */
 static long long memory_events;
@@ -506,16 +622,17 @@ int nk_dpi_flush(long long cycle)
     event_t *e = &bank_q[i];
     bad += nk_dpi_bank(e->i0, e->i1, (int)e->c, e->i2, e->i3, e->hart, e->i4, e->a, e->i5, e->b);
   }
+  for (int hart = 0; hart < NK_HARTS; hart++)
+    bad += release_held(hart);
   for (int hart = 0; hart < NK_HARTS; hart++) {
     for (int i = 0; i < retire_n; i++) {
       event_t *e = &retire_q[i];
       if (e->hart == hart)
-        bad += nk_dpi_retire(hart, e->a, e->i0, e->i1, e->i2, e->b, e->c, e->i3, e->i4, e->d,
-                             e->i5, cycle);
+        bad += retire_arrived(e, cycle);
     }
   }
   for (int i = 0; i < late_n; i++)
-    bad += nk_dpi_late(late_q[i].hart, late_q[i].i0, late_q[i].a);
+    bad += late_arrived(&late_q[i], cycle);
   vreq_n = bank_n = retire_n = late_n = 0;
   return bad;
 }
@@ -549,4 +666,5 @@ void nk_dpi_reset(const char *elf)
   tohost_seen = 0;
   memset(retired, 0, sizeof retired);
   vreq_n = bank_n = retire_n = late_n = 0;
+  held_clear();
 }

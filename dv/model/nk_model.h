@@ -108,8 +108,9 @@ typedef struct {
 #define NK_MOP_QUEUE  32
 #define NK_VEXP_QUEUE 512
 #define NK_VRANGES    16
-#define NK_VSNAP      256
 #define NK_VREAD      1024
+#define NK_VLOAD_READS 1024
+#define NK_VLOAD_WORDS 640
 
 /* One scalar access stepped before its bank performed it, or one bank
  * access performed before the model stepped its instruction. */
@@ -143,7 +144,21 @@ typedef struct {
   uint64_t seq;           /* program order against the hart's scalar accesses */
   int      matched;       /* its bank access came before the step */
   int      handed;
+  uint64_t epoch;         /* vector memory retirements of the hart before the request */
+  int      discard;       /* read of a word that a stepped load did not need */
 } nk_vexp_t;
+
+/* A vector read performed at a bank, with the word as the model holds it
+ * at that point of the bank order and as the bank trace reports it. */
+typedef struct {
+  int      used;
+  uint64_t word;
+  uint64_t value;
+  uint64_t before;
+  uint64_t epoch;
+  uint64_t order;
+  uint8_t  own_new;       /* bytes from the hart's own store not yet stepped */
+} nk_vload_read_t;
 
 /* A tile memory word as it was before a vector store of a hart applied to
  * it, kept until that store's bank write is seen. */
@@ -156,6 +171,9 @@ typedef struct {
   uint64_t inst;
   uint64_t word;
   uint64_t value;
+  uint8_t  mask;          /* bytes the store writes */
+  uint64_t stamp;
+  int      multiple;      /* may write the word again (element accesses) */
 } nk_vold_t;
 
 /* ------------------------------------------------------------- hart state */
@@ -200,14 +218,21 @@ typedef struct {
   uint64_t vrange_hi[NK_VRANGES];
   int      vranges;
   uint64_t vinst;         /* vector memory instructions stepped */
-  uint64_t vsnap_word[NK_VSNAP];   /* words vector loads read at the step */
-  uint64_t vsnap_value[NK_VSNAP];
-  int      vsnap_next;
-  uint64_t vector_races;  /* vector loads whose bank saw other data */
+  uint64_t vm_retired;    /* vector memory retirements the testbench reported */
   uint32_t vscalar_rd;    /* late writes from vmv.x.s, vcpop.m, vfirst.m */
   uint64_t rd_pc[32];     /* last instruction that wrote each register */
-  uint64_t adopted;
   uint64_t seq;
+
+  /* vector reads performed at the banks, not yet given to a load */
+  nk_vload_read_t vload_read[NK_VLOAD_READS];
+  uint64_t vload_order;
+
+  /* words of the vector load being stepped, as its bank reads found them */
+  int      vtake_count;
+  uint64_t vtake_word[NK_VLOAD_WORDS];
+  uint64_t vtake_value[NK_VLOAD_WORDS];
+  uint64_t vtake_before[NK_VLOAD_WORDS];
+  uint8_t  vtake_checked[NK_VLOAD_WORDS];
 
   /* bytes that the active elements of recent vector loads read, per word */
   uint64_t vread_word[NK_VREAD];
@@ -266,6 +291,7 @@ typedef struct {
      stepped the store, kept until the next write of the word */
   nk_vold_t    vnew[NK_VOLD];
   int          vnew_next;
+  uint64_t     vold_stamp;
 
   /* home reservations, one per hart, on 8-byte words */
   int          resv_valid[NK_HARTS];
@@ -380,8 +406,12 @@ int  nk_model_late_write(nk_model_t *m, int hart, int rd, uint64_t value);
 void nk_vec_expect_word(nk_model_t *m, int hart, uint64_t word, int write);
 void nk_vec_expect_range(nk_model_t *m, int hart, uint64_t first, uint64_t last);
 void nk_model_vector_request(nk_model_t *m, int hart, uint64_t addr, uint64_t bytes, int write);
-void nk_vec_snapshot(nk_model_t *m, int hart, uint64_t addr);
-void nk_vec_store_old(nk_model_t *m, int hart, uint64_t addr);
+void nk_vec_note_read(nk_model_t *m, int hart, uint64_t addr);
+void nk_vec_store_old(nk_model_t *m, int hart, uint64_t addr, int size);
+int  nk_vload_ready(nk_model_t *m, int hart, uint64_t number);
+void nk_vload_take(nk_model_t *m, int hart, uint64_t number, int trapped);
+void nk_vload_value(nk_model_t *m, int hart, uint64_t addr, int size, uint64_t *value);
+void nk_vload_done(nk_model_t *m, int hart);
 int  nk_bus_error(nk_model_t *m, uint64_t addr);
 void nk_bus_error_from_elf(nk_model_t *m, const char *path);
 void nk_model_report(nk_model_t *m, const char *fmt, ...);

@@ -273,6 +273,8 @@ void nk_model_vector_request(nk_model_t *m, int hart, uint64_t addr, uint64_t by
     slot->seq = slot->inst;
     slot->matched = 0;
     slot->handed = 1;
+    slot->epoch = h->vm_retired;
+    slot->discard = 0;
   }
 }
 
@@ -288,14 +290,29 @@ static void vnew_release_word(nk_model_t *m, uint64_t word)
 }
 
 /* A bank write of a vector store whose old copy the model has not taken
-   yet, because it has not stepped the store. */
-static void vnew_note(nk_model_t *m, int hart, uint64_t word, uint64_t after)
+   yet, because it has not stepped the store. Further writes of the word
+   before the step (element requests of one store) join its entry. */
+static void vnew_note(nk_model_t *m, int hart, uint64_t word, uint64_t after, unsigned mask,
+                      uint64_t epoch)
 {
+  /* A store's requests follow the retirement of the vector memory
+     instruction before it, so a write requested when every store it can
+     belong to is stepped is a late element write of a stepped store. */
+  if (m->opt.vreq_observed && epoch + 1 <= m->hart[hart].vinst)
+    return;
   for (int i = 0; i < NK_VOLD; i++) {
     nk_vold_t *o = &m->vold[i];
     if (o->used && o->hart == hart && o->word == word &&
-        (!o->written || o->inst == m->hart[hart].vinst))
+        (!o->written || (o->multiple && o->inst == m->hart[hart].vinst)))
       return;
+  }
+  for (int i = 0; i < NK_VOLD; i++) {
+    nk_vold_t *o = &m->vnew[i];
+    if (o->used && o->hart == hart && o->word == word && o->inst == ~0ull) {
+      o->value = after;
+      o->mask |= (uint8_t)mask;
+      return;
+    }
   }
   nk_vold_t *o = &m->vnew[m->vnew_next];
   m->vnew_next = (m->vnew_next + 1) % NK_VOLD;
@@ -304,26 +321,44 @@ static void vnew_note(nk_model_t *m, int hart, uint64_t word, uint64_t after)
   o->inst = ~0ull;
   o->word = word;
   o->value = after;
+  o->mask = (uint8_t)mask;
 }
 
 /* The store now stepped already wrote the word at its bank, so no old copy
    is kept for it; further elements of the store in the word find it too. */
 static int vnew_stepped(nk_model_t *m, int hart, uint64_t word, uint64_t inst)
 {
+  int found = 0;
+
   for (int i = 0; i < NK_VOLD; i++) {
     nk_vold_t *o = &m->vnew[i];
     if (o->used && o->hart == hart && o->word == word && (o->inst == ~0ull || o->inst == inst)) {
       o->inst = inst;
-      return 1;
+      found = 1;
     }
   }
-  return 0;
+  return found;
 }
 
 /* Keeps the word as it was before the current vector store of the hart
  * writes it, once per instruction, so that another hart's scalar read that
  * reaches the bank before the store can be matched with it. */
-void nk_vec_store_old(nk_model_t *m, int hart, uint64_t addr)
+static void store_old_word(nk_model_t *m, int hart, uint64_t addr, unsigned mask);
+
+void nk_vec_store_old(nk_model_t *m, int hart, uint64_t addr, int size)
+{
+  uint64_t last = addr + (uint64_t)size - 1;
+
+  for (uint64_t word = addr & ~7ull; word <= last; word += 8) {
+    unsigned mask = 0;
+    for (uint64_t a = word; a < word + 8; a++)
+      if (a >= addr && a <= last)
+        mask |= 1u << (a & 7);
+    store_old_word(m, hart, word, mask);
+  }
+}
+
+static void store_old_word(nk_model_t *m, int hart, uint64_t addr, unsigned mask)
 {
   /* An older load of the hart that its bank has not performed yet still
      reads the word as it was before this store. */
@@ -344,8 +379,10 @@ void nk_vec_store_old(nk_model_t *m, int hart, uint64_t addr)
     return;
   for (int i = 0; i < NK_VOLD; i++) {
     nk_vold_t *o = &m->vold[i];
-    if (o->used && o->hart == hart && o->word == word && o->inst == inst)
+    if (o->used && o->hart == hart && o->word == word && o->inst == inst) {
+      o->mask |= (uint8_t)mask;
       return;
+    }
   }
   for (int i = 0; i < NK_VOLD; i++) {
     nk_vold_t *o = &m->vold[i];
@@ -360,17 +397,29 @@ void nk_vec_store_old(nk_model_t *m, int hart, uint64_t addr)
   o->inst = inst;
   o->word = word;
   o->value = nk_mem_peek(m, word, 8);
+  o->mask = (uint8_t)mask;
+  o->stamp = m->vold_stamp++;
+  o->multiple = !m->opt.vreq_observed ||
+                (((uint32_t)nk_mem_peek(m, m->hart[hart].pc, 4) >> 26) & 3) != 0;
 }
 
-/* The entry stays, marked written, so that a later bank write of the same
-   store to the word is known to follow the model's step. */
+/* The oldest store of the hart to the word that the bank has not written
+   yet is the one written now. Its entry stays, marked written, so that a
+   later bank write of the same store to the word is known to follow the
+   model's step. On the cluster a unit-stride store writes each word once,
+   so there a later write of the word belongs to a younger store. */
 static void vold_release(nk_model_t *m, int hart, uint64_t word)
 {
+  nk_vold_t *oldest_store = NULL;
+
   for (int i = 0; i < NK_VOLD; i++) {
     nk_vold_t *o = &m->vold[i];
-    if (o->used && o->hart == hart && o->word == word)
-      o->written = 1;
+    if (o->used && !o->written && o->hart == hart && o->word == word &&
+        (!oldest_store || o->stamp < oldest_store->stamp))
+      oldest_store = o;
   }
+  if (oldest_store)
+    oldest_store->written = 1;
 }
 
 /* A read that found the word as it was before another hart's vector store
@@ -612,20 +661,10 @@ static void check_vector_read_order(nk_model_t *m, int hart, uint64_t word, uint
   }
 }
 
-/* Records the word a vector load read at its retirement. */
-void nk_vec_snapshot(nk_model_t *m, int hart, uint64_t addr)
+/* Notes the bytes that an element of the vector load being stepped reads. */
+void nk_vec_note_read(nk_model_t *m, int hart, uint64_t addr)
 {
-  nk_hart_t *h = &m->hart[hart];
-  uint64_t word = addr & ~7ull;
-  int last = (h->vsnap_next - 1 + NK_VSNAP) % NK_VSNAP;
-
-  vread_note(m, h, addr);
-
-  if (h->vsnap_word[last] == word && h->vsnap_next)
-    return;
-  h->vsnap_word[h->vsnap_next % NK_VSNAP] = word;
-  h->vsnap_value[h->vsnap_next % NK_VSNAP] = nk_mem_peek(m, word, 8);
-  h->vsnap_next = (h->vsnap_next + 1) % NK_VSNAP;
+  vread_note(m, &m->hart[hart], addr);
 }
 
 void nk_vec_expect_range(nk_model_t *m, int hart, uint64_t first, uint64_t last)
@@ -672,6 +711,306 @@ static int in_vector_range(nk_hart_t *h, uint64_t word)
       return 1;
   return 0;
 }
+
+/* ==========================================================================
+ * Vector loads decided at their bank reads
+ * ========================================================================== */
+
+/* The word as the bank holds it at this point of the bank order: the
+ * model's word, less the bytes of another hart's vector store that the
+ * model applied at its step but the bank has not written yet, and with the
+ * bytes of a vector store, of any hart, that the bank wrote before the
+ * model stepped it. */
+static uint64_t bank_view(nk_model_t *m, int hart, uint64_t word, uint64_t model_old,
+                          uint8_t *own_new)
+{
+  uint64_t value = model_old;
+  uint8_t claimed = 0;
+
+  *own_new = 0;
+
+  for (;;) {
+    nk_vold_t *oldest_store = NULL;
+    for (int i = 0; i < NK_VOLD; i++) {
+      nk_vold_t *o = &m->vold[i];
+      if (o->used && !o->written && o->hart != hart && o->word == word && (o->mask & ~claimed) &&
+          (!oldest_store || o->stamp < oldest_store->stamp))
+        oldest_store = o;
+    }
+    if (!oldest_store)
+      break;
+    for (int b = 0; b < 8; b++) {
+      if ((oldest_store->mask & ~claimed) & (1u << b)) {
+        uint64_t field = 0xffull << (8 * b);
+        value = (value & ~field) | (oldest_store->value & field);
+      }
+    }
+    claimed |= oldest_store->mask;
+  }
+  for (int i = 0; i < NK_VOLD; i++) {
+    nk_vold_t *o = &m->vnew[i];
+    if (!o->used || o->word != word || o->inst != ~0ull)
+      continue;
+    for (int b = 0; b < 8; b++) {
+      if (o->mask & (1u << b)) {
+        uint64_t field = 0xffull << (8 * b);
+        value = (value & ~field) | (o->value & field);
+      }
+    }
+    if (o->hart == hart)
+      *own_new |= o->mask;
+  }
+  return value;
+}
+
+/* A read that found bytes of its own hart's vector store before the model
+ * stepped the store is in order only if that store is older than the load,
+ * and so stepped by the time the load is. */
+static int own_store_pending(nk_model_t *m, int hart, uint64_t word, uint8_t bytes)
+{
+  for (int i = 0; i < NK_VOLD; i++) {
+    nk_vold_t *o = &m->vnew[i];
+    if (o->used && o->hart == hart && o->word == word && o->inst == ~0ull && (o->mask & bytes))
+      return 1;
+  }
+  return 0;
+}
+
+static void vload_record(nk_model_t *m, int hart, uint64_t word, uint64_t model_old,
+                         uint64_t before, uint64_t epoch)
+{
+  nk_hart_t *h = &m->hart[hart];
+  nk_vload_read_t *slot = NULL;
+
+  for (int i = 0; i < NK_VLOAD_READS && !slot; i++)
+    if (!h->vload_read[i].used)
+      slot = &h->vload_read[i];
+  if (!slot) {
+    nk_model_report(m, "hart %d: more than %d vector reads wait for their load", hart,
+                    NK_VLOAD_READS);
+    return;
+  }
+  slot->used = 1;
+  slot->word = word;
+  slot->value = bank_view(m, hart, word, model_old, &slot->own_new);
+  slot->before = before;
+  slot->epoch = epoch;
+  slot->order = h->vload_order++;
+}
+
+/* Words of the vector load at the hart's pc, from its state before the
+ * step: the bytes that active elements read in each tile memory word
+ * (zero for a word that nk_vlsu reads only around them), as its path reads
+ * them. A unit-stride range in the tile's own memory is read word by word
+ * from vstart to its end, one wholly outside it in aligned 64-byte blocks,
+ * and every other access one element at a time. */
+typedef struct {
+  uint64_t word;
+  uint8_t  bytes;
+} vload_word_t;
+
+static int add_word(vload_word_t *list, int count, uint64_t word, uint8_t bytes)
+{
+  if (!nk_mem_is_smem(word))
+    return count;
+  for (int i = 0; i < count; i++) {
+    if (list[i].word == word) {
+      list[i].bytes |= bytes;
+      return count;
+    }
+  }
+  if (count == NK_VLOAD_WORDS)
+    return count;
+  list[count].word = word;
+  list[count].bytes = bytes;
+  return count + 1;
+}
+
+static int vector_load_words(nk_model_t *m, int hart, vload_word_t *list)
+{
+  nk_hart_t *h = &m->hart[hart];
+  uint32_t insn = (uint32_t)nk_mem_peek(m, h->pc, 4);
+  int width = (insn >> 12) & 7;
+  int mop = (insn >> 26) & 3;
+  int field = (insn >> 20) & 31;
+  int masked = !((insn >> 25) & 1);
+  int nf = (int)(insn >> 29) + 1;
+  int eb = width == 0 ? 1 : width == 5 ? 2 : width == 6 ? 4 : 8;
+  int indexed = mop == 1 || mop == 3;
+  int size = element_size(h, insn);
+  uint64_t base = h->x[(insn >> 15) & 31];
+  uint64_t count = h->vl;
+  uint64_t lo = ~0ull, hi = 0;
+  int words = 0;
+
+  if ((insn & 0x7f) != 0x07 || (width != 0 && width < 5) || ((insn >> 28) & 1))
+    return 0;
+  if (mop == 0 && field == 8)
+    count = (uint64_t)nf * NK_VLENB / (uint64_t)eb;
+  else if (h->vtype >> 63)
+    return 0;
+  else if (mop == 0 && field == 0xb)
+    count = (h->vl + 7) / 8;
+
+  for (uint64_t i = h->vstart; i < count; i++) {
+    uint64_t addr = base + i * (uint64_t)size;
+    if (indexed) {
+      uint64_t index = 0;
+      for (int k = eb - 1; k >= 0; k--) {
+        uint64_t at = (uint64_t)field * NK_VLENB + i * (uint64_t)eb + (uint64_t)k;
+        index = (index << 8) | (at < 32ull * NK_VLENB ? h->vreg[0][at] : 0);
+      }
+      addr = base + index;
+    } else if (mop == 2) {
+      addr = base + i * h->x[field];
+    }
+    if (addr < lo)
+      lo = addr;
+    if (addr + (uint64_t)size - 1 > hi)
+      hi = addr + (uint64_t)size - 1;
+    if (masked && !((h->vreg[0][(i / 8) % NK_VLENB] >> (i % 8)) & 1))
+      continue;
+    for (uint64_t a = addr; a < addr + (uint64_t)size; a++)
+      words = add_word(list, words, a & ~7ull, (uint8_t)(1u << (a & 7)));
+  }
+  if (mop != 0 || lo > hi || hi >= NK_PADDR_LIMIT)
+    return words;
+
+  uint64_t own = NK_SMEM_BASE + (uint64_t)hart * NK_TILE_MEM_SIZE;
+  int inside = lo >= own && hi < own + NK_TILE_MEM_SIZE;
+  int outside = hi < own || lo >= own + NK_TILE_MEM_SIZE;
+  if (inside)
+    for (uint64_t word = lo & ~7ull; word <= hi; word += 8)
+      words = add_word(list, words, word, 0);
+  else if (outside)
+    for (uint64_t word = lo & ~63ull; word <= (hi | 63ull); word += 8)
+      words = add_word(list, words, word, 0);
+  return words;
+}
+
+static int vector_load_at_pc(nk_model_t *m, int hart)
+{
+  uint32_t insn = (uint32_t)nk_mem_peek(m, m->hart[hart].pc, 4);
+  int width = (insn >> 12) & 7;
+
+  return (insn & 0x7f) == 0x07 && (width == 0 || width >= 5);
+}
+
+/* A load's requests follow the retirement of the vector memory instruction
+ * before it, so a read requested earlier belongs to an older one. */
+static void vload_purge(nk_hart_t *h, uint64_t number)
+{
+  for (int i = 0; i < NK_VLOAD_READS; i++)
+    if (h->vload_read[i].used && h->vload_read[i].epoch + 1 < number)
+      h->vload_read[i].used = 0;
+}
+
+static nk_vload_read_t *oldest_read(nk_hart_t *h, uint64_t word)
+{
+  nk_vload_read_t *best = NULL;
+
+  for (int i = 0; i < NK_VLOAD_READS; i++) {
+    nk_vload_read_t *r = &h->vload_read[i];
+    if (r->used && r->word == word && (!best || r->order < best->order))
+      best = r;
+  }
+  return best;
+}
+
+/* The vector load at the hart's pc, its number among the hart's vector
+ * memory instructions given, can be stepped once every tile memory word
+ * that its active elements read has been read at its bank. */
+int nk_vload_ready(nk_model_t *m, int hart, uint64_t number)
+{
+  nk_hart_t *h = &m->hart[hart];
+  static vload_word_t list[NK_VLOAD_WORDS];
+
+  if (!m->opt.vreq_observed || !vector_load_at_pc(m, hart))
+    return 1;
+  vload_purge(h, number);
+  int words = vector_load_words(m, hart, list);
+  for (int i = 0; i < words; i++)
+    if (list[i].bytes && !oldest_read(h, list[i].word))
+      return 0;
+  return 1;
+}
+
+/* Gives the load the first read of each of its words. A word that its path
+ * reads but no element needs takes its read away, or the next one to come
+ * when it has not been performed yet, so that no younger load finds it. A
+ * load that traps takes only the reads that have been performed. */
+void nk_vload_take(nk_model_t *m, int hart, uint64_t number, int trapped)
+{
+  nk_hart_t *h = &m->hart[hart];
+  static vload_word_t list[NK_VLOAD_WORDS];
+
+  h->vtake_count = 0;
+  if (!m->opt.vreq_observed || !vector_load_at_pc(m, hart))
+    return;
+  vload_purge(h, number);
+  int words = vector_load_words(m, hart, list);
+  for (int i = 0; i < words; i++) {
+    nk_vload_read_t *r = oldest_read(h, list[i].word);
+    if (r) {
+      if (list[i].bytes & r->own_new && own_store_pending(m, hart, r->word, list[i].bytes))
+        nk_model_report(m, "hart %d pc 0x%llx: vector load read bytes 0x%02x of word 0x%010llx "
+                           "after a younger vector store of the hart wrote them",
+                        hart, (unsigned long long)h->pc, list[i].bytes & r->own_new,
+                        (unsigned long long)r->word);
+      if (list[i].bytes) {
+        int k = h->vtake_count++;
+        h->vtake_word[k] = r->word;
+        h->vtake_value[k] = r->value;
+        h->vtake_before[k] = r->before;
+        h->vtake_checked[k] = 0;
+      }
+      r->used = 0;
+      continue;
+    }
+    if (trapped || list[i].bytes)
+      continue;
+    nk_vexp_t *next = NULL;
+    for (int k = 0; k < NK_VEXP_QUEUE; k++) {
+      nk_vexp_t *v = &h->vexp[k];
+      if (v->used && !v->matched && !v->write && !v->discard && v->word == list[i].word &&
+          v->epoch + 1 >= number && (!next || v->seq < next->seq))
+        next = v;
+    }
+    if (next)
+      next->discard = 1;
+  }
+}
+
+/* The bytes of one loaded element from the words its reads found. The
+ * bank's word must agree with the model's on every byte an element reads. */
+void nk_vload_value(nk_model_t *m, int hart, uint64_t addr, int size, uint64_t *value)
+{
+  nk_hart_t *h = &m->hart[hart];
+
+  for (int b = 0; b < size; b++) {
+    uint64_t a = addr + (uint64_t)b;
+    int k = 0;
+    while (k < h->vtake_count && h->vtake_word[k] != (a & ~7ull))
+      k++;
+    if (k == h->vtake_count)
+      continue;
+    int offset = (int)(a & 7);
+    uint64_t byte = (h->vtake_value[k] >> (8 * offset)) & 0xff;
+    uint64_t field = 0xffull << (8 * b);
+    *value = (*value & ~field) | (byte << (8 * b));
+    if ((((h->vtake_before[k] >> (8 * offset)) & 0xff) != byte) &&
+        !(h->vtake_checked[k] & (1u << offset))) {
+      h->vtake_checked[k] = 0xff;
+      nk_model_report(m, "hart %d pc 0x%llx: vector load read word 0x%010llx as 0x%016llx, "
+                         "model 0x%016llx at that read",
+                      hart, (unsigned long long)h->pc, (unsigned long long)h->vtake_word[k],
+                      (unsigned long long)h->vtake_before[k],
+                      (unsigned long long)h->vtake_value[k]);
+    }
+  }
+}
+
+void nk_vload_done(nk_model_t *m, int hart) { m->hart[hart].vtake_count = 0; }
 
 /* ==========================================================================
  * Bank side
@@ -857,41 +1196,21 @@ int nk_model_bank_event(nk_model_t *m, int hart, int is_hart, int src, int op, u
     return m->mismatches != before_mismatches;
   }
 
-  /* a vector access; the model applied it at the step */
+  /* a vector access; a store was applied at its step, and a load takes
+     its words from the reads recorded here */
   if (vector) {
     if (op == NK_MOP_READ)
       check_vector_read_order(m, hart, word, vector->seq);
     if (op == NK_MOP_WRITE && mask) {
       check_vector_store_order(m, hart, word, mask, vector->seq);
-      vnew_note(m, hart, word, after);
+      vnew_note(m, hart, word, after, mask, vector->epoch);
     }
     vector->used = 0;
     if (op == NK_MOP_WRITE)
       vold_release(m, hart, word);
-    /* A read may belong to an older load of the word than the newest
-       snapshot, when a store of the hart came between the two loads, so
-       it is a race only if no snapshot of the word holds what it read. */
-    if (op == NK_MOP_READ) {
-      int newest = -1;
-      int matched = 0;
-      for (int k = 1; k <= NK_VSNAP; k++) {
-        int i = (h->vsnap_next - k + NK_VSNAP) % NK_VSNAP;
-        if (h->vsnap_word[i] != word)
-          continue;
-        if (newest < 0)
-          newest = i;
-        if (h->vsnap_value[i] == before)
-          matched = 1;
-      }
-      if (newest >= 0 && !matched) {
-        h->vector_races++;
-        if (m->log)
-          fprintf(m->log, "hart %d: vector load read 0x%016llx at 0x%010llx, the model "
-                          "0x%016llx at retirement; another hart wrote it in between\n",
-                  hart, (unsigned long long)before, (unsigned long long)word,
-                  (unsigned long long)h->vsnap_value[newest]);
-      }
-    }
+    if (op == NK_MOP_READ && m->opt.vreq_observed && nk_mem_is_smem(word) &&
+        !vector->discard)
+      vload_record(m, hart, word, model_old, before, vector->epoch);
     return 0;
   }
   if (op == NK_MOP_READ && in_vector_range(h, word))
@@ -956,18 +1275,7 @@ int nk_model_late_write(nk_model_t *m, int hart, int rd, uint64_t value)
     nk_model_report(m, "hart %d: x%d written late before its bank performed the access", hart, rd);
     return 1;
   }
-  int vector_result = (h->vscalar_rd >> rd) & 1;
   h->vscalar_rd &= ~(1u << rd);
-  if (h->x[rd] != value && vector_result && h->vector_races) {
-    /* the vector load behind it raced with another hart's store, so the
-       model's vector data is older than the design's */
-    if (m->log)
-      fprintf(m->log, "hart %d: x%d = 0x%016llx taken from the design after a vector load race\n",
-              hart, rd, (unsigned long long)value);
-    h->x[rd] = value;
-    h->adopted++;
-    return 0;
-  }
   if (h->x[rd] != value) {
     nk_model_report(m, "hart %d: late write x%d = 0x%016llx, model 0x%016llx (pc 0x%llx)", hart,
                     rd, (unsigned long long)value, (unsigned long long)h->x[rd],

@@ -221,10 +221,12 @@ static int vmem(nk_model_t *m, int hart, uint64_t addr, int eb, int store, uint6
   if (nk_mem_is_ctrl(addr) && !(addr & (uint64_t)(eb - 1)))
     return store ? NK_CAUSE_STORE_ACCESS : NK_CAUSE_LOAD_ACCESS;
   if (store && m->opt.ordered && nk_mem_is_smem(addr))
-    nk_vec_store_old(m, hart, addr);
+    nk_vec_store_old(m, hart, addr, eb);
   int cause = nk_hart_data_access(m, hart, addr, eb, store ? NK_ACC_STORE : NK_ACC_LOAD, value);
-  if (!cause && !store && nk_mem_is_smem(addr) && m->opt.ordered)
-    nk_vec_snapshot(m, hart, addr);
+  if (!cause && !store && nk_mem_is_smem(addr) && m->opt.ordered) {
+    nk_vec_note_read(m, hart, addr);
+    nk_vload_value(m, hart, addr, eb, value);
+  }
   if (!cause && !store && nk_mem_is_smem(addr)) {
     if (addr < load_first)
       load_first = addr;

@@ -154,8 +154,8 @@ test-cluster: test-top
 
 # The ordering programs and streams on the model alone, with the order and
 # cosim checks over ten seeds each, since both checks draw their bank timing
-# from the seed.
-ORDER_PROGS := $(filter vec_ord_% fence_% random_vord_% vec_order_span vec_scalar_% vec_load_order,$(TOP_PROGS))
+# from the seed. lrsc_window joins them for its LR/SC handshakes.
+ORDER_PROGS := $(filter vec_ord_% fence_% random_vord_% vec_order_span vec_scalar_% vec_load_order lrsc_window,$(TOP_PROGS))
 ORDER_SEEDS ?= 1 2 3 4 5 6 7 8 9 10
 
 .PHONY: order-seeds

@@ -44,6 +44,12 @@
         bne     t5, t6, 1b
         .endm
 
+        .macro  WAIT_AT_LEAST offset, value
+        li      t6, \value
+1:      ld      t5, \offset(s0)
+        bltu    t5, t6, 1b
+        .endm
+
         .macro  SET_FLAG offset, value
         li      t6, \value
         sd      t6, \offset(s0)
@@ -100,10 +106,11 @@ breaker_lr:
         sc.d    t2, t1, (s3)
         NK_EXPECT t2, 0, 2
 
-        /* an AMO breaks it */
+        /* an AMO breaks it. Hart 3 moves the flag from 3 to 4 without
+           waiting for this hart, which can therefore miss the value 3. */
         lr.d    t0, (s3)
         SET_FLAG 16, 3
-        WAIT_FLAG 24, 3
+        WAIT_AT_LEAST 24, 3
         sc.d    t2, t1, (s3)
         NK_EXPECT t2, 1, 3
 

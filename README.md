@@ -473,18 +473,17 @@ The following are not built, not measured, or built and failing.
   not proved. The bank arbiter's wait bound is proved as per-partition
   budgets that the harness sums, because a direct assertion of the wait
   count against the sum gave no result in 4 to 9 minutes.
-- The cosim check of lrsc_window does not end with seeds 1 and 2 of
-  `nk_iss --cosim` (no end after 20 million cycles, no mismatch), although
-  it passes with its make test-top seed and seeds 3 and 4. The cause is
-  not traced. lrsc_window is not among the programs of `make
-  order-seeds`, and its two seeds are listed in
-  dv/tests/cases/known_issues.txt for a run with NK_SEEDS.
 - The reference models of the nk_smem and nk_ni tests were written by the
-  designers of those units, not independently of them. The cluster
-  reference model reports false vector-load races where a bank read arrives
-  before its load retires; after such a report it takes the following
-  vcpop.m results from the design, so the programs concerned also check
-  their own loaded values.
+  designers of those units, not independently of them.
+- The cluster reference model gives a vector load the first read of each
+  of its words at the bank (Nootka-MC Verification, Section 2.10). A word
+  that nk_vlsu reads around a unit-stride load's elements, when requested
+  after the load retired and after the model stepped it, goes to the next
+  load of that word, and a unit-stride store deferred to the element engine
+  that writes one word twice is taken for two stores. Where another hart
+  writes the word in between, the model would report a difference that the
+  design did not make. No run has shown one (Nootka-MC Top-Level
+  Verification, Section 6).
 - Planted fault M29 (a reset value in the nk_vlsu remote port) survives
   every program of its list and is marked known: by argument neither reset
   value can reach a port, but no equivalence proof has been run. M26 left
