@@ -1295,6 +1295,68 @@ commit_traffic          16,489  Pass
 random_vtile_grouper   110,172  Pass
 =====================  =======  ======
 
+2.11 Reservations
+-----------------
+
+The model keeps the LR/SC reservations where interface Sections 8.8 and 14
+place them, one per hart in each of the 128 banks of tile memory, each on
+the 8-byte word of the hart's last LR in that bank. Beside them it keeps
+each core's record of its last LR address. The rules it applies are listed
+in the following table with the sections of the interface that give them.
+
+==========================================  ================================================  ==============
+Event                                       Effect                                            Interface
+==========================================  ================================================  ==============
+LR of a hart                                Sets the hart's entry in the word's bank,         8.8, 14
+                                            replacing the entry before
+LR from a requester without a hart          Reserves nothing                                  8.8
+SC at its bank                              Writes only while the hart's entry in that bank   8.8, 19.1
+                                            holds the word, and clears that entry in either
+                                            case
+Write of any byte of the word               Clears every hart's entry of the word: stores,    8.4, 14, 19.1
+                                            AMOs, successful SCs and vector words with a
+                                            non-zero mask, from any requester
+Failed SC, read, refill, zero-mask word     No change                                         8.4, 8.8
+Reset                                       Clears every entry                                8.12
+Trap, xRET, partition commit                No change at the banks, which no section lists    -
+                                            among the events that clear an entry
+SC to another address than the core's       Fails in the core without a request (rd = 1),     8.2, 14, 17.1
+last LR, or after a trap or xRET            after the tile port's check
+LR, SC or AMO outside tile memory           Access fault at the tile port (LR cause 5, SC     3, 8.5
+                                            and AMO cause 7), mtval the address
+==========================================  ================================================  ==============
+
+The core sends an SC only to the address of its last LR, with no trap or
+xRET since, so the bank that receives it holds the hart's entry of that
+very LR unless a write or an SC has cleared it since. One reservation per
+hart, as the model kept before, and one per bank therefore give the same
+outcome for every SC that reaches a bank, and the programs below check
+the core's rule at the top level.
+
+An SC at the last LR's address that follows another SC with no LR between
+is in neither case of interface Section 14, while RISC-V has every SC end
+the hart's reservation. Interface Section 11.4 also drops an instruction at
+WB of a held tile at the icache_inv pulse "as an interrupted one would be"
+without saying whether that ends the core's record. The model therefore
+lets the core either fail or send the next SC after another SC or after a
+commit that involved its tile, and a sent one is decided at its bank like
+any other. After an
+SC that reached the bank it fails there, because that SC cleared the
+hart's entry. After an SC to another address, which failed in the core,
+the entry is still valid, so by Sections 8.8 and 14 it succeeds, which
+RISC-V does not allow (LR X, SC Y, SC X). The README lists this among the
+known issues. The model reads the design's choice from the retire trace
+(rd written at WB or late) or from a bank access of the SC before its
+retirement (Nootka-MC Top-Level Verification, Section 4). The ordered
+model and the cosim check's second model draw the choice from their seed,
+and the model alone fails such an SC in the core, as QEMU does.
+
+In ordered mode a vector store clears the reservations of a word when the
+bank trace shows its write, since the bank may perform that write before
+or after the store's retirement, and a write from nk_lhm clears them as
+well. The earlier model cleared them at the store's retirement and not for
+nk_lhm.
+
 3 Formal proofs
 ===============
 

@@ -545,6 +545,8 @@ int nk_cosim_check(const char *elf, uint32_t seed, uint64_t max_cycles)
   design->tohost_valid = nk_elf_symbol(elf, "tohost", &design->tohost_addr);
   nk_bus_error_from_elf(design, elf);
   design->bank_hook = bank_hook;
+  design->opt.sc_repeat = NK_SC_REPEAT_RANDOM;
+  design->random_state = seed;
 
   /* the design's tile memory starts from unknown values */
   for (uint64_t i = 0; i < NK_SMEM_SIZE; i++)

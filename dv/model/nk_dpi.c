@@ -39,6 +39,7 @@ int nk_dpi_init(const char *elf, int ordered, int trace)
   model->opt.ordered = ordered;
   model->opt.vreq_observed = ordered;
   model->opt.commit_at_copy = 1;
+  model->opt.sc_repeat = NK_SC_REPEAT_DESIGN;
   model->log = stdout;
   trace_on = trace;
   memset(retired, 0, sizeof retired);
@@ -190,7 +191,10 @@ int nk_dpi_retire(int hart, long long pc, int insn, int trap, int intr, long lon
     if (c.pc != (uint64_t)pc)
       report_retire(hart, "interrupted pc", (uint64_t)pc, c.pc, (uint64_t)pc);
   } else {
+    /* a repeated SC may have failed in the core or gone to its bank */
+    model->hart[hart].sc_hint = rd == 0 || trap ? -1 : rd_late ? 1 : rd_we ? 0 : -1;
     nk_hart_step(model, hart, &c);
+    model->hart[hart].sc_hint = -1;
     if (c.pc != (uint64_t)pc)
       report_retire(hart, "pc", (uint64_t)pc, c.pc, (uint64_t)pc);
     if (!c.trap || c.cause != NK_CAUSE_FETCH_ACCESS) {

@@ -83,6 +83,7 @@ void nk_hart_reset(nk_model_t *m, int hart, uint64_t boot)
   h->pc = boot;
   h->priv = 3;
   h->mstatus = MSTATUS_UXL;
+  h->sc_hint = -1;
   nk_vec_reset(h);
 }
 
@@ -245,6 +246,42 @@ static int perform_or_queue(nk_model_t *m, int hart, int op, uint64_t addr, int 
   return nk_order_access(m, hart, op, addr, size, wdata, rd, sign, value);
 }
 
+/* Whether an SC that passed its checks goes to its bank. The core fails it
+ * itself when its address differs from the last LR's or a trap or xRET came
+ * between them. After another SC without a new LR, or after a commit that
+ * held the tile and may have dropped an instruction at WB as an interrupt
+ * would, either is allowed. RISC-V has an SC after an SC fail, and its bank
+ * fails it too unless the first SC failed in the core. The design's choice
+ * is read from its retire trace, or from an early bank access of the SC;
+ * with neither, a bank access that comes later is still taken for it. */
+static int sc_sent(nk_model_t *m, int hart, uint64_t addr)
+{
+  nk_hart_t *h = &m->hart[hart];
+
+  h->sc_open = 0;
+  if (!h->lr_valid || h->lr_addr != addr)
+    return 0;
+  if (!h->sc_either)
+    return 1;
+
+  switch (m->opt.sc_repeat) {
+  case NK_SC_REPEAT_SEND:
+    return 1;
+  case NK_SC_REPEAT_RANDOM:
+    return (int)(nk_model_random(m) & 1);
+  case NK_SC_REPEAT_DESIGN:
+    if (m->opt.ordered && nk_mem_is_smem(addr) && nk_order_early_sc(m, hart, addr))
+      return 1;
+    if (h->sc_hint >= 0)
+      return h->sc_hint;
+    h->sc_open = 1;
+    h->sc_open_word = addr & ~7ull;
+    return 0;
+  default:
+    return 0;
+  }
+}
+
 /* Immediate access used by the vector unit and the DPI peek path. */
 int nk_hart_data_access(nk_model_t *m, int hart, uint64_t addr, int size, int access,
                         uint64_t *value)
@@ -267,7 +304,13 @@ int nk_hart_data_access(nk_model_t *m, int hart, uint64_t addr, int size, int ac
   }
   if (access == NK_ACC_STORE) {
     note_tohost(m, addr, *value);
-    nk_home_perform(m, hart, NK_MOP_WRITE, addr, size, *value, NULL);
+    /* In ordered mode the store's bank write clears the reservations of
+       the word when the bank performs it, which may be before or after
+       this retirement. */
+    if (m->opt.ordered && nk_mem_is_smem(addr))
+      nk_mem_poke(m, addr, size, *value);
+    else
+      nk_home_perform(m, hart, NK_MOP_WRITE, addr, size, *value, NULL);
   } else {
     *value = nk_home_perform(m, hart, NK_MOP_READ, addr, size, 0, NULL);
   }
@@ -860,8 +903,10 @@ int nk_hart_step(nk_model_t *m, int hart, nk_commit_t *c)
       c->mem_wdata = nk_extend(b, size, 0);
       /* An SC that the core fails locally sends no request, but the tile
          port still checks it, so it faults as any other SC would. */
-      if (op == NK_MOP_SC && !cause && !(h->lr_valid && h->lr_addr == addr)) {
-        h->lr_valid = 0;
+      if (op == NK_MOP_SC && !cause && !sc_sent(m, hart, addr)) {
+        h->sc_either = 1;
+        if (m->opt.ordered && nk_mem_is_smem(addr) && !h->sc_open)
+          nk_order_local_sc(m, hart, addr);
         write_rd(h, c, rd, 1);
         break;
       }
@@ -870,10 +915,12 @@ int nk_hart_step(nk_model_t *m, int hart, nk_commit_t *c)
         break;
       }
       if (op == NK_MOP_SC)
-        h->lr_valid = 0;
+        h->sc_either = 1;
       if (op == NK_MOP_LR) {
         h->lr_valid = 1;
         h->lr_addr = addr;
+        h->sc_either = 0;
+        h->sc_open = 0;
       }
       uint64_t v;
       if (perform_or_queue(m, hart, op, addr, size, nk_extend(b, size, 0), rd, 1, &v)) {

@@ -123,8 +123,11 @@ int main(int argc, char **argv)
   nk_model_t *m = nk_model_create();
   m->opt.fractional_lmul = fractional;
   m->opt.ordered = ordered;
-  if (ordered)
+  if (ordered) {
+    m->opt.sc_repeat = NK_SC_REPEAT_RANDOM;
+    m->random_state = order_seed;
     nk_bankemu_init(order_seed);
+  }
   FILE *trace = log_path ? fopen(log_path, "w") : NULL;
   m->log = stderr;
 

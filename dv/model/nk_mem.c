@@ -366,8 +366,10 @@ static void commit_copy(nk_model_t *m, uint32_t value, const nk_part_t *part, ui
     m->safety_part = safety_part;
   for (int t = 0; t < NK_HARTS; t++) {
     int new_part = (int)((tile_part >> (2 * t)) & 3);
-    if ((value & (1u << m->tile_part[t])) || (value & (1u << new_part)))
+    if ((value & (1u << m->tile_part[t])) || (value & (1u << new_part))) {
       m->tile_part[t] = (uint8_t)new_part;
+      m->hart[t].sc_either = 1;
+    }
   }
 }
 
@@ -525,14 +527,73 @@ uint64_t nk_amo_compute(int op, int size, uint64_t old, uint64_t operand)
   }
 }
 
+/* ==========================================================================
+ * Reservations: one per hart in every tile memory bank
+ * ========================================================================== */
+
+int nk_bank_index(uint64_t addr)
+{
+  uint64_t offset = addr - NK_SMEM_BASE;
+
+  return (int)((offset / NK_TILE_MEM_SIZE) * NK_TILE_BANKS + ((offset >> 3) & (NK_TILE_BANKS - 1)));
+}
+
+void nk_resv_set(nk_model_t *m, int hart, uint64_t addr)
+{
+  if (!nk_mem_is_smem(addr))
+    return;
+  int bank = nk_bank_index(addr);
+
+  m->resv_valid[hart][bank] = 1;
+  m->resv_word[hart][bank] = addr >> 3;
+}
+
+void nk_resv_drop(nk_model_t *m, int hart, uint64_t addr)
+{
+  if (nk_mem_is_smem(addr))
+    m->resv_valid[hart][nk_bank_index(addr)] = 0;
+}
+
+int nk_resv_held(const nk_model_t *m, int hart, uint64_t addr)
+{
+  if (!nk_mem_is_smem(addr))
+    return 0;
+  int bank = nk_bank_index(addr);
+
+  return m->resv_valid[hart][bank] && m->resv_word[hart][bank] == (addr >> 3);
+}
+
+/* An SC at its bank: whether it may write. It clears its hart's entry in
+   that bank whatever the outcome, and leaves the other banks alone. */
+int nk_resv_take(nk_model_t *m, int hart, uint64_t addr)
+{
+  int held = nk_resv_held(m, hart, addr);
+
+  nk_resv_drop(m, hart, addr);
+  return held;
+}
+
+/* Every write to a word clears every hart's reservation of it. */
+void nk_resv_clear_word(nk_model_t *m, uint64_t addr)
+{
+  if (!nk_mem_is_smem(addr))
+    return;
+  int bank = nk_bank_index(addr);
+  for (int t = 0; t < NK_HARTS; t++)
+    if (m->resv_valid[t][bank] && m->resv_word[t][bank] == (addr >> 3))
+      m->resv_valid[t][bank] = 0;
+}
+
+uint32_t nk_model_random(nk_model_t *m)
+{
+  m->random_state = m->random_state * 1664525u + 1013904223u;
+  return m->random_state >> 8;
+}
+
 static void clear_reservations(nk_model_t *m, uint64_t addr, int size)
 {
-  uint64_t first = addr >> 3;
-  uint64_t last = (addr + (uint64_t)size - 1) >> 3;
-
-  for (int t = 0; t < NK_HARTS; t++)
-    if (m->resv_valid[t] && m->resv_word[t] >= first && m->resv_word[t] <= last)
-      m->resv_valid[t] = 0;
+  for (uint64_t word = addr & ~7ull; word < addr + (uint64_t)size; word += 8)
+    nk_resv_clear_word(m, word);
 }
 
 static uint64_t home_perform(nk_model_t *m, int hart, int op, uint64_t addr, int size,
@@ -570,17 +631,14 @@ static uint64_t home_perform(nk_model_t *m, int hart, int op, uint64_t addr, int
   case NK_MOP_FETCH:
     return old;
   case NK_MOP_LR:
-    m->resv_valid[hart] = 1;
-    m->resv_word[hart] = addr >> 3;
+    nk_resv_set(m, hart, addr);
     return old;
   case NK_MOP_SC:
-    if (m->resv_valid[hart] && m->resv_word[hart] == (addr >> 3)) {
-      m->resv_valid[hart] = 0;
+    if (nk_resv_take(m, hart, addr)) {
       clear_reservations(m, addr, size);
       nk_mem_poke(m, addr, size, wdata);
       return 0;
     }
-    m->resv_valid[hart] = 0;
     if (sc_fail)
       *sc_fail = 1;
     return 1;

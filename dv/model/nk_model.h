@@ -20,6 +20,8 @@
 #define NK_SMEM_BASE      0x0010000000ull
 #define NK_SMEM_SIZE      0x200000ull
 #define NK_TILE_MEM_SIZE  0x20000ull
+#define NK_TILE_BANKS     8
+#define NK_BANKS          (NK_HARTS * NK_TILE_BANKS)
 #define NK_DRAM_BASE      0x0080000000ull
 #define NK_PADDR_LIMIT    (1ull << NK_PADDR_BITS)
 
@@ -201,6 +203,10 @@ typedef struct {
 
   int      lr_valid;      /* core-side copy of the last LR address */
   uint64_t lr_addr;
+  int      sc_either;     /* the core may fail the next SC at that address itself */
+  int      sc_hint;       /* how the design ended a repeated SC: 1 sent, 0 in the core, -1 unknown */
+  int      sc_open;       /* a repeated SC taken as failed in the core may still reach its bank */
+  uint64_t sc_open_word;
 
   uint8_t  vreg[32][NK_VLENB];
   uint64_t vl;
@@ -271,7 +277,17 @@ typedef struct {
   int      illegal_tval;    /* mtval holds the instruction on illegal */
   int      vreq_observed;   /* nk_vlsu requests arrive from the testbench */
   int      commit_at_copy;  /* a commit takes effect when the testbench sees the copy */
+  int      sc_repeat;       /* what the core does with a repeated SC (nk_sc_repeat) */
 } nk_options_t;
+
+/* An SC at the address of the last LR after an SC without a new LR may be
+   failed in the core or sent to its bank. */
+enum nk_sc_repeat {
+  NK_SC_REPEAT_CORE   = 0,
+  NK_SC_REPEAT_SEND   = 1,
+  NK_SC_REPEAT_RANDOM = 2,
+  NK_SC_REPEAT_DESIGN = 3
+};
 
 #define NK_BUS_ERRORS 16
 
@@ -293,9 +309,10 @@ typedef struct {
   int          vnew_next;
   uint64_t     vold_stamp;
 
-  /* home reservations, one per hart, on 8-byte words */
-  int          resv_valid[NK_HARTS];
-  uint64_t     resv_word[NK_HARTS];
+  /* home reservations, one per hart in every bank, on 8-byte words */
+  uint8_t      resv_valid[NK_HARTS][NK_BANKS];
+  uint64_t     resv_word[NK_HARTS][NK_BANKS];
+  uint32_t     random_state;
 
   /* nk_part state */
   uint64_t     mtime;
@@ -375,6 +392,15 @@ uint64_t nk_amo_compute(int op, int size, uint64_t old, uint64_t operand);
 uint64_t nk_home_perform(nk_model_t *m, int hart, int op, uint64_t addr, int size,
                          uint64_t wdata, int *sc_fail);
 
+/* ------------------------------------------------------------- reservations */
+int  nk_bank_index(uint64_t addr);
+void nk_resv_set(nk_model_t *m, int hart, uint64_t addr);
+void nk_resv_drop(nk_model_t *m, int hart, uint64_t addr);
+int  nk_resv_held(const nk_model_t *m, int hart, uint64_t addr);
+int  nk_resv_take(nk_model_t *m, int hart, uint64_t addr);
+void nk_resv_clear_word(nk_model_t *m, uint64_t addr);
+uint32_t nk_model_random(nk_model_t *m);
+
 /* ------------------------------------------------------------- harts */
 void nk_hart_reset(nk_model_t *m, int hart, uint64_t boot);
 int  nk_hart_step(nk_model_t *m, int hart, nk_commit_t *c);
@@ -418,6 +444,8 @@ void nk_model_report(nk_model_t *m, const char *fmt, ...);
 
 int      nk_order_access(nk_model_t *m, int hart, int op, uint64_t addr, int size,
                          uint64_t wdata, int rd, int sign, uint64_t *value);
+int      nk_order_early_sc(nk_model_t *m, int hart, uint64_t addr);
+void     nk_order_local_sc(nk_model_t *m, int hart, uint64_t addr);
 uint64_t nk_extend(uint64_t v, int size, int sign);
 
 /* ------------------------------------------------------------- corner-case coverage */

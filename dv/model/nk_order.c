@@ -55,9 +55,7 @@ static int reads_only(int op) { return op == NK_MOP_READ || op == NK_MOP_LR; }
 
 static void clear_word_reservations(nk_model_t *m, uint64_t word)
 {
-  for (int t = 0; t < NK_HARTS; t++)
-    if (m->resv_valid[t] && m->resv_word[t] == (word >> 3))
-      m->resv_valid[t] = 0;
+  nk_resv_clear_word(m, word);
 }
 
 static nk_mop_t *oldest(nk_mop_t *queue, int op, uint64_t word)
@@ -155,6 +153,25 @@ int nk_order_access(nk_model_t *m, int hart, int op, uint64_t addr, int size,
   return 0;
 }
 
+/* A bank access of an SC of the hart to the word that came before its step. */
+int nk_order_early_sc(nk_model_t *m, int hart, uint64_t addr)
+{
+  return oldest(m->hart[hart].early, NK_MOP_SC, addr & ~7ull) != NULL;
+}
+
+/* The step of an SC that the core must fail itself: no bank access of it
+ * may have come before. */
+void nk_order_local_sc(nk_model_t *m, int hart, uint64_t addr)
+{
+  nk_mop_t *e = oldest(m->hart[hart].early, NK_MOP_SC, addr & ~7ull);
+
+  if (!e)
+    return;
+  nk_model_report(m, "hart %d: SC at 0x%010llx reached its bank, model expected the core to fail it",
+                  hart, (unsigned long long)addr);
+  e->used = 0;
+}
+
 void nk_vec_expect_word(nk_model_t *m, int hart, uint64_t word, int write)
 {
   nk_hart_t *h = &m->hart[hart];
@@ -201,8 +218,7 @@ static uint64_t perform(nk_model_t *m, int hart, const nk_mop_t *q, int op, uint
   case NK_MOP_WRITE:
     return merge(old, q->offset, q->size, q->wdata);
   case NK_MOP_SC:
-    *wrote = m->resv_valid[hart] && m->resv_word[hart] == (q->word >> 3);
-    m->resv_valid[hart] = 0;
+    *wrote = nk_resv_take(m, hart, q->word);
     *result = *wrote ? 0 : 1;
     return *wrote ? merge(old, q->offset, q->size, q->wdata) : old;
   default:
@@ -1095,8 +1111,11 @@ int nk_model_bank_event(nk_model_t *m, int hart, int is_hart, int src, int op, u
   if (mask)
     vnew_release_word(m, word);
 
-  /* requesters without a hart (nk_lhm) are outside the model */
+  /* requesters without a hart (nk_lhm) are outside the model, but their
+     writes still clear the reservations of the word */
   if (!is_hart) {
+    if (mask)
+      clear_word_reservations(m, word);
     poke_bytes(m, word, after, mask);
     return 0;
   }
@@ -1169,12 +1188,8 @@ int nk_model_bank_event(nk_model_t *m, int hart, int is_hart, int src, int op, u
                       (unsigned long long)word, (unsigned long long)before, hart, op,
                       (unsigned long long)seen_old);
     model_new = perform(m, hart, q, op, model_old, v, &wrote, &result);
-    if (op == NK_MOP_LR) {
-      /* a younger vector store of the hart to the word, applied at its
-         retirement, has already cleared the reservation this LR makes */
-      m->resv_valid[hart] = !q->passed;
-      m->resv_word[hart] = word >> 3;
-    }
+    if (op == NK_MOP_LR)
+      nk_resv_set(m, hart, word);
     if (op == NK_MOP_SC && wrote != (mask != 0))
       nk_model_report(m, "hart %d: SC at 0x%010llx %s, model expected it to %s", hart,
                       (unsigned long long)word, mask ? "succeeded" : "failed",
@@ -1204,6 +1219,7 @@ int nk_model_bank_event(nk_model_t *m, int hart, int is_hart, int src, int op, u
     if (op == NK_MOP_WRITE && mask) {
       check_vector_store_order(m, hart, word, mask, vector->seq);
       vnew_note(m, hart, word, after, mask, vector->epoch);
+      clear_word_reservations(m, word);
     }
     vector->used = 0;
     if (op == NK_MOP_WRITE)
@@ -1215,6 +1231,27 @@ int nk_model_bank_event(nk_model_t *m, int hart, int is_hart, int src, int op, u
   }
   if (op == NK_MOP_READ && in_vector_range(h, word))
     return 0;
+
+  /* a repeated SC that the model took as failed in the core */
+  if (op == NK_MOP_SC && h->sc_open && h->sc_open_word == word) {
+    h->sc_open = 0;
+    if (seen_old != before)
+      nk_model_report(m, "bank word 0x%010llx held 0x%016llx before hart %d op %d, model 0x%016llx",
+                      (unsigned long long)word, (unsigned long long)before, hart, op,
+                      (unsigned long long)seen_old);
+    int success = nk_resv_take(m, hart, word);
+    if (success != (mask != 0))
+      nk_model_report(m, "hart %d: SC at 0x%010llx %s, model expected it to %s", hart,
+                      (unsigned long long)word, mask ? "succeeded" : "failed",
+                      success ? "succeed" : "fail");
+    if (mask) {
+      clear_word_reservations(m, word);
+      poke_bytes(m, word, after, mask);
+    }
+    return m->mismatches != before_mismatches;
+  }
+  if (op != NK_MOP_READ && op != NK_MOP_WRITE)
+    h->sc_open = 0;
 
   /* performed before the model stepped it; a read is compared at its step,
      where its bytes are known, against the word the model held here, or the
@@ -1239,11 +1276,9 @@ int nk_model_bank_event(nk_model_t *m, int hart, int is_hart, int src, int op, u
   e->seq = h->seq++;
 
   if (op == NK_MOP_LR) {
-    m->resv_valid[hart] = 1;
-    m->resv_word[hart] = word >> 3;
+    nk_resv_set(m, hart, word);
   } else if (op == NK_MOP_SC) {
-    int success = m->resv_valid[hart] && m->resv_word[hart] == (word >> 3);
-    m->resv_valid[hart] = 0;
+    int success = nk_resv_take(m, hart, word);
     if (success != (mask != 0))
       nk_model_report(m, "hart %d: SC at 0x%010llx %s, model expected it to %s", hart,
                       (unsigned long long)word, mask ? "succeeded" : "failed",
