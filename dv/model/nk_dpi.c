@@ -399,16 +399,20 @@ long long nk_dpi_mismatches(void) { return (long long)model->mismatches; }
 nk_model_t *nk_dpi_model(void) { return model; }
 long long nk_dpi_retired(int hart) { return (long long)retired[hart]; }
 
-/* Accesses that still wait for a bank event at the end, and retirements
- * held behind a vector load whose reads never came. */
+/* Accesses that still wait for a bank event at the end, retirements held
+ * behind a vector load whose reads never came, and SC accesses at a bank
+ * that no retired SC claimed. */
 static int held_total(void);
 
 int nk_dpi_unperformed(void)
 {
   int count = held_total();
-  for (int t = 0; t < NK_HARTS; t++)
-    for (int i = 0; i < NK_MOP_QUEUE; i++)
+  for (int t = 0; t < NK_HARTS; t++) {
+    for (int i = 0; i < NK_MOP_QUEUE; i++) {
       count += model->hart[t].ops[i].used;
+      count += model->hart[t].early[i].used && model->hart[t].early[i].op == NK_MOP_SC;
+    }
+  }
   return count;
 }
 

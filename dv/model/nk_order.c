@@ -153,17 +153,32 @@ int nk_order_access(nk_model_t *m, int hart, int op, uint64_t addr, int size,
   return 0;
 }
 
-/* A bank access of an SC of the hart to the word that came before its step. */
+/* A bank access of an SC of the hart to the word that came before the step
+ * of the SC now stepped. One that follows a bank access of an LR not yet
+ * stepped belongs to a later SC, since an SC waits for the LR before it. */
+static nk_mop_t *early_sc(nk_model_t *m, int hart, uint64_t addr)
+{
+  nk_hart_t *h = &m->hart[hart];
+  nk_mop_t *e = oldest(h->early, NK_MOP_SC, addr & ~7ull);
+
+  if (!e)
+    return NULL;
+  for (int i = 0; i < NK_MOP_QUEUE; i++)
+    if (h->early[i].used && h->early[i].op == NK_MOP_LR && h->early[i].seq < e->seq)
+      return NULL;
+  return e;
+}
+
 int nk_order_early_sc(nk_model_t *m, int hart, uint64_t addr)
 {
-  return oldest(m->hart[hart].early, NK_MOP_SC, addr & ~7ull) != NULL;
+  return early_sc(m, hart, addr) != NULL;
 }
 
 /* The step of an SC that the core must fail itself: no bank access of it
  * may have come before. */
 void nk_order_local_sc(nk_model_t *m, int hart, uint64_t addr)
 {
-  nk_mop_t *e = oldest(m->hart[hart].early, NK_MOP_SC, addr & ~7ull);
+  nk_mop_t *e = early_sc(m, hart, addr);
 
   if (!e)
     return;
