@@ -1320,8 +1320,9 @@ Failed SC, read, refill, zero-mask word     No change                           
 Reset                                       Clears every entry                                8.12
 Trap, xRET, partition commit                No change at the banks, which no section lists    -
                                             among the events that clear an entry
-SC to another address than the core's       Fails in the core without a request (rd = 1),     8.2, 14, 17.1
-last LR, or after a trap or xRET            after the tile port's check
+SC off the core's last LR address           Fails in the core without a request (rd = 1),     8.2, 14, 17.1
+                                            after the tile port's check, as does an SC after
+                                            a trap or xRET
 LR, SC or AMO outside tile memory           Access fault at the tile port (LR cause 5, SC     3, 8.5
                                             and AMO cause 7), mtval the address
 ==========================================  ================================================  ==============
@@ -1340,11 +1341,10 @@ WB of a held tile at the icache_inv pulse "as an interrupted one would be"
 without saying whether that ends the core's record. The model therefore
 lets the core either fail or send the next SC after another SC or after a
 commit that involved its tile, and a sent one is decided at its bank like
-any other. After an
-SC that reached the bank it fails there, because that SC cleared the
-hart's entry. After an SC to another address, which failed in the core,
-the entry is still valid, so by Sections 8.8 and 14 it succeeds, which
-RISC-V does not allow (LR X, SC Y, SC X). The README lists this among the
+any other. After an SC that reached the bank it fails there, because that
+SC cleared the hart's entry. After an SC to another address, which failed
+in the core, the entry is still valid, so by Sections 8.8 and 14 it
+succeeds, which RISC-V does not allow (LR X, SC Y, SC X). The README lists this among the
 known issues. The model reads the design's choice from the retire trace
 (rd written at WB or late) or from a bank access of the SC before its
 retirement (Nootka-MC Top-Level Verification, Section 4). The ordered
@@ -1356,6 +1356,81 @@ bank trace shows its write, since the bank may perform that write before
 or after the store's retirement, and a write from nk_lhm clears them as
 well. The earlier model cleared them at the store's retirement and not for
 nk_lhm.
+
+The programs written for these rules are listed in the following table.
+Each checks its own SC results and words from its own arithmetic, and
+none is compared with QEMU (dv/tests/cases/qemu_excluded.txt gives the
+reasons). They were run by make test-top TOP_KINDS="iss order cosim
+cluster" with SIM_JOBS=2 and their make test-top seeds, and every check
+passed.
+
+================  ======  ====================================================================
+Program           Cycles  Content
+================  ======  ====================================================================
+lrsc_bank_pairs   2,527   One hart on its own tile and on tile 5: LR A, LR B, SC B, SC A (A
+                          fails in the core), both pairs in turn, LR A again after LR B, own
+                          stores and AMOs to another bank, another row, the word and its other
+                          half, lr.d with sc.w, lr.w with an sc.w of the other half, a repeated
+                          SC, an SC after an SC to another address, and an SC after an ecall
+lrsc_bank_dram    2,011   LR, SC and AMOs in DRAM and in the control region fault with their
+                          causes and mtval and leave memory unchanged, with or without a
+                          reservation in tile memory, and the fault makes the next SC in tile
+                          memory fail in the core
+lrsc_bank_store   3,966   Hart 9 stores to the other bank, another row of the bank, the word's
+                          other half, adds to another row, and wins an LR/SC race, while hart 3
+                          holds reservations in two banks of its own tile, and the reverse
+lrsc_part_banks   5,183   Harts of partitions 1 and 2 race 24 LR/SC increments each on one word,
+                          each first reserving a word in another bank and one in the word's
+                          bank, which a hart of partition 3 adds to; a repeated SC after each
+                          increment must fail
+lrsc_commit       3,667   A commit of the hart's partition between its LR and SC, marked by
+                          mtime writes through the configuration port; the SC may fail in the
+                          core or succeed, and memory must agree
+================  ======  ====================================================================
+
+In the retire traces of the runs of lrsc_bank_pairs and lrsc_part_banks
+(+trace) the cluster failed in the core every SC that followed another SC
+without a new LR (rd written at WB, 51 of them), and in that of lrsc_commit the SC went to its bank after
+the commit and succeeded. lrsc_part_banks reached the lrsc_two_partitions
+corner case twice.
+
+In scratch copies of the model, which are deliberate test faults and not
+part of the project, a core that sends every SC made lrsc_bank_pairs,
+lrsc_bank_dram and lrsc_bank_store fail with code 2 on the model alone,
+and writes that leave reservations alone made lrsc_bank_pairs fail with
+code 11 and lrsc_bank_store with code 1. A cosim second model that sends
+every SC gave 25 to 28 mismatches and 2 to 5 unperformed accesses on the
+same three programs. lrsc_part_banks and lrsc_commit passed both copies on
+the model alone, which steps its harts one instruction at a time and makes
+no commit, so their rules are checked on the cluster only.
+
+With the changed model, the same make test-top command was run for every
+other program that uses LR or SC, together with the five above (100
+checks, about 16 minutes of wall time beside other runs), and every check
+passed. The cluster cycles of the other programs are listed in the
+following table.
+
+=====================  ======  =====================  ======
+Program                Cycles  Program                Cycles
+=====================  ======  =====================  ======
+amo_local               2,893  vec_ord_amo_ports      95,059
+amo_share              21,353  vec_ord_atomic_paths   70,537
+lrsc_race              17,853  vec_ord_home            7,679
+lrsc_window            11,344  vec_ord_loads_paths    44,326
+part_block             16,730  vec_ord_war            22,241
+part_lrsc_home          8,644  random_share_puffin    13,704
+part_sc_local           1,449  random_share_otter     15,191
+smem_rmw                1,849  random_vord_eelpout    40,989
+trap_misaligned         1,311  random_vord_skate      51,038
+vec_ord_amo            37,443  random_vord_urchin     44,712
+=====================  ======  =====================  ======
+
+make order-seeds passed 480 checks with none failed. The new programs are
+not among its programs, so the order and cosim checks of the 24 programs
+that use LR or SC, lrsc_window aside, were also run with seeds 1 to 10
+(dv/tb/run_programs.sh with NK_SEEDS) and passed 480 checks. The iss,
+order, cosim and qemu checks of every program (dv/tb/run_programs.sh
+without a cluster) passed 577 checks with none failed.
 
 3 Formal proofs
 ===============
