@@ -1,5 +1,5 @@
 /* ==========================================================================
- * lrsc_bank_dram.S : LR and SC in tile memory, DRAM and the control region
+ * lrsc_bank_dram.S : LR, SC and AMOs outside tile memory
  * ========================================================================== */
 #include "nk_test.h"
 

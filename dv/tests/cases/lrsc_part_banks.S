@@ -1,5 +1,5 @@
 /* ==========================================================================
- * lrsc_part_banks.S : LR/SC race of two partitions beside reservations in other banks
+ * lrsc_part_banks.S : LR/SC race of two partitions across banks
  * ========================================================================== */
 #include "nk_test.h"
 
