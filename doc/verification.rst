@@ -1383,6 +1383,8 @@ lrsc_part_banks   5,183   Harts of partitions 1 and 2 race 24 LR/SC increments e
                           each first reserving a word in another bank and one in the word's
                           bank, which a hart of partition 3 adds to; a repeated SC after each
                           increment must fail
+lrsc_irq          1,635   A timer interrupt between an LR and its SC makes the SC fail in the
+                          core, and a new LR after the interrupt lets it succeed
 lrsc_commit       3,667   A commit of the hart's partition between its LR and SC, marked by
                           mtime writes through the configuration port; the SC may fail in the
                           core or succeed, and memory must agree
@@ -1405,10 +1407,11 @@ the model alone, which steps its harts one instruction at a time and makes
 no commit, so their rules are checked on the cluster only.
 
 With the changed model, the same make test-top command was run for every
-other program that uses LR or SC, together with the five above (100
-checks, about 16 minutes of wall time beside other runs), and every check
-passed. The cluster cycles of the other programs are listed in the
-following table.
+other program that uses LR or SC, together with the programs above (104
+checks, lrsc_irq in a run of its own), and every check passed. The run
+without lrsc_irq took about 16 minutes of wall time beside other runs.
+The cluster cycles of the other programs are listed in the following
+table.
 
 =====================  ======  =====================  ======
 Program                Cycles  Program                Cycles
@@ -1426,11 +1429,11 @@ vec_ord_amo            37,443  random_vord_urchin     44,712
 =====================  ======  =====================  ======
 
 make order-seeds passed 480 checks with none failed. The new programs are
-not among its programs, so the order and cosim checks of the 24 programs
+not among its programs, so the order and cosim checks of the 25 programs
 that use LR or SC, lrsc_window aside, were also run with seeds 1 to 10
-(dv/tb/run_programs.sh with NK_SEEDS) and passed 480 checks. The iss,
+(dv/tb/run_programs.sh with NK_SEEDS) and passed 500 checks. The iss,
 order, cosim and qemu checks of every program (dv/tb/run_programs.sh
-without a cluster) passed 577 checks with none failed.
+without a cluster) passed 580 checks with none failed.
 
 3 Formal proofs
 ===============
