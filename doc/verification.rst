@@ -1379,10 +1379,10 @@ lrsc_bank_dram    2,011   LR, SC and AMOs in DRAM and in the control region faul
 lrsc_bank_store   3,966   Hart 9 stores to the other bank, another row of the bank, the word's
                           other half, adds to another row, and wins an LR/SC race, while hart 3
                           holds reservations in two banks of its own tile, and the reverse
-lrsc_part_banks   5,183   Harts of partitions 1 and 2 race 24 LR/SC increments each on one word,
-                          each first reserving a word in another bank and one in the word's
-                          bank, which a hart of partition 3 adds to; a repeated SC after each
-                          increment must fail
+lrsc_part_banks   7,952   Harts of partitions 1 and 2 race 24 LR/SC increments each on one word,
+                          with a load between LR and SC, each first reserving a word in another
+                          bank and one in the word's bank, which a hart of partition 3 adds to;
+                          a repeated SC after each increment must fail
 lrsc_irq          1,635   A timer interrupt between an LR and its SC makes the SC fail in the
                           core, and a new LR after the interrupt lets it succeed
 lrsc_commit       3,667   A commit of the hart's partition between its LR and SC, marked by
@@ -1394,7 +1394,7 @@ In the retire traces of the runs of lrsc_bank_pairs and lrsc_part_banks
 (+trace) the cluster failed in the core every SC that followed another SC
 without a new LR (rd written at WB, 51 of them), and in that of lrsc_commit the SC went to its bank after
 the commit and succeeded. lrsc_part_banks reached the lrsc_two_partitions
-corner case twice.
+corner case 90 times, and 45 of its 93 increment SCs failed.
 
 In scratch copies of the model, which are deliberate test faults and not
 part of the project, a core that sends every SC made lrsc_bank_pairs,
@@ -1408,7 +1408,8 @@ no commit, so their rules are checked on the cluster only.
 
 With the changed model, the same make test-top command was run for every
 other program that uses LR or SC, together with the programs above (104
-checks, lrsc_irq in a run of its own), and every check passed. The run
+checks, lrsc_irq and the final lrsc_part_banks in runs of their own), and
+every check passed. The run
 without lrsc_irq took about 16 minutes of wall time beside other runs.
 The cluster cycles of the other programs are listed in the following
 table.

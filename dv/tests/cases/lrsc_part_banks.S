@@ -7,9 +7,11 @@
    one word W in bank 3 of tile 6. Before each increment each of them
    reserves a word of its own in another bank (P2 in bank 1, P7 in bank 5)
    and one in W's bank (Q2, Q7), so the banks hold several reservations of
-   both harts while they race. A repeated SC after each increment must fail
-   and leave W alone. Hart 11 (partition 3) adds to P2 and P7 meanwhile.
-   Hart 0 stays in partition 0, prepares the words and checks them. */
+   both harts while they race. A load between each LR and SC of W widens
+   the window in which the other hart can break the reservation. A
+   repeated SC after each increment must fail and leave W alone. Hart 11
+   (partition 3) adds to P2 and P7 meanwhile. Hart 0 stays in partition 0,
+   prepares the words and checks them. */
 
 #define CR_WIN(p, w)    (0x1100 + 0x100 * (p) + 0x10 * (w))
 #define WINDOW(p, w, first, last, perm) \
@@ -69,6 +71,7 @@ main:
 4:      lr.d    t0, (s2)
         lr.d    t0, (s3)
 5:      lr.d    t0, (s1)
+        ld      t3, 0(s2)
         addi    t0, t0, 1
         sc.d    t1, t0, (s1)
         add     s5, s5, t1
