@@ -1407,7 +1407,7 @@ the model alone, which steps its harts one instruction at a time and makes
 no commit, so their rules are checked on the cluster only.
 
 With the changed model, the same make test-top command was run for every
-other program that uses LR or SC, together with the programs above (104
+other program that uses LR or SC, together with the programs above (108
 checks, lrsc_irq and the final lrsc_part_banks in runs of their own), and
 every check passed. The run
 without lrsc_irq took about 16 minutes of wall time beside other runs.
