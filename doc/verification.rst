@@ -1409,10 +1409,9 @@ no commit, so their rules are checked on the cluster only.
 With the changed model, the same make test-top command was run for every
 other program that uses LR or SC, together with the programs above (108
 checks, lrsc_irq and the final lrsc_part_banks in runs of their own), and
-every check passed. The run
-without lrsc_irq took about 16 minutes of wall time beside other runs.
-The cluster cycles of the other programs are listed in the following
-table.
+every check passed. The main run took about 16 minutes of wall time
+beside other runs. The cluster cycles of the other programs are listed in
+the following table.
 
 =====================  ======  =====================  ======
 Program                Cycles  Program                Cycles
