@@ -1433,7 +1433,11 @@ not among its programs, so the order and cosim checks of the 25 programs
 that use LR or SC, lrsc_window aside, were also run with seeds 1 to 10
 (dv/tb/run_programs.sh with NK_SEEDS) and passed 500 checks. The iss,
 order, cosim and qemu checks of every program (dv/tb/run_programs.sh
-without a cluster) passed 580 checks with none failed.
+without a cluster) passed 580 checks with none failed. The cluster checks
+of the remaining 127 programs, those of dv/tests/cases/long_programs.txt
+aside, were run on the same build with SIM_JOBS=2 in about 50 minutes of
+wall time: 126 passed and part_axi_ids_61 failed as listed in
+dv/tests/cases/known_issues.txt.
 
 3 Formal proofs
 ===============
