@@ -164,7 +164,7 @@ typedef struct {
 
 /* A tile memory word as it was before a vector store of a hart applied to
  * it, kept until that store's bank write is seen. */
-#define NK_VOLD 256
+#define NK_VOLD 1024
 
 typedef struct {
   int      used;

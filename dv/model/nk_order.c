@@ -420,8 +420,19 @@ static void store_old_word(nk_model_t *m, int hart, uint64_t addr, unsigned mask
     if (o->used && o->written && o->hart == hart && o->word == word)
       o->used = 0;
   }
-  nk_vold_t *o = &m->vold[m->vold_next];
-  m->vold_next = (m->vold_next + 1) % NK_VOLD;
+  /* an entry whose write is still to come is never given up */
+  nk_vold_t *o = NULL;
+  for (int k = 0; k < NK_VOLD && !o; k++) {
+    nk_vold_t *c = &m->vold[(m->vold_next + k) % NK_VOLD];
+    if (!c->used || (c->written && c->inst != m->hart[c->hart].vinst))
+      o = c;
+  }
+  if (!o) {
+    nk_model_report(m, "hart %d: more than %d vector store words wait for their bank", hart,
+                    NK_VOLD);
+    o = &m->vold[m->vold_next];
+  }
+  m->vold_next = (int)(o - m->vold + 1) % NK_VOLD;
   o->used = 1;
   o->written = 0;
   o->hart = hart;
