@@ -1244,6 +1244,20 @@ retirement of the vector memory instruction before it. Without that rule
 random_vord_skate failed on the cluster with 15 reports of a vector load
 reading bytes of a younger store of its hart, with no data difference.
 
+That rule needs the word as it was before each stepped store until the
+store's bank write of it is seen, because nk_vseq queues checked
+instructions and a store's last writes may follow the retirement of
+several younger vector memory instructions (interface Sections 10.8 and
+10.9). The model kept these words in a ring of 256 entries that gave up the
+oldest one when full. In the lhm fence_kernel scenario, while four harts
+stored their samples, more than 256 words waited at once from cycle 9,632
+on, 2,768 were given up, and the tail writes of a hart's sample stores
+(for hart 0 the store retired at cycle 10,912 wrote its last four words at
+cycle 11,002, after two younger stores retired) were taken for writes of a
+younger store, which gave 772 reports with no data difference. The model
+now keeps 1,024 entries, never gives up one whose write is still to come,
+and reports a store word that finds no free entry.
+
 With the changed model, make test-top TOP_KINDS='iss order cosim qemu'
 over every program passed 543 checks with none failed (3 min 20 s of wall
 time, 327 CPU seconds), and make order-seeds passed as given in Section
