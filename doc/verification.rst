@@ -1275,6 +1275,20 @@ retirement of the vector memory instruction before it. Without that rule
 random_vord_skate failed on the cluster with 15 reports of a vector load
 reading bytes of a younger store of its hart, with no data difference.
 
+That rule needs the word as it was before each stepped store until the
+store's bank write of it is seen, because nk_vseq queues checked
+instructions and a store's last writes may follow the retirement of
+several younger vector memory instructions (interface Sections 10.8 and
+10.9). The model kept these words in a ring of 256 entries that gave up the
+oldest one when full. In the lhm fence_kernel scenario, while four harts
+stored their samples, more than 256 words waited at once from cycle 9,632
+on, 2,768 were given up, and the tail writes of a hart's sample stores
+(for hart 0 the store retired at cycle 10,912 wrote its last four words at
+cycle 11,002, after two younger stores retired) were taken for writes of a
+younger store, which gave 772 reports with no data difference. The model
+now keeps 1,024 entries, never gives up one whose write is still to come,
+and reports a store word that finds no free entry.
+
 With the changed model, make test-top TOP_KINDS='iss order cosim qemu'
 over every program passed 543 checks with none failed (3 min 20 s of wall
 time, 327 CPU seconds), and make order-seeds passed as given in Section
@@ -1325,6 +1339,150 @@ vec_misaligned           8,736  Pass
 commit_traffic          16,489  Pass
 random_vtile_grouper   110,172  Pass
 =====================  =======  ======
+
+2.11 Reservations
+-----------------
+
+The model keeps the LR/SC reservations where interface Sections 8.8 and 14
+place them, one per hart in each of the 128 banks of tile memory, each on
+the 8-byte word of the hart's last LR in that bank. Beside them it keeps
+each core's record of its last LR address. The rules it applies are listed
+in the following table with the sections of the interface that give them.
+
+==========================================  ================================================  ==============
+Event                                       Effect                                            Interface
+==========================================  ================================================  ==============
+LR of a hart                                Sets the hart's entry in the word's bank,         8.8, 14
+                                            replacing the entry before
+LR from a requester without a hart          Reserves nothing                                  8.8
+SC at its bank                              Writes only while the hart's entry in that bank   8.8, 19.1
+                                            holds the word, and clears that entry in either
+                                            case
+Write of any byte of the word               Clears every hart's entry of the word: stores,    8.4, 14, 19.1
+                                            AMOs, successful SCs and vector words with a
+                                            non-zero mask, from any requester
+Failed SC, read, refill, zero-mask word     No change                                         8.4, 8.8
+Reset                                       Clears every entry                                8.12
+Trap, xRET, partition commit                No change at the banks, which no section lists    -
+                                            among the events that clear an entry
+SC off the core's last LR address           Fails in the core without a request (rd = 1),     8.2, 14, 17.1
+                                            after the tile port's check, as does an SC after
+                                            a trap or xRET
+LR, SC or AMO outside tile memory           Access fault at the tile port (LR cause 5, SC     3, 8.5
+                                            and AMO cause 7), mtval the address
+==========================================  ================================================  ==============
+
+The core sends an SC only to the address of its last LR, with no trap or
+xRET since, so the bank that receives it holds the hart's entry of that
+very LR unless a write or an SC has cleared it since. One reservation per
+hart, as the model kept before, and one per bank therefore give the same
+outcome for every SC that reaches a bank, and the programs below check
+the core's rule at the top level.
+
+An SC at the last LR's address that follows another SC with no LR between
+is in neither case of interface Section 14, while RISC-V has every SC end
+the hart's reservation. Interface Section 11.4 also drops an instruction at
+WB of a held tile at the icache_inv pulse "as an interrupted one would be"
+without saying whether that ends the core's record. The model therefore
+lets the core either fail or send the next SC after another SC or after a
+commit that involved its tile, and a sent one is decided at its bank like
+any other. After an SC that reached the bank it fails there, because that
+SC cleared the hart's entry. After an SC to another address, which failed
+in the core, the entry is still valid, so by Sections 8.8 and 14 it
+succeeds, which RISC-V does not allow (LR X, SC Y, SC X). The README lists this among the
+known issues. The model reads the design's choice from the retire trace
+(rd written at WB or late) or from a bank access of the SC before its
+retirement (Nootka-MC Top-Level Verification, Section 4). The ordered
+model and the cosim check's second model draw the choice from their seed,
+and the model alone fails such an SC in the core, as QEMU does.
+
+In ordered mode a vector store clears the reservations of a word when the
+bank trace shows its write, since the bank may perform that write before
+or after the store's retirement, and a write from nk_lhm clears them as
+well. The earlier model cleared them at the store's retirement and not for
+nk_lhm.
+
+The programs written for these rules are listed in the following table.
+Each checks its own SC results and words from its own arithmetic, and
+none is compared with QEMU (dv/tests/cases/qemu_excluded.txt gives the
+reasons). They were run by make test-top TOP_KINDS="iss order cosim
+cluster" with SIM_JOBS=2 and their make test-top seeds, and every check
+passed.
+
+================  ======  ====================================================================
+Program           Cycles  Content
+================  ======  ====================================================================
+lrsc_bank_pairs   2,527   One hart on its own tile and on tile 5: LR A, LR B, SC B, SC A (A
+                          fails in the core), both pairs in turn, LR A again after LR B, own
+                          stores and AMOs to another bank, another row, the word and its other
+                          half, lr.d with sc.w, lr.w with an sc.w of the other half, a repeated
+                          SC, an SC after an SC to another address, and an SC after an ecall
+lrsc_bank_dram    2,011   LR, SC and AMOs in DRAM and in the control region fault with their
+                          causes and mtval and leave memory unchanged, with or without a
+                          reservation in tile memory, and the fault makes the next SC in tile
+                          memory fail in the core
+lrsc_bank_store   3,966   Hart 9 stores to the other bank, another row of the bank, the word's
+                          other half, adds to another row, and wins an LR/SC race, while hart 3
+                          holds reservations in two banks of its own tile, and the reverse
+lrsc_part_banks   7,952   Harts of partitions 1 and 2 race 24 LR/SC increments each on one word,
+                          with a load between LR and SC, each first reserving a word in another
+                          bank and one in the word's bank, which a hart of partition 3 adds to;
+                          a repeated SC after each increment must fail
+lrsc_irq          1,635   A timer interrupt between an LR and its SC makes the SC fail in the
+                          core, and a new LR after the interrupt lets it succeed
+lrsc_commit       3,667   A commit of the hart's partition between its LR and SC, marked by
+                          mtime writes through the configuration port; the SC may fail in the
+                          core or succeed, and memory must agree
+================  ======  ====================================================================
+
+In the retire traces of the runs of lrsc_bank_pairs and lrsc_part_banks
+(+trace) the cluster failed in the core every SC that followed another SC
+without a new LR (rd written at WB, 51 of them), and in that of lrsc_commit the SC went to its bank after
+the commit and succeeded. lrsc_part_banks reached the lrsc_two_partitions
+corner case 90 times, and 45 of its 93 increment SCs failed.
+
+In scratch copies of the model, which are deliberate test faults and not
+part of the project, a core that sends every SC made lrsc_bank_pairs,
+lrsc_bank_dram and lrsc_bank_store fail with code 2 on the model alone,
+and writes that leave reservations alone made lrsc_bank_pairs fail with
+code 11 and lrsc_bank_store with code 1. A cosim second model that sends
+every SC gave 25 to 28 mismatches and 2 to 5 unperformed accesses on the
+same three programs. lrsc_part_banks and lrsc_commit passed both copies on
+the model alone, which steps its harts one instruction at a time and makes
+no commit, so their rules are checked on the cluster only.
+
+With the changed model, the same make test-top command was run for every
+other program that uses LR or SC, together with the programs above (108
+checks, lrsc_irq and the final lrsc_part_banks in runs of their own), and
+every check passed. The main run took about 16 minutes of wall time
+beside other runs. The cluster cycles of the other programs are listed in
+the following table.
+
+=====================  ======  =====================  ======
+Program                Cycles  Program                Cycles
+=====================  ======  =====================  ======
+amo_local               2,893  vec_ord_amo_ports      95,059
+amo_share              21,353  vec_ord_atomic_paths   70,537
+lrsc_race              17,853  vec_ord_home            7,679
+lrsc_window            11,344  vec_ord_loads_paths    44,326
+part_block             16,730  vec_ord_war            22,241
+part_lrsc_home          8,644  random_share_puffin    13,704
+part_sc_local           1,449  random_share_otter     15,191
+smem_rmw                1,849  random_vord_eelpout    40,989
+trap_misaligned         1,311  random_vord_skate      51,038
+vec_ord_amo            37,443  random_vord_urchin     44,712
+=====================  ======  =====================  ======
+
+make order-seeds passed 480 checks with none failed. The new programs are
+not among its programs, so the order and cosim checks of the 25 programs
+that use LR or SC, lrsc_window aside, were also run with seeds 1 to 10
+(dv/tb/run_programs.sh with NK_SEEDS) and passed 500 checks. The iss,
+order, cosim and qemu checks of every program (dv/tb/run_programs.sh
+without a cluster) passed 580 checks with none failed. The cluster checks
+of the remaining 127 programs, those of dv/tests/cases/long_programs.txt
+aside, were run on the same build with SIM_JOBS=2 in about 50 minutes of
+wall time: 126 passed and part_axi_ids_61 failed as listed in
+dv/tests/cases/known_issues.txt.
 
 3 Formal proofs
 ===============
