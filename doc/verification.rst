@@ -1257,6 +1257,12 @@ cycle 11,002, after two younger stores retired) were taken for writes of a
 younger store, which gave 772 reports with no data difference. The model
 now keeps 1,024 entries, never gives up one whose write is still to come,
 and reports a store word that finds no free entry.
+With it, make lhm-top passed its 11 scenarios with no model mismatch,
+make order-seeds passed 480 runs, and make test-top with TOP_KINDS='iss
+order cosim cluster' over vec_load_order, vec_ord_loads,
+vec_ord_loads_paths, vec_ord_fence_ports, random_vord_skate and
+commit_traffic passed 24 checks with no model mismatch. The other cluster
+programs were not run again with this change.
 
 With the changed model, make test-top TOP_KINDS='iss order cosim qemu'
 over every program passed 543 checks with none failed (3 min 20 s of wall
