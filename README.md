@@ -525,6 +525,28 @@ The following are not built, not measured, or built and failing.
   commit drops at WB ends the core's record of its last LR, so the model
   accepts either outcome for the next SC of a held tile. In lrsc_commit the
   cluster sent that SC and it succeeded.
+- A fault-only-first load cut short at a closed page leaves the elements
+  between the new vl and the old one in another byte layout on the cluster,
+  where the model keeps their bytes (vle16ff.v at e32, m8, vl 128 cut to
+  26). RVV 1.0 lets such elements change, and interface Section 10 does not
+  say what nk_vlsu leaves there, so neither side is shown wrong. Found by a
+  mixed memory hazard stream whose generator is not in the tree.
+- The model waits for tile memory reads past the new vl of a
+  fault-only-first load cut at a closed page in tile memory, which the
+  design never makes, so such a load cannot be checked on the cluster.
+- One mixed memory hazard stream reached a watchdog of 120,000 cycles
+  after 1,444 retirements with no model mismatch; whether the vector unit
+  hangs there or only runs long is not decided.
+- Two harts streaming vector accesses into each other's tile memory gave
+  false reports of a vector load reading a younger store of its hart, on
+  the model before its store-word table was enlarged and kept until each
+  bank write; those streams were not run again.
+- An enabled PMP entry that holds neither end of an access's range sends the
+  access element by element (interface Section 10.3), so two 512-byte DRAM
+  stores held a U-mode hart about 38,000 cycles against 11 in M mode.
+- The cosim check's second model holds at most 256 bank accesses per
+  instruction, so a strided load of more elements leaves retirements
+  unperformed there.
 - The release run (`make release`) has not been run yet, so its checks
   (the monitor-equivalence run over every program, the reruns of every
   listed program, the longest proofs and the target measurements) have no
