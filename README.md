@@ -129,9 +129,8 @@ proof has a limit of CPU time rather than of wall-clock time, so a loaded
 machine slows a run without failing it.
 
 A clean-clone `.ci/run` with an empty HOME on the eight-core machine, with
-one other simulation job beside it, passed in 1,923 seconds (`make ci` 1,920
-seconds, 13,564 CPU seconds, 1,030,670 checks), against the aim of half an
-hour. `make ci` prints each suite's and each planted fault's wall and CPU
+no other job beside it, passed in 2196 seconds (`make ci` 2,194 seconds,
+15,599 CPU seconds, 1,030,714 checks), against the aim of half an hour. `make ci` prints each suite's and each planted fault's wall and CPU
 seconds.
 
 The release run is one target:
@@ -461,10 +460,9 @@ The following are not built, not measured, or built and failing.
   cluster build took 632 CPU seconds (9.5 minutes) from a cold compiler
   cache and 112 (1.9 minutes) warm, and the runs and report 1,596 CPU
   seconds (23.2 minutes).
-- CI misses its aim of half an hour by two minutes: a clean-clone
-  `.ci/run` passed in 1,923 seconds (13,564 CPU seconds) with one other
-  simulation job on the machine, within the limit of 60 minutes; the
-  cluster runs of test-top alone take about 5,000 CPU seconds.
+- CI misses its aim of half an hour: a clean-clone `.ci/run` passed in
+  2196 seconds (15,599 CPU seconds), within the limit of 60 minutes; the
+  cluster runs of test-top alone take about 5,700 CPU seconds.
 - The router's switch wait bound (655 cycles) is composed from proved
   lemmas with two steps by hand (Nootka-MC Verification, Section 3.3); the
   VC wait bound (67 cycles) is proved on the allocator. A proof of flit order
