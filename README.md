@@ -129,7 +129,7 @@ proof has a limit of CPU time rather than of wall-clock time, so a loaded
 machine slows a run without failing it.
 
 A clean-clone `.ci/run` with an empty HOME on the eight-core machine, with
-no other job beside it, passed in 2196 seconds (`make ci` 2,194 seconds,
+no other job beside it, passed in 2,196 seconds (`make ci` 2,194 seconds,
 15,599 CPU seconds, 1,030,714 checks), against the aim of half an hour. `make ci` prints each suite's and each planted fault's wall and CPU
 seconds.
 
@@ -461,7 +461,7 @@ The following are not built, not measured, or built and failing.
   cache and 112 (1.9 minutes) warm, and the runs and report 1,596 CPU
   seconds (23.2 minutes).
 - CI misses its aim of half an hour: a clean-clone `.ci/run` passed in
-  2196 seconds (15,599 CPU seconds), within the limit of 60 minutes; the
+  2,196 seconds (15,599 CPU seconds), within the limit of 60 minutes; the
   cluster runs of test-top alone take about 5,700 CPU seconds.
 - The router's switch wait bound (655 cycles) is composed from proved
   lemmas with two steps by hand (Nootka-MC Verification, Section 3.3); the
