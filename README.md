@@ -193,12 +193,12 @@ The figures below were measured by the make targets named.
 | Mesh protocol model | 2,155,674 states, no error | `make model` |
 | Bank pipeline model | 4,184,870 states, no error | `make model` |
 | SymbiYosys proofs and covers of the bank arbiter, every weight 0 to 255 (Nootka-MC Verification, Section 3.5) | 9 proved or reached, none failed or undecided: four turns of each partition, grants and turn length by induction, the wait bound 192 x (W(0)+W(1)+W(2)+W(3)) cycles (W = 0 read as 1) as per-partition budgets, one AMO grant a cycle with operations free, two bounded lasso searches at depth 12 | `make formal-smem` |
-| SymbiYosys proofs of the router allocator (Nootka-MC Verification, Section 3.3) | Proved by k-induction at depth 3, inputs on all five ports (498 s of CPU time) and on three ports for CI (148 s): the VC wait of at most 67 cycles and the picked-run lemma; the switch wait of 655 cycles is composed from proved lemmas with two steps by hand | `make formal-rtr` |
+| SymbiYosys proofs of the router allocator (Nootka-MC Verification, Section 3.3) | Proved by k-induction at depth 3, inputs on all five ports (178 s of CPU time) and on three ports for CI (62 s): the VC wait of at most 67 cycles and the picked-run lemma; the switch wait of 655 cycles is composed from proved lemmas with two steps by hand | `make formal-rtr` |
 | Proofs run in CI | 17 proved or reached, none failed or undecided, in 1,293 s of wall time beside the other suites of a clean-clone CI run | `make formal-ci` |
-| Cells, flip-flops and macros of the cluster, before placement | 12,297,338 cells, 1,934,719 flip-flops and 568 macros; one tile 758,499 cells against 700,000 | `make synth` |
-| Setup slack of the cluster before placement | +353.5 ps at the slow corner, inside nk_axi (cfg_weight_q to the queue's hold_q), and +1,467.2 ps at the fast corner | `make synth` |
-| Hold slack of the cluster before placement | +5.3 ps at the slow corner and -2.3 ps at the fast corner, inside nk_axi (r_data_q to the write data of its read buffer's fakeregfile_128x64); target 0 or more | `make synth` |
-| Setup slack of the mesh links and of the paths through nk_axi, nk_part and nk_lhm, slow corner | +1,127.3 ps tile to tile; +1,157.8 ps, +1,131.0 ps and +1,131.0 ps | `make synth` |
+| Cells, flip-flops and macros of the cluster, before placement | 12,383,115 cells, 1,934,751 flip-flops and 568 macros; one tile 763,944 cells against 700,000 | `make synth` |
+| Setup slack of the cluster before placement | +115.5 ps at the slow corner, inside nk_axi (cfg_weight_q to the queue's hold_q), and +1,362.6 ps at the fast corner; target 0 or more | `make synth` |
+| Hold slack of the cluster before placement | +5.3 ps at the slow corner and +6.3 ps at the fast corner, inside nk_lhm (sw_ptr_q to its record macro); target 0 or more | `make synth` |
+| Setup slack of the mesh links and of the paths through nk_axi, nk_part and nk_lhm, slow corner | +1,210.6 ps tile to tile; +1,233.6 ps, +1,209.5 ps and +1,211.2 ps | `make synth` |
 | Untimed endpoints of the cluster | 0 (124 in the tile's own run, Known issues) | `make synth` |
 
 Synthesis figures follow, in ASAP7 cells and slow-corner setup slack before
@@ -214,10 +214,10 @@ Section 5.3), with the even split in parentheses.
 
 | Unit | Cells | Setup slack | Budget (cells) |
 |---|---|---|---|
-| nk_rtr | 53,135 (49,431 with the speed mapping) | +506 ps (+472 ps) | 60,000 |
+| nk_rtr | 58,841 with the shortened stage 1 (53,858 with the speed mapping; 53,135 before it) | +34.9 ps under the budget table of `make synth` (+41.3 ps with the speed mapping), +75.9 ps under the even split (-5.3 ps before the change) | 60,000 |
 | nk_ni | 40,581 (41,414 with the speed mapping) | +436 ps (+466 ps) | 60,000 |
 | nk_smem | 64,953 with the two-page check of the vector local port (65,543 with the registered ready of that port before it) | -215.7 ps, dreq_addr_i to dreq_fault_o (-675.6 ps); before the two-page check -68.9 ps, tprsp_src_i to drsp_valid_o (-939.3 ps, vlreq_addr_i to vlreq_fault_o) | 60,000 |
-| nk_axi | 94,730 (91,812 before reads of one block could be in flight together) | +354 ps | 100,000 |
+| nk_axi | 93,021 with the gated macro write data (94,730 before it, 91,812 before reads of one block could be in flight together) | +115.5 ps under the even split (+353.5 ps before the gated write data, on the same path from cfg_weight_q to the queue's hold_q, which the gate does not touch; the area mapping changed) | 100,000 |
 | nk_part | 52,322 | +1,151 ps | 60,000 |
 | nk_core | 59,789 with the store range and its shared compares (60,317 with one set of compares per source, 59,509 before the store range) | +304 ps before the store range; under the even split, -857.5 ps (59,509 cells before: -758.0 ps), both on paths from input to output ports | 60,000 |
 | nk_vseq | 39,264 with the second reshuffle of a masked vwredsum into v0 (`make synth-vseq SYN_MODULES=0`; 38,874 before it, after the area rework; 40,846 after the first of the rework's two attempts, 41,224 before it in `make synth-vseq`, listed earlier as 40,953) | Under the even split -1,061.9 ps, vd_insn_i to vd_ready_o (-1,140.0 ps before the second reshuffle, -1,061.7 ps before the rework), on paths from input to output ports; +89 ps on earlier RTL with the earlier budget | 40,000 |
@@ -232,28 +232,26 @@ once. The tile links the netlist of nk_smem and reads the other units as
 timing models, the cluster reads the sixteen tiles as the tile's model and
 links nk_axi, nk_part and nk_lhm as their netlists, and every run keeps its
 clocks ideal. The cluster's figures are in the results table above, before
-placement with the area mapping. From synthesized netlists,
-`make -j3 synth SYN_THREADS=1` took 14 min 23 s: 8 min 45 s for the blocks'
-timing and models, 4 min 4 s for the tile's timing and 1 min 34 s for the
-tile's model and the cluster.
+placement with the area mapping. `make -j4 synth` took 11 min 13 s from a
+clean tree, every block synthesized again.
 
 The blocks that `make synth` timed are listed in the following table, at
 the slow corner under the even split of every port net.
 
 | Block | Cells | Flip-flops | Macros | Setup slack | Untimed endpoints |
 |---|---|---|---|---|---|
-| nk_rtr | 53,135 | 13,705 | 0 | -5.3 ps | 0 |
-| nk_ni | 42,141 | 10,265 | 14 | -48.7 ps | 0 |
-| nk_smem | 64,953 | 6,924 | 16 | -675.6 ps | 0 |
-| nk_core | 59,789 | 6,413 | 5 | -857.5 ps | 0 |
-| nk_vseq | 38,408 | 4,667 | 0 | -1,009.0 ps | 0 |
+| nk_rtr | 58,841 | 13,705 | 0 | +75.9 ps | 0 |
+| nk_ni | 41,941 | 10,265 | 14 | -80.3 ps | 0 |
+| nk_smem | 63,818 | 6,924 | 16 | -667.0 ps | 0 |
+| nk_core | 60,007 | 6,413 | 5 | -826.2 ps | 0 |
+| nk_vseq | 39,264 | 4,669 | 0 | -1,061.9 ps | 0 |
 | nk_xlane | 58,418 | 3,262 | 0 | -501.9 ps | 0 |
 | nk_lane | 74,629 | 12,537 | 0 | -44.5 ps | 0 |
 | nk_vlsu | 67,986 | 10,857 | 0 | -586.0 ps | 0 |
-| nk_axi | 94,730 | 20,752 | 4 | +353.5 ps | 0 |
+| nk_axi | 93,021 | 20,752 | 4 | +115.5 ps | 0 |
 | nk_part | 49,759 | 8,837 | 0 | +656.3 ps | 0 |
-| nk_lhm | 16,859 | 2,664 | 4 | +445.7 ps | 0 |
-| nk_tile | 758,499 | 118,904 | 35 | -84.3 ps | 124 |
+| nk_lhm | 17,225 | 2,664 | 4 | +394.5 ps | 0 |
+| nk_tile | 763,944 | 118,906 | 35 | -110.2 ps | 124 |
 
 The tile glue (nk_tile, nk_lane_array and nk_xlane_spare without the units)
 maps to 524 cells and the cluster glue (nk_cluster and nk_rst_sync) to 6.
@@ -359,7 +357,7 @@ The following are not built, not measured, or built and failing.
   unit passes the cluster checks of all 79 vector programs and 23 vector
   streams (`make test-top TOP_KINDS=cluster`); its planted-fault rows,
   whose lines are unchanged, have not been run again.
-- One tile adds up to 758,499 cells against its 700,000 (`make synth`),
+- One tile adds up to 763,944 cells against its 700,000 (`make synth`),
   with the units over their ceilings below.
 - Over their cell ceilings (`make synth-<unit>`): nk_lane 74,698 after two attempts of area rework (79,141
   before them, with the two scratch words and 7-bit VRF addresses inside the
@@ -394,15 +392,12 @@ The following are not built, not measured, or built and failing.
   port at the earlier 30% budget, applied through a budget table that is
   not in the repository, the same netlist has +354 ps on that path (the
   figure in the synthesis table).
-- `make synth` fails on hold at the fast corner by -2.3 ps, from r_data_q
-  of nk_axi straight into the write data of its read buffer's
-  fakeregfile_128x64, whose library asks for 50 ps of hold against the
-  flip-flop's 47.7 ps with ideal clocks. No logic lies between them, and the
-  margin is left to the hold repair of a layout, which make pnr does not
-  run for nk_axi. Setup is met at both corners and no endpoint is untimed.
-  Hold through the delay arcs of the tile's model is optimistic, because a
-  model arc keeps the delay of its latest path (Nootka-MC Implementation,
-  Section 5).
+- `make synth` checks hold before placement with ideal clocks, and hold
+  through the delay arcs of the tile's model is optimistic, because a model
+  arc keeps the delay of its latest path (Nootka-MC Implementation,
+  Section 5). The cluster's fast-corner hold slack is +6.3 ps, and the
+  margin of a flip-flop that drives a macro's data pins rests on the one
+  gate that the RAM wrappers place there.
 - `make pnr` has laid out only the clock selector wrapper. The first runs of
   `make pnr-ni` and `make pnr-rtr` stopped at clock tree synthesis: hold
   repair reached the resizer's buffer limit, because the port delays
@@ -414,19 +409,19 @@ The following are not built, not measured, or built and failing.
   peak while other builds ran). No unit has been routed to the end, and no
   layout has run under the present budgets, under which the placed nk_rtr
   of that run shows -394 ps of setup slack.
-- The tile misses 2.5 ns on two paths from its ports (`make synth-tile`,
-  slow corner before placement): -84.3 ps from tile_id_i into nk_ni, which
-  the cluster ties to a constant, and -10.5 ps from tile_out_credit_vc_i into
-  nk_rtr, both with the even split at the port. Every link between two units
-  is positive, the links leaving nk_smem included. 124 tile endpoints are
+- The tile misses 2.5 ns on one path from its ports (`make synth-tile`,
+  slow corner before placement): -110.2 ps from tile_id_i into nk_ni, which
+  the cluster ties to a constant, with the even split at the port. Every
+  link between two units is positive, the links leaving nk_smem included.
+  124 tile endpoints are
   untimed, all of them model pins and one data pin of nk_smem that no arc of
   the block behind them times (Nootka-MC Implementation, Section 5.1).
-  The units were last run under earlier budget tables, written while the
+  The units other than nk_rtr were last run under earlier budget tables, written while the
   tile propagated its clocks. Their entries at nk_smem's pins carried the
   late gated clocks of the linked netlist (dgrant_o had an output delay of
   -705 ps), so `make synth-smem` under them was optimistic at those pins and
-  the units that receive them pessimistic there. No unit has been run under
-  the table that `make synth` writes now. Only nk_smem and nk_xlane were run
+  the units that receive them pessimistic there. Of the tile units only
+  nk_rtr has been run under the table that `make synth` writes now. Only nk_smem and nk_xlane were run
   under the last of the earlier tables. With its ALU and MAC ports
   registered, nk_xlane fails it by -69.4 ps on vec_busy_i to lane_pending_o,
   the flag that keeps the lanes from starting a test. A registered copy of
