@@ -153,6 +153,16 @@ with rumur, and `make vec-sweep` runs the vector sequencer hazard streams
 over many seeds on the model and the cluster (Nootka-MC Verification,
 Section 2.7), outside both runs.
 
+Synthesis and layout also run outside both, on ASAP7 with
+OpenROAD-flow-scripts from one flow configuration (syn/config.mk) and one
+constraint file (syn/nk.sdc). `make synth` synthesizes every block and
+times the whole 16-tile cluster from them. `make pnr` lays out one tile
+with its router unit by unit, each unit whole (nk_rtr, nk_ni, nk_smem,
+nk_core, nk_vseq, nk_vlsu, nk_xlane and one nk_lane), and then nk_lhm,
+nk_part and nk_axi whole. It goes on past a unit that fails, lists every
+unit's verdict and fails if any unit failed (Nootka-MC Implementation,
+Section 6).
+
 The tools are those of the rtl-flow machine: Verilator 5.052, slang, Yosys
 with read_slang, rumur, gcc-riscv64-unknown-elf, QEMU and ccache. `.ci/run` installs
 the Debian packages it needs. Spike is not served by the package registries
@@ -195,10 +205,10 @@ The figures below were measured by the make targets named.
 | SymbiYosys proofs and covers of the bank arbiter, every weight 0 to 255 (Nootka-MC Verification, Section 3.5) | 9 proved or reached, none failed or undecided: four turns of each partition, grants and turn length by induction, the wait bound 192 x (W(0)+W(1)+W(2)+W(3)) cycles (W = 0 read as 1) as per-partition budgets, one AMO grant a cycle with operations free, two bounded lasso searches at depth 12 | `make formal-smem` |
 | SymbiYosys proofs of the router allocator (Nootka-MC Verification, Section 3.3) | Proved by k-induction at depth 3, inputs on all five ports (178 s of CPU time) and on three ports for CI (62 s): the VC wait of at most 67 cycles and the picked-run lemma; the switch wait of 655 cycles is composed from proved lemmas with two steps by hand | `make formal-rtr` |
 | Proofs run in CI | 17 proved or reached, none failed or undecided, in 1,293 s of wall time beside the other suites of a clean-clone CI run | `make formal-ci` |
-| Cells, flip-flops and macros of the cluster, before placement | 12,383,115 cells, 1,934,751 flip-flops and 568 macros; one tile 763,944 cells against 700,000 | `make synth` |
+| Cells, flip-flops and macros of the cluster, before placement | 12,393,579 cells, 1,934,751 flip-flops and 568 macros; one tile 764,598 cells against 700,000 | `make synth` |
 | Setup slack of the cluster before placement | +115.5 ps at the slow corner, inside nk_axi (cfg_weight_q to the queue's hold_q), and +1,362.6 ps at the fast corner; target 0 or more | `make synth` |
 | Hold slack of the cluster before placement | +5.3 ps at the slow corner and +6.3 ps at the fast corner, inside nk_lhm (sw_ptr_q to its record macro); target 0 or more | `make synth` |
-| Setup slack of the mesh links and of the paths through nk_axi, nk_part and nk_lhm, slow corner | +1,210.6 ps tile to tile; +1,233.6 ps, +1,209.5 ps and +1,211.2 ps | `make synth` |
+| Setup slack of the mesh links and of the paths through nk_axi, nk_part and nk_lhm, slow corner | +1,240.6 ps tile to tile; +1,273.1 ps, +1,245.9 ps and +1,247.1 ps | `make synth` |
 | Untimed endpoints of the cluster | 0 (124 in the tile's own run, Known issues) | `make synth` |
 
 Synthesis figures follow, in ASAP7 cells and slow-corner setup slack before
@@ -214,7 +224,7 @@ Section 5.3), with the even split in parentheses.
 
 | Unit | Cells | Setup slack | Budget (cells) |
 |---|---|---|---|
-| nk_rtr | 58,841 with the shortened stage 1 (53,858 with the speed mapping; 53,135 before it) | +34.9 ps under the budget table of `make synth` (+41.3 ps with the speed mapping), +75.9 ps under the even split (-5.3 ps before the change) | 60,000 |
+| nk_rtr | 59,495 with the shortened stage 1 (53,135 before it) | +51.9 ps under the budget table of `make synth`, +109.6 ps under the even split (-5.3 ps before the change) | 60,000 |
 | nk_ni | 40,581 (41,414 with the speed mapping) | +436 ps (+466 ps) | 60,000 |
 | nk_smem | 64,953 with the two-page check of the vector local port (65,543 with the registered ready of that port before it) | -215.7 ps, dreq_addr_i to dreq_fault_o (-675.6 ps); before the two-page check -68.9 ps, tprsp_src_i to drsp_valid_o (-939.3 ps, vlreq_addr_i to vlreq_fault_o) | 60,000 |
 | nk_axi | 93,021 with the gated macro write data (94,730 before it, 91,812 before reads of one block could be in flight together) | +115.5 ps under the even split (+353.5 ps before the gated write data, on the same path from cfg_weight_q to the queue's hold_q, which the gate does not touch; the area mapping changed) | 100,000 |
@@ -233,14 +243,15 @@ timing models, the cluster reads the sixteen tiles as the tile's model and
 links nk_axi, nk_part and nk_lhm as their netlists, and every run keeps its
 clocks ideal. The cluster's figures are in the results table above, before
 placement with the area mapping. `make -j4 synth` took 11 min 13 s from a
-clean tree, every block synthesized again.
+clean tree, every block synthesized again, on the RTL before the last
+router change.
 
 The blocks that `make synth` timed are listed in the following table, at
 the slow corner under the even split of every port net.
 
 | Block | Cells | Flip-flops | Macros | Setup slack | Untimed endpoints |
 |---|---|---|---|---|---|
-| nk_rtr | 58,841 | 13,705 | 0 | +75.9 ps | 0 |
+| nk_rtr | 59,495 | 13,705 | 0 | +109.6 ps | 0 |
 | nk_ni | 41,941 | 10,265 | 14 | -80.3 ps | 0 |
 | nk_smem | 63,818 | 6,924 | 16 | -667.0 ps | 0 |
 | nk_core | 60,007 | 6,413 | 5 | -826.2 ps | 0 |
@@ -251,7 +262,7 @@ the slow corner under the even split of every port net.
 | nk_axi | 93,021 | 20,752 | 4 | +115.5 ps | 0 |
 | nk_part | 49,759 | 8,837 | 0 | +656.3 ps | 0 |
 | nk_lhm | 17,225 | 2,664 | 4 | +394.5 ps | 0 |
-| nk_tile | 763,944 | 118,906 | 35 | -110.2 ps | 124 |
+| nk_tile | 764,598 | 118,906 | 35 | -110.2 ps | 124 |
 
 The tile glue (nk_tile, nk_lane_array and nk_xlane_spare without the units)
 maps to 524 cells and the cluster glue (nk_cluster and nk_rst_sync) to 6.
@@ -357,7 +368,7 @@ The following are not built, not measured, or built and failing.
   unit passes the cluster checks of all 79 vector programs and 23 vector
   streams (`make test-top TOP_KINDS=cluster`); its planted-fault rows,
   whose lines are unchanged, have not been run again.
-- One tile adds up to 763,944 cells against its 700,000 (`make synth`),
+- One tile adds up to 764,598 cells against its 700,000 (`make synth`),
   with the units over their ceilings below.
 - Over their cell ceilings (`make synth-<unit>`): nk_lane 74,698 after two attempts of area rework (79,141
   before them, with the two scratch words and 7-bit VRF addresses inside the
